@@ -1,0 +1,751 @@
+// =============================================================================
+// lv_fe_top.v : Livingston-FE front end and rename top level
+// =============================================================================
+
+module lv_fe_top (
+    input  wire                          clk,
+    input  wire                          rst_n,
+
+    // AXI4 read master toward the L2
+    output wire                          lv_axi_arvalid,
+    input  wire                          lv_axi_arready,
+    output wire [2:0]                    lv_axi_arid,
+    output wire [55:0]                   lv_axi_araddr,
+    output wire [7:0]                    lv_axi_arlen,
+    output wire [2:0]                    lv_axi_arsize,
+    output wire [1:0]                    lv_axi_arburst,
+    output wire [2:0]                    lv_axi_arprot,
+    input  wire                          lv_axi_rvalid,
+    output wire                          lv_axi_rready,
+    input  wire [2:0]                    lv_axi_rid,
+    input  wire [127:0]                  lv_axi_rdata,
+    input  wire [1:0]                    lv_axi_rresp,
+    input  wire                          lv_axi_rlast,
+
+    // Page-table walker
+    output wire                          lv_ptw_req_valid,
+    input  wire                          lv_ptw_req_ready,
+    output wire [63:0]                   lv_ptw_req_vaddr,
+    output wire [63:0]                   lv_ptw_req_satp,
+    output wire [1:0]                    lv_ptw_req_priv,
+    input  wire                          lv_ptw_resp_valid,
+    input  wire [43:0]                   lv_ptw_resp_ppn,
+    input  wire [1:0]                    lv_ptw_resp_level,
+    input  wire [7:0]                    lv_ptw_resp_perm,
+    input  wire                          lv_ptw_resp_pf,
+    input  wire                          lv_ptw_resp_af,
+
+    // Dispatch, six slots
+    output wire                          lv_dis_valid,
+    input  wire                          lv_dis_ready,
+    output wire [5:0]                    lv_dis_slot_valid,
+    output wire [6*64-1:0]               lv_dis_pc,
+    output wire [6*32-1:0]               lv_dis_insn,
+    output wire [5:0]                    lv_dis_rvc,
+    output wire [6*4-1:0]                lv_dis_fu,
+    output wire [6*6-1:0]                lv_dis_op,
+    output wire [6*32-1:0]               lv_dis_imm,
+    output wire [5:0]                    lv_dis_use_imm,
+    output wire [5:0]                    lv_dis_src1_valid,
+    output wire [5:0]                    lv_dis_src1_class,
+    output wire [6*8-1:0]                lv_dis_src1_preg,
+    output wire [5:0]                    lv_dis_src2_valid,
+    output wire [5:0]                    lv_dis_src2_class,
+    output wire [6*8-1:0]                lv_dis_src2_preg,
+    output wire [5:0]                    lv_dis_src3_valid,
+    output wire [5:0]                    lv_dis_src3_class,
+    output wire [6*8-1:0]                lv_dis_src3_preg,
+    output wire [5:0]                    lv_dis_dst_valid,
+    output wire [5:0]                    lv_dis_dst_class,
+    output wire [6*5-1:0]                lv_dis_dst_lreg,
+    output wire [6*8-1:0]                lv_dis_dst_preg,
+    output wire [6*8-1:0]                lv_dis_dst_old,
+    output wire [6*3-1:0]                lv_dis_cfi,
+    output wire [6*2-1:0]                lv_dis_br_slot,
+    output wire [5:0]                    lv_dis_pred_taken,
+    output wire [6*64-1:0]               lv_dis_pred_target,
+    output wire [5:0]                    lv_dis_ckpt_valid,
+    output wire [6*4-1:0]                lv_dis_ckpt,
+    output wire [5:0]                    lv_dis_tq_valid,
+    output wire [6*6-1:0]                lv_dis_tq_idx,
+    output wire [5:0]                    lv_dis_blk_end,
+    output wire [6*2-1:0]                lv_dis_flt,
+    output wire [6*64-1:0]               lv_dis_tval,
+    output wire [6*2-1:0]                lv_dis_role,
+    output wire [6*4-1:0]                lv_dis_gtag,
+    output wire [5:0]                    lv_dis_path,
+
+    // Region status
+    output wire                          lv_rgn_valid,
+    input  wire                          lv_rgn_ready,
+    output wire [3:0]                    lv_rgn_gtag,
+    output wire                          lv_rgn_diverged,
+
+    // Resolution, two slots, slot 0 older
+    input  wire [1:0]                    lv_res_valid,
+    input  wire [2*4-1:0]                lv_res_ckpt,
+    input  wire [2*6-1:0]                lv_res_tq_idx,
+    input  wire [1:0]                    lv_res_taken,
+    input  wire [2*64-1:0]               lv_res_target,
+    input  wire [1:0]                    lv_res_mispredict,
+    input  wire [1:0]                    lv_res_diverged,
+    input  wire [1:0]                    lv_res_oldq,
+
+    // Retirement, six slots in program order
+    input  wire [5:0]                    lv_ret_valid,
+    input  wire [5:0]                    lv_ret_tq_valid,
+    input  wire [6*6-1:0]                lv_ret_tq_idx,
+    input  wire [5:0]                    lv_ret_blk_end,
+    input  wire [6*64-1:0]               lv_ret_pc,
+    input  wire [5:0]                    lv_ret_rvc,
+    input  wire [6*3-1:0]                lv_ret_cfi,
+    input  wire [6*2-1:0]                lv_ret_br_slot,
+    input  wire [5:0]                    lv_ret_taken,
+    input  wire [6*64-1:0]               lv_ret_target,
+    input  wire [5:0]                    lv_ret_dst_valid,
+    input  wire [5:0]                    lv_ret_dst_class,
+    input  wire [6*5-1:0]                lv_ret_dst_lreg,
+    input  wire [6*8-1:0]                lv_ret_dst_preg,
+    input  wire [6*8-1:0]                lv_ret_dst_old,
+    input  wire [5:0]                    lv_ret_false_path,
+    input  wire [6*2-1:0]                lv_ret_role,
+
+    // Back-end redirect
+    input  wire                          lv_bred_valid,
+    input  wire [2:0]                    lv_bred_kind,
+    input  wire [63:0]                   lv_bred_target,
+    input  wire [1:0]                    lv_bred_priv,
+    input  wire [63:0]                   lv_bred_satp,
+    input  wire                          lv_bred_sf_vaddr_valid,
+    input  wire [63:0]                   lv_bred_sf_vaddr,
+    input  wire                          lv_bred_sf_asid_valid,
+    input  wire [15:0]                   lv_bred_sf_asid,
+
+    // Control registers
+    input  wire                          lv_csr_req_valid,
+    output wire                          lv_csr_req_ready,
+    input  wire [11:0]                   lv_csr_req_addr,
+    input  wire                          lv_csr_req_write,
+    input  wire [63:0]                   lv_csr_req_wdata,
+    output wire                          lv_csr_resp_valid,
+    output wire [63:0]                   lv_csr_resp_rdata,
+    output wire                          lv_csr_resp_err
+);
+
+`include "lv_params.vh"
+`include "lv_uop.vh"
+
+// =============================================================================
+// Predictor pipeline, p0 to p2
+// =============================================================================
+
+wire                          lv_bp_valid_p0;
+wire [LV_VA_W-1:0]            lv_bp_pc_p0;
+wire [LV_PATH_W-1:0]          lv_bp_path_p0;
+
+// L0 BTB result in p0
+wire                          lv_l0_hit_p0;
+wire [2*LV_SI_W-1:0]          lv_l0_slot_p0;
+wire [1:0]                    lv_l0_taken_p0;
+wire [LV_VA_W-1:0]            lv_l0_target_p0;
+
+// Main BTB result in p1
+wire                          lv_btb_hit_p1;
+wire [2*LV_SI_W-1:0]          lv_btb_slot_p1;
+wire [2*LV_VA_W-1:0]          lv_btb_target_p1;
+wire [LV_BTB_META_W-1:0]      lv_btb_meta_p1;
+
+// Return stack and indirect target in p2
+wire [LV_VA_W-1:0]            lv_ras_top_p2;
+wire                          lv_ind_hit_p2;
+wire [LV_VA_W-1:0]            lv_ind_target_p2;
+wire                          lv_ras_push_p2;
+wire                          lv_ras_pop_p2;
+wire [LV_VA_W-1:0]            lv_ras_addr_p2;
+wire [LV_RAS_CKPT_W-1:0]      lv_ras_ckpt_p2;
+
+// Return stack repair and committed copy
+wire                          lv_ras_fix_valid;
+wire [LV_RAS_CKPT_W-1:0]      lv_ras_fix_ckpt;
+wire                          lv_ras_fix_push;
+wire                          lv_ras_fix_pop;
+wire [LV_VA_W-1:0]            lv_ras_fix_addr;
+wire                          lv_ras_cmt_restore;
+wire [LV_RET_N-1:0]           lv_ras_cmt_valid;
+wire [LV_RET_N-1:0]           lv_ras_cmt_push;
+wire [LV_RET_N*LV_VA_W-1:0]   lv_ras_cmt_addr;
+
+// L0 fill and table training
+wire                          lv_l0_wr_valid;
+wire [LV_VA_W-1:0]            lv_l0_wr_pc;
+wire [2*LV_SI_W-1:0]          lv_l0_wr_slot;
+wire [1:0]                    lv_l0_wr_taken;
+wire [LV_VA_W-1:0]            lv_l0_wr_target;
+wire                          lv_btb_upd_valid;
+wire                          lv_btb_upd_ready;
+wire [LV_VA_W-1:0]            lv_btb_upd_pc;
+wire [2*LV_SI_W-1:0]          lv_btb_upd_slot;
+wire [2*LV_VA_W-1:0]          lv_btb_upd_target;
+wire [LV_BTB_META_W-1:0]      lv_btb_upd_meta;
+wire                          lv_ind_upd_valid;
+wire [LV_VA_W-1:0]            lv_ind_upd_pc;
+wire [LV_PATH_W-1:0]          lv_ind_upd_path;
+wire [LV_VA_W-1:0]            lv_ind_upd_target;
+wire                          lv_btb_steal_p0;
+
+// Direction predictor
+wire [1:0]                    lv_bpd_taken_p1;
+wire [1:0]                    lv_bpd_taken_p2;
+wire [LV_BPD_META_W-1:0]      lv_bpd_meta_p2;
+wire [LV_HIST_W-1:0]          lv_bpd_hist_p2;
+wire                          lv_bpd_steal_p0;
+wire [1:0]                    lv_hist_shift_p2;
+wire [1:0]                    lv_hist_bits_p2;
+wire                          lv_hist_path_valid_p2;
+wire [LV_VA_W-1:0]            lv_hist_path_tgt_p2;
+wire                          lv_hist_fix_valid;
+wire [LV_HIST_W-1:0]          lv_hist_fix_state;
+wire [1:0]                    lv_hist_fix_shift;
+wire [1:0]                    lv_hist_fix_bits;
+wire                          lv_hist_fix_path_valid;
+wire [LV_VA_W-1:0]            lv_hist_fix_path_tgt;
+wire                          lv_hist_cmt_restore;
+wire [LV_RET_N-1:0]           lv_hist_cmt_br;
+wire [LV_RET_N-1:0]           lv_hist_cmt_taken;
+wire [LV_RET_N*LV_VA_W-1:0]   lv_hist_cmt_tgt;
+wire                          lv_bpd_upd_valid;
+wire                          lv_bpd_upd_ready;
+wire [LV_VA_W-1:0]            lv_bpd_upd_pc;
+wire [LV_BPD_META_W-1:0]      lv_bpd_upd_meta;
+wire [1:0]                    lv_bpd_upd_cond;
+wire [1:0]                    lv_bpd_upd_taken;
+
+// =============================================================================
+// Fetch, f0 to f2
+// =============================================================================
+
+wire                          lv_fetch_valid_f0;
+wire                          lv_fetch_ready_f0;
+wire [LV_VA_W-1:0]            lv_fetch_pc_f0;
+wire [LV_FTQ_IDX_W-1:0]       lv_fetch_idx_f0;
+wire                          lv_pf_valid;
+wire                          lv_pf_ready;
+wire [LV_VA_W-1:0]            lv_pf_vaddr;
+
+// Flush from redirect arbitration
+wire                          lv_flush_all;
+wire [LV_FTQ_N-1:0]           lv_flush_mask;
+wire                          lv_flush_be;
+wire                          lv_flush_ckpt_valid;
+wire [LV_CKPT_IDX_W-1:0]      lv_flush_ckpt;
+
+// ITLB lookup for the cache
+wire                          lv_tlb_req_valid_f0;
+wire [LV_VA_W-1:0]            lv_tlb_req_vaddr_f0;
+wire                          lv_tlb_req_pf_f0;
+wire                          lv_tlb_kill_f1;
+wire                          lv_tlb_resp_valid_f1;
+wire [LV_PPN_W-1:0]           lv_tlb_resp_ppn_f1;
+wire [LV_FLT_W-1:0]           lv_tlb_resp_flt_f1;
+wire                          lv_tlb_resp_miss_f1;
+
+// Cache to aligner
+wire                          lv_ic_valid_f1;
+wire                          lv_ic_ready_f1;
+wire [LV_VA_W-1:0]            lv_ic_pc_f1;
+wire [LV_FTQ_IDX_W-1:0]       lv_ic_idx_f1;
+wire [8*LV_FB_BYTES-1:0]      lv_ic_data_f1;
+wire [LV_FLT_W-1:0]           lv_ic_flt_f1;
+wire [LV_FB_HW_W-1:0]         lv_ic_flt_hw_f1;
+
+// Block information for the aligner
+wire                          lv_al_take_f1;
+wire [LV_FTQ_IDX_W-1:0]       lv_al_idx_f1;
+wire [LV_FB_END_W-1:0]        lv_fbi_end_f1;
+wire                          lv_fbi_taken_f1;
+wire                          lv_fbi_tslot_f1;
+wire [LV_VA_W-1:0]            lv_fbi_target_f1;
+wire [2*LV_SI_W-1:0]          lv_fbi_slot_f1;
+
+// Predecode redirect
+wire                          lv_pd_valid_f2;
+wire [LV_FTQ_IDX_W-1:0]       lv_pd_idx_f2;
+wire [LV_FB_HW_W-1:0]         lv_pd_off_f2;
+wire                          lv_pd_rvc_f2;
+wire [LV_CFI_W-1:0]           lv_pd_cfi_f2;
+wire [LV_VA_W-1:0]            lv_pd_target_f2;
+
+// =============================================================================
+// Instruction buffer to decode
+// =============================================================================
+
+wire [LV_DISP_N-1:0]          lv_ib_valid;
+wire                          lv_ib_ready;
+wire [LV_DISP_N*LV_VA_W-1:0]  lv_ib_pc;
+wire [LV_DISP_N*32-1:0]       lv_ib_insn;
+wire [LV_DISP_N-1:0]          lv_ib_rvc;
+wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_ib_ftq_idx;
+wire [LV_DISP_N-1:0]          lv_ib_blk_end;
+wire [LV_DISP_N-1:0]          lv_ib_pred_taken;
+wire [LV_DISP_N*LV_VA_W-1:0]  lv_ib_pred_target;
+wire [LV_DISP_N*LV_SLOT_W-1:0] lv_ib_br_slot;
+wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
+wire [LV_DISP_N*LV_VA_W-1:0]  lv_ib_tval;
+
+// =============================================================================
+// Rename to the FTQ
+// =============================================================================
+
+wire [LV_DISP_N-1:0]          lv_r2_valid;
+wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_r2_ftq_idx;
+wire [LV_DISP_N-1:0]          lv_r2_blk_end;
+wire [LV_DISP_N-1:0]          lv_r2_tq_new;
+wire [LV_DISP_N*LV_TQ_IDX_W-1:0] lv_r2_tq_idx;
+wire [LV_DISP_N-1:0]          lv_r2_ckpt_valid;
+wire [LV_DISP_N*LV_CKPT_IDX_W-1:0] lv_r2_ckpt;
+wire [LV_DISP_N*LV_VA_W-1:0]  lv_r2_pc;
+wire [LV_DISP_N-1:0]          lv_r2_rvc;
+wire [LV_DISP_N*LV_CFI_W-1:0] lv_r2_cfi;
+wire [LV_DISP_N*LV_SLOT_W-1:0] lv_r2_br_slot;
+wire [LV_DISP_N-1:0]          lv_r2_pred_taken;
+wire [LV_TQ_IDX_W:0]          lv_tq_head;
+
+// Decode to rename
+wire [LV_DISP_N-1:0]          lv_de_valid;
+
+// =============================================================================
+// Units
+// =============================================================================
+
+lv_ftq u_ftq (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_bp_valid_p0         (lv_bp_valid_p0),
+    .lv_bp_pc_p0            (lv_bp_pc_p0),
+    .lv_l0_hit_p0           (lv_l0_hit_p0),
+    .lv_l0_slot_p0          (lv_l0_slot_p0),
+    .lv_l0_taken_p0         (lv_l0_taken_p0),
+    .lv_l0_target_p0        (lv_l0_target_p0),
+    .lv_btb_hit_p1          (lv_btb_hit_p1),
+    .lv_btb_slot_p1         (lv_btb_slot_p1),
+    .lv_btb_target_p1       (lv_btb_target_p1),
+    .lv_btb_meta_p1         (lv_btb_meta_p1),
+    .lv_ras_top_p2          (lv_ras_top_p2),
+    .lv_ind_hit_p2          (lv_ind_hit_p2),
+    .lv_ind_target_p2       (lv_ind_target_p2),
+    .lv_ras_push_p2         (lv_ras_push_p2),
+    .lv_ras_pop_p2          (lv_ras_pop_p2),
+    .lv_ras_addr_p2         (lv_ras_addr_p2),
+    .lv_ras_ckpt_p2         (lv_ras_ckpt_p2),
+    .lv_ras_fix_valid       (lv_ras_fix_valid),
+    .lv_ras_fix_ckpt        (lv_ras_fix_ckpt),
+    .lv_ras_fix_push        (lv_ras_fix_push),
+    .lv_ras_fix_pop         (lv_ras_fix_pop),
+    .lv_ras_fix_addr        (lv_ras_fix_addr),
+    .lv_ras_cmt_restore     (lv_ras_cmt_restore),
+    .lv_ras_cmt_valid       (lv_ras_cmt_valid),
+    .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_addr        (lv_ras_cmt_addr),
+    .lv_l0_wr_valid         (lv_l0_wr_valid),
+    .lv_l0_wr_pc            (lv_l0_wr_pc),
+    .lv_l0_wr_slot          (lv_l0_wr_slot),
+    .lv_l0_wr_taken         (lv_l0_wr_taken),
+    .lv_l0_wr_target        (lv_l0_wr_target),
+    .lv_btb_upd_valid       (lv_btb_upd_valid),
+    .lv_btb_upd_ready       (lv_btb_upd_ready),
+    .lv_btb_upd_pc          (lv_btb_upd_pc),
+    .lv_btb_upd_slot        (lv_btb_upd_slot),
+    .lv_btb_upd_target      (lv_btb_upd_target),
+    .lv_btb_upd_meta        (lv_btb_upd_meta),
+    .lv_ind_upd_valid       (lv_ind_upd_valid),
+    .lv_ind_upd_pc          (lv_ind_upd_pc),
+    .lv_ind_upd_path        (lv_ind_upd_path),
+    .lv_ind_upd_target      (lv_ind_upd_target),
+    .lv_btb_steal_p0        (lv_btb_steal_p0),
+    .lv_bpd_taken_p1        (lv_bpd_taken_p1),
+    .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_bpd_meta_p2         (lv_bpd_meta_p2),
+    .lv_bpd_hist_p2         (lv_bpd_hist_p2),
+    .lv_bpd_steal_p0        (lv_bpd_steal_p0),
+    .lv_hist_shift_p2       (lv_hist_shift_p2),
+    .lv_hist_bits_p2        (lv_hist_bits_p2),
+    .lv_hist_path_valid_p2  (lv_hist_path_valid_p2),
+    .lv_hist_path_tgt_p2    (lv_hist_path_tgt_p2),
+    .lv_hist_fix_valid      (lv_hist_fix_valid),
+    .lv_hist_fix_state      (lv_hist_fix_state),
+    .lv_hist_fix_shift      (lv_hist_fix_shift),
+    .lv_hist_fix_bits       (lv_hist_fix_bits),
+    .lv_hist_fix_path_valid (lv_hist_fix_path_valid),
+    .lv_hist_fix_path_tgt   (lv_hist_fix_path_tgt),
+    .lv_hist_cmt_restore    (lv_hist_cmt_restore),
+    .lv_hist_cmt_br         (lv_hist_cmt_br),
+    .lv_hist_cmt_taken      (lv_hist_cmt_taken),
+    .lv_hist_cmt_tgt        (lv_hist_cmt_tgt),
+    .lv_bpd_upd_valid       (lv_bpd_upd_valid),
+    .lv_bpd_upd_ready       (lv_bpd_upd_ready),
+    .lv_bpd_upd_pc          (lv_bpd_upd_pc),
+    .lv_bpd_upd_meta        (lv_bpd_upd_meta),
+    .lv_bpd_upd_cond        (lv_bpd_upd_cond),
+    .lv_bpd_upd_taken       (lv_bpd_upd_taken),
+    .lv_fetch_valid_f0      (lv_fetch_valid_f0),
+    .lv_fetch_ready_f0      (lv_fetch_ready_f0),
+    .lv_fetch_pc_f0         (lv_fetch_pc_f0),
+    .lv_fetch_idx_f0        (lv_fetch_idx_f0),
+    .lv_pf_valid            (lv_pf_valid),
+    .lv_pf_ready            (lv_pf_ready),
+    .lv_pf_vaddr            (lv_pf_vaddr),
+    .lv_flush_all           (lv_flush_all),
+    .lv_flush_mask          (lv_flush_mask),
+    .lv_flush_be            (lv_flush_be),
+    .lv_flush_ckpt_valid    (lv_flush_ckpt_valid),
+    .lv_flush_ckpt          (lv_flush_ckpt),
+    .lv_al_take_f1          (lv_al_take_f1),
+    .lv_al_idx_f1           (lv_al_idx_f1),
+    .lv_fbi_end_f1          (lv_fbi_end_f1),
+    .lv_fbi_taken_f1        (lv_fbi_taken_f1),
+    .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
+    .lv_fbi_target_f1       (lv_fbi_target_f1),
+    .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_pd_valid_f2         (lv_pd_valid_f2),
+    .lv_pd_idx_f2           (lv_pd_idx_f2),
+    .lv_pd_off_f2           (lv_pd_off_f2),
+    .lv_pd_rvc_f2           (lv_pd_rvc_f2),
+    .lv_pd_cfi_f2           (lv_pd_cfi_f2),
+    .lv_pd_target_f2        (lv_pd_target_f2),
+    .lv_r2_valid            (lv_r2_valid),
+    .lv_r2_ftq_idx          (lv_r2_ftq_idx),
+    .lv_r2_blk_end          (lv_r2_blk_end),
+    .lv_r2_tq_new           (lv_r2_tq_new),
+    .lv_r2_tq_idx           (lv_r2_tq_idx),
+    .lv_r2_ckpt_valid       (lv_r2_ckpt_valid),
+    .lv_r2_ckpt             (lv_r2_ckpt),
+    .lv_r2_pc               (lv_r2_pc),
+    .lv_r2_rvc              (lv_r2_rvc),
+    .lv_r2_cfi              (lv_r2_cfi),
+    .lv_r2_br_slot          (lv_r2_br_slot),
+    .lv_r2_pred_taken       (lv_r2_pred_taken),
+    .lv_tq_head             (lv_tq_head),
+    .lv_res_valid           (lv_res_valid),
+    .lv_res_ckpt            (lv_res_ckpt),
+    .lv_res_tq_idx          (lv_res_tq_idx),
+    .lv_res_taken           (lv_res_taken),
+    .lv_res_target          (lv_res_target),
+    .lv_res_mispredict      (lv_res_mispredict),
+    .lv_res_diverged        (lv_res_diverged),
+    .lv_ret_valid           (lv_ret_valid),
+    .lv_ret_tq_valid        (lv_ret_tq_valid),
+    .lv_ret_tq_idx          (lv_ret_tq_idx),
+    .lv_ret_blk_end         (lv_ret_blk_end),
+    .lv_ret_pc              (lv_ret_pc),
+    .lv_ret_rvc             (lv_ret_rvc),
+    .lv_ret_cfi             (lv_ret_cfi),
+    .lv_ret_br_slot         (lv_ret_br_slot),
+    .lv_ret_taken           (lv_ret_taken),
+    .lv_ret_target          (lv_ret_target),
+    .lv_ret_false_path      (lv_ret_false_path),
+    .lv_bred_valid          (lv_bred_valid),
+    .lv_bred_kind           (lv_bred_kind),
+    .lv_bred_target         (lv_bred_target)
+);
+
+lv_bpd u_bpd (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_bp_valid_p0         (lv_bp_valid_p0),
+    .lv_bp_pc_p0            (lv_bp_pc_p0),
+    .lv_bp_path_p0          (lv_bp_path_p0),
+    .lv_bpd_taken_p1        (lv_bpd_taken_p1),
+    .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_bpd_meta_p2         (lv_bpd_meta_p2),
+    .lv_bpd_hist_p2         (lv_bpd_hist_p2),
+    .lv_bpd_steal_p0        (lv_bpd_steal_p0),
+    .lv_hist_shift_p2       (lv_hist_shift_p2),
+    .lv_hist_bits_p2        (lv_hist_bits_p2),
+    .lv_hist_path_valid_p2  (lv_hist_path_valid_p2),
+    .lv_hist_path_tgt_p2    (lv_hist_path_tgt_p2),
+    .lv_hist_fix_valid      (lv_hist_fix_valid),
+    .lv_hist_fix_state      (lv_hist_fix_state),
+    .lv_hist_fix_shift      (lv_hist_fix_shift),
+    .lv_hist_fix_bits       (lv_hist_fix_bits),
+    .lv_hist_fix_path_valid (lv_hist_fix_path_valid),
+    .lv_hist_fix_path_tgt   (lv_hist_fix_path_tgt),
+    .lv_hist_cmt_restore    (lv_hist_cmt_restore),
+    .lv_hist_cmt_br         (lv_hist_cmt_br),
+    .lv_hist_cmt_taken      (lv_hist_cmt_taken),
+    .lv_hist_cmt_tgt        (lv_hist_cmt_tgt),
+    .lv_bpd_upd_valid       (lv_bpd_upd_valid),
+    .lv_bpd_upd_ready       (lv_bpd_upd_ready),
+    .lv_bpd_upd_pc          (lv_bpd_upd_pc),
+    .lv_bpd_upd_meta        (lv_bpd_upd_meta),
+    .lv_bpd_upd_cond        (lv_bpd_upd_cond),
+    .lv_bpd_upd_taken       (lv_bpd_upd_taken)
+);
+
+lv_btb u_btb (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_bp_valid_p0         (lv_bp_valid_p0),
+    .lv_bp_pc_p0            (lv_bp_pc_p0),
+    .lv_bp_path_p0          (lv_bp_path_p0),
+    .lv_l0_hit_p0           (lv_l0_hit_p0),
+    .lv_l0_slot_p0          (lv_l0_slot_p0),
+    .lv_l0_taken_p0         (lv_l0_taken_p0),
+    .lv_l0_target_p0        (lv_l0_target_p0),
+    .lv_btb_hit_p1          (lv_btb_hit_p1),
+    .lv_btb_slot_p1         (lv_btb_slot_p1),
+    .lv_btb_target_p1       (lv_btb_target_p1),
+    .lv_btb_meta_p1         (lv_btb_meta_p1),
+    .lv_ras_top_p2          (lv_ras_top_p2),
+    .lv_ind_hit_p2          (lv_ind_hit_p2),
+    .lv_ind_target_p2       (lv_ind_target_p2),
+    .lv_ras_push_p2         (lv_ras_push_p2),
+    .lv_ras_pop_p2          (lv_ras_pop_p2),
+    .lv_ras_addr_p2         (lv_ras_addr_p2),
+    .lv_ras_ckpt_p2         (lv_ras_ckpt_p2),
+    .lv_ras_fix_valid       (lv_ras_fix_valid),
+    .lv_ras_fix_ckpt        (lv_ras_fix_ckpt),
+    .lv_ras_fix_push        (lv_ras_fix_push),
+    .lv_ras_fix_pop         (lv_ras_fix_pop),
+    .lv_ras_fix_addr        (lv_ras_fix_addr),
+    .lv_ras_cmt_restore     (lv_ras_cmt_restore),
+    .lv_ras_cmt_valid       (lv_ras_cmt_valid),
+    .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_addr        (lv_ras_cmt_addr),
+    .lv_l0_wr_valid         (lv_l0_wr_valid),
+    .lv_l0_wr_pc            (lv_l0_wr_pc),
+    .lv_l0_wr_slot          (lv_l0_wr_slot),
+    .lv_l0_wr_taken         (lv_l0_wr_taken),
+    .lv_l0_wr_target        (lv_l0_wr_target),
+    .lv_btb_upd_valid       (lv_btb_upd_valid),
+    .lv_btb_upd_ready       (lv_btb_upd_ready),
+    .lv_btb_upd_pc          (lv_btb_upd_pc),
+    .lv_btb_upd_slot        (lv_btb_upd_slot),
+    .lv_btb_upd_target      (lv_btb_upd_target),
+    .lv_btb_upd_meta        (lv_btb_upd_meta),
+    .lv_ind_upd_valid       (lv_ind_upd_valid),
+    .lv_ind_upd_pc          (lv_ind_upd_pc),
+    .lv_ind_upd_path        (lv_ind_upd_path),
+    .lv_ind_upd_target      (lv_ind_upd_target),
+    .lv_btb_steal_p0        (lv_btb_steal_p0)
+);
+
+lv_icache u_icache (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_fetch_valid_f0      (lv_fetch_valid_f0),
+    .lv_fetch_ready_f0      (lv_fetch_ready_f0),
+    .lv_fetch_pc_f0         (lv_fetch_pc_f0),
+    .lv_fetch_idx_f0        (lv_fetch_idx_f0),
+    .lv_pf_valid            (lv_pf_valid),
+    .lv_pf_ready            (lv_pf_ready),
+    .lv_pf_vaddr            (lv_pf_vaddr),
+    .lv_flush_all           (lv_flush_all),
+    .lv_flush_mask          (lv_flush_mask),
+    .lv_fencei              (lv_bred_valid && (lv_bred_kind == LV_BRK_FENCEI)),
+    .lv_tlb_req_valid_f0    (lv_tlb_req_valid_f0),
+    .lv_tlb_req_vaddr_f0    (lv_tlb_req_vaddr_f0),
+    .lv_tlb_req_pf_f0       (lv_tlb_req_pf_f0),
+    .lv_tlb_kill_f1         (lv_tlb_kill_f1),
+    .lv_tlb_resp_valid_f1   (lv_tlb_resp_valid_f1),
+    .lv_tlb_resp_ppn_f1     (lv_tlb_resp_ppn_f1),
+    .lv_tlb_resp_flt_f1     (lv_tlb_resp_flt_f1),
+    .lv_tlb_resp_miss_f1    (lv_tlb_resp_miss_f1),
+    .lv_ic_valid_f1         (lv_ic_valid_f1),
+    .lv_ic_ready_f1         (lv_ic_ready_f1),
+    .lv_ic_pc_f1            (lv_ic_pc_f1),
+    .lv_ic_idx_f1           (lv_ic_idx_f1),
+    .lv_ic_data_f1          (lv_ic_data_f1),
+    .lv_ic_flt_f1           (lv_ic_flt_f1),
+    .lv_ic_flt_hw_f1        (lv_ic_flt_hw_f1),
+    .lv_axi_arvalid         (lv_axi_arvalid),
+    .lv_axi_arready         (lv_axi_arready),
+    .lv_axi_arid            (lv_axi_arid),
+    .lv_axi_araddr          (lv_axi_araddr),
+    .lv_axi_arlen           (lv_axi_arlen),
+    .lv_axi_arsize          (lv_axi_arsize),
+    .lv_axi_arburst         (lv_axi_arburst),
+    .lv_axi_arprot          (lv_axi_arprot),
+    .lv_axi_rvalid          (lv_axi_rvalid),
+    .lv_axi_rready          (lv_axi_rready),
+    .lv_axi_rid             (lv_axi_rid),
+    .lv_axi_rdata           (lv_axi_rdata),
+    .lv_axi_rresp           (lv_axi_rresp),
+    .lv_axi_rlast           (lv_axi_rlast)
+);
+
+lv_itlb u_itlb (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_tlb_req_valid_f0    (lv_tlb_req_valid_f0),
+    .lv_tlb_req_vaddr_f0    (lv_tlb_req_vaddr_f0),
+    .lv_tlb_req_pf_f0       (lv_tlb_req_pf_f0),
+    .lv_tlb_kill_f1         (lv_tlb_kill_f1),
+    .lv_tlb_resp_valid_f1   (lv_tlb_resp_valid_f1),
+    .lv_tlb_resp_ppn_f1     (lv_tlb_resp_ppn_f1),
+    .lv_tlb_resp_flt_f1     (lv_tlb_resp_flt_f1),
+    .lv_tlb_resp_miss_f1    (lv_tlb_resp_miss_f1),
+    .lv_bred_valid          (lv_bred_valid),
+    .lv_bred_kind           (lv_bred_kind),
+    .lv_bred_priv           (lv_bred_priv),
+    .lv_bred_satp           (lv_bred_satp),
+    .lv_bred_sf_vaddr_valid (lv_bred_sf_vaddr_valid),
+    .lv_bred_sf_vaddr       (lv_bred_sf_vaddr),
+    .lv_bred_sf_asid_valid  (lv_bred_sf_asid_valid),
+    .lv_bred_sf_asid        (lv_bred_sf_asid),
+    .lv_ptw_req_valid       (lv_ptw_req_valid),
+    .lv_ptw_req_ready       (lv_ptw_req_ready),
+    .lv_ptw_req_vaddr       (lv_ptw_req_vaddr),
+    .lv_ptw_req_satp        (lv_ptw_req_satp),
+    .lv_ptw_req_priv        (lv_ptw_req_priv),
+    .lv_ptw_resp_valid      (lv_ptw_resp_valid),
+    .lv_ptw_resp_ppn        (lv_ptw_resp_ppn),
+    .lv_ptw_resp_level      (lv_ptw_resp_level),
+    .lv_ptw_resp_perm       (lv_ptw_resp_perm),
+    .lv_ptw_resp_pf         (lv_ptw_resp_pf),
+    .lv_ptw_resp_af         (lv_ptw_resp_af)
+);
+
+lv_align u_align (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_flush_all           (lv_flush_all),
+    .lv_ic_valid_f1         (lv_ic_valid_f1),
+    .lv_ic_ready_f1         (lv_ic_ready_f1),
+    .lv_ic_pc_f1            (lv_ic_pc_f1),
+    .lv_ic_idx_f1           (lv_ic_idx_f1),
+    .lv_ic_data_f1          (lv_ic_data_f1),
+    .lv_ic_flt_f1           (lv_ic_flt_f1),
+    .lv_ic_flt_hw_f1        (lv_ic_flt_hw_f1),
+    .lv_al_take_f1          (lv_al_take_f1),
+    .lv_al_idx_f1           (lv_al_idx_f1),
+    .lv_fbi_end_f1          (lv_fbi_end_f1),
+    .lv_fbi_taken_f1        (lv_fbi_taken_f1),
+    .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
+    .lv_fbi_target_f1       (lv_fbi_target_f1),
+    .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_pd_valid_f2         (lv_pd_valid_f2),
+    .lv_pd_idx_f2           (lv_pd_idx_f2),
+    .lv_pd_off_f2           (lv_pd_off_f2),
+    .lv_pd_rvc_f2           (lv_pd_rvc_f2),
+    .lv_pd_cfi_f2           (lv_pd_cfi_f2),
+    .lv_pd_target_f2        (lv_pd_target_f2),
+    .lv_ib_valid            (lv_ib_valid),
+    .lv_ib_ready            (lv_ib_ready),
+    .lv_ib_pc               (lv_ib_pc),
+    .lv_ib_insn             (lv_ib_insn),
+    .lv_ib_rvc              (lv_ib_rvc),
+    .lv_ib_ftq_idx          (lv_ib_ftq_idx),
+    .lv_ib_blk_end          (lv_ib_blk_end),
+    .lv_ib_pred_taken       (lv_ib_pred_taken),
+    .lv_ib_pred_target      (lv_ib_pred_target),
+    .lv_ib_br_slot          (lv_ib_br_slot),
+    .lv_ib_flt              (lv_ib_flt),
+    .lv_ib_tval             (lv_ib_tval)
+);
+
+lv_dec_ren u_dec_ren (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_flush_all           (lv_flush_all),
+    .lv_flush_be            (lv_flush_be),
+    .lv_flush_ckpt_valid    (lv_flush_ckpt_valid),
+    .lv_flush_ckpt          (lv_flush_ckpt),
+    .lv_ib_valid            (lv_ib_valid),
+    .lv_ib_ready            (lv_ib_ready),
+    .lv_ib_pc               (lv_ib_pc),
+    .lv_ib_insn             (lv_ib_insn),
+    .lv_ib_rvc              (lv_ib_rvc),
+    .lv_ib_ftq_idx          (lv_ib_ftq_idx),
+    .lv_ib_blk_end          (lv_ib_blk_end),
+    .lv_ib_pred_taken       (lv_ib_pred_taken),
+    .lv_ib_pred_target      (lv_ib_pred_target),
+    .lv_ib_br_slot          (lv_ib_br_slot),
+    .lv_ib_flt              (lv_ib_flt),
+    .lv_ib_tval             (lv_ib_tval),
+    .lv_r2_valid            (lv_r2_valid),
+    .lv_r2_ftq_idx          (lv_r2_ftq_idx),
+    .lv_r2_blk_end          (lv_r2_blk_end),
+    .lv_r2_tq_new           (lv_r2_tq_new),
+    .lv_r2_tq_idx           (lv_r2_tq_idx),
+    .lv_r2_ckpt_valid       (lv_r2_ckpt_valid),
+    .lv_r2_ckpt             (lv_r2_ckpt),
+    .lv_r2_pc               (lv_r2_pc),
+    .lv_r2_rvc              (lv_r2_rvc),
+    .lv_r2_cfi              (lv_r2_cfi),
+    .lv_r2_br_slot          (lv_r2_br_slot),
+    .lv_r2_pred_taken       (lv_r2_pred_taken),
+    .lv_tq_head             (lv_tq_head),
+    .lv_res_valid           (lv_res_valid),
+    .lv_res_ckpt            (lv_res_ckpt),
+    .lv_ret_valid           (lv_ret_valid),
+    .lv_ret_dst_valid       (lv_ret_dst_valid),
+    .lv_ret_dst_class       (lv_ret_dst_class),
+    .lv_ret_dst_lreg        (lv_ret_dst_lreg),
+    .lv_ret_dst_preg        (lv_ret_dst_preg),
+    .lv_ret_dst_old         (lv_ret_dst_old),
+    .lv_dis_valid           (lv_dis_valid),
+    .lv_dis_ready           (lv_dis_ready),
+    .lv_dis_slot_valid      (lv_dis_slot_valid),
+    .lv_dis_pc              (lv_dis_pc),
+    .lv_dis_insn            (lv_dis_insn),
+    .lv_dis_rvc             (lv_dis_rvc),
+    .lv_dis_fu              (lv_dis_fu),
+    .lv_dis_op              (lv_dis_op),
+    .lv_dis_imm             (lv_dis_imm),
+    .lv_dis_use_imm         (lv_dis_use_imm),
+    .lv_dis_src1_valid      (lv_dis_src1_valid),
+    .lv_dis_src1_class      (lv_dis_src1_class),
+    .lv_dis_src1_preg       (lv_dis_src1_preg),
+    .lv_dis_src2_valid      (lv_dis_src2_valid),
+    .lv_dis_src2_class      (lv_dis_src2_class),
+    .lv_dis_src2_preg       (lv_dis_src2_preg),
+    .lv_dis_src3_valid      (lv_dis_src3_valid),
+    .lv_dis_src3_class      (lv_dis_src3_class),
+    .lv_dis_src3_preg       (lv_dis_src3_preg),
+    .lv_dis_dst_valid       (lv_dis_dst_valid),
+    .lv_dis_dst_class       (lv_dis_dst_class),
+    .lv_dis_dst_lreg        (lv_dis_dst_lreg),
+    .lv_dis_dst_preg        (lv_dis_dst_preg),
+    .lv_dis_dst_old         (lv_dis_dst_old),
+    .lv_dis_cfi             (lv_dis_cfi),
+    .lv_dis_br_slot         (lv_dis_br_slot),
+    .lv_dis_pred_taken      (lv_dis_pred_taken),
+    .lv_dis_pred_target     (lv_dis_pred_target),
+    .lv_dis_ckpt_valid      (lv_dis_ckpt_valid),
+    .lv_dis_ckpt            (lv_dis_ckpt),
+    .lv_dis_tq_valid        (lv_dis_tq_valid),
+    .lv_dis_tq_idx          (lv_dis_tq_idx),
+    .lv_dis_blk_end         (lv_dis_blk_end),
+    .lv_dis_flt             (lv_dis_flt),
+    .lv_dis_tval            (lv_dis_tval),
+    .lv_dis_role            (lv_dis_role),
+    .lv_dis_gtag            (lv_dis_gtag),
+    .lv_dis_path            (lv_dis_path)
+);
+
+// =============================================================================
+// Region status and control registers
+// =============================================================================
+
+// No predication unit in this build, so no region ever opens
+assign lv_rgn_valid    = 1'b0;
+assign lv_rgn_gtag     = {LV_GTAG_W{1'b0}};
+assign lv_rgn_diverged = 1'b0;
+
+// No control register is implemented yet, every access answers with an error
+reg lv_csr_resp_valid_q;
+
+always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+        lv_csr_resp_valid_q <= 1'b0;
+    end else begin
+        lv_csr_resp_valid_q <= lv_csr_req_valid && lv_csr_req_ready;
+    end
+end
+
+assign lv_csr_req_ready  = rst_n && !lv_csr_resp_valid_q;
+assign lv_csr_resp_valid = lv_csr_resp_valid_q;
+assign lv_csr_resp_rdata = 64'd0;
+assign lv_csr_resp_err   = lv_csr_resp_valid_q;
+
+endmodule
