@@ -1,0 +1,218 @@
+=================================
+Livingston-FE Microarchitecture
+=================================
+
+.. sectnum::
+
+Pipeline
+========
+
+A decoupled predictor writes fetch blocks into the fetch target queue (FTQ). Fetch reads one block
+a cycle from the instruction cache, the aligner cuts the bytes into instructions, and decode and
+rename hand up to six micro-ops a cycle to the back end. The stage names below are used as signal
+suffixes.
+
+=====  ===================  ====================================================================
+Stage  Units                Work
+=====  ===================  ====================================================================
+p0     lv_ftq lv_btb lv_bpd  PC register, L0 BTB lookup and next-PC select, RAM addresses
+p1     lv_btb lv_bpd        Main BTB and bimodal read out. Quick override of p0
+p2     lv_bpd lv_btb        Final direction, indirect target, return stack. Final override of p1.
+                            History and return-stack update
+f0     lv_ftq lv_itlb       FTQ read or bypass from p0, ITLB lookup, cache RAM address
+       lv_icache
+f1     lv_icache            Tag compare, way select, 32 bytes out, miss handling
+f2     lv_align             Predecode, RVC expansion, straddle merge, predecode check, buffer write
+ib     lv_align             Group of up to six selected from the buffer (bypassed when empty)
+de     lv_dec               Decode, checkpoint allocation
+r1     lv_ren               RAT read, intra-group dependency check
+r2     lv_ren               Free-list pop, RAT write, checkpoint write, dispatch output register
+=====  ===================  ====================================================================
+
+Redirect latency is counted from a resolution or back-end redirect on its port in cycle 0. The
+winning target is written into the PC register at the end of cycle 0, so in cycle 1 the block is
+in p0 and, through the bypass, in f0. It is in f1 in cycle 2, f2 in 3, ib in 4, de in 5, r1 in 6
+and r2 in 7, and valid on the dispatch port in cycle 8. No stage may be added on this path.
+
+Fetch blocks
+============
+
+A fetch block starts at any halfword-aligned PC and covers up to 32 bytes (16 halfwords). It may
+cross a 64-byte line but never a 4 KiB page. Its fall-through length is 16 halfwords, or fewer
+when the page ends first. A predicted-taken branch ends it after the branch's last byte. An
+instruction belongs to the block in which its first halfword lies, so a 32-bit instruction in the
+last halfword of a fall-through block straddles into the next block, which then starts exactly 32
+bytes (or at the page boundary) after it.
+
+A block has two branch slots. A slot descriptor (``LV_SI_*`` in ``lv_params.vh``) holds a valid
+bit, the halfword offset of the branch from the block start, its control-flow type and a
+compressed flag. Slots are ordered by offset. The slot that ends the block is the first valid
+slot that is a jump, or a conditional branch predicted taken. The history shifts one bit for each
+conditional slot up to and including the ending slot (all conditional slots when the block falls
+through). A conditional branch without a slot is predicted not taken and shifts nothing.
+
+Predictor interface
+===================
+
+``lv_ftq`` owns the PC register and the FTQ. ``lv_btb`` and ``lv_bpd`` are tables that answer it.
+
+Pipeline protocol
+-----------------
+
+When ``lv_bp_valid_p0`` is high a block starts in p0 at ``lv_bp_pc_p0``. The p1 outputs of the
+tables describe the block that was in p0 in the previous cycle and the p2 outputs the block of two
+cycles before. p1 and p2 always advance, and the FTQ tracks which of them hold a live block. When
+either table raises its steal output, ``lv_bp_valid_p0`` must be low in that cycle, because the
+table writes a training update into its single-port RAM instead. A steal output never depends on
+``lv_bp_valid_p0`` in the same cycle.
+
+================  =========  ===============================================================
+Signal            Driver     Meaning
+================  =========  ===============================================================
+lv_l0_*_p0        lv_btb     L0 lookup of lv_bp_pc_p0, combinational. Slot descriptors, a
+                             taken flag for each slot and the target of the first taken slot
+lv_btb_*_p1       lv_btb     Main BTB hit, slot descriptors, one target for each slot, and
+                             opaque meta-data returned with training
+lv_bpd_taken_p1   lv_bpd     Bimodal direction for each slot
+lv_bpd_taken_p2   lv_bpd     Final direction for each slot
+lv_bpd_meta_p2    lv_bpd     Opaque meta-data returned with training
+lv_bpd_hist_p2    lv_bpd     Speculative history state before the p2 block (its checkpoint)
+lv_ras_top_p2     lv_btb     Top of the speculative return stack before this cycle's operation
+lv_ras_ckpt_p2    lv_btb     Return-stack checkpoint (pointer and top entry) before this cycle's
+                             operation
+lv_ind_*_p2       lv_btb     Indirect target for the p2 block, indexed with PC and the path
+                             history that was current when the block was in p0
+lv_bp_path_p0     lv_bpd     Current speculative path history
+================  =========  ===============================================================
+
+Speculative update
+------------------
+
+The global history, path history and return stack change only in p2, and only for the block that
+leaves p2 with its final prediction. A p1 override squashes the block in p0, and a p2 override
+squashes the blocks in p0 and p1. Those blocks have not reached p2, so an override never repairs
+history. In p2 the FTQ drives ``lv_hist_shift_p2`` (0 to 2 bits), ``lv_hist_bits_p2`` (bit 0 is
+the older), ``lv_hist_path_valid_p2`` and ``lv_hist_path_tgt_p2`` (the target of the ending jump
+or taken branch), and ``lv_ras_push_p2`` or ``lv_ras_pop_p2`` for a call or a return that ends
+the block. A call pushes the address of the instruction after it. A p2 block whose information
+has already been taken by the aligner keeps the p1 prediction, so fetch and history always agree.
+
+Repair
+------
+
+A repair restores the history to a checkpoint, shifts ``lv_hist_fix_shift`` bits and updates the
+path history with ``lv_hist_fix_path_tgt`` when ``lv_hist_fix_path_valid`` is high, all in one
+cycle. The return stack is repaired the same way from its checkpoint, followed by an optional
+push or pop. A repair takes priority over a p2 update in the same cycle, which is squashed.
+
+The FTQ repairs from one of two sources. For a predecode redirect it uses the block's own
+checkpoint in its FTQ entry. For a resolution it uses the branch snapshot table, whose entry for
+each checkpoint holds the block's checkpoint, the number of older conditional slots of the block
+that shifted (their bits are all zero), the return-stack checkpoint and the branch's PC and type.
+The shift then replays the older bits and appends the resolved direction of a conditional branch.
+A guard appends nothing.
+
+Committed copies
+----------------
+
+``lv_bpd`` keeps a committed copy of the global and path history, and ``lv_btb`` a committed
+copy of the whole return stack. The FTQ advances them from the retirement port in program order.
+A retiring conditional branch that is not on a false path and is not a guard shifts its direction
+into the committed history when it had a slot or was taken (a slotless branch that was taken was
+mispredicted and appended its bit on repair). Every taken jump or branch updates the committed
+path history with its target. A call pushes and a return pops the committed return stack. A
+back-end redirect copies the committed state into the speculative state (``lv_hist_cmt_restore``,
+``lv_ras_cmt_restore``).
+
+Training
+--------
+
+Tables are trained from the training queue at retirement in program order. Training uses the
+opaque meta-data captured at prediction and the outcomes from the retirement port. Each table
+accepts an update on a valid/ready handshake and holds it in a small write queue until a cycle in
+which p0 does not read, raising its steal output when the queue is full.
+
+Fetch interface
+===============
+
+The FTQ issues a fetch on ``lv_fetch_valid_f0``/``lv_fetch_ready_f0`` with the block start PC and
+its FTQ index. When the FTQ holds no unfetched entry, the block in p0 is sent to f0 in the same
+cycle. The cache owns the f0 multiplexer between fetches and prefetch probes (``lv_pf_*``, line
+addresses from the FTQ's prefetch pointer), and sends every lookup it starts to the ITLB with
+``lv_tlb_req_valid_f0``. The ITLB answers in f1 with ``lv_tlb_resp_valid_f1`` and keeps the
+answer until the next request. A demand lookup that misses in the ITLB waits in f1 for the walk.
+A prefetch lookup that misses is answered with ``lv_tlb_resp_miss_f1`` and is dropped.
+``lv_tlb_kill_f1`` tells the ITLB that the f1 lookup was flushed.
+
+The cache returns each fetch in order on ``lv_ic_valid_f1``/``lv_ic_ready_f1`` with 32 bytes in
+which byte *i* is the byte at block PC + *i*. A fault is returned with ``lv_ic_flt_f1`` and
+``lv_ic_flt_hw_f1``, the first halfword of the block affected by it (0 for an ITLB fault, the line
+boundary when only the second line failed on AXI). A demand miss holds the fetch in f1 until its
+line is installed, and later fetches wait behind it.
+
+Flush
+=====
+
+``lv_ftq`` arbitrates every redirect and drives the flush signals in the same cycle as the
+redirect, combinationally from the ports. Units act on them at the clock edge.
+
+===================  ===================================================================
+Signal               Effect
+===================  ===================================================================
+lv_flush_all         Every fetch, aligner, decode and rename stage and the instruction
+                     buffer are emptied. Asserted for back-end redirects, flushing
+                     resolutions and (later) decode-stage redirects
+lv_flush_be          Back-end redirect. Rename restores the retirement RAT and free-list
+                     heads, checkpoints and training-queue pointers are cleared
+lv_flush_ckpt_valid  Flushing resolution. Rename restores checkpoint lv_flush_ckpt
+lv_flush_mask        Partial flush for p1, p2 and predecode redirects. Every f0 or f1
+                     fetch whose FTQ index bit is set is dropped
+===================  ===================================================================
+
+Aligner interface
+=================
+
+When the cache's f1 block moves into f2 (``lv_al_take_f1``), the aligner registers the block
+information (``lv_fbi_*_f1``) that the FTQ presents combinationally for ``lv_al_idx_f1``,
+including a p1 override written in the same cycle. The information gives the predicted end in
+halfwords, whether the block ends in a predicted-taken slot, which slot, its target and both slot
+descriptors. Instructions that start at or after the end are dropped.
+
+The predecode check in f2 compares the block with its prediction. A direct jump that was not
+predicted, a direct jump or taken conditional branch predicted with a wrong target, or a
+predicted slot that is not the start of a control-flow instruction of that type, is reported on
+``lv_pd_*_f2``: the FTQ index, the halfword offset and length of the last instruction kept, its
+control-flow type (NONE when the block just continues) and the next fetch PC. The aligner keeps
+the block up to that instruction, and the FTQ rewrites the entry, squashes younger entries and
+fetches, and repairs history and return stack from the entry's checkpoint. Fetch stops after a
+block with a fault until the next flush.
+
+The instruction buffer hands decode up to six instructions a cycle in ``lv_ib_*`` slots,
+contiguous from slot 0. A group holds at most one conditional branch or JALR, so that a second
+one starts the next group. Decode takes the whole group when ``lv_ib_ready`` is high. Each slot
+carries its PC, the expanded instruction word, the compressed flag, the FTQ index, whether it is
+the last instruction of its block, the predicted direction and target, its branch slot, and any
+fault with its tval.
+
+Rename and the FTQ
+==================
+
+In r2, every micro-op that transfers on the dispatch port is reported to the FTQ on ``lv_r2_*``.
+A set ``lv_r2_blk_end`` releases the FTQ entry. ``lv_r2_tq_new`` marks the first micro-op of a
+block that was given a training-queue entry, and the FTQ copies the block's prediction data into
+that entry. ``lv_r2_ckpt_valid`` writes the branch snapshot table entry ``lv_r2_ckpt``.
+
+Rename owns the training-queue tail and assigns one entry to each block, in program order, while
+the queue has room (``lv_tq_head`` from the FTQ, with a wrap bit). A block that finds the queue
+full is not trained. The tail is saved in every checkpoint and restored with it. A back-end
+redirect clears both pointers. The FTQ releases an entry when a micro-op with ``lv_ret_blk_end``
+of that entry retires, after training the tables from it.
+
+Checkpoints
+===========
+
+Decode allocates checkpoint indices in de from a pool of 16, so that predication marking can know
+a guard's index. A group with a checkpointed micro-op waits in de when the pool is empty. Rename
+writes the RAT copy, the free-list heads and the training-queue tail in r2. A resolution releases
+its index. A flushing resolution restores its checkpoint and also releases every younger one. A
+back-end redirect releases all of them.
