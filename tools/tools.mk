@@ -12,3 +12,4 @@ SIM_TOP       = --top
 ELAB         ?= gatesyn lint
 ELAB_FLAGS   ?= --rules chip --no-latches
 SYNTH        ?= gatesyn
+ELAB_TRUSTED ?= --ours
