@@ -1,0 +1,153 @@
+// =============================================================================
+// lv_btb_ras.v : speculative and committed return stacks
+// =============================================================================
+
+module lv_btb_ras (
+    clk,
+    rst_n,
+    lv_ras_top_p2,
+    lv_ras_push_p2,
+    lv_ras_pop_p2,
+    lv_ras_addr_p2,
+    lv_ras_ckpt_p2,
+    lv_ras_fix_valid,
+    lv_ras_fix_ckpt,
+    lv_ras_fix_push,
+    lv_ras_fix_pop,
+    lv_ras_fix_addr,
+    lv_ras_cmt_restore,
+    lv_ras_cmt_valid,
+    lv_ras_cmt_push,
+    lv_ras_cmt_addr
+);
+
+  // Shared constants, of which each unit uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Checkpoint fields: pointer above top entry
+  localparam CKPT_TOP_LO = 0;
+  localparam CKPT_PTR_LO = LV_VA_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire [LV_VA_W-1:0] lv_ras_top_p2;
+  input wire lv_ras_push_p2;
+  input wire lv_ras_pop_p2;
+  input wire [LV_VA_W-1:0] lv_ras_addr_p2;
+  output wire [LV_RAS_CKPT_W-1:0] lv_ras_ckpt_p2;
+
+  input wire lv_ras_fix_valid;
+  input wire [LV_RAS_CKPT_W-1:0] lv_ras_fix_ckpt;
+  input wire lv_ras_fix_push;
+  input wire lv_ras_fix_pop;
+  input wire [LV_VA_W-1:0] lv_ras_fix_addr;
+
+  input wire lv_ras_cmt_restore;
+  input wire [LV_RET_N-1:0] lv_ras_cmt_valid;
+  input wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  input wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
+
+  // ===========================================================================
+  // Committed stack
+  // ===========================================================================
+
+  reg [LV_RAS_PTR_W-1:0] lv_cmt_ptr_q;
+  reg [LV_VA_W-1:0] lv_cmt_q[0:LV_RAS_N-1];
+  reg [LV_RAS_PTR_W-1:0] lv_cmt_ptr_next;
+  reg [LV_VA_W-1:0] lv_cmt_next[0:LV_RAS_N-1];
+  reg [LV_RAS_PTR_W-1:0] lv_cmt_step_ptr;
+  integer i;
+  integer e;
+
+  // Retirement operations apply in slot order, so a later push to the same
+  // entry overwrites an earlier one.
+  always @(*) begin
+    for (e = 0; e < LV_RAS_N; e = e + 1) begin
+      lv_cmt_next[e] = lv_cmt_q[e];
+    end
+
+    lv_cmt_step_ptr = lv_cmt_ptr_q;
+    for (i = 0; i < LV_RET_N; i = i + 1) begin
+      if (lv_ras_cmt_valid[i]) begin
+        if (lv_ras_cmt_push[i]) begin
+          lv_cmt_step_ptr = lv_cmt_step_ptr + 1'b1;
+          lv_cmt_next[lv_cmt_step_ptr] = lv_ras_cmt_addr[i*LV_VA_W+:LV_VA_W];
+        end else begin
+          lv_cmt_step_ptr = lv_cmt_step_ptr - 1'b1;
+        end
+      end
+    end
+    lv_cmt_ptr_next = lv_cmt_step_ptr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_cmt_ptr_q <= {LV_RAS_PTR_W{1'b0}};
+      for (e = 0; e < LV_RAS_N; e = e + 1) begin
+        lv_cmt_q[e] <= {LV_VA_W{1'b0}};
+      end
+    end else begin
+      lv_cmt_ptr_q <= lv_cmt_ptr_next;
+      for (e = 0; e < LV_RAS_N; e = e + 1) begin
+        lv_cmt_q[e] <= lv_cmt_next[e];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Speculative stack
+  // ===========================================================================
+
+  reg [LV_RAS_PTR_W-1:0] lv_spec_ptr_q;
+  reg [LV_VA_W-1:0] lv_spec_q[0:LV_RAS_N-1];
+  wire [LV_RAS_PTR_W-1:0] lv_fix_ptr;
+  wire [LV_RAS_PTR_W-1:0] lv_base_ptr;
+  wire lv_op_push;
+  wire lv_op_pop;
+  wire [LV_VA_W-1:0] lv_op_addr;
+  wire [LV_RAS_PTR_W-1:0] lv_push_ptr;
+
+  assign lv_ras_top_p2 = lv_spec_q[lv_spec_ptr_q];
+  assign lv_ras_ckpt_p2 = {lv_spec_ptr_q, lv_ras_top_p2};
+
+  // A repair restores the checkpoint, then applies its own operation in
+  // place of the p2 one
+  assign lv_fix_ptr = lv_ras_fix_ckpt[CKPT_PTR_LO+:LV_RAS_PTR_W];
+  assign lv_base_ptr = lv_ras_fix_valid ? lv_fix_ptr : lv_spec_ptr_q;
+  assign lv_op_push = lv_ras_fix_valid ? lv_ras_fix_push : lv_ras_push_p2;
+  assign lv_op_pop = lv_ras_fix_valid ? lv_ras_fix_pop : lv_ras_pop_p2;
+  assign lv_op_addr = lv_ras_fix_valid ? lv_ras_fix_addr : lv_ras_addr_p2;
+  assign lv_push_ptr = lv_base_ptr + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_spec_ptr_q <= {LV_RAS_PTR_W{1'b0}};
+      for (e = 0; e < LV_RAS_N; e = e + 1) begin
+        lv_spec_q[e] <= {LV_VA_W{1'b0}};
+      end
+    end else if (lv_ras_cmt_restore) begin
+      lv_spec_ptr_q <= lv_cmt_ptr_next;
+      for (e = 0; e < LV_RAS_N; e = e + 1) begin
+        lv_spec_q[e] <= lv_cmt_next[e];
+      end
+    end else begin
+      if (lv_ras_fix_valid) begin
+        lv_spec_q[lv_fix_ptr] <= lv_ras_fix_ckpt[CKPT_TOP_LO+:LV_VA_W];
+      end
+
+      if (lv_op_push) begin
+        lv_spec_q[lv_push_ptr] <= lv_op_addr;
+        lv_spec_ptr_q <= lv_push_ptr;
+      end else if (lv_op_pop) begin
+        lv_spec_ptr_q <= lv_base_ptr - 1'b1;
+      end else begin
+        lv_spec_ptr_q <= lv_base_ptr;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+// =============================================================================
+// waivers.vlt : lint waivers, each with its reason
+// =============================================================================
+`verilator_config
+
+// The shared include files define every constant of the block, and each
+// module uses only some of them.
+lint_off -rule UNUSEDPARAM -file "*/include/lv_*.vh"
