@@ -1,0 +1,333 @@
+=============================
+Livingston-FE Test Programs
+=============================
+
+.. sectnum::
+
+Program set
+===========
+
+The top-level testbench runs RV64GC programs on the block and compares its retire stream with
+Spike's commit log. The programs are hand-written directed tests and target kernels in
+``dv/tests/cases/``, and random programs written by ``dv/gen/lv_rvgen.py`` on fixed seeds. Each
+program is linked at 0x80000000 with a common boot file, runs in M mode after reset, and ends by
+a store to the ``tohost`` symbol. ``make progs`` builds every program into ``build/progs/`` and
+runs it under Spike, and a program whose Spike run does not end with ``tohost`` = 1 fails the
+target.
+
+The make variables below are read by the top-level runner.
+
+==================  ========================================================================
+Variable            Meaning
+==================  ========================================================================
+DIRECTED_TESTS      Directed programs (categories isa, fetch, flow, trap and vm)
+SYNC_TESTS          Programs whose interrupts arrive at Spike's batch ends (category sync)
+KERNEL_TESTS        Target kernels
+RANDOM_SEEDS        Seeds of the random programs, 1 to RANDOM_COUNT (default 20)
+RANDOM_TESTS        Random program names, ``rand_<seed>``
+PROG_TESTS          Every program name
+SPIKE_DIR           Spike package folder holding ``bin/spike`` and ``lib/``
+PROGS_DIR           Output folder, default ``build/progs``
+==================  ========================================================================
+
+Each program gives ``<name>.elf``, ``<name>.dump`` (disassembly) and ``<name>.spike.log``.
+``make progs-list`` prints every program with its category.
+
+Running a program
+=================
+
+Spike runs as ``spike --isa=rv64gc --pmpregions=0 -m0x80000000:0x10000000 --log-commits``
+with the commit log on standard error. Its boot ROM at 0x1000 commits five instructions before
+the entry at 0x80000000, and the testbench skips them. The boot file clears every integer and
+FP register, so the state at the entry does not depend on the boot ROM.
+
+Spike checks ``tohost`` only at the end of each batch of 5,000 instructions, so its log goes on
+past the ``tohost`` store with the final self-loop. The comparison ends at the first store to
+``tohost``.
+
+Memory map
+----------
+
+The testbench back end and Spike see the same map.
+
+=========================  ===================================================================
+Range                      Use
+=========================  ===================================================================
+0x80000000 - 0x803FFFFF    Program image, stack and trap stack
+0x80400000 - 0x807FFFFF    Code copied by translated tests (2 MiB aligned)
+0x80800000 - 0x809FFFFF    Page tables built by translated tests
+0x80C00000                 Stack pointer handed to S- and U-mode runs
+0x8F000000 - 0x8FFFFFFF    Slow range. Every load here is served by the testbench back end
+                           with its long latency. Programs write this range before reading it
+0x02000000                 CLINT msip
+0x02004000                 CLINT mtimecmp
+0x0200BFF8                 CLINT mtime, never read by a program
+0x40000000                 Not memory, used for access faults
+=========================  ===================================================================
+
+Every address outside RAM and the CLINT is not memory. The testbench L2 answers a fill there
+with an AXI error, and Spike raises an access fault. No program fetches from the boot ROM, the
+CLINT or Spike's other devices, because the two models differ there.
+
+Exit codes
+----------
+
+The boot file writes ``(code << 1) | 1`` to ``tohost``, so Spike exits with the code.
+
+===========  ==============================================================================
+Code         Meaning
+===========  ==============================================================================
+0            Pass (``tohost`` = 1)
+1 - 125      Failing case number within the program (``gp`` for assembly, the return value
+             of ``test_main`` for C)
+0x7E         Page-table pool exhausted
+0x7F         Failure with no case number
+0x80 + n     Unexpected trap with cause n
+===========  ==============================================================================
+
+Determinism rules
+-----------------
+
+Spike and the testbench back end must agree on every retired value, so the programs obey these
+rules:
+
+* No cycle, time or instret counter is read, and neither is mtime.
+* Interrupts are raised with MIE or the enable bit clear and are enabled by a CSR write, so they
+  are taken right after that write. Spike looks for interrupts only after a CSR access, a trap or
+  a batch end. The sync programs are the one exception (see the trap table).
+* A timer interrupt is raised by writing 0 to mtimecmp and cleared by writing all ones.
+* Every LR/SC sequence follows an ECALL, because Spike drops the reservation at each batch end
+  and a trap starts a new batch.
+* Self-modifying code is always followed by FENCE.I, and page-table changes by SFENCE.VMA.
+* Memory that is read is written first, except the loaded ELF image.
+
+Requirements
+============
+
+The requirement labels below are used in the tables that follow. They refer to the customer's
+requirements, sections Requirements, Targets and Corner cases, and to the design review.
+
+=====  ========================================================================================
+Label  Requirement
+=====  ========================================================================================
+R1     Every retired PC and destination value matches Spike
+R2     Zero bubbles on an L0 BTB hit, one on a main BTB hit, redirect within 9 cycles at any
+       FTQ occupancy
+R3     At least 4.5 micro-ops per cycle on the bandwidth loop
+R4     Predication benefit and throttle protection
+C1     Compressed jumper or branch at a fetch-block boundary
+C2     Backward-going candidate closing a loop
+C4     Instruction page fault on the false path, which must not trap
+C5     Interrupt taken inside a predicated region
+DR-n   Design review row n
+=====  ========================================================================================
+
+Directed tests
+==============
+
+The directed programs are self-checking. A program passes when it ends with ``tohost`` = 1
+under Spike and, on the block, when its retire stream matches Spike's log up to that store.
+
+ISA classes
+-----------
+
+The table lists the instruction-class programs.
+
+=============  =======================================================================  ======
+Program        Covers                                                                   Label
+=============  =======================================================================  ======
+isa_alu        RV64I arithmetic, logic, shifts, word forms, LUI, AUIPC, writes to x0,   R1
+               a dependent chain through 25 registers
+isa_muldiv     Every M instruction, division by zero, signed overflow, word forms       R1
+isa_amo        Every AMO in both widths with ordering bits, LR/SC loops, SC without a   R1
+               reservation, compare-and-swap
+isa_ldst       Loads and stores of every size and sign, compressed and stack forms,     R1
+               partial overlap, pointer chase
+isa_csr        CSR register and immediate forms, misa, mtvec, fcsr, frm and fflags      R1
+isa_fp_s       F arithmetic in all five rounding modes, ties, overflow, invalid, sqrt,  R1
+               fused forms, sign injection, fmin and fmax with NaN and signed zero,
+               compares, fclass of all ten classes, conversions, NaN boxing
+isa_fp_d       As isa_fp_s for D, plus narrowing, dynamic rounding from frm and the     R1
+               illegal reserved rounding modes
+rvc_mix        Every RV64C instruction, mixed with 32-bit code across several blocks    R1, R3
+=============  =======================================================================  ======
+
+The FP expected values were computed by an exact rational model of IEEE 754 rounding.
+
+Fetch and control flow
+----------------------
+
+The table lists the programs aimed at the fetch path and the predictors.
+
+==============  =====================================================================  ==========
+Program         Covers                                                                 Label
+==============  =====================================================================  ==========
+straddle_m      32-bit instructions across a 32-byte block end, a line end inside a    R1, DR-9
+                block, a block and line end together, a page end, a block cut short
+                by a page end, runs at odd halfwords, branch and indirect targets
+                that straddle a line or page end, a straddling jump and a straddling
+                loop branch
+block_edge      Compressed jumper and compressed branch on the last halfword of a      C1
+                block, two slots in one block, a compressed jump to the next block,
+                loop exit on the last halfword of a page, random directions
+branch_loops    Every branch condition both ways, counted, triangular and three-deep   R1, C2
+                nests, if-else hammocks, early exit, a data-dependent do-while
+call_deep       Linear recursion 100 deep, depths 30 to 41 in turn, mutual recursion,  R1, DR-4
+                tree recursion, Ackermann, return-stack overflow and repair
+indirect_calls  Function-pointer calls on random and cyclic targets, a dense switch    R1, DR-4
+                jump table, indirect tail calls
+==============  =====================================================================  ==========
+
+Traps, interrupts and fences
+----------------------------
+
+The table lists the programs that leave the ordinary flow.
+
+==============  =====================================================================  ==========
+Program         Covers                                                                 Label
+==============  =====================================================================  ==========
+trap_basic      ECALL from M, S and U, EBREAK and C.EBREAK, illegal encodings with     R1
+                tval, CSR write to a read-only register, misaligned load, store and
+                AMO, load and store access faults, MRET to S and U, SRET to U,
+                privileged instructions in U mode
+trap_deleg      medeleg to S mode, S handler with SRET, delegation ignored in M mode,  R1
+                an undelegated trap from U mode
+fetch_fault     Fetch access fault outside memory, with bits 63:56 set, after a        R1
+                compressed instruction at the end of memory, and for a 32-bit
+                instruction straddling the end of memory (tval is the end of memory)
+fence_i         New code, patched code that has run, new code on every loop pass,      R1
+                the upper half of a straddling instruction patched alone, 16-bit
+                code over 32-bit code
+intr_soft       msip interrupts at two places in a loop with the saved PC checked,     R1
+                inside a nested loop with calls, delegated SSIP taken on MRET to S,
+                on a CSR write in S and on SRET to U
+intr_timer      Timer interrupts in a loop with the saved PC checked, a pending timer  R1
+                held by MIE
+intr_region     Six msip interrupts raised with MIE set and no CSR access after, so    R1, C5
+                they land inside hammock loops, some inside bodies
+==============  =====================================================================  ==========
+
+The program intr_region is in the sync category. Spike takes its interrupts at the end of its
+own batch of 5,000 instructions (counted from the boot ROM, and restarted by every trap), so the
+testbench back end must sample interrupts at the same batch ends. Every other program takes its
+interrupts right after a CSR write.
+
+Translation
+-----------
+
+The translated programs build their own tables, enter S or U mode, and return to M mode on the
+first trap.
+
+==============  =====================================================================  ==========
+Program         Covers                                                                 Label
+==============  =====================================================================  ==========
+vm_sv39         Sv39 fetch through 1 GiB, 2 MiB and 4 KiB pages, a straddle across     R1
+                two 4 KiB pages in swapped frames, U mode, the upper half of the
+                address space
+vm_sv48         As vm_sv39 under Sv48, plus a 512 GiB page for S and U mode            R1
+vm_asid         Two ASIDs on one VA without a fence, SFENCE.VMA by address and ASID,   R1
+                by ASID, by address, a global page, a PTE rewritten and fenced from
+                S mode, a satp write from S mode
+vm_fetch_fault  Page faults for X clear, V clear, no table, U set or clear against     R1, C4
+                the mode, A clear, a misaligned superpage, a non-canonical address,
+                a straddle whose second page is missing (tval is that page), an
+                access fault through translation, and a loop at a page end whose next
+                page is missing, which must not trap
+==============  =====================================================================  ==========
+
+Target kernels
+==============
+
+The kernels are long enough to measure, and the testbench reports their cycles and micro-ops.
+Their pass criterion on the block is the Spike comparison plus the target in the last column.
+
+==================  ================================================================  =========================
+Program             Work                                                              Measured against
+==================  ================================================================  =========================
+kern_bw16           400 passes of 16 blocks, eight instructions each ending in a      R3, 4.5 micro-ops a cycle
+                    taken branch (jumps and always-taken branches, both lengths),
+                    heads at mixed halfword offsets. 51,300 micro-ops
+kern_bw17           The same loop with 17 blocks, 376 passes                          R3, reported only (DR-11)
+kern_redirect       1,000 passes of three xorshift branches. Taken targets straddle   R2, 9 cycles (DR-9)
+                    a page, a line and a block end, two fall-throughs straddle a
+                    line and a page end
+kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a short-  R2, 9 cycles (DR-1)
+                    block loop with a random branch, so the ROB and FTQ fill while
+                    mispredicts resolve
+kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
+                    passes), one add and one jump per block
+kern_hammock        1,024 random words, each with an if-then (6), an if-else (12 and  R4, benefit
+                    4), an out-of-line taken path (5 and 4) and a backward branch
+                    repeating a 4-instruction body
+kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
+                    picks the next pointer
+==================  ================================================================  =========================
+
+Random programs
+===============
+
+``dv/gen/lv_rvgen.py --seed N --output FILE`` writes one assembly program. The same seed always
+gives the same program, and seeds 1 to 200 have been seen to pass under Spike. Each program
+holds an outer counted loop over 10 to 18 random segments and three levels of functions. The
+segments are:
+
+* convergent hammocks (if-then, if-else with a 16- or 32-bit jumper, and out-of-line taken
+  paths that jump back), with bodies of 1 to 12 instructions and nested hammocks, on random
+  data;
+* inner counted loops and data-dependent backward branches bounded by a counter;
+* direct calls, calls through a table, and recursion to a random depth up to 40;
+* jumps through a four-entry table;
+* 32-bit instructions placed across a 32-byte block or a 64-byte line end, and in half of the
+  programs across a page end.
+
+Instructions are RV64IM, RV64C and a few D operations, about a third of them compressed. Loads
+read a 2 KiB random table and stores write a 2 KiB scratch area behind it. Every loop counter
+sits in a register that random instructions never write, so every program ends.
+
+Cover points
+============
+
+The testbench collects the cover points below from its retire stream and its observation of the
+ports. Each point lists the programs that are expected to hit it.
+
+=====  ==========================================================  ==============================
+Point  Event                                                       Programs
+=====  ==========================================================  ==============================
+CP1    32-bit instruction across a 32-byte boundary                straddle_m, kern_redirect,
+                                                                   random
+CP2    32-bit instruction across a 64-byte line                    straddle_m, kern_redirect,
+                                                                   random
+CP3    32-bit instruction across a 4 KiB page, M mode              straddle_m, random
+CP4    32-bit instruction across a 4 KiB page, translated          vm_sv39, vm_sv48
+CP5    Redirect target is a straddling instruction                 straddle_m, kern_redirect
+CP6    Compressed branch or jump on the last halfword of a block   block_edge
+CP7    Taken branch every eight instructions, 16 and 17 per loop   kern_bw16, kern_bw17
+CP8    Return-stack overflow (depth above 32)                      call_deep, random
+CP9    Mispredicted indirect call or jump                          indirect_calls, random
+CP10   Flushing resolution with the FTQ full                       kern_redirect_ftq
+CP11   Each exception cause 0 to 15 that RV64GC can raise          trap_basic, trap_deleg,
+                                                                   fetch_fault, vm_fetch_fault
+CP12   Back-end redirect of each kind (trap, xRET, FENCE.I,        trap_basic, fence_i, vm_asid
+       SFENCE.VMA, satp)
+CP13   SFENCE.VMA with and without address and ASID                vm_asid
+CP14   ITLB leaf at each level 0 to 3                              vm_sv39, vm_sv48
+CP15   Fetch in each privilege mode                                trap_basic, vm_sv39
+CP16   Instruction page fault on a path that is not retired        vm_fetch_fault
+CP17   Machine software, machine timer and supervisor software     intr_soft, intr_timer
+       interrupt
+CP18   Hammock of each convergence type with random direction      kern_hammock, random
+CP19   Backward data-dependent branch                              kern_hammock, branch_loops,
+                                                                   random
+CP20   FP operation in each rounding mode                          isa_fp_s, isa_fp_d
+CP21   Interrupt taken between a guard and its reconvergence       intr_region
+       point
+=====  ==========================================================  ==============================
+
+Not covered
+===========
+
+Interrupts arrive only after a CSR write or, in the sync programs, at Spike's batch ends, so the
+place inside a predicated region where C5 is hit follows from Spike's batch length and is not
+chosen by the program. A divergence flush with a younger predicated instance in flight (the
+third corner case), reset under traffic and AXI or walker errors are stimulus of the testbench,
+not of these programs.

@@ -1,0 +1,119 @@
+# =============================================================================
+# progs.mk : test program build and Spike reference logs
+# =============================================================================
+
+PROGS_DIR   ?= build/progs
+CASES_DIR   := dv/tests/cases
+COMMON_DIR  := $(CASES_DIR)/common
+GEN_SCRIPT  := dv/gen/lv_rvgen.py
+PYTHON      ?= python3
+
+RV_CC       ?= riscv64-unknown-elf-gcc
+RV_OBJDUMP  ?= riscv64-unknown-elf-objdump
+RV_ARCH     := -march=rv64gc -mabi=lp64d -mcmodel=medany
+RV_CFLAGS   := $(RV_ARCH) -mno-relax -O2 -fno-builtin -ffreestanding -I$(COMMON_DIR)
+RV_LDFLAGS  := -nostdlib -nostartfiles -static -T $(COMMON_DIR)/link.ld \
+               -Wl,--no-warn-rwx-segments
+BOOT_SRC    := $(COMMON_DIR)/boot.S
+BOOT_DEPS   := $(wildcard $(COMMON_DIR)/*)
+
+SPIKE_DIR   ?= build/venv/lib/python3.11/site-packages/riscv/data
+SPIKE       := $(SPIKE_DIR)/bin/spike
+SPIKE_ARGS  := --isa=rv64gc --pmpregions=0 -m0x80000000:0x10000000 --log-commits
+SPIKE_LIMIT ?= 120
+
+# =============================================================================
+# Program lists
+# =============================================================================
+
+# Directed programs by category
+ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
+                  rvc_mix
+FETCH_TESTS    := straddle_m block_edge
+FLOW_TESTS     := branch_loops call_deep indirect_calls
+TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
+VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault
+DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS)
+
+# Programs whose interrupts arrive at Spike's batch ends, not at a CSR write
+SYNC_TESTS     := intr_region
+
+# Target kernels
+KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
+                  kern_hammock kern_throttle
+
+# Random programs on fixed seeds
+RANDOM_COUNT   ?= 20
+RANDOM_SEEDS   := $(shell seq 1 $(RANDOM_COUNT))
+RANDOM_TESTS   := $(addprefix rand_,$(RANDOM_SEEDS))
+
+PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS)
+PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
+PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
+
+# Category of a program, for the runner
+prog_category = $(strip \
+    $(if $(filter $(1),$(ISA_TESTS)),isa) \
+    $(if $(filter $(1),$(FETCH_TESTS)),fetch) \
+    $(if $(filter $(1),$(FLOW_TESTS)),flow) \
+    $(if $(filter $(1),$(TRAP_TESTS)),trap) \
+    $(if $(filter $(1),$(VM_TESTS)),vm) \
+    $(if $(filter $(1),$(SYNC_TESTS)),sync) \
+    $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
+    $(if $(filter $(1),$(RANDOM_TESTS)),random))
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+.PHONY: progs progs-elf progs-list progs-clean
+
+progs: $(PROG_LOGS)
+
+progs-elf: $(PROG_ELFS)
+
+progs-list:
+	@$(foreach t,$(PROG_TESTS),echo "$(t) $(call prog_category,$(t))";)
+
+progs-clean:
+	rm -rf $(PROGS_DIR)
+
+# =============================================================================
+# Build rules
+# =============================================================================
+
+.SECONDARY:
+
+$(PROGS_DIR)/gen/rand_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --output $@
+
+$(PROGS_DIR)/rand_%.elf: $(PROGS_DIR)/gen/rand_%.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+$(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+$(PROGS_DIR)/%.elf: $(CASES_DIR)/%.c $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+# The log is kept only when the program ends with tohost = 1. The commit log
+# runs on past the tohost store to the end of Spike's own step batch, so the
+# comparison stops at that store.
+$(PROGS_DIR)/%.spike.log: $(PROGS_DIR)/%.elf
+	@test -x $(SPIKE) || { echo "spike not found at $(SPIKE)"; exit 1; }
+	@LD_LIBRARY_PATH=$(SPIKE_DIR)/lib timeout $(SPIKE_LIMIT) \
+	    $(SPIKE) $(SPIKE_ARGS) $< 2> $@.tmp > /dev/null; \
+	status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	    echo "FAIL $* under spike, exit status $$status"; \
+	    rm -f $@.tmp; exit 1; \
+	fi
+	@mv $@.tmp $@
+	@echo "PASS $* under spike"
