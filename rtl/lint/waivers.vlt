@@ -5,4 +5,4 @@
 
 // The shared include files define every constant of the block, and each
 // module uses only some of them.
-lint_off -rule UNUSEDPARAM -file "*/include/lv_*.vh"
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'LV_*"

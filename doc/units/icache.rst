@@ -1,0 +1,235 @@
+==================
+Instruction Cache
+==================
+
+.. sectnum::
+
+Organisation
+============
+
+``lv_icache`` is a 64 KiB, eight-way set-associative cache with 64-byte lines and 128 sets. It
+is indexed with VA[12:6] and tagged with PA[55:12], so a lookup reads the arrays in f0 while the
+ITLB translates, and compares tags in f1. Sets are split into an even bank and an odd bank by
+VA[6]. Within a bank, each way keeps the lower and the upper 32 bytes of its lines in separate
+single-port RAMs. A 32-byte block needs at most two 32-byte chunks, and these always lie in
+different RAMs, so any block, including one that crosses into the next line, is read in one
+access.
+
+The arrays are listed below. All RAMs are instantiated through ``lv_ram_sp``.
+
+=============  ================================  ===========  ===========================
+Array          Organisation                      Count        Implementation
+=============  ================================  ===========  ===========================
+Data           64 rows x 256 bits                32           fakeram7_64x256 macros
+Tags           64 rows x 44 bits                 16           Flops (2,816 bits each)
+Valid bits     128 sets x 8 ways                 1            Flops, reset and FENCE.I clear
+Replacement    128 sets x 7 bits (tree PLRU)     1            Flops, reset to zero
+Fill buffers   8 x (512 data bits, tag, set)     1            Flops
+=============  ================================  ===========  ===========================
+
+The data and tag arrays are counted per bank and way, and the data arrays also per half line.
+The contents of data and tag arrays are never reset. A tag or data row is used only when its
+valid bit is set, and valid bits are only set by an install that writes tag and data in the
+same cycle.
+
+Ports
+=====
+
+The ports are those connected in ``lv_fe_top``. Widths are given by ``lv_params.vh``.
+
+======================  ===  =====  ========================================================
+Port                    Dir  Width  Description
+======================  ===  =====  ========================================================
+lv_fetch_valid_f0       in   1      Fetch request from the FTQ
+lv_fetch_ready_f0       out  1      Fetch accepted in this cycle
+lv_fetch_pc_f0          in   64     Block start PC, halfword aligned
+lv_fetch_idx_f0         in   6      FTQ index of the block
+lv_pf_valid             in   1      Prefetch probe request
+lv_pf_ready             out  1      Probe accepted in this cycle
+lv_pf_vaddr             in   64     Virtual line address of the probe (bits 5:0 ignored)
+lv_flush_all            in   1      Drop every fetch in f0 and f1
+lv_flush_mask           in   48     Drop the f0 and f1 fetches whose FTQ index bit is set
+lv_fencei               in   1      Invalidate the whole cache
+lv_tlb_req_valid_f0     out  1      Lookup sent to the ITLB
+lv_tlb_req_vaddr_f0     out  64     Address of the lookup
+lv_tlb_req_pf_f0        out  1      The lookup is a probe
+lv_tlb_kill_f1          out  1      The lookup the ITLB holds in f1 is no longer wanted
+lv_tlb_resp_valid_f1    in   1      ITLB answer valid
+lv_tlb_resp_ppn_f1      in   44     Physical page number
+lv_tlb_resp_flt_f1      in   2      Fault of the lookup (``LV_FLT_*``)
+lv_tlb_resp_miss_f1     in   1      Probe missed in the ITLB
+lv_ic_valid_f1          out  1      Block offered to the aligner
+lv_ic_ready_f1          in   1      Aligner takes the block
+lv_ic_pc_f1             out  64     Block start PC
+lv_ic_idx_f1            out  6      FTQ index
+lv_ic_data_f1           out  256    Byte *i* is the byte at PC + *i*
+lv_ic_flt_f1            out  2      Fault of the block (``LV_FLT_*``)
+lv_ic_flt_hw_f1         out  4      First halfword to which the fault applies
+lv_axi_*                i/o  var.   AXI4 read master, as in the interface specification
+======================  ===  =====  ========================================================
+
+Fetch pipeline
+==============
+
+Every cycle the f0 slot goes to at most one of four users. The table gives them in priority
+order.
+
+========  ============================================================  ======================
+Priority  User                                                          Arrays
+========  ============================================================  ======================
+1         Install of a completed fill                                   Write data, tag, valid
+2         Replay of the fetch at the head of f1                         Read data and tags
+3         Demand fetch (``lv_fetch_valid_f0``)                          Read data and tags
+4         Prefetch probe (``lv_pf_valid``)                              Read tags
+========  ============================================================  ======================
+
+A fetch is accepted (``lv_fetch_ready_f0`` high) when no install or replay takes the slot, the
+second f1 entry is empty, and the head of f1 does not wait for an ITLB answer. A probe is
+accepted under the same conditions when no fetch is requested and f1 holds no demand fetch.
+Both ready outputs are low while ``rst_n`` is low and in the first cycle after it rises. Every
+accepted fetch or probe, and nothing else, is sent to the ITLB in the same cycle. A replay is
+never sent to the ITLB, because the answer is kept in f1.
+
+f1 has three places: the head, a second entry and an output register. The head is looked up in
+the cycle after its own array read. In that cycle the cache compares the tags of the line that
+holds the PC and, when the block runs into the next line of the same page, of that line too.
+When the ITLB has answered and every needed line hits, the block is delivered. It is offered
+to the aligner at once, or, when the aligner is not ready, moved into the output register,
+which offers it from the next cycle. A block that has been offered stays offered, unchanged,
+until the aligner takes it or a flush drops it. A fetch accepted while the head misses, or
+while the head cannot deliver because the output register is full, waits in the second entry
+and reads the arrays again when it becomes the head.
+
+With every lookup hitting and the aligner always ready, one block is delivered per cycle, in
+the cycle after the fetch was accepted. Blocks are always delivered in the order the fetches
+were accepted.
+
+Misses and fill buffers
+=======================
+
+A line that misses is looked up among the fill buffers by its physical tag and its set. If a
+live buffer (allocated and not cancelled by FENCE.I) holds it, the fetch waits for that
+buffer. Otherwise the lowest free buffer is allocated. At most one buffer is allocated per
+lookup, so a block that misses in both lines allocates the first line, reads the arrays again
+and allocates the second. When every buffer it waits for has ended, the head reads the arrays
+again and is looked up anew. While the head holds a miss, no later fetch is delivered.
+
+Each buffer issues one read burst on its own ID (``arid`` equals the buffer number) with
+``arlen`` 3, ``arsize`` 4, INCR, ``arprot`` 100 and the 64-byte aligned physical line address.
+The address channel is registered, so ``arvalid`` and the address stay stable until
+``arready``. Buffers that wait for the address channel are served lowest number first. Beats
+are matched to buffers by ``rid`` and written in arrival order, beat *k* holding bytes 16\ *k*
+to 16\ *k* + 15. ``lv_axi_rready`` is high in every cycle after reset.
+
+The buffer rules are listed below.
+
+=============================================  ===================================================
+Event                                          Outcome
+=============================================  ===================================================
+Demand miss, no live buffer for the line       Lowest free buffer allocated
+Demand miss, no free buffer                    Fetch reads again until a buffer is free
+Probe miss, no live buffer for the line        Buffer allocated only when two or more are free
+Probe hit, probe matching a live buffer        Nothing
+Probe missing in the ITLB or with a fault      Dropped, nothing allocated
+SLVERR or DECERR on any beat                   Nothing installed, buffer freed after the last beat
+All beats OKAY                                 Line installed (next section)
+=============================================  ===================================================
+
+A probe never takes the last free buffer, which is kept for a demand miss. A demand fetch that
+waits for a buffer that ends with an error is delivered with ``LV_FLT_IAF``, whichever lookup
+allocated the buffer.
+
+Install and replacement
+=======================
+
+A completed line is written into the data RAMs of both halves, the tag RAM and the valid bit of
+the victim way in one cycle, which takes the f0 slot. Completed lines are installed lowest
+buffer first. A line is chosen in the first cycle after its last beat in which no other line is
+chosen, its victim is found in the next cycle, and it is installed in the cycle after that or
+in the first later cycle that is allowed. Installs are therefore at least two cycles apart, and
+the earliest install is in the third cycle after the last beat.
+
+No install takes place in the two cycles that follow a cycle with ``lv_flush_all`` high. A
+completed line waits in its buffer during those cycles, so the first two fetches after a
+redirect keep their f0 slots.
+
+The victim is the lowest-numbered invalid way of the set, or, when all eight are valid, the
+way named by the set's tree pseudo-LRU. The tree has a root bit that chooses between ways 0 to 3
+and 4 to 7 and two further levels, and each bit points away from the most recent use. An
+install and the delivery of a block mark the ways they used. When an install and a delivery
+mark the same set in one cycle, only the install is applied.
+
+Flush, FENCE.I and reset
+========================
+
+Flushes act at the end of the cycle in which they are high, and a block is never offered in a
+cycle in which a flush drops it. The effects are listed below.
+
+================================  ==========================================================
+Event                             Effect
+================================  ==========================================================
+``lv_flush_all``                  Fetch and probe in f0, head, second entry and output
+                                  register dropped. Fills continue and are installed
+``lv_flush_mask``                 Fetches in f0, f1 and the output register whose index bit
+                                  is set are dropped. Probes are kept
+Held demand miss flushed          Fetch dropped, its fills continue and are installed
+``lv_fencei``                     All valid bits cleared in one cycle. Every buffer that is
+                                  not free is cancelled and installs nothing
+Reset                             Valid bits, replacement state and all buffers cleared
+================================  ==========================================================
+
+A cancelled buffer whose address was on ``arvalid`` before the FENCE.I cycle completes its burst
+and is then freed. A cancelled buffer whose address had not yet been presented sends no burst.
+A lookup after the FENCE.I never waits for a cancelled buffer and allocates a new one, so a
+line can be in two buffers, one cancelled. ``lv_fencei`` is expected with ``lv_flush_all``.
+
+``lv_tlb_kill_f1`` is high in a cycle in which the ITLB holds a lookup that has been dropped:
+in the cycle after a fetch or probe was dropped in f0, and in the cycle in which a flush drops
+an f1 fetch that has no ITLB answer yet. The ITLB must also accept a new request in a cycle in
+which ``lv_tlb_kill_f1`` is high, because the kill refers to the older lookup.
+
+While ``rst_n`` is low, ``lv_axi_arvalid``, ``lv_axi_rready``, both ready outputs, ``lv_ic_valid_f1``
+and ``lv_tlb_req_valid_f0`` are low.
+
+Faults
+======
+
+A block is delivered with a fault as follows.
+
+===========================================  ============  ================================
+Condition                                    lv_ic_flt_f1  lv_ic_flt_hw_f1
+===========================================  ============  ================================
+ITLB answer with a fault                     ITLB's code   0
+Fill of the line holding the PC failed       LV_FLT_IAF    0
+Only the fill of the next line failed        LV_FLT_IAF    (64 - PC[5:0]) / 2
+===========================================  ============  ================================
+
+An ITLB fault takes precedence and the cache then does not look at its arrays for the block.
+Bytes at and after the first faulting halfword are undefined. Bytes after the end of the page
+are undefined, and the line after the last line of a page is never read or filled.
+
+Timing
+======
+
+Signals on the f0 address path come from registers and from ``lv_fetch_valid_f0``,
+``lv_fetch_pc_f0`` and ``lv_pf_vaddr`` only. ``lv_fetch_ready_f0`` depends on
+``lv_tlb_resp_valid_f1`` in the same cycle. The longest path runs from ``lv_tlb_resp_ppn_f1``
+through the tag compare, the way select and the byte rotate to ``lv_ic_data_f1``.
+
+The unit was synthesized alone at the slow corner (RVT cells, 2.5 ns clock) with its macros as
+black boxes. With 500 ps of input and output delay on every port it met timing. With 800 ps on
+both sides the path above missed by 193 ps, so the ITLB answer and the aligner's capture of the
+block must together leave at least 1.3 ns of the cycle to the cache.
+
+Verification status
+===================
+
+A throwaway random testbench was run in the simulator and in Verilator. It models the FTQ,
+the ITLB (walk delays, page faults, probe misses), the aligner's ready, and an AXI slave with
+random ``arready``, interleaved beats of different IDs and SLVERR on chosen lines. It checks
+every delivered block against a memory model (data, order, fault and faulting halfword), that
+no flushed block is delivered and none is lost, that no line is filled twice between FENCE.I
+redirects, that no install falls in the two cycles after a flush, and that outputs are low in
+reset. It passed over several seeds with rare and frequent flushes and FENCE.I, with repeated
+resets under traffic, and with a random initial state. A hot loop delivered one block per cycle
+after warm-up. The committed unit testbench is written separately from this document.
