@@ -1,0 +1,285 @@
+================================
+lv_align Aligner Datasheet
+================================
+
+.. sectnum::
+
+Design
+======
+
+The aligner takes one 32-byte fetch block a cycle from the instruction cache, finds the
+instructions in it, expands compressed instructions, checks the block against its prediction and
+writes up to 16 instructions into the instruction buffer. Decode reads up to six instructions a
+cycle from the buffer. The block information that the FTQ presents for the cache's f1 block is
+registered together with the bytes, so f2 works only from registered state.
+
+The unit is split into five modules.
+
+=============  ==================================================================
+Module         Contents
+=============  ==================================================================
+lv_align       f2 block register, straddle and fault state, fetch handshake
+lv_align_f2    Instruction starts, kept range, faults, predecode check, write data
+lv_align_rvc   RV64C expansion of one halfword
+lv_align_pd    Control-flow type and direct offset of one instruction
+lv_align_ib    Instruction buffer, banked write and decode group select
+=============  ==================================================================
+
+Ports
+=====
+
+The ports are those of ``lv_align`` in ``lv_fe_top``. Widths are those of the shipped build.
+
+======================  =========  =====  ===========================================================
+Port                    Direction  Width  Description
+======================  =========  =====  ===========================================================
+lv_flush_all            in         1      Empties f2, the straddle state and the buffer at the edge
+lv_ic_valid_f1          in         1      The cache offers a block
+lv_ic_ready_f1          out        1      Out of reset, room for the f2 block and one more block
+lv_ic_pc_f1             in         64     Block start PC, halfword aligned
+lv_ic_idx_f1            in         6      FTQ index of the block
+lv_ic_data_f1           in         256    Byte *i* is the byte at PC + *i*
+lv_ic_flt_f1            in         2      Fault of the block (LV_FLT_*)
+lv_ic_flt_hw_f1         in         4      First halfword affected by the fault
+lv_al_take_f1           out        1      The block moves into f2
+lv_al_idx_f1            out        6      FTQ index whose block information is read
+lv_fbi_end_f1           in         5      Predicted end, in halfwords from the block start
+lv_fbi_taken_f1         in         1      The block ends in a predicted-taken slot
+lv_fbi_tslot_f1         in         1      Slot that ends the block
+lv_fbi_target_f1        in         64     Predicted target of that slot
+lv_fbi_slot_f1          in         18     Two slot descriptors (LV_SI_*)
+lv_pd_valid_f2          out        1      Predecode redirect
+lv_pd_idx_f2            out        6      FTQ index of the last instruction kept
+lv_pd_off_f2            out        4      Its halfword offset in that block
+lv_pd_rvc_f2            out        1      Its length is one halfword
+lv_pd_cfi_f2            out        3      Its control-flow type, NONE when fetch continues after it
+lv_pd_target_f2         out        64     Next fetch PC
+lv_ib_valid             out        6      Slot holds an instruction, contiguous from slot 0
+lv_ib_ready             in         1      Decode takes the whole group
+lv_ib_pc                out        6x64   PC of the instruction
+lv_ib_insn              out        6x32   Instruction word, compressed forms expanded
+lv_ib_rvc               out        6      The instruction is 16 bits long
+lv_ib_ftq_idx           out        6x6    FTQ index of its block
+lv_ib_blk_end           out        6      Last instruction of its block
+lv_ib_pred_taken        out        6      Fetch went to lv_ib_pred_target after it
+lv_ib_pred_target       out        6x64   Next PC used by fetch, zero when not taken
+lv_ib_br_slot           out        6x2    Slot that predicted it, LV_SLOT_NONE when none
+lv_ib_flt               out        6x2    Fetch fault of the instruction
+lv_ib_tval              out        6x64   Faulting address, zero without a fault
+======================  =========  =====  ===========================================================
+
+Timing
+======
+
+A block moves from f1 into f2 when ``lv_al_take_f1`` is high, which is
+``lv_ic_valid_f1 && lv_ic_ready_f1 && !lv_flush_all``. In f2 the block is predecoded, checked and
+written into the buffer at the end of the cycle. In the next cycle (ib) its first instructions can
+already be in the decode group, because the group is a multiplexer of registered buffer entries.
+The redirect budget therefore sees f2 in cycle 3 and ib in cycle 4, with no bypass around the
+buffer.
+
+``lv_ic_ready_f1`` is computed from registered state only and never from ``lv_ic_valid_f1``. It is
+high when
+
+    count + bound + 16 <= 48
+
+where count is the number of buffered instructions and bound is the predicted end of the f2 block
+(at most 16), or 0 when f2 holds no live block. The buffer therefore can never overflow. f2 never
+stalls, so a block in f2 always leaves it after one cycle.
+
+When the f2 block raises ``lv_pd_valid_f2``, the block that is in f1 in the same cycle is younger
+and squashed by the FTQ. The aligner does not register it, even if ``lv_al_take_f1`` is high.
+
+Instruction boundaries
+======================
+
+Halfword positions 0 to 15 of the block are predecoded in parallel. The first instruction starts
+at halfword 0, or at halfword 1 when a straddling instruction of the previous block is joined
+(section 6). Each later start follows from the length of the instruction before it, given by its
+low two bits.
+
+An instruction is kept when its first halfword lies below both the predicted end
+(``lv_fbi_end_f1``) and the end of the page. The page limit is 16 halfwords, or fewer when the page
+ends inside the block. Halfwords at or beyond the page limit are never used, because the cache
+returns bytes of the wrong page there.
+
+Straddling instructions
+=======================
+
+A 32-bit instruction whose first halfword is the last halfword before the page limit has its
+second half in the next block. It is held in the straddle register with its PC, first halfword,
+FTQ index and offset instead of being written. The next processed block joins it when its start
+PC is exactly the held PC plus 2. The joined instruction is written first, with the FTQ index,
+offset and block end of its own (older) block, and the new block is then scanned from halfword 1.
+A held instruction that meets a block at any other PC is dropped.
+
+A slot on a straddling instruction can not be checked in its own block. A not-taken 32-bit slot is
+kept with the held instruction and checked against its type after the join. Every other case is cut at once, as
+the table shows, so that the FTQ fetches the sequential block next.
+
+===========================================  ===========================================
+Straddling instruction in block A            Action in A's f2 cycle
+===========================================  ===========================================
+No slot on it, A not predicted taken         Held
+Not-taken slot marked 32 bits                Held, slot checked after the join
+A predicted taken (any slot)                 Redirect, instruction held
+Slot marked compressed                       Redirect, instruction held
+===========================================  ===========================================
+
+The redirect for a held instruction reports its offset with ``lv_pd_rvc_f2`` high, type NONE and
+target PC + 2. The block then ends at the page or block limit and the next fetch starts at the
+second half.
+
+RVC expansion
+=============
+
+Every compressed form of RV64C is expanded to its 32-bit equivalent, including the floating-point
+loads and stores, C.ADDIW, C.ADDI16SP, C.LUI, C.ADDI4SPN, C.JR, C.JALR, C.EBREAK and the hint
+encodings (for example C.NOP with a non-zero immediate, C.LI with rd = x0, and shifts by zero,
+which expand with a shift amount of 0). The encodings below are reserved. They are passed on as
+the halfword zero-extended to 32 bits with the compressed flag set, so decode makes them illegal
+with the original bits as tval.
+
+================================  ===============================
+Reserved encoding                 Condition
+================================  ===============================
+All-zero halfword, C.ADDI4SPN     Immediate zero
+Quadrant 0, funct3 100            Always
+C.ADDIW                           rd = x0
+C.ADDI16SP, C.LUI                 Immediate zero
+C.SUBW, C.ADDW group              Bit 12 set, bits 6:5 = 10 or 11
+C.LWSP, C.LDSP                    rd = x0
+C.JR                              rs1 = x0
+================================  ===============================
+
+Control-flow types
+==================
+
+The type of each instruction is taken from its 32-bit form. x1 and x5 are the link registers.
+
+================  ==================================================
+Type              Instruction
+================  ==================================================
+LV_CFI_BR         Conditional branch
+LV_CFI_JAL        JAL, rd not a link register
+LV_CFI_CALL       JAL, rd a link register
+LV_CFI_ICALL      JALR, rd a link register
+LV_CFI_RET        JALR, rd = x0, rs1 a link register
+LV_CFI_JALR       Any other JALR
+================  ==================================================
+
+A conditional branch and every JALR form need a checkpoint in decode. The buffer marks them for
+the group rule of section 10.
+
+Predecode check
+===============
+
+A slot is checked when it is valid, its offset lies below the predicted end and the page limit,
+and it lies before the first faulting instruction. It matches an instruction when an instruction
+of the block starts at its offset with the same type and the same length. Matching slots give the
+instruction its ``lv_ib_br_slot``, and the slot that ends a predicted-taken block gives it
+``lv_ib_pred_taken`` and ``lv_ib_pred_target``.
+
+Each kept instruction before the first fault is checked for the problems below.
+
+================================================  =========================================
+Problem                                           Instruction reported
+================================================  =========================================
+JAL not matched by the slot that ends the block   The jump
+Taken slot on a JAL or branch with wrong target   That instruction
+Checked slot that matches no instruction          The one starting at or covering the slot
+32-bit instruction ending past the predicted end  That instruction
+Joined instruction, held slot of another type     The joined instruction
+Joined instruction, new block keeps none          The joined instruction
+Straddling instruction cut (section 6)            The straddling instruction
+================================================  =========================================
+
+The 32-bit case applies only when both halves lie in the block.
+
+The first instruction with a problem, in program order, is reported in the f2 cycle on
+``lv_pd_*_f2``. Only one redirect is raised for a block. Instructions after the reported one are
+dropped, and those before it and the reported one are written. The reported fields follow from
+the instruction alone.
+
+==========================================  ==================  =============================
+Reported instruction                        lv_pd_cfi_f2        lv_pd_target_f2
+==========================================  ==================  =============================
+JAL                                         JAL or CALL         Encoded target
+Matched taken conditional branch            BR                  Encoded target
+Matched taken JALR form                     Its type            Predicted target
+Straddling instruction held in f2           NONE                PC + 2
+Any other                                   NONE                PC + length
+==========================================  ==================  =============================
+
+The written instruction gets ``lv_ib_pred_taken`` high exactly when the reported type is not NONE,
+with the reported target. A redirect for a joined instruction carries the FTQ index and offset of
+the older block, so the FTQ rewrites that entry and squashes the new block. A block that
+contributes no instruction of its own would never release its FTQ entry, which is why the empty
+case is reported.
+
+Faults
+======
+
+A fault applies to every instruction that needs a halfword at or after ``lv_ic_flt_hw_f1``. Only
+the first such kept instruction is written. It carries the fault, type NONE, no slot and no
+predicted direction, and it is the last instruction of its block. The aligner then drops every
+block until ``lv_flush_all``, and raises no redirect for the instructions it drops.
+
+The trap value is given in the table.
+
+==================================================  ===========================
+Faulting instruction                                tval
+==================================================  ===========================
+First halfword at or after the faulting halfword    Its PC
+32-bit, second half is the first faulting halfword  Its PC + 2
+Joined, the new block faults at halfword 0          Start of the new block
+==================================================  ===========================
+
+Predecode problems are looked for only before the first faulting instruction, and slots at or
+after it are ignored.
+
+Instruction buffer
+==================
+
+The buffer is a circular queue of 48 entries in flops, with a tail pointer, six registered read
+pointers (head plus 0 to 5) and a count. At the end of f2 the written instructions of the block
+are stored in order from the tail, up to 16 in one cycle. The entries form 16 banks of three, and
+entry *e* belongs to bank *e* mod 16. Each bank selects the one instruction it can receive from
+the block, so an entry only decodes its write enable. Each entry holds the fields below.
+
+==============  =====  =====================================================
+Field           Width  Content
+==============  =====  =====================================================
+pc              64     Instruction PC
+insn            32     Expanded instruction word
+rvc             1      16-bit instruction
+ftq_idx         6      FTQ index
+blk_end         1      Last instruction of its block
+pred_taken      1      Fetch continued at the predicted target
+target          64     Predicted target, or tval for a faulting instruction
+br_slot         2      Predicting slot
+flt             2      Fault
+ckpt            1      Conditional branch or JALR form, not faulting
+==============  =====  =====================================================
+
+The decode group is formed from the six entries at the head. Slot *k* is valid when the buffer
+holds more than *k* instructions, slot *k* - 1 is valid, and slot *k* is not a second entry with
+``ckpt`` set. When ``lv_ib_ready`` is high the whole group is removed. The group never waits for
+more instructions, so a partial group is offered whenever the buffer is not empty.
+
+Flush and reset
+===============
+
+``lv_flush_all`` and ``rst_n`` clear the f2 valid bit, the straddle register, the fault stop and
+the buffer pointers. The block in f1 in a flush cycle is not taken. A predecode redirect from the
+f2 block never flushes the buffer, so older instructions stay. Block data, the straddle payload
+and buffer entries are not reset, and are only read behind a valid bit or the buffer count.
+
+Limitations
+===========
+
+A held straddling instruction that meets a block at another PC is dropped together with the
+block end of its own block. With predictions that keep to the fetch block rules this can not
+happen, because a held instruction is either followed by the sequential block or cut by a
+redirect. The ``lv_pd_rvc_f2`` of a held straddling instruction is set although the instruction
+is 32 bits long, because it reports the part of the instruction that lies in the block.

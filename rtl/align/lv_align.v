@@ -1,0 +1,281 @@
+// =============================================================================
+// lv_align.v : aligner, predecode check and instruction buffer
+// =============================================================================
+
+module lv_align (
+    input wire clk,
+    input wire rst_n,
+    input wire lv_flush_all,
+
+    // Cache block in f1
+    input  wire         lv_ic_valid_f1,
+    output wire         lv_ic_ready_f1,
+    input  wire [ 63:0] lv_ic_pc_f1,
+    input  wire [  5:0] lv_ic_idx_f1,
+    input  wire [255:0] lv_ic_data_f1,
+    input  wire [  1:0] lv_ic_flt_f1,
+    input  wire [  3:0] lv_ic_flt_hw_f1,
+
+    // Block information from the FTQ
+    output wire        lv_al_take_f1,
+    output wire [ 5:0] lv_al_idx_f1,
+    input  wire [ 4:0] lv_fbi_end_f1,
+    input  wire        lv_fbi_taken_f1,
+    input  wire        lv_fbi_tslot_f1,
+    input  wire [63:0] lv_fbi_target_f1,
+    input  wire [17:0] lv_fbi_slot_f1,
+
+    // Predecode redirect
+    output wire        lv_pd_valid_f2,
+    output wire [ 5:0] lv_pd_idx_f2,
+    output wire [ 3:0] lv_pd_off_f2,
+    output wire        lv_pd_rvc_f2,
+    output wire [ 2:0] lv_pd_cfi_f2,
+    output wire [63:0] lv_pd_target_f2,
+
+    // Decode group
+    output wire [  5:0] lv_ib_valid,
+    input  wire         lv_ib_ready,
+    output wire [383:0] lv_ib_pc,
+    output wire [191:0] lv_ib_insn,
+    output wire [  5:0] lv_ib_rvc,
+    output wire [ 35:0] lv_ib_ftq_idx,
+    output wire [  5:0] lv_ib_blk_end,
+    output wire [  5:0] lv_ib_pred_taken,
+    output wire [383:0] lv_ib_pred_target,
+    output wire [ 11:0] lv_ib_br_slot,
+    output wire [ 11:0] lv_ib_flt,
+    output wire [383:0] lv_ib_tval
+);
+
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+
+  // =========================================================================
+  // f1 to f2 handshake
+  // =========================================================================
+
+  wire lv_room_f1;
+  reg  lv_run_f1;
+
+  // No block is accepted while the unit is in reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_run_f1 <= 1'b0;
+    end else begin
+      lv_run_f1 <= 1'b1;
+    end
+  end
+
+  assign lv_ic_ready_f1 = lv_run_f1 && lv_room_f1;
+  assign lv_al_take_f1  = lv_ic_valid_f1 && lv_ic_ready_f1 && !lv_flush_all;
+  assign lv_al_idx_f1   = lv_ic_idx_f1;
+
+  // =========================================================================
+  // f2 block register
+  // =========================================================================
+
+  reg                           lv_valid_f2;
+  reg                           lv_join_f2;
+  reg                           lv_stop_f2;
+  reg [            LV_VA_W-1:0] lv_pc_f2;
+  reg [       LV_FTQ_IDX_W-1:0] lv_idx_f2;
+  reg [      8*LV_FB_BYTES-1:0] lv_data_f2;
+  reg [           LV_FLT_W-1:0] lv_flt_f2;
+  reg [         LV_FB_HW_W-1:0] lv_flt_hw_f2;
+  reg [        LV_FB_END_W-1:0] lv_end_f2;
+  reg                           lv_taken_f2;
+  reg                           lv_tslot_f2;
+  reg [            LV_VA_W-1:0] lv_target_f2;
+  reg [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
+
+  always @(posedge clk) begin
+    if (lv_al_take_f1) begin
+      lv_pc_f2     <= lv_ic_pc_f1;
+      lv_idx_f2    <= lv_ic_idx_f1;
+      lv_data_f2   <= lv_ic_data_f1;
+      lv_flt_f2    <= lv_ic_flt_f1;
+      lv_flt_hw_f2 <= lv_ic_flt_hw_f1;
+      lv_end_f2    <= lv_fbi_end_f1;
+      lv_taken_f2  <= lv_fbi_taken_f1;
+      lv_tslot_f2  <= lv_fbi_tslot_f1;
+      lv_target_f2 <= lv_fbi_target_f1;
+      lv_slot_f2   <= lv_fbi_slot_f1;
+    end
+  end
+
+  wire lv_active_f2 = lv_valid_f2 && !lv_stop_f2;
+
+  // Address after the last halfword of the f2 block that lies on its page
+  wire [LV_VA_W-1:0] lv_split_next_f2 = (&lv_pc_f2[11:5]) ?
+      {lv_pc_f2[LV_VA_W-1:12] + 1'b1, 12'h000} : lv_pc_f2 + 64'd32;
+
+  // Upper bound on the instructions the f2 block writes
+  wire [LV_FB_END_W-1:0] lv_bound_f2 = !lv_active_f2 ? {LV_FB_END_W{1'b0}} :
+      (lv_end_f2 > LV_FB_HW[LV_FB_END_W-1:0]) ? LV_FB_HW[LV_FB_END_W-1:0] : lv_end_f2;
+
+  // =========================================================================
+  // Straddle and fault state
+  // =========================================================================
+
+  reg lv_pend_valid_f2;
+  reg [LV_VA_W-1:0] lv_pend_pc_f2;
+  reg [LV_VA_W-1:0] lv_pend_next_f2;
+  reg [LV_FTQ_IDX_W-1:0] lv_pend_idx_f2;
+  reg [LV_FB_HW_W-1:0] lv_pend_off_f2;
+  reg [15:0] lv_pend_half_f2;
+  reg lv_pend_slot_valid_f2;
+  reg lv_pend_slot_f2;
+  reg [LV_CFI_W-1:0] lv_pend_slot_cfi_f2;
+
+  wire lv_stop_set_f2;
+  wire lv_pend_set_f2;
+  wire [LV_VA_W-1:0] lv_pend_pc_set_f2;
+  wire [LV_FB_HW_W-1:0] lv_pend_off_set_f2;
+  wire [15:0] lv_pend_half_set_f2;
+  wire lv_pend_slot_valid_set_f2;
+  wire lv_pend_slot_set_f2;
+  wire [LV_CFI_W-1:0] lv_pend_slot_cfi_set_f2;
+
+  // Every processed block consumes or replaces the pending straddler
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_stop_f2       <= 1'b0;
+      lv_pend_valid_f2 <= 1'b0;
+    end else if (lv_flush_all) begin
+      lv_stop_f2       <= 1'b0;
+      lv_pend_valid_f2 <= 1'b0;
+    end else if (lv_active_f2) begin
+      lv_stop_f2       <= lv_stop_set_f2;
+      lv_pend_valid_f2 <= lv_pend_set_f2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_pend_set_f2) begin
+      lv_pend_pc_f2         <= lv_pend_pc_set_f2;
+      lv_pend_next_f2       <= lv_split_next_f2;
+      lv_pend_idx_f2        <= lv_idx_f2;
+      lv_pend_off_f2        <= lv_pend_off_set_f2;
+      lv_pend_half_f2       <= lv_pend_half_set_f2;
+      lv_pend_slot_valid_f2 <= lv_pend_slot_valid_set_f2;
+      lv_pend_slot_f2       <= lv_pend_slot_set_f2;
+      lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_set_f2;
+    end
+  end
+
+  // A redirect from the f2 block squashes the block now in f1. The join with
+  // a held straddler is decided on entry to f2, against the straddler that
+  // the f2 block is about to leave, to keep the 64-bit compare off f2.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_valid_f2 <= 1'b0;
+      lv_join_f2  <= 1'b0;
+    end else begin
+      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2;
+      if (lv_al_take_f1) begin
+        lv_join_f2 <= lv_active_f2 ? (lv_pend_set_f2 && (lv_ic_pc_f1 == lv_split_next_f2)) :
+            (lv_pend_valid_f2 && (lv_ic_pc_f1 == lv_pend_next_f2));
+      end
+    end
+  end
+
+  // =========================================================================
+  // f2 predecode and check
+  // =========================================================================
+
+  wire [             LV_FB_HW-1:0] lv_wr_valid_f2;
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
+  wire [   LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_rvc_f2;
+  wire [LV_FB_HW*LV_FTQ_IDX_W-1:0] lv_wr_ftq_idx_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_blk_end_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_pred_taken_f2;
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_pred_target_f2;
+  wire [   LV_FB_HW*LV_SLOT_W-1:0] lv_wr_br_slot_f2;
+  wire [    LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_ckpt_f2;
+
+  lv_align_f2 u_f2 (
+      .lv_active_f2             (lv_active_f2),
+      .lv_pc_f2                 (lv_pc_f2),
+      .lv_idx_f2                (lv_idx_f2),
+      .lv_data_f2               (lv_data_f2),
+      .lv_flt_f2                (lv_flt_f2),
+      .lv_flt_hw_f2             (lv_flt_hw_f2),
+      .lv_end_f2                (lv_end_f2),
+      .lv_taken_f2              (lv_taken_f2),
+      .lv_tslot_f2              (lv_tslot_f2),
+      .lv_target_f2             (lv_target_f2),
+      .lv_slot_f2               (lv_slot_f2),
+      .lv_join_f2               (lv_join_f2),
+      .lv_pend_pc_f2            (lv_pend_pc_f2),
+      .lv_pend_idx_f2           (lv_pend_idx_f2),
+      .lv_pend_off_f2           (lv_pend_off_f2),
+      .lv_pend_half_f2          (lv_pend_half_f2),
+      .lv_pend_slot_valid_f2    (lv_pend_slot_valid_f2),
+      .lv_pend_slot_f2          (lv_pend_slot_f2),
+      .lv_pend_slot_cfi_f2      (lv_pend_slot_cfi_f2),
+      .lv_pd_valid_f2           (lv_pd_valid_f2),
+      .lv_pd_idx_f2             (lv_pd_idx_f2),
+      .lv_pd_off_f2             (lv_pd_off_f2),
+      .lv_pd_rvc_f2             (lv_pd_rvc_f2),
+      .lv_pd_cfi_f2             (lv_pd_cfi_f2),
+      .lv_pd_target_f2          (lv_pd_target_f2),
+      .lv_wr_valid_f2           (lv_wr_valid_f2),
+      .lv_wr_pc_f2              (lv_wr_pc_f2),
+      .lv_wr_insn_f2            (lv_wr_insn_f2),
+      .lv_wr_rvc_f2             (lv_wr_rvc_f2),
+      .lv_wr_ftq_idx_f2         (lv_wr_ftq_idx_f2),
+      .lv_wr_blk_end_f2         (lv_wr_blk_end_f2),
+      .lv_wr_pred_taken_f2      (lv_wr_pred_taken_f2),
+      .lv_wr_pred_target_f2     (lv_wr_pred_target_f2),
+      .lv_wr_br_slot_f2         (lv_wr_br_slot_f2),
+      .lv_wr_flt_f2             (lv_wr_flt_f2),
+      .lv_wr_ckpt_f2            (lv_wr_ckpt_f2),
+      .lv_stop_set_f2           (lv_stop_set_f2),
+      .lv_pend_set_f2           (lv_pend_set_f2),
+      .lv_pend_pc_set_f2        (lv_pend_pc_set_f2),
+      .lv_pend_off_set_f2       (lv_pend_off_set_f2),
+      .lv_pend_half_set_f2      (lv_pend_half_set_f2),
+      .lv_pend_slot_valid_set_f2(lv_pend_slot_valid_set_f2),
+      .lv_pend_slot_set_f2      (lv_pend_slot_set_f2),
+      .lv_pend_slot_cfi_set_f2  (lv_pend_slot_cfi_set_f2)
+  );
+
+  // =========================================================================
+  // Instruction buffer
+  // =========================================================================
+
+  lv_align_ib u_ib (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lv_flush_all        (lv_flush_all),
+      .lv_wr_valid_f2      (lv_wr_valid_f2),
+      .lv_wr_pc_f2         (lv_wr_pc_f2),
+      .lv_wr_insn_f2       (lv_wr_insn_f2),
+      .lv_wr_rvc_f2        (lv_wr_rvc_f2),
+      .lv_wr_ftq_idx_f2    (lv_wr_ftq_idx_f2),
+      .lv_wr_blk_end_f2    (lv_wr_blk_end_f2),
+      .lv_wr_pred_taken_f2 (lv_wr_pred_taken_f2),
+      .lv_wr_pred_target_f2(lv_wr_pred_target_f2),
+      .lv_wr_br_slot_f2    (lv_wr_br_slot_f2),
+      .lv_wr_flt_f2        (lv_wr_flt_f2),
+      .lv_wr_ckpt_f2       (lv_wr_ckpt_f2),
+      .lv_wr_bound_f2      (lv_bound_f2),
+      .lv_ib_room          (lv_room_f1),
+      .lv_ib_valid         (lv_ib_valid),
+      .lv_ib_ready         (lv_ib_ready),
+      .lv_ib_pc            (lv_ib_pc),
+      .lv_ib_insn          (lv_ib_insn),
+      .lv_ib_rvc           (lv_ib_rvc),
+      .lv_ib_ftq_idx       (lv_ib_ftq_idx),
+      .lv_ib_blk_end       (lv_ib_blk_end),
+      .lv_ib_pred_taken    (lv_ib_pred_taken),
+      .lv_ib_pred_target   (lv_ib_pred_target),
+      .lv_ib_br_slot       (lv_ib_br_slot),
+      .lv_ib_flt           (lv_ib_flt),
+      .lv_ib_tval          (lv_ib_tval)
+  );
+
+endmodule

@@ -1,0 +1,274 @@
+// =============================================================================
+// lv_align_ib.v : instruction buffer and decode group select
+// =============================================================================
+
+module lv_align_ib (
+    input wire clk,
+    input wire rst_n,
+    input wire lv_flush_all,
+
+    // Block write at the end of f2
+    input wire [  15:0] lv_wr_valid_f2,
+    input wire [1023:0] lv_wr_pc_f2,
+    input wire [ 511:0] lv_wr_insn_f2,
+    input wire [  15:0] lv_wr_rvc_f2,
+    input wire [  95:0] lv_wr_ftq_idx_f2,
+    input wire [  15:0] lv_wr_blk_end_f2,
+    input wire [  15:0] lv_wr_pred_taken_f2,
+    input wire [1023:0] lv_wr_pred_target_f2,
+    input wire [  31:0] lv_wr_br_slot_f2,
+    input wire [  31:0] lv_wr_flt_f2,
+    input wire [  15:0] lv_wr_ckpt_f2,
+
+    // Room for one more block, from registered state only
+    input  wire [4:0] lv_wr_bound_f2,
+    output wire       lv_ib_room,
+
+    // Decode group
+    output wire [  5:0] lv_ib_valid,
+    input  wire         lv_ib_ready,
+    output wire [383:0] lv_ib_pc,
+    output wire [191:0] lv_ib_insn,
+    output wire [  5:0] lv_ib_rvc,
+    output wire [ 35:0] lv_ib_ftq_idx,
+    output wire [  5:0] lv_ib_blk_end,
+    output wire [  5:0] lv_ib_pred_taken,
+    output wire [383:0] lv_ib_pred_target,
+    output wire [ 11:0] lv_ib_br_slot,
+    output wire [ 11:0] lv_ib_flt,
+    output wire [383:0] lv_ib_tval
+);
+
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+
+  // Buffer size, a multiple of the block width because of the write banks
+  localparam IB_N = 48;
+  localparam IB_PTR_W = 6;
+  localparam IB_CNT_W = 6;
+
+  // Entry layout
+  localparam E_PC = 0;
+  localparam E_INSN = E_PC + LV_VA_W;
+  localparam E_RVC = E_INSN + LV_INSN_W;
+  localparam E_IDX = E_RVC + 1;
+  localparam E_END = E_IDX + LV_FTQ_IDX_W;
+  localparam E_TAKEN = E_END + 1;
+  localparam E_TARGET = E_TAKEN + 1;
+  localparam E_SLOT = E_TARGET + LV_VA_W;
+  localparam E_FLT = E_SLOT + LV_SLOT_W;
+  localparam E_CKPT = E_FLT + LV_FLT_W;
+  localparam E_W = E_CKPT + 1;
+
+  localparam RANK_W = LV_FB_HW_W + 1;
+
+  // =========================================================================
+  // Pointers and occupancy
+  // =========================================================================
+  reg  [IB_PTR_W-1:0] lv_tail_ib;
+  reg  [IB_CNT_W-1:0] lv_count_ib;
+
+  reg  [     E_W-1:0] lv_mem_ib      [    0:IB_N-1];
+
+  // =========================================================================
+  // Write side: place the block at the tail, 16 banks of three entries
+  // =========================================================================
+
+  wire [     E_W-1:0] lv_wr_entry_f2 [0:LV_FB_HW-1];
+  reg  [  RANK_W-1:0] lv_wr_rank_f2  [0:LV_FB_HW-1];
+  reg  [  RANK_W-1:0] lv_wr_count_f2;
+  reg  [     E_W-1:0] lv_wr_bank_f2  [0:LV_FB_HW-1];
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < LV_FB_HW; gi = gi + 1) begin : g_pack
+      assign lv_wr_entry_f2[gi] = {
+        lv_wr_ckpt_f2[gi],
+        lv_wr_flt_f2[gi*LV_FLT_W+:LV_FLT_W],
+        lv_wr_br_slot_f2[gi*LV_SLOT_W+:LV_SLOT_W],
+        lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W],
+        lv_wr_pred_taken_f2[gi],
+        lv_wr_blk_end_f2[gi],
+        lv_wr_ftq_idx_f2[gi*LV_FTQ_IDX_W+:LV_FTQ_IDX_W],
+        lv_wr_rvc_f2[gi],
+        lv_wr_insn_f2[gi*LV_INSN_W+:LV_INSN_W],
+        lv_wr_pc_f2[gi*LV_VA_W+:LV_VA_W]
+      };
+    end
+  endgenerate
+
+  // Rank of each written instruction
+  integer i;
+  integer c;
+  always @(*) begin
+    lv_wr_count_f2 = {RANK_W{1'b0}};
+    for (i = 0; i < LV_FB_HW; i = i + 1) begin
+      lv_wr_rank_f2[i] = lv_wr_count_f2;
+      lv_wr_count_f2   = lv_wr_count_f2 + {{(RANK_W - 1) {1'b0}}, lv_wr_valid_f2[i]};
+    end
+  end
+
+  // Entry e always takes bank e mod 16, so each bank picks its instruction
+  // once and the three entries of the bank only decode an enable.
+  reg [LV_FB_HW_W-1:0] lv_wr_bank_rank_f2;
+  always @(*) begin
+    for (c = 0; c < LV_FB_HW; c = c + 1) begin
+      lv_wr_bank_rank_f2 = c[LV_FB_HW_W-1:0] - lv_tail_ib[LV_FB_HW_W-1:0];
+      lv_wr_bank_f2[c]   = {E_W{1'b0}};
+      for (i = 0; i < LV_FB_HW; i = i + 1) begin
+        if (lv_wr_valid_f2[i] && (lv_wr_rank_f2[i][LV_FB_HW_W-1:0] == lv_wr_bank_rank_f2)) begin
+          lv_wr_bank_f2[c] = lv_wr_bank_f2[c] | lv_wr_entry_f2[i];
+        end
+      end
+    end
+  end
+
+  // Distance of each entry from the tail
+  function [IB_PTR_W-1:0] ptr_dist;
+    input [IB_PTR_W-1:0] from;
+    input [IB_PTR_W-1:0] to;
+    begin
+      if (to >= from) begin
+        ptr_dist = to - from;
+      end else begin
+        ptr_dist = to + IB_N[IB_PTR_W-1:0] - from;
+      end
+    end
+  endfunction
+
+  function [IB_PTR_W-1:0] ptr_add;
+    input [IB_PTR_W-1:0] ptr;
+    input [IB_PTR_W-1:0] inc;
+    reg [IB_PTR_W:0] sum;
+    begin
+      sum = {1'b0, ptr} + {1'b0, inc};
+      if (sum >= IB_N[IB_PTR_W:0]) begin
+        sum = sum - IB_N[IB_PTR_W:0];
+      end
+      ptr_add = sum[IB_PTR_W-1:0];
+    end
+  endfunction
+
+  integer e;
+  reg [IB_PTR_W-1:0] lv_wr_dist_f2[0:IB_N-1];
+  reg [IB_N-1:0] lv_wr_en_f2;
+  always @(*) begin
+    for (e = 0; e < IB_N; e = e + 1) begin
+      lv_wr_dist_f2[e] = ptr_dist(lv_tail_ib, e[IB_PTR_W-1:0]);
+      lv_wr_en_f2[e]   = lv_wr_dist_f2[e] < {{(IB_PTR_W - RANK_W) {1'b0}}, lv_wr_count_f2};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < IB_N; e = e + 1) begin
+      if (lv_wr_en_f2[e]) begin
+        lv_mem_ib[e] <= lv_wr_bank_f2[e[LV_FB_HW_W-1:0]];
+      end
+    end
+  end
+
+  // =========================================================================
+  // Read side: six entries from the head, one checkpointed instruction
+  // =========================================================================
+
+  reg     [      E_W-1:0] lv_rd_entry_ib  [0:LV_DISP_N-1];
+
+  // Head plus slot number, kept in registers to shorten the read path
+  reg     [ IB_PTR_W-1:0] lv_rd_ptr_ib    [0:LV_DISP_N-1];
+  reg     [LV_DISP_N-1:0] lv_rd_avail_ib;
+  reg     [LV_DISP_N-1:0] lv_grp_valid_ib;
+  reg     [ IB_PTR_W-1:0] lv_grp_size_ib;
+  reg                     lv_grp_ckpt_ib;
+  integer                 k;
+
+  always @(*) begin
+    for (k = 0; k < LV_DISP_N; k = k + 1) begin
+      lv_rd_entry_ib[k] = (lv_rd_ptr_ib[k] < IB_N[IB_PTR_W-1:0]) ? lv_mem_ib[lv_rd_ptr_ib[k]] :
+          {E_W{1'b0}};
+      lv_rd_avail_ib[k] = (lv_count_ib > k[IB_CNT_W-1:0]);
+    end
+  end
+
+  // A second checkpointed instruction starts the next group
+  always @(*) begin
+    lv_grp_ckpt_ib = 1'b0;
+    lv_grp_size_ib = {IB_PTR_W{1'b0}};
+    for (k = 0; k < LV_DISP_N; k = k + 1) begin
+      if (k == 0) begin
+        lv_grp_valid_ib[k] = lv_rd_avail_ib[k];
+      end else begin
+        lv_grp_valid_ib[k] = lv_grp_valid_ib[k-1] && lv_rd_avail_ib[k] &&
+            !(lv_grp_ckpt_ib && lv_rd_entry_ib[k][E_CKPT]);
+      end
+      lv_grp_ckpt_ib = lv_grp_ckpt_ib | lv_rd_entry_ib[k][E_CKPT];
+      lv_grp_size_ib = lv_grp_size_ib + {{(IB_PTR_W - 1) {1'b0}}, lv_grp_valid_ib[k]};
+    end
+  end
+
+  // Group fields
+  generate
+    for (gi = 0; gi < LV_DISP_N; gi = gi + 1) begin : g_slot
+      wire [LV_VA_W-1:0] lv_slot_pc_ib = lv_rd_entry_ib[gi][E_PC+:LV_VA_W];
+      wire [LV_VA_W-1:0] lv_slot_target_ib = lv_rd_entry_ib[gi][E_TARGET+:LV_VA_W];
+      wire [LV_FLT_W-1:0] lv_slot_flt_ib = lv_rd_entry_ib[gi][E_FLT+:LV_FLT_W];
+      wire lv_slot_fault_ib = (lv_slot_flt_ib != LV_FLT_NONE);
+
+      assign lv_ib_pc[gi*LV_VA_W+:LV_VA_W] = lv_slot_pc_ib;
+      assign lv_ib_insn[gi*LV_INSN_W+:LV_INSN_W] = lv_rd_entry_ib[gi][E_INSN+:LV_INSN_W];
+      assign lv_ib_rvc[gi] = lv_rd_entry_ib[gi][E_RVC];
+      assign lv_ib_ftq_idx[gi*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] = lv_rd_entry_ib[gi][E_IDX+:LV_FTQ_IDX_W];
+      assign lv_ib_blk_end[gi] = lv_rd_entry_ib[gi][E_END];
+      assign lv_ib_pred_taken[gi] = lv_rd_entry_ib[gi][E_TAKEN];
+      assign lv_ib_pred_target[gi*LV_VA_W+:LV_VA_W] =
+          lv_slot_fault_ib ? {LV_VA_W{1'b0}} : lv_slot_target_ib;
+      assign lv_ib_br_slot[gi*LV_SLOT_W+:LV_SLOT_W] = lv_rd_entry_ib[gi][E_SLOT+:LV_SLOT_W];
+      assign lv_ib_flt[gi*LV_FLT_W+:LV_FLT_W] = lv_slot_flt_ib;
+      assign lv_ib_tval[gi*LV_VA_W+:LV_VA_W] =
+          lv_slot_fault_ib ? lv_slot_target_ib : {LV_VA_W{1'b0}};
+    end
+  endgenerate
+
+  assign lv_ib_valid = lv_grp_valid_ib;
+
+  // Fetch handshake
+  wire [IB_CNT_W:0] lv_room_need_f2 = {1'b0, lv_count_ib} +
+      {{(IB_CNT_W - 4) {1'b0}}, lv_wr_bound_f2} + LV_FB_HW[IB_CNT_W:0];
+
+  assign lv_ib_room = (lv_room_need_f2 <= IB_N[IB_CNT_W:0]);
+
+  // =========================================================================
+  // Pointer update
+  // =========================================================================
+
+  wire [IB_PTR_W-1:0] lv_rd_count_ib = lv_ib_ready ? lv_grp_size_ib : {IB_PTR_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_tail_ib  <= {IB_PTR_W{1'b0}};
+      lv_count_ib <= {IB_CNT_W{1'b0}};
+    end else if (lv_flush_all) begin
+      lv_tail_ib  <= {IB_PTR_W{1'b0}};
+      lv_count_ib <= {IB_CNT_W{1'b0}};
+    end else begin
+      lv_tail_ib  <= ptr_add(lv_tail_ib, {{(IB_PTR_W - RANK_W) {1'b0}}, lv_wr_count_f2});
+      lv_count_ib <= lv_count_ib + {{(IB_CNT_W - RANK_W) {1'b0}}, lv_wr_count_f2} - lv_rd_count_ib;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < LV_DISP_N; k = k + 1) begin
+        lv_rd_ptr_ib[k] <= k[IB_PTR_W-1:0];
+      end
+    end else if (lv_flush_all) begin
+      for (k = 0; k < LV_DISP_N; k = k + 1) begin
+        lv_rd_ptr_ib[k] <= k[IB_PTR_W-1:0];
+      end
+    end else begin
+      for (k = 0; k < LV_DISP_N; k = k + 1) begin
+        lv_rd_ptr_ib[k] <= ptr_add(lv_rd_ptr_ib[k], lv_rd_count_ib);
+      end
+    end
+  end
+
+endmodule
