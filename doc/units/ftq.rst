@@ -1,0 +1,453 @@
+=====================================
+lv_ftq Fetch Target Queue Datasheet
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+The FTQ owns the PC register of the decoupled predictor. Every cycle in which it has room and no
+table steals, it starts a block in p0, allocates an entry for it and computes the next PC from the
+L0 BTB. The main BTB and the bimodal table answer in p1 and the final direction, return stack and
+indirect target in p2. Each stage rewrites the entry and, when its next PC differs from the one
+already used, squashes the younger blocks and restarts the PC register. Fetch reads the entries
+in order, or takes the p0 block directly when no entry waits. An entry is released when the last
+micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
+table, and prediction meta-data into the training queue, which trains the tables at retirement.
+
+The unit is split into five modules.
+
+=============  =====================================================================
+Module         Contents
+=============  =====================================================================
+lv_ftq         Pointers, entry flops, arbitration, flush, fetch, prefetch, block
+               information, r2 release and snapshot request
+lv_ftq_pred    PC register and the p0, p1 and p2 stages, overrides, history and
+               return-stack update, L0 fill
+lv_ftq_pd      Entry rewrite and repair values for a predecode redirect
+lv_ftq_fix     Entry checkpoint tables, branch snapshot table, repair outputs
+lv_ftq_tq      Copy queue, meta-data table, training queue, training, committed
+               copies
+=============  =====================================================================
+
+Ports
+=====
+
+The ports are those of ``lv_ftq`` in ``lv_fe_top``. Widths are those of the shipped build, and
+multi-slot fields are flattened with slot *i* in bits ``[(i+1)*W-1 : i*W]``.
+
+======================  =========  =====  ===================================================================
+Port                    Direction  Width  Description
+======================  =========  =====  ===================================================================
+clk                     in         1      Clock
+rst_n                   in         1      Asynchronous reset, active low
+lv_bp_valid_p0          out        1      A block starts in p0
+lv_bp_pc_p0             out        64     Start PC of the p0 block (the PC register)
+lv_bp_path_p0           in         16     Speculative path history, kept with the block for indirect training
+lv_l0_hit_p0            in         1      L0 BTB hit for lv_bp_pc_p0
+lv_l0_slot_p0           in         2x9    L0 slot descriptors
+lv_l0_taken_p0          in         2      L0 taken flag for each slot
+lv_l0_target_p0         in         64     L0 target of the first taken slot
+lv_btb_hit_p1           in         1      Main BTB hit for the p1 block
+lv_btb_slot_p1          in         2x9    Main BTB slot descriptors
+lv_btb_target_p1        in         2x64   Main BTB target of each slot
+lv_btb_meta_p1          in         8      BTB meta-data, returned with training
+lv_ras_top_p2           in         64     Return-stack top before this cycle's operation
+lv_ind_hit_p2           in         1      Indirect predictor hit for the p2 block
+lv_ind_target_p2        in         64     Indirect target for the p2 block
+lv_ras_push_p2          out        1      The p2 block ends in a call
+lv_ras_pop_p2           out        1      The p2 block ends in a return
+lv_ras_addr_p2          out        64     Return address pushed by the call
+lv_ras_ckpt_p2          in         69     Return-stack checkpoint before the p2 block
+lv_ras_fix_valid        out        1      Return-stack repair
+lv_ras_fix_ckpt         out        69     Checkpoint restored by the repair
+lv_ras_fix_push         out        1      Push after the restore
+lv_ras_fix_pop          out        1      Pop after the restore
+lv_ras_fix_addr         out        64     Address pushed after the restore
+lv_ras_cmt_restore      out        1      Copy the committed return stack into the speculative one
+lv_ras_cmt_valid        out        6      Retiring call or return, true path
+lv_ras_cmt_push         out        6      The retiring micro-op is a call
+lv_ras_cmt_addr         out        6x64   Return address of the retiring call
+lv_l0_wr_valid          out        1      L0 fill from p1
+lv_l0_wr_pc             out        64     Block start PC
+lv_l0_wr_slot           out        2x9    Main BTB slot descriptors of the block
+lv_l0_wr_taken          out        2      p1 direction of each slot (jumps taken)
+lv_l0_wr_target         out        64     Target of the first taken slot
+lv_btb_upd_valid        out        1      BTB training update
+lv_btb_upd_ready        in         1      BTB accepts the update
+lv_btb_upd_pc           out        64     Block start PC
+lv_btb_upd_slot         out        2x9    Slot descriptors, with a slotless taken branch inserted
+lv_btb_upd_target       out        2x64   Target of each slot after training
+lv_btb_upd_meta         out        8      BTB meta-data captured in p1
+lv_ind_upd_valid        out        1      Indirect training, one cycle, no ready
+lv_ind_upd_pc           out        64     Block start PC
+lv_ind_upd_path         out        16     Path history that the block saw in p0
+lv_ind_upd_target       out        64     Resolved target of the ending JALR or indirect call
+lv_btb_steal_p0         in         1      BTB writes its RAM this cycle, p0 must not issue
+lv_bpd_taken_p1         in         2      Bimodal direction of each slot
+lv_bpd_taken_p2         in         2      Final direction of each slot
+lv_bpd_meta_p2          in         256    Direction meta-data, returned with training
+lv_bpd_hist_p2          in         290    History checkpoint before the p2 block
+lv_bpd_steal_p0         in         1      Direction predictor writes its RAM this cycle
+lv_hist_shift_p2        out        2      Number of bits shifted by the p2 block (0 to 2)
+lv_hist_bits_p2         out        2      Shifted bits, bit 0 older
+lv_hist_path_valid_p2   out        1      The p2 block ends taken and updates the path history
+lv_hist_path_tgt_p2     out        64     Its target
+lv_hist_fix_valid       out        1      History repair
+lv_hist_fix_state       out        290    Checkpoint restored by the repair
+lv_hist_fix_shift       out        2      Number of bits shifted after the restore (0 to 3)
+lv_hist_fix_bits        out        3      Shifted bits, bit 0 older
+lv_hist_fix_path_valid  out        1      Path update after the restore
+lv_hist_fix_path_tgt    out        64     Target for the path update
+lv_hist_cmt_restore     out        1      Copy the committed history into the speculative one
+lv_hist_cmt_br          out        6      Retiring branch shifts the committed history
+lv_hist_cmt_taken       out        6      Retiring taken branch or jump, and the bit shifted
+lv_hist_cmt_tgt         out        6x64   Target of the retiring micro-op
+lv_bpd_upd_valid        out        1      Direction training update
+lv_bpd_upd_ready        in         1      Direction predictor accepts the update
+lv_bpd_upd_pc           out        64     Block start PC
+lv_bpd_upd_meta         out        256    Direction meta-data captured in p2
+lv_bpd_upd_cond         out        2      Slot retired as a conditional branch
+lv_bpd_upd_taken        out        2      Its resolved direction
+lv_fetch_valid_f0       out        1      Fetch request
+lv_fetch_ready_f0       in         1      The cache accepts the fetch
+lv_fetch_pc_f0          out        64     Block start PC
+lv_fetch_idx_f0         out        6      FTQ index of the block
+lv_pf_valid             out        1      Line probe
+lv_pf_ready             in         1      The cache accepts the probe
+lv_pf_vaddr             out        64     Virtual line address, bits 5:0 zero
+lv_flush_all            out        1      Full flush (back-end redirect or flushing resolution)
+lv_flush_mask           out        48     Fetches to drop, by FTQ index
+lv_flush_be             out        1      Back-end redirect
+lv_flush_ckpt_valid     out        1      Flushing resolution
+lv_flush_ckpt           out        4      Its checkpoint index
+lv_al_take_f1           in         1      The aligner takes the f1 block
+lv_al_idx_f1            in         6      FTQ index whose information is read
+lv_fbi_end_f1           out        5      Predicted end, halfwords from the block start
+lv_fbi_taken_f1         out        1      The block ends in a predicted-taken slot
+lv_fbi_tslot_f1         out        1      Slot that ends the block
+lv_fbi_target_f1        out        64     Predicted target of that slot
+lv_fbi_slot_f1          out        2x9    Slot descriptors
+lv_pd_valid_f2          in         1      Predecode redirect
+lv_pd_idx_f2            in         6      FTQ index of the last kept instruction
+lv_pd_off_f2            in         4      Its halfword offset
+lv_pd_rvc_f2            in         1      Its length is one halfword
+lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
+lv_pd_target_f2         in         64     Next fetch PC
+lv_r2_valid             in         6      Micro-op transferred on the dispatch port
+lv_r2_ftq_idx           in         6x6    FTQ index of its block
+lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
+lv_r2_tq_new            in         6      First micro-op of a block given a training-queue entry
+lv_r2_tq_idx            in         6x6    That training-queue entry
+lv_r2_ckpt_valid        in         6      Micro-op holds a checkpoint
+lv_r2_ckpt              in         6x4    Checkpoint index
+lv_r2_pc                in         6x64   PC of the micro-op
+lv_r2_rvc               in         6      Micro-op is 16 bits long
+lv_r2_cfi               in         6x3    Control-flow type
+lv_r2_br_slot           in         6x2    Branch slot (not used)
+lv_r2_pred_taken        in         6      Predicted direction (not used)
+lv_tq_head              out        7      Training-queue head with wrap bit
+lv_res_valid            in         2      Resolution
+lv_res_ckpt             in         2x4    Checkpoint index
+lv_res_tq_idx           in         2x6    Training-queue index (not used)
+lv_res_taken            in         2      Resolved direction
+lv_res_target           in         2x64   Resolved next PC
+lv_res_mispredict       in         2      Mispredicted, flushes
+lv_res_diverged         in         2      Diverged guard, flushes
+lv_ret_valid            in         6      Retirement
+lv_ret_tq_valid         in         6      The block has a training-queue entry
+lv_ret_tq_idx           in         6x6    Training-queue index
+lv_ret_blk_end          in         6      Last retiring micro-op of its block
+lv_ret_pc               in         6x64   PC
+lv_ret_rvc              in         6      16 bits long
+lv_ret_cfi              in         6x3    Control-flow type
+lv_ret_br_slot          in         6x2    Branch slot
+lv_ret_taken            in         6      Resolved direction
+lv_ret_target           in         6x64   Resolved target
+lv_ret_false_path       in         6      On a false path, ignored by the committed copies
+lv_bred_valid           in         1      Back-end redirect
+lv_bred_kind            in         3      Kind (not used, every kind restarts fetch alike)
+lv_bred_target          in         64     Restart PC
+======================  =========  =====  ===================================================================
+
+
+Storage
+=======
+
+Each entry holds the fields below. Fields read by several ports at once stay in flops. The
+per-entry checkpoints and meta-data exceed 4,096 bits in total, so they are kept in RAMs behind
+``lv_ram_1r1w``, which are written in p2 and read one cycle after their address is given.
+
+=================  ======  =========================  ==========================================
+Field              Bits    Place                      Written
+=================  ======  =========================  ==========================================
+Start PC           64      Flops                      p0
+End                5       Flops                      p0, p1, p2, predecode
+Taken, taken slot  2       Flops                      p0, p1, p2, predecode
+Target             64      Flops                      p0, p1, p2, predecode
+Slot descriptors   18      Flops                      p0, p1, predecode
+Shifted flags      2       Flops                      p2, predecode
+Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
+History and RAS    359     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
+checkpoint
+Meta-data          408     RAM of 48 words            p2 (direction meta-data, BTB meta-data,
+                                                      both BTB targets, path history from p0)
+=================  ======  =========================  ==========================================
+
+One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
+both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 428
+bits) and the training queue (64 words of 490 bits) are also ``lv_ram_1r1w`` RAMs. The queue
+pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
+
+Prediction
+==========
+
+Next PC
+-------
+
+In p0 the fall-through end is 16 halfwords, or the number of halfwords left in the 4 KiB page when
+fewer. The fall-through PC is the block start plus twice that end. Slot descriptors from a table
+are cleaned first. A slot is ignored when its type is NONE, when its offset is at or beyond the
+fall-through end, or when it is slot 1 at an offset not above a valid slot 0. A slot ends the block
+when it is a jump, or a conditional branch predicted taken, and the first such slot (slot 0
+before slot 1) wins. The end is then the slot offset plus its length in halfwords, and the next
+PC is the slot target.
+
+The three stages use these sources.
+
+=====  ==============================================  =======================================
+Stage  Slots and direction                             Target of the ending slot
+=====  ==============================================  =======================================
+p0     L0 slots and L0 taken flags, only on an L0 hit  ``lv_l0_target_p0``
+p1     Main BTB slots and ``lv_bpd_taken_p1`` on a     ``lv_btb_target_p1`` of the slot
+       main BTB hit, otherwise the p0 prediction
+p2     p1 slots and ``lv_bpd_taken_p2``                ``lv_ras_top_p2`` for a return,
+                                                       ``lv_ind_target_p2`` on a hit for a JALR
+                                                       or indirect call, otherwise the p1 target
+=====  ==============================================  =======================================
+
+Overrides
+---------
+
+p1 overrides when the main BTB hits and the p1 prediction differs from p0 in direction, or in end
+or target when taken. p2 overrides when its prediction differs from p1 in direction, or in taken
+slot or target when taken. An override rewrites the entry, squashes every younger block (p0 for p1,
+p0 and p1 for p2), sets the partial flush mask, moves the tail to the entry after it and loads
+its next PC into the PC register. A taken block found in L0 therefore costs no bubble, one found
+only in the main BTB costs one and a p2 change costs two.
+
+A block whose information has already been taken by the aligner (``lv_al_take_f1`` for its
+index in an earlier cycle or in its p2 cycle) keeps its p1 prediction in p2. It is not
+rewritten, does not override, and updates history and return stack with the p1 prediction.
+
+The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
+redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
+the p1 target. A live p1 block always rewrites its entry, also when nothing is overridden.
+
+History update
+--------------
+
+A live p2 block updates the history in its p2 cycle unless a back-end redirect, flushing
+resolution or predecode redirect is taken in that cycle. It shifts one bit for each valid
+conditional slot up to and including the ending slot, or for every conditional slot when it falls
+through. Only the bit of a taken ending slot is 1, and bit 0 is the older. The entry's shifted
+flags record which slots shifted. A taken block updates the path history with its target. A block
+that ends in a call pushes the address after the call, and one that ends in a return pops.
+
+Fetch and prefetch
+==================
+
+``lv_fetch_valid_f0`` is high when an entry between the fetch pointer and the tail waits, with that
+entry's start PC and index, or otherwise when p0 issues, with ``lv_bp_pc_p0`` and the tail index.
+The second case is the bypass that puts the first block after a redirect in f0 in cycle 1. The
+fetch pointer advances on ``lv_fetch_ready_f0``.
+
+The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it
+probes the line of the start PC, and also the next line when the block reaches past byte 63 of its
+first line. A line equal to the previous probe is skipped. A probe is loaded into an output
+register when the register is free and offered from there until ``lv_pf_ready``, and a partial
+flush drops it. ``lv_pf_valid`` is low in the cycle of a full flush and the two cycles after it,
+so that the fetches of cycles 1 and 2 after a redirect never lose the f0 slot.
+
+Block information
+=================
+
+The outputs ``lv_fbi_*_f1`` give the entry named by ``lv_al_idx_f1``. When that entry is in p1 in
+the same cycle, they give the p1 rewrite instead, so the aligner never registers a stale quick
+prediction. A block fetched through the bypass is taken at the earliest in its p1 cycle.
+
+Redirects and flush
+===================
+
+Priority
+--------
+
+Redirects are taken in this order, highest first. Only the winner acts.
+
+=====  ========================================  ===========================================
+Order  Source                                    Effect on the FTQ
+=====  ========================================  ===========================================
+1      Back-end redirect (``lv_bred_valid``)     Every entry released, training queue and
+                                                 copy queue cleared, committed copies restored
+2      Flushing resolution, slot 0 before 1      Every entry released, copy queue cleared,
+       (``lv_res_mispredict`` or                 repair from the snapshot table
+       ``lv_res_diverged``)
+3      Predecode redirect (``lv_pd_valid_f2``)   Entry rewritten, younger entries dropped,
+                                                 repair from the entry checkpoint
+4      p2 override                               Entry rewritten, younger entries dropped
+5      p1 override                               Entry rewritten, younger entries dropped
+=====  ========================================  ===========================================
+
+The winning target is loaded into the PC register at the end of the redirect cycle (cycle 0). The
+PC register idles after reset until the first back-end redirect.
+
+Flush outputs
+-------------
+
+The flush outputs are combinational from the ports in cycle 0.
+
+===================  ======================================================================
+Output               Value
+===================  ======================================================================
+lv_flush_all         ``lv_bred_valid``, or a flushing resolution
+lv_flush_be          ``lv_bred_valid``
+lv_flush_ckpt_valid  A flushing resolution wins (never with ``lv_bred_valid``)
+lv_flush_ckpt        ``lv_res_ckpt`` of the winning slot
+lv_flush_mask        All ones with ``lv_flush_all``. For a predecode redirect or an
+                     override, every index except those from the FTQ head up to and
+                     including the redirecting entry. Zero otherwise
+===================  ======================================================================
+
+A full flush sets head, fetch and prefetch pointers to the tail, so no entry is left and the
+first block after it is bypassed into f0 in cycle 1. Rename reports in a full-flush cycle are
+ignored, because no dispatch transfer happens then. A partial flush sets the tail to the entry
+after the redirecting one and pulls the fetch and prefetch pointers back to it when they are
+beyond.
+
+Repair
+======
+
+History and return stack are repaired one cycle after the redirect (cycle 1), from a RAM read in
+cycle 0. The block of cycle 1 is then in p0 and reaches p2 in cycle 3, so it sees the repaired
+state. A back-end redirect in cycle 1 cancels the pending repair. A table written in cycle 0 at
+the address being read (a p2 checkpoint, or a snapshot) is caught and its write data used.
+
+For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
+each valid conditional slot before ``lv_pd_off_f2`` and appends a one when ``lv_pd_cfi_f2`` is a
+conditional branch. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
+return stack pushes the address after the instruction for a call and pops for a return.
+
+The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
+``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction
+takes the slot at its offset, or the first free slot that keeps the offset order. Without such a
+slot it stays slotless, and the entry is not taken. The target is ``lv_pd_target_f2``.
+
+For a resolution the state is the snapshot of ``lv_res_ckpt``. The shift replays a zero for each
+older shifted slot of the block and appends ``lv_res_taken`` for a conditional branch. The path
+is updated with ``lv_res_target`` when taken. The return stack pushes the address after the
+micro-op for a call (direct or indirect) and pops for a return.
+
+The shift of a repair can reach three bits (two older slots and a slotless branch after them), so
+``lv_hist_fix_bits`` is three bits wide.
+
+Branch snapshot table
+=====================
+
+The table has one entry for each of the 16 checkpoints. In r2 the first micro-op with
+``lv_r2_ckpt_valid`` reads its block's checkpoint RAM, and in the next cycle the entry
+``lv_r2_ckpt`` is written with the fields below.
+
+===============  ====  ======================================================================
+Field            Bits  Content
+===============  ====  ======================================================================
+History          290   Block checkpoint (``lv_bpd_hist_p2`` of the block)
+Return stack     69    Block return-stack checkpoint
+Return address   64    ``lv_r2_pc`` plus 2 when ``lv_r2_rvc`` is set, else plus 4
+Type             3     ``lv_r2_cfi``
+Older shifted    2     Shifted slots of the block at an offset below the micro-op's offset
+===============  ====  ======================================================================
+
+The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32.
+When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
+write, so a testbench may rename a block as early as its p2 cycle.
+
+Training
+========
+
+Copy into the training queue
+----------------------------
+
+Every ``lv_r2_tq_new`` pushes the pair of FTQ index and training-queue index into a 64-entry copy
+queue, up to six a cycle. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
+later, writes the training-queue RAM with the start PC, the slot descriptors and the meta-data.
+An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
+pending copy rather than from the head. A full flush empties the copy queue, and the
+training-queue entries that were still waiting are released untrained.
+
+Outcomes
+--------
+
+Retirement records, for each training-queue entry, which slots retired as conditional branches
+with their directions, and the micro-op with ``lv_ret_blk_end``: its slot, type, direction,
+length, low PC bits and target. The entry is then ready.
+
+Updates
+-------
+
+The head entry is read when it is ready and its copy has landed (or was dropped), and the read
+data is combined with its outcome into one output register of three updates. Each has its own
+valid, and the head advances (``lv_tq_head``) when the register is loaded. A read whose register
+is still busy is repeated, so one block a cycle can be trained.
+
+===========  =========================================================================================
+Update       Content
+===========  =========================================================================================
+BTB          Sent when the block has a slot or must insert one. Targets are the predicted ones, with
+             the resolved target in the taken slot. A taken branch or jump without a slot is inserted
+             with its offset, type and length, after slot 0 when slot 0 lies below it, before a
+             valid slot 0 that lies above it, and otherwise after or before slot 1 by the same rule
+Direction    Sent when a slot retired as a conditional branch. ``lv_bpd_upd_cond`` and
+             ``lv_bpd_upd_taken`` give the slots and their directions
+Indirect     Sent when the block ends in a taken JALR or indirect call, with the path history of p0
+===========  =========================================================================================
+
+All three valids are held low in the cycle of a full flush and the next cycle, and raised again
+afterwards for a pending update. These are the only cycles in which a valid falls without a
+transfer. No table queue can therefore fill up in those cycles, and no
+table steals p0 in cycles 1 and 2 after a redirect, which the redirect to a 32-bit instruction at
+the last halfword of a page needs for its two blocks. A back-end redirect clears the head, every
+entry state and the pending reads. An update already in the output register is still offered.
+
+Committed copies
+================
+
+The committed copies are driven combinationally from the retirement port, in slot order, for
+micro-ops that are not on a false path.
+
+==================  ========================================================================
+Output              Set for slot *i* when
+==================  ========================================================================
+lv_hist_cmt_br      Conditional branch with a slot, or taken
+lv_hist_cmt_taken   Taken branch or jump (also the direction shifted by lv_hist_cmt_br)
+lv_ras_cmt_valid    Call or return
+lv_ras_cmt_push     Call, with the address after it in lv_ras_cmt_addr
+==================  ========================================================================
+
+``lv_hist_cmt_restore`` and ``lv_ras_cmt_restore`` equal ``lv_bred_valid``. Retirements of the
+same cycle are applied before the restore.
+
+Reset
+=====
+
+``rst_n`` clears the pointers, the live bits of p1 and p2, the information-taken flags, the
+training-queue state, the copy queue and the pending repair. Entry fields and RAM contents are
+not reset and are read only behind these.
+
+Limitations
+===========
+
+The guard role is not on the rename or retirement ports, so a guard is treated as a conditional
+branch in repair and in the committed history. The stored history stays exact only while fewer
+than 384 bits are shifted between a checkpoint and its repair, as the lv_bpd Direction Predictor
+Datasheet explains under Limitations.

@@ -1,0 +1,77 @@
+// =============================================================================
+// lv_bpd_fold.v : one folded copy of the global history
+// =============================================================================
+
+module lv_bpd_fold (
+    lv_fold_base,
+    lv_fold_shift,
+    lv_fold_bits,
+    lv_fold_old,
+    lv_fold_hist,
+    lv_fold_next,
+    lv_fold_direct
+);
+
+  parameter LEN = 4;
+  parameter WIDTH = 10;
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam OUT_POS = LEN % WIDTH;
+
+  input wire [WIDTH-1:0] lv_fold_base;
+  input wire [1:0] lv_fold_shift;
+  input wire [LV_FB_SLOTS:0] lv_fold_bits;
+  input wire [LV_FB_SLOTS:0] lv_fold_old;
+  // A short component folds only the first LEN bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_GHR_MAX_LEN-1:0] lv_fold_hist;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg [WIDTH-1:0] lv_fold_next;
+  output wire [WIDTH-1:0] lv_fold_direct;
+
+  // ===========================================================================
+  // Incremental update, one step for each shifted bit
+  // ===========================================================================
+
+  integer step;
+  reg [WIDTH-1:0] lv_fold_step;
+
+  always @(*) begin
+    lv_fold_step = lv_fold_base;
+    for (step = 0; step <= LV_FB_SLOTS; step = step + 1) begin
+      if (step < lv_fold_shift) begin
+        lv_fold_step = {lv_fold_step[WIDTH-2:0], lv_fold_step[WIDTH-1]};
+        lv_fold_step[0] = lv_fold_step[0] ^ lv_fold_bits[step];
+        lv_fold_step[OUT_POS] = lv_fold_step[OUT_POS] ^ lv_fold_old[step];
+      end
+    end
+    lv_fold_next = lv_fold_step;
+  end
+
+  // ===========================================================================
+  // Full fold of the newest LEN bits
+  // ===========================================================================
+
+  localparam TERM_N = (LEN + WIDTH - 1) / WIDTH;
+
+  genvar bit_index;
+  genvar term;
+  generate
+    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_direct
+      wire [TERM_N-1:0] lv_terms;
+      for (term = 0; term < TERM_N; term = term + 1) begin : g_term
+        if (bit_index + term * WIDTH < LEN) begin : g_use
+          assign lv_terms[term] = lv_fold_hist[bit_index+term*WIDTH];
+        end else begin : g_skip
+          assign lv_terms[term] = 1'b0;
+        end
+      end
+      assign lv_fold_direct[bit_index] = ^lv_terms;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,123 @@
+// =============================================================================
+// lv_ftq_pd.v : entry rewrite and repair for a predecode redirect
+// =============================================================================
+
+module lv_ftq_pd (
+    lv_pd_start,
+    lv_pd_slot_old,
+    lv_pd_off_f2,
+    lv_pd_rvc_f2,
+    lv_pd_cfi_f2,
+    lv_pd_target_f2,
+    lv_pd_end,
+    lv_pd_taken,
+    lv_pd_tslot,
+    lv_pd_slot,
+    lv_pd_shift,
+    lv_pd_fix_shift,
+    lv_pd_fix_bits,
+    lv_pd_fix_path_valid,
+    lv_pd_ras_push,
+    lv_pd_ras_pop,
+    lv_pd_ras_addr
+);
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+
+  input wire [LV_VA_W-1:0] lv_pd_start;
+  input wire [SLOTS_W-1:0] lv_pd_slot_old;
+  input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
+  input wire lv_pd_rvc_f2;
+  input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
+  // The target only feeds the PC and path, outside this module
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output wire [LV_FB_END_W-1:0] lv_pd_end;
+  output wire lv_pd_taken;
+  output wire lv_pd_tslot;
+  output reg [SLOTS_W-1:0] lv_pd_slot;
+  output wire [LV_FB_SLOTS-1:0] lv_pd_shift;
+  output wire [1:0] lv_pd_fix_shift;
+  output wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
+  output wire lv_pd_fix_path_valid;
+  output wire lv_pd_ras_push;
+  output wire lv_pd_ras_pop;
+  output wire [LV_VA_W-1:0] lv_pd_ras_addr;
+
+  // ===========================================================================
+  // Old slots against the last kept instruction
+  // ===========================================================================
+
+  wire [LV_SI_W-1:0] lv_old0 = lv_pd_slot_old[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_old1 = lv_pd_slot_old[LV_SI_W+:LV_SI_W];
+
+  wire lv_before0 = lv_old0[LV_SI_VALID] && (lv_old0[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
+  wire lv_before1 = lv_old1[LV_SI_VALID] && (lv_old1[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
+  wire lv_at0 = lv_old0[LV_SI_VALID] && (lv_old0[LV_SI_OFF_HI:LV_SI_OFF_LO] == lv_pd_off_f2);
+  wire lv_at1 = lv_old1[LV_SI_VALID] && (lv_old1[LV_SI_OFF_HI:LV_SI_OFF_LO] == lv_pd_off_f2);
+
+  wire lv_ending = (lv_pd_cfi_f2 != LV_CFI_NONE);
+  wire lv_own_bit = (lv_pd_cfi_f2 == LV_CFI_BR);
+  wire [LV_SI_W-1:0] lv_new_slot = {1'b1, lv_pd_off_f2, lv_pd_cfi_f2, lv_pd_rvc_f2};
+
+  // ===========================================================================
+  // New slots, ordered by offset
+  // ===========================================================================
+
+  // The ending instruction takes the slot at its offset, else the first free
+  // slot that keeps the order. With no such slot it stays slotless.
+  reg lv_in_slot;
+  reg lv_tslot_sel;
+
+  always @(*) begin
+    lv_pd_slot[0+:LV_SI_W] = lv_before0 ? lv_old0 : {LV_SI_W{1'b0}};
+    lv_pd_slot[LV_SI_W+:LV_SI_W] = lv_before1 ? lv_old1 : {LV_SI_W{1'b0}};
+    lv_in_slot = 1'b0;
+    lv_tslot_sel = 1'b0;
+    if (lv_ending) begin
+      if (lv_at0 || (!lv_before0 && !lv_before1)) begin
+        lv_pd_slot[0+:LV_SI_W] = lv_new_slot;
+        lv_pd_slot[LV_SI_W+:LV_SI_W] = {LV_SI_W{1'b0}};
+        lv_in_slot = 1'b1;
+      end else if (lv_at1 || (lv_before0 && !lv_before1)) begin
+        lv_pd_slot[LV_SI_W+:LV_SI_W] = lv_new_slot;
+        lv_in_slot = 1'b1;
+        lv_tslot_sel = 1'b1;
+      end
+    end
+  end
+
+  wire lv_cond0 = lv_before0 && (lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
+  wire lv_cond1 = lv_before1 && (lv_old1[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
+
+  assign lv_pd_end = {1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2);
+  assign lv_pd_taken = lv_ending && lv_in_slot;
+  assign lv_pd_tslot = lv_tslot_sel;
+  assign lv_pd_shift = {
+    lv_cond1 || (lv_own_bit && lv_in_slot && lv_tslot_sel),
+    lv_cond0 || (lv_own_bit && lv_in_slot && !lv_tslot_sel)
+  };
+
+  // ===========================================================================
+  // Repair from the entry checkpoint
+  // ===========================================================================
+
+  // Older slots replay as zeros, a taken branch appends its one last
+  wire [1:0] lv_older = {1'b0, lv_cond0} + {1'b0, lv_cond1};
+
+  assign lv_pd_fix_shift = lv_older + {1'b0, lv_own_bit};
+  assign lv_pd_fix_bits = lv_own_bit ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_older) : {(LV_FB_SLOTS + 1) {1'b0}};
+  assign lv_pd_fix_path_valid = lv_ending;
+  assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL);
+  assign lv_pd_ras_pop = (lv_pd_cfi_f2 == LV_CFI_RET);
+  assign lv_pd_ras_addr = lv_pd_start + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_pd_end, 1'b0};
+
+endmodule

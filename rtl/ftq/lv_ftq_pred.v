@@ -1,0 +1,438 @@
+// =============================================================================
+// lv_ftq_pred.v : PC register and prediction pipeline p0 to p2
+// =============================================================================
+
+module lv_ftq_pred (
+    clk,
+    rst_n,
+    lv_room_p0,
+    lv_btb_steal_p0,
+    lv_bpd_steal_p0,
+    lv_bred_valid,
+    lv_ext_valid,
+    lv_ext_target,
+    lv_alloc_idx_p0,
+    lv_info_taken_p2,
+    lv_bp_valid_p0,
+    lv_bp_pc_p0,
+    lv_bp_path_p0,
+    lv_l0_hit_p0,
+    lv_l0_slot_p0,
+    lv_l0_taken_p0,
+    lv_l0_target_p0,
+    lv_btb_hit_p1,
+    lv_btb_slot_p1,
+    lv_btb_target_p1,
+    lv_btb_meta_p1,
+    lv_bpd_taken_p1,
+    lv_bpd_taken_p2,
+    lv_ras_top_p2,
+    lv_ind_hit_p2,
+    lv_ind_target_p2,
+    lv_p0_end,
+    lv_p0_taken,
+    lv_p0_tslot,
+    lv_p0_target,
+    lv_p0_slot,
+    lv_live_p1,
+    lv_idx_p1,
+    lv_p1_end,
+    lv_p1_taken,
+    lv_p1_tslot,
+    lv_p1_target,
+    lv_p1_slot,
+    lv_over_p1,
+    lv_live_p2,
+    lv_idx_p2,
+    lv_p2_end,
+    lv_p2_taken,
+    lv_p2_tslot,
+    lv_p2_target,
+    lv_p2_shift,
+    lv_over_p2,
+    lv_meta_p2,
+    lv_hist_shift_p2,
+    lv_hist_bits_p2,
+    lv_hist_path_valid_p2,
+    lv_hist_path_tgt_p2,
+    lv_ras_push_p2,
+    lv_ras_pop_p2,
+    lv_ras_addr_p2,
+    lv_l0_wr_valid,
+    lv_l0_wr_pc,
+    lv_l0_wr_slot,
+    lv_l0_wr_taken,
+    lv_l0_wr_target
+);
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+  localparam META_W = LV_BTB_META_W + LV_FB_SLOTS * LV_VA_W + LV_PATH_W;
+  localparam PAGE_OFF_W = 12;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Issue conditions and redirects from arbitration
+  input wire lv_room_p0;
+  input wire lv_btb_steal_p0;
+  input wire lv_bpd_steal_p0;
+  input wire lv_bred_valid;
+  input wire lv_ext_valid;
+  input wire [LV_VA_W-1:0] lv_ext_target;
+  input wire [LV_FTQ_IDX_W-1:0] lv_alloc_idx_p0;
+  input wire lv_info_taken_p2;
+
+  // Tables
+  output wire lv_bp_valid_p0;
+  output wire [LV_VA_W-1:0] lv_bp_pc_p0;
+  input wire [LV_PATH_W-1:0] lv_bp_path_p0;
+  input wire lv_l0_hit_p0;
+  input wire [SLOTS_W-1:0] lv_l0_slot_p0;
+  input wire [LV_FB_SLOTS-1:0] lv_l0_taken_p0;
+  input wire [LV_VA_W-1:0] lv_l0_target_p0;
+  input wire lv_btb_hit_p1;
+  input wire [SLOTS_W-1:0] lv_btb_slot_p1;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_btb_target_p1;
+  input wire [LV_BTB_META_W-1:0] lv_btb_meta_p1;
+  input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p1;
+  input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
+  input wire [LV_VA_W-1:0] lv_ras_top_p2;
+  input wire lv_ind_hit_p2;
+  input wire [LV_VA_W-1:0] lv_ind_target_p2;
+
+  // Entry written in p0
+  output wire [LV_FB_END_W-1:0] lv_p0_end;
+  output wire lv_p0_taken;
+  output wire lv_p0_tslot;
+  output wire [LV_VA_W-1:0] lv_p0_target;
+  output wire [SLOTS_W-1:0] lv_p0_slot;
+
+  // Entry rewritten in p1
+  output reg lv_live_p1;
+  output reg [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  output wire [LV_FB_END_W-1:0] lv_p1_end;
+  output wire lv_p1_taken;
+  output wire lv_p1_tslot;
+  output wire [LV_VA_W-1:0] lv_p1_target;
+  output wire [SLOTS_W-1:0] lv_p1_slot;
+  output wire lv_over_p1;
+
+  // Entry rewritten in p2
+  output reg lv_live_p2;
+  output reg [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  output wire [LV_FB_END_W-1:0] lv_p2_end;
+  output wire lv_p2_taken;
+  output wire lv_p2_tslot;
+  output wire [LV_VA_W-1:0] lv_p2_target;
+  output wire [LV_FB_SLOTS-1:0] lv_p2_shift;
+  output wire lv_over_p2;
+  output wire [META_W-1:0] lv_meta_p2;
+
+  // History and return stack update
+  output wire [1:0] lv_hist_shift_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
+  output wire lv_hist_path_valid_p2;
+  output wire [LV_VA_W-1:0] lv_hist_path_tgt_p2;
+  output wire lv_ras_push_p2;
+  output wire lv_ras_pop_p2;
+  output wire [LV_VA_W-1:0] lv_ras_addr_p2;
+
+  // L0 fill
+  output wire lv_l0_wr_valid;
+  output wire [LV_VA_W-1:0] lv_l0_wr_pc;
+  output wire [SLOTS_W-1:0] lv_l0_wr_slot;
+  output wire [LV_FB_SLOTS-1:0] lv_l0_wr_taken;
+  output wire [LV_VA_W-1:0] lv_l0_wr_target;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function is_jump;
+    input [LV_CFI_W-1:0] cfi;
+    begin
+      is_jump = (cfi != LV_CFI_NONE) && (cfi != LV_CFI_BR);
+    end
+  endfunction
+
+  // Invalidate slots that lie past the page, have no type or break the order
+  function [SLOTS_W-1:0] slot_clean;
+    input [SLOTS_W-1:0] slots;
+    input [LV_FB_END_W-1:0] limit;
+    reg [LV_SI_W-1:0] first;
+    reg [LV_SI_W-1:0] second;
+    begin
+      first = slots[0+:LV_SI_W];
+      second = slots[LV_SI_W+:LV_SI_W];
+      first[LV_SI_VALID] = first[LV_SI_VALID] && (first[LV_SI_CFI_HI:LV_SI_CFI_LO] != LV_CFI_NONE) &&
+          ({1'b0, first[LV_SI_OFF_HI:LV_SI_OFF_LO]} < limit);
+      second[LV_SI_VALID] = second[LV_SI_VALID] &&
+          (second[LV_SI_CFI_HI:LV_SI_CFI_LO] != LV_CFI_NONE) &&
+          ({1'b0, second[LV_SI_OFF_HI:LV_SI_OFF_LO]} < limit) &&
+          (!first[LV_SI_VALID] || (second[LV_SI_OFF_HI:LV_SI_OFF_LO] > first[LV_SI_OFF_HI:LV_SI_OFF_LO]));
+      slot_clean = {second, first};
+    end
+  endfunction
+
+  function [LV_FB_END_W-1:0] slot_end;
+    input [LV_SI_W-1:0] slot;
+    begin
+      slot_end = {1'b0, slot[LV_SI_OFF_HI:LV_SI_OFF_LO]} + (slot[LV_SI_RVC] ? 5'd1 : 5'd2);
+    end
+  endfunction
+
+  // ===========================================================================
+  // PC register and p0
+  // ===========================================================================
+
+  reg lv_run_q;
+  reg [LV_VA_W-1:0] lv_pc_q;
+
+  wire lv_issue_p0 = lv_run_q && lv_room_p0 && !lv_btb_steal_p0 && !lv_bpd_steal_p0;
+
+  assign lv_bp_valid_p0 = lv_issue_p0;
+  assign lv_bp_pc_p0 = lv_pc_q;
+
+  // Fall-through stops at the page end
+  wire [PAGE_OFF_W-2:0] lv_page_hw_p0 = lv_pc_q[PAGE_OFF_W-1:1];
+  wire lv_page_tail_p0 = (lv_page_hw_p0[PAGE_OFF_W-2:LV_FB_HW_W] == {(PAGE_OFF_W - 1 - LV_FB_HW_W) {1'b1}}) &&
+      (lv_page_hw_p0[LV_FB_HW_W-1:0] != {LV_FB_HW_W{1'b0}});
+  wire [LV_FB_END_W-1:0] lv_ft_end_p0 = lv_page_tail_p0 ?
+      (LV_FB_HW[LV_FB_END_W-1:0] - {1'b0, lv_page_hw_p0[LV_FB_HW_W-1:0]}) : LV_FB_HW[LV_FB_END_W-1:0];
+  wire [LV_VA_W-1:0] lv_ft_pc_p0 = lv_pc_q + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_ft_end_p0, 1'b0};
+
+  // L0 quick prediction
+  wire [SLOTS_W-1:0] lv_l0_clean_p0 = slot_clean(lv_l0_slot_p0, lv_ft_end_p0);
+  wire [LV_SI_W-1:0] lv_l0_first_p0 = lv_l0_clean_p0[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_l0_second_p0 = lv_l0_clean_p0[LV_SI_W+:LV_SI_W];
+  wire lv_l0_end0_p0 = lv_l0_first_p0[LV_SI_VALID] && (is_jump(
+      lv_l0_first_p0[LV_SI_CFI_HI:LV_SI_CFI_LO]
+  ) || lv_l0_taken_p0[0]);
+  wire lv_l0_end1_p0 = lv_l0_second_p0[LV_SI_VALID] && (is_jump(
+      lv_l0_second_p0[LV_SI_CFI_HI:LV_SI_CFI_LO]
+  ) || lv_l0_taken_p0[1]);
+
+  assign lv_p0_slot = lv_l0_hit_p0 ? lv_l0_clean_p0 : {SLOTS_W{1'b0}};
+  assign lv_p0_taken = lv_l0_hit_p0 && (lv_l0_end0_p0 || lv_l0_end1_p0);
+  assign lv_p0_tslot = !lv_l0_end0_p0;
+  assign lv_p0_target = lv_l0_target_p0;
+  assign lv_p0_end = !lv_p0_taken ? lv_ft_end_p0 : (lv_l0_end0_p0 ? slot_end(
+      lv_l0_first_p0
+  ) : slot_end(
+      lv_l0_second_p0
+  ));
+
+  wire [LV_VA_W-1:0] lv_next_p0 = lv_p0_taken ? lv_p0_target : lv_ft_pc_p0;
+
+  // ===========================================================================
+  // p1, main BTB and bimodal
+  // ===========================================================================
+
+  reg [LV_VA_W-1:0] lv_pc_p1;
+  reg [LV_VA_W-1:0] lv_ft_pc_p1;
+  reg [LV_FB_END_W-1:0] lv_ft_end_p1;
+  reg [LV_FB_END_W-1:0] lv_q_end_p1;
+  reg lv_q_taken_p1;
+  reg lv_q_tslot_p1;
+  reg [LV_VA_W-1:0] lv_q_target_p1;
+  reg [SLOTS_W-1:0] lv_q_slot_p1;
+  reg [LV_PATH_W-1:0] lv_path_p1;
+
+  wire [SLOTS_W-1:0] lv_btb_clean_p1 = slot_clean(lv_btb_slot_p1, lv_ft_end_p1);
+  wire [LV_SI_W-1:0] lv_btb_first_p1 = lv_btb_clean_p1[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_btb_second_p1 = lv_btb_clean_p1[LV_SI_W+:LV_SI_W];
+
+  wire [LV_VA_W-1:0] lv_btb_target0_p1 = lv_btb_target_p1[0+:LV_VA_W];
+  wire [LV_VA_W-1:0] lv_btb_target1_p1 = lv_btb_target_p1[LV_VA_W+:LV_VA_W];
+  wire [LV_FB_SLOTS-1:0] lv_bim_taken_p1 = lv_bpd_taken_p1;
+
+  wire lv_b_end0_p1 = lv_btb_first_p1[LV_SI_VALID] && (is_jump(
+      lv_btb_first_p1[LV_SI_CFI_HI:LV_SI_CFI_LO]
+  ) || lv_bim_taken_p1[0]);
+  wire lv_b_end1_p1 = lv_btb_second_p1[LV_SI_VALID] && (is_jump(
+      lv_btb_second_p1[LV_SI_CFI_HI:LV_SI_CFI_LO]
+  ) || lv_bim_taken_p1[1]);
+  wire lv_b_taken_p1 = lv_b_end0_p1 || lv_b_end1_p1;
+  wire lv_b_tslot_p1 = !lv_b_end0_p1;
+  wire [LV_VA_W-1:0] lv_b_target_p1 = lv_b_end0_p1 ? lv_btb_target0_p1 : lv_btb_target1_p1;
+  wire [LV_FB_END_W-1:0] lv_b_end_p1 = !lv_b_taken_p1 ? lv_ft_end_p1 : (lv_b_end0_p1 ? slot_end(
+      lv_btb_first_p1
+  ) : slot_end(
+      lv_btb_second_p1
+  ));
+
+  // Without a main BTB hit the quick prediction stands
+  assign lv_p1_slot = lv_btb_hit_p1 ? lv_btb_clean_p1 : lv_q_slot_p1;
+  assign lv_p1_taken = lv_btb_hit_p1 ? lv_b_taken_p1 : lv_q_taken_p1;
+  assign lv_p1_tslot = lv_btb_hit_p1 ? lv_b_tslot_p1 : lv_q_tslot_p1;
+  assign lv_p1_target = lv_btb_hit_p1 ? lv_b_target_p1 : lv_q_target_p1;
+  assign lv_p1_end = lv_btb_hit_p1 ? lv_b_end_p1 : lv_q_end_p1;
+
+  wire lv_diff_p1 = lv_btb_hit_p1 && ((lv_b_taken_p1 != lv_q_taken_p1) ||
+      (lv_b_taken_p1 && ((lv_b_end_p1 != lv_q_end_p1) || (lv_b_target_p1 != lv_q_target_p1))));
+
+  wire [LV_VA_W-1:0] lv_next_p1 = lv_p1_taken ? lv_p1_target : lv_ft_pc_p1;
+
+  assign lv_l0_wr_valid  = lv_live_p1 && lv_diff_p1;
+  assign lv_l0_wr_pc     = lv_pc_p1;
+  assign lv_l0_wr_slot   = lv_btb_clean_p1;
+  assign lv_l0_wr_taken  = {lv_b_end1_p1, lv_b_end0_p1};
+  assign lv_l0_wr_target = lv_b_target_p1;
+
+  // ===========================================================================
+  // p2, final direction, return stack and indirect target
+  // ===========================================================================
+
+  reg [LV_VA_W-1:0] lv_pc_p2;
+  reg [LV_VA_W-1:0] lv_ft_pc_p2;
+  reg [LV_FB_END_W-1:0] lv_ft_end_p2;
+  reg [LV_FB_END_W-1:0] lv_q_end_p2;
+  reg lv_q_taken_p2;
+  reg lv_q_tslot_p2;
+  reg [LV_VA_W-1:0] lv_q_target_p2;
+  reg [SLOTS_W-1:0] lv_q_slot_p2;
+  reg [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
+  reg [LV_BTB_META_W-1:0] lv_btb_meta_p2;
+  reg [LV_PATH_W-1:0] lv_path_p2;
+
+  wire [LV_SI_W-1:0] lv_first_p2 = lv_q_slot_p2[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_second_p2 = lv_q_slot_p2[LV_SI_W+:LV_SI_W];
+  wire [LV_CFI_W-1:0] lv_cfi0_p2 = lv_first_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
+  wire [LV_CFI_W-1:0] lv_cfi1_p2 = lv_second_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
+
+  wire lv_f_end0_p2 = lv_first_p2[LV_SI_VALID] && (is_jump(lv_cfi0_p2) || lv_bpd_taken_p2[0]);
+  wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_bpd_taken_p2[1]);
+  wire lv_f_taken_p2 = lv_f_end0_p2 || lv_f_end1_p2;
+  wire lv_f_tslot_p2 = !lv_f_end0_p2;
+  wire [LV_CFI_W-1:0] lv_f_cfi_p2 = lv_f_tslot_p2 ? lv_cfi1_p2 : lv_cfi0_p2;
+  wire [LV_VA_W-1:0] lv_f_btb_tgt_p2 = lv_tgts_p2[lv_f_tslot_p2*LV_VA_W+:LV_VA_W];
+
+  reg [LV_VA_W-1:0] lv_f_target_p2;
+  always @(*) begin
+    case (lv_f_cfi_p2)
+      LV_CFI_RET: lv_f_target_p2 = lv_ras_top_p2;
+      LV_CFI_JALR, LV_CFI_ICALL:
+      lv_f_target_p2 = lv_ind_hit_p2 ? lv_ind_target_p2 : lv_f_btb_tgt_p2;
+      default: lv_f_target_p2 = lv_f_btb_tgt_p2;
+    endcase
+  end
+
+  wire [LV_FB_END_W-1:0] lv_f_end_p2 = !lv_f_taken_p2 ? lv_ft_end_p2 : (lv_f_end0_p2 ? slot_end(
+      lv_first_p2
+  ) : slot_end(
+      lv_second_p2
+  ));
+
+  wire lv_diff_p2 = (lv_f_taken_p2 != lv_q_taken_p2) ||
+      (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || (lv_f_target_p2 != lv_q_target_p2)));
+
+  // Once the aligner holds the block information the p1 prediction stays
+  wire lv_final_p2 = !lv_info_taken_p2;
+
+  assign lv_p2_taken  = lv_final_p2 ? lv_f_taken_p2 : lv_q_taken_p2;
+  assign lv_p2_tslot  = lv_final_p2 ? lv_f_tslot_p2 : lv_q_tslot_p2;
+  assign lv_p2_target = lv_final_p2 ? lv_f_target_p2 : lv_q_target_p2;
+  assign lv_p2_end    = lv_final_p2 ? lv_f_end_p2 : lv_q_end_p2;
+
+  // Conditional slots up to and including the ending slot shift
+  wire lv_cond0_p2 = lv_first_p2[LV_SI_VALID] && (lv_cfi0_p2 == LV_CFI_BR);
+  wire lv_cond1_p2 = lv_second_p2[LV_SI_VALID] && (lv_cfi1_p2 == LV_CFI_BR);
+  wire lv_end_slot0_p2 = lv_p2_taken && !lv_p2_tslot;
+
+  assign lv_p2_shift = {lv_cond1_p2 && !lv_end_slot0_p2, lv_cond0_p2};
+
+  wire lv_upd_p2 = lv_live_p2 && !lv_ext_valid;
+  wire [1:0] lv_shift_count_p2 = {1'b0, lv_p2_shift[0]} + {1'b0, lv_p2_shift[1]};
+  wire lv_last_bit_p2 = lv_p2_taken && (lv_p2_tslot ? lv_cond1_p2 : lv_cond0_p2);
+
+  assign lv_hist_shift_p2 = lv_upd_p2 ? lv_shift_count_p2 : 2'd0;
+  assign lv_hist_bits_p2 = (lv_shift_count_p2 == 2'd2) ? {lv_last_bit_p2, 1'b0} : {1'b0, lv_last_bit_p2};
+  assign lv_hist_path_valid_p2 = lv_upd_p2 && lv_p2_taken;
+  assign lv_hist_path_tgt_p2 = lv_p2_target;
+
+  wire [ LV_SI_W-1:0] lv_tslot_desc_p2 = lv_p2_tslot ? lv_second_p2 : lv_first_p2;
+  wire [LV_CFI_W-1:0] lv_tcfi_p2 = lv_tslot_desc_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
+
+  assign lv_ras_push_p2 = lv_upd_p2 && lv_p2_taken && ((lv_tcfi_p2 == LV_CFI_CALL) || (lv_tcfi_p2 == LV_CFI_ICALL));
+  assign lv_ras_pop_p2 = lv_upd_p2 && lv_p2_taken && (lv_tcfi_p2 == LV_CFI_RET);
+  assign lv_ras_addr_p2 = lv_pc_p2 + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, slot_end(
+      lv_tslot_desc_p2
+  ), 1'b0};
+
+  assign lv_meta_p2 = {lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
+
+  // ===========================================================================
+  // Overrides
+  // ===========================================================================
+
+  assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && lv_final_p2 && lv_diff_p2;
+  assign lv_over_p1 = lv_live_p1 && !lv_ext_valid && !lv_over_p2 && lv_diff_p1;
+
+  wire [LV_VA_W-1:0] lv_next_p2 = lv_p2_taken ? lv_p2_target : lv_ft_pc_p2;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_run_q   <= 1'b0;
+      lv_pc_q    <= {LV_VA_W{1'b0}};
+      lv_live_p1 <= 1'b0;
+      lv_live_p2 <= 1'b0;
+      lv_idx_p1  <= {LV_FTQ_IDX_W{1'b0}};
+      lv_idx_p2  <= {LV_FTQ_IDX_W{1'b0}};
+    end else begin
+      if (lv_bred_valid) begin
+        lv_run_q <= 1'b1;
+      end
+
+      if (lv_ext_valid) begin
+        lv_pc_q <= lv_ext_target;
+      end else if (lv_over_p2) begin
+        lv_pc_q <= lv_next_p2;
+      end else if (lv_over_p1) begin
+        lv_pc_q <= lv_next_p1;
+      end else if (lv_issue_p0) begin
+        lv_pc_q <= lv_next_p0;
+      end
+
+      lv_live_p1 <= lv_issue_p0 && !lv_ext_valid && !lv_over_p2 && !lv_over_p1;
+      lv_live_p2 <= lv_live_p1 && !lv_ext_valid && !lv_over_p2;
+      lv_idx_p1  <= lv_alloc_idx_p0;
+      lv_idx_p2  <= lv_idx_p1;
+    end
+  end
+
+  // Pipeline data, qualified by the live bits
+  always @(posedge clk) begin
+    lv_pc_p1       <= lv_pc_q;
+    lv_ft_pc_p1    <= lv_ft_pc_p0;
+    lv_ft_end_p1   <= lv_ft_end_p0;
+    lv_q_end_p1    <= lv_p0_end;
+    lv_q_taken_p1  <= lv_p0_taken;
+    lv_q_tslot_p1  <= lv_p0_tslot;
+    lv_q_target_p1 <= lv_p0_target;
+    lv_q_slot_p1   <= lv_p0_slot;
+    lv_path_p1     <= lv_bp_path_p0;
+
+    lv_pc_p2       <= lv_pc_p1;
+    lv_ft_pc_p2    <= lv_ft_pc_p1;
+    lv_ft_end_p2   <= lv_ft_end_p1;
+    lv_q_end_p2    <= lv_p1_end;
+    lv_q_taken_p2  <= lv_p1_taken;
+    lv_q_tslot_p2  <= lv_p1_tslot;
+    lv_q_target_p2 <= lv_p1_target;
+    lv_q_slot_p2   <= lv_p1_slot;
+    lv_tgts_p2     <= lv_btb_hit_p1 ? {lv_btb_target1_p1, lv_btb_target0_p1} : {2{lv_q_target_p1}};
+    lv_btb_meta_p2 <= lv_btb_meta_p1;
+    lv_path_p2     <= lv_path_p1;
+  end
+
+endmodule
