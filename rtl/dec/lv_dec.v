@@ -1,0 +1,261 @@
+// =============================================================================
+// lv_dec.v : six-wide decode and checkpoint allocation
+// =============================================================================
+
+module lv_dec (
+    input wire clk,
+    input wire rst_n,
+
+    // Flush
+    input wire       lv_flush_all,
+    input wire       lv_flush_be,
+    input wire       lv_flush_ckpt_valid,
+    input wire [3:0] lv_flush_ckpt,
+
+    // Instruction buffer
+    input  wire [  5:0] lv_ib_valid,
+    output wire         lv_ib_ready,
+    input  wire [383:0] lv_ib_pc,
+    input  wire [191:0] lv_ib_insn,
+    input  wire [  5:0] lv_ib_rvc,
+    input  wire [ 35:0] lv_ib_ftq_idx,
+    input  wire [  5:0] lv_ib_blk_end,
+    input  wire [  5:0] lv_ib_pred_taken,
+    input  wire [383:0] lv_ib_pred_target,
+    input  wire [ 11:0] lv_ib_br_slot,
+    input  wire [ 11:0] lv_ib_flt,
+    input  wire [383:0] lv_ib_tval,
+
+    // Resolution
+    input wire [1:0] lv_res_valid,
+    input wire [7:0] lv_res_ckpt,
+
+    // Decoded group toward rename
+    output wire [  5:0] lv_de_valid,
+    input  wire         lv_de_ready,
+    output wire [383:0] lv_de_pc,
+    output wire [191:0] lv_de_insn,
+    output wire [  5:0] lv_de_rvc,
+    output wire [ 35:0] lv_de_ftq_idx,
+    output wire [  5:0] lv_de_blk_end,
+    output wire [  5:0] lv_de_pred_taken,
+    output wire [383:0] lv_de_pred_target,
+    output wire [ 11:0] lv_de_br_slot,
+    output wire [ 23:0] lv_de_fu,
+    output wire [ 35:0] lv_de_op,
+    output wire [191:0] lv_de_imm,
+    output wire [  5:0] lv_de_use_imm,
+    output wire [  5:0] lv_de_src1_valid,
+    output wire [  5:0] lv_de_src1_class,
+    output wire [ 29:0] lv_de_src1_lreg,
+    output wire [  5:0] lv_de_src2_valid,
+    output wire [  5:0] lv_de_src2_class,
+    output wire [ 29:0] lv_de_src2_lreg,
+    output wire [  5:0] lv_de_src3_valid,
+    output wire [  5:0] lv_de_src3_class,
+    output wire [ 29:0] lv_de_src3_lreg,
+    output wire [  5:0] lv_de_dst_valid,
+    output wire [  5:0] lv_de_dst_class,
+    output wire [ 29:0] lv_de_dst_lreg,
+    output wire [ 17:0] lv_de_cfi,
+    output wire [  5:0] lv_de_ckpt_valid,
+    output wire [  3:0] lv_de_ckpt,
+    output wire [ 11:0] lv_de_flt,
+    output wire [383:0] lv_de_tval,
+    output wire [ 11:0] lv_de_role,
+    output wire [ 23:0] lv_de_gtag,
+    output wire [  5:0] lv_de_path
+);
+
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+
+  localparam N = LV_DISP_N;
+
+  // ===========================================================================
+  // Decode register
+  // ===========================================================================
+
+  reg  [             N-1:0] lv_valid_de_q;
+  reg  [     N*LV_VA_W-1:0] lv_pc_de_q;
+  reg  [          N*32-1:0] lv_insn_de_q;
+  reg  [             N-1:0] lv_rvc_de_q;
+  reg  [N*LV_FTQ_IDX_W-1:0] lv_ftq_idx_de_q;
+  reg  [             N-1:0] lv_blk_end_de_q;
+  reg  [             N-1:0] lv_pred_taken_de_q;
+  reg  [     N*LV_VA_W-1:0] lv_pred_target_de_q;
+  reg  [   N*LV_SLOT_W-1:0] lv_br_slot_de_q;
+  reg  [    N*LV_FLT_W-1:0] lv_flt_de_q;
+  reg  [     N*LV_VA_W-1:0] lv_tval_de_q;
+
+  wire                      lv_go_de;
+
+  assign lv_ib_ready = !(|lv_valid_de_q) || (lv_go_de && lv_de_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_valid_de_q       <= {N{1'b0}};
+      lv_pc_de_q          <= {(N * LV_VA_W) {1'b0}};
+      lv_insn_de_q        <= {(N * 32) {1'b0}};
+      lv_rvc_de_q         <= {N{1'b0}};
+      lv_ftq_idx_de_q     <= {(N * LV_FTQ_IDX_W) {1'b0}};
+      lv_blk_end_de_q     <= {N{1'b0}};
+      lv_pred_taken_de_q  <= {N{1'b0}};
+      lv_pred_target_de_q <= {(N * LV_VA_W) {1'b0}};
+      lv_br_slot_de_q     <= {(N * LV_SLOT_W) {1'b0}};
+      lv_flt_de_q         <= {(N * LV_FLT_W) {1'b0}};
+      lv_tval_de_q        <= {(N * LV_VA_W) {1'b0}};
+    end else if (lv_flush_all) begin
+      lv_valid_de_q <= {N{1'b0}};
+    end else if (lv_ib_ready) begin
+      lv_valid_de_q       <= lv_ib_valid;
+      lv_pc_de_q          <= lv_ib_pc;
+      lv_insn_de_q        <= lv_ib_insn;
+      lv_rvc_de_q         <= lv_ib_rvc;
+      lv_ftq_idx_de_q     <= lv_ib_ftq_idx;
+      lv_blk_end_de_q     <= lv_ib_blk_end;
+      lv_pred_taken_de_q  <= lv_ib_pred_taken;
+      lv_pred_target_de_q <= lv_ib_pred_target;
+      lv_br_slot_de_q     <= lv_ib_br_slot;
+      lv_flt_de_q         <= lv_ib_flt;
+      lv_tval_de_q        <= lv_ib_tval;
+    end
+  end
+
+  // ===========================================================================
+  // Slot decoders
+  // ===========================================================================
+
+  wire [N-1:0] lv_ckpt_need_de;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < N; slot = slot + 1) begin : g_slot
+      lv_dec_slot u_slot (
+          .lv_insn_de      (lv_insn_de_q[slot*32+:32]),
+          .lv_flt_in_de    (lv_flt_de_q[slot*LV_FLT_W+:LV_FLT_W]),
+          .lv_tval_in_de   (lv_tval_de_q[slot*LV_VA_W+:LV_VA_W]),
+          .lv_fu_de        (lv_de_fu[slot*LV_FU_W+:LV_FU_W]),
+          .lv_op_de        (lv_de_op[slot*LV_OP_W+:LV_OP_W]),
+          .lv_imm_de       (lv_de_imm[slot*32+:32]),
+          .lv_use_imm_de   (lv_de_use_imm[slot]),
+          .lv_src1_valid_de(lv_de_src1_valid[slot]),
+          .lv_src1_class_de(lv_de_src1_class[slot]),
+          .lv_src1_lreg_de (lv_de_src1_lreg[slot*LV_LREG_W+:LV_LREG_W]),
+          .lv_src2_valid_de(lv_de_src2_valid[slot]),
+          .lv_src2_class_de(lv_de_src2_class[slot]),
+          .lv_src2_lreg_de (lv_de_src2_lreg[slot*LV_LREG_W+:LV_LREG_W]),
+          .lv_src3_valid_de(lv_de_src3_valid[slot]),
+          .lv_src3_class_de(lv_de_src3_class[slot]),
+          .lv_src3_lreg_de (lv_de_src3_lreg[slot*LV_LREG_W+:LV_LREG_W]),
+          .lv_dst_valid_de (lv_de_dst_valid[slot]),
+          .lv_dst_class_de (lv_de_dst_class[slot]),
+          .lv_dst_lreg_de  (lv_de_dst_lreg[slot*LV_LREG_W+:LV_LREG_W]),
+          .lv_cfi_de       (lv_de_cfi[slot*LV_CFI_W+:LV_CFI_W]),
+          .lv_ckpt_need_de (lv_ckpt_need_de[slot]),
+          .lv_flt_de       (lv_de_flt[slot*LV_FLT_W+:LV_FLT_W]),
+          .lv_tval_de      (lv_de_tval[slot*LV_VA_W+:LV_VA_W])
+      );
+    end
+  endgenerate
+
+  // Fields that pass through
+  assign lv_de_pc          = lv_pc_de_q;
+  assign lv_de_insn        = lv_insn_de_q;
+  assign lv_de_rvc         = lv_rvc_de_q;
+  assign lv_de_ftq_idx     = lv_ftq_idx_de_q;
+  assign lv_de_blk_end     = lv_blk_end_de_q;
+  assign lv_de_pred_taken  = lv_pred_taken_de_q;
+  assign lv_de_pred_target = lv_pred_target_de_q;
+  assign lv_de_br_slot     = lv_br_slot_de_q;
+
+  // ===========================================================================
+  // Predication marking
+  // ===========================================================================
+
+  // No region is ever open in this build
+  assign lv_de_role        = {N{LV_ROLE_NONE}};
+  assign lv_de_gtag        = {(N * LV_GTAG_W) {1'b0}};
+  assign lv_de_path        = {N{1'b0}};
+
+  // ===========================================================================
+  // Checkpoint pool
+  // ===========================================================================
+
+  reg     [    LV_CKPT_N-1:0] lv_ckpt_free_q;
+  reg     [    LV_CKPT_N-1:0] lv_ckpt_younger_q   [0:LV_CKPT_N-1];
+  reg     [LV_CKPT_IDX_W-1:0] lv_ckpt_pick_de;
+  reg     [    LV_CKPT_N-1:0] lv_ckpt_free_next;
+  wire                        lv_ckpt_need_any_de;
+  wire                        lv_ckpt_take_de;
+  integer                     idx;
+
+  assign lv_ckpt_need_any_de = |(lv_valid_de_q & lv_ckpt_need_de);
+
+  // Lowest free index
+  always @* begin
+    lv_ckpt_pick_de = {LV_CKPT_IDX_W{1'b0}};
+    for (idx = LV_CKPT_N - 1; idx >= 0; idx = idx - 1) begin
+      if (lv_ckpt_free_q[idx]) begin
+        lv_ckpt_pick_de = idx[LV_CKPT_IDX_W-1:0];
+      end
+    end
+  end
+
+  // A group that needs a checkpoint waits in de while the pool is empty
+  assign lv_go_de         = !lv_ckpt_need_any_de || (|lv_ckpt_free_q);
+  assign lv_de_valid      = lv_go_de ? lv_valid_de_q : {N{1'b0}};
+  assign lv_de_ckpt_valid = lv_de_valid & lv_ckpt_need_de;
+  assign lv_de_ckpt       = lv_ckpt_pick_de;
+
+  assign lv_ckpt_take_de  = lv_ckpt_need_any_de && lv_go_de && lv_de_ready && !lv_flush_all;
+
+  // Release by resolution, by restore with everything younger, or all
+  always @* begin
+    lv_ckpt_free_next = lv_ckpt_free_q;
+    if (lv_flush_be) begin
+      lv_ckpt_free_next = {LV_CKPT_N{1'b1}};
+    end else begin
+      if (lv_res_valid[0]) begin
+        lv_ckpt_free_next[lv_res_ckpt[0+:LV_CKPT_IDX_W]] = 1'b1;
+      end
+      if (lv_res_valid[1]) begin
+        lv_ckpt_free_next[lv_res_ckpt[LV_CKPT_IDX_W+:LV_CKPT_IDX_W]] = 1'b1;
+      end
+      if (lv_flush_ckpt_valid) begin
+        lv_ckpt_free_next = lv_ckpt_free_next | lv_ckpt_younger_q[lv_flush_ckpt];
+        lv_ckpt_free_next[lv_flush_ckpt] = 1'b1;
+      end
+      if (lv_ckpt_take_de) begin
+        lv_ckpt_free_next[lv_ckpt_pick_de] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_ckpt_free_q <= {LV_CKPT_N{1'b1}};
+    end else begin
+      lv_ckpt_free_q <= lv_ckpt_free_next;
+    end
+  end
+
+  // Row i of the age matrix marks the indices taken after i
+  genvar row;
+  generate
+    for (row = 0; row < LV_CKPT_N; row = row + 1) begin : g_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lv_ckpt_younger_q[row] <= {LV_CKPT_N{1'b0}};
+        end else if (lv_ckpt_take_de) begin
+          if (lv_ckpt_pick_de == row) begin
+            lv_ckpt_younger_q[row] <= {LV_CKPT_N{1'b0}};
+          end else if (!lv_ckpt_free_q[row]) begin
+            lv_ckpt_younger_q[row][lv_ckpt_pick_de] <= 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
