@@ -451,7 +451,11 @@ module lv_ftq (
   wire lv_room_p0 = (ptr_dist(lv_keep_ptr, lv_tail_q) < LV_FTQ_N[PTR_W-1:0]);
 
   reg [LV_FTQ_N-1:0] lv_info_q;
-  wire lv_info_taken_p2 = lv_rd_info_p2 || (lv_al_take_f1 && (lv_al_idx_f1 == lv_idx_p2));
+  // A block sent to f0 before this cycle can be taken by the aligner in this
+  // cycle, so p2 keeps the p1 prediction for it. Looking at the aligner's take
+  // itself would close a loop through the cache's flush gating.
+  wire lv_sent_p2 = (ptr_dist(lv_head_q, ptr_of(lv_idx_p2, lv_head_q)) < ptr_dist(lv_head_q, lv_fetch_q));
+  wire lv_info_taken_p2 = lv_rd_info_p2 || lv_sent_p2;
 
   wire [LV_FB_END_W-1:0] lv_p0_end;
   wire lv_p0_taken;

@@ -6,3 +6,13 @@
 // The shared include files define every constant of the block, and each
 // module uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'LV_*"
+
+// Concurrent assertions sample the asynchronous reset in disable iff.
+lint_off -rule SYNCASYNCNET -file "*/dv/checkers/*"
+
+// Inputs for the critical-branch table, the predication units and the
+// control registers, which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_rgn_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_res_oldq'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ret_role'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_csr_req_*'*"
