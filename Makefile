@@ -1,0 +1,63 @@
+# =============================================================================
+# Makefile : lint, elaboration and regression targets
+# =============================================================================
+
+ROOT    := $(abspath .)
+BUILD   := $(ROOT)/build
+TOP     := lv_fe_top
+RTL_ROOT ?= $(ROOT)/rtl
+TEST_OUT ?= $(BUILD)/tests
+RTL_F   := $(RTL_ROOT)/lv_fe_top.f
+INC     := $(RTL_ROOT)/include
+MODELS  := $(wildcard $(ROOT)/dv/models/asap7/*.v)
+PYTHON  ?= /usr/bin/python3
+
+include tools/tools.mk
+include dv/progs.mk
+include dv/sim.mk
+include $(wildcard dv/unit/*/unit.mk)
+
+.PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
+
+ci: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -I$(INC) rtl/lint/waivers.vlt -F $(RTL_F) \
+	    $(MODELS) --top-module $(TOP)
+
+lint-slang:
+	slang -q -I $(INC) -F $(RTL_F) $(MODELS) --top $(TOP)
+
+# =============================================================================
+# Elaboration by the synthesis front end
+# =============================================================================
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB) --top $(TOP) $(ELAB_FLAGS) $(addprefix $(ELAB_TRUSTED) ,$(MODELS)) \
+	    -I $(INC) -F $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 \
+	    || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@echo "elab: $(TOP) clean"
+
+# =============================================================================
+# Regression
+# =============================================================================
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+test:
+	rm -rf $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(ALL_TESTS)))
+	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+
+clean:
+	rm -rf $(BUILD)/tests $(BUILD)/elab $(BUILD)/progs

@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Run the mutants of mutants.tsv, optionally only those of the units named.
+
+Each mutant is applied to its own copy of rtl/ under build/mutants/<id>/ and
+the test named in its row is run against that copy through make with
+RTL_ROOT pointing at the copy. A test that fails kills the mutant. A build
+error or a wall-clock time-out is reported as such and is never a kill.
+Rows marked as waived in waivers.tsv may survive; at most two may be waived.
+"""
+
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WALL_LIMIT = 900
+
+
+def rows():
+    for line in TABLE.read_text().splitlines():
+        if line and not line.startswith("#"):
+            yield line.split("\t")
+
+
+def waived():
+    if not WAIVERS.exists():
+        return {}
+    names = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line and not line.startswith("#"):
+            ident, _, reason = line.partition("\t")
+            names[ident] = reason
+    return names
+
+
+def run_one(ident, path, number, old, new, test):
+    work = ROOT / "build" / "mutants" / ident
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / path
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return "GONE", "line no longer holds the drawn text"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    target.write_text("".join(lines))
+
+    out = work / "tests"
+    command = ["make", "-s", f"RTL_ROOT={work / 'rtl'}", f"TEST_OUT={out}", f"{out}/{test}/result"]
+    try:
+        subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", "wall-clock limit, not a kill"
+    result = out / test / "result"
+    if not result.exists():
+        return "NOBUILD", "no result (build error), not a kill"
+    verdict = result.read_text().split(None, 1)
+    if verdict and verdict[0] == "FAIL":
+        return "KILLED", verdict[1].strip() if len(verdict) > 1 else ""
+    return "SURVIVED", ""
+
+
+def main():
+    units = set(sys.argv[1:])
+    waivers = waived()
+    bad = 0
+    for ident, unit, path, number, kind, old, new, test in rows():
+        if units and unit not in units:
+            continue
+        status, detail = run_one(ident, path, number, old, new, test)
+        if status == "SURVIVED" and ident in waivers:
+            status, detail = "WAIVED", waivers[ident]
+        if status not in ("KILLED", "WAIVED"):
+            bad += 1
+        print(f"{ident}  {unit:7s} {kind:7s} {status:8s} {test}  {detail}")
+    if len(waivers) > 2:
+        print("more than two waivers")
+        bad += 1
+    print(f"mutants: {bad} not killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

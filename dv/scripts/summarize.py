@@ -1,0 +1,63 @@
+#!/usr/bin/env python3
+# =============================================================================
+# summarize.py : collect test results against the known-issue list
+# =============================================================================
+"""Print one line per test and the closing count.
+
+Every test named on the command line must have left build/tests/<name>/result
+whose first word is PASS or FAIL. A missing or unreadable result is a failure.
+A failure of a test listed in dv/known_issues.txt is reported as a known issue
+and does not count as failed; a listed test that passes is reported so that the
+list can be trimmed.
+"""
+
+import pathlib
+import sys
+
+
+def load_known(path):
+    known = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def main():
+    build = pathlib.Path(sys.argv[1])
+    known = load_known(sys.argv[2])
+    names = sys.argv[3:]
+    passed = failed = expected = 0
+
+    for name in names:
+        result = build / name / "result"
+        try:
+            words = result.read_text().split(None, 1)
+            verdict = words[0] if words else "FAIL"
+            detail = words[1].strip() if len(words) > 1 else ""
+        except OSError:
+            verdict, detail = "FAIL", "no result file"
+        if verdict not in ("PASS", "FAIL"):
+            verdict, detail = "FAIL", "unparsed result: " + verdict
+
+        if verdict == "PASS":
+            passed += 1
+            note = "  (listed as a known issue, now passes)" if name in known else ""
+            print(f"PASS   {name}{note}")
+        elif name in known:
+            expected += 1
+            print(f"KNOWN  {name}: {detail}  [known issue: {known[name]}]")
+        else:
+            failed += 1
+            print(f"FAIL   {name}: {detail}")
+
+    print(f"known issues failing: {expected}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not names else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
