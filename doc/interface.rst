@@ -254,7 +254,7 @@ lv_ret_false_path    1      The micro-op was on the false path of a predicated r
 lv_ret_role          2      Copy of lv_dis_role
 ===================  =====  ===================================================================
 
-A micro-op that takes a trap does not retire. The front end trains its predictors from the
+A micro-op that takes a trap does not retire. A micro-op that causes a back-end redirect without a trap (xRET, FENCE.I, SFENCE.VMA, a satp write) retires in the same cycle as its redirect. The front end trains its predictors from the
 retirement port and keeps committed copies of the global history, path history and return stack
 from it. A false-path micro-op with a destination retires as a move from the old mapping to the
 new one and frees the old mapping like any other.

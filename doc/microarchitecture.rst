@@ -1,6 +1,6 @@
-=================================
+===============================
 Livingston-FE Microarchitecture
-=================================
+===============================
 
 .. sectnum::
 
@@ -182,7 +182,9 @@ The predecode check in f2 compares the block with its prediction. A direct jump 
 predicted, a direct jump or taken conditional branch predicted with a wrong target, or a
 predicted slot that is not the start of a control-flow instruction of that type, is reported on
 ``lv_pd_*_f2``: the FTQ index, the halfword offset and length of the last instruction kept, its
-control-flow type (NONE when the block just continues) and the next fetch PC. The aligner keeps
+control-flow type (NONE when the block just continues) and the next fetch PC. The aligner also reports
+a 32-bit instruction that ends past the predicted end, a straddling instruction in a block predicted
+taken, and a joined instruction whose block keeps no instruction of its own. The aligner keeps
 the block up to that instruction, and the FTQ rewrites the entry, squashes younger entries and
 fetches, and repairs history and return stack from the entry's checkpoint. Fetch stops after a
 block with a fault until the next flush.
@@ -197,7 +199,7 @@ fault with its tval.
 Rename and the FTQ
 ==================
 
-In r2, every micro-op that transfers on the dispatch port is reported to the FTQ on ``lv_r2_*``.
+In r2, every micro-op is reported to the FTQ on ``lv_r2_*`` in the cycle it is renamed, which can be before its dispatch transfer. A group that is flushed while it waits in the dispatch register has already been reported, which is harmless because the flush also empties the FTQ entries, snapshots and training-queue entries that it named.
 A set ``lv_r2_blk_end`` releases the FTQ entry. ``lv_r2_tq_new`` marks the first micro-op of a
 block that was given a training-queue entry, and the FTQ copies the block's prediction data into
 that entry. ``lv_r2_ckpt_valid`` writes the branch snapshot table entry ``lv_r2_ckpt``.
