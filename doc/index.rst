@@ -20,5 +20,6 @@ core. The chapters below specify it.
    units/dec
    units/ren
    units/ram
+   units/unit_tests
    testplan
    design_review

@@ -237,9 +237,11 @@ p0 and p1 for p2), sets the partial flush mask, moves the tail to the entry afte
 its next PC into the PC register. A taken block found in L0 therefore costs no bubble, one found
 only in the main BTB costs one and a p2 change costs two.
 
-A block whose information has already been taken by the aligner (``lv_al_take_f1`` for its
-index in an earlier cycle or in its p2 cycle) keeps its p1 prediction in p2. It is not
-rewritten, does not override, and updates history and return stack with the p1 prediction.
+A block that was sent to f0 before its p2 cycle keeps its p1 prediction in p2, because the
+aligner can take its information in that cycle. It is not rewritten, does not override, and
+updates history and return stack with the p1 prediction. The rule looks at the fetch pointer
+rather than at ``lv_al_take_f1``, whose path through the cache's flush gating would close a
+combinational loop with the flush mask.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and

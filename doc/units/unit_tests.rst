@@ -1,0 +1,461 @@
+=================
+Unit Testbenches
+=================
+
+.. sectnum::
+
+Design
+======
+
+``lv_icache`` and ``lv_ftq`` have testbenches of their own in ``dv/unit/icache`` and
+``dv/unit/ftq``. Each is a SystemVerilog module ``tb`` that instantiates the unit alone, plays
+every unit around it and checks the outputs in every cycle against a reference model. The models
+are written from the unit datasheets, the microarchitecture and the interface specification,
+never from the RTL. Where the RTL and these documents disagree, the documents decide.
+
+Stimulus comes from a xorshift generator seeded by ``+seed``, so the simulator and Verilator
+run the same cycles for a seed, and a failing case can be replayed in either. A run ends with a
+line of cover counts and a verdict line, ``PASS <test>`` or ``FAIL <test>: <reason>``. Each mode
+has a list of required cover points, and a point that is not reached fails the run. A crash, a
+time-out (``UNIT_TIMEOUT``, 300 s) or a missing verdict also fails.
+
+The make targets are listed below. Results go to ``$(TEST_OUT)/<test>/result`` with the log
+``sim.log`` beside it.
+
+=====================  ====================================================================
+Target                 Action
+=====================  ====================================================================
+``unit-icache``        The five cache tests in the simulator
+``unit-ftq``           The five FTQ tests in the simulator
+``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
+``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
+``test``               Every unit and top-level test, with the known-issue summary
+=====================  ====================================================================
+
+Both testbenches take ``+mode``, ``+seed``, ``+cycles`` and ``+trace=1``, which prints the ports
+in every cycle (and, for the FTQ, the p2 block and its prediction) for a failing case. A run
+stops after 200 errors, and its verdict line names the first.
+
+Instruction cache testbench
+===========================
+
+Models
+------
+
+The testbench holds the following models around ``lv_icache``.
+
+=================  =============================================================================
+Model              Behaviour
+=================  =============================================================================
+Memory             Every byte is a hash of its physical address and a generation number, which
+                   moves on at every FENCE.I, so a stale line never matches by chance
+Page pool          24 virtual pages on random VPNs and PPNs. Pages 1 and 3 are synonyms in the
+                   two sets of VA bit 12, pages 4 and 5 synonyms in one set. Page 22 gives an
+                   instruction page fault and page 23 an access fault
+ITLB               Answers in f1 as the ITLB datasheet gives (Lookup). A demand miss walks for 2
+                   to 24 cycles, a probe miss gets the miss answer, a fault comes at once or
+                   after a walk. Kill and new requests follow the datasheet. Resident pages are
+                   evicted at random
+AXI slave          Random ``arready``, 4 to 40 cycles of latency (20 to 120 in ``s2``), each beat
+                   drawn from any ready burst so bursts interleave and complete out of order,
+                   gaps in R. Data is taken at AR acceptance. Lines chosen by a hash (25 or 60
+                   per thousand) answer SLVERR or DECERR on a random beat of every burst.
+                   Directed cases add one-shot errors. The slave resets with the block
+FTQ and aligner    Fetches continue sequentially (60 %) or jump within the phase's working set
+                   (3 pages of 8 lines, 8 pages, or all 24 pages), one in twelve near a page
+                   end. Indices run in order modulo 48 and are reused after a partial flush.
+                   Idle runs let probes in. The aligner stalls at random and for up to 30 cycles
+=================  =============================================================================
+
+Flushes are drawn at random. ``lv_flush_all`` comes with FENCE.I one time in four. A flush mask
+covers the younger end of the fetches in flight, from a random position, plus up to two indices
+that are not in flight. No flush falls in the two cycles after another.
+
+Checks
+------
+
+The reference model keeps the accepted fetches in order and drops those that a flush removes in
+the cycle of acceptance or later. The checks are listed below.
+
+==============================================================  ================================
+Check                                                           Rule
+==============================================================  ================================
+Every delivered block is the oldest expected fetch (PC and      Fetch pipeline, Flush
+index), and nothing flushed is delivered
+Bytes 0 to *n* - 1 equal memory at PC + *i* of the current      Faults
+generation, *n* ending at the page end or at the first
+faulting halfword
+Fault code and first faulting halfword                          Faults
+A fetch that waits more than 4,000 cycles, or one not           Fetch pipeline
+accepted for 4,000 cycles, fails the run
+Every AR address is a line allowed by an ITLB answer            Fetch pipeline
+No line is in two live fill buffers of one VA set (a buffer     Misses and fill buffers, Flush,
+is cancelled by a FENCE.I in or after the cycle in which its    FENCE.I and reset
+request was first on ``arvalid``)
+A fetch offered from the first cycle after reset is taken in    Fetch pipeline, interface Clock
+the second                                                      and reset
+==============================================================  ================================
+
+The bound checker ``lv_icache_chk`` holds these concurrent assertions.
+
+====================  ==================================================================
+Assertion             Rule
+====================  ==================================================================
+a_reset_quiet         AXI valid and ready, both ready outputs, f1 valid and the ITLB
+                      request low while ``rst_n`` is low
+a_reset_first         Both ready outputs low in the first cycle after reset
+a_known_ctrl          Control outputs never unknown out of reset
+a_ar_shape            ``arlen`` 3, ``arsize`` 4, INCR, ``arprot`` 100, 64-byte aligned
+a_ar_hold             ``arvalid`` and the address held until ``arready``
+a_ar_one_per_id       No AR on an ID with a burst outstanding
+a_r_known_id          No R beat on an idle ID (checks the slave model)
+a_rready_duty         ``rready`` low for at most one cycle in four
+a_f1_hold             An offered block stays unchanged until taken or flushed
+a_f1_no_flushed       No block offered in the cycle of the flush that drops it
+a_tlb_req_*           Every accepted fetch or probe, and nothing else, goes to the ITLB
+a_flush_slot1         A fetch in the first cycle after ``lv_flush_all`` is accepted
+a_flush_slot2         A fetch in the second cycle is accepted when the first fetch has
+                      its ITLB answer (no install in the two cycles after the flush)
+====================  ==================================================================
+
+Directed cases
+--------------
+
+Mode ``dir`` keeps translations resident and every line clean unless a case names it. It runs a
+miss followed by hits, a line-crossing block, both translation faults, a probe that misses in
+the ITLB (no burst may follow), a demand miss held in f1 and flushed by ``lv_flush_all`` (its
+line must then hit), a held miss flushed by the mask with its index reused, nine probes and a
+demand miss (all eight buffers busy), a failed probe fill (the demand fetch must send a new
+burst), a failed demand fill on the first and on the second line of a block, and FENCE.I with
+five fills in flight followed by fetches of the same lines and of a synonym, which must return
+the new memory generation.
+
+Tests
+-----
+
+The tests below run from ``dv/unit/icache/unit.mk``.
+
+=====================  =====  ====  =======  ================================================
+Test                   Mode   Seed  Cycles   Content
+=====================  =====  ====  =======  ================================================
+unit_icache_s1         s1     1     100,000  Random traffic, moderate latency and errors
+unit_icache_s2         s2     2     100,000  Long latency, heavy backpressure, many probes
+                                             and flushes, 60 error lines per thousand
+unit_icache_dir        dir    3     1,600    Directed cases above
+unit_icache_rst        rst    4     60,000   Resets of 1 to 5 cycles every 100 to 1,500
+                                             cycles under traffic, a fetch presented in the
+                                             first cycle after each
+unit_icache_rinit      rinit  5     30,000   Random start state of the cache, no probes
+=====================  =====  ====  =======  ================================================
+
+Cover points
+------------
+
+Every mode needs hits, demand misses, line-crossing blocks, ITLB walks and faults, and aligner
+backpressure. The random modes also need blocks at a page end, out-of-order completion,
+interleaved beats, R gaps, AR backpressure, an AXI error on a demand fetch and a flush mask on
+the oldest fetch. ``s1`` and ``s2`` add errors on the second line and on probes, FENCE.I with
+fills in flight and the refetch of those lines, and flushes of both kinds with a miss held.
+``s2`` and ``dir`` need all eight buffers busy, ``s1`` and ``dir`` a probe that misses in the
+ITLB, ``rst`` a reset with bursts and fetches outstanding.
+
+FTQ testbench
+=============
+
+Models
+------
+
+``lv_ftq`` is tested without ``lv_bpd`` and ``lv_btb``, whose roles the testbench plays.
+
+===============  ==================================================================================
+Model            Behaviour
+===============  ==================================================================================
+Main BTB         Slots, types, lengths and targets are a hash of the block PC. Some descriptors
+                 need cleaning (type NONE, slot 1 not above slot 0, offset past the end). Targets
+                 come from a pool of 64 block starts, one in eight in the last 32 bytes of a page
+L0 BTB           Combinational on ``lv_bp_pc_p0``. Hits on three quarters of BTB hits with its
+                 own taken flags, and one time in sixteen with a wrong target
+Direction        ``lv_bpd_taken_p1`` follows the L0 flags 70 % of the time. ``lv_bpd_taken_p2``
+                 flips each p1 bit with 15 % probability
+History          Each speculative and committed state (bits, length, path) is kept in the
+                 testbench and handed to the FTQ as a token, an index with a check word, in
+                 ``lv_bpd_hist_p2``. p2 updates, repairs and restores are applied to it. A repair
+                 naming a token that was never handed out fails
+Return stack     Kept as stacks in the same way, with ``lv_ras_top_p2`` from the current stack
+Steals           Random, never in the two cycles after a full flush
+Cache            Random ``lv_fetch_ready_f0`` and ``lv_pf_ready``
+Aligner          Takes the oldest fetched block at the earliest in the cycle after its fetch,
+                 and sends predecode redirects (random offset, length, type and target) for
+                 a block it took in the previous cycle
+Rename           Three cycles after f2, up to six micro-ops a group with at most one checkpoint,
+                 16 checkpoints, training-queue tail with room taken from ``lv_tq_head``
+Back end         Resolves checkpointed micro-ops two or more cycles after dispatch in random
+                 order, two a cycle ordered by age, with mispredictions and divergence. Retires
+                 in order up to six a cycle, some non-branches on a false path. Back-end
+                 redirects at random and always in the first cycle after reset
+===============  ==================================================================================
+
+The reference model holds the entries with their start PC, prediction, shifted flags and
+checkpoint tokens, the head, tail and fetch pointers, the p1 and p2 blocks and the branch
+snapshot table. It predicts each stage with the rules of the FTQ datasheet (Prediction), picks
+the winning redirect and applies its effect on the entries and pointers.
+
+Checks
+------
+
+Every check below runs in every cycle unless the table says otherwise.
+
+==========================================================  ======================================
+Check                                                       Rule
+==========================================================  ======================================
+The PC of every p0 block equals the model's next PC         Prediction, Redirects
+(stage predictions, overrides, priority, targets)
+No p0 block before the first back-end redirect, in a        Design, Pipeline protocol
+steal cycle or with 48 entries live
+p0 block and fetch bypass in the cycle after a full flush   Fetch and prefetch, Redirects
+Flush outputs, including the partial mask from the head to  Flush outputs
+the redirecting entry
+p2 history shift, bits and path, return-stack push, pop     History update
+and address
+Repair in the cycle after a predecode or resolution         Repair, Branch snapshot table
+redirect, absent otherwise and after a back-end redirect
+in that cycle. The restored state plus the shift must
+equal the checkpoint of the block (or of the snapshot)
+plus the replayed older bits and the resolved bit
+Committed history and return-stack outputs, and both        Committed copies
+restores equal to ``lv_bred_valid``
+Fetch request: the oldest waiting entry, or the p0 block    Fetch and prefetch
+with the tail index when none waits
+Block information at every take, with the p1 rewrite of     Block information
+the same cycle
+Each probe is the first or next line of a queued block,     Fetch and prefetch
+and none is offered in a full-flush cycle or the two after
+Training-queue head never passes an entry whose block has   Training
+not retired or the tail, is 0 after a back-end redirect
+and is not stuck on a ready entry for 600 cycles
+Each direction update equals the retired conditional slots  Training, Updates
+of the trained block with that start PC
+Every valid output low while ``rst_n`` is low               Reset
+==========================================================  ======================================
+
+Tests
+-----
+
+The tests below run from ``dv/unit/ftq/unit.mk``.
+
+=================  =====  ====  ======  ===========================================================
+Test               Mode   Seed  Cycles  Content
+=================  =====  ====  ======  ===========================================================
+unit_ftq_s1        s1     1     60,000  Mixed traffic
+unit_ftq_full      full   2     60,000  Slow rename, so the FTQ stays full
+unit_ftq_redir     redir  3     60,000  Frequent predecode redirects, mispredictions, divergence
+                                        and back-end redirects, two flushing resolutions a cycle
+unit_ftq_rst       rst    4     40,000  Resets of 1 to 4 cycles every 200 to 3,000 cycles
+unit_ftq_rinit     s1     5     30,000  Random start state of the FTQ
+=================  =====  ====  ======  ===========================================================
+
+Cover points
+------------
+
+Every mode needs p1 and p2 overrides, predecode redirects, flushing resolutions, back-end
+redirects, repairs from an entry checkpoint and from a snapshot, block information with a p1
+rewrite, training-queue head moves and direction updates. Modes other than ``full`` need a
+resolution repair that replays an older slot. ``full`` needs cycles with 48 live entries.
+``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
+back-end redirect with a resolution and a predecode redirect under a resolution.
+
+Decode and rename testbench
+===========================
+
+Models
+------
+
+``dv/unit/ren/tb_ren.sv`` instantiates ``lv_dec`` and ``lv_ren`` joined by the decoded-group
+interface, as in the top level, and plays the instruction buffer, the FTQ and the back end. The
+bound checker ``lv_ren_chk`` is compiled in. Stimulus is drawn with ``$urandom`` from ``+seed``,
+so the simulator and Verilator run different cycles for one seed.
+
+The models around the two units are listed below.
+
+==================  ===============================================================================
+Model               Behaviour
+==================  ===============================================================================
+Instruction buffer  A stream of 32-bit words of 60 forms: RV64I, M, A, Zicsr, F and D arithmetic,
+                    loads and stores, conditional branches, JAL and JALR with and without link
+                    registers, system instructions, fences and four illegal patterns. Registers
+                    are drawn from x0 to x7 and f0 to f7 six times in ten, so dependencies are
+                    frequent. One word in four is marked compressed, five in a thousand carry a
+                    fetch fault. A block ends after every predicted-taken jump or branch and at
+                    random, and the FTQ index moves on with each block. The offered group only
+                    grows until decode takes it, holds at most one conditional branch or JALR,
+                    and is dropped by a flush
+Back end            Holds up to 512 micro-ops and drives ``lv_dis_ready`` from its own state only.
+                    It resolves checkpointed micro-ops from the cycle after their transfer in
+                    random order, up to two a cycle with the older in slot 0, sometimes both
+                    mispredicted. It retires in order up to six a cycle, a checkpointed micro-op
+                    only after its resolution cycle, and copies the dispatched fields onto the
+                    retirement port. Back-end redirects come at random, also with retirements and
+                    resolutions in the same cycle
+FTQ                 Drives the flush outputs as the FTQ datasheet gives them. The training-queue
+                    head moves one entry at a time, after a random delay, once the block end of an
+                    entry (or a micro-op whose resolution flushed) has retired, and returns to 0
+                    on a back-end redirect
+==================  ===============================================================================
+
+The reference model is written from the decode and rename datasheets and the interface
+specification. It keeps both RATs and retirement RATs, the free lists in their documented order
+with the committed heads, the checkpoint pool, the training-queue tail, and the dispatched
+micro-ops with their new and old mappings and the list heads and tail after each. A flushing
+resolution undoes every younger micro-op, and a back-end redirect copies the retirement RATs and
+moves each head to its committed head.
+
+Checks
+------
+
+The checks below run on every dispatch transfer, every group leaving decode and every cycle. The
+Rule column names the datasheet (Decode, Rename or the interface specification) and its section.
+
+=======================================  ==========================================================
+Rule                                     Check
+=======================================  ==========================================================
+Decode, Design                           Each dispatched micro-op is the next one taken by decode,
+                                         with PC, word, compressed flag, block end, prediction,
+                                         branch slot and fetch fault unchanged, and role 0
+Decode, Micro-op fields                  fu, op, imm, use_imm and control-flow type of every
+                                         generated form
+Decode, Illegal instructions and faults  Fault and tval of faulting and illegal words, which have
+                                         no operand, no destination and no checkpoint
+Rename, Renaming rules                   Each source is valid exactly when the form reads it (never
+                                         x0) and names the latest mapping of its logical register,
+                                         also when the producer is earlier in the same group or in
+                                         the previous group. Unused operands and a missing
+                                         destination are all zero
+Rename, Reset state                      The new destination is the register at the head of its
+                                         class list and is free, and the old mapping is the model's
+                                         mapping. Integer x0 is never renamed and integer register
+                                         0 never allocated. After reset every logical register *i*
+                                         maps to register *i* and both lists restart at 32
+Decode, Checkpoint pool                  A checkpoint is held exactly by conditional branches and
+                                         JALR forms. The index leaving decode is the lowest free
+                                         one, is not held by an older micro-op, and is the one
+                                         dispatched and reported. A group holds at most one
+Rename, Training-queue assignment        A block start gets the tail entry exactly when tail minus
+                                         ``lv_tq_head`` of its report cycle is below 64. Every
+                                         micro-op carries the entry of its block
+Rename, Report to the FTQ                One ``lv_r2_*`` report per transferred micro-op, in order,
+                                         no later than the transfer, none in a flush cycle, at most
+                                         two groups ahead, with the fields of the micro-op
+Interface, Dispatch port                 Slots contiguous from slot 0, a group unchanged until its
+                                         transfer or a flush, nothing offered while ``rst_n`` is
+                                         low
+Rename, Stall summary                    The oldest waiting group leaves rename within 12 cycles
+                                         once the model holds enough free registers of each class
+                                         and a free checkpoint for it
+Rename, Renaming rules                   After every flush each physical register is free, mapped
+                                         or the old mapping of an in-flight micro-op, exactly once
+=======================================  ==========================================================
+
+A lost register shows as a stall that the progress check catches once the lists run low, and a
+duplicated one as a destination that is not free.
+
+Tests
+-----
+
+The tests below run from ``dv/unit/ren/unit.mk`` (target ``unit-ren``). ``unit-ren-cov`` runs
+the same tests except ``rinit`` in Verilator with line coverage (``build/unit_ren/verilator``).
+
+===============  =====  ====  ======  ===============================================================
+Test             Mode   Seed  Cycles  Content
+===============  =====  ====  ======  ===============================================================
+unit_ren_s1      s1     1     40,000  Mixed integer and FP traffic, flushes of both kinds
+unit_ren_s2      s2     2     40,000  Phases of 600 cycles without retirement, without resolution
+                                      and FP-heavy without retirement, so integer registers, FP
+                                      registers, checkpoints and training-queue entries run out
+unit_ren_bp      bp     3     30,000  Dispatch ready 35 %, frequent mispredictions and redirects
+unit_ren_rst     rst    4     30,000  Resets of 1 to 4 cycles every 600 to 1,800 cycles under
+                                      traffic, with a group offered in the first cycle after each
+unit_ren_rinit   s1     5     20,000  Random start state of every flop in ``lv_dec`` and ``lv_ren``
+unit_ren_tq      tq     6     30,000  Short blocks and a slow head, so the queue stays at its limit
+===============  =====  ====  ======  ===============================================================
+
+``+trace`` (or ``+trace_from`` and ``+trace_to``) prints the ports in every cycle.
+``+r2_at_transfer`` demands the ``lv_r2_*`` report in the transfer cycle, as the FTQ datasheet
+and the microarchitecture word it, instead of in the rename cycle.
+
+Cover points
+------------
+
+Every mode needs dependencies inside a group and on the previous group, two writers of one
+register in a group, two retirements of one register in a cycle, a flushing resolution of a JALR
+with a destination, two flushing resolutions in a cycle and back-end redirects. ``s2`` needs
+integer, FP and checkpoint shortage and a full training queue. ``rst`` needs a reset under
+traffic and a group taken in the first cycle after it. The counts of a run also show six-wide
+groups, six retirements in a cycle, dispatch backpressure, redirects with retirements and with
+resolutions, and block starts that fill the queue after an earlier start of the same group.
+
+Results
+-------
+
+The six tests pass in the simulator, and the five of ``unit-ren-cov`` pass in Verilator. Modes
+``s1``, ``s2``, ``rst``, ``bp`` and ``tq`` also passed at 40,000 cycles on seeds 31 to 36. In
+Verilator the five tests reach every line of ``rtl/ren`` and 294 of its 297 branches, and 369 of
+387 lines and 85 of 91 branches of ``rtl/dec``. With ``+r2_at_transfer`` every test fails, because
+the report comes in the rename cycle, as the rename datasheet specifies.
+
+To gauge the checks, one-line faults were applied blind to copies of the RTL (an operator or a
+constant changed on a random line) and modes ``s1``, ``s2``, ``tq`` and ``rst`` rerun for 6,000
+cycles without the bound checker. 12 of 16 rename faults and 12 of 12 decode faults were caught.
+The four survivors are not analysed, and these runs are not part of the suite.
+
+Limitations
+-----------
+
+``lv_dis_ckpt`` of a slot without a checkpoint, the restore timing inside rename and the
+instruction forms that are not generated (other rounding modes and formats, most illegal
+encodings) are not checked. Guards, bodies and jumpers do not occur, so only their zero fields
+are checked. ``lv_ib_ready`` is high in reset, because the decode register is empty, and the
+testbench accepts that on this internal port. The random start state runs only in the simulator.
+
+Results
+=======
+
+The five cache tests pass in the simulator and in Verilator, which report the same cover counts
+for a seed. The cache modes ``s1``, ``s2``, ``rst`` and ``rinit`` also passed at 60,000 cycles
+on seeds 11 to 16.
+
+The five FTQ tests passed in both simulators on the FTQ RTL before its change to the p2 rule,
+and fail on the current RTL at the first p2 override of a block that has been fetched but not
+yet taken by the aligner. The RTL keeps the p1 prediction of such a block, where the FTQ
+datasheet (Overrides) lets only a block taken by the aligner keep it. The first failure of
+``unit_ftq_s1`` is in cycle 55. The p2 block (index 35, PC 39dd273ed1081124) ends in a return at
+halfword 11, was fetched through the bypass in cycle 53 and not taken, and ``lv_ras_top_p2`` is
+e23945eeea95843c. The model expects a p2 override to that target with flush mask fff07fffffff.
+The RTL gives mask ffe07fffffff (the p1 override of index 36) and updates the path history with
+the p1 target f75565bdcbff3408. A model that lets a fetched block keep its p1 prediction passes
+the same seed.
+
+Verilator line coverage over the five tests of each unit, on the RTL on which they passed, is
+given below.
+
+==========  ======================================  ================================
+Unit        Points reached                          Not reached
+==========  ======================================  ================================
+lv_icache   319 of 328                              9, all in ``lv_icache_tag.v``
+lv_ftq      514 of 517                              3, all in ``lv_ftq_tq.v``
+==========  ======================================  ================================
+
+To gauge the checks, one-line faults were applied blind to copies of the RTL (an operator or a
+constant changed on a random line) and the tests rerun. 15 of 16 cache faults and 14 of 16 FTQ
+faults were caught. The survivors are not analysed, and these runs are not part of the suite.
+
+Limitations
+===========
+
+The cache model does not track cache contents, so the victim choice, the one-cycle hit timing and
+the rule that a probe never takes the last free buffer are not checked, and the install timing is
+checked only through the fetch slots after a flush. Random runs use errors fixed per line, so a
+transient error on a buffer shared by a probe and a demand fetch is not exercised.
+
+The FTQ testbench does not check BTB and indirect training updates, L0 writes or the meta-data
+fields. The copy-queue room rule is not modelled, so p0 is required only in the cycle after a
+full flush. Guards are not on the rename and retirement ports and are not tested.
