@@ -1,0 +1,712 @@
+// =============================================================================
+// dpi.cpp : DPI entry points of the top-level testbench
+// =============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "svdpi.h"
+
+#include "be_model.h"
+#include "cover_monitor.h"
+#include "elf.h"
+#include "l2_model.h"
+#include "mem.h"
+#include "perf_monitor.h"
+#include "ptw_model.h"
+#include "spike_log.h"
+
+namespace {
+
+using namespace lv;
+
+// =============================================================================
+// Plusargs
+// =============================================================================
+
+struct Option {
+    const char* name;
+    const char* value;
+};
+
+// Every plusarg the testbench reads, with its default
+const Option OPTION_TABLE[] = {
+    {"test",                 "unnamed"},
+    {"elf",                  ""},
+    {"spike_log",            ""},
+    {"seed",                 "1"},
+    {"max_cycles",           "2000000"},
+    {"hang_cycles",          "20000"},
+    {"reset_cycles",         "5"},
+    {"reset_at",             "0"},
+    {"reset_length",         "3"},
+    {"ram_base",             "0x80000000"},
+    {"ram_size",             "0x10000000"},
+    {"l2_latency",           "12"},
+    {"l2_jitter",            "0"},
+    {"l2_backpressure",      "0"},
+    {"l2_in_order",          "0"},
+    {"ptw_latency",          "4"},
+    {"ptw_backpressure",     "0"},
+    {"be_stall_mode",        "none"},
+    {"be_stall_percent",     "30"},
+    {"be_issue_jitter",      "0"},
+    {"csr_rate",             "1"},
+    {"spike_csr",            "1"},
+    {"spike_mem",            "1"},
+    {"perf_warmup",          "0"},
+    {"perf_end",             "0"},
+    {"max_redirect_latency", "9"},
+    {"min_dispatch_bw",      "-1"},
+    {"max_taken_bubbles",    "-1"},
+    {nullptr,                nullptr},
+};
+
+std::map<std::string, std::string> options;
+
+std::string option(const std::string& name)
+{
+    const auto found = options.find(name);
+    if (found != options.end())
+        return found->second;
+    for (const Option* entry = OPTION_TABLE; entry->name; entry++)
+        if (name == entry->name)
+            return entry->value;
+    return "";
+}
+
+uint64_t option_number(const std::string& name)
+{
+    return std::strtoull(option(name).c_str(), nullptr, 0);
+}
+
+double option_real(const std::string& name)
+{
+    return std::strtod(option(name).c_str(), nullptr);
+}
+
+// =============================================================================
+// Control-register requester
+// =============================================================================
+
+// The shipped build has no registers and answers each request with an error
+// in the next cycle, which is what this checks
+class CsrDriver {
+public:
+    unsigned    rate = 0;
+    std::string error_text;
+
+    struct Request {
+        bool     valid = false;
+        uint16_t addr  = 0;
+        bool     write = false;
+        uint64_t wdata = 0;
+    };
+
+    void seed(uint64_t value) { rng.seed(value ^ 0x435352ULL); }
+
+    void reset(bool first_access)
+    {
+        drive  = Request();
+        expect = false;
+        if (first_access && rate)
+            issue();
+    }
+
+    const Request& out() const { return drive; }
+
+    void clock(bool req_ready, bool resp_valid, bool resp_err)
+    {
+        if (resp_valid && !expect)
+            fail("response without a request");
+        if (expect && !resp_valid)
+            fail("no response in the cycle after the request");
+        if (resp_valid && expect && !resp_err)
+            fail("response without lv_csr_resp_err, but the block has no registers");
+        expect = false;
+
+        if (drive.valid && req_ready) {
+            expect      = true;
+            drive.valid = false;
+        }
+        if (!drive.valid && rate && rng() % 100 < rate)
+            issue();
+        cycle++;
+    }
+
+private:
+    void issue()
+    {
+        drive.valid = true;
+        drive.addr  = uint16_t(rng() & 0xfff);
+        drive.write = rng() & 1;
+        drive.wdata = rng();
+    }
+
+    void fail(const char* text)
+    {
+        if (error_text.empty())
+            error_text = "control-register port, cycle " + std::to_string(cycle) + ": " + text;
+    }
+
+    std::mt19937_64 rng;
+    Request         drive;
+    bool            expect = false;
+    uint64_t        cycle  = 0;
+};
+
+// =============================================================================
+// Harness state
+// =============================================================================
+
+enum Status { RUNNING = 0, PASSED = 1, FAILED = 2 };
+
+struct Harness {
+    Memory                        memory;
+    ElfImage                      image;
+    SpikeLog                      spike;
+    std::unique_ptr<SpikeCompare> compare;
+    std::unique_ptr<BackEnd>      backend;
+    std::unique_ptr<L2Model>      l2;
+    std::unique_ptr<PtwModel>     ptw;
+    std::unique_ptr<PerfMonitor>  perf;
+    CoverMonitor                  cover;
+    CsrDriver                     csr;
+
+    // Block outputs of the cycle that ends
+    DispatchGroup group;
+    bool          rgn_valid    = false;
+    unsigned      rgn_gtag     = 0;
+    bool          rgn_diverged = false;
+    AxiMasterOut  axi;
+    PtwRequest    ptw_request;
+    bool          csr_req_ready  = false;
+    bool          csr_resp_valid = false;
+    bool          csr_resp_err   = false;
+
+    // Reset and progress
+    bool     rst_sampled    = false;
+    bool     in_reset       = true;
+    uint64_t cycle          = 0;
+    uint64_t reset_at       = 0;
+    uint64_t reset_cycles   = 0;
+    uint64_t reset_length   = 0;
+    uint64_t resets_done    = 0;
+    uint64_t max_cycles     = 0;
+    uint64_t hang_cycles    = 0;
+    uint64_t last_retire    = 0;
+    uint64_t retired        = 0;
+
+    Status      status = RUNNING;
+    std::string message;
+};
+
+std::unique_ptr<Harness> harness;
+
+Status fail(const std::string& reason)
+{
+    if (harness->status == RUNNING) {
+        harness->status  = FAILED;
+        harness->message = reason;
+    }
+    return harness->status;
+}
+
+// Reason up to its first line break, details printed above it
+std::string first_line(const std::string& text)
+{
+    const size_t end = text.find('\n');
+    if (end != std::string::npos)
+        std::printf("%s\n", text.c_str());
+    return text.substr(0, end);
+}
+
+bool load_program(std::string& error)
+{
+    Harness& h = *harness;
+    h.memory.clear();
+    return load_elf(option("elf"), h.memory, h.image, error);
+}
+
+void print_summary()
+{
+    Harness& h = *harness;
+    for (const auto& line : h.perf->report())
+        std::printf("%s\n", line.c_str());
+    std::printf("%s\n", h.cover.report().c_str());
+    const L2Stats&  l2  = h.l2->stats();
+    const PtwStats& ptw = h.ptw->stats();
+    std::printf("STATS cycles=%llu retired=%llu resets=%llu l2_bursts=%llu l2_errors=%llu "
+                "l2_reordered=%llu l2_interleaved=%llu walks=%llu walk_faults=%llu\n",
+                static_cast<unsigned long long>(h.cycle), static_cast<unsigned long long>(h.retired),
+                static_cast<unsigned long long>(h.resets_done), static_cast<unsigned long long>(l2.bursts),
+                static_cast<unsigned long long>(l2.errors), static_cast<unsigned long long>(l2.reordered),
+                static_cast<unsigned long long>(l2.interleaved), static_cast<unsigned long long>(ptw.walks),
+                static_cast<unsigned long long>(ptw.page_faults + ptw.access_faults));
+}
+
+uint64_t slice(const svBitVecVal* vector, unsigned low, unsigned width)
+{
+    uint64_t value = 0;
+    for (unsigned index = 0; index < width; index++) {
+        const unsigned position = low + index;
+        value |= uint64_t((vector[position / 32] >> (position % 32)) & 1) << index;
+    }
+    return value;
+}
+
+} // namespace
+
+// =============================================================================
+// Set-up
+// =============================================================================
+
+extern "C" const char* lv_dpi_option_name(int index)
+{
+    const int count = int(sizeof OPTION_TABLE / sizeof OPTION_TABLE[0]) - 1;
+    return index >= 0 && index < count ? OPTION_TABLE[index].name : "";
+}
+
+extern "C" void lv_dpi_option(const char* name, const char* value)
+{
+    options[name] = value;
+}
+
+extern "C" int lv_dpi_start()
+{
+    harness.reset(new Harness());
+    Harness& h = *harness;
+
+    h.memory.add_region(option_number("ram_base"), option_number("ram_size"));
+    std::string error;
+    if (option("elf").empty())
+        return fail("no program given (+elf=)");
+    if (!load_program(error))
+        return fail(error);
+    if (!h.image.has_symbol("tohost"))
+        return fail("program has no tohost symbol");
+
+    // Spike comparison, which only +spike_log=none turns off
+    if (option("spike_log").empty())
+        return fail("no Spike log given (+spike_log=, or none)");
+    if (option("spike_log") != "none") {
+        if (!h.spike.load(option("spike_log"), h.image.entry, error))
+            return fail(error);
+        CompareOptions compare_options;
+        compare_options.csr = option_number("spike_csr") != 0;
+        compare_options.mem = option_number("spike_mem") != 0;
+        h.compare.reset(new SpikeCompare(h.spike, h.image.symbol("tohost"), compare_options));
+        if (h.compare->end_index() < 0)
+            return fail("Spike log has no store to tohost");
+    }
+
+    const uint64_t seed = option_number("seed");
+
+    L2Config l2_config;
+    l2_config.latency = unsigned(option_number("l2_latency"));
+    l2_config.jitter  = unsigned(option_number("l2_jitter"));
+    l2_config.reorder = option_number("l2_in_order") == 0;
+    l2_config.interleave = l2_config.reorder;
+    l2_config.seed    = seed;
+    if (option_number("l2_backpressure")) {
+        l2_config.arready_percent = 70;
+        l2_config.rgap_percent    = 20;
+        if (!l2_config.jitter)
+            l2_config.jitter = l2_config.latency;
+    }
+    h.l2.reset(new L2Model(h.memory, l2_config));
+
+    PtwConfig ptw_config;
+    ptw_config.latency_per_level = unsigned(option_number("ptw_latency"));
+    ptw_config.seed              = seed;
+    if (option_number("ptw_backpressure")) {
+        ptw_config.ready_percent = 60;
+        ptw_config.jitter        = 8;
+    }
+    h.ptw.reset(new PtwModel(h.memory, ptw_config));
+
+    BackEndConfig be_config;
+    const std::string stall = option("be_stall_mode");
+    if (stall == "none" || stall == "0")
+        be_config.backpressure = Backpressure::NONE;
+    else if (stall == "random" || stall == "1")
+        be_config.backpressure = Backpressure::RANDOM;
+    else if (stall == "bursty" || stall == "2")
+        be_config.backpressure = Backpressure::BURSTY;
+    else
+        return fail("unknown +be_stall_mode=" + stall + " (none, random or bursty)");
+    be_config.stall_percent        = unsigned(option_number("be_stall_percent"));
+    be_config.issue_jitter_percent = unsigned(option_number("be_issue_jitter"));
+    be_config.seed                 = seed;
+    be_config.tohost               = h.image.symbol("tohost");
+    be_config.fromhost             = h.image.symbol("fromhost");
+    h.backend.reset(new BackEnd(h.memory, be_config));
+
+    PerfLimits limits;
+    limits.redirect_bound     = unsigned(option_number("max_redirect_latency"));
+    limits.redirect_bound_one = limits.redirect_bound ? limits.redirect_bound - 1 : 0;
+    limits.warmup_retired     = option_number("perf_warmup");
+    limits.end_retired        = option_number("perf_end");
+    if (!limits.end_retired && h.compare)
+        limits.end_retired = uint64_t(h.compare->end_index()) + 1;
+    limits.min_dispatch_bw    = option_real("min_dispatch_bw");
+    limits.max_taken_bubbles  = option_real("max_taken_bubbles");
+    h.perf.reset(new PerfMonitor(limits));
+
+    h.csr.rate = unsigned(option_number("csr_rate"));
+    h.csr.seed(seed);
+
+    h.reset_cycles = option_number("reset_cycles");
+    h.reset_at     = option_number("reset_at");
+    h.reset_length = option_number("reset_length");
+    h.max_cycles   = option_number("max_cycles");
+    h.hang_cycles  = option_number("hang_cycles");
+    if (h.reset_cycles == 0)
+        h.reset_cycles = 1;
+    if (h.reset_length == 0)
+        h.reset_length = 1;
+
+    std::printf("TEST %s elf=%s entry=0x%llx tohost=0x%llx spike_entries=%zu seed=%llu\n",
+                option("test").c_str(), option("elf").c_str(),
+                static_cast<unsigned long long>(h.image.entry),
+                static_cast<unsigned long long>(h.image.symbol("tohost")), h.spike.size(),
+                static_cast<unsigned long long>(seed));
+    return RUNNING;
+}
+
+extern "C" const char* lv_dpi_message()
+{
+    static std::string text;
+    text = harness ? first_line(harness->message) : std::string("harness not started");
+    return text.c_str();
+}
+
+// =============================================================================
+// Block outputs of the cycle that ends
+// =============================================================================
+
+// Reset low in the coming cycle for the first cycles and at +reset_at
+extern "C" void lv_dpi_begin(svBit rst_n, svBit* rst_n_next)
+{
+    Harness& h    = *harness;
+    h.rst_sampled = rst_n;
+    const uint64_t next = h.cycle + 1;
+    bool           low  = next < h.reset_cycles;
+    if (h.reset_at && next >= h.reset_at && next < h.reset_at + h.reset_length)
+        low = true;
+    *rst_n_next = !low;
+}
+
+extern "C" void lv_dpi_dis_slot(int index, svBit valid, long long pc, int insn, svBit rvc, int fu, int op,
+                                int imm, svBit use_imm, const svBitVecVal* src_valid,
+                                const svBitVecVal* src_class, const svBitVecVal* src_preg, svBit dst_valid,
+                                svBit dst_class, int dst_lreg, int dst_preg, int dst_old, int cfi,
+                                int br_slot, svBit pred_taken, long long pred_target, svBit ckpt_valid,
+                                int ckpt, svBit tq_valid, int tq_idx, svBit blk_end, int flt, long long tval,
+                                int role, int gtag, svBit path)
+{
+    DispatchSlot& slot = harness->group.slot[index];
+    slot.valid   = valid;
+    slot.pc      = uint64_t(pc);
+    slot.insn    = uint32_t(insn);
+    slot.rvc     = rvc;
+    slot.fu      = uint8_t(fu);
+    slot.op      = uint8_t(op);
+    slot.imm     = uint32_t(imm);
+    slot.use_imm = use_imm;
+    for (unsigned source = 0; source < 3; source++) {
+        slot.src_valid[source] = slice(src_valid, source, 1);
+        slot.src_class[source] = slice(src_class, source, 1);
+        slot.src_preg[source]  = uint8_t(slice(src_preg, source * 8, 8));
+    }
+    slot.dst_valid   = dst_valid;
+    slot.dst_class   = dst_class;
+    slot.dst_lreg    = uint8_t(dst_lreg);
+    slot.dst_preg    = uint8_t(dst_preg);
+    slot.dst_old     = uint8_t(dst_old);
+    slot.cfi         = uint8_t(cfi);
+    slot.br_slot     = uint8_t(br_slot);
+    slot.pred_taken  = pred_taken;
+    slot.pred_target = uint64_t(pred_target);
+    slot.ckpt_valid  = ckpt_valid;
+    slot.ckpt        = uint8_t(ckpt);
+    slot.tq_valid    = tq_valid;
+    slot.tq_idx      = uint8_t(tq_idx);
+    slot.blk_end     = blk_end;
+    slot.flt         = uint8_t(flt);
+    slot.tval        = uint64_t(tval);
+    slot.role        = uint8_t(role);
+    slot.gtag        = uint8_t(gtag);
+    slot.path        = path;
+}
+
+extern "C" void lv_dpi_dis(svBit valid, svBit rgn_valid, int rgn_gtag, svBit rgn_diverged)
+{
+    Harness& h     = *harness;
+    h.group.valid  = valid;
+    h.rgn_valid    = rgn_valid;
+    h.rgn_gtag     = unsigned(rgn_gtag);
+    h.rgn_diverged = rgn_diverged;
+}
+
+extern "C" void lv_dpi_axi(svBit arvalid, int arid, long long araddr, int arlen, int arsize, int arburst,
+                           int arprot, svBit rready)
+{
+    AxiMasterOut& axi = harness->axi;
+    axi.arvalid = arvalid;
+    axi.arid    = uint8_t(arid);
+    axi.araddr  = uint64_t(araddr);
+    axi.arlen   = uint8_t(arlen);
+    axi.arsize  = uint8_t(arsize);
+    axi.arburst = uint8_t(arburst);
+    axi.arprot  = uint8_t(arprot);
+    axi.rready  = rready;
+}
+
+extern "C" void lv_dpi_ptw(svBit req_valid, long long vaddr, long long satp, int priv)
+{
+    PtwRequest& request = harness->ptw_request;
+    request.valid = req_valid;
+    request.vaddr = uint64_t(vaddr);
+    request.satp  = uint64_t(satp);
+    request.priv  = uint8_t(priv);
+}
+
+extern "C" void lv_dpi_csr(svBit req_ready, svBit resp_valid, svBit resp_err)
+{
+    Harness& h        = *harness;
+    h.csr_req_ready   = req_ready;
+    h.csr_resp_valid  = resp_valid;
+    h.csr_resp_err    = resp_err;
+}
+
+// =============================================================================
+// Clock edge
+// =============================================================================
+
+extern "C" int lv_dpi_step()
+{
+    Harness& h = *harness;
+    if (h.status != RUNNING)
+        return h.status;
+    h.cycle++;
+
+    // Reset: every partner restarts with the block, from the program entry
+    if (!h.rst_sampled) {
+        if (!h.in_reset && h.cycle > 1) {
+            h.resets_done++;
+            std::string error;
+            if (!load_program(error))
+                return fail(error);
+            if (h.compare)
+                h.compare->restart();
+            h.perf->reset();
+            h.cover.reset();
+            std::printf("RESET at cycle %llu, the program restarts from its entry\n",
+                        static_cast<unsigned long long>(h.cycle));
+        }
+        h.in_reset = true;
+        h.l2->reset();
+        h.ptw->reset();
+        h.csr.reset(true);
+        h.backend->reset(h.image.entry);
+        h.last_retire = h.cycle;
+        return RUNNING;
+    }
+    h.in_reset = false;
+
+    // Partners see the handshakes of the cycle
+    const PtwResponse walk  = h.ptw->out();
+    const unsigned    fills = h.l2->outstanding();
+    h.l2->clock(h.axi);
+    h.ptw->clock(h.ptw_request);
+
+    unsigned retiring = 0;
+    for (unsigned index = 0; index < RET_N; index++)
+        retiring += h.backend->retirement().slot[index].valid;
+
+    PortCycle port;
+    port.group       = &h.group;
+    port.dis_ready   = h.backend->dis_ready();
+    port.resolution  = &h.backend->resolution();
+    port.redirect    = &h.backend->redirect();
+    port.retired     = retiring;
+    port.ar_fired    = h.l2->ar_fired();
+    port.ar_addr     = h.l2->ar_addr();
+    port.r_fired     = h.l2->r_fired();
+    port.r_addr      = h.l2->r_addr();
+    port.fills       = fills;
+    port.ptw_request = h.ptw_request.valid;
+    h.perf->cycle(port);
+
+    CoverCycle seen;
+    seen.group      = &h.group;
+    seen.dis_ready  = port.dis_ready;
+    seen.resolution = port.resolution;
+    seen.retirement = &h.backend->retirement();
+    seen.redirect   = port.redirect;
+    seen.walk_done  = walk.valid;
+    seen.walk_fault = walk.pf || walk.af;
+    seen.walk_level = walk.level;
+    if (port.redirect->valid && port.redirect->kind == 0)
+        seen.trap_cause = h.backend->csr(port.redirect->priv == 1 ? 0x142 : 0x342);
+    h.cover.cycle(seen);
+
+    h.backend->sample_region(h.rgn_valid, h.rgn_gtag, h.rgn_diverged);
+    h.backend->sample_dispatch(h.group);
+    h.backend->tick();
+    h.csr.clock(h.csr_req_ready, h.csr_resp_valid, h.csr_resp_err);
+
+    // Retire stream against Spike
+    if (retiring)
+        h.last_retire = h.cycle;
+    while (h.backend->commit_available()) {
+        const CommitRecord record = h.backend->pop_commit();
+        h.retired++;
+        h.last_retire = h.cycle;
+        if (h.compare && !h.compare->check(record))
+            return fail(h.compare->message());
+    }
+
+    // Model and protocol errors
+    if (h.backend->failed())
+        return fail("back end: " + h.backend->errors().front());
+    if (h.l2->failed())
+        return fail("AXI: " + h.l2->errors().front());
+    if (h.ptw->failed())
+        return fail("PTW: " + h.ptw->errors().front());
+    if (!h.csr.error_text.empty())
+        return fail(h.csr.error_text);
+
+    // End of the program
+    if (h.backend->done()) {
+        print_summary();
+        if (h.backend->exit_code() != 0)
+            return fail("program reports failure " + std::to_string(h.backend->exit_code()) + " through tohost");
+        if (h.compare && !h.compare->check_end())
+            return fail(h.compare->message());
+        std::string reason;
+        if (!h.perf->check(reason))
+            return fail(reason);
+        h.status = PASSED;
+        return h.status;
+    }
+
+    // Watchdog
+    if (h.cycle - h.last_retire > h.hang_cycles) {
+        print_summary();
+        return fail("no retirement for " + std::to_string(h.hang_cycles) + " cycles");
+    }
+    if (h.cycle >= h.max_cycles) {
+        print_summary();
+        return fail("cycle limit of " + std::to_string(h.max_cycles) + " reached");
+    }
+    return RUNNING;
+}
+
+// =============================================================================
+// Inputs of the next cycle
+// =============================================================================
+
+extern "C" void lv_dpi_get_axi(svBit* arready, svBit* rvalid, int* rid, svBitVecVal* rdata, int* rresp,
+                               svBit* rlast)
+{
+    const AxiSlaveOut& out = harness->l2->out();
+    *arready = out.arready;
+    *rvalid  = out.rvalid;
+    *rid     = out.rid;
+    *rresp   = out.rresp;
+    *rlast   = out.rlast;
+    for (unsigned word = 0; word < 4; word++) {
+        uint32_t value = 0;
+        std::memcpy(&value, out.rdata + word * 4, 4);
+        rdata[word] = value;
+    }
+}
+
+extern "C" void lv_dpi_get_ptw(svBit* req_ready, svBit* resp_valid, long long* ppn, int* level, int* perm,
+                               svBit* pf, svBit* af)
+{
+    const PtwResponse& out = harness->ptw->out();
+    *req_ready  = out.req_ready;
+    *resp_valid = out.valid;
+    *ppn        = (long long)out.ppn;
+    *level      = out.level;
+    *perm       = out.perm;
+    *pf         = out.pf;
+    *af         = out.af;
+}
+
+extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_valid, int* kind,
+                              long long* target, int* priv, long long* satp, svBit* sf_vaddr_valid,
+                              long long* sf_vaddr, svBit* sf_asid_valid, int* sf_asid)
+{
+    const BackEnd&     backend  = *harness->backend;
+    const RedirectOut& redirect = backend.redirect();
+    *dis_ready      = backend.dis_ready();
+    *rgn_ready      = backend.rgn_ready();
+    *bred_valid     = redirect.valid;
+    *kind           = redirect.kind;
+    *target         = (long long)redirect.target;
+    *priv           = redirect.priv;
+    *satp           = (long long)redirect.satp;
+    *sf_vaddr_valid = redirect.sf_vaddr_valid;
+    *sf_vaddr       = (long long)redirect.sf_vaddr;
+    *sf_asid_valid  = redirect.sf_asid_valid;
+    *sf_asid        = redirect.sf_asid;
+}
+
+extern "C" void lv_dpi_get_res(int index, svBit* valid, int* ckpt, int* tq_idx, svBit* taken, long long* target,
+                               svBit* mispredict, svBit* diverged, svBit* oldq)
+{
+    const ResolutionSlot& slot = harness->backend->resolution().slot[index];
+    *valid      = slot.valid;
+    *ckpt       = slot.ckpt;
+    *tq_idx     = slot.tq_idx;
+    *taken      = slot.taken;
+    *target     = (long long)slot.target;
+    *mispredict = slot.mispredict;
+    *diverged   = slot.diverged;
+    *oldq       = slot.oldq;
+}
+
+extern "C" void lv_dpi_get_ret(int index, svBit* valid, svBit* tq_valid, int* tq_idx, svBit* blk_end,
+                               long long* pc, svBit* rvc, int* cfi, int* br_slot, svBit* taken,
+                               long long* target, svBit* dst_valid, svBit* dst_class, int* dst_lreg,
+                               int* dst_preg, int* dst_old, svBit* false_path, int* role)
+{
+    const RetireSlot& slot = harness->backend->retirement().slot[index];
+    *valid      = slot.valid;
+    *tq_valid   = slot.tq_valid;
+    *tq_idx     = slot.tq_idx;
+    *blk_end    = slot.blk_end;
+    *pc         = (long long)slot.pc;
+    *rvc        = slot.rvc;
+    *cfi        = slot.cfi;
+    *br_slot    = slot.br_slot;
+    *taken      = slot.taken;
+    *target     = (long long)slot.target;
+    *dst_valid  = slot.dst_valid;
+    *dst_class  = slot.dst_class;
+    *dst_lreg   = slot.dst_lreg;
+    *dst_preg   = slot.dst_preg;
+    *dst_old    = slot.dst_old;
+    *false_path = slot.false_path;
+    *role       = slot.role;
+}
+
+extern "C" void lv_dpi_get_csr(svBit* valid, int* addr, svBit* write, long long* wdata)
+{
+    const CsrDriver::Request& request = harness->csr.out();
+    *valid = request.valid;
+    *addr  = request.addr;
+    *write = request.write;
+    *wdata = (long long)request.wdata;
+}

@@ -1,0 +1,238 @@
+// =============================================================================
+// perf_monitor.cpp : redirect latency, taken bubbles and dispatch bandwidth
+// =============================================================================
+
+#include "perf_monitor.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace lv {
+
+namespace {
+
+constexpr uint8_t CFI_NONE = 0;
+
+std::string hex(uint64_t value)
+{
+    char text[24];
+    std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+    return text;
+}
+
+// The page offset of a fill is the same in both address spaces
+bool same_line(uint64_t physical, uint64_t virtual_address)
+{
+    return ((physical ^ virtual_address) & 0xfc0) == 0;
+}
+
+} // namespace
+
+PerfMonitor::PerfMonitor(const PerfLimits& limits_in) : limits(limits_in)
+{
+}
+
+void PerfMonitor::reset()
+{
+    pending = Pending();
+    retired = 0;
+}
+
+bool PerfMonitor::in_window() const
+{
+    return retired >= limits.warmup_retired && (limits.end_retired == 0 || retired < limits.end_retired);
+}
+
+void PerfMonitor::cycle(const PortCycle& port)
+{
+    const DispatchGroup& group = *port.group;
+
+    // Flush on the ports in this cycle, back-end redirect first, then slot 0
+    bool     flush  = false;
+    uint64_t target = 0;
+    int      kind   = -1;
+    if (port.redirect->valid) {
+        flush  = true;
+        target = port.redirect->target;
+        kind   = port.redirect->kind;
+    } else {
+        for (unsigned index = 0; index < RES_N && !flush; index++) {
+            const ResolutionSlot& slot = port.resolution->slot[index];
+            if (slot.valid && (slot.mispredict || slot.diverged)) {
+                flush  = true;
+                target = slot.target;
+            }
+        }
+    }
+
+    // First group after the redirect
+    if (pending.active && !flush && group.valid && group.slot[0].valid) {
+        const DispatchSlot& first = group.slot[0];
+        if (first.pc != pending.target) {
+            if (wrong_start.empty())
+                wrong_start = "cycle " + std::to_string(now) + ": first group after the redirect to " +
+                              hex(pending.target) + " starts at " + hex(first.pc);
+        } else if (pending.missed) {
+            excluded++;
+        } else {
+            const unsigned latency  = unsigned(now - pending.start);
+            const bool     straddle = (pending.target & 0xfff) == 0xffe && !first.rvc;
+            const unsigned bound    = straddle ? limits.redirect_bound : limits.redirect_bound_one;
+            samples++;
+            hist[latency < HIST_N ? latency : HIST_N - 1]++;
+            if (latency > latency_max)
+                latency_max = latency;
+            if (limits.redirect_bound && latency > bound) {
+                over_bound++;
+                if (first_over.empty())
+                    first_over = "cycle " + std::to_string(now) + ": " +
+                                 (pending.kind < 0 ? std::string("flushing resolution")
+                                                   : "redirect of kind " + std::to_string(pending.kind)) +
+                                 " to " + hex(pending.target) +
+                                 " took " + std::to_string(latency) + " cycles, bound " +
+                                 std::to_string(bound) + ", with " + std::to_string(pending.fills) +
+                                 " fills outstanding at the redirect and " + std::to_string(pending.beats) +
+                                 " beats of other lines before dispatch";
+            }
+        }
+        pending.active = false;
+    }
+
+    if (flush) {
+        if (pending.active)
+            superseded++;
+        pending.active = true;
+        pending.start  = now;
+        pending.target = target;
+        pending.missed = false;
+        pending.fills  = port.fills;
+        pending.beats  = 0;
+        pending.kind   = kind;
+    }
+
+    // A walk, or a fill of a line under the target's fetch block, takes the
+    // sample out of the bound. The block ends 32 bytes on or at the page end,
+    // and a target at 0xFFE also needs the first line of the next page.
+    if (pending.active) {
+        const uint64_t page_end = (pending.target | 0xfff) + 1;
+        const uint64_t last     = std::min(pending.target + 32, page_end) - 1;
+        const uint64_t upper    = pending.target + 2;
+        const auto     needed   = [&](uint64_t addr) {
+            return same_line(addr, pending.target) || same_line(addr, last) || same_line(addr, upper);
+        };
+        if (port.ptw_request)
+            pending.missed = true;
+        if (port.ar_fired && needed(port.ar_addr))
+            pending.missed = true;
+        if (port.r_fired && needed(port.r_addr))
+            pending.missed = true;
+        else if (port.r_fired)
+            pending.beats++;
+    }
+
+    // Measured window
+    if (in_window()) {
+        window_cycles++;
+        if (flush)
+            window_flushes++;
+        if (group.valid && !port.dis_ready)
+            window_stalls++;
+        if (group.valid && port.dis_ready && !flush) {
+            for (unsigned index = 0; index < DISP_N; index++) {
+                const DispatchSlot& slot = group.slot[index];
+                if (!slot.valid)
+                    continue;
+                window_uops++;
+                if (slot.pred_taken && slot.cfi != CFI_NONE)
+                    window_taken++;
+            }
+        }
+    }
+
+    retired += port.retired;
+    now++;
+}
+
+std::vector<std::string> PerfMonitor::report() const
+{
+    std::vector<std::string> lines;
+    char                     text[256];
+
+    std::string histogram;
+    for (unsigned index = 0; index < HIST_N; index++) {
+        if (!hist[index])
+            continue;
+        histogram += (histogram.empty() ? "" : ",") + std::to_string(index) +
+                     (index == HIST_N - 1 ? "+" : "") + ":" + std::to_string(hist[index]);
+    }
+    std::snprintf(text, sizeof text,
+                  "METRIC redirect_latency max=%u samples=%llu excluded=%llu superseded=%llu over_bound=%llu hist=%s",
+                  latency_max, static_cast<unsigned long long>(samples),
+                  static_cast<unsigned long long>(excluded), static_cast<unsigned long long>(superseded),
+                  static_cast<unsigned long long>(over_bound), histogram.empty() ? "none" : histogram.c_str());
+    lines.push_back(text);
+
+    const double bandwidth = window_cycles ? double(window_uops) / double(window_cycles) : 0.0;
+    std::snprintf(text, sizeof text,
+                  "METRIC dispatch_bandwidth uops_per_cycle=%.3f uops=%llu cycles=%llu stall_cycles=%llu flushes=%llu",
+                  bandwidth, static_cast<unsigned long long>(window_uops),
+                  static_cast<unsigned long long>(window_cycles), static_cast<unsigned long long>(window_stalls),
+                  static_cast<unsigned long long>(window_flushes));
+    lines.push_back(text);
+
+    const double bubbles = window_taken ? double(window_cycles) / double(window_taken) - 1.0 : 0.0;
+    std::snprintf(text, sizeof text, "METRIC taken_bubbles per_taken=%.3f taken=%llu cycles=%llu", bubbles,
+                  static_cast<unsigned long long>(window_taken), static_cast<unsigned long long>(window_cycles));
+    lines.push_back(text);
+    return lines;
+}
+
+bool PerfMonitor::check(std::string& reason) const
+{
+    if (!wrong_start.empty()) {
+        reason = wrong_start;
+        return false;
+    }
+    if (over_bound) {
+        reason = first_over + " (" + std::to_string(over_bound) + " over the bound)";
+        return false;
+    }
+    // Both figures are defined with a back end that never stalls
+    const bool measured = limits.min_dispatch_bw >= 0.0 || limits.max_taken_bubbles >= 0.0;
+    if (measured && window_cycles == 0) {
+        reason = "measurement window is empty";
+        return false;
+    }
+    if (measured && window_stalls) {
+        reason = "back end stalled dispatch for " + std::to_string(window_stalls) +
+                 " cycles of the measurement window";
+        return false;
+    }
+    if (limits.min_dispatch_bw >= 0.0) {
+        char text[160];
+        const double bandwidth = double(window_uops) / double(window_cycles);
+        if (bandwidth < limits.min_dispatch_bw) {
+            std::snprintf(text, sizeof text, "dispatch bandwidth %.3f below %.3f micro-ops per cycle", bandwidth,
+                          limits.min_dispatch_bw);
+            reason = text;
+            return false;
+        }
+    }
+    if (limits.max_taken_bubbles >= 0.0) {
+        char text[160];
+        if (window_taken == 0) {
+            reason = "no predicted-taken branch dispatched in the window";
+            return false;
+        }
+        const double bubbles = double(window_cycles) / double(window_taken) - 1.0;
+        if (bubbles > limits.max_taken_bubbles) {
+            std::snprintf(text, sizeof text, "%.3f bubbles per taken branch, above %.3f", bubbles,
+                          limits.max_taken_bubbles);
+            reason = text;
+            return false;
+        }
+    }
+    return true;
+}
+
+} // namespace lv

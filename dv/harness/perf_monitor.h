@@ -1,0 +1,96 @@
+// =============================================================================
+// perf_monitor.h : redirect latency, taken bubbles and dispatch bandwidth
+// =============================================================================
+
+#ifndef LV_PERF_MONITOR_H
+#define LV_PERF_MONITOR_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "be_model.h"
+
+namespace lv {
+
+// Everything the monitor sees of one cycle, taken at the ports
+struct PortCycle {
+    const DispatchGroup* group       = nullptr;
+    bool                 dis_ready   = false;
+    const ResolutionOut* resolution  = nullptr;
+    const RedirectOut*   redirect    = nullptr;
+    unsigned             retired     = 0;
+    bool                 ar_fired    = false;
+    uint64_t             ar_addr     = 0;
+    bool                 r_fired     = false;
+    uint64_t             r_addr      = 0;
+    unsigned             fills       = 0;
+    bool                 ptw_request = false;
+};
+
+struct PerfLimits {
+    // Redirect latency bound of the specification, 0 turns the check off
+    unsigned redirect_bound      = 9;
+    unsigned redirect_bound_one  = 8;
+
+    // Measured window in retired instructions, end 0 for the end of the run
+    uint64_t warmup_retired      = 0;
+    uint64_t end_retired         = 0;
+
+    // Checks on the window, negative turns them off
+    double   min_dispatch_bw     = -1.0;
+    double   max_taken_bubbles   = -1.0;
+};
+
+class PerfMonitor {
+public:
+    static constexpr unsigned HIST_N = 16;
+
+    explicit PerfMonitor(const PerfLimits& limits);
+
+    void reset();
+    void cycle(const PortCycle& port);
+
+    // Parseable result lines and the verdict
+    std::vector<std::string> report() const;
+    bool                     check(std::string& reason) const;
+
+private:
+    struct Pending {
+        bool     active  = false;
+        uint64_t start   = 0;
+        uint64_t target  = 0;
+        bool     missed  = false;
+        unsigned fills   = 0;
+        unsigned beats   = 0;
+        int      kind    = -1;
+    };
+
+    bool in_window() const;
+
+    PerfLimits limits;
+    uint64_t   now      = 0;
+    uint64_t   retired  = 0;
+    Pending    pending;
+
+    // Redirect latency
+    uint64_t   samples       = 0;
+    uint64_t   excluded      = 0;
+    uint64_t   superseded    = 0;
+    unsigned   latency_max   = 0;
+    uint64_t   over_bound    = 0;
+    uint64_t   hist[HIST_N]  = {};
+    std::string first_over;
+    std::string wrong_start;
+
+    // Window
+    uint64_t   window_cycles = 0;
+    uint64_t   window_uops   = 0;
+    uint64_t   window_taken  = 0;
+    uint64_t   window_stalls = 0;
+    uint64_t   window_flushes = 0;
+};
+
+} // namespace lv
+
+#endif

@@ -1,0 +1,164 @@
+# =============================================================================
+# sim.mk : top-level testbench build and test runs
+# =============================================================================
+
+ROOT      ?= $(abspath .)
+BUILD     ?= $(ROOT)/build
+TEST_OUT  ?= $(BUILD)/tests
+RTL_F     ?= $(ROOT)/rtl/lv_fe_top.f
+INC       ?= $(ROOT)/rtl/include
+MODELS    ?= $(wildcard $(ROOT)/dv/models/asap7/*.v)
+
+ifndef SIM
+include $(ROOT)/tools/tools.mk
+endif
+ifndef PROG_TESTS
+include $(ROOT)/dv/progs.mk
+endif
+
+# =============================================================================
+# Simulator options to move to the tool include
+# =============================================================================
+
+SIM_TB_FLAGS    ?= --timescale 1ns/1ps --stop-after-errors 1
+SIM_DPI_LIB     ?= -sv_lib
+SIM_RANDOM_INIT ?= --two-state=random:7 --two-state-module lv_fe_top
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+TB_DIR      ?= $(BUILD)/tb
+TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/tb/lv_tb.sv
+TB_RTL      ?= -F $(RTL_F) $(MODELS)
+HARNESS_CPP := $(filter-out %/be_selftest.cpp,$(sort $(wildcard $(ROOT)/dv/harness/*.cpp)))
+HARNESS_H   := $(wildcard $(ROOT)/dv/harness/*.h)
+HARNESS_LIB := $(TB_DIR)/liblvtb
+RESULT      := sh $(ROOT)/dv/tb/result.sh
+PROGS_PATH   = $(if $(filter /%,$(PROGS_DIR)),$(PROGS_DIR),$(ROOT)/$(PROGS_DIR))
+
+CXX         ?= g++
+DPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+HARNESS_CXXFLAGS ?= -std=c++17 -O2 -g -fPIC -Wall -frounding-math
+
+# The harness is built once as a shared library that every run loads
+$(HARNESS_LIB).so: $(HARNESS_CPP) $(HARNESS_H)
+	@mkdir -p $(dir $@)
+	$(CXX) $(HARNESS_CXXFLAGS) -shared -I$(DPI_INCLUDE) -I$(ROOT)/dv/harness -o $@ $(HARNESS_CPP)
+
+# =============================================================================
+# Top-level tests
+# =============================================================================
+
+# A test runs program TEST_PROG_<name> (default: the test's own name) with
+# seed TEST_SEED_<name> (default 1) and plusargs TEST_ARGS_<name>.
+
+STRESS_ARGS := +l2_backpressure=1 +l2_latency=30 +ptw_backpressure=1 +be_stall_mode=random \
+               +csr_rate=10
+BURSTY_ARGS := +be_stall_mode=bursty +l2_in_order=1
+
+STRESS_PROGS := isa_alu isa_ldst rvc_mix straddle_m branch_loops vm_sv39 rand_1 rand_2 rand_3
+BURSTY_PROGS := call_deep indirect_calls rand_4
+RESET_PROGS  := isa_ldst rvc_mix fence_i vm_sv39 rand_5
+RINIT_PROGS  := isa_alu rand_6
+
+STRESS_TESTS := $(addsuffix _stress,$(STRESS_PROGS))
+BURSTY_TESTS := $(addsuffix _bursty,$(BURSTY_PROGS))
+RESET_TESTS  := $(addsuffix _reset,$(RESET_PROGS))
+RINIT_TESTS  := $(addsuffix _rinit,$(RINIT_PROGS))
+
+$(foreach t,$(STRESS_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
+$(foreach t,$(BURSTY_PROGS),$(eval TEST_PROG_$(t)_bursty := $(t))$(eval TEST_ARGS_$(t)_bursty := $(BURSTY_ARGS)))
+$(foreach t,$(RESET_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := +reset_at=600 +l2_backpressure=1))
+$(foreach t,$(RINIT_PROGS),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
+
+# Random programs run on their own seed
+$(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
+
+# Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
+# and its chain of 64 jumps (main BTB hits) second, and each window below lies
+# inside one chain. The 0.01 margin covers the cycles cut at the window edges.
+TEST_ARGS_kern_bw16       := +min_dispatch_bw=4.5 +perf_warmup=2000
+TEST_ARGS_kern_bw17       := +perf_warmup=2000
+TEST_ARGS_kern_taken      := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000
+TEST_PROG_kern_taken_main := kern_taken
+TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
+MEASURE_TESTS             := kern_taken_main
+
+TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
+             $(RINIT_TESTS)
+
+test_prog = $(or $(TEST_PROG_$(1)),$(1))
+test_seed = $(or $(TEST_SEED_$(1)),1)
+test_elf  = $(PROGS_PATH)/$(call test_prog,$(1)).elf
+test_log  = $(PROGS_PATH)/$(call test_prog,$(1)).spike.log
+
+# One run: name, ELF file, Spike log, seed, plusargs, extra simulator options
+define run_test
+	@mkdir -p $(TEST_OUT)/$(1)
+	@cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(6) -I$(INC) $(TB_RTL) $(TB_SV) \
+	    $(SIM_DPI_LIB) $(HARNESS_LIB) $(SIM_TOP) tb $(SIM_SEED) $(4) +test=$(1) \
+	    +elf=$(2) +spike_log=$(3) +seed=$(4) $(5) \
+	    > $(TEST_OUT)/$(1)/sim.log 2>&1; \
+	$(RESULT) $(1) $(TEST_OUT)/$(1)/sim.log $$? > $(TEST_OUT)/$(1)/result; \
+	status=$$?; cat $(TEST_OUT)/$(1)/result; exit $$status
+endef
+
+.SECONDEXPANSION:
+
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(TOP_TESTS))): $(TEST_OUT)/%/result: \
+    $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
+    $(HARNESS_LIB).so $(TB_SV)
+	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
+
+# =============================================================================
+# One test from the command line
+# =============================================================================
+
+# make sim TEST=isa_alu SEED=3 PLUSARGS="+reset_at=500" NAME=isa_alu_reset
+TEST      ?= isa_alu
+NAME      ?= $(TEST)
+ELF       ?= $(PROGS_DIR)/$(TEST).elf
+SPIKE_LOG ?= $(PROGS_DIR)/$(TEST).spike.log
+SEED      ?= 1
+PLUSARGS  ?=
+
+.PHONY: sim tb-lib top-tests-list
+
+sim: $(ELF) $(SPIKE_LOG) $(HARNESS_LIB).so
+	$(call run_test,$(NAME),$(abspath $(ELF)),$(abspath $(SPIKE_LOG)),$(SEED),$(PLUSARGS),)
+
+tb-lib: $(HARNESS_LIB).so
+
+top-tests-list:
+	@$(foreach t,$(TOP_TESTS),echo "$(t) $(call test_prog,$(t)) $(call test_seed,$(t)) $(TEST_ARGS_$(t))";)
+
+# =============================================================================
+# Verilator build of the same testbench, for line and branch coverage
+# =============================================================================
+
+VERILATOR      ?= verilator
+VL_DIR         ?= $(TB_DIR)/verilator
+VL_COVERAGE    ?=
+VL_FLAGS       ?= --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+                  --top-module tb -j 0 $(VL_COVERAGE)
+VL_CXXFLAGS    ?= -std=c++17 -O2 -frounding-math -I$(ROOT)/dv/harness
+
+.PHONY: vl-build vl-sim
+
+$(VL_DIR)/Vtb: $(HARNESS_CPP) $(HARNESS_H) $(TB_SV)
+	@mkdir -p $(VL_DIR)
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) -I$(INC) $(TB_RTL) $(TB_SV) $(HARNESS_CPP) \
+	    -CFLAGS "$(VL_CXXFLAGS)" -Mdir $(VL_DIR) > $(VL_DIR)/build.log 2>&1 \
+	    || { tail -40 $(VL_DIR)/build.log; exit 1; }
+
+vl-build: $(VL_DIR)/Vtb
+
+vl-sim: $(ELF) $(SPIKE_LOG) $(VL_DIR)/Vtb
+	@mkdir -p $(TEST_OUT)/$(NAME)
+	@cd $(ROOT) && $(VL_DIR)/Vtb +test=$(NAME) +elf=$(abspath $(ELF)) \
+	    +spike_log=$(abspath $(SPIKE_LOG)) +seed=$(SEED) $(PLUSARGS) \
+	    +verilator+seed+$(SEED) +verilator+coverage+file+$(TEST_OUT)/$(NAME)/coverage.dat \
+	    > $(TEST_OUT)/$(NAME)/vl.log 2>&1; \
+	$(RESULT) $(NAME) $(TEST_OUT)/$(NAME)/vl.log $$? > $(TEST_OUT)/$(NAME)/result; \
+	status=$$?; cat $(TEST_OUT)/$(NAME)/result; exit $$status
