@@ -16,6 +16,17 @@ module fakeregfile_64x64 (
 
   reg [63:0] mem[0:63];
 
+  // Power-up contents are arbitrary, so every row starts with random bits
+  initial begin : l_fill
+    integer row;
+    integer bit_index;
+    for (row = 0; row < 64; row = row + 1) begin
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        mem[row][bit_index] = $urandom;
+      end
+    end
+  end
+
   // Write under bit mask
   always @(posedge wclk) begin
     if (wen_in) begin
