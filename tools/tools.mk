@@ -3,13 +3,20 @@
 # =============================================================================
 
 # Simulation
-SIM          ?= poppy sim
-SIM_FLAGS    ?= --threads 1
-SIM_SEED      = --seed
-SIM_TOP       = --top
+SIM             ?= poppy sim
+SIM_FLAGS       ?= --threads 1
+SIM_SEED         = --seed
+SIM_TOP          = --top
+SIM_TB_FLAGS    ?= --timescale 1ns/1ps --stop-after-errors 1
+SIM_DPI_LIB     ?= -sv_lib
+SIM_RANDOM_INIT ?= --two-state=random:7 --two-state-module lv_fe_top
 
 # Synthesis front end used as the elaboration check
 ELAB         ?= gatesyn lint
 ELAB_FLAGS   ?= --rules chip --no-latches
 SYNTH        ?= gatesyn
 ELAB_TRUSTED ?= --ours
+
+# Synthesis script, settings passed in SYN_* environment variables
+SYNTH_TOOLS  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYNTH_SCRIPT ?= $(SYNTH) $(SYNTH_TOOLS)/synth.tcl
