@@ -17,14 +17,6 @@ include $(ROOT)/dv/progs.mk
 endif
 
 # =============================================================================
-# Simulator options to move to the tool include
-# =============================================================================
-
-SIM_TB_FLAGS    ?= --timescale 1ns/1ps --stop-after-errors 1
-SIM_DPI_LIB     ?= -sv_lib
-SIM_RANDOM_INIT ?= --two-state=random:7 --two-state-module lv_fe_top
-
-# =============================================================================
 # Sources
 # =============================================================================
 

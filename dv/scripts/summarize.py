@@ -38,6 +38,8 @@ def main():
             words = result.read_text().split(None, 1)
             verdict = words[0] if words else "FAIL"
             detail = words[1].strip() if len(words) > 1 else ""
+            if detail.startswith(name):
+                detail = detail[len(name):].lstrip(": ")
         except OSError:
             verdict, detail = "FAIL", "no result file"
         if verdict not in ("PASS", "FAIL"):
