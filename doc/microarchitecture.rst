@@ -15,7 +15,8 @@ suffixes.
 =====  ===================  ====================================================================
 Stage  Units                Work
 =====  ===================  ====================================================================
-p0     lv_ftq lv_btb lv_bpd  PC register, L0 BTB lookup and next-PC select, RAM addresses
+p0     lv_ftq lv_btb        PC register, L0 BTB lookup and next-PC select, RAM addresses
+       lv_bpd
 p1     lv_btb lv_bpd        Main BTB and bimodal read out. Quick override of p0
 p2     lv_bpd lv_btb        Final direction, indirect target, return stack. Final override of p1.
                             History and return-stack update
