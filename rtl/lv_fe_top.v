@@ -13,13 +13,13 @@ module lv_fe_top (
     output wire [55:0]                   lv_axi_araddr,
     output wire [7:0]                    lv_axi_arlen,
     output wire [2:0]                    lv_axi_arsize,
-    output wire [1:0]                    lv_axi_arburst,
+    output wire [LV_FB_SLOTS-1:0]        lv_axi_arburst,
     output wire [2:0]                    lv_axi_arprot,
     input  wire                          lv_axi_rvalid,
     output wire                          lv_axi_rready,
     input  wire [2:0]                    lv_axi_rid,
     input  wire [127:0]                  lv_axi_rdata,
-    input  wire [1:0]                    lv_axi_rresp,
+    input  wire [LV_FB_SLOTS-1:0]        lv_axi_rresp,
     input  wire                          lv_axi_rlast,
 
     // Page-table walker
@@ -27,10 +27,10 @@ module lv_fe_top (
     input  wire                          lv_ptw_req_ready,
     output wire [63:0]                   lv_ptw_req_vaddr,
     output wire [63:0]                   lv_ptw_req_satp,
-    output wire [1:0]                    lv_ptw_req_priv,
+    output wire [LV_FB_SLOTS-1:0]        lv_ptw_req_priv,
     input  wire                          lv_ptw_resp_valid,
     input  wire [43:0]                   lv_ptw_resp_ppn,
-    input  wire [1:0]                    lv_ptw_resp_level,
+    input  wire [LV_FB_SLOTS-1:0]        lv_ptw_resp_level,
     input  wire [7:0]                    lv_ptw_resp_perm,
     input  wire                          lv_ptw_resp_pf,
     input  wire                          lv_ptw_resp_af,
@@ -82,14 +82,14 @@ module lv_fe_top (
     output wire                          lv_rgn_diverged,
 
     // Resolution, two slots, slot 0 older
-    input  wire [1:0]                    lv_res_valid,
+    input  wire [LV_FB_SLOTS-1:0]        lv_res_valid,
     input  wire [2*4-1:0]                lv_res_ckpt,
     input  wire [2*6-1:0]                lv_res_tq_idx,
-    input  wire [1:0]                    lv_res_taken,
+    input  wire [LV_FB_SLOTS-1:0]        lv_res_taken,
     input  wire [2*64-1:0]               lv_res_target,
-    input  wire [1:0]                    lv_res_mispredict,
-    input  wire [1:0]                    lv_res_diverged,
-    input  wire [1:0]                    lv_res_oldq,
+    input  wire [LV_FB_SLOTS-1:0]        lv_res_mispredict,
+    input  wire [LV_FB_SLOTS-1:0]        lv_res_diverged,
+    input  wire [LV_FB_SLOTS-1:0]        lv_res_oldq,
 
     // Retirement, six slots in program order
     input  wire [5:0]                    lv_ret_valid,
@@ -114,7 +114,7 @@ module lv_fe_top (
     input  wire                          lv_bred_valid,
     input  wire [2:0]                    lv_bred_kind,
     input  wire [63:0]                   lv_bred_target,
-    input  wire [1:0]                    lv_bred_priv,
+    input  wire [LV_FB_SLOTS-1:0]        lv_bred_priv,
     input  wire [63:0]                   lv_bred_satp,
     input  wire                          lv_bred_sf_vaddr_valid,
     input  wire [63:0]                   lv_bred_sf_vaddr,
@@ -146,7 +146,7 @@ wire [LV_PATH_W-1:0]          lv_bp_path_p0;
 // L0 BTB result in p0
 wire                          lv_l0_hit_p0;
 wire [2*LV_SI_W-1:0]          lv_l0_slot_p0;
-wire [1:0]                    lv_l0_taken_p0;
+wire [LV_FB_SLOTS-1:0]        lv_l0_taken_p0;
 wire [LV_VA_W-1:0]            lv_l0_target_p0;
 
 // Main BTB result in p1
@@ -179,7 +179,7 @@ wire [LV_RET_N*LV_VA_W-1:0]   lv_ras_cmt_addr;
 wire                          lv_l0_wr_valid;
 wire [LV_VA_W-1:0]            lv_l0_wr_pc;
 wire [2*LV_SI_W-1:0]          lv_l0_wr_slot;
-wire [1:0]                    lv_l0_wr_taken;
+wire [LV_FB_SLOTS-1:0]        lv_l0_wr_taken;
 wire [LV_VA_W-1:0]            lv_l0_wr_target;
 wire                          lv_btb_upd_valid;
 wire                          lv_btb_upd_ready;
@@ -194,18 +194,18 @@ wire [LV_VA_W-1:0]            lv_ind_upd_target;
 wire                          lv_btb_steal_p0;
 
 // Direction predictor
-wire [1:0]                    lv_bpd_taken_p1;
-wire [1:0]                    lv_bpd_taken_p2;
+wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p1;
+wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p2;
 wire [LV_BPD_META_W-1:0]      lv_bpd_meta_p2;
 wire [LV_HIST_W-1:0]          lv_bpd_hist_p2;
 wire                          lv_bpd_steal_p0;
-wire [1:0]                    lv_hist_shift_p2;
-wire [1:0]                    lv_hist_bits_p2;
+wire [LV_FB_SLOTS-1:0]        lv_hist_shift_p2;
+wire [LV_FB_SLOTS-1:0]        lv_hist_bits_p2;
 wire                          lv_hist_path_valid_p2;
 wire [LV_VA_W-1:0]            lv_hist_path_tgt_p2;
 wire                          lv_hist_fix_valid;
 wire [LV_HIST_W-1:0]          lv_hist_fix_state;
-wire [1:0]                    lv_hist_fix_shift;
+wire [LV_FB_SLOTS-1:0]        lv_hist_fix_shift;
 wire [LV_FB_SLOTS:0]          lv_hist_fix_bits;
 wire                          lv_hist_fix_path_valid;
 wire [LV_VA_W-1:0]            lv_hist_fix_path_tgt;
@@ -217,8 +217,8 @@ wire                          lv_bpd_upd_valid;
 wire                          lv_bpd_upd_ready;
 wire [LV_VA_W-1:0]            lv_bpd_upd_pc;
 wire [LV_BPD_META_W-1:0]      lv_bpd_upd_meta;
-wire [1:0]                    lv_bpd_upd_cond;
-wire [1:0]                    lv_bpd_upd_taken;
+wire [LV_FB_SLOTS-1:0]        lv_bpd_upd_cond;
+wire [LV_FB_SLOTS-1:0]        lv_bpd_upd_taken;
 
 // =============================================================================
 // Fetch, f0 to f2
@@ -312,39 +312,39 @@ wire [LV_TQ_IDX_W:0]          lv_tq_head;
 
 // Decode to rename
 wire [LV_DISP_N-1:0]          lv_de_valid;
-wire                               lv_de_ready;
-wire [383:0]                       lv_de_pc;
-wire [191:0]                       lv_de_insn;
-wire [5:0]                         lv_de_rvc;
-wire [35:0]                        lv_de_ftq_idx;
-wire [5:0]                         lv_de_blk_end;
-wire [5:0]                         lv_de_pred_taken;
-wire [383:0]                       lv_de_pred_target;
-wire [11:0]                        lv_de_br_slot;
-wire [23:0]                        lv_de_fu;
-wire [35:0]                        lv_de_op;
-wire [191:0]                       lv_de_imm;
-wire [5:0]                         lv_de_use_imm;
-wire [5:0]                         lv_de_src1_valid;
-wire [5:0]                         lv_de_src1_class;
-wire [29:0]                        lv_de_src1_lreg;
-wire [5:0]                         lv_de_src2_valid;
-wire [5:0]                         lv_de_src2_class;
-wire [29:0]                        lv_de_src2_lreg;
-wire [5:0]                         lv_de_src3_valid;
-wire [5:0]                         lv_de_src3_class;
-wire [29:0]                        lv_de_src3_lreg;
-wire [5:0]                         lv_de_dst_valid;
-wire [5:0]                         lv_de_dst_class;
-wire [29:0]                        lv_de_dst_lreg;
-wire [17:0]                        lv_de_cfi;
-wire [5:0]                         lv_de_ckpt_valid;
-wire [3:0]                         lv_de_ckpt;
-wire [11:0]                        lv_de_flt;
-wire [383:0]                       lv_de_tval;
-wire [11:0]                        lv_de_role;
-wire [23:0]                        lv_de_gtag;
-wire [5:0]                         lv_de_path;
+wire                          lv_de_ready;
+wire [LV_DISP_N*LV_VA_W-1:0]       lv_de_pc;
+wire [LV_DISP_N*LV_INSN_W-1:0]     lv_de_insn;
+wire [LV_DISP_N-1:0]               lv_de_rvc;
+wire [LV_DISP_N*LV_FTQ_IDX_W-1:0]  lv_de_ftq_idx;
+wire [LV_DISP_N-1:0]               lv_de_blk_end;
+wire [LV_DISP_N-1:0]               lv_de_pred_taken;
+wire [LV_DISP_N*LV_VA_W-1:0]       lv_de_pred_target;
+wire [LV_DISP_N*LV_SLOT_W-1:0]     lv_de_br_slot;
+wire [LV_DISP_N*LV_FU_W-1:0]       lv_de_fu;
+wire [LV_DISP_N*LV_OP_W-1:0]       lv_de_op;
+wire [LV_DISP_N*LV_INSN_W-1:0]     lv_de_imm;
+wire [LV_DISP_N-1:0]               lv_de_use_imm;
+wire [LV_DISP_N-1:0]               lv_de_src1_valid;
+wire [LV_DISP_N-1:0]               lv_de_src1_class;
+wire [LV_DISP_N*LV_LREG_W-1:0]     lv_de_src1_lreg;
+wire [LV_DISP_N-1:0]               lv_de_src2_valid;
+wire [LV_DISP_N-1:0]               lv_de_src2_class;
+wire [LV_DISP_N*LV_LREG_W-1:0]     lv_de_src2_lreg;
+wire [LV_DISP_N-1:0]               lv_de_src3_valid;
+wire [LV_DISP_N-1:0]               lv_de_src3_class;
+wire [LV_DISP_N*LV_LREG_W-1:0]     lv_de_src3_lreg;
+wire [LV_DISP_N-1:0]               lv_de_dst_valid;
+wire [LV_DISP_N-1:0]               lv_de_dst_class;
+wire [LV_DISP_N*LV_LREG_W-1:0]     lv_de_dst_lreg;
+wire [LV_DISP_N*LV_CFI_W-1:0]      lv_de_cfi;
+wire [LV_DISP_N-1:0]               lv_de_ckpt_valid;
+wire [LV_CKPT_IDX_W-1:0]           lv_de_ckpt;
+wire [LV_DISP_N*LV_FLT_W-1:0]      lv_de_flt;
+wire [LV_DISP_N*LV_VA_W-1:0]       lv_de_tval;
+wire [LV_DISP_N*LV_ROLE_W-1:0]     lv_de_role;
+wire [LV_DISP_N*LV_GTAG_W-1:0]     lv_de_gtag;
+wire [LV_DISP_N-1:0]               lv_de_path;
 
 // =============================================================================
 // Units

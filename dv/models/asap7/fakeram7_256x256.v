@@ -17,9 +17,11 @@ module fakeram7_256x256 (
   initial begin : l_fill
     integer row;
     integer bit_index;
+    reg [31:0] draw;
     for (row = 0; row < 256; row = row + 1) begin
       for (bit_index = 0; bit_index < 256; bit_index = bit_index + 1) begin
-        mem[row][bit_index] = $urandom;
+        draw = $urandom;
+        mem[row][bit_index] = draw[0];
       end
     end
   end

@@ -20,9 +20,11 @@ module fakeregfile_64x64 (
   initial begin : l_fill
     integer row;
     integer bit_index;
+    reg [31:0] draw;
     for (row = 0; row < 64; row = row + 1) begin
       for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        mem[row][bit_index] = $urandom;
+        draw = $urandom;
+        mem[row][bit_index] = draw[0];
       end
     end
   end
