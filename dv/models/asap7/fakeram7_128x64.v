@@ -14,17 +14,17 @@ module fakeram7_128x64 (
   reg [63:0] mem[0:127];
 
   // Power-up contents are arbitrary, so every row starts with random bits
+`ifndef SYNTHESIS
   initial begin : l_fill
     integer row;
     integer bit_index;
-    reg [31:0] draw;
     for (row = 0; row < 128; row = row + 1) begin
       for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        draw = $urandom;
-        mem[row][bit_index] = draw[0];
+        mem[row][bit_index] = ($urandom & 32'd1) != 32'd0;
       end
     end
   end
+`endif
 
   // Read data is only defined after a read, so it goes unknown otherwise to
   // catch a user that relies on the output being held.

@@ -17,17 +17,17 @@ module fakeregfile_32x46 (
   reg [45:0] mem[0:31];
 
   // Power-up contents are arbitrary, so every row starts with random bits
+`ifndef SYNTHESIS
   initial begin : l_fill
     integer row;
     integer bit_index;
-    reg [31:0] draw;
     for (row = 0; row < 32; row = row + 1) begin
       for (bit_index = 0; bit_index < 46; bit_index = bit_index + 1) begin
-        draw = $urandom;
-        mem[row][bit_index] = draw[0];
+        mem[row][bit_index] = ($urandom & 32'd1) != 32'd0;
       end
     end
   end
+`endif
 
   // Write under bit mask
   always @(posedge wclk) begin
