@@ -33,7 +33,15 @@ static uint64_t run(struct vm_space *space, uint64_t asid, uint64_t va)
 
 static void fence(uint64_t va, uint64_t asid)
 {
-    __asm__ volatile ("sfence.vma %0, %1" :: "r"(va), "r"(asid) : "memory");
+    /* A zero argument means x0, which is what selects the fence form */
+    if (va == 0 && asid == 0)
+        __asm__ volatile ("sfence.vma zero, zero" ::: "memory");
+    else if (va == 0)
+        __asm__ volatile ("sfence.vma zero, %0" :: "r"(asid) : "memory");
+    else if (asid == 0)
+        __asm__ volatile ("sfence.vma %0, zero" :: "r"(va) : "memory");
+    else
+        __asm__ volatile ("sfence.vma %0, %1" :: "r"(va), "r"(asid) : "memory");
 }
 
 static uint64_t leaf(uint64_t frame, uint64_t extra)
