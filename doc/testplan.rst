@@ -323,6 +323,27 @@ CP21   Interrupt taken between a guard and its reconvergence       intr_region
        point
 =====  ==========================================================  ==============================
 
+Planned predication cases
+=========================
+
+The cases below test rules of the predication chapter whose units are not in the shipped build.
+They are planned, and none of them runs yet.
+
+=====  ==============================================================================================
+Case   Stimulus and pass criterion
+=====  ==============================================================================================
+PC1    A type 1 entry is trained in one address space, then a satp write switches to a process with
+       a different branch at the same PC. The region must end as diverged and retire as Spike does
+PC2    The same entry is met after FENCE.I rewrites the branch at the entry's PC, with the same
+       criterion
+PC3    A region closes and its guard resolves while a body micro-op waits on a missing load, and a
+       new guard follows at once. The new guard must get another tag, and the run must neither hang
+       nor turn the waiting micro-op into a move
+PC4    The not-taken path of a type 2 candidate ends in an indirect jump whose target is the
+       reconvergence point. The learner must reject it, and a forced jumper mark on an indirect jump
+       must end the region as diverged
+=====  ==============================================================================================
+
 Not covered
 ===========
 
