@@ -93,8 +93,9 @@ Training
 An update is accepted when ``lv_bpd_upd_ready`` is high, which is whenever the four-entry write
 queue is not full. For each slot with ``lv_bpd_upd_cond`` set, the counter from the meta-data is
 incremented when ``lv_bpd_upd_taken`` is set and decremented otherwise, saturating at 0 and 3.
-The other counter is written back as read. The queue writes one set in every cycle without
-``lv_bp_valid_p0``. ``lv_bpd_steal_p0`` is high while the queue is full, from registered state
+The other counter is written back as read. An update that leaves both counters unchanged is
+accepted and dropped, so a saturated branch costs no p0 cycle. The queue writes one set in every
+cycle without ``lv_bp_valid_p0``. ``lv_bpd_steal_p0`` is high while the queue is full, from registered state
 only, which forces a cycle without p0 in which the queue drains.
 
 Global history

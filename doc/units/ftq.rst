@@ -189,15 +189,17 @@ Target             64      Flops                      p0, p1, p2, predecode
 Slot descriptors   18      Flops                      p0, p1, predecode
 Shifted flags      2       Flops                      p2, predecode
 Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
+Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
 History and RAS    359     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
 checkpoint
-Meta-data          408     RAM of 48 words            p2 (direction meta-data, BTB meta-data,
-                                                      both BTB targets, path history from p0)
+Meta-data          409     RAM of 48 words            p2 (direction meta-data, main BTB hit,
+                                                      BTB meta-data, both BTB targets, path
+                                                      history from p0)
 =================  ======  =========================  ==========================================
 
 One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
 both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 428
-bits) and the training queue (64 words of 490 bits) are also ``lv_ram_1r1w`` RAMs. The queue
+bits) and the training queue (64 words of 492 bits) are also ``lv_ram_1r1w`` RAMs. The queue
 pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
 
 Prediction
@@ -382,7 +384,8 @@ Copy into the training queue
 
 Every ``lv_r2_tq_new`` pushes the pair of FTQ index and training-queue index into a 64-entry copy
 queue, up to six a cycle. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
-later, writes the training-queue RAM with the start PC, the slot descriptors and the meta-data.
+later, writes the training-queue RAM with the start PC, the slot descriptors, the meta-data and
+the flag that predecode rewrote the slots.
 An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
 pending copy rather than from the head. A full flush empties the copy queue, and the
 training-queue entries that were still waiting are released untrained.
@@ -405,14 +408,21 @@ is still busy is repeated, so one block a cycle can be trained.
 ===========  =========================================================================================
 Update       Content
 ===========  =========================================================================================
-BTB          Sent when the block has a slot or must insert one. Targets are the predicted ones, with
-             the resolved target in the taken slot. A taken branch or jump without a slot is inserted
-             with its offset, type and length, after slot 0 when slot 0 lies below it, before a
-             valid slot 0 that lies above it, and otherwise after or before slot 1 by the same rule
+BTB          Sent when the main BTB entry would change: the block has a slot and missed in the
+             main BTB, predecode rewrote its slots, a slot must be inserted, or a taken slot other
+             than a return resolved to a target that differs from the predicted one. Targets are the
+             predicted ones, with the resolved target in the taken slot. A taken branch or jump
+             without a slot is inserted with its offset, type and length, after slot 0 when slot 0
+             lies below it, before a valid slot 0 that lies above it, and otherwise after or before
+             slot 1 by the same rule. A hit whose slots predecode removed is sent with no valid slot
 Direction    Sent when a slot retired as a conditional branch. ``lv_bpd_upd_cond`` and
              ``lv_bpd_upd_taken`` give the slots and their directions
 Indirect     Sent when the block ends in a taken JALR or indirect call, with the path history of p0
 ===========  =========================================================================================
+
+A block that hit in the main BTB and was predicted as stored is not sent again, because each
+write into the main BTB takes a cycle without p0. Sending every block would make the BTB steal
+every other cycle from a loop that predicts one block a cycle.
 
 All three valids are held low in the cycle of a full flush and the next cycle, and raised again
 afterwards for a pending update. These are the only cycles in which a valid falls without a

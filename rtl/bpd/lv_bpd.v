@@ -125,8 +125,11 @@ module lv_bpd (
   reg [WQ_PTR_W-1:0] lv_wq_tail_q;
   reg [WQ_CNT_W-1:0] lv_wq_count_q;
 
+  // An update that leaves both counters as they were is accepted and dropped,
+  // because every queued write costs a p0 cycle without a lookup.
+  wire lv_upd_same;
   wire lv_wq_full = (lv_wq_count_q == WQ_N[WQ_CNT_W-1:0]);
-  wire lv_wq_push = lv_bpd_upd_valid && !lv_wq_full;
+  wire lv_wq_push = lv_bpd_upd_valid && !lv_wq_full && !lv_upd_same;
   wire lv_wq_pop = !lv_bp_valid_p0 && (lv_wq_count_q != {WQ_CNT_W{1'b0}});
 
   assign lv_bpd_upd_ready = !lv_wq_full;
@@ -146,6 +149,8 @@ module lv_bpd (
       end
     end
   end
+
+  assign lv_upd_same = (lv_upd_new == lv_upd_old);
 
   always @(posedge clk) begin
     if (lv_wq_push) begin

@@ -142,7 +142,7 @@ module lv_ftq (
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
-  localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W;
+  localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
   localparam LINE_W = LV_VA_W - 6;
   localparam CNT_W = 3;
@@ -384,6 +384,7 @@ module lv_ftq (
   reg [LV_FB_SLOTS-1:0] lv_rd_snap_shift;
   reg [LV_VA_W-1:0] lv_rd_copy_start;
   reg [SLOTS_W-1:0] lv_rd_copy_slot;
+  reg lv_rd_copy_fixed;
   reg lv_rd_info_p2;
 
   // ===========================================================================
@@ -451,10 +452,15 @@ module lv_ftq (
   wire lv_room_p0 = (ptr_dist(lv_keep_ptr, lv_tail_q) < LV_FTQ_N[PTR_W-1:0]);
 
   reg [LV_FTQ_N-1:0] lv_info_q;
+  reg [LV_FTQ_N-1:0] lv_fixed_q;
   // A block sent to f0 before this cycle can be taken by the aligner in this
   // cycle, so p2 keeps the p1 prediction for it. Looking at the aligner's take
   // itself would close a loop through the cache's flush gating.
-  wire lv_sent_p2 = (ptr_dist(lv_head_q, ptr_of(lv_idx_p2, lv_head_q)) < ptr_dist(lv_head_q, lv_fetch_q));
+  wire lv_sent_p2 = (ptr_dist(
+      lv_head_q, ptr_of(lv_idx_p2, lv_head_q)
+  ) < ptr_dist(
+      lv_head_q, lv_fetch_q
+  ));
   wire lv_info_taken_p2 = lv_rd_info_p2 || lv_sent_p2;
 
   wire [LV_FB_END_W-1:0] lv_p0_end;
@@ -638,6 +644,21 @@ module lv_ftq (
     end
   end
 
+  // Slots rewritten by predecode
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_fixed_q <= {LV_FTQ_N{1'b0}};
+    end else begin
+      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+        if (lv_pd_win && (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_fixed_q[entry] <= 1'b1;
+        end else if (lv_issue_p0 && (lv_tail_q[LV_FTQ_IDX_W-1:0] == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_fixed_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Block information for the aligner
   // ===========================================================================
@@ -767,6 +788,7 @@ module lv_ftq (
     lv_rd_snap_shift  = {LV_FB_SLOTS{1'b0}};
     lv_rd_copy_start  = {LV_VA_W{1'b0}};
     lv_rd_copy_slot   = {SLOTS_W{1'b0}};
+    lv_rd_copy_fixed  = 1'b0;
     lv_rd_info_p2     = 1'b0;
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
       if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
@@ -796,6 +818,7 @@ module lv_ftq (
       if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_copy_start = lv_start_q[entry];
         lv_rd_copy_slot  = lv_slot_q[entry];
+        lv_rd_copy_fixed = lv_fixed_q[entry];
       end
       if (lv_idx_p2 == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_info_p2 = lv_info_q[entry];
@@ -940,6 +963,7 @@ module lv_ftq (
       .lv_copy_idx        (lv_copy_idx),
       .lv_copy_start      (lv_rd_copy_start),
       .lv_copy_slot       (lv_rd_copy_slot),
+      .lv_copy_fixed      (lv_rd_copy_fixed),
       .lv_copy_busy       (lv_copy_busy),
       .lv_copy_ptr        (lv_copy_ptr),
       .lv_tq_head         (lv_tq_head),

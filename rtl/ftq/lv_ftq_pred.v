@@ -72,7 +72,7 @@ module lv_ftq_pred (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
-  localparam META_W = LV_BTB_META_W + LV_FB_SLOTS * LV_VA_W + LV_PATH_W;
+  localparam META_W = LV_BTB_META_W + LV_FB_SLOTS * LV_VA_W + LV_PATH_W + 1;
   localparam PAGE_OFF_W = 12;
 
   input wire clk;
@@ -300,6 +300,7 @@ module lv_ftq_pred (
   reg [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
   reg [LV_BTB_META_W-1:0] lv_btb_meta_p2;
   reg [LV_PATH_W-1:0] lv_path_p2;
+  reg lv_btb_hit_p2;
 
   wire [LV_SI_W-1:0] lv_first_p2 = lv_q_slot_p2[0+:LV_SI_W];
   wire [LV_SI_W-1:0] lv_second_p2 = lv_q_slot_p2[LV_SI_W+:LV_SI_W];
@@ -365,7 +366,7 @@ module lv_ftq_pred (
       lv_tslot_desc_p2
   ), 1'b0};
 
-  assign lv_meta_p2 = {lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
+  assign lv_meta_p2 = {lv_btb_hit_p2, lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
 
   // ===========================================================================
   // Overrides
@@ -433,6 +434,7 @@ module lv_ftq_pred (
     lv_tgts_p2     <= lv_btb_hit_p1 ? {lv_btb_target1_p1, lv_btb_target0_p1} : {2{lv_q_target_p1}};
     lv_btb_meta_p2 <= lv_btb_meta_p1;
     lv_path_p2     <= lv_path_p1;
+    lv_btb_hit_p2  <= lv_btb_hit_p1;
   end
 
 endmodule

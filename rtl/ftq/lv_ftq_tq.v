@@ -19,6 +19,7 @@ module lv_ftq_tq (
     lv_copy_idx,
     lv_copy_start,
     lv_copy_slot,
+    lv_copy_fixed,
     lv_copy_busy,
     lv_copy_ptr,
     lv_tq_head,
@@ -67,9 +68,9 @@ module lv_ftq_tq (
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
-  localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W;
+  localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam META_W = PRED_W + LV_BPD_META_W;
-  localparam TQ_W = META_W + SLOTS_W + LV_VA_W;
+  localparam TQ_W = 1 + META_W + SLOTS_W + LV_VA_W;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
   localparam CQ_N = 64;
   localparam CQ_IDX_W = 6;
@@ -80,7 +81,9 @@ module lv_ftq_tq (
   localparam W_BTBM_LO = W_SLOT_LO + SLOTS_W;
   localparam W_TGTS_LO = W_BTBM_LO + LV_BTB_META_W;
   localparam W_PATH_LO = W_TGTS_LO + TGTS_W;
-  localparam W_BPDM_LO = W_PATH_LO + LV_PATH_W;
+  localparam W_HIT = W_PATH_LO + LV_PATH_W;
+  localparam W_BPDM_LO = W_HIT + 1;
+  localparam W_FIXED = W_BPDM_LO + LV_BPD_META_W;
 
   input wire clk;
   input wire rst_n;
@@ -104,6 +107,7 @@ module lv_ftq_tq (
   output wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
   input wire [LV_VA_W-1:0] lv_copy_start;
   input wire [SLOTS_W-1:0] lv_copy_slot;
+  input wire lv_copy_fixed;
   output wire lv_copy_busy;
   output wire [PTR_W-1:0] lv_copy_ptr;
   output wire [LV_TQ_IDX_W:0] lv_tq_head;
@@ -276,6 +280,7 @@ module lv_ftq_tq (
   reg [LV_TQ_IDX_W-1:0] lv_cp_tq_q;
   reg [LV_VA_W-1:0] lv_cp_start_q;
   reg [SLOTS_W-1:0] lv_cp_slot_q;
+  reg lv_cp_fixed_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +294,7 @@ module lv_ftq_tq (
     lv_cp_tq_q    <= lv_cq_tq_q[lv_cq_rd_idx];
     lv_cp_start_q <= lv_copy_start;
     lv_cp_slot_q  <= lv_copy_slot;
+    lv_cp_fixed_q <= lv_copy_fixed;
   end
 
   wire lv_cp_write = lv_cp_valid_q && !lv_bred_valid;
@@ -356,7 +362,7 @@ module lv_ftq_tq (
       .lv_rdata(lv_tq_rdata),
       .lv_wen  (lv_cp_write),
       .lv_waddr(lv_cp_tq_q),
-      .lv_wdata({lv_meta_rdata, lv_cp_slot_q, lv_cp_start_q})
+      .lv_wdata({lv_cp_fixed_q, lv_meta_rdata, lv_cp_slot_q, lv_cp_start_q})
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -428,7 +434,16 @@ module lv_ftq_tq (
     end
   end
 
-  wire lv_u_btb = lv_s1_ok_q && (lv_t_first[LV_SI_VALID] || lv_t_second[LV_SI_VALID] || lv_t_insert);
+  // A main BTB hit is written again only when the entry would change. Every
+  // write needs a p0 cycle without a lookup, so training each hit would steal
+  // every other cycle from a loop that fetches one block a cycle.
+  wire lv_t_hit = lv_tq_rdata[W_HIT];
+  wire lv_t_fixed = lv_tq_rdata[W_FIXED];
+  wire lv_t_slots = lv_t_first[LV_SI_VALID] || lv_t_second[LV_SI_VALID];
+  wire lv_t_moved = lv_s1_end_taken_q && (lv_s1_end_cfi_q != LV_CFI_RET) && (lv_u_tgts != lv_t_tgts);
+  wire lv_t_change = lv_t_insert || lv_t_fixed || lv_t_moved || (!lv_t_hit && lv_t_slots);
+
+  wire lv_u_btb = lv_s1_ok_q && lv_t_change && (lv_t_slots || lv_t_insert || lv_t_hit);
   wire lv_u_bpd = lv_s1_ok_q && (lv_s1_cond_q != {LV_FB_SLOTS{1'b0}});
   wire lv_u_ind = lv_s1_ok_q && lv_s1_end_taken_q &&
       ((lv_s1_end_cfi_q == LV_CFI_JALR) || (lv_s1_end_cfi_q == LV_CFI_ICALL));
