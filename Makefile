@@ -12,6 +12,9 @@ INC     := $(RTL_ROOT)/include
 MODELS  := $(wildcard $(ROOT)/dv/models/asap7/*.v)
 PYTHON  ?= /usr/bin/python3
 
+# Units whose own tests pass, so their mutants run
+MUTANT_UNITS ?= ftq ren dec
+
 include tools/tools.mk
 include dv/progs.mk
 include dv/sim.mk
@@ -19,7 +22,7 @@ include $(wildcard dv/unit/*/unit.mk)
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # =============================================================================
 # Lint
