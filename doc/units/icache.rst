@@ -93,7 +93,8 @@ never sent to the ITLB, because the answer is kept in f1.
 f1 has three places: the head, a second entry and an output register. The head is looked up in
 the cycle after its own array read. In that cycle the cache compares the tags of the line that
 holds the PC and, when the block runs into the next line of the same page, of that line too.
-When the ITLB has answered and every needed line hits, the block is delivered. It is offered
+A line hits when it is valid in the arrays or complete in a fill buffer (next section). When
+the ITLB has answered and every needed line hits, the block is delivered. It is offered
 to the aligner at once, or, when the aligner is not ready, moved into the output register,
 which offers it from the next cycle. A block that has been offered stays offered, unchanged,
 until the aligner takes it or a flush drops it. A fetch accepted while the head misses, or
@@ -107,12 +108,32 @@ were accepted.
 Misses and fill buffers
 =======================
 
-A line that misses is looked up among the fill buffers by its physical tag and its set. If a
-live buffer (allocated and not cancelled by FENCE.I) holds it, the fetch waits for that
-buffer. Otherwise the lowest free buffer is allocated. At most one buffer is allocated per
-lookup, so a block that misses in both lines allocates the first line, reads the arrays again
-and allocates the second. When every buffer it waits for has ended, the head reads the arrays
-again and is looked up anew. While the head holds a miss, no later fetch is delivered.
+A buffer is complete when all four beats of its burst have arrived with OKAY and it has not
+been cancelled by FENCE.I. A complete line is visible to lookups before it is installed, and
+the bytes of the block are then taken from the buffer. A lookup finds the line in its buffer
+when the following hold:
+
+* The buffer is complete in the cycle of the lookup's array read (f0), so the read must come
+  at least one cycle after the last beat.
+* The buffer's set equals the set of the line, and its physical tag equals the ITLB answer,
+  as in the tag compare.
+* ``lv_fencei`` is low in the f0 cycle and in the f1 cycle of the lookup.
+
+The install of the line may fall in the f1 cycle of such a lookup, and the line is still
+forwarded, because a buffer keeps its key and data until it is next allocated and written.
+From the cycle after the install the line is found in the arrays. A line is therefore visible
+without a gap from the first f0 cycle after its last beat until it is replaced or cleared by
+FENCE.I. A line is never both valid in a set of the arrays and complete in a buffer for that set, so
+the two sources are simply ORed. A block whose line comes from a buffer does not update the pseudo-LRU.
+
+A line found neither in the arrays nor in a complete buffer is looked up among the live fill
+buffers (allocated and not cancelled by FENCE.I) by its physical tag and its set. If a live buffer that is not yet
+complete holds it, the fetch waits for that buffer. Otherwise the lowest free buffer is
+allocated. At most one buffer is allocated per lookup, so a block that misses in both lines
+allocates the first line, reads the arrays again and allocates the second. When every buffer it
+waits for has become complete or has ended, the head reads the arrays again and is looked up
+anew, and then finds a complete line by forwarding. While the head holds a miss, no later fetch
+is delivered.
 
 Each buffer issues one read burst on its own ID (``arid`` equals the buffer number) with
 ``arlen`` 3, ``arsize`` 4, INCR, ``arprot`` 100 and the 64-byte aligned physical line address.
@@ -137,7 +158,9 @@ All beats OKAY                                 Line installed (next section)
 
 A probe never takes the last free buffer, which is kept for a demand miss. A demand fetch that
 waits for a buffer that ends with an error is delivered with ``LV_FLT_IAF``, whichever lookup
-allocated the buffer.
+allocated the buffer. A buffer that ends with an error is freed in the cycle of its last beat and
+never becomes complete, so its line is never forwarded. A fetch that matched it before the last
+beat takes the fault exactly as above, and a later lookup allocates a new buffer.
 
 Install and replacement
 =======================
@@ -151,7 +174,7 @@ the earliest install is in the third cycle after the last beat.
 
 No install takes place in the two cycles that follow a cycle with ``lv_flush_all`` high. A
 completed line waits in its buffer during those cycles, so the first two fetches after a
-redirect keep their f0 slots.
+redirect keep their f0 slots. Those fetches find the line by forwarding.
 
 The victim is the lowest-numbered invalid way of the set, or, when all eight are valid, the
 way named by the set's tree pseudo-LRU. The tree has a root bit that chooses between ways 0 to 3
@@ -216,10 +239,28 @@ Signals on the f0 address path come from registers and from ``lv_fetch_valid_f0`
 ``lv_tlb_resp_valid_f1`` in the same cycle. The longest path runs from ``lv_tlb_resp_ppn_f1``
 through the tag compare, the way select and the byte rotate to ``lv_ic_data_f1``.
 
+Forwarding is split over the two stages to keep it off that path. In f0 each buffer registers
+whether it is complete and whether its set equals the set of the first line and of the next
+line, which gives two 8-bit candidate vectors. f1 adds one 44-bit tag compare per buffer, shared
+by both lines and by the miss match, and ANDs it with the candidates to form one-hot selects.
+The selects pick 32-byte chunks rather than whole lines. Chunk A is the half of the first line
+that holds the PC. Chunk B is the upper half of the first line, or the lower half of the next
+line when the PC lies in the upper half. The half is chosen by PC[5], which comes from a
+register. Each chunk is an 8-input AND-OR of 256 bits, as wide and as deep as the way select, and
+is ORed into the way select's chunk ahead of the rotate. The forwarding path therefore runs
+beside the way path and adds one OR level to it. Selecting a 512-bit line and then its chunks
+would double the select width and put a second multiplexer in series. Line data is not registered in
+f0, because the set alone does not identify the buffer and the chunks of every candidate would
+have to be held.
+
 The unit was synthesized alone at the slow corner (RVT cells, 2.5 ns clock) with its macros as
 black boxes. With 500 ps of input and output delay on every port it met timing. With 800 ps on
 both sides the path above missed by 193 ps, so the ITLB answer and the aligner's capture of the
 block must together leave at least 1.3 ns of the cycle to the cache.
+
+With forwarding in place, the unit was synthesized again under its own budgets of 500 ps on the
+ITLB answer and 700 ps on the block. It met timing with 4.5 ps of slack, and the worst path was
+the one from ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1`` named above.
 
 Verification status
 ===================
@@ -233,3 +274,8 @@ redirects, that no install falls in the two cycles after a flush, and that outpu
 reset. It passed over several seeds with rare and frequent flushes and FENCE.I, with repeated
 resets under traffic, and with a random initial state. A hot loop delivered one block per cycle
 after warm-up. The committed unit testbench is written separately from this document.
+
+After forwarding was added, the committed unit testbench passed in all five of its modes. In those
+runs, blocks were delivered with the first line, the next line and both lines taken from buffers,
+forwards fell in the cycle of an install, and complete lines met a FENCE.I and were not
+forwarded.

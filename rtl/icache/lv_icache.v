@@ -51,6 +51,7 @@ module lv_icache (
 
   localparam LINE_BITS = 8 * LV_IC_LINE_BYTES;
   localparam BLOCK_BITS = 8 * LV_FB_BYTES;
+  localparam HALF_BITS = LINE_BITS / 2;
   localparam ROW_W = LV_IC_SET_W - 1;
   localparam WAY_W = 3;
   localparam OFF_W = 5;
@@ -163,6 +164,11 @@ module lv_icache (
   wire lv_free_two_f1;
   wire [LV_IC_MSHR_N-1:0] lv_match_first_f1;
   wire [LV_IC_MSHR_N-1:0] lv_match_next_f1;
+  wire lv_fwd_first_f1;
+  wire lv_fwd_next_f1;
+  wire [HALF_BITS-1:0] lv_fwd_chunk_a_f1;
+  wire [HALF_BITS-1:0] lv_fwd_chunk_b_f1;
+  wire [LV_IC_MSHR_N-1:0] lv_complete;
   wire lv_inst_pending;
   wire [LV_PPN_W-1:0] lv_inst_tag;
   wire [LV_IC_SET_W-1:0] lv_inst_set;
@@ -313,8 +319,9 @@ module lv_icache (
 
   assign lv_hit_first_f1 = |lv_hit_first_vec_f1;
   assign lv_hit_next_f1 = |lv_hit_next_vec_f1;
-  assign lv_first_ok_f1 = lv_hit_first_f1 || lv_head_fail_first_q;
-  assign lv_next_ok_f1 = !lv_need_next_f1 || lv_hit_next_f1 || lv_head_fail_next_q;
+  assign lv_first_ok_f1 = lv_hit_first_f1 || lv_fwd_first_f1 || lv_head_fail_first_q;
+  assign lv_next_ok_f1 = !lv_need_next_f1 || lv_hit_next_f1 || lv_fwd_next_f1 ||
+      lv_head_fail_next_q;
 
   // The head is looked up only in the cycle after its own read
   assign lv_fresh_f1 = lv_demand_f1 && (lv_head_state_q == F1_LOOKUP);
@@ -399,12 +406,13 @@ module lv_icache (
   assign lv_alloc_set_f1 = (lv_probe_alloc_f1 || !lv_cover_first_f1) ? lv_set_first_f1 :
       lv_set_next_f1;
 
-  // Buffers still to wait for, and failures seen
+  // Buffers still to wait for, and failures seen. A complete buffer is no
+  // longer waited for, because the replay finds its line by forwarding.
   assign lv_waiting_f1 = (lv_head_state_q == F1_WAIT);
-  assign lv_wait_first_f1 = lv_waiting_f1 ? (lv_head_wait_first_q & ~lv_done) :
-      lv_miss_first_f1 ? (lv_match_first_f1 & ~lv_done) : {LV_IC_MSHR_N{1'b0}};
-  assign lv_wait_next_f1 = lv_waiting_f1 ? (lv_head_wait_next_q & ~lv_done) :
-      lv_miss_next_f1 ? (lv_match_next_f1 & ~lv_done) : {LV_IC_MSHR_N{1'b0}};
+  assign lv_wait_first_f1 = lv_waiting_f1 ? (lv_head_wait_first_q & ~lv_done & ~lv_complete) :
+      lv_miss_first_f1 ? (lv_match_first_f1 & ~lv_done & ~lv_complete) : {LV_IC_MSHR_N{1'b0}};
+  assign lv_wait_next_f1 = lv_waiting_f1 ? (lv_head_wait_next_q & ~lv_done & ~lv_complete) :
+      lv_miss_next_f1 ? (lv_match_next_f1 & ~lv_done & ~lv_complete) : {LV_IC_MSHR_N{1'b0}};
   assign lv_fail_first_f1 = lv_waiting_f1 ? |(lv_head_wait_first_q & lv_done_err) :
       lv_miss_first_f1 && |(lv_match_first_f1 & lv_done_err);
   assign lv_fail_next_f1 = lv_waiting_f1 ? |(lv_head_wait_next_q & lv_done_err) :
@@ -607,19 +615,21 @@ module lv_icache (
   );
 
   lv_icache_data u_data (
-      .clk             (clk),
-      .lv_rd_en_f0     (lv_rd_en_f0),
-      .lv_row_even_f0  (lv_row_even_f0),
-      .lv_row_odd_f0   (lv_row_odd_f0),
-      .lv_wr_en_f0     (lv_inst_go_f0),
-      .lv_wr_set_f0    (lv_inst_set),
-      .lv_wr_way_f0    (lv_inst_way_f0),
-      .lv_wr_line_f0   (lv_inst_line),
-      .lv_bank_first_f1(lv_set_first_f1[0]),
-      .lv_off_f1       (lv_off_f1),
-      .lv_hit_first_f1 (lv_hit_first_vec_f1),
-      .lv_hit_next_f1  (lv_hit_next_vec_f1),
-      .lv_block_f1     (lv_block_f1)
+      .clk              (clk),
+      .lv_rd_en_f0      (lv_rd_en_f0),
+      .lv_row_even_f0   (lv_row_even_f0),
+      .lv_row_odd_f0    (lv_row_odd_f0),
+      .lv_wr_en_f0      (lv_inst_go_f0),
+      .lv_wr_set_f0     (lv_inst_set),
+      .lv_wr_way_f0     (lv_inst_way_f0),
+      .lv_wr_line_f0    (lv_inst_line),
+      .lv_bank_first_f1 (lv_set_first_f1[0]),
+      .lv_off_f1        (lv_off_f1),
+      .lv_hit_first_f1  (lv_hit_first_vec_f1),
+      .lv_hit_next_f1   (lv_hit_next_vec_f1),
+      .lv_fwd_chunk_a_f1(lv_fwd_chunk_a_f1),
+      .lv_fwd_chunk_b_f1(lv_fwd_chunk_b_f1),
+      .lv_block_f1      (lv_block_f1)
   );
 
   lv_icache_fill u_fill (
@@ -635,6 +645,15 @@ module lv_icache (
       .lv_look_set_next_f1 (lv_set_next_f1),
       .lv_match_first_f1   (lv_match_first_f1),
       .lv_match_next_f1    (lv_match_next_f1),
+      .lv_look_f0          (lv_look_go_f0),
+      .lv_look_set_first_f0(lv_set_first_f0),
+      .lv_look_set_next_f0 (lv_set_next_f0),
+      .lv_look_high_f1     (lv_off_f1[OFF_W-1]),
+      .lv_fwd_first_f1     (lv_fwd_first_f1),
+      .lv_fwd_next_f1      (lv_fwd_next_f1),
+      .lv_fwd_chunk_a_f1   (lv_fwd_chunk_a_f1),
+      .lv_fwd_chunk_b_f1   (lv_fwd_chunk_b_f1),
+      .lv_complete         (lv_complete),
       .lv_inst_pending     (lv_inst_pending),
       .lv_inst_tag         (lv_inst_tag),
       .lv_inst_set         (lv_inst_set),

@@ -15,6 +15,8 @@ module lv_icache_data (
     lv_off_f1,
     lv_hit_first_f1,
     lv_hit_next_f1,
+    lv_fwd_chunk_a_f1,
+    lv_fwd_chunk_b_f1,
     lv_block_f1
 );
 
@@ -55,6 +57,10 @@ module lv_icache_data (
   input wire [OFF_W-1:0] lv_off_f1;
   input wire [LV_IC_WAYS-1:0] lv_hit_first_f1;
   input wire [LV_IC_WAYS-1:0] lv_hit_next_f1;
+
+  // Chunks forwarded from the fill buffers, zero where no line is forwarded
+  input wire [HALF_BITS-1:0] lv_fwd_chunk_a_f1;
+  input wire [HALF_BITS-1:0] lv_fwd_chunk_b_f1;
   output wire [BLOCK_BITS-1:0] lv_block_f1;
 
   // ===========================================================================
@@ -122,7 +128,8 @@ module lv_icache_data (
   // ===========================================================================
 
   // The block starts in chunk A and runs on into chunk B, which is the upper
-  // half of the same line or the lower half of the next line.
+  // half of the same line or the lower half of the next line. A line comes
+  // either from a way or from a fill buffer, never both, so the two are ORed.
   wire [HALF_BITS-1:0] lv_chunk_a_f1;
   wire [HALF_BITS-1:0] lv_chunk_b_f1;
   wire [2*HALF_BITS-1:0] lv_window_f1;
@@ -134,13 +141,13 @@ module lv_icache_data (
 
   assign lv_start_high_f1 = lv_off_f1[OFF_W-1];
 
-  assign lv_chunk_a_f1 = lv_bank_first_f1 ?
+  assign lv_chunk_a_f1 = lv_fwd_chunk_a_f1 | (lv_bank_first_f1 ?
       (lv_start_high_f1 ? lv_sel_f1[RD_ODD_HIGH] : lv_sel_f1[RD_ODD_LOW]) :
-      (lv_start_high_f1 ? lv_sel_f1[RD_EVEN_HIGH] : lv_sel_f1[RD_EVEN_LOW]);
+      (lv_start_high_f1 ? lv_sel_f1[RD_EVEN_HIGH] : lv_sel_f1[RD_EVEN_LOW]));
 
-  assign lv_chunk_b_f1 = lv_bank_first_f1 ?
+  assign lv_chunk_b_f1 = lv_fwd_chunk_b_f1 | (lv_bank_first_f1 ?
       (lv_start_high_f1 ? lv_sel_f1[RD_EVEN_LOW] : lv_sel_f1[RD_ODD_HIGH]) :
-      (lv_start_high_f1 ? lv_sel_f1[RD_ODD_LOW] : lv_sel_f1[RD_EVEN_HIGH]);
+      (lv_start_high_f1 ? lv_sel_f1[RD_ODD_LOW] : lv_sel_f1[RD_EVEN_HIGH]));
 
   assign lv_window_f1 = {lv_chunk_b_f1, lv_chunk_a_f1};
   assign lv_shifted_f1 = lv_window_f1 >> {lv_off_f1[OFF_W-2:0], 4'b0000};

@@ -15,6 +15,15 @@ module lv_icache_fill (
     lv_look_set_next_f1,
     lv_match_first_f1,
     lv_match_next_f1,
+    lv_look_f0,
+    lv_look_set_first_f0,
+    lv_look_set_next_f0,
+    lv_look_high_f1,
+    lv_fwd_first_f1,
+    lv_fwd_next_f1,
+    lv_fwd_chunk_a_f1,
+    lv_fwd_chunk_b_f1,
+    lv_complete,
     lv_inst_pending,
     lv_inst_tag,
     lv_inst_set,
@@ -45,6 +54,7 @@ module lv_icache_fill (
   `include "lv_uop.vh"
 
   localparam LINE_BITS = 8 * LV_IC_LINE_BYTES;
+  localparam HALF_BITS = LINE_BITS / 2;
 
   input wire clk;
   input wire rst_n;
@@ -62,6 +72,17 @@ module lv_icache_fill (
   input wire [LV_IC_SET_W-1:0] lv_look_set_next_f1;
   output wire [LV_IC_MSHR_N-1:0] lv_match_first_f1;
   output wire [LV_IC_MSHR_N-1:0] lv_match_next_f1;
+
+  // Forwarding of completed lines to the f1 lookup
+  input wire lv_look_f0;
+  input wire [LV_IC_SET_W-1:0] lv_look_set_first_f0;
+  input wire [LV_IC_SET_W-1:0] lv_look_set_next_f0;
+  input wire lv_look_high_f1;
+  output wire lv_fwd_first_f1;
+  output wire lv_fwd_next_f1;
+  output wire [HALF_BITS-1:0] lv_fwd_chunk_a_f1;
+  output wire [HALF_BITS-1:0] lv_fwd_chunk_b_f1;
+  output wire [LV_IC_MSHR_N-1:0] lv_complete;
 
   // Install of a completed line
   output wire lv_inst_pending;
@@ -122,17 +143,20 @@ module lv_icache_fill (
   // Buffer state
   // ===========================================================================
 
-  reg     [     STATE_W-1:0] lv_state_q  [0:LV_IC_MSHR_N-1];
+  reg     [     STATE_W-1:0] lv_state_q   [0:LV_IC_MSHR_N-1];
   reg     [LV_IC_MSHR_N-1:0] lv_cancel_q;
   reg     [LV_IC_MSHR_N-1:0] lv_err_q;
-  reg     [      BEAT_W-1:0] lv_beat_q   [0:LV_IC_MSHR_N-1];
-  reg     [       KEY_W-1:0] lv_key_q    [0:LV_IC_MSHR_N-1];
-  reg     [   LINE_BITS-1:0] lv_line_q   [0:LV_IC_MSHR_N-1];
+  reg     [      BEAT_W-1:0] lv_beat_q    [0:LV_IC_MSHR_N-1];
+  reg     [       KEY_W-1:0] lv_key_q     [0:LV_IC_MSHR_N-1];
+  reg     [   LINE_BITS-1:0] lv_line_q    [0:LV_IC_MSHR_N-1];
 
   wire    [LV_IC_MSHR_N-1:0] lv_free;
   wire    [LV_IC_MSHR_N-1:0] lv_req;
   wire    [LV_IC_MSHR_N-1:0] lv_ready;
   wire    [LV_IC_MSHR_N-1:0] lv_live;
+
+  // One tag compare per buffer serves the match and the forwarding
+  wire    [LV_IC_MSHR_N-1:0] lv_tag_eq_f1;
 
   genvar b;
   generate
@@ -141,12 +165,77 @@ module lv_icache_fill (
       assign lv_req[b] = (lv_state_q[b] == FILL_REQ) && !lv_cancel_q[b];
       assign lv_ready[b] = (lv_state_q[b] == FILL_DONE) && !lv_cancel_q[b];
       assign lv_live[b] = !lv_free[b] && !lv_cancel_q[b];
-      assign lv_match_first_f1[b] =
-          lv_live[b] && (lv_key_q[b] == {lv_look_tag_f1, lv_look_set_first_f1});
-      assign lv_match_next_f1[b] =
-          lv_live[b] && (lv_key_q[b] == {lv_look_tag_f1, lv_look_set_next_f1});
+      assign lv_match_first_f1[b] = lv_live[b] && lv_tag_eq_f1[b] &&
+          (lv_key_q[b][LV_IC_SET_W-1:0] == lv_look_set_first_f1);
+      assign lv_match_next_f1[b] = lv_live[b] && lv_tag_eq_f1[b] &&
+          (lv_key_q[b][LV_IC_SET_W-1:0] == lv_look_set_next_f1);
+      assign lv_tag_eq_f1[b] = (lv_key_q[b][KEY_W-1:LV_IC_SET_W] == lv_look_tag_f1);
     end
   endgenerate
+
+  assign lv_complete = lv_ready;
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+
+  // The set compare and the completion of each buffer are registered with
+  // the f0 read, so that f1 only adds the tag compare to the select. A buffer
+  // complete in f0 keeps its key and line through f1 even when it is
+  // installed in f1, because a freed buffer is written no earlier than the
+  // cycle after its next allocation.
+  reg  [LV_IC_MSHR_N-1:0] lv_cand_first_f1;
+  reg  [LV_IC_MSHR_N-1:0] lv_cand_next_f1;
+  wire [LV_IC_MSHR_N-1:0] lv_hot_first_f1;
+  wire [LV_IC_MSHR_N-1:0] lv_hot_next_f1;
+  wire [LV_IC_MSHR_N-1:0] lv_hot_b_f1;
+  reg  [   HALF_BITS-1:0] lv_fwd_a_r;
+  reg  [   HALF_BITS-1:0] lv_fwd_b_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_cand_first_f1 <= {LV_IC_MSHR_N{1'b0}};
+      lv_cand_next_f1  <= {LV_IC_MSHR_N{1'b0}};
+    end else begin
+      for (i = 0; i < LV_IC_MSHR_N; i = i + 1) begin
+        lv_cand_first_f1[i] <= lv_look_f0 && !lv_fencei && lv_ready[i] &&
+            (lv_key_q[i][LV_IC_SET_W-1:0] == lv_look_set_first_f0);
+        lv_cand_next_f1[i] <= lv_look_f0 && !lv_fencei && lv_ready[i] &&
+            (lv_key_q[i][LV_IC_SET_W-1:0] == lv_look_set_next_f0);
+      end
+    end
+  end
+
+  generate
+    for (b = 0; b < LV_IC_MSHR_N; b = b + 1) begin : g_fwd
+      assign lv_hot_first_f1[b] = lv_cand_first_f1[b] && lv_tag_eq_f1[b];
+      assign lv_hot_next_f1[b] = lv_cand_next_f1[b] && lv_tag_eq_f1[b];
+      assign lv_hot_b_f1[b] = lv_look_high_f1 ? lv_hot_next_f1[b] : lv_hot_first_f1[b];
+    end
+  endgenerate
+
+  // Chunk A is the half of the first line that holds the PC. Chunk B is its
+  // upper half, or the lower half of the next line when the PC is in the upper.
+  always @(*) begin
+    lv_fwd_a_r = {HALF_BITS{1'b0}};
+    lv_fwd_b_r = {HALF_BITS{1'b0}};
+    for (i = 0; i < LV_IC_MSHR_N; i = i + 1) begin
+      if (lv_hot_first_f1[i]) begin
+        lv_fwd_a_r = lv_fwd_a_r | (lv_look_high_f1 ? lv_line_q[i][HALF_BITS+:HALF_BITS] :
+            lv_line_q[i][0+:HALF_BITS]);
+      end
+      if (lv_hot_b_f1[i]) begin
+        lv_fwd_b_r = lv_fwd_b_r | (lv_look_high_f1 ? lv_line_q[i][0+:HALF_BITS] :
+            lv_line_q[i][HALF_BITS+:HALF_BITS]);
+      end
+    end
+  end
+
+  // A line is never forwarded in a FENCE.I cycle
+  assign lv_fwd_first_f1   = (|lv_hot_first_f1) && !lv_fencei;
+  assign lv_fwd_next_f1    = (|lv_hot_next_f1) && !lv_fencei;
+  assign lv_fwd_chunk_a_f1 = lv_fwd_a_r;
+  assign lv_fwd_chunk_b_f1 = lv_fwd_b_r;
 
   // ===========================================================================
   // Buffer choice
