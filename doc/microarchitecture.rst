@@ -149,7 +149,7 @@ The cache returns each fetch in order on ``lv_ic_valid_f1``/``lv_ic_ready_f1`` w
 which byte *i* is the byte at block PC + *i*. A fault is returned with ``lv_ic_flt_f1`` and
 ``lv_ic_flt_hw_f1``, the first halfword of the block affected by it (0 for an ITLB fault, the line
 boundary when only the second line failed on AXI). A demand miss holds the fetch in f1 until its
-line is installed, and later fetches wait behind it.
+line is complete in its fill buffer, from which it is forwarded until it is installed, and later fetches wait behind it.
 
 Flush
 =====
