@@ -25,7 +25,7 @@ The make targets are listed below. Results go to ``$(TEST_OUT)/<test>/result`` w
 =====================  ====================================================================
 Target                 Action
 =====================  ====================================================================
-``unit-icache``        The five cache tests in the simulator
+``unit-icache``        The six cache tests in the simulator
 ``unit-ftq``           The five FTQ tests in the simulator
 ``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
 ``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
@@ -60,7 +60,8 @@ AXI slave          Random ``arready``, 4 to 40 cycles of latency (20 to 120 in `
                    drawn from any ready burst so bursts interleave and complete out of order,
                    gaps in R. Data is taken at AR acceptance. Lines chosen by a hash (25 or 60
                    per thousand) answer SLVERR or DECERR on a random beat of every burst.
-                   Directed cases add one-shot errors. The slave resets with the block
+                   Directed cases add one-shot and persistent errors on named lines and can
+                   hold a burst's beats until a chosen cycle. The slave resets with the block
 FTQ and aligner    Fetches continue sequentially (60 %) or jump within the phase's working set
                    (3 pages of 8 lines, 8 pages, or all 24 pages), one in twelve near a page
                    end. Indices run in order modulo 48 and are reused after a partial flush.
@@ -86,8 +87,8 @@ Bytes 0 to *n* - 1 equal memory at PC + *i* of the current      Faults
 generation, *n* ending at the page end or at the first
 faulting halfword
 Fault code and first faulting halfword                          Faults
-A fetch that waits more than 4,000 cycles, or one not           Fetch pipeline
-accepted for 4,000 cycles, fails the run
+A fetch that waits more than 4,000 cycles (300 in mode          Fetch pipeline
+``err``), or one not accepted for as long, fails the run
 Every AR address is a line allowed by an ITLB answer            Fetch pipeline
 No line is in two live fill buffers of one VA set (a buffer     Misses and fill buffers, Flush,
 is cancelled by a FENCE.I in or after the cycle in which its    FENCE.I and reset
@@ -130,6 +131,23 @@ burst), a failed demand fill on the first and on the second line of a block, and
 five fills in flight followed by fetches of the same lines and of a synonym, which must return
 the new memory generation.
 
+Mode ``err`` sweeps the timing of a failed demand fill against lookups of the same line. Every
+case uses a fresh line whose burst answers SLVERR or DECERR on one beat, either once or on every
+burst. The slave holds the beats and then returns all four back to back, timed so that the f1
+lookup of a probe fetch falls from 8 cycles before to 8 cycles after the last beat. Three kinds
+of case are run for both error types, each at all 17 offsets:
+
+* A demand miss held on the line, with a second fetch of the line.
+* A demand miss dropped by ``lv_flush_all``, with a refetch of the line.
+* A block from a resident line into the failing line, whose burst was started by a probe or
+  by a flushed demand miss.
+
+For this mode the reference tracks the end of every burst. A lookup waits for the first burst
+of its line that has not ended before the lookup cycle, so a lookup in the cycle of the last
+beat still takes the fault, and that burst decides whether the line faults. A fetch accepted
+in f0 with f1 empty is looked up in the next cycle. A fetch accepted behind another is looked
+up no earlier than the cycle after that one is delivered.
+
 Tests
 -----
 
@@ -146,6 +164,7 @@ unit_icache_rst        rst    4     60,000   Resets of 1 to 5 cycles every 100 t
                                              cycles under traffic, a fetch presented in the
                                              first cycle after each
 unit_icache_rinit      rinit  5     30,000   Random start state of the cache, no probes
+unit_icache_err        err    6     5,000    Error timing sweep above
 =====================  =====  ====  =======  ================================================
 
 Cover points
@@ -158,6 +177,11 @@ the oldest fetch. ``s1`` and ``s2`` add errors on the second line and on probes,
 fills in flight and the refetch of those lines, and flushes of both kinds with a miss held.
 ``s2`` and ``dir`` need all eight buffers busy, ``s1`` and ``dir`` a probe that misses in the
 ITLB, ``rst`` a reset with bursts and fetches outstanding.
+
+``err`` has a list of its own. It needs every kind, error type and offset of its sweep, a one-shot
+error taken by a lookup in the cycle of the last beat, and an error on the second line. The held
+miss cannot reach an offset of 2 cycles, because the replay of the head takes the f0 slot in the
+cycle after the last beat.
 
 FTQ testbench
 =============

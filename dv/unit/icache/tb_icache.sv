@@ -206,11 +206,13 @@ function automatic logic [127:0] mem_beat(input logic [55:0] pa, input int unsig
     return beat;
 endfunction
 
-// Lines that always answer with an error
+// Lines that always answer with an error, by hash or by name
+bit err_always[logic [55:0]];
+
 function automatic bit line_bad(input logic [55:0] line);
     longint unsigned x;
     x = mix64({8'd0, line} ^ 64'h5151_A5A5_0F0F_3C3C);
-    return (x % 1000) < longint'(bad_line_pm);
+    return (x % 1000) < longint'(bad_line_pm) || err_always.exists(line);
 endfunction
 
 // One-shot errors and the outcome the reference expects from them
@@ -301,6 +303,24 @@ longint ar_count;
 int     ar_since;
 int     fence_cycle;
 
+// Ends of completed bursts, in order, for the timing-exact error reference
+typedef struct {
+    logic [55:0] addr;
+    int          last;
+    bit          failed;
+} fill_end_t;
+
+fill_end_t fill_ends[$];
+bit        err_track;
+
+// A named line whose beats wait until released, and the error it returns
+bit          hold_line[logic [55:0]];
+int          hold_id;
+bit          hold_seen;
+int          hold_end;
+int          err_beat_pick;
+logic [1:0]  err_resp_pick;
+
 // Lines in flight at a FENCE.I, whose refetch is a cover point
 bit refetch_watch[logic [55:0]];
 
@@ -320,6 +340,8 @@ typedef struct {
     int          page;
     int unsigned gen;
     int          accepted;
+    bit          behind;
+    int          lookup;
 } fetch_t;
 
 fetch_t expect_q[$];
@@ -340,6 +362,8 @@ int          stall_left;
 int          idle_left;
 
 int cycle;
+int hold_limit;
+int last_accept;
 int errors;
 int deliveries;
 int last_delivery;
@@ -375,6 +399,12 @@ int cv_pf_during_miss;
 int cv_r_gap;
 int cv_refetch_after_fence;
 
+// Error cases run, by kind, error type and lookup offset from the last beat
+localparam SWEEP = 8;
+
+int sweep_seen[3][2][2*SWEEP+1];
+int sweep_fault_at_end;
+
 // A run stops after 200 errors, because later ones only follow from the first
 string first_error;
 
@@ -405,6 +435,14 @@ function automatic logic [63:0] next_block(input logic [63:0] pc);
     return next;
 endfunction
 
+// A lookup in f1 waits for the first burst of its line that has not ended by then,
+// and that burst decides the line. A burst ending in the lookup cycle still counts.
+function automatic bit fill_failed(input logic [55:0] line, input int lookup);
+    foreach (fill_ends[i])
+        if (fill_ends[i].addr == line && fill_ends[i].last >= lookup) return fill_ends[i].failed;
+    return 0;
+endfunction
+
 // Expected fault, first faulting halfword and number of bytes to compare
 task automatic reference(input fetch_t f, output logic [1:0] flt, output int flt_hw,
                          output int bytes);
@@ -425,6 +463,10 @@ task automatic reference(input fetch_t f, output logic [1:0] flt, output int flt
 
     bad0 = line_bad(line0) || expect_err_once.exists(line0);
     bad1 = crossing && (line_bad(line1) || expect_err_once.exists(line1));
+    if (err_track) begin
+        bad0 = line_bad(line0) || fill_failed(line0, f.lookup);
+        bad1 = crossing && (line_bad(line1) || fill_failed(line1, f.lookup));
+    end
     if (expect_err_once.exists(line0)) expect_err_once.delete(line0);
     if (crossing && expect_err_once.exists(line1)) expect_err_once.delete(line1);
 
@@ -458,6 +500,10 @@ task automatic check_delivery();
         return;
     end
     f = expect_q.pop_front();
+
+    // A fetch accepted behind another is looked up only after that one has left f1
+    f.lookup = f.accepted + 1;
+    if (f.behind && last_delivery + 1 > f.lookup) f.lookup = last_delivery + 1;
     deliveries++;
     last_delivery = cycle;
 
@@ -523,6 +569,7 @@ endtask
 bit          dir_enable;
 bit          dir_fetch;
 logic [63:0] dir_fetch_pc;
+int          dir_fetch_at;
 bit          dir_pf;
 logic [63:0] dir_pf_va;
 bit          dir_flush_all;
@@ -577,7 +624,7 @@ task automatic plan_inputs();
 
     // Fetch
     if (dir_enable) begin
-        if (!fetch_pend.valid && dir_fetch) begin
+        if (!fetch_pend.valid && dir_fetch && cycle >= dir_fetch_at) begin
             new_fetch(dir_fetch_pc, next_idx);
             dir_fetch = 0;
         end
@@ -632,6 +679,9 @@ task automatic reset_models();
     pf_pend  = 0;
     expect_err_once.delete();
     err_once.delete();
+    fill_ends.delete();
+    hold_line.delete();
+    hold_seen = 0;
 
     lv_axi_arready_q <= 1'b0;
     lv_axi_rvalid_q  <= 1'b0;
@@ -663,6 +713,12 @@ task automatic axi_cycle();
         id = int'(lv_axi_rid);
         burst[id].beat++;
         if (lv_axi_rlast) begin
+            fill_end_t done;
+            done.addr   = burst[id].addr;
+            done.last   = cycle;
+            done.failed = burst[id].err_beat >= 0;
+            if (err_track) fill_ends.push_back(done);
+            if (hold_seen && id == hold_id && hold_end < 0) hold_end = cycle;
             burst[id].busy = 0;
             for (int i = 0; i < 8; i++)
                 if (burst[i].busy && burst[i].order < burst[id].order) cv_ooo++;
@@ -713,7 +769,18 @@ task automatic axi_cycle();
         if (line_bad(lv_axi_araddr) || err_once.exists(lv_axi_araddr)) begin
             burst[id].err_beat = span(0, 3);
             burst[id].err_resp = chance(500) ? AXI_SLVERR : AXI_DECERR;
+            if (err_beat_pick >= 0) begin
+                burst[id].err_beat = err_beat_pick;
+                burst[id].err_resp = err_resp_pick;
+            end
             if (err_once.exists(lv_axi_araddr)) err_once.delete(lv_axi_araddr);
+        end
+        if (hold_line.exists(lv_axi_araddr)) begin
+            burst[id].ready_at = 32'h7fff_ffff;
+            hold_line.delete(lv_axi_araddr);
+            hold_id   = id;
+            hold_seen = 1;
+            hold_end  = -1;
         end
         ar_since = -1;
         foreach (expect_q[i])
@@ -868,7 +935,9 @@ always @(posedge clk) begin
                 f.page     = page_of(lv_fetch_pc_f0);
                 f.gen      = mem_gen;
                 f.accepted = cycle;
+                f.behind   = expect_q.size() > 0;
                 expect_q.push_back(f);
+                last_accept = cycle;
             end
             fetch_pend.valid = 0;
         end
@@ -918,12 +987,12 @@ always @(posedge clk) begin
         end
 
         // Watchdogs
-        if (expect_q.size() > 0 && cycle - expect_q[0].accepted > HOLD_LIMIT &&
-            cycle - last_delivery > HOLD_LIMIT)
-            fail($sformatf("no delivery for %0d cycles, pc %h idx %0d waiting", HOLD_LIMIT,
+        if (expect_q.size() > 0 && cycle - expect_q[0].accepted > hold_limit &&
+            cycle - last_delivery > hold_limit)
+            fail($sformatf("no delivery for %0d cycles, pc %h idx %0d waiting", hold_limit,
                            expect_q[0].pc, expect_q[0].idx));
-        if (fetch_pend.valid && cycle - fetch_pend.since > HOLD_LIMIT)
-            fail($sformatf("fetch of pc %h not accepted for %0d cycles", fetch_pend.pc, HOLD_LIMIT));
+        if (fetch_pend.valid && cycle - fetch_pend.since > hold_limit)
+            fail($sformatf("fetch of pc %h not accepted for %0d cycles", fetch_pend.pc, hold_limit));
 
         plan_inputs();
     end
@@ -992,6 +1061,21 @@ task automatic check_covers();
     $display("cover rready_low %0d r_gap %0d ar_wait %0d ic_wait %0d", cv_r_backpressure, cv_r_gap,
              cv_ar_backpressure, cv_ic_backpressure);
     $display("deliveries %0d, bursts %0d, cycles %0d", deliveries, ar_count, cycle);
+
+    // The replay of a held head takes the f0 slot in the cycle after the last beat,
+    // so a second fetch behind it cannot be looked up two cycles after that beat.
+    if (mode == "err") begin
+        for (int kind = 0; kind < 3; kind++)
+            for (int always_bad = 0; always_bad < 2; always_bad++)
+                for (int i = 0; i <= 2 * SWEEP; i++)
+                    if (kind != 0 || i != SWEEP + 2)
+                        need($sformatf("error kind %0d %s, lookup %0d from the last beat", kind,
+                                       always_bad ? "persistent" : "one-shot", i - SWEEP),
+                             sweep_seen[kind][always_bad][i]);
+        need("one-shot error taken by a lookup in the cycle of the last beat", sweep_fault_at_end);
+        need("AXI error on the second line", cv_err_second);
+        return;
+    end
 
     need("hit", cv_hit);
     need("demand miss", cv_miss);
@@ -1152,6 +1236,146 @@ task automatic run_directed();
 endtask
 
 // =============================================================================
+// Error timing sweep
+// =============================================================================
+
+int err_line_next;
+
+// Fresh lines on pages 6 to 21, so that no case finds a line an earlier one left
+task automatic err_lines(input int count, output int page, output logic [11:0] offset);
+    if (err_line_next % 64 + count > 64) err_line_next += 64 - err_line_next % 64;
+    page   = 6 + err_line_next / 64;
+    offset = {6'(err_line_next % 64), 6'd0};
+    err_line_next += count;
+endtask
+
+task automatic wait_hold(input string what);
+    int waited;
+    waited = 0;
+    while (!hold_seen && waited < 200) begin
+        @(negedge clk);
+        waited++;
+    end
+    if (!hold_seen) fail($sformatf("%s: no burst for the failing line", what));
+endtask
+
+// Release the held burst and present the probe fetch so that its f1 lookup falls
+// offset cycles after the last beat. The beats are taken in release + 1 to + 4.
+task automatic err_probe(input logic [63:0] pc, input int offset, input int lead);
+    int fetch_at;
+    fetch_at = cycle + lead;
+    burst[hold_id].ready_at = fetch_at - 2 - offset;
+    dir_fetch_at = fetch_at;
+    dir_fetch    = 1;
+    dir_fetch_pc = pc;
+    while (dir_fetch) @(negedge clk);
+endtask
+
+task automatic err_case(input int kind, input int offset, input bit always_bad, input int number);
+    int          page;
+    logic [11:0] base;
+    logic [55:0] line;
+    logic [63:0] va;
+    int          seen;
+    string       what;
+
+    what = $sformatf("error case %0d (kind %0d, offset %0d, %s)", number, kind, offset,
+                     always_bad ? "persistent" : "one-shot");
+    err_lines(kind == 2 ? 2 : 1, page, base);
+    if (kind == 2) base = base + 12'd64;
+    line = line_pa(page, base);
+    va   = {page_vpn[page], base};
+
+    if (always_bad) err_always[line] = 1;
+    else err_once[line] = 1;
+    hold_line[line] = 1;
+    hold_seen       = 0;
+    err_beat_pick   = number % 4;
+    err_resp_pick   = (number % 8 < 4) ? AXI_SLVERR : AXI_DECERR;
+    @(negedge clk);
+
+    case (kind)
+        // Held demand miss, then a second fetch of the line around the last beat
+        0: begin
+            dir_fetch    = 1;
+            dir_fetch_pc = va + 64'(2 * (number % 16));
+            while (dir_fetch) @(negedge clk);
+            wait_hold(what);
+            err_probe(va + 64'h10 + 64'(2 * (number % 9)), offset, 14 + number % 9);
+        end
+
+        // Demand miss dropped by lv_flush_all, refetched after the flush
+        1: begin
+            dir_fetch    = 1;
+            dir_fetch_pc = va + 64'h10;
+            while (dir_fetch) @(negedge clk);
+            wait_hold(what);
+            dir_flush(1, 0);
+            err_probe(va + 64'(2 * (number % 17)), offset, 16);
+        end
+
+        // Block from a resident line into the failing line, allocated by a probe or
+        // by a flushed demand miss
+        default: begin
+            dir_fetch_and_wait(va - 64'd64);
+            hold_seen = 0;
+            if (number % 2 == 0) begin
+                dir_prefetch(va);
+            end else begin
+                @(negedge clk);
+                dir_fetch    = 1;
+                dir_fetch_pc = va + 64'h08;
+                while (dir_fetch) @(negedge clk);
+            end
+            wait_hold(what);
+            if (number % 2 != 0) dir_flush(1, 0);
+            err_probe(va - 64'd64 + 64'h22 + 64'(2 * (number % 15)), offset, 16);
+        end
+    endcase
+
+    wait_quiet(hold_limit);
+    dir_fetch_at = 0;
+
+    seen = last_accept + 1 - hold_end;
+    if (hold_end < 0 || seen < -SWEEP || seen > SWEEP)
+        fail($sformatf("%s: lookup fell %0d cycles from the last beat", what, seen));
+    else begin
+        sweep_seen[kind][always_bad][seen + SWEEP]++;
+        if (seen == 0 && fill_failed(line, last_accept + 1)) sweep_fault_at_end++;
+    end
+    if (trace) $display("%s: lookup %0d cycles after the last beat", what, seen);
+endtask
+
+task automatic run_err();
+    int number;
+
+    // Translations resident, AXI and aligner without gaps so that the offsets are exact
+    dir_enable    = 1;
+    err_track     = 1;
+    tlb_evict_pm  = 0;
+    bad_line_pm   = 0;
+    arready_pm    = 1000;
+    rgap_pm       = 0;
+    ready_pm      = 1000;
+    stall_pm      = 0;
+    lat_min       = 4;
+    lat_max       = 12;
+    wait_quiet(3000);
+    for (int p = 0; p < PAGES; p++) page_cached[p] = 1;
+
+    number = 0;
+    for (int kind = 0; kind < 3; kind++)
+        for (int always_bad = 0; always_bad < 2; always_bad++)
+            for (int offset = -SWEEP; offset <= SWEEP; offset++) begin
+                err_case(kind, offset, always_bad, number);
+                number++;
+            end
+
+    err_beat_pick = -1;
+    dir_enable    = 0;
+endtask
+
+// =============================================================================
 // Main
 // =============================================================================
 
@@ -1161,6 +1385,9 @@ initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
+    hold_limit    = (mode == "err") ? 300 : HOLD_LIMIT;
+    err_beat_pick = -1;
+    dir_fetch_at  = 0;
     rng_state = mix64(64'(seed) + 64'd1);
     ctl_state = mix64(64'(seed) + 64'd2);
 
@@ -1211,6 +1438,8 @@ initial begin
 
     if (mode == "dir") begin
         run_directed();
+    end else if (mode == "err") begin
+        run_err();
     end else if (mode == "rst") begin
         while (cycle < run_cycles) begin
             repeat (ctl_span(100, 1500)) @(posedge clk);
@@ -1221,7 +1450,7 @@ initial begin
     end
 
     draining = 1;
-    wait_quiet(HOLD_LIMIT);
+    wait_quiet(hold_limit);
     repeat (5) @(posedge clk);
     check_covers();
     if (errors == 0) $display("PASS %s", test_name);

@@ -14,13 +14,14 @@ IC_UNIT_CASES := unit_icache_s1    s1     1     100000 \
                  unit_icache_s2    s2     2     100000 \
                  unit_icache_dir   dir    3     0      \
                  unit_icache_rst   rst    4     60000  \
-                 unit_icache_rinit rinit  5     30000
+                 unit_icache_rinit rinit  5     30000  \
+                 unit_icache_err   err    6     0
 
 ic_field = $(word $(2),$(wordlist $(1),$(words $(IC_UNIT_CASES)),$(IC_UNIT_CASES)))
-IC_UNIT_TESTS := $(foreach i,1 5 9 13 17,$(word $(i),$(IC_UNIT_CASES)))
-$(foreach i,1 5 9 13 17,$(eval IC_MODE_$(word $(i),$(IC_UNIT_CASES))   := $(call ic_field,$(i),2)) \
-                        $(eval IC_SEED_$(word $(i),$(IC_UNIT_CASES))   := $(call ic_field,$(i),3)) \
-                        $(eval IC_CYCLES_$(word $(i),$(IC_UNIT_CASES)) := $(call ic_field,$(i),4)))
+IC_UNIT_TESTS := $(foreach i,1 5 9 13 17 21,$(word $(i),$(IC_UNIT_CASES)))
+$(foreach i,1 5 9 13 17 21,$(eval IC_MODE_$(word $(i),$(IC_UNIT_CASES))   := $(call ic_field,$(i),2)) \
+                           $(eval IC_SEED_$(word $(i),$(IC_UNIT_CASES))   := $(call ic_field,$(i),3)) \
+                           $(eval IC_CYCLES_$(word $(i),$(IC_UNIT_CASES)) := $(call ic_field,$(i),4)))
 
 # Random start state of the cache's own flops and RAM models
 IC_INIT_unit_icache_rinit = $(subst lv_fe_top,lv_icache,$(SIM_RANDOM_INIT))
