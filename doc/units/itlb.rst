@@ -122,7 +122,7 @@ Response                                    Fault       Filled  Note
 Dropped by SFENCE.VMA (section 6)           (none)      No      Not answered
 ``lv_ptw_resp_af``                          IAF         No
 ``lv_ptw_resp_pf``                          IPF         No
-V clear, or superpage PPN not aligned       IPF         No
+V clear, W without R, misaligned superpage  IPF         No
 Otherwise                                   IPF or      Yes     Permissions as for a hit,
                                             NONE                with the walk's privilege
 ==========================================  ==========  ======  ============================
@@ -199,5 +199,4 @@ Lint with Verilator (``-Wall``) and slang is clean. The only waivers are in the 
 with its reason. The unit was simulated standalone in the simulator and in Verilator against a
 reference translation written from the rules above, with a walker model of random ready and
 latency, directed cases for every row of the tables in sections 4 to 7 and random traffic with
-remapping, fences, kills and prefetches. That testbench is not part of the regression. PTE bits
-W and R are not checked, so a reserved W-without-R leaf is treated like any other.
+remapping, fences, kills and prefetches. That testbench is not part of the regression.

@@ -57,6 +57,8 @@ module lv_itlb (
 
   // PTE permission bits
   localparam PTE_V = 0;
+  localparam PTE_R = 1;
+  localparam PTE_W = 2;
   localparam PTE_X = 3;
   localparam PTE_U = 4;
   localparam PTE_G = 5;
@@ -274,9 +276,10 @@ module lv_itlb (
 
   assign lv_resp_take = lv_ptw_resp_valid && lv_walk_busy_q;
   assign lv_resp_drop = lv_walk_drop_q || lv_sfence;
-  assign lv_resp_leaf_bad = !lv_ptw_resp_perm[PTE_V] || ppn_misaligned(
-      lv_ptw_resp_ppn, lv_ptw_resp_level
-  );
+  // Writable without readable is a reserved encoding
+  assign lv_resp_leaf_bad = !lv_ptw_resp_perm[PTE_V] ||
+      (lv_ptw_resp_perm[PTE_W] && !lv_ptw_resp_perm[PTE_R]) ||
+      ppn_misaligned(lv_ptw_resp_ppn, lv_ptw_resp_level);
   assign lv_fill = lv_resp_take && !lv_resp_drop && !lv_ptw_resp_pf && !lv_ptw_resp_af &&
       !lv_resp_leaf_bad;
   assign lv_resp_answer = lv_resp_take && !lv_resp_drop && lv_walk_owner_q;

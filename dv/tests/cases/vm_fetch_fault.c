@@ -17,6 +17,7 @@
 #define VA_EDGE      0x40006000ull
 #define VA_LOOP      0x40008000ull
 #define VA_NO_MEMORY 0x4000a000ull
+#define VA_WRITE_ONLY 0x4000b000ull
 #define VA_MISALIGN  0x40200000ull
 #define VA_NO_TABLE  0x3000000000ull
 #define VA_NONCANON  0x0000008000000000ull
@@ -57,6 +58,7 @@ uint64_t test_main(void)
     vm_map(&space, VA_LOOP, FRAME(2), 0, PTE_LEAF(PTE_X));
     vm_map(&space, VA_NO_MEMORY, NO_MEMORY, 0, PTE_LEAF(PTE_X));
     vm_map(&space, VA_MISALIGN, FRAME(1), 1, PTE_LEAF(PTE_X));
+    vm_map(&space, VA_WRITE_ONLY, FRAME(0), 0, PTE_LEAF(PTE_W | PTE_X));
     *vm_entry(&space, VA_MISSING, 0) = 0;
     uint64_t satp = vm_satp(&space, 4);
     sfence_all();
@@ -110,6 +112,10 @@ uint64_t test_main(void)
     /* Translated to an address that is not memory */
     if (!check(run(VA_NO_MEMORY, MODE_S, satp), CAUSE_FETCH_ACCESS, VA_NO_MEMORY, VA_NO_MEMORY))
         return 14;
+
+    /* Writable without readable is reserved, even when executable */
+    if (!check(run(VA_WRITE_ONLY, MODE_S, satp), CAUSE_FETCH_PAGE, VA_WRITE_ONLY, VA_WRITE_ONLY))
+        return 17;
 
     /* Fetch recovers after the faults */
     if (run(VA_GOOD, MODE_U, satp) != 0x100 + CAUSE_FETCH_PAGE)
