@@ -100,7 +100,8 @@ lv_ptw_resp_af      in         1      Access fault, other response fields are ig
 
 The walker returns the leaf as found in memory and does not check permissions. The ITLB checks
 X, V, A and U against the privilege of the fetch (a U-mode fetch needs U set, an S-mode fetch
-needs U clear), and also checks that a superpage PPN is aligned. A failed check is a page fault.
+needs U clear), and also checks that a superpage PPN is aligned and that a writable leaf is
+also readable. A failed check is a page fault.
 Page and access faults are not cached. A non-canonical virtual address faults without a walk. In
 M mode and in Bare mode addresses are not translated, and an address with any of bits 63:56 set
 is an access fault.
