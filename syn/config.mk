@@ -9,8 +9,8 @@ include $(LV_ROOT)/syn/macros.mk
 export DESIGN_NAME          ?= lv_fe_top
 export DESIGN_NICKNAME      ?= $(DESIGN_NAME)
 export PLATFORM              = asap7
-export VERILOG_FILES         = $(LV_ROOT)/rtl/lv_fe_top.v \
-                               $(sort $(wildcard $(LV_ROOT)/rtl/*/lv_*.v))
+export VERILOG_FILES         = $(addprefix $(LV_ROOT)/rtl/, \
+                                 $(shell grep -v '^//' $(LV_ROOT)/rtl/lv_fe_top.f))
 export VERILOG_INCLUDE_DIRS  = $(LV_ROOT)/rtl/include
 export SDC_FILE              = $(LV_ROOT)/syn/lv_fe_top.sdc
 

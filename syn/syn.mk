@@ -38,10 +38,12 @@ UNIT_SOURCES  = $(wildcard $(SYN_ROOT)/rtl/common/*.v) \
 UNIT_SDC      = $(SYN_SDC) $(wildcard $(SYN_ROOT)/syn/units/$(UNIT).sdc)
 
 define syn_run
+	@test -d $(SYN_PLATFORM) || { echo "synth: no asap7 platform in $(SYN_PLATFORM)"; exit 1; }
 	mkdir -p $(SYN_BUILD)/$(1)
+	rm -f $(SYN_BUILD)/$(1)/summary.txt
 	SYN_TOP=$(1) SYN_OUT=$(SYN_BUILD)/$(1) SYN_SOURCES="$(2)" SYN_SDC="$(3)" \
 	SYN_INCLUDE="$(SYN_INCLUDE)" SYN_LIBS="$(SYN_LIBS)" SYN_LEFS="$(SYN_LEFS)" \
-	SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) TMPDIR=/tmp \
+	SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) \
 	    $(SYNTH_SCRIPT) > $(SYN_BUILD)/$(1)/synth.log 2>&1 \
 	    || { tail -40 $(SYN_BUILD)/$(1)/synth.log; exit 1; }
 	@cat $(SYN_BUILD)/$(1)/summary.txt

@@ -1,0 +1,163 @@
+=========
+Synthesis
+=========
+
+.. sectnum::
+
+Flow
+====
+
+The block is synthesized for one clock of 2.5 ns (400 MHz) at the slow corner of the asap7
+platform of the open reference flow (OpenROAD-flow-scripts). The netlist uses the RVT cells of the
+platform's SS NLDM libraries (0.63 V, 100 C) without the cells that the platform bars from use
+(``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``). The SRAM macros placed by the RAM wrappers are black
+boxes timed by their Liberty views. The platform has one typical-corner Liberty view for each
+macro (218 ps clock to output, 50 ps setup), and that view is used unchanged at the slow corner.
+Times are in picoseconds and areas in square microns, macros included.
+
+Synthesis flattens the design and times it against an estimate of the layout, which adds wire
+loads from the technology LEF, a clock tree and buffers at the ports. The worst setup slack in
+this document is that estimate. High-fanout nets are left unbuffered in the netlist for placement
+to repair, so a plain timing of the netlist reads more than 2 ns worse on them. That figure is
+written beside the estimate as the slack before buffering and is not used to judge a run. Hold is
+not timed before placement.
+
+The make targets are listed below. The tool that runs them is named in ``tools/``.
+
+=====================================  ==============================================================
+Command                                Result
+=====================================  ==============================================================
+``make synth``                         Whole block (``lv_fe_top``), reports in ``build/syn/lv_fe_top``
+``make synth-unit UNIT=<module>``      One unit, reports in ``build/syn/<module>``
+``SYN_EFFORT=medium``                  Faster and weaker optimisation than the default (``high``)
+=====================================  ==============================================================
+
+A unit is read from ``rtl/common`` and the folder named by its prefix (``lv_btb`` from
+``rtl/btb``). Each run writes ``summary.txt`` with the worst setup slack, ``estimate.rpt`` with
+the latest paths of each kind (input to register, register to register, register to output and
+input to output), ``timing.rpt``, ``endpoints.rpt``, ``cells.rpt``, ``memories.rpt``, the netlist
+and the log. A target fails when the worst setup slack is negative, after the reports are
+written.
+
+The open flow reads ``syn/config.mk``, which names the LEF and Liberty views of every macro shape
+that the RAM wrappers can place (``syn/macros.mk``), the WC and BC corners and a 2 um macro halo.
+Placement and routing have not been run with it.
+
+Constraints
+===========
+
+``syn/lv_fe_top.sdc`` holds the constraints of the block, and every unit is synthesized with the
+same file. Its values are given in the following table.
+
+======================  ========  ============================================================
+Constraint              Value     Note
+======================  ========  ============================================================
+Clock ``clk``           2500      The only clock
+Clock uncertainty       50
+Input delay, maximum    1000      40% of the cycle, every data input
+Input delay, minimum    50
+Output delay, maximum   1000      40% of the cycle, every output
+Output delay, minimum   50
+``rst_n``               None      The reset tree is unbuffered before placement
+======================  ========  ============================================================
+
+Port delays are placed on a virtual clock ``clk_io`` of the same period, so that a budget counts
+from the edge at the registers on both sides of an interface. On a unit the 40% budget holds for
+every port unless the unit document gives another. Only the instruction cache document does. It
+requires the ITLB answer and the aligner's capture to leave the cache 1.3 ns, so
+``syn/units/lv_icache.sdc`` sets 500 on ``lv_tlb_resp_*`` and 700 on the f1 outputs to the
+aligner.
+
+Under the 40% rule a path that runs through a unit from an input to an output keeps 450 ps for
+its logic, which is less than most such paths get in the block. A failing path of this kind is
+therefore judged in the run of the whole block, where the neighbouring units give the real
+arrival and required times. The design has no false paths and no multicycle paths.
+
+Unit results
+============
+
+Each unit was synthesized alone at high effort by ``make synth-unit UNIT=<module>``. The table
+gives the worst setup slack and the path that sets it.
+
+==========  =======  =========  ======  =======  =======================================================
+Unit        Cells    Registers  Macros  Area     Worst slack and path
+==========  =======  =========  ======  =======  =======================================================
+lv_ftq      96,524   18,338     37      21,308   -309.2, ``lv_bpd_taken_p2`` to ``lv_flush_mask``
+lv_bpd      43,064   2,466      2       12,316   +2.1, ``lv_hist_fix_valid`` to the folded histories
+lv_btb      81,484   14,989     56      31,115   -85.5, ``lv_bp_pc_p0`` to ``lv_l0_target_p0``
+lv_icache   235,671  61,241     32      83,101   +4.5, ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1``
+lv_itlb     31,223   6,909      0       4,462    +2.1, ``lv_tlb_req_valid_f0`` to the response register
+lv_align    92,190   8,975      0       12,781   -56.0, f2 block register to ``lv_pd_rvc_f2``
+lv_dec      7,277    1,684      0       1,142    +18.2, decode register to ``lv_de_ckpt_valid``
+lv_ren      82,500   12,773     12      13,366   +0.5, integer free-list head to ``lv_de_ready``
+==========  =======  =========  ======  =======  =======================================================
+
+The macros are these. The target buffers use 48 ``fakeram7_256x32`` and 8 ``fakeregfile_128x64``,
+the instruction cache 32 ``fakeram7_64x256``, the FTQ 27 ``fakeregfile_64x64`` and
+10 ``fakeregfile_32x46``, the direction predictor 2 ``fakeram7_2048x39``, and
+rename 12 ``fakeregfile_32x46``. The instruction-cache tags are 16 arrays of 2,816 bits, which the
+wrapper keeps in flops, and they hold most of the cache's 61,241 registers.
+
+The failing paths that the unit runs report at high effort are listed below. None of them fails
+in the run of the whole block.
+
+==========  ====================================================  =======  ================================
+Unit        Path                                                  Slack    Logic
+==========  ====================================================  =======  ================================
+lv_ftq      ``lv_bpd_taken_p2`` and ``lv_btb_slot_p1`` to         -309.2   Override decision and squash
+            ``lv_flush_mask``                                              mask of 48 entries
+lv_ftq      ``lv_ret_tq_idx`` to ``u_tq.lv_end_target_q``         -144.0   Retirement index decode and
+                                                                           training-queue write
+lv_ftq      ``u_pred.lv_idx_p2`` to ``lv_hist_path_tgt_p2``       -137.5   p2 entry read and path-history
+                                                                           target select
+lv_ftq      ``lv_res_valid`` to the training-queue read enable    -136.6   Resolution decode
+lv_ftq      ``lv_head_q`` to ``lv_pf_q``                          -124.7   Prefetch pointer with distance
+                                                                           compares, entry read, line add
+lv_btb      ``lv_bp_pc_p0`` to ``lv_l0_target_p0``                -85.5    L0 compare of 16 entries and
+                                                                           target select, part of the
+                                                                           p0 next-PC loop
+lv_align    ``lv_data_f2`` to ``lv_pd_rvc_f2`` and                -56.0    Predecode, instruction starts
+            ``lv_pd_target_f2``                                            and slot check of the f2 block
+lv_align    ``lv_data_f2`` to ``u_ib.lv_mem_ib``                  -16.5    The same, then the buffer write
+==========  ====================================================  =======  ================================
+
+Block results
+=============
+
+``make synth`` gives the results in the table below for ``lv_fe_top``.
+
+=============================  ====================================================
+Figure                         Value
+=============================  ====================================================
+Worst setup slack              +0.1
+Slack before buffering         -2,265.0
+Cells                          692,919
+Registers                      126,568
+Macros                         134
+Area                           180,611.8
+=============================  ====================================================
+
+The paths with the least slack are given in the following table.
+
+==============================================  ==================================  =======
+Start                                           End                                 Slack
+==============================================  ==================================  =======
+``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +0.1
+``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``     +0.5
+``lv_bred_valid`` (port)                        ``u_ftq.u_fix.lv_sn_fields_q``      +3.3
+==============================================  ==================================  =======
+
+The first path runs through predecode, the instruction starts of the block, the slot check and
+the placement of each instruction in the buffer, about 2.3 ns of logic. It leaves no margin for
+placement, and at medium effort (``make synth SYN_EFFORT=medium``) it misses by 199.4 ps.
+
+The predecode redirect, from the f2 block register to the PC register (``u_ftq.u_pred.lv_pc_q``),
+is also within the estimate. A plain timing of the ``make synth`` netlist before buffering gives
+it -269 ps, against +248 ps for the p0 loop from the PC register through the L0 BTB back to
+itself. The predecode redirect is the first path to check after placement.
+
+Not run
+=======
+
+The direction predictor was synthesized without its tagged components and loop predictor, which
+are not yet in the RTL. Placement, routing, the fast corner and hold timing were not run.
