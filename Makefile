@@ -19,6 +19,7 @@ include tools/tools.mk
 include dv/progs.mk
 include dv/sim.mk
 include $(wildcard dv/unit/*/unit.mk)
+include syn/syn.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
 

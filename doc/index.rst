@@ -22,4 +22,5 @@ core. The chapters below specify it.
    units/ram
    units/unit_tests
    testplan
+   synthesis
    design_review
