@@ -21,6 +21,7 @@ core. The chapters below specify it.
    units/ren
    units/ram
    units/unit_tests
+   testbench
    testplan
    synthesis
    design_review

@@ -42,6 +42,53 @@ onto 224 integer and 192 FP physical registers. The back end and the L2 are test
                  +-----------------------------+
 ```
 
+## Features
+
+The shipped build has the units below, and each of them runs in the top-level regression against
+Spike.
+
+| Unit | Built |
+|---|---|
+| lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, 16-entry branch snapshot table, 64-entry training queue, committed history and return stack, fetch-directed prefetch probes |
+| lv_bpd | 4,096-set bimodal base with two slots, 1,024-bit global history with folded copies for up to eight tagged components, path history, exact repair |
+| lv_btb | 16-entry L0 BTB with random replacement, 4,096-entry four-way main BTB with two slots per block, 512-entry tagged indirect predictor, 32-entry return stack with checkpoint repair |
+| lv_icache | 64 KiB, eight ways, even and odd set banks, eight fill buffers on AXI4, out-of-order fills, forwarding of complete lines, FENCE.I, AXI errors as access faults |
+| lv_itlb | 64 entries, Sv39 and Sv48, ASIDs, global pages, four page sizes, one walk at a time, SFENCE.VMA |
+| lv_align | Predecode, RVC expansion, straddles across blocks, lines and pages, predecode check, 48-entry instruction buffer |
+| lv_dec | Six-wide decode of RV64IMAFDC, Zicsr, Zifencei and the privileged instructions, checkpoint allocation |
+| lv_ren | Six-wide rename over 224 integer and 192 FP registers, free lists, 16 checkpoints, retirement RAT, stall on exhaustion |
+
+The tagged components and loop predictor of lv_bpd, the predication units (lv_crit, lv_conv,
+lv_pred, lv_thr) and the control registers (lv_csr) are not built yet. The region-status port is
+held idle and every control-register access is answered with an error, as `doc/interface.rst`
+specifies for this build.
+
+## Measured results
+
+The figures below were measured by `make test` (the top-level kernels named) in the simulator,
+with the back-end model never stalling.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles, 9 for a 32-bit target at page offset 0xFFE (worst over every top-level test) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
+| Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `kern_taken` |
+| Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
+| Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
+| Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
+
+## Verification
+
+The top-level testbench (`dv/tb`, `dv/harness`) runs ELF programs built with
+gcc-riscv64-unknown-elf on the block, with an AXI4 L2 model, a page-table walker model and a
+back-end model that executes the renamed micro-ops from its own physical register files, and
+compares every retired instruction's PC, instruction word and destination value with Spike's
+commit log. The programs are directed tests, target kernels and fixed-seed random programs
+(`doc/testplan.rst`, `doc/testbench.rst`). The same tests run with backpressure, reset in mid-traffic and a random
+initial state. Bound checkers hold the port rules, register conservation in rename and the
+history-repair invariant. The cache, the FTQ and decode with rename have unit testbenches with
+models written from their documents (`doc/units/unit_tests.rst`). Planted faults (mutants, see
+`dv/mutants/mutants.tsv`) are applied to copies of the RTL by `make mutants`.
+
 ## Documents
 
 The specification is in `doc/` (reStructuredText): `doc/interface.rst` for the ports and their
@@ -61,3 +108,41 @@ It runs `lint` (Verilator -Wall and slang on the shipped build), `elab` (the syn
 reads the whole design and refuses latches, combinational loops, undriven and multiply driven
 nets) and `test` (unit and top-level tests in the simulator). `.ci/run` installs what these need
 and calls it.
+
+Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
+synthesis layout estimate with +0.1 ps of slack; `doc/synthesis.rst` gives the figures and the
+paths. Place and route (`make pnr`), equivalence of the netlists and hold timing have not been
+run.
+
+## Known issues
+
+Every test in `make test` passes at present, so `dv/known_issues.txt` lists none. The items below
+are features not built yet, weaknesses found by review or by the tests' authors, and checks not yet
+in CI.
+
+| Item | Reason |
+|---|---|
+| Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
+| Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
+| Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
+| Targets for predication benefit and throttle protection | Not measured, because predication is not built |
+| History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
+| Whole-block timing margin | +0.1 ps by the synthesis estimate. The aligner's f2 path is the limit and misses by 199 ps at medium effort. The predecode redirect into the PC register reads -269 ps before buffering |
+| JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
+| Coverage, formal proofs in CI | Line and branch coverage and the free-list and FTQ proofs are not run by `make ci` yet |
+| Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
+| Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
+| Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one folder per unit, `rtl/include` with the shared definitions, `rtl/lv_fe_top.f` |
+| `dv/` | Testbench, harness, bound checkers, unit testbenches, test programs, generator, mutants |
+| `doc/` | Specification, unit chapters, test plan, design review, synthesis results |
+| `syn/` | Constraints, synthesis targets and the open-flow settings |
+| `tools/` | Commands and versions of the team tools |
+
+The cross compiler comes from Debian's gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf
+packages, and Spike from the PyPI package `spike`, both installed by `.ci/run`.
