@@ -117,6 +117,14 @@ uint64_t test_main(void)
     if (!check(run(VA_WRITE_ONLY, MODE_S, satp), CAUSE_FETCH_PAGE, VA_WRITE_ONLY, VA_WRITE_ONLY))
         return 17;
 
+    /* A fault is not cached, so the same pages fault again */
+    if (!check(run(VA_WRITE_ONLY, MODE_S, satp), CAUSE_FETCH_PAGE, VA_WRITE_ONLY, VA_WRITE_ONLY))
+        return 18;
+    if (!check(run(VA_NO_ACCESS, MODE_S, satp), CAUSE_FETCH_PAGE, VA_NO_ACCESS, VA_NO_ACCESS))
+        return 19;
+    if (!check(run(VA_MISALIGN, MODE_S, satp), CAUSE_FETCH_PAGE, VA_MISALIGN, VA_MISALIGN))
+        return 20;
+
     /* Fetch recovers after the faults */
     if (run(VA_GOOD, MODE_U, satp) != 0x100 + CAUSE_FETCH_PAGE)
         return 15;
