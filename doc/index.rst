@@ -23,5 +23,6 @@ core. The chapters below specify it.
    units/unit_tests
    testbench
    testplan
+   mutants
    synthesis
    design_review

@@ -87,7 +87,8 @@ commit log. The programs are directed tests, target kernels and fixed-seed rando
 initial state. Bound checkers hold the port rules, register conservation in rename and the
 history-repair invariant. The cache, the FTQ and decode with rename have unit testbenches with
 models written from their documents (`doc/units/unit_tests.rst`). Planted faults (mutants, see
-`dv/mutants/mutants.tsv`) are applied to copies of the RTL by `make mutants`.
+`doc/mutants.rst`) are applied to copies of the RTL by `make mutants`, which `make ci` runs for
+the units that have their own testbench.
 
 ## Documents
 
@@ -133,6 +134,7 @@ in CI.
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
+| Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
 ## Layout
 
