@@ -107,8 +107,9 @@ make ci
 
 It runs `lint` (Verilator -Wall and slang on the shipped build), `elab` (the synthesis front end
 reads the whole design and refuses latches, combinational loops, undriven and multiply driven
-nets) and `test` (unit and top-level tests in the simulator). `.ci/run` installs what these need
-and calls it.
+nets), `test` (unit and top-level tests in the simulator, with the closing line `N passed,
+N failed`) and `mutants`. `.ci/run` installs what these need and calls it. One top-level test
+runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
 synthesis layout estimate with +0.1 ps of slack; `doc/synthesis.rst` gives the figures and the
