@@ -23,7 +23,10 @@ include syn/syn.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
 
-ci: lint elab test mutants
+# The regression runs last, so its closing count is the last line printed
+ci:
+	$(MAKE) lint elab mutants
+	$(MAKE) test
 
 # =============================================================================
 # Lint
