@@ -695,7 +695,12 @@ module lv_ftq (
 
   wire lv_pf_behind = (ptr_dist(lv_head_q, lv_pf_q) <= ptr_dist(lv_head_q, lv_fetch_q));
   wire [PTR_W-1:0] lv_pf_cand = lv_pf_behind ? ptr_inc(lv_fetch_q) : lv_pf_q;
-  wire lv_pf_avail = (ptr_dist(lv_head_q, lv_pf_cand) < ptr_dist(lv_head_q, lv_tail_q));
+  // The candidate after fetch can lie past a full queue's tail, where the
+  // distance from the head wraps, so that case compares the fetch distance.
+  wire [PTR_W-1:0] lv_pf_fetch_dist = ptr_dist(lv_head_q, lv_fetch_q);
+  wire [PTR_W-1:0] lv_pf_tail_dist = ptr_dist(lv_head_q, lv_tail_q);
+  wire lv_pf_avail = lv_pf_behind ? ((lv_pf_fetch_dist + 1'b1) < lv_pf_tail_dist) :
+      (ptr_dist(lv_head_q, lv_pf_q) < lv_pf_tail_dist);
   wire [LV_FB_END_W:0] lv_pf_reach = {1'b0, lv_rd_pf_start[LV_FB_END_W:1]} + {1'b0, lv_rd_pf_end};
   wire lv_pf_cross = (lv_pf_reach > 6'd32);
   wire lv_pf_second = lv_pf_second_q && !lv_pf_behind;
