@@ -20,12 +20,13 @@ include dv/progs.mk
 include dv/sim.mk
 include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
+include dv/formal/formal.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
 
 # The regression runs last, so its closing count is the last line printed
 ci:
-	$(MAKE) lint elab mutants
+	$(MAKE) lint elab mutants formal-sim
 	$(MAKE) test
 
 # =============================================================================

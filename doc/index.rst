@@ -23,6 +23,7 @@ core. The chapters below specify it.
    units/unit_tests
    testbench
    testplan
+   units/formal
    mutants
    synthesis
    design_review

@@ -1,0 +1,34 @@
+// =============================================================================
+// lv_ftq_bind.sv : FTQ proof checker binding
+// =============================================================================
+
+bind lv_ftq lv_ftq_formal #(
+    .ENTRIES(LV_FTQ_N),
+    .IDX_W  (LV_FTQ_IDX_W)
+) u_ftq_formal (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head       (lv_head_q),
+    .tail       (lv_tail_q),
+    .fetch      (lv_fetch_q),
+    .prefetch   (lv_pf_cand),
+    .probe      (lv_pf_done),
+    .keep       (lv_keep_ptr),
+    .part_tail  (lv_part_tail),
+    .part_idx   (lv_part_idx),
+    .live_p1    (lv_live_p1),
+    .idx_p1     (lv_idx_p1),
+    .live_p2    (lv_live_p2),
+    .idx_p2     (lv_idx_p2),
+    .issue_p0   (lv_bp_valid_p0),
+    .fetch_valid(lv_fetch_valid_f0),
+    .fetch_ready(lv_fetch_ready_f0),
+    .release_cnt(lv_release),
+    .r2_valid   (lv_r2_valid),
+    .r2_blk_end (lv_r2_blk_end),
+    .r2_idx     (lv_r2_ftq_idx),
+    .flush_all  (lv_flush_all),
+    .part_valid (lv_part_valid),
+    .pd_valid   (lv_pd_valid_f2),
+    .pd_idx     (lv_pd_idx_f2)
+);
