@@ -107,8 +107,8 @@ make ci
 
 It runs `lint` (Verilator -Wall and slang on the shipped build), `elab` (the synthesis front end
 reads the whole design and refuses latches, combinational loops, undriven and multiply driven
-nets), `test` (unit and top-level tests in the simulator, with the closing line `N passed,
-N failed`) and `mutants`. `.ci/run` installs what these need and calls it. One top-level test
+nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation) and `test`
+(unit and top-level tests in the simulator, with the closing line `N passed, N failed`). `.ci/run` installs what these need and calls it. One top-level test
 runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
@@ -131,7 +131,7 @@ in CI.
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +0.1 ps by the synthesis estimate. The aligner's f2 path is the limit and misses by 199 ps at medium effort. The predecode redirect into the PC register reads -269 ps before buffering |
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
-| Coverage, formal proofs in CI | Line and branch coverage and the free-list and FTQ proofs are not run by `make ci` yet |
+| Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
