@@ -129,12 +129,10 @@ Block results
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +0.1
-Slack before buffering         -2,265.0
-Cells                          692,919
-Registers                      126,568
-Macros                         134
-Area                           180,611.8
+Worst setup slack              +1.3
+Slack before buffering         -2,421.3
+Cells                          688,004
+Area                           180,268.7
 =============================  ====================================================
 
 The paths with the least slack are given in the following table.
@@ -142,17 +140,17 @@ The paths with the least slack are given in the following table.
 ==============================================  ==================================  =======
 Start                                           End                                 Slack
 ==============================================  ==================================  =======
-``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +0.1
-``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``     +0.5
-``lv_bred_valid`` (port)                        ``u_ftq.u_fix.lv_sn_fields_q``      +3.3
+``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +1.3
+``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``     +10.8
+``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +13.2
 ==============================================  ==================================  =======
 
 The first path runs through predecode, the instruction starts of the block, the slot check and
-the placement of each instruction in the buffer, about 2.3 ns of logic. It leaves no margin for
-placement, and at medium effort (``make synth SYN_EFFORT=medium``) it misses by 199.4 ps.
+the placement of each instruction in the buffer, about 2.3 ns of logic. It leaves almost no margin for
+placement, and in an earlier run at medium effort (``make synth SYN_EFFORT=medium``) it missed by 199.4 ps.
 
 The predecode redirect, from the f2 block register to the PC register (``u_ftq.u_pred.lv_pc_q``),
-is also within the estimate. A plain timing of the ``make synth`` netlist before buffering gives
+is also within the estimate. In the earlier run a plain timing of the netlist before buffering gave
 it -269 ps, against +248 ps for the p0 loop from the PC register through the L0 BTB back to
 itself. The predecode redirect is the first path to check after placement.
 

@@ -112,8 +112,8 @@ nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation
 runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
-synthesis layout estimate with +0.1 ps of slack; `doc/synthesis.rst` gives the figures and the
-paths. Place and route (`make pnr`), equivalence of the netlists and hold timing have not been
+synthesis layout estimate with +1.3 ps of slack; `doc/synthesis.rst` gives the figures and the
+paths. Place and route, equivalence of the netlists and hold timing have not been
 run.
 
 ## Known issues
@@ -129,7 +129,7 @@ in CI.
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
-| Whole-block timing margin | +0.1 ps by the synthesis estimate. The aligner's f2 path is the limit and misses by 199 ps at medium effort. The predecode redirect into the PC register reads -269 ps before buffering |
+| Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
