@@ -77,7 +77,10 @@ Unit results
 ============
 
 Each unit was synthesized alone at high effort by ``make synth-unit UNIT=<module>``. The table
-gives the worst setup slack and the path that sets it.
+gives the worst setup slack and the path that sets it. These runs were made before the latest changes to the
+cache (fill-buffer forwarding), the FTQ (training filter and prefetch bound), the direction
+predictor and the ITLB, and have not been repeated. The block results below are for the current
+RTL.
 
 ==========  =======  =========  ======  =======  =======================================================
 Unit        Cells    Registers  Macros  Area     Worst slack and path
