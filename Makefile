@@ -26,8 +26,8 @@ include dv/formal/formal.mk
 
 # The regression runs last, so its closing count is the last line printed
 ci:
-	$(MAKE) lint elab mutants formal-sim
-	$(MAKE) test
+	$(MAKE) --no-print-directory lint elab mutants formal-sim
+	$(MAKE) --no-print-directory test
 
 # =============================================================================
 # Lint
