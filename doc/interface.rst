@@ -181,8 +181,7 @@ Region-status port
 ==================
 
 This port reports how each predicated region ended. It has its own handshake, and
-``lv_rgn_ready`` must not depend on ``lv_dis_ready``. The shipped build has no predication unit
-yet, so ``lv_rgn_valid`` is held low.
+``lv_rgn_ready`` must not depend on ``lv_dis_ready``.
 
 ================  =========  =====  =====================================================
 Port              Direction  Width  Description
@@ -196,6 +195,44 @@ lv_rgn_diverged   out        1      The region ended diverged rather than closed
 Every guard gets exactly one status, never before the guard's own dispatch transfer. The back end
 must not issue a guard before its status has arrived, and must be able to hold a whole region of
 the largest size without issuing the guard.
+
+Predicated regions
+==================
+
+A predicated region is a guard, a conditional branch whose both paths are fetched, followed by
+the micro-ops of both paths up to the reconvergence point. Every micro-op of the region carries
+the region's guard tag in ``lv_dis_gtag``, the guard included. Body and jumper micro-ops carry in
+``lv_dis_path`` the guard direction under which they are on the true path. The back end treats
+the region by the rules below.
+
+=====================================  ==========================================================
+Micro-op                               Back-end rule
+=====================================  ==========================================================
+Guard (role 1)                         Holds a checkpoint. Is not issued before its region status
+                                       has arrived. Resolves with ``lv_res_taken`` and
+                                       ``lv_res_target`` giving its real direction and next PC,
+                                       ``lv_res_mispredict`` low, and ``lv_res_diverged`` high when
+                                       the status said diverged. A diverged guard flushes every
+                                       younger micro-op and redirects like a misprediction
+Body or jumper (role 2 or 3), before   Is not issued before the guard with the same tag has
+the guard resolves                     resolved. The guard tag is an extra source operand
+True path (``lv_dis_path`` equal to    Executes as an ordinary micro-op. A jumper's architectural
+the guard's resolved direction)        next PC is its encoded target, and the substituted target
+                                       it was fetched with is never reported as a misprediction
+False path (``lv_dis_path`` not        With a destination, executes as a move from
+equal to the guard's direction)        ``lv_dis_dst_old`` to ``lv_dis_dst_preg``. A load or store
+                                       is invalidated and never accesses memory. It never traps,
+                                       whatever its fault field or encoding. A false-path micro-op
+                                       with a checkpoint is resolved with ``lv_res_mispredict``
+                                       and ``lv_res_diverged`` low. It retires with
+                                       ``lv_ret_false_path`` high
+=====================================  ==========================================================
+
+A false-path micro-op never forms a trap or interrupt boundary, so a trap or interrupt is taken
+only before a true-path micro-op and saves the next true-path PC. A back-end redirect clears all
+region state in the block. A guard tag is not reused until every micro-op of its region has
+retired or been flushed. The largest region holds ``LV_RGN_UOP_MAX`` micro-ops (guard included),
+which the back end must be able to hold without issuing the guard.
 
 Resolution port
 ===============

@@ -219,3 +219,109 @@ a guard's index. A group with a checkpointed micro-op waits in de when the pool 
 writes the RAT copy, the free-list heads and the training-queue tail in r2. A resolution releases
 its index. A flushing resolution restores its checkpoint and also releases every younger one. A
 back-end redirect releases all of them.
+
+Predication interfaces
+======================
+
+Predication is split over five units. ``lv_crit`` finds branches that mispredict often near the
+ROB head, ``lv_conv`` learns their convergence, ``lv_pred`` holds the learned entries and steers
+fetch through both paths, region marking in de (``lv_dec``) labels the micro-ops and reports how
+each region ended, and ``lv_thr`` decides per epoch which entries may predicate. ``lv_csr`` holds
+their control fields. The signals that cross between them are listed below. Widths are in
+``lv_ctl.vh`` and ``lv_pred.vh``.
+
+Control fields
+--------------
+
+``lv_csr`` drives the fields below from flops. A unit samples them every cycle, and a change takes
+effect for the next region, candidate or epoch that starts.
+
+===================  ====================  ==============================================
+Signal               Width                 Meaning
+===================  ====================  ==============================================
+lv_ctl_pred_en       1                     Predication may open regions
+lv_ctl_body_max      LV_CTL_BODY_MAX_W     Largest body in micro-ops, 8 to 32
+lv_ctl_learn_win     LV_CTL_LEARN_WIN_W    Learner window in instructions, 8 to 32
+lv_ctl_crit_win      LV_CTL_CRIT_WIN_W     Critical-table clearing window, log2 of retired
+                                           instructions
+lv_ctl_epoch_len     LV_CTL_EPOCH_W        Epoch of 4,096 shifted left by this code, in
+                                           retired true-path instructions
+lv_ctl_thr_shift     LV_CTL_THR_SHIFT_W    Throttle threshold shift
+lv_ctl_thr_period    LV_CTL_THR_PERIOD_W   Throttle reset period code
+===================  ====================  ==============================================
+
+Learning
+--------
+
+The FTQ reads its branch snapshot table for each resolution slot in the cycle of the resolution,
+so that ``lv_crit`` can count a misprediction by PC.
+
+=====================  ================  =====  ============================================
+Signal                 Driver            Width  Meaning
+=====================  ================  =====  ============================================
+lv_res_pc              lv_ftq            2x64   PC of the resolved micro-op
+lv_res_cond            lv_ftq            2      It is a conditional branch
+lv_res_guard           lv_ftq            2      It is the guard of a predicated region
+lv_crit_cand_valid     lv_crit           1      A saturated entry offers its PC
+lv_crit_cand_pc        lv_crit           64     That PC
+lv_conv_cand_ready     lv_conv           1      The learner is idle and takes the offer
+lv_conv_done_valid     lv_conv           1      The learner finished with a candidate
+lv_conv_done_pc        lv_conv           64     The candidate's PC
+lv_conv_done_ok        lv_conv           1      It was confirmed and written into lv_pred
+lv_conv_wr_valid       lv_conv           1      Write a confirmed entry into lv_pred
+lv_conv_wr_pc          lv_conv           64     Guard PC
+lv_conv_wr_type        lv_conv           2      Convergence type (LV_CONV_*)
+lv_conv_wr_backward    lv_conv           1      Backward candidate, learned in the
+                                                transformed view
+lv_conv_wr_target      lv_conv           64     Guard's taken target
+lv_conv_wr_reconv      lv_conv           64     Reconvergence PC
+lv_conv_wr_size        lv_conv           2      Body-size code
+=====================  ================  =====  ============================================
+
+A crit offer transfers when ``lv_crit_cand_valid`` and ``lv_conv_cand_ready`` are both high. The
+learner watches the decoded stream that region marking in de presents to it.
+
+Application
+-----------
+
+``lv_pred`` matches the p2 block, overrides the guard direction, selects and substitutes the
+jumper, and keeps the region state of every FTQ entry. The aligner carries the fields below with
+every instruction from the FTQ entry of its block through the instruction buffer into de, where
+region marking reads the entry's descriptor for the guard of the group.
+
+=====================  ================  =====  ============================================
+Signal                 Driver            Width  Meaning
+=====================  ================  =====  ============================================
+lv_ib_rgn_valid        lv_align          6      The block was fetched under an open region
+                                                or opens one
+lv_ib_rgn_entry        lv_align          6x5    Predication-table entry of that region
+lv_ib_rgn_guard        lv_align          6      The instruction is the region's guard
+lv_ib_rgn_jumper       lv_align          6      The instruction is the region's jumper
+lv_pred_rd_entry_de    lv_dec            5      Entry of the guard in the de group
+lv_pred_rd_type_de     lv_pred           2      Its convergence type
+lv_pred_rd_back_de     lv_pred           1      Its backward flag
+lv_pred_rd_target_de   lv_pred           64     Its guard target
+lv_pred_rd_reconv_de   lv_pred           64     Its reconvergence PC
+=====================  ================  =====  ============================================
+
+Region marking trusts none of these fields for correctness. It checks the guard, the jumper and
+the reconvergence point against exact instruction PCs, and any failed check ends the region as
+diverged, so a stale or replaced entry costs only a flush.
+
+Throttle
+--------
+
+``lv_thr`` keeps one state machine for each predication-table entry.
+
+=====================  ================  =====  ============================================
+Signal                 Driver            Width  Meaning
+=====================  ================  =====  ============================================
+lv_thr_allow           lv_thr            32     Entry may predicate in the current epoch
+lv_pred_new_valid      lv_pred           1      An entry was written by the learner
+lv_pred_new_entry      lv_pred           5      Its index
+lv_pred_inv_valid      lv_pred           1      A guard of a predicated instance retired
+lv_pred_inv_entry      lv_pred           5      Its entry
+=====================  ================  =====  ============================================
+
+The throttle counts retired true-path instructions and cycles from the retirement port itself.
+Performance events reach ``lv_csr`` from the units that see them, as ``lv_csr`` specifies.
