@@ -20,6 +20,9 @@ core. The chapters below specify it.
    units/dec
    units/ren
    units/ram
+   units/crit
+   units/thr
+   units/csr
    units/unit_tests
    testbench
    testplan

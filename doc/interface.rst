@@ -330,9 +330,8 @@ next true-path PC, and a false-path micro-op never forms a trap or interrupt bou
 Control-register port
 =====================
 
-The control-register port reaches the block's control registers and performance counters. Each
-request gets one response. The shipped build has no registers yet and answers every request with
-``lv_csr_resp_err`` high in the next cycle.
+The control-register port reaches the control registers of the predication units and the
+performance counters in ``lv_csr``. Every register is 64 bits wide and has a 12-bit address.
 
 ===================  =========  =====  ===========================================
 Port                 Direction  Width  Description
@@ -346,6 +345,110 @@ lv_csr_resp_valid    out        1      Response valid, one cycle, no ready
 lv_csr_resp_rdata    out        64     Read data
 lv_csr_resp_err      out        1      No such register
 ===================  =========  =====  ===========================================
+
+Handshake
+---------
+
+A request transfers in a cycle with ``lv_csr_req_valid`` and ``lv_csr_req_ready`` both high.
+``lv_csr_req_ready`` is low while ``rst_n`` is low and in the first cycle after it rises, and
+high in every later cycle, so a request can transfer in every cycle. The response to a request
+accepted in cycle *a* is valid in cycle *a* + 2, and responses come in request order.
+
+A write accepted in cycle *a* takes effect at the end of cycle *a* + 1. A read accepted in cycle
+*a* returns the value held during cycle *a* + 1, so it sees every earlier write. A request to an
+address not in the tables below is answered with ``lv_csr_resp_err`` high and read data zero,
+and a write to it changes nothing. Every other response has ``lv_csr_resp_err`` low, and a write
+returns read data zero.
+
+Control registers
+-----------------
+
+The control registers hold the fields ``lv_ctl_*`` of the predication units. A written value is
+taken as a 64-bit unsigned number. A value outside the legal range is clamped to the nearest
+legal value, and a read returns the clamped value. Bits above a field read as zero. The
+hardware never writes a control register.
+
+=======  ===============  ======  =====  ============  ======================================
+Address  Name             Access  Reset  Legal values  Field
+=======  ===============  ======  =====  ============  ======================================
+0x000    CTL_PRED_EN      RW      1      0, 1          Bit 0, predication may open regions.
+                                                       Bits 63:1 are ignored, not clamped
+0x001    CTL_BODY_MAX     RW      32     8 to 32       Largest body in micro-ops
+0x002    CTL_LEARN_WIN    RW      32     8 to 32       Learner window in instructions
+0x003    CTL_CRIT_WIN     RW      14     10 to 20      Critical-table clearing window, log2
+                                                       of retired true-path micro-ops
+0x004    CTL_EPOCH_LEN    RW      2      0 to 4        Epoch of 4,096 << code retired
+                                                       true-path micro-ops
+0x005    CTL_THR_SHIFT    RW      5      1 to 7        Throttle threshold shift
+0x006    CTL_THR_PERIOD   RW      8      1 to 15       Throttle reset every 2^code epoch pairs
+=======  ===============  ======  =====  ============  ======================================
+
+Performance counters
+--------------------
+
+Every counter is 64 bits, resets to zero, wraps at 2^64 and can be written by software. An
+event in cycle *t* is counted at the end of cycle *t* + 1, so a read accepted in cycle *a*
+includes the events of every cycle up to *a* - 1. A write accepted in cycle *a* sets the counter
+to the written value and the counter goes on with the events of cycle *a* + 1. The events of
+cycle *a* are dropped, so the software write wins over the hardware update. The counters run
+whatever the value of ``CTL_PRED_EN``.
+
+=======  ================  ======  ==============================================================
+Address  Name              Access  Counts
+=======  ================  ======  ==============================================================
+0x100    CNT_CYCLES        RW      Cycles with ``rst_n`` high
+0x101    CNT_DISPATCHED    RW      Micro-ops on the dispatch port, valid slots of every transfer
+0x102    CNT_RETIRED       RW      Micro-ops on the retirement port, false-path ones included
+0x103    CNT_FETCH         RW      Fetch blocks sent to the instruction cache
+0x104    CNT_MIS_COND      RW      Mispredicted conditional branches (counted resolutions)
+0x105    CNT_MIS_IND       RW      Mispredicted indirect jumps and indirect calls
+0x106    CNT_MIS_RET       RW      Mispredicted returns
+0x107    CNT_RDR_BE        RW      Back-end redirects
+0x108    CNT_RDR_RES       RW      Redirects by a flushing resolution
+0x109    CNT_RDR_PD        RW      Redirects by the predecode check
+0x10A    CNT_RDR_P2        RW      Overrides of the predictor in p2
+0x10B    CNT_RDR_P1        RW      Overrides of the predictor in p1
+0x10C    CNT_FLUSH         RW      Flushes of the back end, by a redirect or a resolution
+0x10D    CNT_IC_MISS       RW      Instruction-cache line fills requested on AXI
+0x10E    CNT_IC_PREFETCH   RW      Prefetch probes sent to the instruction cache
+0x10F    CNT_ITLB_MISS     RW      Walks requested on the page-table walker port
+0x110    CNT_STALL_BE      RW      Cycles with a dispatch group waiting for ``lv_dis_ready``
+0x111    CNT_STALL_PREG    RW      Cycles rename waits for free physical registers
+0x112    CNT_STALL_CKPT    RW      Cycles decode waits for a free checkpoint
+0x113    CNT_STALL_GTAG    RW      Cycles decode waits for a free guard tag
+0x114    CNT_RGN_OPEN      RW      Regions opened
+0x115    CNT_RGN_CLOSE     RW      Regions closed, on the region-status port
+0x116    CNT_RGN_DIV       RW      Regions diverged, on the region-status port
+0x117    CNT_FALSE_PATH    RW      False-path micro-ops retired
+0x118    CNT_FLUSH_AVOID   RW      Guards of predicated instances that would have mispredicted
+0x119    CNT_THR_MOVE      RW      Throttle state changes by pair updates
+=======  ================  ======  ==============================================================
+
+A mispredicted resolution counts when it takes effect: no back-end redirect in its cycle, and
+for slot 1, no flush by slot 0. It is classed by the control-flow type that its checkpoint
+received on dispatch, which takes one more cycle, so the three misprediction counters count an
+event of cycle *t* at the end of cycle *t* + 2. ``doc/units/csr.rst`` gives the source signal of every event.
+
+Same-cycle outcomes
+-------------------
+
+The table lists the outcome wherever a software access meets another update.
+
+=====================================================  =========================================
+Events                                                 Outcome
+=====================================================  =========================================
+Write to a counter and its event in the same cycle     Write wins, the events of the write's
+(cycle *a* as above)                                   acceptance cycle are dropped
+Write and read of one register accepted in             The read returns the written value
+consecutive cycles
+Write to a control register and a unit sampling it     The unit sees the old value up to cycle
+                                                       *a* + 1 and the new one from *a* + 2
+Request during reset                                   Not accepted (``lv_csr_req_ready`` low)
+=====================================================  =========================================
+
+The C header ``sw/lv_fe_regs.h`` holds the addresses, reset values and legal ranges above.
+It is generated from these tables by ``sw/gen_regs.py``, and ``make regs-check`` fails when the
+header, the RTL register include or the tables differ.
 
 Timing
 ======

@@ -1,0 +1,118 @@
+=====================================
+lv_csr Control Registers and Counters
+=====================================
+
+.. sectnum::
+
+Structure
+=========
+
+``lv_csr`` answers the control-register port (``doc/interface.rst``, section Control-register
+port) with the seven control registers and 26 performance counters of the register map. It
+drives the ``lv_ctl_*`` fields from its registers and counts events that the other units and
+``lv_csr_evt`` present to it. ``lv_csr_evt`` sits in ``lv_fe_top`` and derives the events that
+are visible on the top-level ports and the wires between units.
+
+Each counter is a low and a high 32-bit half with a carry flop between them. The low half adds
+the registered event count, and a carry out is added to the high half in the next cycle. A read
+takes the high half plus the pending carry, so it always returns the full sum of the events so
+far.
+
+Request pipeline
+================
+
+The request is registered in the cycle of its transfer (cycle *a*). In cycle *a* + 1 the address
+is decoded, a write updates the register at the end of the cycle, and a read selects the register
+and adds the pending carry into the response register. The response leaves the response
+register in cycle *a* + 2. ``lv_csr_req_ready`` is a flop that is reset low and set by the first
+clock edge with ``rst_n`` high.
+
+Events
+======
+
+Every event input is registered in ``lv_csr`` before its counter adds it. The inputs that no unit
+drives yet are tied to zero in ``lv_fe_top``, and their counters read zero.
+
+==================  =====  ==========  =====================================================
+Input               Width  Counter     Source
+==================  =====  ==========  =====================================================
+lv_evt_dispatch     3      DISPATCHED  ``lv_csr_evt``: valid slots when ``lv_dis_valid`` and
+                                       ``lv_dis_ready``
+lv_evt_retire       3      RETIRED     ``lv_csr_evt``: valid slots of the retirement port
+lv_evt_fetch        1      FETCH       ``lv_csr_evt``: ``lv_fetch_valid_f0`` and
+                                       ``lv_fetch_ready_f0``
+lv_evt_mis_cond     1      MIS_COND    ``lv_csr_evt``: counted misprediction of a branch
+lv_evt_mis_ind      1      MIS_IND     ``lv_csr_evt``: of a JALR or indirect call
+lv_evt_mis_ret      1      MIS_RET     ``lv_csr_evt``: of a return
+lv_evt_rdr_be       1      RDR_BE      ``lv_csr_evt``: ``lv_bred_valid``
+lv_evt_rdr_res      1      RDR_RES     ``lv_csr_evt``: a flushing resolution without a
+                                       back-end redirect
+lv_evt_rdr_pd       1      RDR_PD      ``lv_csr_evt``: ``lv_pd_valid_f2`` without either
+lv_evt_rdr_p2       1      RDR_P2      ``lv_ftq``: p2 override taken (not connected yet)
+lv_evt_rdr_p1       1      RDR_P1      ``lv_ftq``: p1 override taken (not connected yet)
+lv_evt_flush        1      FLUSH       ``lv_csr_evt``: ``lv_flush_all``
+lv_evt_ic_miss      1      IC_MISS     ``lv_csr_evt``: ``lv_axi_arvalid`` and
+                                       ``lv_axi_arready``
+lv_evt_ic_pf        1      IC_PREFETCH ``lv_csr_evt``: ``lv_pf_valid`` and ``lv_pf_ready``
+lv_evt_itlb_miss    1      ITLB_MISS   ``lv_csr_evt``: ``lv_ptw_req_valid`` and
+                                       ``lv_ptw_req_ready``
+lv_evt_stall_be     1      STALL_BE    ``lv_csr_evt``: ``lv_dis_valid`` without
+                                       ``lv_dis_ready``
+lv_evt_stall_preg   1      STALL_PREG  ``lv_ren``: group held for free registers (not
+                                       connected yet)
+lv_evt_stall_ckpt   1      STALL_CKPT  ``lv_dec``: group held for a checkpoint (not
+                                       connected yet)
+lv_evt_stall_gtag   1      STALL_GTAG  ``lv_dec``: group held for a guard tag (not
+                                       connected yet)
+lv_evt_rgn_open     1      RGN_OPEN    ``lv_pred``: region opened in p2 (not connected yet)
+lv_evt_rgn_close    1      RGN_CLOSE   ``lv_csr_evt``: region-status transfer, closed
+lv_evt_rgn_div      1      RGN_DIV     ``lv_csr_evt``: region-status transfer, diverged
+lv_evt_false_path   3      FALSE_PATH  ``lv_csr_evt``: valid retirement slots with
+                                       ``lv_ret_false_path``
+lv_evt_flush_avoid  1      FLUSH_AVOID ``lv_pred``: retired guard of a predicated instance
+                                       whose recorded prediction was wrong (not connected
+                                       yet)
+lv_evt_thr_move     6      THR_MOVE    ``lv_thr``: ``lv_thr_moves``
+==================  =====  ==========  =====================================================
+
+``lv_csr_evt`` classes a mispredicted resolution with a table of 16 control-flow types, one for
+each checkpoint, written from ``lv_dis_cfi`` of every dispatched slot with
+``lv_dis_ckpt_valid``. The resolution is registered and the table read in the next cycle, which
+is safe because a checkpoint freed by a resolution cannot reach the dispatch port again within
+two cycles.
+
+Ports
+=====
+
+The ports of ``lv_csr`` are the control-register port of ``doc/interface.rst``, the event inputs
+above and the control fields below.
+
+=================  ====  =====  ===========================================================
+Port               Dir   Width  Description
+=================  ====  =====  ===========================================================
+lv_ctl_pred_en     out   1      CTL_PRED_EN
+lv_ctl_body_max    out   6      CTL_BODY_MAX
+lv_ctl_learn_win   out   6      CTL_LEARN_WIN
+lv_ctl_crit_win    out   5      CTL_CRIT_WIN
+lv_ctl_epoch_len   out   3      CTL_EPOCH_LEN
+lv_ctl_thr_shift   out   3      CTL_THR_SHIFT
+lv_ctl_thr_period  out   4      CTL_THR_PERIOD
+=================  ====  =====  ===========================================================
+
+The addresses, reset values and limits are in ``rtl/include/lv_csr.vh`` and ``lv_ctl.vh``.
+
+Observation points
+==================
+
+A bound checker can follow the unit through the signals below, in ``lv_fe_top.u_csr``.
+
+=====================  =======  ==============================================================
+Signal                 Width    Content
+=====================  =======  ==============================================================
+lv_csr_req_q           1        Request in the decode stage
+lv_csr_addr_q          12       Its address
+lv_csr_write_q         1        It is a write
+lv_csr_cnt_lo_q        26x32    Low halves of the counters, counter *i* at 32i
+lv_csr_cnt_hi_q        26x32    High halves
+lv_csr_cnt_cy_q        26       Pending carries
+=====================  =======  ==============================================================
