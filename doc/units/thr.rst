@@ -65,7 +65,8 @@ Epochs
 
 An epoch lasts 4,096 times 2 to the power of its length code retired true-path micro-ops
 (``lv_ret_valid`` without ``lv_ret_false_path``), from 4K to 64K. The code is sampled from
-``lv_ctl_epoch_len`` (0 to 4) in the first cycle of each epoch and held for the epoch. The
+``lv_ctl_epoch_len`` (0 to 4) in the last cycle of an epoch and held for the next one, and the
+first epoch after reset has the reset code (2, 16K). The
 retirements of a cycle are registered and added to the instruction counter one cycle later.
 The epoch ends in the cycle in which the counter reaches the length, the excess is dropped, and
 the next epoch starts in the following cycle.
@@ -80,8 +81,8 @@ measurable (the epoch-counter finding of the design review).
 Pair update
 ===========
 
-When an off epoch ends its cycle count is saved. When an on epoch ends the counts are compared
-in the next cycle (``on`` for the on epoch, ``off`` for the saved one, ``s`` the sampled
+When an off epoch ends its cycle count is saved. When an on epoch ends (cycle *E*) its count is
+saved too, and the two are compared in cycle *E* + 1 (``on`` for the on epoch, ``off`` for the saved one, ``s`` the sampled
 ``lv_ctl_thr_shift``).
 
 ==================================================================  ====================
@@ -94,13 +95,14 @@ Both saturated                                                      None
 Otherwise                                                           None
 ==================================================================  ====================
 
-The rows are tried in order. In the cycle after the comparison every entry whose involvement
+The rows are tried in order. The shift and the period code are read in cycle *E* + 1, and a
+shift of 0 counts as 1. At the end of cycle *E* + 2 every entry whose involvement
 counter is saturated (15) takes one step in the direction of the verdict, and every involvement
-counter is cleared. ``lv_thr_moves`` gives the number of entries whose state changed, in the
-cycle after the update.
+counter is cleared. ``lv_thr_moves`` gives the number of entries whose state changed, in cycle
+*E* + 3, and is zero in every other cycle.
 
 The involvement counter of an entry counts the cycles in which ``lv_pred_inv_valid`` names it,
-one cycle after the port, and saturates at 15. An increment in the cycle of the clear counts for
+at the end of the cycle after the port, and saturates at 15. An increment in the cycle of the clear counts for
 the new pair.
 
 Periodic reset
@@ -114,8 +116,8 @@ each pair end.
 New entries
 ===========
 
-``lv_pred_new_valid`` sets the named entry to NEUTRAL and clears its involvement counter one
-cycle after the port. This takes precedence over a pair update, a reset or an increment of the
+``lv_pred_new_valid`` sets the named entry to NEUTRAL and clears its involvement counter at the
+end of the cycle after the port. This takes precedence over a pair update, a reset or an increment of the
 same entry in that cycle.
 
 Protection
@@ -145,10 +147,14 @@ lv_thr_phase_q             1       0 off epoch, 1 on epoch
 lv_thr_code_q              3       Length code of the current epoch
 lv_thr_inst_q              17      Retired true-path micro-ops in the epoch
 lv_thr_pre_q               4       Prescaler
+lv_thr_ret_q               3       Registered true-path retirements of the port
+lv_thr_end                 1       The epoch ends in this cycle
 lv_thr_cyc_q               18      Cycle counter of the epoch
 lv_thr_off_q               18      Saved off-epoch count
+lv_thr_on_q                18      Saved on-epoch count
+lv_thr_go_q                1       An on epoch ended in the previous cycle (*E* + 1)
 lv_thr_pairs_q             15      Completed pairs since the last reset
-lv_thr_cmp_q               1       Comparison done, the update is applied this cycle
+lv_thr_cmp_q               1       Update applied at the end of this cycle (*E* + 2)
 lv_thr_bad_q               1       Verdict toward bad
 lv_thr_good_q              1       Verdict toward good
 lv_thr_reset_q             1       This pair resets instead
