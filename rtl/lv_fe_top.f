@@ -38,4 +38,9 @@ ren/lv_ren_freelist.v
 ren/lv_ren_out.v
 ren/lv_ren_rat.v
 ren/lv_ren_tq.v
+crit/lv_crit.v
+thr/lv_thr.v
+csr/lv_csr.v
+csr/lv_csr_cnt.v
+csr/lv_csr_evt.v
 lv_fe_top.v

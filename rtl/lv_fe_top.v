@@ -835,7 +835,7 @@ lv_ren u_ren (
 );
 
 // =============================================================================
-// Region status and control registers
+// Region status
 // =============================================================================
 
 // No predication unit in this build, so no region ever opens
@@ -843,20 +843,202 @@ assign lv_rgn_valid    = 1'b0;
 assign lv_rgn_gtag     = {LV_GTAG_W{1'b0}};
 assign lv_rgn_diverged = 1'b0;
 
-// No control register is implemented yet, every access answers with an error
-reg lv_csr_resp_valid_q;
+// =============================================================================
+// Critical-branch table, throttle and control registers
+// =============================================================================
 
-always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-        lv_csr_resp_valid_q <= 1'b0;
-    end else begin
-        lv_csr_resp_valid_q <= lv_csr_req_valid && lv_csr_req_ready;
-    end
-end
+// Critical-table entries, a power of two from 32 to 256
+parameter CRIT_N = 128;
 
-assign lv_csr_req_ready  = rst_n && !lv_csr_resp_valid_q;
-assign lv_csr_resp_valid = lv_csr_resp_valid_q;
-assign lv_csr_resp_rdata = 64'd0;
-assign lv_csr_resp_err   = lv_csr_resp_valid_q;
+`include "lv_pred.vh"
+`include "lv_ctl.vh"
+`include "lv_csr.vh"
+
+wire                               lv_ctl_pred_en;
+wire [LV_CTL_BODY_MAX_W-1:0]       lv_ctl_body_max;
+wire [LV_CTL_LEARN_WIN_W-1:0]      lv_ctl_learn_win;
+wire [LV_CTL_CRIT_WIN_W-1:0]       lv_ctl_crit_win;
+wire [LV_CTL_EPOCH_W-1:0]          lv_ctl_epoch_len;
+wire [LV_CTL_THR_SHIFT_W-1:0]      lv_ctl_thr_shift;
+wire [LV_CTL_THR_PERIOD_W-1:0]     lv_ctl_thr_period;
+
+// Resolution details from the FTQ, zero until the FTQ provides them
+wire [LV_RES_N*LV_VA_W-1:0]        lv_res_pc    = {(LV_RES_N * LV_VA_W) {1'b0}};
+wire [LV_RES_N-1:0]                lv_res_cond  = {LV_RES_N{1'b0}};
+wire [LV_RES_N-1:0]                lv_res_guard = {LV_RES_N{1'b0}};
+
+// Learner and predication table, idle until they are built
+wire                               lv_crit_cand_valid;
+wire [LV_VA_W-1:0]                 lv_crit_cand_pc;
+wire                               lv_conv_cand_ready = 1'b0;
+wire                               lv_conv_done_valid = 1'b0;
+wire [LV_VA_W-1:0]                 lv_conv_done_pc    = {LV_VA_W{1'b0}};
+wire                               lv_conv_done_ok    = 1'b0;
+wire                               lv_pred_new_valid  = 1'b0;
+wire [LV_PRED_IDX_W-1:0]           lv_pred_new_entry  = {LV_PRED_IDX_W{1'b0}};
+wire                               lv_pred_inv_valid  = 1'b0;
+wire [LV_PRED_IDX_W-1:0]           lv_pred_inv_entry  = {LV_PRED_IDX_W{1'b0}};
+wire [(1<<LV_PRED_IDX_W)-1:0]      lv_thr_allow;
+wire [5:0]                         lv_thr_moves;
+
+// Events of units that do not report them yet
+wire                               lv_evt_rdr_p2      = 1'b0;
+wire                               lv_evt_rdr_p1      = 1'b0;
+wire                               lv_evt_stall_preg  = 1'b0;
+wire                               lv_evt_stall_ckpt  = 1'b0;
+wire                               lv_evt_stall_gtag  = 1'b0;
+wire                               lv_evt_rgn_open    = 1'b0;
+wire                               lv_evt_flush_avoid = 1'b0;
+
+wire [2:0]                         lv_evt_dispatch;
+wire [2:0]                         lv_evt_retire;
+wire                               lv_evt_fetch;
+wire                               lv_evt_mis_cond;
+wire                               lv_evt_mis_ind;
+wire                               lv_evt_mis_ret;
+wire                               lv_evt_rdr_be;
+wire                               lv_evt_rdr_res;
+wire                               lv_evt_rdr_pd;
+wire                               lv_evt_flush;
+wire                               lv_evt_ic_miss;
+wire                               lv_evt_ic_pf;
+wire                               lv_evt_itlb_miss;
+wire                               lv_evt_stall_be;
+wire                               lv_evt_rgn_close;
+wire                               lv_evt_rgn_div;
+wire [2:0]                         lv_evt_false_path;
+
+lv_crit #(
+    .CRIT_N                 (CRIT_N)
+) u_crit (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_res_valid           (lv_res_valid),
+    .lv_res_mispredict      (lv_res_mispredict),
+    .lv_res_diverged        (lv_res_diverged),
+    .lv_res_oldq            (lv_res_oldq),
+    .lv_res_pc              (lv_res_pc),
+    .lv_res_cond            (lv_res_cond),
+    .lv_res_guard           (lv_res_guard),
+    .lv_bred_valid          (lv_bred_valid),
+    .lv_ret_valid           (lv_ret_valid),
+    .lv_ret_false_path      (lv_ret_false_path),
+    .lv_ctl_crit_win        (lv_ctl_crit_win),
+    .lv_crit_cand_valid     (lv_crit_cand_valid),
+    .lv_crit_cand_pc        (lv_crit_cand_pc),
+    .lv_conv_cand_ready     (lv_conv_cand_ready),
+    .lv_conv_done_valid     (lv_conv_done_valid),
+    .lv_conv_done_pc        (lv_conv_done_pc),
+    .lv_conv_done_ok        (lv_conv_done_ok)
+);
+
+lv_thr u_thr (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_ret_valid           (lv_ret_valid),
+    .lv_ret_false_path      (lv_ret_false_path),
+    .lv_pred_new_valid      (lv_pred_new_valid),
+    .lv_pred_new_entry      (lv_pred_new_entry),
+    .lv_pred_inv_valid      (lv_pred_inv_valid),
+    .lv_pred_inv_entry      (lv_pred_inv_entry),
+    .lv_ctl_epoch_len       (lv_ctl_epoch_len),
+    .lv_ctl_thr_shift       (lv_ctl_thr_shift),
+    .lv_ctl_thr_period      (lv_ctl_thr_period),
+    .lv_thr_allow           (lv_thr_allow),
+    .lv_thr_moves           (lv_thr_moves)
+);
+
+lv_csr_evt u_csr_evt (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_dis_valid           (lv_dis_valid),
+    .lv_dis_ready           (lv_dis_ready),
+    .lv_dis_slot_valid      (lv_dis_slot_valid),
+    .lv_dis_ckpt_valid      (lv_dis_ckpt_valid),
+    .lv_dis_ckpt            (lv_dis_ckpt),
+    .lv_dis_cfi             (lv_dis_cfi),
+    .lv_res_valid           (lv_res_valid),
+    .lv_res_ckpt            (lv_res_ckpt),
+    .lv_res_mispredict      (lv_res_mispredict),
+    .lv_res_diverged        (lv_res_diverged),
+    .lv_bred_valid          (lv_bred_valid),
+    .lv_pd_valid_f2         (lv_pd_valid_f2),
+    .lv_ret_valid           (lv_ret_valid),
+    .lv_ret_false_path      (lv_ret_false_path),
+    .lv_fetch_valid_f0      (lv_fetch_valid_f0),
+    .lv_fetch_ready_f0      (lv_fetch_ready_f0),
+    .lv_flush_all           (lv_flush_all),
+    .lv_axi_arvalid         (lv_axi_arvalid),
+    .lv_axi_arready         (lv_axi_arready),
+    .lv_pf_valid            (lv_pf_valid),
+    .lv_pf_ready            (lv_pf_ready),
+    .lv_ptw_req_valid       (lv_ptw_req_valid),
+    .lv_ptw_req_ready       (lv_ptw_req_ready),
+    .lv_rgn_valid           (lv_rgn_valid),
+    .lv_rgn_ready           (lv_rgn_ready),
+    .lv_rgn_diverged        (lv_rgn_diverged),
+    .lv_evt_dispatch        (lv_evt_dispatch),
+    .lv_evt_retire          (lv_evt_retire),
+    .lv_evt_fetch           (lv_evt_fetch),
+    .lv_evt_mis_cond        (lv_evt_mis_cond),
+    .lv_evt_mis_ind         (lv_evt_mis_ind),
+    .lv_evt_mis_ret         (lv_evt_mis_ret),
+    .lv_evt_rdr_be          (lv_evt_rdr_be),
+    .lv_evt_rdr_res         (lv_evt_rdr_res),
+    .lv_evt_rdr_pd          (lv_evt_rdr_pd),
+    .lv_evt_flush           (lv_evt_flush),
+    .lv_evt_ic_miss         (lv_evt_ic_miss),
+    .lv_evt_ic_pf           (lv_evt_ic_pf),
+    .lv_evt_itlb_miss       (lv_evt_itlb_miss),
+    .lv_evt_stall_be        (lv_evt_stall_be),
+    .lv_evt_rgn_close       (lv_evt_rgn_close),
+    .lv_evt_rgn_div         (lv_evt_rgn_div),
+    .lv_evt_false_path      (lv_evt_false_path)
+);
+
+lv_csr u_csr (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_csr_req_valid       (lv_csr_req_valid),
+    .lv_csr_req_ready       (lv_csr_req_ready),
+    .lv_csr_req_addr        (lv_csr_req_addr),
+    .lv_csr_req_write       (lv_csr_req_write),
+    .lv_csr_req_wdata       (lv_csr_req_wdata),
+    .lv_csr_resp_valid      (lv_csr_resp_valid),
+    .lv_csr_resp_rdata      (lv_csr_resp_rdata),
+    .lv_csr_resp_err        (lv_csr_resp_err),
+    .lv_ctl_pred_en         (lv_ctl_pred_en),
+    .lv_ctl_body_max        (lv_ctl_body_max),
+    .lv_ctl_learn_win       (lv_ctl_learn_win),
+    .lv_ctl_crit_win        (lv_ctl_crit_win),
+    .lv_ctl_epoch_len       (lv_ctl_epoch_len),
+    .lv_ctl_thr_shift       (lv_ctl_thr_shift),
+    .lv_ctl_thr_period      (lv_ctl_thr_period),
+    .lv_evt_dispatch        (lv_evt_dispatch),
+    .lv_evt_retire          (lv_evt_retire),
+    .lv_evt_fetch           (lv_evt_fetch),
+    .lv_evt_mis_cond        (lv_evt_mis_cond),
+    .lv_evt_mis_ind         (lv_evt_mis_ind),
+    .lv_evt_mis_ret         (lv_evt_mis_ret),
+    .lv_evt_rdr_be          (lv_evt_rdr_be),
+    .lv_evt_rdr_res         (lv_evt_rdr_res),
+    .lv_evt_rdr_pd          (lv_evt_rdr_pd),
+    .lv_evt_rdr_p2          (lv_evt_rdr_p2),
+    .lv_evt_rdr_p1          (lv_evt_rdr_p1),
+    .lv_evt_flush           (lv_evt_flush),
+    .lv_evt_ic_miss         (lv_evt_ic_miss),
+    .lv_evt_ic_pf           (lv_evt_ic_pf),
+    .lv_evt_itlb_miss       (lv_evt_itlb_miss),
+    .lv_evt_stall_be        (lv_evt_stall_be),
+    .lv_evt_stall_preg      (lv_evt_stall_preg),
+    .lv_evt_stall_ckpt      (lv_evt_stall_ckpt),
+    .lv_evt_stall_gtag      (lv_evt_stall_gtag),
+    .lv_evt_rgn_open        (lv_evt_rgn_open),
+    .lv_evt_rgn_close       (lv_evt_rgn_close),
+    .lv_evt_rgn_div         (lv_evt_rgn_div),
+    .lv_evt_false_path      (lv_evt_false_path),
+    .lv_evt_flush_avoid     (lv_evt_flush_avoid),
+    .lv_evt_thr_move        (lv_thr_moves)
+);
 
 endmodule

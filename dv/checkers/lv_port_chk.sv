@@ -138,8 +138,9 @@ reg [SEQ_W-1:0]  lv_seq_next;
 // Guards dispatched and still waiting for their region status
 reg [CKPT_N-1:0] lv_rgn_owed;
 
-// Control-register request accepted in the previous cycle
+// Control-register requests accepted one and two cycles before
 reg         lv_csr_fired;
+reg         lv_csr_fired_2;
 
 // Oldest flushing resolution of the cycle
 wire        lv_flush_slot = ~(lv_res_valid[0] & (lv_res_mispredict[0] | lv_res_diverged[0]));
@@ -153,6 +154,7 @@ always @(posedge clk or negedge rst_n) begin
         lv_seq_next  <= '0;
         lv_rgn_owed  <= '0;
         lv_csr_fired <= 1'b0;
+        lv_csr_fired_2 <= 1'b0;
         for (int id = 0; id < 8; id++)
             lv_axi_beats[id] <= '0;
         for (int index = 0; index < CKPT_N; index++)
@@ -215,6 +217,7 @@ always @(posedge clk or negedge rst_n) begin
         end
 
         lv_csr_fired <= lv_csr_req_valid & lv_csr_req_ready;
+        lv_csr_fired_2 <= lv_csr_fired;
     end
 end
 
@@ -379,7 +382,7 @@ a_rgn_owed: assert property (@(posedge clk) disable iff (!rst_n)
 // =============================================================================
 
 a_csr_response: assert property (@(posedge clk) disable iff (!rst_n)
-    lv_csr_resp_valid == lv_csr_fired)
-    else $error("control-register response not in the cycle after its request");
+    lv_csr_resp_valid == lv_csr_fired_2)
+    else $error("control-register response not two cycles after its request");
 
 endmodule

@@ -16,6 +16,7 @@
 
 #include "be_model.h"
 #include "cover_monitor.h"
+#include "csr_model.h"
 #include "elf.h"
 #include "l2_model.h"
 #include "mem.h"
@@ -59,6 +60,15 @@ const Option OPTION_TABLE[] = {
     {"be_stall_percent",     "30"},
     {"be_issue_jitter",      "0"},
     {"csr_rate",             "1"},
+    {"csr_sweep",            "0"},
+    {"csr_ctl_writes",       "0"},
+    {"ctl_pred_en",          ""},
+    {"ctl_body_max",         ""},
+    {"ctl_learn_win",        ""},
+    {"ctl_crit_win",         ""},
+    {"ctl_epoch_len",        ""},
+    {"ctl_thr_shift",        ""},
+    {"ctl_thr_period",       ""},
     {"spike_csr",            "1"},
     {"spike_mem",            "1"},
     {"perf_warmup",          "0"},
@@ -93,76 +103,6 @@ double option_real(const std::string& name)
 }
 
 // =============================================================================
-// Control-register requester
-// =============================================================================
-
-// The shipped build has no registers and answers each request with an error
-// in the next cycle, which is what this checks
-class CsrDriver {
-public:
-    unsigned    rate = 0;
-    std::string error_text;
-
-    struct Request {
-        bool     valid = false;
-        uint16_t addr  = 0;
-        bool     write = false;
-        uint64_t wdata = 0;
-    };
-
-    void seed(uint64_t value) { rng.seed(value ^ 0x435352ULL); }
-
-    void reset(bool first_access)
-    {
-        drive  = Request();
-        expect = false;
-        if (first_access && rate)
-            issue();
-    }
-
-    const Request& out() const { return drive; }
-
-    void clock(bool req_ready, bool resp_valid, bool resp_err)
-    {
-        if (resp_valid && !expect)
-            fail("response without a request");
-        if (expect && !resp_valid)
-            fail("no response in the cycle after the request");
-        if (resp_valid && expect && !resp_err)
-            fail("response without lv_csr_resp_err, but the block has no registers");
-        expect = false;
-
-        if (drive.valid && req_ready) {
-            expect      = true;
-            drive.valid = false;
-        }
-        if (!drive.valid && rate && rng() % 100 < rate)
-            issue();
-        cycle++;
-    }
-
-private:
-    void issue()
-    {
-        drive.valid = true;
-        drive.addr  = uint16_t(rng() & 0xfff);
-        drive.write = rng() & 1;
-        drive.wdata = rng();
-    }
-
-    void fail(const char* text)
-    {
-        if (error_text.empty())
-            error_text = "control-register port, cycle " + std::to_string(cycle) + ": " + text;
-    }
-
-    std::mt19937_64 rng;
-    Request         drive;
-    bool            expect = false;
-    uint64_t        cycle  = 0;
-};
-
-// =============================================================================
 // Harness state
 // =============================================================================
 
@@ -178,7 +118,7 @@ struct Harness {
     std::unique_ptr<PtwModel>     ptw;
     std::unique_ptr<PerfMonitor>  perf;
     CoverMonitor                  cover;
-    CsrDriver                     csr;
+    CsrRequester                  csr;
 
     // Block outputs of the cycle that ends
     DispatchGroup group;
@@ -190,6 +130,7 @@ struct Harness {
     bool          csr_req_ready  = false;
     bool          csr_resp_valid = false;
     bool          csr_resp_err   = false;
+    uint64_t      csr_resp_rdata = 0;
 
     // Reset and progress
     bool     rst_sampled    = false;
@@ -241,6 +182,7 @@ void print_summary()
     for (const auto& line : h.perf->report())
         std::printf("%s\n", line.c_str());
     std::printf("%s\n", h.cover.report().c_str());
+    std::printf("%s\n", h.csr.report().c_str());
     const L2Stats&  l2  = h.l2->stats();
     const PtwStats& ptw = h.ptw->stats();
     std::printf("STATS cycles=%llu retired=%llu resets=%llu l2_bursts=%llu l2_errors=%llu "
@@ -263,6 +205,62 @@ uint64_t slice(const svBitVecVal* vector, unsigned low, unsigned width)
 }
 
 } // namespace
+
+// =============================================================================
+// Control-register port
+// =============================================================================
+
+CsrPort csr_port()
+{
+    const Harness& h = *harness;
+    CsrPort port;
+    port.req_ready  = h.csr_req_ready;
+    port.resp_valid = h.csr_resp_valid;
+    port.resp_err   = h.csr_resp_err;
+    port.resp_rdata = h.csr_resp_rdata;
+    return port;
+}
+
+// Counted events that the ports show in this cycle
+CsrEvents csr_events(const PortCycle& port, bool walk_request)
+{
+    const Harness&       h      = *harness;
+    const RetireOut&     retire = h.backend->retirement();
+    CsrEvents            seen;
+    bool                 flush = false;
+    for (unsigned index = 0; index < DISP_N; index++)
+        seen.dispatched += h.group.valid && port.dis_ready && h.group.slot[index].valid;
+    for (unsigned index = 0; index < RET_N; index++)
+        seen.false_path += retire.slot[index].valid && retire.slot[index].false_path;
+    for (unsigned index = 0; index < RES_N; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        flush = flush || (slot.valid && (slot.mispredict || slot.diverged));
+    }
+    seen.retired   = port.retired;
+    seen.rdr_be    = port.redirect->valid;
+    seen.rdr_res   = !port.redirect->valid && flush;
+    seen.flush     = port.redirect->valid || flush;
+    seen.ic_miss   = port.ar_fired;
+    seen.itlb_miss = walk_request;
+    seen.stall_be  = h.group.valid && !port.dis_ready;
+    seen.rgn_close = h.rgn_valid && h.backend->rgn_ready() && !h.rgn_diverged;
+    seen.rgn_div   = h.rgn_valid && h.backend->rgn_ready() && h.rgn_diverged;
+    return seen;
+}
+
+// Set-up writes from the +ctl_ plusargs, in register order
+std::vector<std::pair<uint16_t, uint64_t>> csr_setup_writes()
+{
+    static const char* const NAMES[csr_map::CTL_N] = {
+        "ctl_pred_en", "ctl_body_max", "ctl_learn_win", "ctl_crit_win",
+        "ctl_epoch_len", "ctl_thr_shift", "ctl_thr_period",
+    };
+    std::vector<std::pair<uint16_t, uint64_t>> writes;
+    for (unsigned address = 0; address < csr_map::CTL_N; address++)
+        if (!option(NAMES[address]).empty())
+            writes.push_back({uint16_t(address), option_number(NAMES[address])});
+    return writes;
+}
 
 // =============================================================================
 // Set-up
@@ -360,7 +358,10 @@ extern "C" int lv_dpi_start()
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
     h.perf.reset(new PerfMonitor(limits));
 
-    h.csr.rate = unsigned(option_number("csr_rate"));
+    h.csr.rate       = unsigned(option_number("csr_rate"));
+    h.csr.sweep      = option_number("csr_sweep") != 0;
+    h.csr.ctl_writes = option_number("csr_ctl_writes") != 0;
+    h.csr.setup(csr_setup_writes());
     h.csr.seed(seed);
 
     h.reset_cycles = option_number("reset_cycles");
@@ -479,12 +480,13 @@ extern "C" void lv_dpi_ptw(svBit req_valid, long long vaddr, long long satp, int
     request.priv  = uint8_t(priv);
 }
 
-extern "C" void lv_dpi_csr(svBit req_ready, svBit resp_valid, svBit resp_err)
+extern "C" void lv_dpi_csr(svBit req_ready, svBit resp_valid, svBit resp_err, long long resp_rdata)
 {
     Harness& h        = *harness;
     h.csr_req_ready   = req_ready;
     h.csr_resp_valid  = resp_valid;
     h.csr_resp_err    = resp_err;
+    h.csr_resp_rdata  = uint64_t(resp_rdata);
 }
 
 // =============================================================================
@@ -521,6 +523,12 @@ extern "C" int lv_dpi_step()
         return RUNNING;
     }
     h.in_reset = false;
+
+    // Control-register set-up writes go first, with the back end held
+    if (h.csr.holding()) {
+        h.csr.clock(csr_port(), CsrEvents());
+        return h.csr.error_text.empty() ? RUNNING : fail(h.csr.error_text);
+    }
 
     // Partners see the handshakes of the cycle
     const PtwResponse walk  = h.ptw->out();
@@ -559,10 +567,11 @@ extern "C" int lv_dpi_step()
         seen.trap_cause = h.backend->csr(port.redirect->priv == 1 ? 0x142 : 0x342);
     h.cover.cycle(seen);
 
+    const CsrEvents csr_seen = csr_events(port, h.ptw->request_fired());
     h.backend->sample_region(h.rgn_valid, h.rgn_gtag, h.rgn_diverged);
     h.backend->sample_dispatch(h.group);
     h.backend->tick();
-    h.csr.clock(h.csr_req_ready, h.csr_resp_valid, h.csr_resp_err);
+    h.csr.clock(csr_port(), csr_seen);
 
     // Retire stream against Spike
     if (retiring)
@@ -652,7 +661,7 @@ extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_va
     const RedirectOut& redirect = backend.redirect();
     *dis_ready      = backend.dis_ready();
     *rgn_ready      = backend.rgn_ready();
-    *bred_valid     = redirect.valid;
+    *bred_valid     = redirect.valid && !harness->csr.holding();
     *kind           = redirect.kind;
     *target         = (long long)redirect.target;
     *priv           = redirect.priv;
@@ -704,7 +713,7 @@ extern "C" void lv_dpi_get_ret(int index, svBit* valid, svBit* tq_valid, int* tq
 
 extern "C" void lv_dpi_get_csr(svBit* valid, int* addr, svBit* write, long long* wdata)
 {
-    const CsrDriver::Request& request = harness->csr.out();
+    const CsrRequester::Request& request = harness->csr.out();
     *valid = request.valid;
     *addr  = request.addr;
     *write = request.write;

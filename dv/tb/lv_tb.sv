@@ -75,7 +75,8 @@ import "DPI-C" function void lv_dpi_ptw(
 import "DPI-C" function void lv_dpi_csr(
     input bit req_ready,
     input bit resp_valid,
-    input bit resp_err);
+    input bit resp_err,
+    input longint resp_rdata);
 
 import "DPI-C" function void lv_dpi_get_axi(
     output bit         arready,
@@ -504,7 +505,7 @@ always @(posedge clk) begin : exchange
     lv_dpi_axi(lv_axi_arvalid, int'(lv_axi_arid), longint'(lv_axi_araddr), int'(lv_axi_arlen),
                int'(lv_axi_arsize), int'(lv_axi_arburst), int'(lv_axi_arprot), lv_axi_rready);
     lv_dpi_ptw(lv_ptw_req_valid, lv_ptw_req_vaddr, lv_ptw_req_satp, int'(lv_ptw_req_priv));
-    lv_dpi_csr(lv_csr_req_ready, lv_csr_resp_valid, lv_csr_resp_err);
+    lv_dpi_csr(lv_csr_req_ready, lv_csr_resp_valid, lv_csr_resp_err, lv_csr_resp_rdata);
 
     lv_status = lv_dpi_step();
 

@@ -10,9 +10,13 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'LV_*"
 // Concurrent assertions sample the asynchronous reset in disable iff.
 lint_off -rule SYNCASYNCNET -file "*/dv/checkers/*"
 
-// Inputs for the critical-branch table, the predication units and the
-// control registers, which are not in this build yet.
-lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_rgn_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_res_oldq'*"
+// Inputs for the predication units, which are not in this build yet.
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ret_role'*"
-lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_csr_req_*'*"
+
+// Control fields, the learner offer and the throttle verdicts feed lv_conv
+// and lv_pred, which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ctl_pred_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ctl_body_max'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ctl_learn_win'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_crit_cand_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_thr_allow'*"
