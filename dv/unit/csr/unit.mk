@@ -1,0 +1,36 @@
+# =============================================================================
+# unit.mk : register-map check and control-register tests at the top level
+# =============================================================================
+
+CSR_CTL_ARGS := +ctl_pred_en=0 +ctl_body_max=40 +ctl_learn_win=3 +ctl_crit_win=12 \
+                +ctl_epoch_len=7 +ctl_thr_shift=0 +ctl_thr_period=4
+
+# Test         program    plusargs
+CSR_TOP_TESTS := csr_map csr_map_stress csr_map_reset
+
+TEST_PROG_csr_map        := isa_alu
+TEST_ARGS_csr_map        := +csr_sweep=1 +csr_rate=20 +csr_ctl_writes=1 $(CSR_CTL_ARGS)
+TEST_PROG_csr_map_stress := rand_1
+TEST_ARGS_csr_map_stress := +csr_sweep=1 +csr_rate=50 $(CSR_CTL_ARGS) $(STRESS_ARGS)
+TEST_PROG_csr_map_reset  := isa_ldst
+TEST_ARGS_csr_map_reset  := +csr_sweep=1 +csr_rate=30 +csr_ctl_writes=1 +reset_at=400 $(CSR_CTL_ARGS)
+
+UNIT_TESTS += regs_check $(CSR_TOP_TESTS)
+
+.PHONY: regs-check
+
+regs-check:
+	$(PYTHON) $(ROOT)/sw/gen_regs.py --check
+
+$(TEST_OUT)/regs_check/result: $(ROOT)/sw/gen_regs.py $(ROOT)/sw/lv_fe_regs.h $(ROOT)/doc/interface.rst \
+        $(ROOT)/rtl/include/lv_csr.vh $(ROOT)/rtl/include/lv_ctl.vh
+	@mkdir -p $(@D)
+	@if $(PYTHON) $(ROOT)/sw/gen_regs.py --check > $(@D)/check.log 2>&1; then \
+	    echo "PASS regs_check" > $@; \
+	else echo "FAIL regs_check: $$(head -n 1 $(@D)/check.log)" > $@; fi; \
+	cat $@; grep -q '^PASS' $@
+
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(CSR_TOP_TESTS))): $(TEST_OUT)/%/result: \
+    $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
+    $(HARNESS_LIB).so $(TB_SV)
+	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
