@@ -22,6 +22,7 @@ endif
 
 TB_DIR      ?= $(BUILD)/tb
 TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_chk.sv \
+               $(ROOT)/dv/checkers/lv_crit_chk.sv $(ROOT)/dv/checkers/lv_thr_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 TB_RTL      ?= -F $(RTL_F) $(MODELS)
 HARNESS_CPP := $(filter-out %/be_selftest.cpp,$(sort $(wildcard $(ROOT)/dv/harness/*.cpp)))

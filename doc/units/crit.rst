@@ -59,13 +59,11 @@ Counting a misprediction
 
 A resolution slot counts when it is valid, mispredicted, a conditional branch, not a guard and
 within the oldest quarter of the ROB, and no back-end redirect is on the port in the same cycle.
-Slot 1 also needs slot 0 not to flush (slot 0 valid with ``lv_res_mispredict`` or
-``lv_res_diverged``), because the older flush removes it. A diverged guard never counts.
+A diverged guard never counts. Slot 1 also needs slot 0 not to flush (slot 0 valid with
+``lv_res_mispredict`` or ``lv_res_diverged``), because the older flush removes it. A counted slot
+is mispredicted and therefore flushes, so at most one slot counts in a cycle.
 
-The counted slots are registered, and the table is read and written in the next cycle. Slot 0 is
-applied first and slot 1 sees its result, so two counted slots with the same PC count twice and
-two different PCs on the same entry behave as two resolutions in sequence. Each counted slot
-changes its entry as follows.
+The counted slot is registered, and its entry is read and written in the next cycle as follows.
 
 ==============================================  ============================================
 Entry                                           Outcome
@@ -82,8 +80,7 @@ Offer to the learner
 ====================
 
 When a counted slot leaves its entry with a miss counter of 15 and the hold register is empty,
-the hold register takes the entry index and the slot's full PC, and the entry is held. Slot 0
-takes precedence over slot 1 in the same cycle. An entry that is saturated while the hold
+the hold register takes the entry index and the slot's full PC, and the entry is held. An entry that is saturated while the hold
 register is busy stays saturated in the table and is offered at its next counted misprediction
 after the register is free, unless the window clears it first.
 
@@ -123,8 +120,6 @@ The table lists the outcome wherever two events meet in one cycle of the table s
 ======================================================  ======================================
 Events in one cycle                                     Outcome
 ======================================================  ======================================
-Two counted slots on one entry                          Slot 0 applied, then slot 1
-Two counted slots saturate entries, hold register free  Slot 0's entry is held
 Window clear and a counted slot on an entry             Update applied, then the miss counter
                                                         cleared (an offer from the update still
                                                         takes place)
@@ -147,8 +142,8 @@ lv_crit_valid_q            CRIT_N        Entry valid bits
 lv_crit_tag_q              CRIT_N x 12   Entry tags, entry *i* in bits 12i+11 to 12i
 lv_crit_util_q             CRIT_N x 2    Utility counters
 lv_crit_miss_q             CRIT_N x 4    Miss counters
-lv_crit_cnt_q              2             Slots counted in the table stage
-lv_crit_pc_q               2x64          Their PCs
+lv_crit_cnt_q              1             A slot is counted in the table stage
+lv_crit_pc_q               64            Its PC
 lv_crit_hold_valid_q       1             Hold register valid
 lv_crit_hold_sent_q        1             Candidate transferred to the learner
 lv_crit_hold_idx_q         8             Held entry
@@ -160,6 +155,6 @@ lv_crit_clear              1             Miss counters cleared at the end of thi
 Timing
 ======
 
-The table stage reads two entries through ``CRIT_N``-to-one multiplexers, compares the tags,
-applies the two updates in sequence and decodes the write enables, all from flops. No output
+The table stage reads one entry through a ``CRIT_N``-to-one multiplexer, compares the tag,
+computes the update and decodes the write enables, all from flops. No output
 depends combinationally on an input.

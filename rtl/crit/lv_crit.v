@@ -70,27 +70,27 @@ module lv_crit (
   integer i;
 
   // ===========================================================================
-  // Counted resolutions
+  // Counted resolution
   // ===========================================================================
 
   wire [LV_RES_N-1:0] lv_crit_qual = lv_res_valid & lv_res_mispredict & lv_res_cond &
       ~lv_res_guard & ~lv_res_diverged & lv_res_oldq & {LV_RES_N{!lv_bred_valid}};
 
-  // A flushing slot 0 removes slot 1
+  // Counting needs a misprediction, which flushes slot 1, so at most one slot counts
   wire lv_crit_flush0 = lv_res_valid[0] && (lv_res_mispredict[0] || lv_res_diverged[0]);
-  wire [LV_RES_N-1:0] lv_crit_cnt = {lv_crit_qual[1] && !lv_crit_flush0, lv_crit_qual[0]};
+  wire lv_crit_cnt = lv_crit_qual[0] || (lv_crit_qual[1] && !lv_crit_flush0);
+  wire [LV_VA_W-1:0] lv_crit_pc = lv_crit_qual[0] ? lv_res_pc[0+:LV_VA_W] : lv_res_pc[LV_VA_W+:LV_VA_W];
 
-  reg [LV_RES_N-1:0] lv_crit_cnt_q;
-  reg [LV_RES_N*LV_VA_W-1:0] lv_crit_pc_q;
+  reg lv_crit_cnt_q;
+  reg [LV_VA_W-1:0] lv_crit_pc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_crit_cnt_q <= {LV_RES_N{1'b0}};
-      lv_crit_pc_q  <= {(LV_RES_N * LV_VA_W) {1'b0}};
+      lv_crit_cnt_q <= 1'b0;
+      lv_crit_pc_q  <= {LV_VA_W{1'b0}};
     end else begin
       lv_crit_cnt_q <= lv_crit_cnt;
-      if (lv_crit_cnt[0]) lv_crit_pc_q[0+:LV_VA_W] <= lv_res_pc[0+:LV_VA_W];
-      if (lv_crit_cnt[1]) lv_crit_pc_q[LV_VA_W+:LV_VA_W] <= lv_res_pc[LV_VA_W+:LV_VA_W];
+      if (lv_crit_cnt) lv_crit_pc_q <= lv_crit_pc;
     end
   end
 
@@ -108,76 +108,37 @@ module lv_crit (
   reg [IDX_W-1:0] lv_crit_hold_idx_q;
   reg [LV_VA_W-1:0] lv_crit_hold_pc_q;
 
-  wire [IDX_W-1:0] lv_crit_idx0 = lv_crit_pc_q[1+:IDX_W];
-  wire [IDX_W-1:0] lv_crit_idx1 = lv_crit_pc_q[LV_VA_W+1+:IDX_W];
-  wire [TAG_W-1:0] lv_crit_ptag0 = lv_crit_pc_q[IDX_W+1+:TAG_W];
-  wire [TAG_W-1:0] lv_crit_ptag1 = lv_crit_pc_q[LV_VA_W+IDX_W+1+:TAG_W];
-  wire lv_crit_same = (lv_crit_idx0 == lv_crit_idx1);
+  wire [IDX_W-1:0] lv_crit_idx = lv_crit_pc_q[1+:IDX_W];
+  wire [TAG_W-1:0] lv_crit_ptag = lv_crit_pc_q[IDX_W+1+:TAG_W];
 
-  // Entry read
-  wire lv_crit_rd_valid0 = lv_crit_valid_q[lv_crit_idx0];
-  wire [TAG_W-1:0] lv_crit_rd_tag0 = lv_crit_tag_q[lv_crit_idx0*TAG_W+:TAG_W];
-  wire [UTIL_W-1:0] lv_crit_rd_util0 = lv_crit_util_q[lv_crit_idx0*UTIL_W+:UTIL_W];
-  wire [MISS_W-1:0] lv_crit_rd_miss0 = lv_crit_miss_q[lv_crit_idx0*MISS_W+:MISS_W];
-  wire lv_crit_rd_valid1 = lv_crit_valid_q[lv_crit_idx1];
-  wire [TAG_W-1:0] lv_crit_rd_tag1 = lv_crit_tag_q[lv_crit_idx1*TAG_W+:TAG_W];
-  wire [UTIL_W-1:0] lv_crit_rd_util1 = lv_crit_util_q[lv_crit_idx1*UTIL_W+:UTIL_W];
-  wire [MISS_W-1:0] lv_crit_rd_miss1 = lv_crit_miss_q[lv_crit_idx1*MISS_W+:MISS_W];
+  wire lv_crit_rd_valid = lv_crit_valid_q[lv_crit_idx];
+  wire [TAG_W-1:0] lv_crit_rd_tag = lv_crit_tag_q[lv_crit_idx*TAG_W+:TAG_W];
+  wire [UTIL_W-1:0] lv_crit_rd_util = lv_crit_util_q[lv_crit_idx*UTIL_W+:UTIL_W];
+  wire [MISS_W-1:0] lv_crit_rd_miss = lv_crit_miss_q[lv_crit_idx*MISS_W+:MISS_W];
 
-  wire lv_crit_held0 = lv_crit_hold_valid_q && (lv_crit_hold_idx_q == lv_crit_idx0);
-  wire lv_crit_held1 = lv_crit_hold_valid_q && (lv_crit_hold_idx_q == lv_crit_idx1);
+  // A held entry ignores resolutions
+  wire lv_crit_held = lv_crit_hold_valid_q && (lv_crit_hold_idx_q == lv_crit_idx);
+  wire lv_crit_do = lv_crit_cnt_q && !lv_crit_held;
+  wire lv_crit_hit = lv_crit_rd_valid && (lv_crit_rd_tag == lv_crit_ptag);
+  wire lv_crit_alloc = !lv_crit_rd_valid || (!lv_crit_hit && (lv_crit_rd_util == {UTIL_W{1'b0}}));
 
-  // Slot 0 update
-  wire lv_crit_do0 = lv_crit_cnt_q[0] && !lv_crit_held0;
-  wire lv_crit_hit0 = lv_crit_rd_valid0 && (lv_crit_rd_tag0 == lv_crit_ptag0);
-  wire lv_crit_alloc0 = !lv_crit_rd_valid0 || (!lv_crit_hit0 && (lv_crit_rd_util0 == {UTIL_W{1'b0}}));
-  reg [TAG_W-1:0] lv_crit_tag0;
-  reg [UTIL_W-1:0] lv_crit_util0;
-  reg [MISS_W-1:0] lv_crit_miss0;
+  reg [TAG_W-1:0] lv_crit_tag;
+  reg [UTIL_W-1:0] lv_crit_util;
+  reg [MISS_W-1:0] lv_crit_miss;
 
   always @(*) begin
-    lv_crit_tag0  = lv_crit_rd_tag0;
-    lv_crit_util0 = lv_crit_rd_util0;
-    lv_crit_miss0 = lv_crit_rd_miss0;
-    if (lv_crit_hit0) begin
-      if (lv_crit_rd_util0 != UTIL_MAX) lv_crit_util0 = lv_crit_rd_util0 + 1'b1;
-      if (lv_crit_rd_miss0 != MISS_MAX) lv_crit_miss0 = lv_crit_rd_miss0 + 1'b1;
-    end else if (lv_crit_alloc0) begin
-      lv_crit_tag0  = lv_crit_ptag0;
-      lv_crit_util0 = {{(UTIL_W - 1) {1'b0}}, 1'b1};
-      lv_crit_miss0 = {{(MISS_W - 1) {1'b0}}, 1'b1};
+    lv_crit_tag  = lv_crit_rd_tag;
+    lv_crit_util = lv_crit_rd_util;
+    lv_crit_miss = lv_crit_rd_miss;
+    if (lv_crit_hit) begin
+      if (lv_crit_rd_util != UTIL_MAX) lv_crit_util = lv_crit_rd_util + 1'b1;
+      if (lv_crit_rd_miss != MISS_MAX) lv_crit_miss = lv_crit_rd_miss + 1'b1;
+    end else if (lv_crit_alloc) begin
+      lv_crit_tag  = lv_crit_ptag;
+      lv_crit_util = {{(UTIL_W - 1) {1'b0}}, 1'b1};
+      lv_crit_miss = {{(MISS_W - 1) {1'b0}}, 1'b1};
     end else begin
-      lv_crit_util0 = lv_crit_rd_util0 - 1'b1;
-    end
-  end
-
-  // Slot 1 sees slot 0's result on the same entry
-  wire lv_crit_fwd = lv_crit_do0 && lv_crit_same;
-  wire lv_crit_in_valid1 = lv_crit_fwd ? 1'b1 : lv_crit_rd_valid1;
-  wire [TAG_W-1:0] lv_crit_in_tag1 = lv_crit_fwd ? lv_crit_tag0 : lv_crit_rd_tag1;
-  wire [UTIL_W-1:0] lv_crit_in_util1 = lv_crit_fwd ? lv_crit_util0 : lv_crit_rd_util1;
-  wire [MISS_W-1:0] lv_crit_in_miss1 = lv_crit_fwd ? lv_crit_miss0 : lv_crit_rd_miss1;
-
-  wire lv_crit_do1 = lv_crit_cnt_q[1] && !lv_crit_held1;
-  wire lv_crit_hit1 = lv_crit_in_valid1 && (lv_crit_in_tag1 == lv_crit_ptag1);
-  wire lv_crit_alloc1 = !lv_crit_in_valid1 || (!lv_crit_hit1 && (lv_crit_in_util1 == {UTIL_W{1'b0}}));
-  reg [TAG_W-1:0] lv_crit_tag1;
-  reg [UTIL_W-1:0] lv_crit_util1;
-  reg [MISS_W-1:0] lv_crit_miss1;
-
-  always @(*) begin
-    lv_crit_tag1  = lv_crit_in_tag1;
-    lv_crit_util1 = lv_crit_in_util1;
-    lv_crit_miss1 = lv_crit_in_miss1;
-    if (lv_crit_hit1) begin
-      if (lv_crit_in_util1 != UTIL_MAX) lv_crit_util1 = lv_crit_in_util1 + 1'b1;
-      if (lv_crit_in_miss1 != MISS_MAX) lv_crit_miss1 = lv_crit_in_miss1 + 1'b1;
-    end else if (lv_crit_alloc1) begin
-      lv_crit_tag1  = lv_crit_ptag1;
-      lv_crit_util1 = {{(UTIL_W - 1) {1'b0}}, 1'b1};
-      lv_crit_miss1 = {{(MISS_W - 1) {1'b0}}, 1'b1};
-    end else begin
-      lv_crit_util1 = lv_crit_in_util1 - 1'b1;
+      lv_crit_util = lv_crit_rd_util - 1'b1;
     end
   end
 
@@ -185,9 +146,8 @@ module lv_crit (
   // Hold register
   // ===========================================================================
 
-  wire lv_crit_sat0 = lv_crit_do0 && (lv_crit_miss0 == MISS_MAX);
-  wire lv_crit_sat1 = lv_crit_do1 && (lv_crit_miss1 == MISS_MAX);
-  wire lv_crit_take = !lv_crit_hold_valid_q && (lv_crit_sat0 || lv_crit_sat1);
+  wire lv_crit_sat = lv_crit_do && (lv_crit_miss == MISS_MAX);
+  wire lv_crit_take = !lv_crit_hold_valid_q && lv_crit_sat;
   wire lv_crit_sent = lv_crit_cand_valid && lv_conv_cand_ready;
   wire lv_crit_done = lv_crit_hold_valid_q && lv_crit_hold_sent_q && lv_conv_done_valid;
 
@@ -202,9 +162,9 @@ module lv_crit (
       lv_crit_hold_pc_q    <= {LV_VA_W{1'b0}};
     end else if (lv_crit_take) begin
       lv_crit_hold_valid_q <= 1'b1;
-      lv_crit_hold_sent_q <= 1'b0;
-      lv_crit_hold_idx_q <= lv_crit_sat0 ? lv_crit_idx0 : lv_crit_idx1;
-      lv_crit_hold_pc_q <= lv_crit_sat0 ? lv_crit_pc_q[0+:LV_VA_W] : lv_crit_pc_q[LV_VA_W+:LV_VA_W];
+      lv_crit_hold_sent_q  <= 1'b0;
+      lv_crit_hold_idx_q   <= lv_crit_idx;
+      lv_crit_hold_pc_q    <= lv_crit_pc_q;
     end else if (lv_crit_done) begin
       lv_crit_hold_valid_q <= 1'b0;
       lv_crit_hold_sent_q  <= 1'b0;
@@ -248,8 +208,7 @@ module lv_crit (
 
   localparam [CRIT_N-1:0] ONE = {{(CRIT_N - 1) {1'b0}}, 1'b1};
 
-  wire [CRIT_N-1:0] lv_crit_wr1 = lv_crit_do1 ? (ONE << lv_crit_idx1) : {CRIT_N{1'b0}};
-  wire [CRIT_N-1:0] lv_crit_wr0 = lv_crit_do0 ? (ONE << lv_crit_idx0) : {CRIT_N{1'b0}};
+  wire [CRIT_N-1:0] lv_crit_wr = lv_crit_do ? (ONE << lv_crit_idx) : {CRIT_N{1'b0}};
   wire [CRIT_N-1:0] lv_crit_hold_sel = lv_crit_hold_valid_q ? (ONE << lv_crit_hold_idx_q) : {CRIT_N{1'b0}};
   wire [CRIT_N-1:0] lv_crit_done_sel = lv_crit_done ? lv_crit_hold_sel : {CRIT_N{1'b0}};
 
@@ -261,16 +220,11 @@ module lv_crit (
       lv_crit_miss_q  <= {(CRIT_N * MISS_W) {1'b0}};
     end else begin
       for (i = 0; i < CRIT_N; i = i + 1) begin
-        if (lv_crit_wr1[i]) begin
+        if (lv_crit_wr[i]) begin
           lv_crit_valid_q[i] <= 1'b1;
-          lv_crit_tag_q[i*TAG_W+:TAG_W] <= lv_crit_tag1;
-          lv_crit_util_q[i*UTIL_W+:UTIL_W] <= lv_crit_util1;
-          lv_crit_miss_q[i*MISS_W+:MISS_W] <= lv_crit_clear ? {MISS_W{1'b0}} : lv_crit_miss1;
-        end else if (lv_crit_wr0[i]) begin
-          lv_crit_valid_q[i] <= 1'b1;
-          lv_crit_tag_q[i*TAG_W+:TAG_W] <= lv_crit_tag0;
-          lv_crit_util_q[i*UTIL_W+:UTIL_W] <= lv_crit_util0;
-          lv_crit_miss_q[i*MISS_W+:MISS_W] <= lv_crit_clear ? {MISS_W{1'b0}} : lv_crit_miss0;
+          lv_crit_tag_q[i*TAG_W+:TAG_W] <= lv_crit_tag;
+          lv_crit_util_q[i*UTIL_W+:UTIL_W] <= lv_crit_util;
+          lv_crit_miss_q[i*MISS_W+:MISS_W] <= lv_crit_clear ? {MISS_W{1'b0}} : lv_crit_miss;
         end else if (lv_crit_done_sel[i]) begin
           if (lv_conv_done_ok) lv_crit_valid_q[i] <= 1'b0;
           lv_crit_miss_q[i*MISS_W+:MISS_W] <= {MISS_W{1'b0}};

@@ -3,7 +3,7 @@
 # =============================================================================
 
 THR_UNIT_DIR := $(ROOT)/dv/unit/thr
-THR_UNIT_SV  := $(THR_UNIT_DIR)/tb_thr.sv
+THR_UNIT_SV  := $(ROOT)/dv/checkers/lv_thr_chk.sv $(THR_UNIT_DIR)/tb_thr.sv
 THR_UNIT_RTL  = $(abspath $(RTL_ROOT))/thr/lv_thr.v
 THR_TIMEOUT  ?= 300
 
