@@ -95,8 +95,9 @@ Both saturated                                                      None
 Otherwise                                                           None
 ==================================================================  ====================
 
-The rows are tried in order. The shift and the period code are read in cycle *E* + 1, and a
-shift of 0 counts as 1. At the end of cycle *E* + 2 every entry whose involvement
+The rows are tried in order. The margin ``off >> s`` is registered every cycle, so the verdict
+uses the shift read in cycle *E*. The period code is read in cycle *E* + 1. A shift or a period
+code of 0 counts as 1. At the end of cycle *E* + 2 every entry whose involvement
 counter is saturated (15) takes one step in the direction of the verdict, and every involvement
 counter is cleared. ``lv_thr_moves`` gives the number of entries whose state changed, in cycle
 *E* + 3, and is zero in every other cycle.
@@ -151,6 +152,7 @@ lv_thr_ret_q               3       Registered true-path retirements of the port
 lv_thr_end                 1       The epoch ends in this cycle
 lv_thr_cyc_q               18      Cycle counter of the epoch
 lv_thr_off_q               18      Saved off-epoch count
+lv_thr_margin_q            18      Saved count shifted right by the threshold shift
 lv_thr_on_q                18      Saved on-epoch count
 lv_thr_go_q                1       An on epoch ended in the previous cycle (*E* + 1)
 lv_thr_pairs_q             15      Completed pairs since the last reset

@@ -282,9 +282,19 @@ module lv_csr (
     endcase
   end
 
-  wire [HALF_W-1:0] lv_csr_sel_lo = lv_csr_cnt_lo_q[lv_csr_cnt_idx*HALF_W+:HALF_W];
-  wire [HALF_W-1:0] lv_csr_sel_hi = lv_csr_cnt_hi_q[lv_csr_cnt_idx*HALF_W+:HALF_W];
-  wire lv_csr_sel_cy = lv_csr_cnt_cy_q[lv_csr_cnt_idx];
+  // Padded to a power of two, so an index past the last counter reads zero
+  localparam SEL_N = 1 << LV_CSR_CNT_IDX_W;
+
+  wire [SEL_N*HALF_W-1:0] lv_csr_lo_pad = {
+    {((SEL_N - LV_CSR_CNT_N) * HALF_W) {1'b0}}, lv_csr_cnt_lo_q
+  };
+  wire [SEL_N*HALF_W-1:0] lv_csr_hi_pad = {
+    {((SEL_N - LV_CSR_CNT_N) * HALF_W) {1'b0}}, lv_csr_cnt_hi_q
+  };
+  wire [SEL_N-1:0] lv_csr_cy_pad = {{(SEL_N - LV_CSR_CNT_N) {1'b0}}, lv_csr_cnt_cy_q};
+  wire [HALF_W-1:0] lv_csr_sel_lo = lv_csr_lo_pad[lv_csr_cnt_idx*HALF_W+:HALF_W];
+  wire [HALF_W-1:0] lv_csr_sel_hi = lv_csr_hi_pad[lv_csr_cnt_idx*HALF_W+:HALF_W];
+  wire lv_csr_sel_cy = lv_csr_cy_pad[lv_csr_cnt_idx];
   wire [HALF_W-1:0] lv_csr_sel_hi_sum = lv_csr_sel_hi + {{(HALF_W - 1) {1'b0}}, lv_csr_sel_cy};
 
   always @(posedge clk or negedge rst_n) begin

@@ -156,9 +156,19 @@ module lv_thr (
   wire [LV_CTL_THR_PERIOD_W-1:0] lv_thr_period = (lv_ctl_thr_period == {LV_CTL_THR_PERIOD_W{1'b0}}) ?
       LV_CTL_THR_PERIOD_MIN[LV_CTL_THR_PERIOD_W-1:0] : lv_ctl_thr_period;
 
-  wire [CYC_W-1:0] lv_thr_margin = lv_thr_off_q >> lv_thr_shift;
-  wire [CYC_W:0] lv_thr_high = {1'b0, lv_thr_off_q} + {1'b0, lv_thr_margin};
-  wire [CYC_W-1:0] lv_thr_low = lv_thr_off_q - lv_thr_margin;
+  // The margin is registered every cycle, so the verdict uses the shift of the cycle before
+  reg [CYC_W-1:0] lv_thr_margin_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_thr_margin_q <= {CYC_W{1'b0}};
+    end else begin
+      lv_thr_margin_q <= lv_thr_off_q >> lv_thr_shift;
+    end
+  end
+
+  wire [CYC_W:0] lv_thr_high = {1'b0, lv_thr_off_q} + {1'b0, lv_thr_margin_q};
+  wire [CYC_W-1:0] lv_thr_low = lv_thr_off_q - lv_thr_margin_q;
   wire lv_thr_on_sat = (lv_thr_on_q == CYC_MAX);
   wire lv_thr_off_sat = (lv_thr_off_q == CYC_MAX);
   wire lv_thr_bad = lv_thr_on_sat ? !lv_thr_off_sat : ({1'b0, lv_thr_on_q} > lv_thr_high);

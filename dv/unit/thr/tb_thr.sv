@@ -75,6 +75,7 @@ longint  m_inst;
 int      m_pre;
 longint  m_cyc;
 longint  m_off;
+longint  m_margin;
 longint  m_on;
 bit      m_go;
 bit      m_cmp;
@@ -131,6 +132,7 @@ task automatic model_reset();
     m_pre   = 0;
     m_cyc   = 0;
     m_off   = 0;
+    m_margin = 0;
     m_on    = 0;
     m_go    = 1'b0;
     m_cmp   = 1'b0;
@@ -205,7 +207,8 @@ task automatic model_step();
     // Verdict of the pair that ended two cycles ago
     shift  = (ctl_thr_shift == 0) ? 1 : ctl_thr_shift;
     period = (ctl_thr_period == 0) ? 1 : ctl_thr_period;
-    margin = m_off >> shift;
+    margin = m_margin;
+    m_margin = m_off >> shift;
     reset_now = (m_pairs + 1) >= (longint'(1) << period);
     if (m_on == CYC_MAX)
         bad_now = (m_off != CYC_MAX);
