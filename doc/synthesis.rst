@@ -124,6 +124,37 @@ lv_align    ``lv_data_f2`` to ``lv_pd_rvc_f2`` and                -56.0    Prede
 lv_align    ``lv_data_f2`` to ``u_ib.lv_mem_ib``                  -16.5    The same, then the buffer write
 ==========  ====================================================  =======  ================================
 
+Critical table, throttle and control registers
+==============================================
+
+``lv_crit`` (with ``CRIT_N`` at 128), ``lv_thr``, ``lv_csr`` and ``lv_csr_evt`` were synthesized
+alone at high effort by ``make synth-unit UNIT=<module>`` on the RTL of this branch. They are not
+yet part of a ``make synth`` run of the whole block. The results are given in the following table.
+
+==========  =====  =========  ======  =======  =========================================================
+Unit        Cells  Registers  Macros  Area     Worst slack and path
+==========  =====  =========  ======  =======  =========================================================
+lv_crit     9,767  2,586      0       1,645.5  +105.0, ``lv_ctl_crit_win`` through the window compare to
+                                               the miss counters
+lv_thr      2,096  392        0       308.8    +678.6, ``lv_thr_bad_q`` through the state steps to the
+                                               count in ``lv_thr_moves``
+lv_csr      8,232  1,898      0       1,369.7  +315.8, ``lv_csr_addr_q`` through the counter select and
+                                               the carry add to ``lv_csr_resp_rdata``
+lv_csr_evt  664    53         0       80.7     +2.9, ``lv_dis_ready`` to ``lv_evt_dispatch``
+==========  =====  =========  ======  =======  =========================================================
+
+The table of ``lv_crit`` is kept in flops because its miss counters are cleared together, and it
+holds most of the unit's registers. Its table stage reads one entry through a 128-to-one
+multiplexer from flops.
+
+The first run of ``lv_thr`` met timing by only +9.0 ps on the path from ``lv_ctl_thr_shift``
+through the variable shift of the saved off-epoch count and the subtraction to the verdict
+register. The shifted margin is now registered every cycle, which gave the figure above.
+
+The path of ``lv_csr_evt`` runs from an input port to an output port and so carries both port
+budgets of 1,000 ps. In ``lv_fe_top`` its outputs end at the event registers of ``lv_csr`` and
+only the input budget applies.
+
 Block results
 =============
 
