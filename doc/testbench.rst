@@ -12,7 +12,9 @@ reset, and exchanges every port with a C++ harness through DPI-C once a cycle. A
 edge it passes the block's outputs of the cycle that ends to the harness, and writes the
 partners' outputs for the next cycle with nonblocking assignments, so no partner output depends
 on a block output of the same cycle. The checker ``lv_port_chk`` is bound into ``lv_fe_top`` and
-holds the port rules of the interface specification as concurrent assertions.
+holds the port rules of the interface specification as concurrent assertions. ``lv_crit_chk``
+and ``lv_thr_chk`` are bound into ``lv_crit`` and ``lv_thr`` and hold the learner hand-off and the
+throttle state rules of their chapters.
 
 The harness in ``dv/harness/`` contains the partners of the block. They share one sparse memory
 into which the ELF program is loaded.
@@ -29,8 +31,9 @@ Page-table walker   Sv39 and Sv48 walks from the root in req_satp. Returns the l
                     Access fault for a PTE outside RAM
 Back end            Executes the dispatched micro-ops and drives resolutions, retirements and
                     redirects, and stops the run at the store to ``tohost``
-CSR requester       Random requests on the control-register port, each checked for its
-                    response in the next cycle
+CSR requester       Set-up writes, an optional sweep of the register map and random
+                    requests on the control-register port, each response checked against
+                    a model of the register map
 ==================  ======================================================================
 
 Checks
@@ -50,6 +53,34 @@ position. A run that retires past the end of the log, or stops before that store
 
 A run also fails when nothing retires for ``hang_cycles`` cycles or when it reaches
 ``max_cycles``.
+
+Control-register requester
+==========================
+
+The requester drives the control-register port from the harness (``csr_model.cpp``). After every
+reset it first writes the control registers named by the ``ctl_`` plusargs, in address order, and
+the harness holds the back end's start redirect until these writes have their responses. With
+``csr_sweep`` it then reads every control register, writes it with 0, all ones, one above its
+limit, a legal value and a value above bit 8, reads it back after each write and restores its
+set-up value, writes 0xFFFFFFF8 to every counter and reads it twice, and reads and writes eight
+unmapped addresses. Random requests follow at ``csr_rate`` percent of the cycles. They read the
+control registers (and write them only with ``csr_ctl_writes``), read and write the counters and
+reach random addresses.
+
+The model follows the register map of the interface specification. It expects every response
+exactly two cycles after its transfer, ``lv_csr_req_ready`` low in the first cycle after reset and
+high in every later one, an error with read data zero for an unmapped address, zero read data for
+a write, and for a control register its reset value or its last write after clamping. The
+counters whose events the ports show are predicted exactly from the events that the harness sees
+in each cycle, with the timing of the specification. These are CYCLES, DISPATCHED, RETIRED,
+RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH. Every
+other counter must never read below its last read or its last write. A ``CSR`` line at the end
+of the run gives the number of reads, writes, unmapped requests and exact checks.
+
+``make regs-check`` regenerates the register header from the tables of the interface
+specification and compares it with ``sw/lv_fe_regs.h``, and compares the addresses, reset values
+and limits of ``rtl/include/lv_csr.vh`` and ``lv_ctl.vh`` with the same tables. The regression
+runs it as the test ``regs_check``.
 
 Measurements
 ============
@@ -112,8 +143,8 @@ With ``reset_at`` set, ``rst_n`` is asserted at the falling edge of that cycle a
 rising edge ``reset_length`` cycles later. The L2, the walker, the back end and the CSR requester
 are reset with the block. The memory is loaded again from the ELF file, the back end restarts
 the program from its entry with the start redirect in the first cycle after reset, and the Spike
-comparison starts again from its first entry. The CSR requester also issues a request in that
-first cycle.
+comparison starts again from its first entry. The CSR requester also offers a request in that
+first cycle, which must not transfer.
 
 Plusargs
 ========
@@ -143,6 +174,15 @@ be_stall_mode          none        Dispatch backpressure: none, random or bursty
 be_stall_percent       30          Share of stalled cycles
 be_issue_jitter        0           Percent of micro-ops issued late
 csr_rate               1           Percent of cycles that start a CSR request
+csr_sweep              0           Sweep the register map after the set-up writes
+csr_ctl_writes         0           Let random requests write the control registers
+ctl_pred_en            (none)      Set-up write of CTL_PRED_EN, and likewise
+ctl_body_max                       CTL_BODY_MAX, CTL_LEARN_WIN, CTL_CRIT_WIN,
+ctl_learn_win                      CTL_EPOCH_LEN, CTL_THR_SHIFT and CTL_THR_PERIOD.
+ctl_crit_win                       A register without its plusarg keeps its reset
+ctl_epoch_len                      value
+ctl_thr_shift
+ctl_thr_period
 spike_csr, spike_mem   1           Compare CSR writes and memory accesses
 perf_warmup            0           Retired instructions before the window
 perf_end               0           Retired instructions at the end of the window

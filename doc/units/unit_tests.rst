@@ -440,6 +440,42 @@ encodings) are not checked. Guards, bodies and jumpers do not occur, so only the
 are checked. ``lv_ib_ready`` is high in reset, because the decode register is empty, and the
 testbench accepts that on this internal port. The random start state runs only in the simulator.
 
+Critical-table testbench
+========================
+
+``dv/unit/crit/tb_crit.sv`` drives three instances of ``lv_crit`` (32, 128 and 256 entries) with
+the same resolutions and retirements, each with its own learner stub, and compares every entry,
+the hold register, the offer and the window counter with a model of the critical-table chapter
+after every clock edge. The resolution PCs come from a pool of 16 (4 in mode ``hot``) whose index
+and tag bits collide in every size. Slot fields, back-end redirects and the window code are
+drawn at random. A learner stub takes an offer one time in three and answers 4 to 59 cycles
+later with a random verdict. Each size must reach a hit, an allocation, a replacement, a utility
+decrement, a counted slot 1, a dropped resolution on a held entry, an offer, both verdicts, a
+window clear and a saturation while the hold register is busy.
+
+Throttle testbench
+==================
+
+``dv/unit/thr/tb_thr.sv`` drives ``lv_thr`` and compares every state, involvement counter, allow
+bit, the move count, the phase, the epoch counters, the saved counts and the pair count with a
+model of the throttle chapter after every clock edge. A bound assertion forbids any step from
+NEUTRAL to a final state. The modes are listed below.
+
+=======  ==================================================================================
+Mode     Stimulus and required outcome
+=======  ==================================================================================
+fsm      Eight-pair reset period with the verdicts bad, good, good, bad, bad, none, good and
+         the reset. One group of entries takes part in the bad pairs, one in the good pairs,
+         one in every pair and one in none. Every step of the state table must occur
+lowipc   16K epochs, one micro-op every 10 to 80 cycles. A saturated on epoch against an
+         unsaturated off epoch, two saturated epochs and a gain must occur
+reset    Reset period of four pairs. Two resets must return moved entries to NEUTRAL
+rand     Random retirement rates, involvement, new entries and control fields
+=======  ==================================================================================
+
+Both testbenches draw with ``$urandom`` from the simulator seed, run only in the simulator, and
+stop after ten errors.
+
 Results
 =======
 
@@ -457,6 +493,10 @@ e23945eeea95843c. The model expects a p2 override to that target with flush mask
 The RTL gives mask ffe07fffffff (the p1 override of index 36) and updates the path history with
 the p1 target f75565bdcbff3408. A model that lets a fetched block keep its p1 prediction passes
 the same seed.
+
+The three critical-table tests and the five throttle tests pass in the simulator on the current
+RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry, each applied
+by hand to a copy of the RTL, were caught.
 
 Verilator line coverage over the five tests of each unit, on the RTL on which they passed, is
 given below.

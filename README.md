@@ -57,11 +57,15 @@ Spike.
 | lv_align | Predecode, RVC expansion, straddles across blocks, lines and pages, predecode check, 48-entry instruction buffer |
 | lv_dec | Six-wide decode of RV64IMAFDC, Zicsr, Zifencei and the privileged instructions, checkpoint allocation |
 | lv_ren | Six-wide rename over 224 integer and 192 FP registers, free lists, 16 checkpoints, retirement RAT, stall on exhaustion |
+| lv_crit | Direct-mapped critical-branch table (`CRIT_N`, 128 entries) with tag, utility and miss counters, clearing window, hand-off to the learner |
+| lv_thr | Five-state throttle for each of the 32 predication-table entries, involvement counters, alternating epochs with a prescaled 18-bit cycle counter, periodic reset |
+| lv_csr | Seven control registers and 26 performance counters of 64 bits on the control-register port, register header `sw/lv_fe_regs.h` |
 
-The tagged components and loop predictor of lv_bpd, the predication units (lv_crit, lv_conv,
-lv_pred, lv_thr) and the control registers (lv_csr) are not built yet. The region-status port is
-held idle and every control-register access is answered with an error, as `doc/interface.rst`
-specifies for this build.
+The tagged components and loop predictor of lv_bpd and the predication units lv_conv and lv_pred
+are not built yet. The region-status port is held idle. lv_crit and lv_thr are placed in
+lv_fe_top, but their inputs from the FTQ, lv_conv and lv_pred are tied to zero, so in the
+top-level tests they never count a misprediction or move an entry. Their unit testbenches drive
+them fully.
 
 ## Measured results
 
@@ -85,8 +89,11 @@ compares every retired instruction's PC, instruction word and destination value 
 commit log. The programs are directed tests, target kernels and fixed-seed random programs
 (`doc/testplan.rst`, `doc/testbench.rst`). The same tests run with backpressure, reset in mid-traffic and a random
 initial state. Bound checkers hold the port rules, register conservation in rename and the
-history-repair invariant. The cache, the FTQ and decode with rename have unit testbenches with
-models written from their documents (`doc/units/unit_tests.rst`). Planted faults (mutants, see
+history-repair invariant. The cache, the FTQ, decode with rename, the critical-branch table and the
+throttle have unit testbenches with models written from their documents
+(`doc/units/unit_tests.rst`). The control-register requester checks every response against a
+model of the register map, with exact counts for the counters whose events the ports show, and
+`make regs-check` holds the register header and the RTL to the map. Planted faults (mutants, see
 `doc/mutants.rst`) are applied to copies of the RTL by `make mutants`, which `make ci` runs for
 the units that have their own testbench.
 
@@ -125,8 +132,10 @@ in CI.
 | Item | Reason |
 |---|---|
 | Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
-| Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
-| Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
+| Predication units lv_conv, lv_pred | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
+| Inputs of lv_crit and lv_thr | `lv_res_pc`, `lv_res_cond` and `lv_res_guard` (FTQ), the learner hand-off and `lv_pred_new_*`, `lv_pred_inv_*` are tied to zero in lv_fe_top until those units drive them |
+| Performance events not connected | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG, CNT_STALL_CKPT, CNT_STALL_GTAG (rename and decode) and CNT_RGN_OPEN, CNT_FLUSH_AVOID (lv_pred) read zero, because their units do not report the events yet (`doc/units/csr.rst`) |
+| First throttle epoch | The epoch length code is sampled at the end of each epoch, so the first epoch after reset has the reset length (16K) whatever CTL_EPOCH_LEN holds |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
@@ -145,6 +154,7 @@ in CI.
 | `dv/` | Testbench, harness, bound checkers, unit testbenches, test programs, generator, mutants |
 | `doc/` | Specification, unit chapters, test plan, design review, synthesis results |
 | `syn/` | Constraints, synthesis targets and the open-flow settings |
+| `sw/` | Register header and its generator |
 | `tools/` | Commands and versions of the team tools |
 
 The cross compiler comes from Debian's gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf
