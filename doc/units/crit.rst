@@ -79,10 +79,10 @@ Invalid                                         Allocated: tag, utility 1, miss 
 Offer to the learner
 ====================
 
-When a counted slot leaves its entry with a miss counter of 15 and the hold register is empty,
-the hold register takes the entry index and the slot's full PC, and the entry is held. An entry that is saturated while the hold
-register is busy stays saturated in the table and is offered at its next counted misprediction
-after the register is free, unless the window clears it first.
+When a counted slot leaves its entry with a miss counter of 15 and the hold register is empty, the
+hold register takes the entry index and the slot's full PC, and the entry is held. An entry that is
+saturated while the hold register is busy stays saturated in the table and is offered at its next
+counted misprediction after the register is free, unless the window clears it first.
 
 ``lv_crit_cand_valid`` is high while the hold register is valid and not sent. The offer
 transfers in a cycle with ``lv_crit_cand_valid`` and ``lv_conv_cand_ready`` both high, and the

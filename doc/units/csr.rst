@@ -33,47 +33,47 @@ Events
 Every event input is registered in ``lv_csr`` before its counter adds it. The inputs that no unit
 drives yet are tied to zero in ``lv_fe_top``, and their counters read zero.
 
-==================  =====  ==========  =====================================================
-Input               Width  Counter     Source
-==================  =====  ==========  =====================================================
-lv_evt_dispatch     3      DISPATCHED  ``lv_csr_evt``: valid slots when ``lv_dis_valid`` and
-                                       ``lv_dis_ready``
-lv_evt_retire       3      RETIRED     ``lv_csr_evt``: valid slots of the retirement port
-lv_evt_fetch        1      FETCH       ``lv_csr_evt``: ``lv_fetch_valid_f0`` and
-                                       ``lv_fetch_ready_f0``
-lv_evt_mis_cond     1      MIS_COND    ``lv_csr_evt``: counted misprediction of a branch
-lv_evt_mis_ind      1      MIS_IND     ``lv_csr_evt``: of a JALR or indirect call
-lv_evt_mis_ret      1      MIS_RET     ``lv_csr_evt``: of a return
-lv_evt_rdr_be       1      RDR_BE      ``lv_csr_evt``: ``lv_bred_valid``
-lv_evt_rdr_res      1      RDR_RES     ``lv_csr_evt``: a flushing resolution without a
-                                       back-end redirect
-lv_evt_rdr_pd       1      RDR_PD      ``lv_csr_evt``: ``lv_pd_valid_f2`` without either
-lv_evt_rdr_p2       1      RDR_P2      ``lv_ftq``: p2 override taken (not connected yet)
-lv_evt_rdr_p1       1      RDR_P1      ``lv_ftq``: p1 override taken (not connected yet)
-lv_evt_flush        1      FLUSH       ``lv_csr_evt``: ``lv_flush_all``
-lv_evt_ic_miss      1      IC_MISS     ``lv_csr_evt``: ``lv_axi_arvalid`` and
-                                       ``lv_axi_arready``
-lv_evt_ic_pf        1      IC_PREFETCH ``lv_csr_evt``: ``lv_pf_valid`` and ``lv_pf_ready``
-lv_evt_itlb_miss    1      ITLB_MISS   ``lv_csr_evt``: ``lv_ptw_req_valid`` and
-                                       ``lv_ptw_req_ready``
-lv_evt_stall_be     1      STALL_BE    ``lv_csr_evt``: ``lv_dis_valid`` without
-                                       ``lv_dis_ready``
-lv_evt_stall_preg   1      STALL_PREG  ``lv_ren``: group held for free registers (not
-                                       connected yet)
-lv_evt_stall_ckpt   1      STALL_CKPT  ``lv_dec``: group held for a checkpoint (not
-                                       connected yet)
-lv_evt_stall_gtag   1      STALL_GTAG  ``lv_dec``: group held for a guard tag (not
-                                       connected yet)
-lv_evt_rgn_open     1      RGN_OPEN    ``lv_pred``: region opened in p2 (not connected yet)
-lv_evt_rgn_close    1      RGN_CLOSE   ``lv_csr_evt``: region-status transfer, closed
-lv_evt_rgn_div      1      RGN_DIV     ``lv_csr_evt``: region-status transfer, diverged
-lv_evt_false_path   3      FALSE_PATH  ``lv_csr_evt``: valid retirement slots with
-                                       ``lv_ret_false_path``
-lv_evt_flush_avoid  1      FLUSH_AVOID ``lv_pred``: retired guard of a predicated instance
-                                       whose recorded prediction was wrong (not connected
-                                       yet)
-lv_evt_thr_move     6      THR_MOVE    ``lv_thr``: ``lv_thr_moves``
-==================  =====  ==========  =====================================================
+==================  =====  ===========  =====================================================
+Input               Width  Counter      Source
+==================  =====  ===========  =====================================================
+lv_evt_dispatch     3      DISPATCHED   ``lv_csr_evt``, valid slots when ``lv_dis_valid`` and
+                                        ``lv_dis_ready``
+lv_evt_retire       3      RETIRED      ``lv_csr_evt``, valid slots of the retirement port
+lv_evt_fetch        1      FETCH        ``lv_csr_evt``, ``lv_fetch_valid_f0`` and
+                                        ``lv_fetch_ready_f0``
+lv_evt_mis_cond     1      MIS_COND     ``lv_csr_evt``, counted misprediction of a branch
+lv_evt_mis_ind      1      MIS_IND      ``lv_csr_evt``, of a JALR or indirect call
+lv_evt_mis_ret      1      MIS_RET      ``lv_csr_evt``, of a return
+lv_evt_rdr_be       1      RDR_BE       ``lv_csr_evt``, ``lv_bred_valid``
+lv_evt_rdr_res      1      RDR_RES      ``lv_csr_evt``, a flushing resolution without a
+                                        back-end redirect
+lv_evt_rdr_pd       1      RDR_PD       ``lv_csr_evt``, ``lv_pd_valid_f2`` without either
+lv_evt_rdr_p2       1      RDR_P2       ``lv_ftq``, p2 override taken (not connected yet)
+lv_evt_rdr_p1       1      RDR_P1       ``lv_ftq``, p1 override taken (not connected yet)
+lv_evt_flush        1      FLUSH        ``lv_csr_evt``, ``lv_flush_all``
+lv_evt_ic_miss      1      IC_MISS      ``lv_csr_evt``, ``lv_axi_arvalid`` and
+                                        ``lv_axi_arready``
+lv_evt_ic_pf        1      IC_PREFETCH  ``lv_csr_evt``, ``lv_pf_valid`` and ``lv_pf_ready``
+lv_evt_itlb_miss    1      ITLB_MISS    ``lv_csr_evt``, ``lv_ptw_req_valid`` and
+                                        ``lv_ptw_req_ready``
+lv_evt_stall_be     1      STALL_BE     ``lv_csr_evt``, ``lv_dis_valid`` without
+                                        ``lv_dis_ready``
+lv_evt_stall_preg   1      STALL_PREG   ``lv_ren``, group held for free registers (not
+                                        connected yet)
+lv_evt_stall_ckpt   1      STALL_CKPT   ``lv_dec``, group held for a checkpoint (not
+                                        connected yet)
+lv_evt_stall_gtag   1      STALL_GTAG   ``lv_dec``, group held for a guard tag (not
+                                        connected yet)
+lv_evt_rgn_open     1      RGN_OPEN     ``lv_pred``, region opened in p2 (not connected yet)
+lv_evt_rgn_close    1      RGN_CLOSE    ``lv_csr_evt``, region-status transfer, closed
+lv_evt_rgn_div      1      RGN_DIV      ``lv_csr_evt``, region-status transfer, diverged
+lv_evt_false_path   3      FALSE_PATH   ``lv_csr_evt``, valid retirement slots with
+                                        ``lv_ret_false_path``
+lv_evt_flush_avoid  1      FLUSH_AVOID  ``lv_pred``, retired guard of a predicated instance
+                                        whose recorded prediction was wrong (not connected
+                                        yet)
+lv_evt_thr_move     6      THR_MOVE     ``lv_thr``, ``lv_thr_moves``
+==================  =====  ===========  =====================================================
 
 ``lv_csr_evt`` classes a mispredicted resolution with a table of 16 control-flow types, one for
 each checkpoint, written from ``lv_dis_cfi`` of every dispatched slot with

@@ -82,8 +82,8 @@ Pair update
 ===========
 
 When an off epoch ends its cycle count is saved. When an on epoch ends (cycle *E*) its count is
-saved too, and the two are compared in cycle *E* + 1 (``on`` for the on epoch, ``off`` for the saved one, ``s`` the sampled
-``lv_ctl_thr_shift``).
+saved too, and the two are compared in cycle *E* + 1 (``on`` for the on epoch, ``off`` for the
+saved one, ``s`` the sampled ``lv_ctl_thr_shift``).
 
 ==================================================================  ====================
 Condition                                                           Verdict
@@ -102,9 +102,9 @@ counter is saturated (15) takes one step in the direction of the verdict, and ev
 counter is cleared. ``lv_thr_moves`` gives the number of entries whose state changed, in cycle
 *E* + 3, and is zero in every other cycle.
 
-The involvement counter of an entry counts the cycles in which ``lv_pred_inv_valid`` names it,
-at the end of the cycle after the port, and saturates at 15. An increment in the cycle of the clear counts for
-the new pair.
+The involvement counter of an entry counts the cycles in which ``lv_pred_inv_valid`` names it, at
+the end of the cycle after the port, and saturates at 15. An increment in the cycle of the clear
+counts for the new pair.
 
 Periodic reset
 ==============
@@ -117,9 +117,9 @@ each pair end.
 New entries
 ===========
 
-``lv_pred_new_valid`` sets the named entry to NEUTRAL and clears its involvement counter at the
-end of the cycle after the port. This takes precedence over a pair update, a reset or an increment of the
-same entry in that cycle.
+``lv_pred_new_valid`` sets the named entry to NEUTRAL and clears its involvement counter at the end
+of the cycle after the port. This takes precedence over a pair update, a reset or an increment of
+the same entry in that cycle.
 
 Protection
 ==========
