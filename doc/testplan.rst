@@ -323,6 +323,24 @@ CP21   Interrupt taken between a guard and its reconvergence       intr_region
        point
 =====  ==========================================================  ==============================
 
+Control-register runs
+=====================
+
+The runs below reuse programs of the set with the control-register requester of the testbench
+(``dv/unit/csr/unit.mk``). Each writes all seven control registers from ``ctl_`` plusargs, several
+of them outside their legal range, sweeps the register map and then sends random requests. They
+pass on the Spike comparison and on the requester's model of the register map.
+
+================  ========  ===================================================================
+Run               Program   Plusargs beyond the set-up writes and the sweep
+================  ========  ===================================================================
+csr_map           isa_alu   20% request rate, random writes to the control registers
+csr_map_stress    rand_1    50% request rate, the stress settings of the ``_stress`` runs
+csr_map_reset     isa_ldst  30% request rate, control writes, reset in cycle 400
+regs_check                  No program. The register header and the RTL include files against
+                            the register map
+================  ========  ===================================================================
+
 Planned predication cases
 =========================
 
