@@ -878,8 +878,8 @@ wire                               lv_pred_new_valid  = 1'b0;
 wire [LV_PRED_IDX_W-1:0]           lv_pred_new_entry  = {LV_PRED_IDX_W{1'b0}};
 wire                               lv_pred_inv_valid  = 1'b0;
 wire [LV_PRED_IDX_W-1:0]           lv_pred_inv_entry  = {LV_PRED_IDX_W{1'b0}};
-wire [(1<<LV_PRED_IDX_W)-1:0]      lv_thr_allow;
-wire [5:0]                         lv_thr_moves;
+wire [LV_PRED_N-1:0]               lv_thr_allow;
+wire [LV_CSR_CNT_INC_W-1:0]        lv_thr_moves;
 
 // Events of units that do not report them yet
 wire                               lv_evt_rdr_p2      = 1'b0;
@@ -890,8 +890,8 @@ wire                               lv_evt_stall_gtag  = 1'b0;
 wire                               lv_evt_rgn_open    = 1'b0;
 wire                               lv_evt_flush_avoid = 1'b0;
 
-wire [2:0]                         lv_evt_dispatch;
-wire [2:0]                         lv_evt_retire;
+wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_dispatch;
+wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_retire;
 wire                               lv_evt_fetch;
 wire                               lv_evt_mis_cond;
 wire                               lv_evt_mis_ind;
@@ -906,7 +906,7 @@ wire                               lv_evt_itlb_miss;
 wire                               lv_evt_stall_be;
 wire                               lv_evt_rgn_close;
 wire                               lv_evt_rgn_div;
-wire [2:0]                         lv_evt_false_path;
+wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_false_path;
 
 lv_crit #(
     .CRIT_N                 (CRIT_N)

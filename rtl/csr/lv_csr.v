@@ -55,6 +55,7 @@ module lv_csr (
 
   localparam HALF_W = LV_CSR_DATA_W / 2;
   localparam INC_W = LV_CSR_CNT_INC_W;
+  localparam CLAMP_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -76,8 +77,8 @@ module lv_csr (
   output reg [LV_CTL_THR_SHIFT_W-1:0] lv_ctl_thr_shift;
   output reg [LV_CTL_THR_PERIOD_W-1:0] lv_ctl_thr_period;
 
-  input wire [3-1:0] lv_evt_dispatch;
-  input wire [3-1:0] lv_evt_retire;
+  input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_dispatch;
+  input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_retire;
   input wire lv_evt_fetch;
   input wire lv_evt_mis_cond;
   input wire lv_evt_mis_ind;
@@ -98,9 +99,9 @@ module lv_csr (
   input wire lv_evt_rgn_open;
   input wire lv_evt_rgn_close;
   input wire lv_evt_rgn_div;
-  input wire [3-1:0] lv_evt_false_path;
+  input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_false_path;
   input wire lv_evt_flush_avoid;
-  input wire [6-1:0] lv_evt_thr_move;
+  input wire [LV_CSR_CNT_INC_W-1:0] lv_evt_thr_move;
 
 
   // ===========================================================================
@@ -148,25 +149,33 @@ module lv_csr (
   // ===========================================================================
 
   // Clamp of a written value to the legal range of its field
-  function [7:0] clamp;
+  function [CLAMP_W-1:0] clamp;
     input [LV_CSR_DATA_W-1:0] value;
-    input [7:0] low;
-    input [7:0] high;
+    input [CLAMP_W-1:0] low;
+    input [CLAMP_W-1:0] high;
     begin
-      if (value < {56'd0, low}) clamp = low;
-      else if (value > {56'd0, high}) clamp = high;
-      else clamp = value[7:0];
+      if (value < {{(LV_CSR_DATA_W - CLAMP_W) {1'b0}}, low}) clamp = low;
+      else if (value > {{(LV_CSR_DATA_W - CLAMP_W) {1'b0}}, high}) clamp = high;
+      else clamp = value[CLAMP_W-1:0];
     end
   endfunction
 
   // Each field keeps only its own low bits of the eight-bit clamp
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] lv_csr_body_max = clamp(lv_csr_wdata_q, LV_CTL_BODY_MAX_MIN, LV_CTL_BODY_MAX_MAX);
-  wire [7:0] lv_csr_learn_win = clamp(lv_csr_wdata_q, LV_CTL_LEARN_WIN_MIN, LV_CTL_LEARN_WIN_MAX);
-  wire [7:0] lv_csr_crit_win = clamp(lv_csr_wdata_q, LV_CTL_CRIT_WIN_MIN, LV_CTL_CRIT_WIN_MAX);
-  wire [7:0] lv_csr_epoch_len = clamp(lv_csr_wdata_q, LV_CTL_EPOCH_MIN, LV_CTL_EPOCH_MAX);
-  wire [7:0] lv_csr_thr_shift = clamp(lv_csr_wdata_q, LV_CTL_THR_SHIFT_MIN, LV_CTL_THR_SHIFT_MAX);
-  wire [7:0] lv_csr_thr_period = clamp(
+  wire [CLAMP_W-1:0] lv_csr_body_max = clamp(
+      lv_csr_wdata_q, LV_CTL_BODY_MAX_MIN, LV_CTL_BODY_MAX_MAX
+  );
+  wire [CLAMP_W-1:0] lv_csr_learn_win = clamp(
+      lv_csr_wdata_q, LV_CTL_LEARN_WIN_MIN, LV_CTL_LEARN_WIN_MAX
+  );
+  wire [CLAMP_W-1:0] lv_csr_crit_win = clamp(
+      lv_csr_wdata_q, LV_CTL_CRIT_WIN_MIN, LV_CTL_CRIT_WIN_MAX
+  );
+  wire [CLAMP_W-1:0] lv_csr_epoch_len = clamp(lv_csr_wdata_q, LV_CTL_EPOCH_MIN, LV_CTL_EPOCH_MAX);
+  wire [CLAMP_W-1:0] lv_csr_thr_shift = clamp(
+      lv_csr_wdata_q, LV_CTL_THR_SHIFT_MIN, LV_CTL_THR_SHIFT_MAX
+  );
+  wire [CLAMP_W-1:0] lv_csr_thr_period = clamp(
       lv_csr_wdata_q, LV_CTL_THR_PERIOD_MIN, LV_CTL_THR_PERIOD_MAX
   );
   /* verilator lint_on UNUSEDSIGNAL */
@@ -203,30 +212,36 @@ module lv_csr (
   always @(*) begin
     lv_csr_inc = {(LV_CSR_CNT_N * INC_W) {1'b0}};
     lv_csr_inc[LV_CSR_CNT_CYCLES*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, 1'b1};
-    lv_csr_inc[LV_CSR_CNT_DISPATCHED*INC_W+:INC_W] = {{3{1'b0}}, lv_evt_dispatch};
-    lv_csr_inc[LV_CSR_CNT_RETIRED*INC_W+:INC_W] = {{3{1'b0}}, lv_evt_retire};
-    lv_csr_inc[LV_CSR_CNT_FETCH*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_fetch};
-    lv_csr_inc[LV_CSR_CNT_MIS_COND*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_mis_cond};
-    lv_csr_inc[LV_CSR_CNT_MIS_IND*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_mis_ind};
-    lv_csr_inc[LV_CSR_CNT_MIS_RET*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_mis_ret};
-    lv_csr_inc[LV_CSR_CNT_RDR_BE*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rdr_be};
-    lv_csr_inc[LV_CSR_CNT_RDR_RES*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rdr_res};
-    lv_csr_inc[LV_CSR_CNT_RDR_PD*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rdr_pd};
-    lv_csr_inc[LV_CSR_CNT_RDR_P2*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rdr_p2};
-    lv_csr_inc[LV_CSR_CNT_RDR_P1*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rdr_p1};
-    lv_csr_inc[LV_CSR_CNT_FLUSH*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_flush};
-    lv_csr_inc[LV_CSR_CNT_IC_MISS*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_ic_miss};
-    lv_csr_inc[LV_CSR_CNT_IC_PREFETCH*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_ic_pf};
-    lv_csr_inc[LV_CSR_CNT_ITLB_MISS*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_itlb_miss};
-    lv_csr_inc[LV_CSR_CNT_STALL_BE*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_stall_be};
-    lv_csr_inc[LV_CSR_CNT_STALL_PREG*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_stall_preg};
-    lv_csr_inc[LV_CSR_CNT_STALL_CKPT*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_stall_ckpt};
-    lv_csr_inc[LV_CSR_CNT_STALL_GTAG*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_stall_gtag};
-    lv_csr_inc[LV_CSR_CNT_RGN_OPEN*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rgn_open};
-    lv_csr_inc[LV_CSR_CNT_RGN_CLOSE*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rgn_close};
-    lv_csr_inc[LV_CSR_CNT_RGN_DIV*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_rgn_div};
-    lv_csr_inc[LV_CSR_CNT_FALSE_PATH*INC_W+:INC_W] = {{3{1'b0}}, lv_evt_false_path};
-    lv_csr_inc[LV_CSR_CNT_FLUSH_AVOID*INC_W+:INC_W] = {{5{1'b0}}, lv_evt_flush_avoid};
+    lv_csr_inc[LV_CSR_CNT_DISPATCHED*INC_W+:INC_W] = {
+      {(INC_W - LV_CSR_EVT_UOP_W) {1'b0}}, lv_evt_dispatch
+    };
+    lv_csr_inc[LV_CSR_CNT_RETIRED*INC_W+:INC_W] = {
+      {(INC_W - LV_CSR_EVT_UOP_W) {1'b0}}, lv_evt_retire
+    };
+    lv_csr_inc[LV_CSR_CNT_FETCH*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_fetch};
+    lv_csr_inc[LV_CSR_CNT_MIS_COND*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_mis_cond};
+    lv_csr_inc[LV_CSR_CNT_MIS_IND*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_mis_ind};
+    lv_csr_inc[LV_CSR_CNT_MIS_RET*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_mis_ret};
+    lv_csr_inc[LV_CSR_CNT_RDR_BE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rdr_be};
+    lv_csr_inc[LV_CSR_CNT_RDR_RES*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rdr_res};
+    lv_csr_inc[LV_CSR_CNT_RDR_PD*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rdr_pd};
+    lv_csr_inc[LV_CSR_CNT_RDR_P2*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rdr_p2};
+    lv_csr_inc[LV_CSR_CNT_RDR_P1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rdr_p1};
+    lv_csr_inc[LV_CSR_CNT_FLUSH*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_flush};
+    lv_csr_inc[LV_CSR_CNT_IC_MISS*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_ic_miss};
+    lv_csr_inc[LV_CSR_CNT_IC_PREFETCH*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_ic_pf};
+    lv_csr_inc[LV_CSR_CNT_ITLB_MISS*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_itlb_miss};
+    lv_csr_inc[LV_CSR_CNT_STALL_BE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_stall_be};
+    lv_csr_inc[LV_CSR_CNT_STALL_PREG*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_stall_preg};
+    lv_csr_inc[LV_CSR_CNT_STALL_CKPT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_stall_ckpt};
+    lv_csr_inc[LV_CSR_CNT_STALL_GTAG*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_stall_gtag};
+    lv_csr_inc[LV_CSR_CNT_RGN_OPEN*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rgn_open};
+    lv_csr_inc[LV_CSR_CNT_RGN_CLOSE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rgn_close};
+    lv_csr_inc[LV_CSR_CNT_RGN_DIV*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_rgn_div};
+    lv_csr_inc[LV_CSR_CNT_FALSE_PATH*INC_W+:INC_W] = {
+      {(INC_W - LV_CSR_EVT_UOP_W) {1'b0}}, lv_evt_false_path
+    };
+    lv_csr_inc[LV_CSR_CNT_FLUSH_AVOID*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_flush_avoid};
     lv_csr_inc[LV_CSR_CNT_THR_MOVE*INC_W+:INC_W] = lv_evt_thr_move;
   end
 

@@ -53,9 +53,10 @@ module lv_csr_evt (
   /* verilator lint_off UNUSEDPARAM */
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_csr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CNT_W = 3;
+  localparam CNT_W = LV_CSR_EVT_UOP_W;
   localparam CKPT_N = 1 << LV_CKPT_IDX_W;
 
   input wire clk;

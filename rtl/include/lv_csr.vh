@@ -20,6 +20,7 @@ localparam LV_CSR_CNT_BASE        = 12'h100;
 localparam LV_CSR_CNT_N           = 26;
 localparam LV_CSR_CNT_IDX_W       = 5;
 localparam LV_CSR_CNT_INC_W       = 6;
+localparam LV_CSR_EVT_UOP_W       = 3;
 localparam LV_CSR_CNT_CYCLES      = 0;
 localparam LV_CSR_CNT_DISPATCHED  = 1;
 localparam LV_CSR_CNT_RETIRED     = 2;
