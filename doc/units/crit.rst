@@ -146,7 +146,7 @@ lv_crit_cnt_q              1             A slot is counted in the table stage
 lv_crit_pc_q               64            Its PC
 lv_crit_hold_valid_q       1             Hold register valid
 lv_crit_hold_sent_q        1             Candidate transferred to the learner
-lv_crit_hold_idx_q         8             Held entry
+lv_crit_hold_idx_q         log2 CRIT_N   Held entry
 lv_crit_hold_pc_q          64            Held PC
 lv_crit_win_q              21            Window counter
 lv_crit_clear              1             Miss counters cleared at the end of this cycle
