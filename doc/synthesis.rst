@@ -155,6 +155,12 @@ The path of ``lv_csr_evt`` runs from an input port to an output port and so carr
 budgets of 1,000 ps. In ``lv_fe_top`` its outputs end at the event registers of ``lv_csr`` and
 only the input budget applies.
 
+``make synth`` on this RTL, with the three units placed in ``lv_fe_top``, gave a worst setup
+slack of +9.2 ps by the estimate, 697,020 cells and an area of 181,537.5. The inputs of
+``lv_crit`` and ``lv_thr`` from the FTQ, the learner and the predication table are tied to zero in
+this build, so synthesis removes most of their logic, and the figure says little about them. It
+must be taken again once those units drive the inputs.
+
 Block results
 =============
 
