@@ -64,12 +64,13 @@ Epochs
 ======
 
 An epoch lasts 4,096 times 2 to the power of its length code retired true-path micro-ops
-(``lv_ret_valid`` without ``lv_ret_false_path``), from 4K to 64K. The code is sampled from
-``lv_ctl_epoch_len`` (0 to 4) in the last cycle of an epoch and held for the next one, and the
-first epoch after reset has the reset code (2, 16K). The
-retirements of a cycle are registered and added to the instruction counter one cycle later.
-The epoch ends in the cycle in which the counter reaches the length, the excess is dropped, and
-the next epoch starts in the following cycle.
+(``lv_ret_valid`` without ``lv_ret_false_path``), from 4K to 64K. The retirements of a cycle are
+registered and added to the instruction counter one cycle later. The epoch ends in the cycle in
+which the counter reaches the length, the excess is dropped, and the next epoch starts in the
+following cycle. The code is sampled from ``lv_ctl_epoch_len`` (0 to 4, larger values count as 4)
+in the last cycle of an epoch and in every cycle in which the instruction counter is still zero,
+and is held from the first counted micro-op to the end of the epoch. A write after reset, before
+anything retires, therefore sets the first epoch too.
 
 The cycle counter counts the cycles of the epoch, from its first cycle through the cycle in
 which it ends, divided by 2 to the power of the code. A prescaler of the same width runs from

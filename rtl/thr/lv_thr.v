@@ -134,6 +134,9 @@ module lv_thr (
       else lv_thr_off_q <= lv_thr_cyc_next;
       lv_thr_go_q <= lv_thr_phase_q;
     end else begin
+      // The length follows the register until the epoch counts its first micro-op, so a
+      // write after reset already sets the first epoch
+      if (lv_thr_inst_q == {INST_W{1'b0}}) lv_thr_code_q <= lv_thr_code_new;
       lv_thr_inst_q <= lv_thr_inst_sum;
       lv_thr_pre_q  <= lv_thr_pre_inc;
       lv_thr_cyc_q  <= lv_thr_cyc_next;

@@ -254,6 +254,8 @@ task automatic model_step();
         m_pre   = 0;
         m_cyc   = 0;
     end else begin
+        if (m_inst == 0)
+            m_code = (ctl_epoch_len > 4) ? 4 : ctl_epoch_len;
         m_go   = 1'b0;
         m_inst = sum;
         m_pre  = pre_next;
@@ -443,7 +445,6 @@ initial begin
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // The first epoch has the reset length, later ones the programmed one
     while (cycle < cycles) begin
         drive();
         @(posedge clk);

@@ -135,7 +135,6 @@ in CI.
 | Predication units lv_conv, lv_pred | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Inputs of lv_crit and lv_thr | `lv_res_pc`, `lv_res_cond` and `lv_res_guard` (FTQ), the learner hand-off and `lv_pred_new_*`, `lv_pred_inv_*` are tied to zero in lv_fe_top until those units drive them |
 | Performance events not connected | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG, CNT_STALL_CKPT, CNT_STALL_GTAG (rename and decode) and CNT_RGN_OPEN, CNT_FLUSH_AVOID (lv_pred) read zero, because their units do not report the events yet (`doc/units/csr.rst`) |
-| First throttle epoch | The epoch length code is sampled at the end of each epoch, so the first epoch after reset has the reset length (16K) whatever CTL_EPOCH_LEN holds |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
