@@ -136,8 +136,8 @@ Unit        Cells  Registers  Macros  Area     Worst slack and path
 ==========  =====  =========  ======  =======  =========================================================
 lv_crit     9,767  2,586      0       1,645.5  +105.0, ``lv_ctl_crit_win`` through the window compare to
                                                the miss counters
-lv_thr      2,096  392        0       308.8    +678.6, ``lv_thr_bad_q`` through the state steps to the
-                                               count in ``lv_thr_moves``
+lv_thr      2,069  392        0       307.9    +790.3, ``lv_ctl_thr_period`` through the period
+                                               compare to ``lv_thr_pairs_q``
 lv_csr      8,232  1,898      0       1,369.7  +315.8, ``lv_csr_addr_q`` through the counter select and
                                                the carry add to ``lv_csr_resp_rdata``
 lv_csr_evt  664    53         0       80.7     +2.9, ``lv_dis_ready`` to ``lv_evt_dispatch``
