@@ -24,6 +24,7 @@ namespace lv {
 constexpr unsigned PREG_INT_N = 224;
 constexpr unsigned PREG_FP_N  = 192;
 constexpr unsigned CKPT_N     = 16;
+constexpr unsigned GTAG_N     = 16;
 
 constexpr uint64_t CLINT_BASE     = 0x2000000;
 constexpr uint64_t CLINT_SIZE     = 0xc0000;
@@ -177,6 +178,22 @@ struct Uop {
 
     // Floating point
     unsigned fflags = 0;
+
+    // Predicated region: executed as a move or as nothing
+    bool false_path = false;
+};
+
+// One guard tag, from its guard's dispatch until the tag is given again
+struct Region {
+    bool     guard          = false;
+    bool     guard_flushed  = false;
+    uint64_t guard_seq      = 0;
+    bool     status         = false;
+    bool     diverged       = false;
+    bool     resolved       = false;
+    uint64_t resolved_cycle = 0;
+    bool     direction      = false;
+    unsigned live           = 0;
 };
 
 // =============================================================================
@@ -200,6 +217,16 @@ struct BackEnd::Impl {
     bool          held_valid = false;
     unsigned      burst_left = 0;
     bool          burst_stall = false;
+
+    // Region-status port
+    std::mt19937_64 rgn_rng;
+    bool            rgn_ready_out = false;
+    unsigned        rgn_burst_left = 0;
+    bool            rgn_burst_stall = false;
+    bool            rgn_taken = false;
+    unsigned        rgn_tag = 0;
+    bool            rgn_diverged = false;
+    Region          regions[GTAG_N];
 
     // Physical registers
     uint64_t prf[2][256]       = {};
@@ -266,6 +293,16 @@ struct BackEnd::Impl {
     bool htif_poll();
     bool interrupt_pending(uint64_t& cause) const;
     void update_ready();
+    bool draw_ready(Backpressure mode, unsigned percent, unsigned length, unsigned hold,
+                    std::mt19937_64& source, unsigned& left, bool& stall);
+    void take_region_status();
+    void region_dispatch(const DispatchSlot& slot, Uop& uop);
+    void region_drop(const Uop& uop);
+    bool region_hold(const Uop& uop) const;
+    bool false_path_of(const Uop& uop) const;
+    void execute_false_path(Uop& uop);
+    void check_issue(const Uop& uop);
+    void count_step();
     bool wait_for_interrupt();
     void write_preg(unsigned cls, unsigned preg, uint64_t value, uint64_t ready);
 

@@ -148,8 +148,9 @@ void BackEnd::Impl::exec_branch(Uop& uop)
         uop.target = uop.in.pc + imm64(dec);
     uop.value = fall;
 
+    // A jumper was fetched towards the other path, so only its direction counts
     uop.mispredict = uop.taken != uop.in.pred_taken ||
-                     (uop.taken && uop.target != uop.in.pred_target);
+                     (uop.taken && uop.target != uop.in.pred_target && uop.in.role != ROLE_JUMPER);
     if (uop.mispredict && !uop.in.ckpt_valid)
         error_at(uop, "predicted next pc of a jump without checkpoint",
                  uop.taken ? uop.target : fall,
@@ -168,7 +169,8 @@ uint64_t BackEnd::Impl::load_forwarded(uint64_t paddr, unsigned size, size_t ind
     // Older stores in program order, the youngest last
     for (size_t i = 0; i < index; i++) {
         const Uop& older = rob[i];
-        if (!older.is_store || older.state == Uop::WAITING || older.exc || older.mmio)
+        if (!older.is_store || older.state == Uop::WAITING || older.exc || older.mmio ||
+            older.false_path)
             continue;
         for (unsigned byte = 0; byte < older.size; byte++) {
             uint64_t addr = older.paddr + byte;

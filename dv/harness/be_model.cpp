@@ -27,7 +27,7 @@ unsigned insn_length(const DispatchSlot& slot) { return slot.rvc ? 2 : 4; }
 // =============================================================================
 
 BackEnd::Impl::Impl(Memory& memory, const BackEndConfig& config)
-    : mem(memory), cfg(config), rng(config.seed)
+    : mem(memory), cfg(config), rng(config.seed), rgn_rng(config.seed ^ 0x52474eull)
 {
     reset(0);
 }
@@ -43,6 +43,12 @@ void BackEnd::Impl::reset(uint64_t entry)
     held_valid        = false;
     burst_left        = 0;
     burst_stall       = false;
+    rgn_rng.seed(cfg.seed ^ 0x52474eull);
+    rgn_burst_left    = 0;
+    rgn_burst_stall   = false;
+    rgn_taken         = false;
+    for (Region& region : regions)
+        region = Region();
 
     // Rename tables: logical i on physical i, 32 and up free
     for (unsigned cls = 0; cls < 2; cls++) {
@@ -148,7 +154,8 @@ bool BackEnd::Impl::sample_dispatch(const DispatchGroup& group)
                    (!a.valid || (a.pc == b.pc && a.insn == b.insn && a.dst_preg == b.dst_preg &&
                                  a.src_preg[0] == b.src_preg[0] && a.src_preg[1] == b.src_preg[1] &&
                                  a.src_preg[2] == b.src_preg[2] && a.ckpt == b.ckpt &&
-                                 a.ckpt_valid == b.ckpt_valid && a.fu == b.fu && a.op == b.op));
+                                 a.ckpt_valid == b.ckpt_valid && a.fu == b.fu && a.op == b.op &&
+                                 a.role == b.role && a.gtag == b.gtag && a.path == b.path));
         }
         if (!same)
             error("dispatch group changed while waiting for lv_dis_ready");
@@ -304,8 +311,7 @@ void BackEnd::Impl::check_slot(const DispatchSlot& slot, Uop& uop, bool& group_c
         else
             ckpt_busy[slot.ckpt] = true;
     }
-    if (slot.role != ROLE_NONE)
-        error_at(uop, "role (no predication unit)", ROLE_NONE, slot.role);
+    region_dispatch(slot, uop);
 
     // Classes of work
     uop.is_cf     = dec.legal && dec.fu == FU_BRU;
@@ -350,17 +356,153 @@ void BackEnd::Impl::issue()
     unsigned issued = 0;
     for (size_t i = 0; i < rob.size() && issued < cfg.issue_width; i++) {
         Uop& uop = rob[i];
-        if (uop.state != Uop::WAITING || uop.head_only || uop.earliest_issue > now)
+        if (uop.state != Uop::WAITING || uop.earliest_issue > now || region_hold(uop))
             continue;
-        if (!sources_ready(uop) || older_blocks(i))
+
+        // A false-path micro-op needs only its old mapping
+        if (false_path_of(uop)) {
+            if (uop.in.dst_valid && ready_at[uop.in.dst_class][uop.in.dst_old] > now)
+                continue;
+            execute_false_path(uop);
+            issued++;
+            continue;
+        }
+
+        if (uop.head_only || !sources_ready(uop) || older_blocks(i))
             continue;
         execute(uop, i);
         issued++;
     }
 }
 
+// =============================================================================
+// Predicated regions
+// =============================================================================
+
+// The guard tag is an extra source of body and jumper micro-ops, and the
+// region status one of the guard
+bool BackEnd::Impl::region_hold(const Uop& uop) const
+{
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    if (uop.in.role == ROLE_GUARD)
+        return !region.status;
+    if (uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER)
+        return !region.resolved || region.resolved_cycle > now;
+    return false;
+}
+
+bool BackEnd::Impl::false_path_of(const Uop& uop) const
+{
+    if (uop.in.role != ROLE_BODY && uop.in.role != ROLE_JUMPER)
+        return false;
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    return region.resolved && uop.in.path != region.direction;
+}
+
+void BackEnd::Impl::check_issue(const Uop& uop)
+{
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    if (uop.in.role == ROLE_GUARD && !region.status)
+        error_at(uop, "guard issued after its region status (gtag)", 1, uop.in.gtag);
+    if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
+        (!region.resolved || region.resolved_cycle > now))
+        error_at(uop, "body micro-op issued after its guard resolved (gtag)", 1, uop.in.gtag);
+}
+
+void BackEnd::Impl::execute_false_path(Uop& uop)
+{
+    check_issue(uop);
+    uop.false_path = true;
+    uop.head_only  = false;
+    uop.exc        = false;
+    uop.state      = Uop::DONE;
+    uop.done_cycle = now + cfg.alu_latency;
+
+    // A checkpoint resolves as fetched, so nothing is flushed
+    uop.taken      = uop.in.pred_taken;
+    uop.target     = uop.in.pred_target;
+    uop.mispredict = false;
+
+    if (uop.in.dst_valid) {
+        unsigned cls  = uop.in.dst_class;
+        bool     keep = fp_reset_value[uop.in.dst_old];
+        write_preg(cls, uop.in.dst_preg, prf[cls][uop.in.dst_old], uop.done_cycle);
+        if (cls)
+            fp_reset_value[uop.in.dst_preg] = keep;
+    }
+}
+
+void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
+{
+    if (slot.role == ROLE_NONE)
+        return;
+    if (slot.gtag >= GTAG_N) {
+        error_at(uop, "gtag in range", GTAG_N - 1, slot.gtag);
+        return;
+    }
+    Region& region = regions[slot.gtag];
+
+    if (slot.role == ROLE_GUARD) {
+        if (region.live)
+            error_at(uop, "guard tag free (micro-ops of its previous region in flight)", 0,
+                     region.live);
+        if (!slot.ckpt_valid || slot.cfi != CFI_BR)
+            error_at(uop, "guard is a conditional branch with a checkpoint", 1, 0);
+        region           = Region();
+        region.guard     = true;
+        region.guard_seq = uop.seq;
+        region.live      = 1;
+        stat.guards++;
+        return;
+    }
+
+    if (!region.guard || region.guard_flushed)
+        error_at(uop, "body micro-op has a live guard (gtag)", 1, slot.gtag);
+    region.live++;
+}
+
+// A retired or flushed micro-op of a region gives up its share of the tag
+void BackEnd::Impl::region_drop(const Uop& uop)
+{
+    if (uop.in.role == ROLE_NONE || uop.in.gtag >= GTAG_N)
+        return;
+    Region& region = regions[uop.in.gtag];
+    if (region.live)
+        region.live--;
+}
+
+// A status can meet a guard that the model has already flushed, because the
+// flush reaches the block a cycle later, so it is dropped once.
+void BackEnd::Impl::take_region_status()
+{
+    if (!rgn_taken)
+        return;
+    rgn_taken = false;
+    Region& region = regions[rgn_tag % GTAG_N];
+    if (!region.guard || region.status) {
+        error("region status for guard tag " + std::to_string(rgn_tag) +
+              " with no guard waiting for it");
+        return;
+    }
+    region.status   = true;
+    region.diverged = rgn_diverged;
+    if (!region.guard_flushed) {
+        unsigned behind = 0;
+        for (size_t i = rob.size(); i > 0 && rob[i - 1].seq > region.guard_seq; i--)
+            behind++;
+        if (behind > stat.largest_region_held)
+            stat.largest_region_held = behind;
+    }
+}
+
 void BackEnd::Impl::execute(Uop& uop, size_t index)
 {
+    check_issue(uop);
+    if (uop.in.role == ROLE_JUMPER && uop.dec.fu == FU_BRU &&
+        uop.dec.cfi != CFI_BR && uop.dec.cfi != CFI_JAL)
+        error_at(uop, "jumper is a direct jump or conditional branch (cfi)", CFI_JAL,
+                 uop.dec.cfi);
+
     unsigned latency = cfg.alu_latency;
     switch (uop.dec.fu) {
     case FU_BRU:  exec_branch(uop);          latency = cfg.branch_latency; break;
@@ -417,6 +559,25 @@ void BackEnd::Impl::resolve()
         ckpt_busy[uop.in.ckpt] = false;
         stat.resolutions++;
 
+        // A guard never mispredicts, and flushes only when diverged
+        if (uop.in.role == ROLE_GUARD) {
+            Region& region        = regions[uop.in.gtag % GTAG_N];
+            region.resolved       = true;
+            region.resolved_cycle = now + 1;
+            region.direction      = uop.taken;
+            res.mispredict        = false;
+            res.diverged          = region.diverged;
+            if (region.diverged) {
+                stat.diverged++;
+                uop.flushed_younger = true;
+                flush_after(i);
+                expect_valid = true;
+                expect_pc    = next_pc;
+                break;
+            }
+            continue;
+        }
+
         if (uop.mispredict) {
             stat.mispredicts++;
             uop.flushed_younger = true;
@@ -436,6 +597,9 @@ void BackEnd::Impl::flush_after(size_t index)
             in_use[uop.in.dst_class][uop.in.dst_preg] = false;
         if (uop.in.ckpt_valid && !uop.resolved && uop.in.ckpt < CKPT_N)
             ckpt_busy[uop.in.ckpt] = false;
+        region_drop(uop);
+        if (uop.in.role == ROLE_GUARD)
+            regions[uop.in.gtag % GTAG_N].guard_flushed = true;
         rob.pop_back();
         stat.squashed++;
     }
@@ -448,6 +612,9 @@ void BackEnd::Impl::flush_all()
         Uop& uop = rob.back();
         if (uop.in.dst_valid)
             in_use[uop.in.dst_class][uop.in.dst_preg] = false;
+        region_drop(uop);
+        if (uop.in.role == ROLE_GUARD)
+            regions[uop.in.gtag % GTAG_N].guard_flushed = true;
         rob.pop_back();
         stat.squashed++;
     }
@@ -619,16 +786,16 @@ void BackEnd::Impl::retire_one(Uop& uop, unsigned slot)
     ret.rvc        = uop.in.rvc;
     ret.cfi        = uop.in.cfi;
     ret.br_slot    = uop.in.br_slot;
-    ret.taken      = uop.is_cf && uop.taken;
-    ret.target     = uop.is_cf && uop.taken ? uop.target : 0;
+    ret.taken      = uop.is_cf && uop.taken && !uop.false_path;
+    ret.target     = ret.taken ? uop.target : 0;
     ret.dst_valid  = uop.in.dst_valid;
     ret.dst_class  = uop.in.dst_class;
     ret.dst_lreg   = uop.in.dst_lreg;
     ret.dst_preg   = uop.in.dst_preg;
     ret.dst_old    = uop.in.dst_old;
-    ret.false_path = false;
+    ret.false_path = uop.false_path;
     ret.role       = uop.in.role;
-    next_commit_pc = ret.taken ? ret.target : uop.in.pc + insn_length(uop.in);
+    region_drop(uop);
 
     if (uop.in.dst_valid) {
         unsigned cls = uop.in.dst_class;
@@ -639,12 +806,27 @@ void BackEnd::Impl::retire_one(Uop& uop, unsigned slot)
         in_use[cls][uop.in.dst_old]      = false;
     }
 
+    last_retire_cycle = now;
+    if (uop.false_path) {
+        stat.false_path_retired++;
+        return;
+    }
+    if (uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER)
+        stat.true_body_retired++;
+
+    next_commit_pc = ret.taken ? ret.target : uop.in.pc + insn_length(uop.in);
     if (!(csr.mcountinhibit & 4))
         csr.minstret++;
     if (!(csr.mcountinhibit & 1))
         csr.mcycle++;
     stat.retired++;
-    last_retire_cycle = now;
+}
+
+// One step of the stepped reference simulator that retires nothing
+void BackEnd::Impl::count_step()
+{
+    if (++slice_count >= SLICE_INSNS)
+        end_slice();
 }
 
 void BackEnd::Impl::retire_and_redirect(bool& redirected)
@@ -655,16 +837,36 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
     while (slot < RET_N && !rob.empty() && !finished) {
         Uop& uop = rob.front();
 
+        // A false-path micro-op is no instruction boundary and retires
+        // without a record once its move is done
+        if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
+            !regions[uop.in.gtag % GTAG_N].resolved)
+            error_at(uop, "guard resolved before its body reaches the head (gtag)", 1,
+                     uop.in.gtag);
+        if (false_path_of(uop)) {
+            if (uop.state != Uop::DONE || uop.done_cycle > now ||
+                (uop.in.ckpt_valid && !(uop.resolved && uop.resolved_cycle <= now)))
+                break;
+            retire_one(uop, slot++);
+            rob.pop_front();
+            continue;
+        }
+
         // Interrupts are sampled where the reference simulator samples them,
         // which includes just before every CSR instruction.
-        if (uop.dec.legal && uop.dec.fu == FU_CSR)
+        if (cfg.spike_stepped || (uop.dec.legal && uop.dec.fu == FU_CSR))
             interrupt_window = true;
         uint64_t cause = 0;
         if (interrupt_window && interrupt_pending(cause)) {
             uint64_t target = 0;
             take_trap(cause, 0, uop.in.pc, target);
             stat.interrupts++;
-            end_slice();
+            if (uop.in.role != ROLE_NONE)
+                stat.region_interrupts++;
+            if (cfg.spike_stepped)
+                count_step();
+            else
+                end_slice();
             send_redirect(BRK_TRAP, target);
             redirected = true;
             return;
@@ -672,18 +874,24 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
 
         // Head-only work runs once its operands are ready, the rest once done
         bool ready = uop.head_only
-                         ? uop.earliest_issue <= now && sources_ready(uop)
+                         ? uop.earliest_issue <= now && sources_ready(uop) && !region_hold(uop)
                          : uop.state == Uop::DONE && uop.done_cycle <= now &&
                                (!uop.in.ckpt_valid || (uop.resolved && uop.resolved_cycle <= now));
         if (!ready)
             break;
+
+        if (uop.head_only)
+            check_issue(uop);
 
         CommitRecord record;
         uint8_t      kind   = 0xff;
         uint64_t     target = 0;
         if (!complete(uop, record, kind, target)) {
             stat.traps++;
-            end_slice();
+            if (cfg.spike_stepped)
+                count_step();
+            else
+                end_slice();
             send_redirect(BRK_TRAP, target);
             redirected = true;
             return;
@@ -733,26 +941,42 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
 // Clock
 // =============================================================================
 
+bool BackEnd::Impl::draw_ready(Backpressure mode, unsigned percent, unsigned length, unsigned hold,
+                               std::mt19937_64& source, unsigned& left, bool& stall)
+{
+    switch (mode) {
+    case Backpressure::NONE:
+        return true;
+    case Backpressure::RANDOM:
+        return source() % 100 >= percent;
+    case Backpressure::BURSTY:
+        if (left == 0) {
+            stall = source() % 100 < percent;
+            left  = 1 + unsigned(source() % (length ? length : 1));
+        }
+        left--;
+        return !stall;
+    case Backpressure::HOLD:
+        if (left == 0) {
+            stall = !stall;
+            left  = stall ? (hold ? hold : 1) : 1 + unsigned(source() % 8);
+        }
+        left--;
+        return !stall;
+    }
+    return true;
+}
+
 void BackEnd::Impl::update_ready()
 {
     bool room  = rob.size() + DISP_N <= cfg.rob_size;
-    bool allow = true;
-    switch (cfg.backpressure) {
-    case Backpressure::NONE:
-        break;
-    case Backpressure::RANDOM:
-        allow = rng() % 100 >= cfg.stall_percent;
-        break;
-    case Backpressure::BURSTY:
-        if (burst_left == 0) {
-            burst_stall = rng() % 100 < cfg.stall_percent;
-            burst_left  = 1 + unsigned(rng() % (cfg.burst_length ? cfg.burst_length : 1));
-        }
-        burst_left--;
-        allow = !burst_stall;
-        break;
-    }
+    bool allow = draw_ready(cfg.backpressure, cfg.stall_percent, cfg.burst_length, 0, rng,
+                            burst_left, burst_stall);
     ready_out = room && allow && !finished;
+
+    rgn_ready_out = !finished && draw_ready(cfg.rgn_backpressure, cfg.rgn_stall_percent,
+                                            cfg.rgn_burst_length, cfg.rgn_hold_cycles, rgn_rng,
+                                            rgn_burst_left, rgn_burst_stall);
 }
 
 void BackEnd::Impl::tick()
@@ -760,6 +984,9 @@ void BackEnd::Impl::tick()
     stat.cycles++;
     if (!ready_out)
         stat.stall_cycles++;
+    if (!rgn_ready_out)
+        stat.rgn_stall_cycles++;
+    take_region_status();
 
     resolution_out = ResolutionOut();
     retire_out = RetireOut();
@@ -800,7 +1027,7 @@ void BackEnd::set_initial_reg(char kind, unsigned index, uint64_t value)
 }
 
 bool                 BackEnd::dis_ready() const  { return impl->ready_out; }
-bool                 BackEnd::rgn_ready() const  { return true; }
+bool                 BackEnd::rgn_ready() const  { return impl->rgn_ready_out; }
 const ResolutionOut& BackEnd::resolution() const { return impl->resolution_out; }
 const RetireOut&     BackEnd::retirement() const { return impl->retire_out; }
 const RedirectOut&   BackEnd::redirect() const   { return impl->redirect_out; }
@@ -809,9 +1036,9 @@ bool BackEnd::sample_dispatch(const DispatchGroup& group) { return impl->sample_
 
 void BackEnd::sample_region(bool valid, unsigned gtag, bool diverged)
 {
-    if (valid)
-        impl->error("region status for guard tag " + std::to_string(gtag) +
-                    (diverged ? " (diverged)" : "") + " without a guard in flight");
+    impl->rgn_taken    = valid && impl->rgn_ready_out;
+    impl->rgn_tag      = gtag;
+    impl->rgn_diverged = diverged;
 }
 
 void BackEnd::tick() { impl->tick(); }

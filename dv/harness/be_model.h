@@ -198,7 +198,7 @@ struct CommitRecord {
 // Configuration
 // =============================================================================
 
-enum class Backpressure { NONE, RANDOM, BURSTY };
+enum class Backpressure { NONE, RANDOM, BURSTY, HOLD };
 
 struct BackEndConfig {
     // Sizes
@@ -231,6 +231,17 @@ struct BackEndConfig {
     // Random extra issue delay, percent of micro-ops delayed by 1..8 cycles
     unsigned issue_jitter_percent = 0;
 
+    // lv_rgn_ready, drawn apart from lv_dis_ready. HOLD keeps it low for
+    // rgn_hold_cycles and then high for 1 to 8 cycles.
+    Backpressure rgn_backpressure  = Backpressure::NONE;
+    unsigned     rgn_stall_percent = 30;
+    unsigned     rgn_burst_length  = 20;
+    unsigned     rgn_hold_cycles   = 400;
+
+    // Spike stepped one instruction at a time (interactive mode), which
+    // samples interrupts before every instruction and counts a trap as a step
+    bool spike_stepped = false;
+
     // Architectural start state
     bool boot_rom_regs = true;
 
@@ -261,6 +272,15 @@ struct BackEndStats {
     uint64_t squashed        = 0;
     uint64_t stall_cycles    = 0;
     uint64_t dispatch_slots  = 0;
+
+    // Predicated regions
+    uint64_t guards              = 0;
+    uint64_t diverged            = 0;
+    uint64_t false_path_retired  = 0;
+    uint64_t true_body_retired   = 0;
+    uint64_t region_interrupts   = 0;
+    uint64_t rgn_stall_cycles    = 0;
+    unsigned largest_region_held = 0;
 };
 
 // =============================================================================

@@ -6,15 +6,25 @@
 // rename feeds the model. Every retired instruction must match the Spike log.
 //
 //   be_selftest PROGRAM.elf SPIKE.log [SEED] [none|random|bursty|slow] [FAULT]
-//               [isa=full] [ram=BYTES]
+//               [isa=full] [ram=BYTES] [rgn=PERCENT] [div=PERCENT]
+//               [lag=UOPS] [rgnmode=none|random|bursty|hold] [stepped]
 //
 // The Spike log is taken as run with --isa=rv64gc --pmpregions=0, or with
 // Spike's default ISA and PMP when isa=full is given. With FAULT the front
-// end breaks one rule once (src, dst, old, op, pc, ckpt,
-// fetch) and the test passes only if the model reports that rule.
+// end breaks one rule once (src, dst, old, op, pc, ckpt, fetch, gtag,
+// status) and the test passes only if the model reports that rule.
+//
+// With rgn the front end predicates that share of the forward hammocks it
+// finds: a guard fetched not taken, its then-path, an optional JAL jumper
+// to the join and the else-path, each marked with the guard tag and path.
+// The region status goes out once the region has been dispatched and lag
+// more micro-ops have followed the guard, with div percent of them
+// diverged. A stepped log comes from Spike's interactive
+// mode and needs the stepped option.
 
 #include "be_core.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstring>
@@ -29,6 +39,8 @@
 using namespace lv;
 
 namespace {
+
+constexpr unsigned RGN_UOP_MAX = 48;
 
 // =============================================================================
 // ELF loader
@@ -117,6 +129,12 @@ public:
         reset();
     }
 
+    unsigned region_percent  = 0;
+    unsigned diverge_percent = 0;
+    unsigned status_lag      = 0;
+    uint64_t regions_opened  = 0;
+    uint64_t largest_region  = 0;
+
     void reset()
     {
         fetching = false;
@@ -133,16 +151,48 @@ public:
         for (bool& busy : ckpt_busy)
             busy = false;
         return_stack.clear();
+        open     = OpenRegion();
+        status   = Status();
+        pending.clear();
+        for (TagState& tag : tags)
+            tag = TagState();
     }
+
+    // Region-status port of the current cycle
+    bool     rgn_valid() const { return status.valid && status.sent_at <= cycle; }
+    unsigned rgn_gtag() const { return status.tag; }
+    bool     rgn_diverged() const { return status.diverged; }
 
     const DispatchGroup&            current() const { return group; }
     const std::vector<std::string>& failures() const { return failure_list; }
 
-    void clock(bool transferred, const ResolutionOut& res, const RetireOut& ret,
+    void clock(bool transferred, bool rgn_ready, const ResolutionOut& res, const RetireOut& ret,
                const RedirectOut& red)
     {
-        if (transferred)
+        bool status_taken = rgn_valid() && rgn_ready;
+        cycle++;
+        if (status_taken) {
+            tags[status.tag].status_sent = true;
+            if (inject == "status" && !injected && regions_opened > 20) {
+                injected = true;
+                status.sent_at = cycle;
+            } else {
+                status = Status();
+            }
+        }
+        if (transferred) {
+            for (const DispatchSlot& slot : group.slot) {
+                if (!slot.valid)
+                    continue;
+                if (slot.role == ROLE_GUARD) {
+                    tags[slot.gtag].guard_sent = true;
+                    tags[slot.gtag].guard_mark = sent_uops;
+                }
+                sent_uops++;
+            }
             group = DispatchGroup();
+        }
+        schedule_status();
 
         // Retirement frees the previous mappings
         bool gap = false;
@@ -160,12 +210,22 @@ public:
             const Entry& oldest = inflight.front();
             if (slot.pc != oldest.pc)
                 fail("retirement out of program order");
+            bool false_path = (oldest.role == ROLE_BODY || oldest.role == ROLE_JUMPER) &&
+                              oldest.path != tags[oldest.gtag].direction;
+            if (oldest.role >= ROLE_BODY && !tags[oldest.gtag].resolved)
+                fail("body micro-op retired before its guard resolved");
+            if (slot.false_path != false_path)
+                fail("lv_ret_false_path differs from the guard direction");
+            if (slot.role != oldest.role)
+                fail("lv_ret_role differs from the dispatched role");
             if (oldest.ckpt_valid && !oldest.resolved)
                 fail("checkpointed micro-op retired before the cycle after its resolution");
             if (slot.dst_valid) {
                 commit_rat[slot.dst_class][slot.dst_lreg] = slot.dst_preg;
                 free_list[slot.dst_class].push_back(slot.dst_old);
             }
+            if (oldest.role != ROLE_NONE)
+                tags[oldest.gtag].live--;
             inflight.pop_front();
         }
 
@@ -186,7 +246,7 @@ public:
                 else if (i == 1 && res.slot[0].valid && position <= previous)
                     fail("resolution slot 1 older than slot 0");
                 else
-                    inflight[position].resolved = true;
+                    check_resolution(inflight[position], slot);
                 previous = position;
             }
         }
@@ -194,6 +254,8 @@ public:
         if (red.valid) {
             while (!inflight.empty())
                 drop_youngest();
+            open   = OpenRegion();
+            status = Status();
             for (bool& busy : ckpt_busy)
                 busy = false;
             rebuild();
@@ -208,10 +270,13 @@ public:
                 if (!slot.valid)
                     continue;
                 ckpt_busy[slot.ckpt] = false;
-                if (slot.mispredict) {
+                if (slot.mispredict || slot.diverged) {
                     while (!inflight.empty() &&
                            !(inflight.back().ckpt_valid && inflight.back().ckpt == slot.ckpt))
                         drop_youngest();
+                    close_region();
+                    if (status.valid && !tags[status.tag].guard_live)
+                        status = Status();
                     rebuild();
                     group    = DispatchGroup();
                     fetching = true;
@@ -235,7 +300,85 @@ private:
         uint8_t ckpt       = 0;
         bool    resolved   = false;
         uint64_t pc        = 0;
+        uint8_t role       = ROLE_NONE;
+        uint8_t gtag       = 0;
+        bool    path       = false;
+        bool    jumper_cf  = false;
     };
+
+    // Hammock being fetched
+    struct OpenRegion {
+        bool     valid      = false;
+        unsigned tag        = 0;
+        uint64_t then_start = 0;
+        uint64_t else_start = 0;
+        uint64_t join       = 0;
+        uint64_t jumper     = 0;
+        bool     has_jumper = false;
+        unsigned uops       = 0;
+    };
+
+    struct Status {
+        bool     valid    = false;
+        unsigned tag      = 0;
+        bool     diverged = false;
+        uint64_t sent_at  = 0;
+    };
+
+    struct TagState {
+        bool     guard_live  = false;
+        bool     guard_sent  = false;
+        bool     status_sent = false;
+        bool     fetching    = false;
+        bool     diverged    = false;
+        bool     resolved    = false;
+        bool     direction   = false;
+        unsigned live        = 0;
+        uint64_t guard_mark  = 0;
+    };
+
+    void check_resolution(Entry& entry, const ResolutionSlot& slot)
+    {
+        entry.resolved = true;
+        if (entry.role == ROLE_GUARD) {
+            TagState& tag = tags[entry.gtag];
+            if (slot.mispredict)
+                fail("guard resolved as a misprediction");
+            if (slot.diverged != tag.diverged)
+                fail("lv_res_diverged differs from the region status");
+            tag.resolved  = true;
+            tag.direction = slot.taken;
+        } else if (slot.diverged) {
+            fail("lv_res_diverged on a micro-op that is not a guard");
+        } else if (entry.role >= ROLE_BODY && entry.path != tags[entry.gtag].direction &&
+                   slot.mispredict) {
+            fail("false-path micro-op resolved as a misprediction");
+        }
+    }
+
+    // Statuses go out in guard order
+    void schedule_status()
+    {
+        while (!pending.empty() && !tags[pending.front()].guard_live)
+            pending.pop_front();
+        if (status.valid || pending.empty())
+            return;
+        unsigned  pending_tag = pending.front();
+        TagState& tag         = tags[pending_tag];
+        if (!tag.guard_sent)
+            return;
+        bool ready = !tag.fetching && group_empty() &&
+                     (sent_uops - tag.guard_mark > status_lag || !fetching);
+        if (!ready)
+            return;
+        status.valid    = true;
+        status.tag      = pending_tag;
+        status.diverged = tag.diverged;
+        status.sent_at  = cycle + rng() % 3;
+        pending.pop_front();
+    }
+
+    bool group_empty() const { return !group.valid; }
 
     void fail(const std::string& text)
     {
@@ -246,6 +389,14 @@ private:
     void drop_youngest()
     {
         const Entry& entry = inflight.back();
+        if (entry.role != ROLE_NONE) {
+            TagState& tag = tags[entry.gtag];
+            tag.live--;
+            if (entry.role == ROLE_GUARD) {
+                tag.guard_live = false;
+                tag.fetching   = false;
+            }
+        }
         if (entry.dst_valid)
             free_list[entry.dst_class].push_front(entry.dst_preg);
         if (entry.ckpt_valid)
@@ -379,6 +530,8 @@ private:
 
             Entry entry;
             entry.pc = slot.pc;
+            if (!mark_region(slot, dec, entry))
+                break;
             if (dec.dst.valid) {
                 unsigned cls   = dec.dst.fp;
                 slot.dst_valid = true;
@@ -427,8 +580,17 @@ private:
             slot.blk_end = slot.pred_taken;
             slot.tq_valid = false;
 
+            if (slot.role == ROLE_JUMPER) {
+                slot.pred_taken  = true;
+                slot.pred_target = open.else_start;
+            }
+            if (slot.role == ROLE_GUARD)
+                slot.pred_taken = false;
+
             uint64_t next_pc = slot.pred_taken ? slot.pred_target : fall;
             corrupt(slot, next_pc);
+            if (open.valid && (next_pc == open.join || slot.role == ROLE_NONE))
+                close_region();
 
             inflight.push_back(entry);
             group.slot[count++] = slot;
@@ -438,6 +600,140 @@ private:
         group.valid = count > 0;
         if (count > 0)
             group.slot[count - 1].blk_end = true;
+    }
+
+    // Instructions a region body may hold: no control flow, system or
+    // serializing work
+    bool body_insn(uint64_t pc, uint32_t& insn, unsigned& length)
+    {
+        uint16_t low = 0, high = 0;
+        uint8_t  fault = FLT_NONE;
+        if (!fetch_half(pc, low, fault))
+            return false;
+        if ((low & 3) == 3 && !fetch_half(pc + 2, high, fault))
+            return false;
+        length = (low & 3) == 3 ? 4 : 2;
+        insn   = length == 4 ? uint32_t(low) | uint32_t(high) << 16 : expand_rvc(low);
+        Decoded dec = decode(insn);
+        return dec.legal && !dec.reserved_rm && dec.fu != FU_CSR && dec.fu != FU_SYS &&
+               dec.fu != FU_AMO && dec.fu != FU_EXC;
+    }
+
+    // A forward conditional branch over straight-line code, optionally ending
+    // in a JAL x0 past the branch target over a straight else-path
+    bool find_hammock(uint64_t pc, unsigned length, const Decoded& dec, OpenRegion& region)
+    {
+        uint64_t target = pc + int64_t(int32_t(dec.imm));
+        if (target <= pc + length || target - pc > 4 * RGN_UOP_MAX)
+            return false;
+        region.then_start = pc + length;
+        region.else_start = target;
+        region.join       = target;
+        region.uops       = 1;
+        uint64_t at = pc + length;
+        while (at < target) {
+            uint32_t insn = 0;
+            unsigned size = 0;
+            if (!body_insn(at, insn, size))
+                return false;
+            Decoded body = decode(insn);
+            region.uops++;
+            if (body.fu == FU_BRU) {
+                uint64_t join = at + int64_t(int32_t(body.imm));
+                if (body.op != OP_JAL || body.dst.valid || at + size != target || join <= target)
+                    return false;
+                region.jumper     = at;
+                region.has_jumper = true;
+                region.join       = join;
+            }
+            at += size;
+        }
+        while (at < region.join) {
+            uint32_t insn = 0;
+            unsigned size = 0;
+            if (!body_insn(at, insn, size) || decode(insn).fu == FU_BRU)
+                return false;
+            region.uops++;
+            at += size;
+        }
+        return at == region.join && region.uops <= RGN_UOP_MAX;
+    }
+
+    // Role, tag and path of the next micro-op. Returns false when the region
+    // must wait for a tag.
+    bool mark_region(DispatchSlot& slot, const Decoded& dec, Entry& entry)
+    {
+        if (open.valid) {
+            bool else_path = slot.pc >= open.else_start && slot.pc < open.join &&
+                             open.has_jumper;
+            bool then_path = slot.pc >= open.then_start && slot.pc < open.else_start;
+            if (then_path || else_path) {
+                slot.role = slot.pc == open.jumper && open.has_jumper ? ROLE_JUMPER : ROLE_BODY;
+                slot.gtag = uint8_t(open.tag);
+                slot.path = else_path;
+            }
+        } else if (region_percent && dec.fu == FU_BRU && dec.cfi == CFI_BR &&
+                   rng() % 100 < region_percent) {
+            OpenRegion region;
+            unsigned   tag = 0;
+            if (find_hammock(slot.pc, slot.rvc ? 2 : 4, dec, region) && free_tag(tag)) {
+                region.valid = true;
+                region.tag   = tag;
+                open         = region;
+                TagState& state = tags[tag];
+                state           = TagState();
+                state.guard_live = true;
+                state.fetching   = true;
+                state.diverged   = rng() % 100 < diverge_percent;
+                pending.push_back(tag);
+                slot.role        = ROLE_GUARD;
+                slot.gtag        = uint8_t(tag);
+                regions_opened++;
+                if (region.uops > largest_region)
+                    largest_region = region.uops;
+            }
+        }
+        if (slot.role != ROLE_NONE) {
+            tags[slot.gtag].live++;
+            entry.role = slot.role;
+            entry.gtag = slot.gtag;
+            entry.path = slot.path;
+        }
+        return true;
+    }
+
+    void close_region()
+    {
+        if (open.valid)
+            tags[open.tag].fetching = false;
+        open = OpenRegion();
+    }
+
+    // A tag is free when nothing of its last region is in flight. The gtag
+    // fault gives out the tag of an unresolved guard instead, again for each
+    // region until one of them is dispatched.
+    bool free_tag(unsigned& tag)
+    {
+        bool     reuse = inject == "gtag" && !injected && regions_opened > 20;
+        unsigned start = unsigned(rng() % GTAG_N);
+        for (unsigned pass = reuse ? 0 : 1; pass < 2; pass++) {
+            for (unsigned i = 0; i < GTAG_N; i++) {
+                unsigned  index = (start + i) % GTAG_N;
+                TagState& state = tags[index];
+                bool busy = state.live > 0 || state.fetching ||
+                            std::find(pending.begin(), pending.end(), index) != pending.end() ||
+                            (status.valid && status.tag == index);
+                if (pass == 0 && state.guard_live && !state.resolved) {
+                    tag = index;
+                    return true;
+                }
+                if (pass == 1 && !busy) {
+                    tag = index;
+                    return true;
+                }
+            }
+        }
+        return false;
     }
 
     // One broken rule, late enough for the pipeline to be full
@@ -514,6 +810,12 @@ private:
     std::string          inject;
     bool                 injected = false;
     uint64_t             renamed  = 0;
+    uint64_t             cycle    = 0;
+    OpenRegion           open;
+    Status               status;
+    TagState             tags[GTAG_N];
+    std::deque<unsigned> pending;
+    uint64_t             sent_uops     = 0;
 };
 
 } // namespace
@@ -534,10 +836,25 @@ int main(int argc, char** argv)
     std::vector<std::string> positional;
     std::string isa      = "default";
     uint64_t    ram_size = 0x80000000ull;
+    unsigned    region_percent  = 0;
+    unsigned    diverge_percent = 0;
+    unsigned    status_lag      = 0;
+    std::string rgn_mode        = "none";
+    bool        stepped         = false;
     for (int i = 3; i < argc; i++) {
         std::string arg = argv[i];
         if (arg.rfind("isa=", 0) == 0)
             isa = arg.substr(4);
+        else if (arg.rfind("rgn=", 0) == 0)
+            region_percent = unsigned(std::strtoul(arg.c_str() + 4, nullptr, 0));
+        else if (arg.rfind("div=", 0) == 0)
+            diverge_percent = unsigned(std::strtoul(arg.c_str() + 4, nullptr, 0));
+        else if (arg.rfind("lag=", 0) == 0)
+            status_lag = unsigned(std::strtoul(arg.c_str() + 4, nullptr, 0));
+        else if (arg.rfind("rgnmode=", 0) == 0)
+            rgn_mode = arg.substr(8);
+        else if (arg == "stepped")
+            stepped = true;
         else if (arg.rfind("ram=", 0) == 0)
             ram_size = std::strtoull(arg.c_str() + 4, nullptr, 0);
         else
@@ -589,8 +906,19 @@ int main(int argc, char** argv)
         config.long_load_size = 0x80000000ull;
     }
 
+    config.spike_stepped = stepped;
+    if (rgn_mode == "random")
+        config.rgn_backpressure = Backpressure::RANDOM;
+    else if (rgn_mode == "bursty")
+        config.rgn_backpressure = Backpressure::BURSTY;
+    else if (rgn_mode == "hold")
+        config.rgn_backpressure = Backpressure::HOLD;
+
     BackEnd  be(mem, config);
     FrontEnd fe(mem, seed * 7919 + 1, fault);
+    fe.region_percent  = region_percent;
+    fe.diverge_percent = diverge_percent;
+    fe.status_lag      = status_lag;
     be.reset(program.entry);
 
     size_t   matched = 0;
@@ -598,12 +926,14 @@ int main(int argc, char** argv)
     uint64_t limit   = 200 * (expected.size() + 1000);
 
     while (!be.done() && be.cycle() < limit && ok) {
+        bool rgn_ready = be.rgn_ready();
+        be.sample_region(fe.rgn_valid(), fe.rgn_gtag(), fe.rgn_diverged());
         bool transferred = be.sample_dispatch(fe.current());
         ResolutionOut res = be.resolution();
         RetireOut     ret = be.retirement();
         RedirectOut   red = be.redirect();
         be.tick();
-        fe.clock(transferred, res, ret, red);
+        fe.clock(transferred, rgn_ready, res, ret, red);
 
         while (be.commit_available() && ok) {
             std::string seen = be.pop_commit().str();
@@ -654,5 +984,12 @@ int main(int argc, char** argv)
                 " redirects, %" PRIu64 " traps, %" PRIu64 " interrupts\n",
                 ok ? "PASS" : "FAIL", matched, s.cycles, s.mispredicts, s.redirects, s.traps,
                 s.interrupts);
+    if (region_percent)
+        std::printf("regions: %" PRIu64 " guards, %" PRIu64 " diverged, %" PRIu64
+                    " false-path and %" PRIu64 " true-path body micro-ops retired, %" PRIu64
+                    " interrupts in a region, largest region %" PRIu64 ", %u micro-ops held"
+                    " behind a guard\n",
+                    s.guards, s.diverged, s.false_path_retired, s.true_body_retired,
+                    s.region_interrupts, fe.largest_region, s.largest_region_held);
     return ok ? 0 : 1;
 }

@@ -58,6 +58,10 @@ const Option OPTION_TABLE[] = {
     {"be_stall_mode",        "none"},
     {"be_stall_percent",     "30"},
     {"be_issue_jitter",      "0"},
+    {"be_rgn_mode",          "none"},
+    {"be_rgn_percent",       "30"},
+    {"be_rgn_hold",          "400"},
+    {"spike_stepped",        "0"},
     {"csr_rate",             "1"},
     {"spike_csr",            "1"},
     {"spike_mem",            "1"},
@@ -250,6 +254,14 @@ void print_summary()
                 static_cast<unsigned long long>(l2.errors), static_cast<unsigned long long>(l2.reordered),
                 static_cast<unsigned long long>(l2.interleaved), static_cast<unsigned long long>(ptw.walks),
                 static_cast<unsigned long long>(ptw.page_faults + ptw.access_faults));
+    const BackEndStats& be = h.backend->stats();
+    std::printf("REGIONS guards=%llu diverged=%llu false_path=%llu true_body=%llu interrupts=%llu "
+                "held=%u rgn_stall_cycles=%llu\n",
+                static_cast<unsigned long long>(be.guards), static_cast<unsigned long long>(be.diverged),
+                static_cast<unsigned long long>(be.false_path_retired),
+                static_cast<unsigned long long>(be.true_body_retired),
+                static_cast<unsigned long long>(be.region_interrupts), be.largest_region_held,
+                static_cast<unsigned long long>(be.rgn_stall_cycles));
 }
 
 uint64_t slice(const svBitVecVal* vector, unsigned low, unsigned width)
@@ -342,6 +354,20 @@ extern "C" int lv_dpi_start()
         be_config.backpressure = Backpressure::BURSTY;
     else
         return fail("unknown +be_stall_mode=" + stall + " (none, random or bursty)");
+    const std::string rgn_mode = option("be_rgn_mode");
+    if (rgn_mode == "none")
+        be_config.rgn_backpressure = Backpressure::NONE;
+    else if (rgn_mode == "random")
+        be_config.rgn_backpressure = Backpressure::RANDOM;
+    else if (rgn_mode == "bursty")
+        be_config.rgn_backpressure = Backpressure::BURSTY;
+    else if (rgn_mode == "hold")
+        be_config.rgn_backpressure = Backpressure::HOLD;
+    else
+        return fail("unknown +be_rgn_mode=" + rgn_mode + " (none, random, bursty or hold)");
+    be_config.rgn_stall_percent    = unsigned(option_number("be_rgn_percent"));
+    be_config.rgn_hold_cycles      = unsigned(option_number("be_rgn_hold"));
+    be_config.spike_stepped        = option_number("spike_stepped") != 0;
     be_config.stall_percent        = unsigned(option_number("be_stall_percent"));
     be_config.issue_jitter_percent = unsigned(option_number("be_issue_jitter"));
     be_config.seed                 = seed;
