@@ -87,6 +87,7 @@ module lv_port_chk (
 
 localparam int DISP_N     = 6;
 localparam int CKPT_N     = 16;
+localparam int GTAG_N     = 16;
 localparam int SEQ_W      = 32;
 localparam int GROUP_W    = 2100;
 
@@ -135,11 +136,27 @@ reg [CKPT_N-1:0] lv_ckpt_live;
 reg [SEQ_W-1:0]  lv_ckpt_seq [0:CKPT_N-1];
 reg [SEQ_W-1:0]  lv_seq_next;
 
-// Guards dispatched and still waiting for their region status
-reg [CKPT_N-1:0] lv_rgn_owed;
+// Guards dispatched and still waiting for their region status, by guard tag
+reg [GTAG_N-1:0] lv_rgn_owed;
+reg [3:0]        lv_rgn_ckpt [0:GTAG_N-1];
+reg [GTAG_N-1:0] lv_rgn_new;
+reg              lv_rgn_reused;
 
 // Control-register request accepted in the previous cycle
 reg         lv_csr_fired;
+
+// Guards dispatched in the cycle, and a tag given while its status is owed
+always @(*) begin
+    lv_rgn_new    = '0;
+    lv_rgn_reused = 1'b0;
+    if (lv_dis_fire)
+        for (int slot = 0; slot < DISP_N; slot++)
+            if (lv_dis_slot_valid[slot] && lv_dis_role[slot*2 +: 2] == ROLE_GUARD) begin
+                lv_rgn_reused = lv_rgn_reused | lv_rgn_owed[lv_dis_gtag[slot*4 +: 4]] |
+                                lv_rgn_new[lv_dis_gtag[slot*4 +: 4]];
+                lv_rgn_new[lv_dis_gtag[slot*4 +: 4]] = 1'b1;
+            end
+end
 
 // Oldest flushing resolution of the cycle
 wire        lv_flush_slot = ~(lv_res_valid[0] & (lv_res_mispredict[0] | lv_res_diverged[0]));
@@ -153,6 +170,8 @@ always @(posedge clk or negedge rst_n) begin
         lv_seq_next  <= '0;
         lv_rgn_owed  <= '0;
         lv_csr_fired <= 1'b0;
+        for (int tag = 0; tag < GTAG_N; tag++)
+            lv_rgn_ckpt[tag] <= '0;
         for (int id = 0; id < 8; id++)
             lv_axi_beats[id] <= '0;
         for (int index = 0; index < CKPT_N; index++)
@@ -201,17 +220,25 @@ always @(posedge clk or negedge rst_n) begin
             lv_seq_next  <= seq;
         end
 
-        // Region status owed to each dispatched guard
+        // Region status owed to each dispatched guard. A status takes effect
+        // before a flush of the same cycle, and a flushed guard is owed none.
         begin : regions
-            reg [CKPT_N-1:0] owed;
+            reg [GTAG_N-1:0] owed;
             owed = lv_rgn_owed;
             if (lv_rgn_valid && lv_rgn_ready)
                 owed[lv_rgn_gtag] = 1'b0;
+            if (lv_bred_valid)
+                owed = '0;
+            else if (lv_flush_res)
+                for (int tag = 0; tag < GTAG_N; tag++)
+                    if (lv_ckpt_seq[lv_rgn_ckpt[tag]] > lv_ckpt_seq[lv_flush_ckpt])
+                        owed[tag] = 1'b0;
+            owed = owed | lv_rgn_new;
+            lv_rgn_owed <= owed;
             if (lv_dis_fire)
                 for (int slot = 0; slot < DISP_N; slot++)
                     if (lv_dis_slot_valid[slot] && lv_dis_role[slot*2 +: 2] == ROLE_GUARD)
-                        owed[lv_dis_ckpt[slot*4 +: 4]] = 1'b1;
-            lv_rgn_owed <= owed;
+                        lv_rgn_ckpt[lv_dis_gtag[slot*4 +: 4]] <= lv_dis_ckpt[slot*4 +: 4];
         end
 
         lv_csr_fired <= lv_csr_req_valid & lv_csr_req_ready;
@@ -369,10 +396,14 @@ a_ret_contiguous: assert property (@(posedge clk) disable iff (!rst_n)
 // Region status
 // =============================================================================
 
-// The guard tag is the guard's checkpoint index
+// A status may meet its guard's dispatch transfer in the same cycle
 a_rgn_owed: assert property (@(posedge clk) disable iff (!rst_n)
-    lv_rgn_valid && lv_rgn_ready |-> lv_rgn_owed[lv_rgn_gtag])
+    lv_rgn_valid && lv_rgn_ready |-> lv_rgn_owed[lv_rgn_gtag] | lv_rgn_new[lv_rgn_gtag])
     else $error("region status for guard tag %0d, which has no dispatched guard waiting", lv_rgn_gtag);
+
+a_rgn_tag_free: assert property (@(posedge clk) disable iff (!rst_n)
+    !lv_rgn_reused)
+    else $error("guard tag given to a second guard while the first waits for its status");
 
 // =============================================================================
 // Control registers
