@@ -145,6 +145,19 @@ reg              lv_rgn_reused;
 // Control-register request accepted in the previous cycle
 reg         lv_csr_fired;
 
+// No status transfers in a flush cycle
+wire lv_rgn_fire = lv_rgn_valid & lv_rgn_ready & ~lv_flush;
+
+// Statuses arrive in the program order of their guards
+reg lv_rgn_in_order;
+always @(*) begin
+    lv_rgn_in_order = 1'b1;
+    for (int tag = 0; tag < GTAG_N; tag++)
+        if (lv_rgn_owed[tag] &&
+            lv_ckpt_seq[lv_rgn_ckpt[tag]] < lv_ckpt_seq[lv_rgn_ckpt[lv_rgn_gtag]])
+            lv_rgn_in_order = 1'b0;
+end
+
 // Guards dispatched in the cycle, and a tag given while its status is owed
 always @(*) begin
     lv_rgn_new    = '0;
@@ -220,12 +233,12 @@ always @(posedge clk or negedge rst_n) begin
             lv_seq_next  <= seq;
         end
 
-        // Region status owed to each dispatched guard. A status takes effect
-        // before a flush of the same cycle, and a flushed guard is owed none.
+        // Region status owed to each dispatched guard. A flushed guard is
+        // owed none.
         begin : regions
             reg [GTAG_N-1:0] owed;
             owed = lv_rgn_owed;
-            if (lv_rgn_valid && lv_rgn_ready)
+            if (lv_rgn_fire)
                 owed[lv_rgn_gtag] = 1'b0;
             if (lv_bred_valid)
                 owed = '0;
@@ -396,10 +409,13 @@ a_ret_contiguous: assert property (@(posedge clk) disable iff (!rst_n)
 // Region status
 // =============================================================================
 
-// A status may meet its guard's dispatch transfer in the same cycle
 a_rgn_owed: assert property (@(posedge clk) disable iff (!rst_n)
-    lv_rgn_valid && lv_rgn_ready |-> lv_rgn_owed[lv_rgn_gtag] | lv_rgn_new[lv_rgn_gtag])
+    lv_rgn_fire |-> lv_rgn_owed[lv_rgn_gtag])
     else $error("region status for guard tag %0d, which has no dispatched guard waiting", lv_rgn_gtag);
+
+a_rgn_order: assert property (@(posedge clk) disable iff (!rst_n)
+    lv_rgn_fire && lv_rgn_owed[lv_rgn_gtag] |-> lv_rgn_in_order)
+    else $error("region status for guard tag %0d before that of an older guard", lv_rgn_gtag);
 
 a_rgn_tag_free: assert property (@(posedge clk) disable iff (!rst_n)
     !lv_rgn_reused)

@@ -471,15 +471,13 @@ void BackEnd::Impl::region_drop(const Uop& uop)
         region.live--;
 }
 
-// A status can meet a guard that the model has already flushed, because the
-// flush reaches the block a cycle later, so it is dropped once.
 void BackEnd::Impl::take_region_status()
 {
     if (!rgn_taken)
         return;
     rgn_taken = false;
     Region& region = regions[rgn_tag % GTAG_N];
-    if (!region.guard || region.status) {
+    if (!region.guard || region.guard_flushed || region.status) {
         error("region status for guard tag " + std::to_string(rgn_tag) +
               " with no guard waiting for it");
         return;
@@ -1034,9 +1032,13 @@ const RedirectOut&   BackEnd::redirect() const   { return impl->redirect_out; }
 
 bool BackEnd::sample_dispatch(const DispatchGroup& group) { return impl->sample_dispatch(group); }
 
+// No status transfers in a cycle with a flush on the back end's ports
 void BackEnd::sample_region(bool valid, unsigned gtag, bool diverged)
 {
-    impl->rgn_taken    = valid && impl->rgn_ready_out;
+    bool flush_now = impl->redirect_out.valid;
+    for (const ResolutionSlot& res : impl->resolution_out.slot)
+        flush_now |= res.valid && (res.mispredict || res.diverged);
+    impl->rgn_taken    = valid && impl->rgn_ready_out && !flush_now;
     impl->rgn_tag      = gtag;
     impl->rgn_diverged = diverged;
 }

@@ -169,7 +169,10 @@ public:
     void clock(bool transferred, bool rgn_ready, const ResolutionOut& res, const RetireOut& ret,
                const RedirectOut& red)
     {
-        bool status_taken = rgn_valid() && rgn_ready;
+        bool flush = red.valid;
+        for (const ResolutionSlot& slot : res.slot)
+            flush |= slot.valid && (slot.mispredict || slot.diverged);
+        bool status_taken = rgn_valid() && rgn_ready && !flush;
         cycle++;
         if (status_taken) {
             tags[status.tag].status_sent = true;

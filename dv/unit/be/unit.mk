@@ -1,0 +1,52 @@
+# =============================================================================
+# unit.mk : back-end model self-test runs
+# =============================================================================
+
+UNIT_TIMEOUT    ?= 300
+BE_SELFTEST     := $(BUILD)/unit/be/be_selftest
+BE_SELFTEST_SRC := $(ROOT)/dv/harness/be_selftest.cpp $(ROOT)/dv/harness/be_model.cpp \
+                   $(ROOT)/dv/harness/be_exec.cpp $(ROOT)/dv/harness/be_decode.cpp \
+                   $(ROOT)/dv/harness/be_fp.cpp $(ROOT)/dv/harness/mem.cpp
+
+# Test              program        log                 arguments
+BE_UNIT_ARGS_unit_be_base     := isa_ldst      spike.log       3 random
+BE_UNIT_ARGS_unit_be_hammock  := kern_hammock  spike.log       5 random rgn=100 div=20
+BE_UNIT_ARGS_unit_be_hold     := kern_hammock  spike.log       6 bursty rgn=60 div=10 lag=48 rgnmode=hold
+BE_UNIT_ARGS_unit_be_rgnrand  := intr_region   spike.log       7 random rgn=100 div=20 rgnmode=random
+BE_UNIT_ARGS_unit_be_step     := intr_step     step.spike.log  8 random rgn=100 div=10 rgnmode=bursty stepped
+BE_UNIT_ARGS_unit_be_gtag     := kern_hammock  spike.log       2 random gtag rgn=100 lag=48
+BE_UNIT_ARGS_unit_be_status   := kern_hammock  spike.log       2 random status rgn=50
+BE_UNIT_ARGS_unit_be_src      := kern_hammock  spike.log       2 random src rgn=50
+BE_UNIT_ARGS_unit_be_old      := kern_hammock  spike.log       2 random old rgn=50
+BE_UNIT_ARGS_unit_be_ckpt     := kern_hammock  spike.log       2 random ckpt rgn=50
+
+BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step \
+                 unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt
+
+be_unit_prog = $(word 1,$(BE_UNIT_ARGS_$(1)))
+be_unit_log  = $(word 2,$(BE_UNIT_ARGS_$(1)))
+be_unit_args = $(wordlist 3,$(words $(BE_UNIT_ARGS_$(1))),$(BE_UNIT_ARGS_$(1)))
+
+UNIT_TESTS += $(BE_UNIT_TESTS)
+
+.PHONY: unit-be
+
+unit-be: $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BE_UNIT_TESTS)))
+
+$(BE_SELFTEST): $(BE_SELFTEST_SRC) $(HARNESS_H)
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -frounding-math -I$(ROOT)/dv/harness -o $@ $(BE_SELFTEST_SRC)
+
+# The verdict is the last line the self-test prints
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BE_UNIT_TESTS))): $(TEST_OUT)/%/result: \
+        $(BE_SELFTEST) $(PROGS_DIR)/$$(call be_unit_prog,$$*).elf \
+        $(PROGS_DIR)/$$(call be_unit_prog,$$*).$$(call be_unit_log,$$*)
+	@mkdir -p $(@D)
+	@timeout $(UNIT_TIMEOUT) $(BE_SELFTEST) $(PROGS_PATH)/$(call be_unit_prog,$*).elf \
+	    $(PROGS_PATH)/$(call be_unit_prog,$*).$(call be_unit_log,$*) $(call be_unit_args,$*) \
+	    > $(@D)/sim.log 2>&1; \
+	status=$$?; verdict=$$(grep -E '^(PASS|FAIL): ' $(@D)/sim.log | tail -n 1); \
+	case "$$status:$$verdict" in \
+	    0:PASS*) echo "PASS $*" ;; \
+	    *) echo "FAIL $*: exit status $$status, $$(echo "$$verdict" | cut -c 7-160)" ;; \
+	esac > $@; cat $@; grep -q '^PASS' $@
