@@ -117,21 +117,3 @@ $(PROGS_DIR)/%.spike.log: $(PROGS_DIR)/%.elf
 	fi
 	@mv $@.tmp $@
 	@echo "PASS $* under spike"
-
-# Spike stepped one instruction at a time in its interactive mode samples
-# interrupts before every instruction, for tests run with +spike_stepped=1
-$(PROGS_DIR)/spike_step.cmd:
-	@mkdir -p $(dir $@)
-	@printf 'rs\n' > $@
-
-$(PROGS_DIR)/%.step.spike.log: $(PROGS_DIR)/%.elf $(PROGS_DIR)/spike_step.cmd
-	@test -x $(SPIKE) || { echo "spike not found at $(SPIKE)"; exit 1; }
-	@LD_LIBRARY_PATH=$(SPIKE_DIR)/lib timeout $(SPIKE_LIMIT) \
-	    $(SPIKE) -d --debug-cmd=$(PROGS_DIR)/spike_step.cmd $(SPIKE_ARGS) $< 2> $@.tmp > /dev/null; \
-	status=$$?; \
-	if [ $$status -ne 0 ]; then \
-	    echo "FAIL $* under stepped spike, exit status $$status"; \
-	    rm -f $@.tmp; exit 1; \
-	fi
-	@mv $@.tmp $@
-	@echo "PASS $* under stepped spike"

@@ -78,23 +78,13 @@ TEST_PROG_kern_taken_main := kern_taken
 TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
 MEASURE_TESTS             := kern_taken_main
 
-# Interrupts at the instruction after the one that raises them, against a
-# stepped Spike log
-STEP_TESTS                    := intr_step_stepped intr_region_stepped
-TEST_PROG_intr_step_stepped   := intr_step
-TEST_LOG_intr_step_stepped    := intr_step.step.spike.log
-TEST_ARGS_intr_step_stepped   := +spike_stepped=1 +be_rgn_mode=hold
-TEST_PROG_intr_region_stepped := intr_region
-TEST_LOG_intr_region_stepped  := intr_region.step.spike.log
-TEST_ARGS_intr_region_stepped := +spike_stepped=1 +be_rgn_mode=bursty +be_stall_mode=random
-
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
-             $(RINIT_TESTS) $(STEP_TESTS)
+             $(RINIT_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
 test_seed = $(or $(TEST_SEED_$(1)),1)
 test_elf  = $(PROGS_PATH)/$(call test_prog,$(1)).elf
-test_log  = $(PROGS_PATH)/$(or $(TEST_LOG_$(1)),$(call test_prog,$(1)).spike.log)
+test_log  = $(PROGS_PATH)/$(call test_prog,$(1)).spike.log
 
 # One run: name, ELF file, Spike log, seed, plusargs, extra simulator options
 define run_test
@@ -110,8 +100,7 @@ endef
 .SECONDEXPANSION:
 
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(TOP_TESTS))): $(TEST_OUT)/%/result: \
-    $(PROGS_DIR)/$$(call test_prog,$$*).elf \
-    $(PROGS_DIR)/$$(or $$(TEST_LOG_$$*),$$(call test_prog,$$*).spike.log) \
+    $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
     $(HARNESS_LIB).so $(TB_SV)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
 

@@ -183,12 +183,12 @@ always @(posedge clk or negedge rst_n) begin
         lv_seq_next  <= '0;
         lv_rgn_owed  <= '0;
         lv_csr_fired <= 1'b0;
-        for (int tag = 0; tag < GTAG_N; tag++)
-            lv_rgn_ckpt[tag] <= '0;
         for (int id = 0; id < 8; id++)
             lv_axi_beats[id] <= '0;
         for (int index = 0; index < CKPT_N; index++)
             lv_ckpt_seq[index] <= '0;
+        for (int tag = 0; tag < GTAG_N; tag++)
+            lv_rgn_ckpt[tag] <= '0;
     end else begin
         // Bursts
         if (lv_r_fire) begin

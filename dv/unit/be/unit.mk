@@ -1,5 +1,5 @@
 # =============================================================================
-# unit.mk : back-end model self-test runs
+# unit.mk : back-end self-test and stepped-interrupt runs
 # =============================================================================
 
 UNIT_TIMEOUT    ?= 300
@@ -50,3 +50,42 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BE_UNIT_TESTS))): $(TEST_OUT)/%/r
 	    0:PASS*) echo "PASS $*" ;; \
 	    *) echo "FAIL $*: exit status $$status, $$(echo "$$verdict" | cut -c 7-160)" ;; \
 	esac > $@; cat $@; grep -q '^PASS' $@
+
+# =============================================================================
+# Interrupts at any instruction
+# =============================================================================
+
+# Spike stepped one instruction at a time in its interactive mode samples
+# interrupts before every instruction
+$(PROGS_DIR)/spike_step.cmd:
+	@mkdir -p $(dir $@)
+	@printf 'rs\n' > $@
+
+$(PROGS_DIR)/%.step.spike.log: $(PROGS_DIR)/%.elf $(PROGS_DIR)/spike_step.cmd
+	@test -x $(SPIKE) || { echo "spike not found at $(SPIKE)"; exit 1; }
+	@LD_LIBRARY_PATH=$(SPIKE_DIR)/lib timeout $(SPIKE_LIMIT) \
+	    $(SPIKE) -d --debug-cmd=$(PROGS_DIR)/spike_step.cmd $(SPIKE_ARGS) $< 2> $@.tmp > /dev/null; \
+	status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	    echo "FAIL $* under stepped spike, exit status $$status"; \
+	    rm -f $@.tmp; exit 1; \
+	fi
+	@mv $@.tmp $@
+	@echo "PASS $* under stepped spike"
+
+# Test                   program       seed  plusargs
+STEP_ARGS_intr_step_stepped   := intr_step    1  +be_rgn_mode=hold
+STEP_ARGS_intr_region_stepped := intr_region  1  +be_rgn_mode=bursty +be_stall_mode=random
+
+STEP_TESTS := intr_step_stepped intr_region_stepped
+
+step_prog = $(word 1,$(STEP_ARGS_$(1)))
+step_seed = $(word 2,$(STEP_ARGS_$(1)))
+step_args = +spike_stepped=1 $(wordlist 3,$(words $(STEP_ARGS_$(1))),$(STEP_ARGS_$(1)))
+
+UNIT_TESTS += $(STEP_TESTS)
+
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(STEP_TESTS))): $(TEST_OUT)/%/result: \
+        $(PROGS_DIR)/$$(call step_prog,$$*).elf $(PROGS_DIR)/$$(call step_prog,$$*).step.spike.log \
+        $(HARNESS_LIB).so $(TB_SV)
+	$(call run_test,$*,$(PROGS_PATH)/$(call step_prog,$*).elf,$(PROGS_PATH)/$(call step_prog,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*),)
