@@ -28,8 +28,7 @@ Page-table walker   Sv39 and Sv48 walks from the root in req_satp. Returns the l
                     with D, A or U set, a pointer at level 0 or a non-canonical address.
                     Access fault for a PTE outside RAM
 Back end            Executes the dispatched micro-ops and drives resolutions, retirements and
-                    redirects, accepts region statuses, and stops the run at the store to
-                    ``tohost``
+                    redirects, and stops the run at the store to ``tohost``
 CSR requester       Random requests on the control-register port, each checked for its
                     response in the next cycle
 ==================  ======================================================================
@@ -51,71 +50,6 @@ position. A run that retires past the end of the log, or stops before that store
 
 A run also fails when nothing retires for ``hang_cycles`` cycles or when it reaches
 ``max_cycles``.
-
-Predicated regions in the back end
-==================================
-
-The back-end model keeps one record for each guard tag, from the dispatch of its guard until
-the tag is given to the next guard. It applies the rules below to every micro-op and fails the
-run when one of them is broken.
-
-=====================================  ==========================================================
-Event                                  Model rule
-=====================================  ==========================================================
-Guard dispatched                       The tag must hold no micro-op of an earlier region that
-                                       is still in the window. The guard must be a conditional
-                                       branch with a checkpoint
-Body or jumper dispatched              The tag must belong to a guard that has been dispatched
-                                       and not flushed
-Region status accepted                 Must name a tag whose guard waits for its status. A
-                                       status for a guard that the model has already flushed is
-                                       dropped once
-Guard issued                           Only after its status. Resolves with its real direction
-                                       and next PC, mispredict low, and diverged as the status
-                                       said. A diverged guard flushes every younger micro-op
-Body or jumper issued                  Only from the cycle after the guard's resolution on the
-                                       port. Checked again at every issue
-True path                              Executes as an ordinary micro-op. A jumper mispredicts
-                                       only on its direction, never on its substituted target
-False path                             Copies the old mapping into the new one, reads no other
-                                       source, never accesses memory or forwards store data,
-                                       never traps, and resolves a checkpoint as fetched
-                                       without a flush
-False path at the head                 Retires with ``lv_ret_false_path`` high and no Spike
-                                       record, is no trap or interrupt boundary and does not
-                                       count as an instruction
-=====================================  ==========================================================
-
-``lv_rgn_ready`` is drawn apart from ``lv_dis_ready``. The mode ``hold`` keeps it low for
-``be_rgn_hold`` cycles and then high for one to eight cycles. A ``REGIONS`` line at the end of
-the run gives the guards, diverged guards, false-path and true-path body micro-ops retired,
-interrupts taken at a region micro-op, the most micro-ops held behind a guard that waited for
-its status, and the cycles with ``lv_rgn_ready`` low.
-
-The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front end of its
-own that predicates forward hammocks (a guard fetched not taken, an optional JAL jumper and an
-else-path), sends statuses with a set share diverged and an optional lag, and checks the
-resolution and retirement fields of every region micro-op. With a fault name it breaks one rule
-once (``gtag`` gives a live tag, ``status`` sends a status twice) and passes only when the
-model reports it. It is built by hand (all ``be_*.cpp`` files and ``mem.cpp``) and is not part
-of ``make test``.
-
-Interrupts at any instruction
-=============================
-
-Spike run in batches samples interrupts only at a batch start and around CSR instructions. Run
-in its interactive mode (``-d``) with the single command ``rs`` from a command file, it steps
-one instruction per call and samples interrupts before every instruction, so an interrupt
-raised by a store to ``msip`` is taken before the next instruction. Timer and HTIF still
-advance every 5,000 steps, and a trap or an interrupt counts as one step without a record.
-With ``+spike_stepped=1`` the model samples interrupts before every true-path instruction and
-counts steps the same way. ``make`` builds the log of such a test as
-``<program>.step.spike.log``.
-
-A false-path micro-op never forms a boundary, so an interrupt raised inside a region is taken
-before the next true-path micro-op, and the saved PC is the one Spike saves. The test
-``intr_step_stepped`` raises ``msip`` in one arm of a hammock, which places the interrupt
-inside the region. ``intr_region_stepped`` runs ``intr_region`` the same way.
 
 Measurements
 ============
@@ -141,6 +75,76 @@ have, by default at the ``tohost`` store. When a limit is set on either window f
 end that stalls dispatch inside the window fails the run, because both figures assume it never
 does. Micro-ops that a flush later removes are counted, which matters only for loops that
 mispredict.
+
+Predicated regions in the back end
+==================================
+
+The back-end model keeps one record for each guard tag, from the dispatch of its guard until
+the tag is given to the next guard. It applies the rules below to every micro-op and fails the
+run when one of them is broken.
+
+=====================================  ==========================================================
+Event                                  Model rule
+=====================================  ==========================================================
+Guard dispatched                       The tag must hold no micro-op of an earlier region that
+                                       is still in the window. The guard must be a conditional
+                                       branch with a checkpoint
+Body or jumper dispatched              The tag must belong to a guard that has been dispatched
+                                       and not flushed
+Region status accepted                 Must name a tag whose guard waits for its status. No
+                                       status transfers in a cycle with a back-end redirect or a
+                                       flushing resolution on the ports
+Guard issued                           Only after its status. Resolves with its real direction
+                                       and next PC, mispredict low, and diverged as the status
+                                       said. A diverged guard flushes every younger micro-op
+Body or jumper issued                  Only from the cycle after the guard's resolution on the
+                                       port. Checked again at every issue
+True path                              Executes as an ordinary micro-op. A jumper mispredicts
+                                       only on its direction, never on its substituted target
+False path                             Copies the old mapping into the new one, reads no other
+                                       source, never accesses memory or forwards store data,
+                                       never traps, and resolves a checkpoint as fetched
+                                       without a flush
+False path at the head                 Retires with ``lv_ret_false_path`` high and no Spike
+                                       record, is no trap or interrupt boundary and does not
+                                       count as an instruction
+=====================================  ==========================================================
+
+At the ports, ``lv_port_chk`` checks that every status transfer names a guard that waits for
+its status, that statuses arrive in the program order of their guards, and that no guard is
+given a tag whose status is still owed. A flush clears what the flushed guards were owed.
+
+``lv_rgn_ready`` is drawn apart from ``lv_dis_ready``. The mode ``hold`` keeps it low for
+``be_rgn_hold`` cycles and then high for one to eight cycles. A ``REGIONS`` line at the end of
+the run gives the guards, diverged guards, false-path and true-path body micro-ops retired,
+interrupts taken at a region micro-op, the most micro-ops held behind a guard that waited for
+its status, and the cycles with ``lv_rgn_ready`` low.
+
+The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front end of its
+own that predicates forward hammocks (a guard fetched not taken, an optional JAL jumper and an
+else-path), sends statuses with a set share diverged and an optional lag, and checks the
+resolution and retirement fields of every region micro-op. With a fault name it breaks one rule
+once (``gtag`` gives a live tag, ``status`` sends a status twice) and passes only when the
+model reports it. ``make test`` runs it as the tests ``unit_be_*`` (``dv/unit/be/unit.mk``) on
+the Spike logs of the programs named there.
+
+Interrupts at any instruction
+=============================
+
+Spike run in batches samples interrupts only at a batch start and around CSR instructions. Run
+in its interactive mode (``-d``) with the single command ``rs`` from a command file, it steps
+one instruction per call and samples interrupts before every instruction, so an interrupt
+raised by a store to ``msip`` is taken before the next instruction. Timer and HTIF still
+advance every 5,000 steps, and a trap or an interrupt counts as one step without a record.
+With ``+spike_stepped=1`` the model samples interrupts before every true-path instruction and
+counts steps the same way. ``make`` builds the log of such a test as
+``<program>.step.spike.log``.
+
+A false-path micro-op never forms a boundary, so an interrupt raised inside a region is taken
+before the next true-path micro-op, and the saved PC is the one Spike saves. The test
+``intr_step_stepped`` raises ``msip`` in one arm of a hammock, which places the interrupt
+inside the region when the hammock is predicated. ``intr_region_stepped`` runs ``intr_region``
+the same way.
 
 Cover points
 ============
