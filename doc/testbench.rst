@@ -128,6 +128,20 @@ once (``gtag`` gives a live tag, ``status`` sends a status twice) and passes onl
 model reports it. ``make test`` runs it as the tests ``unit_be_*`` (``dv/unit/be/unit.mk``) on
 the Spike logs of the programs named there.
 
+Register conservation at the ports
+==================================
+
+The back-end model keeps both free lists as the rename chapter defines them: circular lists
+reset to registers 32 and up in increasing order, popped from the head in slot order by every
+dispatched destination, pushed at the tail with ``lv_ret_dst_old`` in slot order by every
+retirement, with the head saved after each checkpointed micro-op. A flushing resolution
+(misprediction or divergence) restores the head saved at its checkpoint, and a back-end
+redirect sets the head to the committed head, one list length behind the tail. Every dispatched
+``lv_dis_dst_preg`` must equal the register at the head of its class list, so a register that
+is lost, duplicated or restored wrongly fails the run at the first destination that uses it.
+False-path micro-ops free their old mapping like any other. The bound checker ``lv_ren_chk``
+checks the same ownership inside rename every cycle.
+
 Interrupts at any instruction
 =============================
 

@@ -183,6 +183,13 @@ struct Uop {
     bool false_path = false;
 };
 
+// Circular free list of the rename chapter, pointers counted without wrap
+struct FreeList {
+    std::vector<uint8_t> entry;
+    uint64_t             head = 0;
+    uint64_t             tail = 0;
+};
+
 // One guard tag, from its guard's dispatch until the tag is given again
 struct Region {
     bool     guard          = false;
@@ -239,6 +246,10 @@ struct BackEnd::Impl {
     // Checkpoints held by unresolved micro-ops
     bool     ckpt_busy[CKPT_N] = {};
 
+    // Free lists as rename must keep them, and their heads at each checkpoint
+    FreeList free_list[2];
+    uint64_t ckpt_head[CKPT_N][2] = {};
+
     // Window
     std::deque<Uop> rob;
     uint64_t        next_seq = 0;
@@ -293,6 +304,9 @@ struct BackEnd::Impl {
     bool htif_poll();
     bool interrupt_pending(uint64_t& cause) const;
     void update_ready();
+    void free_list_reset();
+    void free_list_pop(const Uop& uop, unsigned cls, unsigned preg);
+    void free_list_push(const Uop& uop, unsigned cls, unsigned preg);
     bool draw_ready(Backpressure mode, unsigned percent, unsigned length, unsigned hold,
                     std::mt19937_64& source, unsigned& left, bool& stall);
     void take_region_status();

@@ -66,6 +66,7 @@ void BackEnd::Impl::reset(uint64_t entry)
     }
     for (bool& busy : ckpt_busy)
         busy = false;
+    free_list_reset();
 
     // State left by the reference simulator's boot ROM
     csr           = Csrs();
@@ -296,6 +297,7 @@ void BackEnd::Impl::check_slot(const DispatchSlot& slot, Uop& uop, bool& group_c
             error_at(uop, "dst_old", spec_rat[cls][slot.dst_lreg], slot.dst_old);
         if (in_use[cls][slot.dst_preg])
             error_at(uop, "dst_preg is free", 0, slot.dst_preg);
+        free_list_pop(uop, cls, slot.dst_preg);
         in_use[cls][slot.dst_preg]      = true;
         ready_at[cls][slot.dst_preg]    = UINT64_MAX;
         spec_rat[cls][slot.dst_lreg]    = slot.dst_preg;
@@ -306,10 +308,13 @@ void BackEnd::Impl::check_slot(const DispatchSlot& slot, Uop& uop, bool& group_c
         if (group_ckpt)
             error_at(uop, "checkpoints in one group", 1, 2);
         group_ckpt = true;
-        if (slot.ckpt >= CKPT_N || ckpt_busy[slot.ckpt])
+        if (slot.ckpt >= CKPT_N || ckpt_busy[slot.ckpt]) {
             error_at(uop, "ckpt not held by an unresolved micro-op", 0, slot.ckpt);
-        else
-            ckpt_busy[slot.ckpt] = true;
+        } else {
+            ckpt_busy[slot.ckpt]    = true;
+            ckpt_head[slot.ckpt][0] = free_list[0].head;
+            ckpt_head[slot.ckpt][1] = free_list[1].head;
+        }
     }
     region_dispatch(slot, uop);
 
@@ -569,6 +574,8 @@ void BackEnd::Impl::resolve()
                 stat.diverged++;
                 uop.flushed_younger = true;
                 flush_after(i);
+                for (unsigned cls = 0; cls < 2; cls++)
+                    free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
                 expect_valid = true;
                 expect_pc    = next_pc;
                 break;
@@ -580,6 +587,8 @@ void BackEnd::Impl::resolve()
             stat.mispredicts++;
             uop.flushed_younger = true;
             flush_after(i);
+            for (unsigned cls = 0; cls < 2; cls++)
+                free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
             expect_valid = true;
             expect_pc    = next_pc;
             break;
@@ -619,6 +628,55 @@ void BackEnd::Impl::flush_all()
     for (bool& busy : ckpt_busy)
         busy = false;
     rebuild_rat();
+
+    // Rename restarts from its committed heads
+    for (FreeList& list : free_list)
+        list.head = list.tail - list.entry.size();
+}
+
+// =============================================================================
+// Free lists
+// =============================================================================
+
+// Registers 32 and up in increasing order, every one free
+void BackEnd::Impl::free_list_reset()
+{
+    for (unsigned cls = 0; cls < 2; cls++) {
+        FreeList& list = free_list[cls];
+        unsigned  size = (cls ? PREG_FP_N : PREG_INT_N) - 32;
+        list.entry.resize(size);
+        for (unsigned i = 0; i < size; i++)
+            list.entry[i] = uint8_t(32 + i);
+        list.head = 0;
+        list.tail = size;
+    }
+}
+
+// A new destination is the register at the head of its class list
+void BackEnd::Impl::free_list_pop(const Uop& uop, unsigned cls, unsigned preg)
+{
+    FreeList& list = free_list[cls];
+    if (list.head == list.tail) {
+        error_at(uop, cls ? "dst_preg from an empty FP free list" :
+                            "dst_preg from an empty integer free list", 0, preg);
+        return;
+    }
+    unsigned expected = list.entry[list.head % list.entry.size()];
+    if (preg != expected)
+        error_at(uop, cls ? "dst_preg (head of the FP free list)" :
+                            "dst_preg (head of the integer free list)", expected, preg);
+    list.head++;
+}
+
+void BackEnd::Impl::free_list_push(const Uop& uop, unsigned cls, unsigned preg)
+{
+    FreeList& list = free_list[cls];
+    if (list.tail - list.head >= list.entry.size()) {
+        error_at(uop, "free list holds no more than its entries (dst_old)", 0, preg);
+        return;
+    }
+    list.entry[list.tail % list.entry.size()] = uint8_t(preg);
+    list.tail++;
 }
 
 void BackEnd::Impl::rebuild_rat()
@@ -802,6 +860,7 @@ void BackEnd::Impl::retire_one(Uop& uop, unsigned slot)
                      commit_rat[cls][uop.in.dst_lreg], uop.in.dst_old);
         commit_rat[cls][uop.in.dst_lreg] = uop.in.dst_preg;
         in_use[cls][uop.in.dst_old]      = false;
+        free_list_push(uop, cls, uop.in.dst_old);
     }
 
     last_retire_cycle = now;

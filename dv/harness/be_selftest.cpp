@@ -12,7 +12,7 @@
 // The Spike log is taken as run with --isa=rv64gc --pmpregions=0, or with
 // Spike's default ISA and PMP when isa=full is given. With FAULT the front
 // end breaks one rule once (src, dst, old, op, pc, ckpt, fetch, gtag,
-// status) and the test passes only if the model reports that rule.
+// status, lose) and the test passes only if the model reports that rule.
 //
 // With rgn the front end predicates that share of the forward hammocks it
 // finds: a guard fetched not taken, its then-path, an optional JAL jumper
@@ -225,7 +225,10 @@ public:
                 fail("checkpointed micro-op retired before the cycle after its resolution");
             if (slot.dst_valid) {
                 commit_rat[slot.dst_class][slot.dst_lreg] = slot.dst_preg;
-                free_list[slot.dst_class].push_back(slot.dst_old);
+                if (inject == "lose" && !injected && retired_dsts++ > 3000)
+                    injected = true;
+                else
+                    free_list[slot.dst_class].push_back(slot.dst_old);
             }
             if (oldest.role != ROLE_NONE)
                 tags[oldest.gtag].live--;
@@ -819,6 +822,7 @@ private:
     TagState             tags[GTAG_N];
     std::deque<unsigned> pending;
     uint64_t             sent_uops     = 0;
+    uint64_t             retired_dsts  = 0;
 };
 
 } // namespace
