@@ -86,6 +86,7 @@ module lv_hist_chk #(
     bit          ckpt_valid;
     logic [3:0]  ckpt;
     int unsigned reach;
+    bit          guard;
   } lv_br_t;
 
   // ===========================================================================
@@ -203,6 +204,8 @@ module lv_hist_chk #(
   int                     lv_res_ckpt_q;
   logic        [     1:0] lv_res_pend_kind_q;
   logic        [     1:0] lv_res_kind_q;
+  bit                     lv_res_pend_guard_q;
+  bit                     lv_res_guard_q;
 
   // Counts for the end-of-run line
   int unsigned            lv_bred_checks_q;
@@ -210,6 +213,7 @@ module lv_hist_chk #(
   int unsigned            lv_res_full_checks_q;
   int unsigned            lv_res_deepest_q;
   int unsigned            lv_res_kind_checks_q [4];
+  int unsigned            lv_res_guard_checks_q;
 
   logic        [     1:0] lv_res_flush;
   logic                   lv_any_flush;
@@ -239,11 +243,14 @@ module lv_hist_chk #(
       lv_bred_fold_due_q   <= 1'b0;
       lv_res_pend_q        <= 1'b0;
       lv_res_due_q         <= 1'b0;
+      lv_res_pend_guard_q  <= 1'b0;
+      lv_res_guard_q       <= 1'b0;
       lv_bred_checks_q     <= 0;
       lv_res_checks_q      <= 0;
       lv_res_full_checks_q <= 0;
       lv_res_deepest_q     <= 0;
       lv_res_kind_checks_q <= '{default: 0};
+      lv_res_guard_checks_q <= 0;
     end else begin
       lv_hist_t           hist;
       logic        [15:0] path;
@@ -280,8 +287,9 @@ module lv_hist_chk #(
               void'(lv_br_q.pop_front());
             end
           end
-          if (!lv_ret_false_path[slot]) begin
-            if (cfi == LV_CFI_BR && lv_ret_role[slot*2+:2] != LV_ROLE_GUARD &&
+          // A false-path micro-op and a guard change neither committed copy
+          if (!lv_ret_false_path[slot] && lv_ret_role[slot*2+:2] != LV_ROLE_GUARD) begin
+            if (cfi == LV_CFI_BR &&
                 (lv_ret_br_slot[slot*2+:2] != 2'd3 || lv_ret_taken[slot])) begin
               hist = {hist[HIST_N-2:0], lv_ret_taken[slot]};
             end
@@ -303,12 +311,14 @@ module lv_hist_chk #(
       lv_res_window_q    <= lv_res_pend_window_q;
       lv_res_ckpt_q      <= lv_res_pend_ckpt_q;
       lv_res_kind_q      <= lv_res_pend_kind_q;
+      lv_res_guard_q     <= lv_res_pend_guard_q;
       lv_res_pend_q      <= 1'b0;
       lv_bred_due_q      <= 1'b0;
       lv_bred_fold_due_q <= lv_bred_due_q && !lv_bred_valid;
       if (lv_res_due_q) lv_res_checks_q <= lv_res_checks_q + 1;
       if (lv_res_due_q)
         lv_res_kind_checks_q[lv_res_kind_q] <= lv_res_kind_checks_q[lv_res_kind_q] + 1;
+      if (lv_res_due_q && lv_res_guard_q) lv_res_guard_checks_q <= lv_res_guard_checks_q + 1;
       if (lv_res_due_q && lv_res_window_q == HIST_N)
         lv_res_full_checks_q <= lv_res_full_checks_q + 1;
       if (lv_bred_due_q) lv_bred_checks_q <= lv_bred_checks_q + 1;
@@ -380,6 +390,7 @@ module lv_hist_chk #(
           lv_res_pend_window_q <= window;
           lv_res_pend_ckpt_q   <= int'(lv_res_ckpt[winner*4+:4]);
           lv_res_pend_kind_q   <= entry.cond ? entry.slot : 2'd2;
+          lv_res_pend_guard_q  <= entry.guard;
         end
       end else if (lv_xfer) begin
         // Dispatch transfer in program order
@@ -397,6 +408,7 @@ module lv_hist_chk #(
             entry.ckpt_valid = lv_dis_ckpt_valid[slot];
             entry.ckpt       = lv_dis_ckpt[slot*4+:4];
             entry.reach      = 0;
+            entry.guard      = lv_dis_role[slot*2+:2] == LV_ROLE_GUARD;
             lv_br_q.push_back(entry);
           end
         end
@@ -511,6 +523,7 @@ module lv_hist_chk #(
     $display("lv_hist_chk: repairs of slot 0 %0d, slot 1 %0d, slotless %0d, jumps %0d",
              lv_res_kind_checks_q[0], lv_res_kind_checks_q[1], lv_res_kind_checks_q[3],
              lv_res_kind_checks_q[2]);
+    $display("lv_hist_chk: repairs at diverged guards %0d", lv_res_guard_checks_q);
   end
 
 endmodule
