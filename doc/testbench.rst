@@ -142,6 +142,11 @@ is lost, duplicated or restored wrongly fails the run at the first destination t
 False-path micro-ops free their old mapping like any other. The bound checker ``lv_ren_chk``
 checks the same ownership inside rename every cycle.
 
+The history checker ``lv_hist_chk`` leaves guards out of the global history at dispatch and at
+every repair, and leaves guards and false-path micro-ops out of both committed copies. It checks
+the repair of every flushing resolution, diverged guards included, and counts the repairs at
+diverged guards in its closing lines.
+
 Interrupts at any instruction
 =============================
 

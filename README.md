@@ -133,7 +133,7 @@ in CI.
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`), and the other tests take them where Spike run in batches takes them |
-| Predication checks not yet extended | The register-conservation and history-repair checkers do not yet cover false-path moves, divergence or the dropping of guards from the history. The guard-tag ownership rule is checked in the back-end model only |
+| Predication checks without regions | The back-end region rules, the free-list model at the ports and the region rules of the port and history checkers have run only on the self-test's own regions (`unit_be_*`), because the shipped build opens none. The specification does not say whether a forced-taken guard updates the speculative path history, and the history checker assumes it does |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
