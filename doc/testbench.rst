@@ -90,7 +90,20 @@ Guard dispatched                       The tag must hold no micro-op of an earli
                                        is still in the window. The guard must be a conditional
                                        branch with a checkpoint
 Body or jumper dispatched              The tag must belong to a guard that has been dispatched
-                                       and not flushed
+                                       and not flushed, and the micro-op must continue the run
+                                       that follows its guard. The path holds the first body
+                                       micro-op's value up to the first jumper and the other
+                                       value after it. A region holds at most
+                                       ``LV_RGN_UOP_MAX`` micro-ops and eight body micro-ops
+                                       with a checkpoint
+Closed status and region end           The guard was predicted in the direction of the first
+                                       path (taken only to its own target), there is at most
+                                       one jumper, it is a JAL or conditional branch predicted
+                                       taken to the start of the other path, and the first
+                                       micro-op after the region lies at the reconvergence PC
+                                       (the jumper's target, else the guard's target for a
+                                       first path of 0 and its fall-through for 1). A diverged
+                                       status excuses these
 Region status accepted                 Must name a tag whose guard waits for its status. No
                                        status transfers in a cycle with a back-end redirect or a
                                        flushing resolution on the ports
@@ -124,8 +137,9 @@ The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front
 own that predicates forward hammocks (a guard fetched not taken, an optional JAL jumper and an
 else-path), sends statuses with a set share diverged and an optional lag, and checks the
 resolution and retirement fields of every region micro-op. With a fault name it breaks one rule
-once (``gtag`` gives a live tag, ``status`` sends a status twice) and passes only when the
-model reports it. ``make test`` runs it as the tests ``unit_be_*`` (``dv/unit/be/unit.mk``) on
+once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps a freed
+register, ``mark`` flips a path, ``early`` ends a closed region before its reconvergence PC) and
+passes only when the model reports it. ``make test`` runs it as the tests ``unit_be_*`` (``dv/unit/be/unit.mk``) on
 the Spike logs of the programs named there.
 
 Register conservation at the ports

@@ -26,6 +26,10 @@ constexpr unsigned PREG_FP_N  = 192;
 constexpr unsigned CKPT_N     = 16;
 constexpr unsigned GTAG_N     = 16;
 
+// Region limits of the region-marking chapter
+constexpr unsigned RGN_UOP_MAX = 48;
+constexpr unsigned RGN_BR_MAX  = 8;
+
 constexpr uint64_t CLINT_BASE     = 0x2000000;
 constexpr uint64_t CLINT_SIZE     = 0xc0000;
 constexpr uint64_t CLINT_MSIP     = 0x2000000;
@@ -201,6 +205,23 @@ struct Region {
     uint64_t resolved_cycle = 0;
     bool     direction      = false;
     unsigned live           = 0;
+
+    // Marking seen at dispatch
+    unsigned    size           = 0;
+    unsigned    branches       = 0;
+    bool        any_body       = false;
+    bool        first_path     = false;
+    bool        jumper_seen    = false;
+    uint64_t    jumper_target  = 0;
+    uint64_t    guard_taken    = 0;
+    uint64_t    guard_fall     = 0;
+    bool        guard_pred     = false;
+    uint64_t    guard_pred_pc  = 0;
+    bool        end_seen       = false;
+    uint64_t    end_pc         = 0;
+    bool        rules_checked  = false;
+    bool        end_checked    = false;
+    std::string broken;
 };
 
 // =============================================================================
@@ -234,6 +255,7 @@ struct BackEnd::Impl {
     unsigned        rgn_tag = 0;
     bool            rgn_diverged = false;
     Region          regions[GTAG_N];
+    int             marking_tag = -1;
 
     // Physical registers
     uint64_t prf[2][256]       = {};
@@ -312,6 +334,8 @@ struct BackEnd::Impl {
     void take_region_status();
     void region_dispatch(const DispatchSlot& slot, Uop& uop);
     void region_drop(const Uop& uop);
+    void region_end(uint64_t pc, bool seen);
+    void region_verdict(unsigned tag);
     bool region_hold(const Uop& uop) const;
     bool false_path_of(const Uop& uop) const;
     void execute_false_path(Uop& uop);

@@ -49,6 +49,7 @@ void BackEnd::Impl::reset(uint64_t entry)
     rgn_taken         = false;
     for (Region& region : regions)
         region = Region();
+    marking_tag       = -1;
 
     // Rename tables: logical i on physical i, 32 and up free
     for (unsigned cls = 0; cls < 2; cls++) {
@@ -439,13 +440,16 @@ void BackEnd::Impl::execute_false_path(Uop& uop)
 
 void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
 {
+    if (slot.role == ROLE_NONE || slot.role == ROLE_GUARD)
+        region_end(slot.pc, true);
     if (slot.role == ROLE_NONE)
         return;
     if (slot.gtag >= GTAG_N) {
         error_at(uop, "gtag in range", GTAG_N - 1, slot.gtag);
         return;
     }
-    Region& region = regions[slot.gtag];
+    Region&  region = regions[slot.gtag];
+    uint64_t fall   = slot.pc + insn_length(slot);
 
     if (slot.role == ROLE_GUARD) {
         if (region.live)
@@ -453,10 +457,16 @@ void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
                      region.live);
         if (!slot.ckpt_valid || slot.cfi != CFI_BR)
             error_at(uop, "guard is a conditional branch with a checkpoint", 1, 0);
-        region           = Region();
-        region.guard     = true;
-        region.guard_seq = uop.seq;
-        region.live      = 1;
+        region               = Region();
+        region.guard         = true;
+        region.guard_seq     = uop.seq;
+        region.live          = 1;
+        region.size          = 1;
+        region.guard_taken   = slot.pc + int64_t(int32_t(slot.imm));
+        region.guard_fall    = fall;
+        region.guard_pred    = slot.pred_taken;
+        region.guard_pred_pc = slot.pred_target;
+        marking_tag          = int(slot.gtag);
         stat.guards++;
         return;
     }
@@ -464,6 +474,94 @@ void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
     if (!region.guard || region.guard_flushed)
         error_at(uop, "body micro-op has a live guard (gtag)", 1, slot.gtag);
     region.live++;
+
+    // A region is one run of micro-ops right after its guard
+    if (marking_tag != int(slot.gtag)) {
+        error_at(uop, "body micro-op inside the run of its region (gtag)", 1, slot.gtag);
+        return;
+    }
+    if (++region.size > RGN_UOP_MAX)
+        error_at(uop, "micro-ops of a region at most LV_RGN_UOP_MAX", RGN_UOP_MAX, region.size);
+    if (slot.ckpt_valid && ++region.branches > RGN_BR_MAX)
+        error_at(uop, "body micro-ops with a checkpoint at most LV_RGN_BR_MAX", RGN_BR_MAX,
+                 region.branches);
+
+    // The first path runs up to the first jumper, the other path after it
+    if (!region.any_body) {
+        region.any_body   = true;
+        region.first_path = slot.path;
+    }
+    bool path = region.jumper_seen ? !region.first_path : region.first_path;
+    if (slot.path != path)
+        error_at(uop, "path (first path up to the jumper, the other after it)", path, slot.path);
+
+    // Rules whose failure only a diverged status may follow
+    if (slot.role == ROLE_JUMPER) {
+        uint64_t other = region.first_path ? region.guard_fall : region.guard_taken;
+        if (region.jumper_seen)
+            region.broken = region.broken.empty() ? "second jumper" : region.broken;
+        else if (slot.cfi != CFI_BR && slot.cfi != CFI_JAL)
+            region.broken = region.broken.empty() ? "jumper not a direct jump or branch"
+                                                  : region.broken;
+        else if (!slot.pred_taken || slot.pred_target != other)
+            region.broken = region.broken.empty() ? "jumper not predicted to the other path"
+                                                  : region.broken;
+        if (!region.jumper_seen)
+            region.jumper_target = slot.pc + int64_t(int32_t(slot.imm));
+        region.jumper_seen = true;
+    }
+}
+
+// The run of the open region ends at the first micro-op outside it, or
+// unseen at a flush
+void BackEnd::Impl::region_end(uint64_t pc, bool seen)
+{
+    if (marking_tag < 0)
+        return;
+    unsigned tag = unsigned(marking_tag);
+    marking_tag  = -1;
+    if (!seen)
+        return;
+    regions[tag].end_seen = true;
+    regions[tag].end_pc   = pc;
+    region_verdict(tag);
+}
+
+// A closed region keeps the marking rules and ends at its reconvergence PC
+void BackEnd::Impl::region_verdict(unsigned tag)
+{
+    Region& region = regions[tag];
+    if (!region.status || region.diverged || region.guard_flushed || !region.any_body)
+        return;
+
+    char text[160];
+    if (!region.rules_checked) {
+        region.rules_checked = true;
+        std::string broken = region.broken;
+        if (broken.empty() && region.guard_pred != region.first_path)
+            broken = "guard direction differs from the first path";
+        if (broken.empty() && region.guard_pred && region.guard_pred_pc != region.guard_taken)
+            broken = "guard predicted taken off its target";
+        if (!broken.empty()) {
+            std::snprintf(text, sizeof text, "closed region of guard tag %u: %s", tag,
+                          broken.c_str());
+            error(text);
+        }
+    }
+
+    if (region.end_seen && !region.end_checked) {
+        region.end_checked = true;
+        uint64_t reconv = region.jumper_seen ? region.jumper_target
+                          : region.first_path ? region.guard_fall
+                                              : region.guard_taken;
+        if (region.end_pc != reconv) {
+            std::snprintf(text, sizeof text,
+                          "closed region of guard tag %u ends at 0x%" PRIx64
+                          ", reconvergence 0x%" PRIx64,
+                          tag, region.end_pc, reconv);
+            error(text);
+        }
+    }
 }
 
 // A retired or flushed micro-op of a region gives up its share of the tag
@@ -489,6 +587,7 @@ void BackEnd::Impl::take_region_status()
     }
     region.status   = true;
     region.diverged = rgn_diverged;
+    region_verdict(rgn_tag % GTAG_N);
     if (!region.guard_flushed) {
         unsigned behind = 0;
         for (size_t i = rob.size(); i > 0 && rob[i - 1].seq > region.guard_seq; i--)
@@ -598,6 +697,7 @@ void BackEnd::Impl::resolve()
 
 void BackEnd::Impl::flush_after(size_t index)
 {
+    region_end(0, false);
     while (rob.size() > index + 1) {
         Uop& uop = rob.back();
         if (uop.in.dst_valid)
@@ -615,6 +715,7 @@ void BackEnd::Impl::flush_after(size_t index)
 
 void BackEnd::Impl::flush_all()
 {
+    region_end(0, false);
     while (!rob.empty()) {
         Uop& uop = rob.back();
         if (uop.in.dst_valid)

@@ -12,7 +12,8 @@
 // The Spike log is taken as run with --isa=rv64gc --pmpregions=0, or with
 // Spike's default ISA and PMP when isa=full is given. With FAULT the front
 // end breaks one rule once (src, dst, old, op, pc, ckpt, fetch, gtag,
-// status, lose) and the test passes only if the model reports that rule.
+// status, lose, mark, early) and the test passes only if the model
+// reports that rule.
 //
 // With rgn the front end predicates that share of the forward hammocks it
 // finds: a guard fetched not taken, its then-path, an optional JAL jumper
@@ -673,10 +674,18 @@ private:
             bool else_path = slot.pc >= open.else_start && slot.pc < open.join &&
                              open.has_jumper;
             bool then_path = slot.pc >= open.then_start && slot.pc < open.else_start;
-            if (then_path || else_path) {
+            bool late = inject_now("early") && !open.has_jumper && open.uops >= 3 &&
+                        slot.pc + (slot.rvc ? 2 : 4) == open.else_start;
+            if (late) {
+                close_region();
+            } else if (then_path || else_path) {
                 slot.role = slot.pc == open.jumper && open.has_jumper ? ROLE_JUMPER : ROLE_BODY;
                 slot.gtag = uint8_t(open.tag);
                 slot.path = else_path;
+                if (inject_now("mark") && slot.pc != open.then_start) {
+                    injected  = true;
+                    slot.path = !slot.path;
+                }
             }
         } else if (region_percent && dec.fu == FU_BRU && dec.cfi == CFI_BR &&
                    rng() % 100 < region_percent) {
@@ -706,6 +715,11 @@ private:
             entry.path = slot.path;
         }
         return true;
+    }
+
+    bool inject_now(const char* name) const
+    {
+        return inject == name && !injected && regions_opened > 20;
     }
 
     void close_region()

@@ -20,9 +20,12 @@ BE_UNIT_ARGS_unit_be_src      := kern_hammock  spike.log       2 random src rgn=
 BE_UNIT_ARGS_unit_be_old      := kern_hammock  spike.log       2 random old rgn=50
 BE_UNIT_ARGS_unit_be_ckpt     := kern_hammock  spike.log       2 random ckpt rgn=50
 BE_UNIT_ARGS_unit_be_lose     := kern_hammock  spike.log       2 random lose rgn=50
+BE_UNIT_ARGS_unit_be_mark     := kern_hammock  spike.log       2 random mark rgn=100
+BE_UNIT_ARGS_unit_be_early    := kern_hammock  spike.log       2 random early rgn=100
 
 BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step \
-                 unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt unit_be_lose
+                 unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt unit_be_lose \
+                 unit_be_mark unit_be_early
 
 be_unit_prog = $(word 1,$(BE_UNIT_ARGS_$(1)))
 be_unit_log  = $(word 2,$(BE_UNIT_ARGS_$(1)))
