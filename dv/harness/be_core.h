@@ -340,6 +340,7 @@ struct BackEnd::Impl {
     bool false_path_of(const Uop& uop) const;
     void execute_false_path(Uop& uop);
     void check_issue(const Uop& uop);
+    void region_error(const Uop& uop, const char* text);
     void count_step();
     bool wait_for_interrupt();
     void write_preg(unsigned cls, unsigned preg, uint64_t value, uint64_t ready);

@@ -405,14 +405,22 @@ bool BackEnd::Impl::false_path_of(const Uop& uop) const
     return region.resolved && uop.in.path != region.direction;
 }
 
+void BackEnd::Impl::region_error(const Uop& uop, const char* text)
+{
+    char line[200];
+    std::snprintf(line, sizeof line, "pc 0x%" PRIx64 " insn 0x%08x: %s (guard tag %u)",
+                  uop.in.pc, uop.in.insn, text, unsigned(uop.in.gtag));
+    error(line);
+}
+
 void BackEnd::Impl::check_issue(const Uop& uop)
 {
     const Region& region = regions[uop.in.gtag % GTAG_N];
     if (uop.in.role == ROLE_GUARD && !region.status)
-        error_at(uop, "guard issued after its region status (gtag)", 1, uop.in.gtag);
+        region_error(uop, "guard issued before its region status");
     if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
         (!region.resolved || region.resolved_cycle > now))
-        error_at(uop, "body micro-op issued after its guard resolved (gtag)", 1, uop.in.gtag);
+        region_error(uop, "body micro-op issued before its guard resolved");
 }
 
 void BackEnd::Impl::execute_false_path(Uop& uop)
@@ -453,10 +461,9 @@ void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
 
     if (slot.role == ROLE_GUARD) {
         if (region.live)
-            error_at(uop, "guard tag free (micro-ops of its previous region in flight)", 0,
-                     region.live);
+            region_error(uop, "guard given a tag whose previous region is in flight");
         if (!slot.ckpt_valid || slot.cfi != CFI_BR)
-            error_at(uop, "guard is a conditional branch with a checkpoint", 1, 0);
+            region_error(uop, "guard is not a conditional branch with a checkpoint");
         region               = Region();
         region.guard         = true;
         region.guard_seq     = uop.seq;
@@ -472,12 +479,12 @@ void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
     }
 
     if (!region.guard || region.guard_flushed)
-        error_at(uop, "body micro-op has a live guard (gtag)", 1, slot.gtag);
+        region_error(uop, "body micro-op without a live guard");
     region.live++;
 
     // A region is one run of micro-ops right after its guard
     if (marking_tag != int(slot.gtag)) {
-        error_at(uop, "body micro-op inside the run of its region (gtag)", 1, slot.gtag);
+        region_error(uop, "body micro-op outside the run that follows its guard");
         return;
     }
     if (++region.size > RGN_UOP_MAX)
@@ -600,10 +607,8 @@ void BackEnd::Impl::take_region_status()
 void BackEnd::Impl::execute(Uop& uop, size_t index)
 {
     check_issue(uop);
-    if (uop.in.role == ROLE_JUMPER && uop.dec.fu == FU_BRU &&
-        uop.dec.cfi != CFI_BR && uop.dec.cfi != CFI_JAL)
-        error_at(uop, "jumper is a direct jump or conditional branch (cfi)", CFI_JAL,
-                 uop.dec.cfi);
+    if (uop.in.role == ROLE_JUMPER && uop.dec.cfi != CFI_BR && uop.dec.cfi != CFI_JAL)
+        region_error(uop, "true-path jumper is not a direct jump or conditional branch");
 
     unsigned latency = cfg.alu_latency;
     switch (uop.dec.fu) {
@@ -999,8 +1004,7 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
         // without a record once its move is done
         if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
             !regions[uop.in.gtag % GTAG_N].resolved)
-            error_at(uop, "guard resolved before its body reaches the head (gtag)", 1,
-                     uop.in.gtag);
+            region_error(uop, "body micro-op at the head before its guard resolved");
         if (false_path_of(uop)) {
             if (uop.state != Uop::DONE || uop.done_cycle > now ||
                 (uop.in.ckpt_valid && !(uop.resolved && uop.resolved_cycle <= now)))
