@@ -20,8 +20,8 @@
 // to the join and the else-path, each marked with the guard tag and path.
 // The region status goes out once the region has been dispatched and lag
 // more micro-ops have followed the guard, with div percent of them
-// diverged. A stepped log comes from Spike's interactive
-// mode and needs the stepped option.
+// diverged. A stepped log comes from Spike's interactive mode and needs
+// the stepped option.
 
 #include "be_core.h"
 
@@ -176,7 +176,6 @@ public:
         bool status_taken = rgn_valid() && rgn_ready && !flush;
         cycle++;
         if (status_taken) {
-            tags[status.tag].status_sent = true;
             if (inject == "status" && !injected && regions_opened > 20) {
                 injected = true;
                 status.sent_at = cycle;
@@ -310,7 +309,6 @@ private:
         uint8_t role       = ROLE_NONE;
         uint8_t gtag       = 0;
         bool    path       = false;
-        bool    jumper_cf  = false;
     };
 
     // Hammock being fetched
@@ -335,7 +333,6 @@ private:
     struct TagState {
         bool     guard_live  = false;
         bool     guard_sent  = false;
-        bool     status_sent = false;
         bool     fetching    = false;
         bool     diverged    = false;
         bool     resolved    = false;
