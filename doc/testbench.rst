@@ -134,13 +134,14 @@ interrupts taken at a region micro-op, the most micro-ops held behind a guard th
 its status, and the cycles with ``lv_rgn_ready`` low.
 
 The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front end of its
-own that predicates forward hammocks (a guard fetched not taken, an optional JAL jumper and an
-else-path), sends statuses with a set share diverged and an optional lag, and checks the
-resolution and retirement fields of every region micro-op. With a fault name it breaks one rule
-once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps a freed
-register, ``mark`` flips a path, ``early`` ends a closed region before its reconvergence PC) and
-passes only when the model reports it. ``make test`` runs it as the tests ``unit_be_*`` (``dv/unit/be/unit.mk``) on
-the Spike logs of the programs named there.
+own that predicates forward hammocks, either a guard fetched not taken with an optional JAL
+jumper and an else-path, or a guard fetched taken to code that jumps back between its
+fall-through and its target. It sends statuses with a set share diverged and an optional lag,
+and checks the resolution and retirement fields of every region micro-op. With a fault name it
+breaks one rule once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps
+a freed register, ``mark`` flips a path, ``early`` ends a closed region before its
+reconvergence PC) and passes only when the model reports it. ``make test`` runs it as the tests
+``unit_be_*`` (``dv/unit/be/unit.mk``) on the Spike logs of the programs named there.
 
 Register conservation at the ports
 ==================================

@@ -17,7 +17,9 @@
 //
 // With rgn the front end predicates that share of the forward hammocks it
 // finds: a guard fetched not taken, its then-path, an optional JAL jumper
-// to the join and the else-path, each marked with the guard tag and path.
+// to the join and the else-path, or a guard fetched taken to code that
+// jumps back between its fall-through and its target. Every micro-op is
+// marked with the guard tag and path.
 // The region status goes out once the region has been dispatched and lag
 // more micro-ops have followed the guard, with div percent of them
 // diverged. A stepped log comes from Spike's interactive mode and needs
@@ -134,6 +136,7 @@ public:
     unsigned diverge_percent = 0;
     unsigned status_lag      = 0;
     uint64_t regions_opened  = 0;
+    uint64_t taken_first     = 0;
     uint64_t largest_region  = 0;
 
     void reset()
@@ -315,8 +318,11 @@ private:
     struct OpenRegion {
         bool     valid      = false;
         unsigned tag        = 0;
-        uint64_t then_start = 0;
-        uint64_t else_start = 0;
+        bool     first_path = false;
+        uint64_t first_lo   = 0;
+        uint64_t first_hi   = 0;
+        uint64_t other_lo   = 0;
+        uint64_t other_hi   = 0;
         uint64_t join       = 0;
         uint64_t jumper     = 0;
         bool     has_jumper = false;
@@ -586,10 +592,10 @@ private:
 
             if (slot.role == ROLE_JUMPER) {
                 slot.pred_taken  = true;
-                slot.pred_target = open.else_start;
+                slot.pred_target = open.other_lo;
             }
             if (slot.role == ROLE_GUARD)
-                slot.pred_taken = false;
+                slot.pred_taken = open.first_path;
 
             uint64_t next_pc = slot.pred_taken ? slot.pred_target : fall;
             corrupt(slot, next_pc);
@@ -623,36 +629,10 @@ private:
                dec.fu != FU_AMO && dec.fu != FU_EXC;
     }
 
-    // A forward conditional branch over straight-line code, optionally ending
-    // in a JAL x0 past the branch target over a straight else-path
-    bool find_hammock(uint64_t pc, unsigned length, const Decoded& dec, OpenRegion& region)
+    // Straight body code from at up to end, counted into the region
+    bool straight(uint64_t at, uint64_t end, OpenRegion& region)
     {
-        uint64_t target = pc + int64_t(int32_t(dec.imm));
-        if (target <= pc + length || target - pc > 4 * RGN_UOP_MAX)
-            return false;
-        region.then_start = pc + length;
-        region.else_start = target;
-        region.join       = target;
-        region.uops       = 1;
-        uint64_t at = pc + length;
-        while (at < target) {
-            uint32_t insn = 0;
-            unsigned size = 0;
-            if (!body_insn(at, insn, size))
-                return false;
-            Decoded body = decode(insn);
-            region.uops++;
-            if (body.fu == FU_BRU) {
-                uint64_t join = at + int64_t(int32_t(body.imm));
-                if (body.op != OP_JAL || body.dst.valid || at + size != target || join <= target)
-                    return false;
-                region.jumper     = at;
-                region.has_jumper = true;
-                region.join       = join;
-            }
-            at += size;
-        }
-        while (at < region.join) {
+        while (at < end) {
             uint32_t insn = 0;
             unsigned size = 0;
             if (!body_insn(at, insn, size) || decode(insn).fu == FU_BRU)
@@ -660,7 +640,90 @@ private:
             region.uops++;
             at += size;
         }
-        return at == region.join && region.uops <= RGN_UOP_MAX;
+        return at == end;
+    }
+
+    // Straight body code from at ending in a JAL x0, which becomes the jumper
+    bool to_jumper(uint64_t at, uint64_t limit, OpenRegion& region)
+    {
+        while (at < limit && region.uops < RGN_UOP_MAX) {
+            uint32_t insn = 0;
+            unsigned size = 0;
+            if (!body_insn(at, insn, size))
+                return false;
+            Decoded body = decode(insn);
+            region.uops++;
+            if (body.fu == FU_BRU) {
+                if (body.op != OP_JAL || body.dst.valid)
+                    return false;
+                region.jumper     = at;
+                region.has_jumper = true;
+                region.join       = at + int64_t(int32_t(body.imm));
+                region.first_hi   = at + size;
+                return true;
+            }
+            at += size;
+        }
+        return false;
+    }
+
+    bool forward_shape(uint64_t fall, uint64_t target, OpenRegion& region)
+    {
+        OpenRegion shape;
+        shape.uops     = 1;
+        shape.first_lo = fall;
+        shape.first_hi = target;
+        shape.other_lo = target;
+        shape.other_hi = target;
+        shape.join     = target;
+        uint64_t last  = target;
+        if (to_jumper(fall, target, shape)) {
+            if (shape.first_hi != target || shape.join <= target)
+                return false;
+            shape.other_hi = shape.join;
+            last           = shape.join;
+        } else {
+            shape.uops       = 1;
+            shape.has_jumper = false;
+            shape.first_hi   = target;
+            shape.join       = target;
+            if (!straight(fall, target, shape))
+                return false;
+        }
+        if (!straight(target, last, shape) || shape.uops > RGN_UOP_MAX)
+            return false;
+        region = shape;
+        return true;
+    }
+
+    // Forward hammocks: the not-taken path up to the target, optionally
+    // ending in a jumper past it over the else-path (first path 0), or a
+    // target whose code ends in a jumper back between the fall-through and
+    // the target (first path 1)
+    bool find_hammock(uint64_t pc, unsigned length, const Decoded& dec, OpenRegion& region)
+    {
+        uint64_t target = pc + int64_t(int32_t(dec.imm));
+        uint64_t fall   = pc + length;
+        if (target <= fall)
+            return false;
+
+        if (target - pc <= 4 * RGN_UOP_MAX && forward_shape(fall, target, region))
+            return true;
+
+        OpenRegion shape;
+        shape.uops       = 1;
+        shape.first_path = true;
+        shape.first_lo   = target;
+        shape.other_lo   = fall;
+        if (!to_jumper(target, target + 4 * RGN_UOP_MAX, shape))
+            return false;
+        if (shape.join < fall || shape.join >= target)
+            return false;
+        shape.other_hi = shape.join;
+        if (!straight(fall, shape.join, shape) || shape.uops > RGN_UOP_MAX)
+            return false;
+        region = shape;
+        return true;
     }
 
     // Role, tag and path of the next micro-op. Returns false when the region
@@ -668,18 +731,17 @@ private:
     bool mark_region(DispatchSlot& slot, const Decoded& dec, Entry& entry)
     {
         if (open.valid) {
-            bool else_path = slot.pc >= open.else_start && slot.pc < open.join &&
-                             open.has_jumper;
-            bool then_path = slot.pc >= open.then_start && slot.pc < open.else_start;
-            bool late = inject_now("early") && !open.has_jumper && open.uops >= 3 &&
-                        slot.pc + (slot.rvc ? 2 : 4) == open.else_start;
+            bool first = slot.pc >= open.first_lo && slot.pc < open.first_hi;
+            bool other = open.has_jumper && slot.pc >= open.other_lo && slot.pc < open.other_hi;
+            bool late  = inject_now("early") && !open.has_jumper && open.uops >= 3 &&
+                         slot.pc + (slot.rvc ? 2 : 4) == open.first_hi;
             if (late) {
                 close_region();
-            } else if (then_path || else_path) {
+            } else if (first || other) {
                 slot.role = slot.pc == open.jumper && open.has_jumper ? ROLE_JUMPER : ROLE_BODY;
                 slot.gtag = uint8_t(open.tag);
-                slot.path = else_path;
-                if (inject_now("mark") && slot.pc != open.then_start) {
+                slot.path = first ? open.first_path : !open.first_path;
+                if (inject_now("mark") && slot.pc != open.first_lo) {
                     injected  = true;
                     slot.path = !slot.path;
                 }
@@ -701,6 +763,7 @@ private:
                 slot.role        = ROLE_GUARD;
                 slot.gtag        = uint8_t(tag);
                 regions_opened++;
+                taken_first += region.first_path;
                 if (region.uops > largest_region)
                     largest_region = region.uops;
             }
@@ -1003,11 +1066,12 @@ int main(int argc, char** argv)
                 ok ? "PASS" : "FAIL", matched, s.cycles, s.mispredicts, s.redirects, s.traps,
                 s.interrupts);
     if (region_percent)
-        std::printf("regions: %" PRIu64 " guards, %" PRIu64 " diverged, %" PRIu64
+        std::printf("regions: %" PRIu64 " guards (%" PRIu64 " fetched taken first), %" PRIu64
+                    " diverged, %" PRIu64
                     " false-path and %" PRIu64 " true-path body micro-ops retired, %" PRIu64
                     " interrupts in a region, largest region %" PRIu64 ", %u micro-ops held"
                     " behind a guard\n",
-                    s.guards, s.diverged, s.false_path_retired, s.true_body_retired,
+                    s.guards, fe.taken_first, s.diverged, s.false_path_retired, s.true_body_retired,
                     s.region_interrupts, fe.largest_region, s.largest_region_held);
     return ok ? 0 : 1;
 }

@@ -14,6 +14,7 @@ BE_UNIT_ARGS_unit_be_hammock  := kern_hammock  spike.log       5 random rgn=100 
 BE_UNIT_ARGS_unit_be_hold     := kern_hammock  spike.log       6 bursty rgn=60 div=10 lag=48 rgnmode=hold
 BE_UNIT_ARGS_unit_be_rgnrand  := intr_region   spike.log       7 random rgn=100 div=20 rgnmode=random
 BE_UNIT_ARGS_unit_be_step     := intr_step     step.spike.log  8 random rgn=100 div=10 rgnmode=bursty stepped
+BE_UNIT_ARGS_unit_be_rand     := rand_7        spike.log       11 bursty rgn=100 div=15 lag=20 rgnmode=random
 BE_UNIT_ARGS_unit_be_gtag     := kern_hammock  spike.log       2 random gtag rgn=100 lag=48
 BE_UNIT_ARGS_unit_be_status   := kern_hammock  spike.log       2 random status rgn=50
 BE_UNIT_ARGS_unit_be_src      := kern_hammock  spike.log       2 random src rgn=50
@@ -23,7 +24,7 @@ BE_UNIT_ARGS_unit_be_lose     := kern_hammock  spike.log       2 random lose rgn
 BE_UNIT_ARGS_unit_be_mark     := kern_hammock  spike.log       2 random mark rgn=100
 BE_UNIT_ARGS_unit_be_early    := kern_hammock  spike.log       2 random early rgn=100
 
-BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step \
+BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step unit_be_rand \
                  unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt unit_be_lose \
                  unit_be_mark unit_be_early
 
