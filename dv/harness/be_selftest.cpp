@@ -137,6 +137,8 @@ public:
     unsigned status_lag      = 0;
     uint64_t regions_opened  = 0;
     uint64_t taken_first     = 0;
+    uint64_t with_branches   = 0;
+    uint64_t branch_jumpers  = 0;
     uint64_t largest_region  = 0;
 
     void reset()
@@ -327,6 +329,7 @@ private:
         uint64_t jumper     = 0;
         bool     has_jumper = false;
         unsigned uops       = 0;
+        unsigned branches   = 0;
     };
 
     struct Status {
@@ -629,23 +632,35 @@ private:
                dec.fu != FU_AMO && dec.fu != FU_EXC;
     }
 
-    // Straight body code from at up to end, counted into the region
-    bool straight(uint64_t at, uint64_t end, OpenRegion& region)
+    // Body code from at up to end. A conditional branch may skip forward
+    // inside it, up to end itself when reach_end is set.
+    bool straight(uint64_t at, uint64_t end, bool reach_end, OpenRegion& region)
     {
         while (at < end) {
             uint32_t insn = 0;
             unsigned size = 0;
-            if (!body_insn(at, insn, size) || decode(insn).fu == FU_BRU)
+            if (!body_insn(at, insn, size))
                 return false;
+            Decoded body = decode(insn);
             region.uops++;
+            if (body.fu == FU_BRU) {
+                uint64_t target = at + int64_t(int32_t(body.imm));
+                bool     inside = target > at && (target < end || (reach_end && target == end));
+                if (body.cfi != CFI_BR || !inside || ++region.branches > RGN_BR_MAX)
+                    return false;
+            }
             at += size;
         }
         return at == end;
     }
 
-    // Straight body code from at ending in a JAL x0, which becomes the jumper
-    bool to_jumper(uint64_t at, uint64_t limit, OpenRegion& region)
+    // Body code from at that ends in a JAL x0 or conditional branch to a
+    // join in [join_lo, join_hi), which becomes the jumper. Conditional
+    // branches before it skip forward, no further than the jumper.
+    bool to_jumper(uint64_t at, uint64_t limit, uint64_t join_lo, uint64_t join_hi,
+                   OpenRegion& region)
     {
+        uint64_t reach = 0;
         while (at < limit && region.uops < RGN_UOP_MAX) {
             uint32_t insn = 0;
             unsigned size = 0;
@@ -654,13 +669,18 @@ private:
             Decoded body = decode(insn);
             region.uops++;
             if (body.fu == FU_BRU) {
-                if (body.op != OP_JAL || body.dst.valid)
+                uint64_t target = at + int64_t(int32_t(body.imm));
+                bool     jump   = body.op == OP_JAL && !body.dst.valid;
+                if ((jump || body.cfi == CFI_BR) && target >= join_lo && target < join_hi) {
+                    region.jumper     = at;
+                    region.has_jumper = true;
+                    region.join       = target;
+                    region.first_hi   = at + size;
+                    return reach <= at;
+                }
+                if (body.cfi != CFI_BR || target <= at || ++region.branches > RGN_BR_MAX)
                     return false;
-                region.jumper     = at;
-                region.has_jumper = true;
-                region.join       = at + int64_t(int32_t(body.imm));
-                region.first_hi   = at + size;
-                return true;
+                reach = std::max(reach, target);
             }
             at += size;
         }
@@ -672,25 +692,23 @@ private:
         OpenRegion shape;
         shape.uops     = 1;
         shape.first_lo = fall;
-        shape.first_hi = target;
         shape.other_lo = target;
-        shape.other_hi = target;
-        shape.join     = target;
-        uint64_t last  = target;
-        if (to_jumper(fall, target, shape)) {
-            if (shape.first_hi != target || shape.join <= target)
-                return false;
+        if (to_jumper(fall, target, target + 1, UINT64_MAX, shape) && shape.first_hi == target) {
             shape.other_hi = shape.join;
-            last           = shape.join;
+            if (!straight(target, shape.join, true, shape))
+                return false;
         } else {
-            shape.uops       = 1;
-            shape.has_jumper = false;
-            shape.first_hi   = target;
-            shape.join       = target;
-            if (!straight(fall, target, shape))
+            shape          = OpenRegion();
+            shape.uops     = 1;
+            shape.first_lo = fall;
+            shape.first_hi = target;
+            shape.other_lo = target;
+            shape.other_hi = target;
+            shape.join     = target;
+            if (!straight(fall, target, true, shape))
                 return false;
         }
-        if (!straight(target, last, shape) || shape.uops > RGN_UOP_MAX)
+        if (shape.uops > RGN_UOP_MAX)
             return false;
         region = shape;
         return true;
@@ -715,12 +733,10 @@ private:
         shape.first_path = true;
         shape.first_lo   = target;
         shape.other_lo   = fall;
-        if (!to_jumper(target, target + 4 * RGN_UOP_MAX, shape))
-            return false;
-        if (shape.join < fall || shape.join >= target)
+        if (!to_jumper(target, target + 4 * RGN_UOP_MAX, fall, target, shape))
             return false;
         shape.other_hi = shape.join;
-        if (!straight(fall, shape.join, shape) || shape.uops > RGN_UOP_MAX)
+        if (!straight(fall, shape.join, true, shape) || shape.uops > RGN_UOP_MAX)
             return false;
         region = shape;
         return true;
@@ -764,6 +780,8 @@ private:
                 slot.gtag        = uint8_t(tag);
                 regions_opened++;
                 taken_first += region.first_path;
+                with_branches += region.branches > 0;
+                branch_jumpers += region.has_jumper && branch_at(region.jumper);
                 if (region.uops > largest_region)
                     largest_region = region.uops;
             }
@@ -775,6 +793,13 @@ private:
             entry.path = slot.path;
         }
         return true;
+    }
+
+    bool branch_at(uint64_t pc)
+    {
+        uint32_t insn = 0;
+        unsigned size = 0;
+        return body_insn(pc, insn, size) && decode(insn).cfi == CFI_BR;
     }
 
     bool inject_now(const char* name) const
@@ -1066,12 +1091,13 @@ int main(int argc, char** argv)
                 ok ? "PASS" : "FAIL", matched, s.cycles, s.mispredicts, s.redirects, s.traps,
                 s.interrupts);
     if (region_percent)
-        std::printf("regions: %" PRIu64 " guards (%" PRIu64 " fetched taken first), %" PRIu64
+        std::printf("regions: %" PRIu64 " guards (%" PRIu64 " fetched taken first, %" PRIu64
+                    " with body branches, %" PRIu64 " with a branch as jumper), %" PRIu64
                     " diverged, %" PRIu64
                     " false-path and %" PRIu64 " true-path body micro-ops retired, %" PRIu64
                     " interrupts in a region, largest region %" PRIu64 ", %u micro-ops held"
                     " behind a guard\n",
-                    s.guards, fe.taken_first, s.diverged, s.false_path_retired, s.true_body_retired,
+                    s.guards, fe.taken_first, fe.with_branches, fe.branch_jumpers, s.diverged, s.false_path_retired, s.true_body_retired,
                     s.region_interrupts, fe.largest_region, s.largest_region_held);
     return ok ? 0 : 1;
 }

@@ -4,10 +4,12 @@
 
 #include "lv_test.h"
 
-# One arm of the hammock raises msip with a store. Spike stepped one
+# One arm of the first hammock raises msip with a store. Spike stepped one
 # instruction at a time takes the interrupt before the next instruction,
 # which lies inside the same arm. Spike run in batches takes it at the end
-# of the batch instead, so the program passes either way.
+# of the batch instead, so the program passes either way. The second
+# hammock ends its first arm in a conditional branch to the join, which
+# falls into the other arm when s2 is negative.
 
 #define PASSES  3000
 
@@ -46,6 +48,14 @@ else_one:
         addi    a0, a0, -1
         xor     a2, a2, s2
 join_one:
+        andi    t0, s2, 24
+        bnez    t0, else_two
+        addi    a3, a3, 1
+        bgez    s2, join_two
+else_two:
+        addi    a4, a4, 1
+        xor     a5, a5, s2
+join_two:
         addi    s5, s5, -1
         bnez    s5, loop
 
