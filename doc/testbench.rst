@@ -134,9 +134,10 @@ interrupts taken at a region micro-op, the most micro-ops held behind a guard th
 its status, and the cycles with ``lv_rgn_ready`` low.
 
 The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front end of its
-own that predicates forward hammocks, either a guard fetched not taken with an optional JAL
-jumper and an else-path, or a guard fetched taken to code that jumps back between its
-fall-through and its target. It sends statuses with a set share diverged and an optional lag,
+own that predicates forward hammocks, either a guard fetched not taken with an optional jumper
+(a JAL or a conditional branch) and an else-path, or a guard fetched taken to code that jumps
+back between its fall-through and its target. Conditional branches inside a path may skip
+forward within it. It sends statuses with a set share diverged and an optional lag,
 and checks the resolution and retirement fields of every region micro-op. With a fault name it
 breaks one rule once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps
 a freed register, ``mark`` flips a path, ``early`` ends a closed region before its
