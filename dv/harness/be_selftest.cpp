@@ -1093,11 +1093,12 @@ int main(int argc, char** argv)
     if (region_percent)
         std::printf("regions: %" PRIu64 " guards (%" PRIu64 " fetched taken first, %" PRIu64
                     " with body branches, %" PRIu64 " with a branch as jumper), %" PRIu64
-                    " diverged, %" PRIu64
-                    " false-path and %" PRIu64 " true-path body micro-ops retired, %" PRIu64
+                    " diverged, %" PRIu64 " false-path and %" PRIu64
+                    " true-path body micro-ops retired, %" PRIu64
                     " interrupts in a region, largest region %" PRIu64 ", %u micro-ops held"
                     " behind a guard\n",
-                    s.guards, fe.taken_first, fe.with_branches, fe.branch_jumpers, s.diverged, s.false_path_retired, s.true_body_retired,
-                    s.region_interrupts, fe.largest_region, s.largest_region_held);
+                    s.guards, fe.taken_first, fe.with_branches, fe.branch_jumpers, s.diverged,
+                    s.false_path_retired, s.true_body_retired, s.region_interrupts,
+                    fe.largest_region, s.largest_region_held);
     return ok ? 0 : 1;
 }

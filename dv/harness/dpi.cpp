@@ -257,7 +257,8 @@ void print_summary()
     const BackEndStats& be = h.backend->stats();
     std::printf("REGIONS guards=%llu diverged=%llu false_path=%llu true_body=%llu interrupts=%llu "
                 "held=%u rgn_stall_cycles=%llu\n",
-                static_cast<unsigned long long>(be.guards), static_cast<unsigned long long>(be.diverged),
+                static_cast<unsigned long long>(be.guards),
+                static_cast<unsigned long long>(be.diverged),
                 static_cast<unsigned long long>(be.false_path_retired),
                 static_cast<unsigned long long>(be.true_body_retired),
                 static_cast<unsigned long long>(be.region_interrupts), be.largest_region_held,

@@ -8,25 +8,27 @@ BE_SELFTEST_SRC := $(ROOT)/dv/harness/be_selftest.cpp $(ROOT)/dv/harness/be_mode
                    $(ROOT)/dv/harness/be_exec.cpp $(ROOT)/dv/harness/be_decode.cpp \
                    $(ROOT)/dv/harness/be_fp.cpp $(ROOT)/dv/harness/mem.cpp
 
-# Test              program        log                 arguments
-BE_UNIT_ARGS_unit_be_base     := isa_ldst      spike.log       3 random
-BE_UNIT_ARGS_unit_be_hammock  := kern_hammock  spike.log       5 random rgn=100 div=20
-BE_UNIT_ARGS_unit_be_hold     := kern_hammock  spike.log       6 bursty rgn=60 div=10 lag=48 rgnmode=hold
-BE_UNIT_ARGS_unit_be_rgnrand  := intr_region   spike.log       7 random rgn=100 div=20 rgnmode=random
-BE_UNIT_ARGS_unit_be_step     := intr_step     step.spike.log  8 random rgn=100 div=10 rgnmode=bursty stepped
-BE_UNIT_ARGS_unit_be_rand     := rand_7        spike.log       11 bursty rgn=100 div=15 lag=20 rgnmode=random
-BE_UNIT_ARGS_unit_be_gtag     := kern_hammock  spike.log       2 random gtag rgn=100 lag=48
-BE_UNIT_ARGS_unit_be_status   := kern_hammock  spike.log       2 random status rgn=50
-BE_UNIT_ARGS_unit_be_src      := kern_hammock  spike.log       2 random src rgn=50
-BE_UNIT_ARGS_unit_be_old      := kern_hammock  spike.log       2 random old rgn=50
-BE_UNIT_ARGS_unit_be_ckpt     := kern_hammock  spike.log       2 random ckpt rgn=50
-BE_UNIT_ARGS_unit_be_lose     := kern_hammock  spike.log       2 random lose rgn=50
-BE_UNIT_ARGS_unit_be_mark     := kern_hammock  spike.log       2 random mark rgn=100
-BE_UNIT_ARGS_unit_be_early    := kern_hammock  spike.log       2 random early rgn=100
+# Test: program, log, then the self-test's arguments
+BE_UNIT_ARGS_unit_be_base     := isa_ldst spike.log 3 random
+BE_UNIT_ARGS_unit_be_hammock  := kern_hammock spike.log 5 random rgn=100 div=20
+BE_UNIT_ARGS_unit_be_hold     := kern_hammock spike.log 6 bursty rgn=60 div=10 lag=48 \
+                                 rgnmode=hold
+BE_UNIT_ARGS_unit_be_rgnrand  := intr_region spike.log 7 random rgn=100 div=20 rgnmode=random
+BE_UNIT_ARGS_unit_be_step     := intr_step step.spike.log 8 random rgn=100 div=10 \
+                                 rgnmode=bursty stepped
+BE_UNIT_ARGS_unit_be_rand     := rand_7 spike.log 11 bursty rgn=100 div=15 lag=20 rgnmode=random
+BE_UNIT_ARGS_unit_be_gtag     := kern_hammock spike.log 2 random gtag rgn=100 lag=48
+BE_UNIT_ARGS_unit_be_status   := kern_hammock spike.log 2 random status rgn=50
+BE_UNIT_ARGS_unit_be_src      := kern_hammock spike.log 2 random src rgn=50
+BE_UNIT_ARGS_unit_be_old      := kern_hammock spike.log 2 random old rgn=50
+BE_UNIT_ARGS_unit_be_ckpt     := kern_hammock spike.log 2 random ckpt rgn=50
+BE_UNIT_ARGS_unit_be_lose     := kern_hammock spike.log 2 random lose rgn=50
+BE_UNIT_ARGS_unit_be_mark     := kern_hammock spike.log 2 random mark rgn=100
+BE_UNIT_ARGS_unit_be_early    := kern_hammock spike.log 2 random early rgn=100
 
-BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step unit_be_rand \
-                 unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt unit_be_lose \
-                 unit_be_mark unit_be_early
+BE_UNIT_TESTS := unit_be_base unit_be_hammock unit_be_hold unit_be_rgnrand unit_be_step \
+                 unit_be_rand unit_be_gtag unit_be_status unit_be_src unit_be_old unit_be_ckpt \
+                 unit_be_lose unit_be_mark unit_be_early
 
 be_unit_prog = $(word 1,$(BE_UNIT_ARGS_$(1)))
 be_unit_log  = $(word 2,$(BE_UNIT_ARGS_$(1)))
@@ -78,13 +80,14 @@ $(PROGS_DIR)/%.step.spike.log: $(PROGS_DIR)/%.elf $(PROGS_DIR)/spike_step.cmd
 	@mv $@.tmp $@
 	@echo "PASS $* under stepped spike"
 
-# Test                   program       seed  plusargs
-STEP_ARGS_intr_step_stepped   := intr_step    1  +be_rgn_mode=hold
-STEP_ARGS_intr_region_stepped := intr_region  1  +be_rgn_mode=bursty +be_stall_mode=random
+# Test: program, seed, then plusargs
+STEP_ARGS_intr_step_stepped   := intr_step 1 +be_rgn_mode=hold
+STEP_ARGS_intr_region_stepped := intr_region 1 +be_rgn_mode=bursty +be_stall_mode=random
 
 STEP_TESTS := intr_step_stepped intr_region_stepped
 
 step_prog = $(word 1,$(STEP_ARGS_$(1)))
+step_file = $(PROGS_PATH)/$(call step_prog,$(1))
 step_seed = $(word 2,$(STEP_ARGS_$(1)))
 step_args = +spike_stepped=1 $(wordlist 3,$(words $(STEP_ARGS_$(1))),$(STEP_ARGS_$(1)))
 
@@ -93,4 +96,4 @@ UNIT_TESTS += $(STEP_TESTS)
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(STEP_TESTS))): $(TEST_OUT)/%/result: \
         $(PROGS_DIR)/$$(call step_prog,$$*).elf $(PROGS_DIR)/$$(call step_prog,$$*).step.spike.log \
         $(HARNESS_LIB).so $(TB_SV)
-	$(call run_test,$*,$(PROGS_PATH)/$(call step_prog,$*).elf,$(PROGS_PATH)/$(call step_prog,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*),)
+	$(call run_test,$*,$(call step_file,$*).elf,$(call step_file,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*),)
