@@ -96,6 +96,9 @@ Body or jumper dispatched              The tag must belong to a guard that has b
                                        value after it. A region holds at most
                                        ``LV_RGN_UOP_MAX`` micro-ops and eight body micro-ops
                                        with a checkpoint
+Region status accepted                 Must name a tag whose guard waits for its status. No
+                                       status transfers in a cycle with a back-end redirect or a
+                                       flushing resolution on the ports
 Closed status and region end           The guard was predicted in the direction of the first
                                        path (taken only to its own target), there is at most
                                        one jumper, it is a JAL or conditional branch predicted
@@ -104,9 +107,6 @@ Closed status and region end           The guard was predicted in the direction 
                                        (the jumper's target, else the guard's target for a
                                        first path of 0 and its fall-through for 1). A diverged
                                        status excuses these
-Region status accepted                 Must name a tag whose guard waits for its status. No
-                                       status transfers in a cycle with a back-end redirect or a
-                                       flushing resolution on the ports
 Guard issued                           Only after its status. Resolves with its real direction
                                        and next PC, mispredict low, and diverged as the status
                                        said. A diverged guard flushes every younger micro-op
