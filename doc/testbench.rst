@@ -107,6 +107,111 @@ end that stalls dispatch inside the window fails the run, because both figures a
 does. Micro-ops that a flush later removes are counted, which matters only for loops that
 mispredict.
 
+Predicated regions in the back end
+==================================
+
+The back-end model keeps one record for each guard tag, from the dispatch of its guard until
+the tag is given to the next guard. It applies the rules below to every micro-op and fails the
+run when one of them is broken.
+
+=====================================  ==========================================================
+Event                                  Model rule
+=====================================  ==========================================================
+Guard dispatched                       The tag must hold no micro-op of an earlier region that
+                                       is still in the window. The guard must be a conditional
+                                       branch with a checkpoint
+Body or jumper dispatched              The tag must belong to a guard that has been dispatched
+                                       and not flushed, and the micro-op must continue the run
+                                       that follows its guard. The path holds the first body
+                                       micro-op's value up to the first jumper and the other
+                                       value after it. A region holds at most
+                                       ``LV_RGN_UOP_MAX`` micro-ops and eight body micro-ops
+                                       with a checkpoint
+Region status accepted                 Must name a tag whose guard waits for its status. No
+                                       status transfers in a cycle with a back-end redirect or a
+                                       flushing resolution on the ports
+Closed status and region end           The guard was predicted in the direction of the first
+                                       path (taken only to its own target), there is at most
+                                       one jumper, it is a JAL or conditional branch predicted
+                                       taken to the start of the other path, and the first
+                                       micro-op after the region lies at the reconvergence PC
+                                       (the jumper's target, else the guard's target for a
+                                       first path of 0 and its fall-through for 1). A diverged
+                                       status excuses these
+Guard issued                           Only after its status. Resolves with its real direction
+                                       and next PC, mispredict low, and diverged as the status
+                                       said. A diverged guard flushes every younger micro-op
+Body or jumper issued                  Only from the cycle after the guard's resolution on the
+                                       port. Checked again at every issue
+True path                              Executes as an ordinary micro-op. A jumper mispredicts
+                                       only on its direction, never on its substituted target
+False path                             Copies the old mapping into the new one, reads no other
+                                       source, never accesses memory or forwards store data,
+                                       never traps, and resolves a checkpoint as fetched
+                                       without a flush
+False path at the head                 Retires with ``lv_ret_false_path`` high and no Spike
+                                       record, is no trap or interrupt boundary and does not
+                                       count as an instruction
+=====================================  ==========================================================
+
+At the ports, ``lv_port_chk`` checks that every status transfer names a guard that waits for
+its status, that statuses arrive in the program order of their guards, and that no guard is
+given a tag whose status is still owed. A flush clears what the flushed guards were owed.
+
+``lv_rgn_ready`` is drawn apart from ``lv_dis_ready``. The mode ``hold`` keeps it low for
+``be_rgn_hold`` cycles and then high for one to eight cycles. A ``REGIONS`` line at the end of
+the run gives the guards, diverged guards, false-path and true-path body micro-ops retired,
+interrupts taken at a region micro-op, the most micro-ops held behind a guard that waited for
+its status, and the cycles with ``lv_rgn_ready`` low.
+
+The self-test ``dv/harness/be_selftest.cpp`` drives the model from a small front end of its
+own that predicates forward hammocks, either a guard fetched not taken with an optional jumper
+(a JAL or a conditional branch) and an else-path, or a guard fetched taken to code that jumps
+back between its fall-through and its target. Conditional branches inside a path may skip
+forward within it. It sends statuses with a set share diverged and an optional lag,
+and checks the resolution and retirement fields of every region micro-op. With a fault name it
+breaks one rule once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps
+a freed register, ``mark`` flips a path, ``early`` ends a closed region before its
+reconvergence PC) and passes only when the model reports it. ``make test`` runs it as the tests
+``unit_be_*`` (``dv/unit/be/unit.mk``) on the Spike logs of the programs named there.
+
+Register conservation at the ports
+==================================
+
+The back-end model keeps both free lists as the rename chapter defines them: circular lists
+reset to registers 32 and up in increasing order, popped from the head in slot order by every
+dispatched destination, pushed at the tail with ``lv_ret_dst_old`` in slot order by every
+retirement, with the head saved after each checkpointed micro-op. A flushing resolution
+(misprediction or divergence) restores the head saved at its checkpoint, and a back-end
+redirect sets the head to the committed head, one list length behind the tail. Every dispatched
+``lv_dis_dst_preg`` must equal the register at the head of its class list, so a register that
+is lost, duplicated or restored wrongly fails the run at the first destination that uses it.
+False-path micro-ops free their old mapping like any other. The bound checker ``lv_ren_chk``
+checks the same ownership inside rename every cycle.
+
+The history checker ``lv_hist_chk`` leaves guards out of the global history at dispatch and at
+every repair, and leaves guards and false-path micro-ops out of both committed copies. It checks
+the repair of every flushing resolution, diverged guards included, and counts the repairs at
+diverged guards in its closing lines.
+
+Interrupts at any instruction
+=============================
+
+Spike run in batches samples interrupts only at a batch start and around CSR instructions. Run
+in its interactive mode (``-d``) with the single command ``rs`` from a command file, it steps
+one instruction per call and samples interrupts before every instruction, so an interrupt
+raised by a store to ``msip`` is taken before the next instruction. Timer and HTIF still
+advance every 5,000 steps, and a trap or an interrupt counts as one step without a record.
+With ``+spike_stepped=1`` the model samples interrupts before every true-path instruction and
+counts steps the same way. ``make`` builds the log of such a test as
+``<program>.step.spike.log``.
+
+A false-path micro-op never forms a boundary, so an interrupt raised inside a region is taken
+before the next true-path micro-op, and the saved PC is the one Spike saves. The test
+``intr_step_stepped`` raises ``msip`` in one arm of a hammock, which places the interrupt
+inside the region when the hammock is predicated. ``intr_region_stepped`` runs ``intr_region``
+the same way.
+
 Cover points
 ============
 
@@ -173,6 +278,10 @@ ptw_backpressure       0           Random req_ready (60%) and extra latency
 be_stall_mode          none        Dispatch backpressure: none, random or bursty
 be_stall_percent       30          Share of stalled cycles
 be_issue_jitter        0           Percent of micro-ops issued late
+be_rgn_mode            none        Region-status backpressure: none, random, bursty or hold
+be_rgn_percent         30          Share of cycles with ``lv_rgn_ready`` low
+be_rgn_hold            400         Cycles low in the hold mode
+spike_stepped          0           The Spike log comes from stepped Spike
 csr_rate               1           Percent of cycles that start a CSR request
 csr_sweep              0           Sweep the register map after the set-up writes
 csr_ctl_writes         0           Let random requests write the control registers

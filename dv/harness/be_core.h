@@ -24,6 +24,11 @@ namespace lv {
 constexpr unsigned PREG_INT_N = 224;
 constexpr unsigned PREG_FP_N  = 192;
 constexpr unsigned CKPT_N     = 16;
+constexpr unsigned GTAG_N     = 16;
+
+// Region limits of the region-marking chapter
+constexpr unsigned RGN_UOP_MAX = 48;
+constexpr unsigned RGN_BR_MAX  = 8;
 
 constexpr uint64_t CLINT_BASE     = 0x2000000;
 constexpr uint64_t CLINT_SIZE     = 0xc0000;
@@ -177,6 +182,46 @@ struct Uop {
 
     // Floating point
     unsigned fflags = 0;
+
+    // Predicated region: executed as a move or as nothing
+    bool false_path = false;
+};
+
+// Circular free list of the rename chapter, pointers counted without wrap
+struct FreeList {
+    std::vector<uint8_t> entry;
+    uint64_t             head = 0;
+    uint64_t             tail = 0;
+};
+
+// One guard tag, from its guard's dispatch until the tag is given again
+struct Region {
+    bool     guard          = false;
+    bool     guard_flushed  = false;
+    uint64_t guard_seq      = 0;
+    bool     status         = false;
+    bool     diverged       = false;
+    bool     resolved       = false;
+    uint64_t resolved_cycle = 0;
+    bool     direction      = false;
+    unsigned live           = 0;
+
+    // Marking seen at dispatch
+    unsigned    size           = 0;
+    unsigned    branches       = 0;
+    bool        any_body       = false;
+    bool        first_path     = false;
+    bool        jumper_seen    = false;
+    uint64_t    jumper_target  = 0;
+    uint64_t    guard_taken    = 0;
+    uint64_t    guard_fall     = 0;
+    bool        guard_pred     = false;
+    uint64_t    guard_pred_pc  = 0;
+    bool        end_seen       = false;
+    uint64_t    end_pc         = 0;
+    bool        rules_checked  = false;
+    bool        end_checked    = false;
+    std::string broken;
 };
 
 // =============================================================================
@@ -201,6 +246,17 @@ struct BackEnd::Impl {
     unsigned      burst_left = 0;
     bool          burst_stall = false;
 
+    // Region-status port
+    std::mt19937_64 rgn_rng;
+    bool            rgn_ready_out = false;
+    unsigned        rgn_burst_left = 0;
+    bool            rgn_burst_stall = false;
+    bool            rgn_taken = false;
+    unsigned        rgn_tag = 0;
+    bool            rgn_diverged = false;
+    Region          regions[GTAG_N];
+    int             marking_tag = -1;
+
     // Physical registers
     uint64_t prf[2][256]       = {};
     uint64_t ready_at[2][256]  = {};
@@ -211,6 +267,10 @@ struct BackEnd::Impl {
 
     // Checkpoints held by unresolved micro-ops
     bool     ckpt_busy[CKPT_N] = {};
+
+    // Free lists as rename must keep them, and their heads at each checkpoint
+    FreeList free_list[2];
+    uint64_t ckpt_head[CKPT_N][2] = {};
 
     // Window
     std::deque<Uop> rob;
@@ -266,6 +326,22 @@ struct BackEnd::Impl {
     bool htif_poll();
     bool interrupt_pending(uint64_t& cause) const;
     void update_ready();
+    void free_list_reset();
+    void free_list_pop(const Uop& uop, unsigned cls, unsigned preg);
+    void free_list_push(const Uop& uop, unsigned cls, unsigned preg);
+    bool draw_ready(Backpressure mode, unsigned percent, unsigned length, unsigned hold,
+                    std::mt19937_64& source, unsigned& left, bool& stall);
+    void take_region_status();
+    void region_dispatch(const DispatchSlot& slot, Uop& uop);
+    void region_drop(const Uop& uop);
+    void region_end(uint64_t pc, bool seen);
+    void region_verdict(unsigned tag);
+    bool region_hold(const Uop& uop) const;
+    bool false_path_of(const Uop& uop) const;
+    void execute_false_path(Uop& uop);
+    void check_issue(const Uop& uop);
+    void region_error(const Uop& uop, const char* text);
+    void count_step();
     bool wait_for_interrupt();
     void write_preg(unsigned cls, unsigned preg, uint64_t value, uint64_t ready);
 

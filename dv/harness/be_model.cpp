@@ -27,7 +27,7 @@ unsigned insn_length(const DispatchSlot& slot) { return slot.rvc ? 2 : 4; }
 // =============================================================================
 
 BackEnd::Impl::Impl(Memory& memory, const BackEndConfig& config)
-    : mem(memory), cfg(config), rng(config.seed)
+    : mem(memory), cfg(config), rng(config.seed), rgn_rng(config.seed ^ 0x52474eull)
 {
     reset(0);
 }
@@ -43,6 +43,13 @@ void BackEnd::Impl::reset(uint64_t entry)
     held_valid        = false;
     burst_left        = 0;
     burst_stall       = false;
+    rgn_rng.seed(cfg.seed ^ 0x52474eull);
+    rgn_burst_left    = 0;
+    rgn_burst_stall   = false;
+    rgn_taken         = false;
+    for (Region& region : regions)
+        region = Region();
+    marking_tag       = -1;
 
     // Rename tables: logical i on physical i, 32 and up free
     for (unsigned cls = 0; cls < 2; cls++) {
@@ -60,6 +67,7 @@ void BackEnd::Impl::reset(uint64_t entry)
     }
     for (bool& busy : ckpt_busy)
         busy = false;
+    free_list_reset();
 
     // State left by the reference simulator's boot ROM
     csr           = Csrs();
@@ -148,7 +156,8 @@ bool BackEnd::Impl::sample_dispatch(const DispatchGroup& group)
                    (!a.valid || (a.pc == b.pc && a.insn == b.insn && a.dst_preg == b.dst_preg &&
                                  a.src_preg[0] == b.src_preg[0] && a.src_preg[1] == b.src_preg[1] &&
                                  a.src_preg[2] == b.src_preg[2] && a.ckpt == b.ckpt &&
-                                 a.ckpt_valid == b.ckpt_valid && a.fu == b.fu && a.op == b.op));
+                                 a.ckpt_valid == b.ckpt_valid && a.fu == b.fu && a.op == b.op &&
+                                 a.role == b.role && a.gtag == b.gtag && a.path == b.path));
         }
         if (!same)
             error("dispatch group changed while waiting for lv_dis_ready");
@@ -289,6 +298,7 @@ void BackEnd::Impl::check_slot(const DispatchSlot& slot, Uop& uop, bool& group_c
             error_at(uop, "dst_old", spec_rat[cls][slot.dst_lreg], slot.dst_old);
         if (in_use[cls][slot.dst_preg])
             error_at(uop, "dst_preg is free", 0, slot.dst_preg);
+        free_list_pop(uop, cls, slot.dst_preg);
         in_use[cls][slot.dst_preg]      = true;
         ready_at[cls][slot.dst_preg]    = UINT64_MAX;
         spec_rat[cls][slot.dst_lreg]    = slot.dst_preg;
@@ -299,13 +309,15 @@ void BackEnd::Impl::check_slot(const DispatchSlot& slot, Uop& uop, bool& group_c
         if (group_ckpt)
             error_at(uop, "checkpoints in one group", 1, 2);
         group_ckpt = true;
-        if (slot.ckpt >= CKPT_N || ckpt_busy[slot.ckpt])
+        if (slot.ckpt >= CKPT_N || ckpt_busy[slot.ckpt]) {
             error_at(uop, "ckpt not held by an unresolved micro-op", 0, slot.ckpt);
-        else
-            ckpt_busy[slot.ckpt] = true;
+        } else {
+            ckpt_busy[slot.ckpt]    = true;
+            ckpt_head[slot.ckpt][0] = free_list[0].head;
+            ckpt_head[slot.ckpt][1] = free_list[1].head;
+        }
     }
-    if (slot.role != ROLE_NONE)
-        error_at(uop, "role (no predication unit)", ROLE_NONE, slot.role);
+    region_dispatch(slot, uop);
 
     // Classes of work
     uop.is_cf     = dec.legal && dec.fu == FU_BRU;
@@ -350,17 +362,254 @@ void BackEnd::Impl::issue()
     unsigned issued = 0;
     for (size_t i = 0; i < rob.size() && issued < cfg.issue_width; i++) {
         Uop& uop = rob[i];
-        if (uop.state != Uop::WAITING || uop.head_only || uop.earliest_issue > now)
+        if (uop.state != Uop::WAITING || uop.earliest_issue > now || region_hold(uop))
             continue;
-        if (!sources_ready(uop) || older_blocks(i))
+
+        // A false-path micro-op needs only its old mapping
+        if (false_path_of(uop)) {
+            if (uop.in.dst_valid && ready_at[uop.in.dst_class][uop.in.dst_old] > now)
+                continue;
+            execute_false_path(uop);
+            issued++;
+            continue;
+        }
+
+        if (uop.head_only || !sources_ready(uop) || older_blocks(i))
             continue;
         execute(uop, i);
         issued++;
     }
 }
 
+// =============================================================================
+// Predicated regions
+// =============================================================================
+
+// The guard tag is an extra source of body and jumper micro-ops, and the
+// region status one of the guard
+bool BackEnd::Impl::region_hold(const Uop& uop) const
+{
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    if (uop.in.role == ROLE_GUARD)
+        return !region.status;
+    if (uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER)
+        return !region.resolved || region.resolved_cycle > now;
+    return false;
+}
+
+bool BackEnd::Impl::false_path_of(const Uop& uop) const
+{
+    if (uop.in.role != ROLE_BODY && uop.in.role != ROLE_JUMPER)
+        return false;
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    return region.resolved && uop.in.path != region.direction;
+}
+
+void BackEnd::Impl::region_error(const Uop& uop, const char* text)
+{
+    char line[200];
+    std::snprintf(line, sizeof line, "pc 0x%" PRIx64 " insn 0x%08x: %s (guard tag %u)",
+                  uop.in.pc, uop.in.insn, text, unsigned(uop.in.gtag));
+    error(line);
+}
+
+void BackEnd::Impl::check_issue(const Uop& uop)
+{
+    const Region& region = regions[uop.in.gtag % GTAG_N];
+    if (uop.in.role == ROLE_GUARD && !region.status)
+        region_error(uop, "guard issued before its region status");
+    if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
+        (!region.resolved || region.resolved_cycle > now))
+        region_error(uop, "body micro-op issued before its guard resolved");
+}
+
+void BackEnd::Impl::execute_false_path(Uop& uop)
+{
+    check_issue(uop);
+    uop.false_path = true;
+    uop.head_only  = false;
+    uop.exc        = false;
+    uop.state      = Uop::DONE;
+    uop.done_cycle = now + cfg.alu_latency;
+
+    // A checkpoint resolves as fetched, so nothing is flushed
+    uop.taken      = uop.in.pred_taken;
+    uop.target     = uop.in.pred_target;
+    uop.mispredict = false;
+
+    if (uop.in.dst_valid) {
+        unsigned cls  = uop.in.dst_class;
+        bool     keep = fp_reset_value[uop.in.dst_old];
+        write_preg(cls, uop.in.dst_preg, prf[cls][uop.in.dst_old], uop.done_cycle);
+        if (cls)
+            fp_reset_value[uop.in.dst_preg] = keep;
+    }
+}
+
+void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
+{
+    if (slot.role == ROLE_NONE || slot.role == ROLE_GUARD)
+        region_end(slot.pc, true);
+    if (slot.role == ROLE_NONE)
+        return;
+    if (slot.gtag >= GTAG_N) {
+        error_at(uop, "gtag in range", GTAG_N - 1, slot.gtag);
+        return;
+    }
+    Region&  region = regions[slot.gtag];
+    uint64_t fall   = slot.pc + insn_length(slot);
+
+    if (slot.role == ROLE_GUARD) {
+        if (region.live)
+            region_error(uop, "guard given a tag whose previous region is in flight");
+        if (!slot.ckpt_valid || slot.cfi != CFI_BR)
+            region_error(uop, "guard is not a conditional branch with a checkpoint");
+        region               = Region();
+        region.guard         = true;
+        region.guard_seq     = uop.seq;
+        region.live          = 1;
+        region.size          = 1;
+        region.guard_taken   = slot.pc + int64_t(int32_t(slot.imm));
+        region.guard_fall    = fall;
+        region.guard_pred    = slot.pred_taken;
+        region.guard_pred_pc = slot.pred_target;
+        marking_tag          = int(slot.gtag);
+        stat.guards++;
+        return;
+    }
+
+    if (!region.guard || region.guard_flushed)
+        region_error(uop, "body micro-op without a live guard");
+    region.live++;
+
+    // A region is one run of micro-ops right after its guard
+    if (marking_tag != int(slot.gtag)) {
+        region_error(uop, "body micro-op outside the run that follows its guard");
+        return;
+    }
+    if (++region.size > RGN_UOP_MAX)
+        error_at(uop, "micro-ops of a region at most LV_RGN_UOP_MAX", RGN_UOP_MAX, region.size);
+    if (slot.ckpt_valid && ++region.branches > RGN_BR_MAX)
+        error_at(uop, "body micro-ops with a checkpoint at most LV_RGN_BR_MAX", RGN_BR_MAX,
+                 region.branches);
+
+    // The first path runs up to the first jumper, the other path after it
+    if (!region.any_body) {
+        region.any_body   = true;
+        region.first_path = slot.path;
+    }
+    bool path = region.jumper_seen ? !region.first_path : region.first_path;
+    if (slot.path != path)
+        error_at(uop, "path (first path up to the jumper, the other after it)", path, slot.path);
+
+    // Rules whose failure only a diverged status may follow
+    if (slot.role == ROLE_JUMPER) {
+        uint64_t other = region.first_path ? region.guard_fall : region.guard_taken;
+        if (region.jumper_seen)
+            region.broken = region.broken.empty() ? "second jumper" : region.broken;
+        else if (slot.cfi != CFI_BR && slot.cfi != CFI_JAL)
+            region.broken = region.broken.empty() ? "jumper not a direct jump or branch"
+                                                  : region.broken;
+        else if (!slot.pred_taken || slot.pred_target != other)
+            region.broken = region.broken.empty() ? "jumper not predicted to the other path"
+                                                  : region.broken;
+        if (!region.jumper_seen)
+            region.jumper_target = slot.pc + int64_t(int32_t(slot.imm));
+        region.jumper_seen = true;
+    }
+}
+
+// The run of the open region ends at the first micro-op outside it, or
+// unseen at a flush
+void BackEnd::Impl::region_end(uint64_t pc, bool seen)
+{
+    if (marking_tag < 0)
+        return;
+    unsigned tag = unsigned(marking_tag);
+    marking_tag  = -1;
+    if (!seen)
+        return;
+    regions[tag].end_seen = true;
+    regions[tag].end_pc   = pc;
+    region_verdict(tag);
+}
+
+// A closed region keeps the marking rules and ends at its reconvergence PC
+void BackEnd::Impl::region_verdict(unsigned tag)
+{
+    Region& region = regions[tag];
+    if (!region.status || region.diverged || region.guard_flushed || !region.any_body)
+        return;
+
+    char text[160];
+    if (!region.rules_checked) {
+        region.rules_checked = true;
+        std::string broken = region.broken;
+        if (broken.empty() && region.guard_pred != region.first_path)
+            broken = "guard direction differs from the first path";
+        if (broken.empty() && region.guard_pred && region.guard_pred_pc != region.guard_taken)
+            broken = "guard predicted taken off its target";
+        if (!broken.empty()) {
+            std::snprintf(text, sizeof text, "closed region of guard tag %u: %s", tag,
+                          broken.c_str());
+            error(text);
+        }
+    }
+
+    if (region.end_seen && !region.end_checked) {
+        region.end_checked = true;
+        uint64_t reconv = region.jumper_seen ? region.jumper_target
+                          : region.first_path ? region.guard_fall
+                                              : region.guard_taken;
+        if (region.end_pc != reconv) {
+            std::snprintf(text, sizeof text,
+                          "closed region of guard tag %u ends at 0x%" PRIx64
+                          ", reconvergence 0x%" PRIx64,
+                          tag, region.end_pc, reconv);
+            error(text);
+        }
+    }
+}
+
+// A retired or flushed micro-op of a region gives up its share of the tag
+void BackEnd::Impl::region_drop(const Uop& uop)
+{
+    if (uop.in.role == ROLE_NONE || uop.in.gtag >= GTAG_N)
+        return;
+    Region& region = regions[uop.in.gtag];
+    if (region.live)
+        region.live--;
+}
+
+void BackEnd::Impl::take_region_status()
+{
+    if (!rgn_taken)
+        return;
+    rgn_taken = false;
+    Region& region = regions[rgn_tag % GTAG_N];
+    if (!region.guard || region.guard_flushed || region.status) {
+        error("region status for guard tag " + std::to_string(rgn_tag) +
+              " with no guard waiting for it");
+        return;
+    }
+    region.status   = true;
+    region.diverged = rgn_diverged;
+    region_verdict(rgn_tag % GTAG_N);
+    if (!region.guard_flushed) {
+        unsigned behind = 0;
+        for (size_t i = rob.size(); i > 0 && rob[i - 1].seq > region.guard_seq; i--)
+            behind++;
+        if (behind > stat.largest_region_held)
+            stat.largest_region_held = behind;
+    }
+}
+
 void BackEnd::Impl::execute(Uop& uop, size_t index)
 {
+    check_issue(uop);
+    if (uop.in.role == ROLE_JUMPER && uop.dec.cfi != CFI_BR && uop.dec.cfi != CFI_JAL)
+        region_error(uop, "true-path jumper is not a direct jump or conditional branch");
+
     unsigned latency = cfg.alu_latency;
     switch (uop.dec.fu) {
     case FU_BRU:  exec_branch(uop);          latency = cfg.branch_latency; break;
@@ -417,10 +666,33 @@ void BackEnd::Impl::resolve()
         ckpt_busy[uop.in.ckpt] = false;
         stat.resolutions++;
 
+        // A guard never mispredicts, and flushes only when diverged
+        if (uop.in.role == ROLE_GUARD) {
+            Region& region        = regions[uop.in.gtag % GTAG_N];
+            region.resolved       = true;
+            region.resolved_cycle = now + 1;
+            region.direction      = uop.taken;
+            res.mispredict        = false;
+            res.diverged          = region.diverged;
+            if (region.diverged) {
+                stat.diverged++;
+                uop.flushed_younger = true;
+                flush_after(i);
+                for (unsigned cls = 0; cls < 2; cls++)
+                    free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
+                expect_valid = true;
+                expect_pc    = next_pc;
+                break;
+            }
+            continue;
+        }
+
         if (uop.mispredict) {
             stat.mispredicts++;
             uop.flushed_younger = true;
             flush_after(i);
+            for (unsigned cls = 0; cls < 2; cls++)
+                free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
             expect_valid = true;
             expect_pc    = next_pc;
             break;
@@ -430,12 +702,16 @@ void BackEnd::Impl::resolve()
 
 void BackEnd::Impl::flush_after(size_t index)
 {
+    region_end(0, false);
     while (rob.size() > index + 1) {
         Uop& uop = rob.back();
         if (uop.in.dst_valid)
             in_use[uop.in.dst_class][uop.in.dst_preg] = false;
         if (uop.in.ckpt_valid && !uop.resolved && uop.in.ckpt < CKPT_N)
             ckpt_busy[uop.in.ckpt] = false;
+        region_drop(uop);
+        if (uop.in.role == ROLE_GUARD)
+            regions[uop.in.gtag % GTAG_N].guard_flushed = true;
         rob.pop_back();
         stat.squashed++;
     }
@@ -444,16 +720,69 @@ void BackEnd::Impl::flush_after(size_t index)
 
 void BackEnd::Impl::flush_all()
 {
+    region_end(0, false);
     while (!rob.empty()) {
         Uop& uop = rob.back();
         if (uop.in.dst_valid)
             in_use[uop.in.dst_class][uop.in.dst_preg] = false;
+        region_drop(uop);
+        if (uop.in.role == ROLE_GUARD)
+            regions[uop.in.gtag % GTAG_N].guard_flushed = true;
         rob.pop_back();
         stat.squashed++;
     }
     for (bool& busy : ckpt_busy)
         busy = false;
     rebuild_rat();
+
+    // Rename restarts from its committed heads
+    for (FreeList& list : free_list)
+        list.head = list.tail - list.entry.size();
+}
+
+// =============================================================================
+// Free lists
+// =============================================================================
+
+// Registers 32 and up in increasing order, every one free
+void BackEnd::Impl::free_list_reset()
+{
+    for (unsigned cls = 0; cls < 2; cls++) {
+        FreeList& list = free_list[cls];
+        unsigned  size = (cls ? PREG_FP_N : PREG_INT_N) - 32;
+        list.entry.resize(size);
+        for (unsigned i = 0; i < size; i++)
+            list.entry[i] = uint8_t(32 + i);
+        list.head = 0;
+        list.tail = size;
+    }
+}
+
+// A new destination is the register at the head of its class list
+void BackEnd::Impl::free_list_pop(const Uop& uop, unsigned cls, unsigned preg)
+{
+    FreeList& list = free_list[cls];
+    if (list.head == list.tail) {
+        error_at(uop, cls ? "dst_preg from an empty FP free list" :
+                            "dst_preg from an empty integer free list", 0, preg);
+        return;
+    }
+    unsigned expected = list.entry[list.head % list.entry.size()];
+    if (preg != expected)
+        error_at(uop, cls ? "dst_preg (head of the FP free list)" :
+                            "dst_preg (head of the integer free list)", expected, preg);
+    list.head++;
+}
+
+void BackEnd::Impl::free_list_push(const Uop& uop, unsigned cls, unsigned preg)
+{
+    FreeList& list = free_list[cls];
+    if (list.tail - list.head >= list.entry.size()) {
+        error_at(uop, "free list holds no more than its entries (dst_old)", 0, preg);
+        return;
+    }
+    list.entry[list.tail % list.entry.size()] = uint8_t(preg);
+    list.tail++;
 }
 
 void BackEnd::Impl::rebuild_rat()
@@ -619,16 +948,16 @@ void BackEnd::Impl::retire_one(Uop& uop, unsigned slot)
     ret.rvc        = uop.in.rvc;
     ret.cfi        = uop.in.cfi;
     ret.br_slot    = uop.in.br_slot;
-    ret.taken      = uop.is_cf && uop.taken;
-    ret.target     = uop.is_cf && uop.taken ? uop.target : 0;
+    ret.taken      = uop.is_cf && uop.taken && !uop.false_path;
+    ret.target     = ret.taken ? uop.target : 0;
     ret.dst_valid  = uop.in.dst_valid;
     ret.dst_class  = uop.in.dst_class;
     ret.dst_lreg   = uop.in.dst_lreg;
     ret.dst_preg   = uop.in.dst_preg;
     ret.dst_old    = uop.in.dst_old;
-    ret.false_path = false;
+    ret.false_path = uop.false_path;
     ret.role       = uop.in.role;
-    next_commit_pc = ret.taken ? ret.target : uop.in.pc + insn_length(uop.in);
+    region_drop(uop);
 
     if (uop.in.dst_valid) {
         unsigned cls = uop.in.dst_class;
@@ -637,14 +966,30 @@ void BackEnd::Impl::retire_one(Uop& uop, unsigned slot)
                      commit_rat[cls][uop.in.dst_lreg], uop.in.dst_old);
         commit_rat[cls][uop.in.dst_lreg] = uop.in.dst_preg;
         in_use[cls][uop.in.dst_old]      = false;
+        free_list_push(uop, cls, uop.in.dst_old);
     }
 
+    last_retire_cycle = now;
+    if (uop.false_path) {
+        stat.false_path_retired++;
+        return;
+    }
+    if (uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER)
+        stat.true_body_retired++;
+
+    next_commit_pc = ret.taken ? ret.target : uop.in.pc + insn_length(uop.in);
     if (!(csr.mcountinhibit & 4))
         csr.minstret++;
     if (!(csr.mcountinhibit & 1))
         csr.mcycle++;
     stat.retired++;
-    last_retire_cycle = now;
+}
+
+// One step of the stepped reference simulator that retires nothing
+void BackEnd::Impl::count_step()
+{
+    if (++slice_count >= SLICE_INSNS)
+        end_slice();
 }
 
 void BackEnd::Impl::retire_and_redirect(bool& redirected)
@@ -655,16 +1000,35 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
     while (slot < RET_N && !rob.empty() && !finished) {
         Uop& uop = rob.front();
 
+        // A false-path micro-op is no instruction boundary and retires
+        // without a record once its move is done
+        if ((uop.in.role == ROLE_BODY || uop.in.role == ROLE_JUMPER) &&
+            !regions[uop.in.gtag % GTAG_N].resolved)
+            region_error(uop, "body micro-op at the head before its guard resolved");
+        if (false_path_of(uop)) {
+            if (uop.state != Uop::DONE || uop.done_cycle > now ||
+                (uop.in.ckpt_valid && !(uop.resolved && uop.resolved_cycle <= now)))
+                break;
+            retire_one(uop, slot++);
+            rob.pop_front();
+            continue;
+        }
+
         // Interrupts are sampled where the reference simulator samples them,
         // which includes just before every CSR instruction.
-        if (uop.dec.legal && uop.dec.fu == FU_CSR)
+        if (cfg.spike_stepped || (uop.dec.legal && uop.dec.fu == FU_CSR))
             interrupt_window = true;
         uint64_t cause = 0;
         if (interrupt_window && interrupt_pending(cause)) {
             uint64_t target = 0;
             take_trap(cause, 0, uop.in.pc, target);
             stat.interrupts++;
-            end_slice();
+            if (uop.in.role != ROLE_NONE)
+                stat.region_interrupts++;
+            if (cfg.spike_stepped)
+                count_step();
+            else
+                end_slice();
             send_redirect(BRK_TRAP, target);
             redirected = true;
             return;
@@ -672,18 +1036,24 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
 
         // Head-only work runs once its operands are ready, the rest once done
         bool ready = uop.head_only
-                         ? uop.earliest_issue <= now && sources_ready(uop)
+                         ? uop.earliest_issue <= now && sources_ready(uop) && !region_hold(uop)
                          : uop.state == Uop::DONE && uop.done_cycle <= now &&
                                (!uop.in.ckpt_valid || (uop.resolved && uop.resolved_cycle <= now));
         if (!ready)
             break;
+
+        if (uop.head_only)
+            check_issue(uop);
 
         CommitRecord record;
         uint8_t      kind   = 0xff;
         uint64_t     target = 0;
         if (!complete(uop, record, kind, target)) {
             stat.traps++;
-            end_slice();
+            if (cfg.spike_stepped)
+                count_step();
+            else
+                end_slice();
             send_redirect(BRK_TRAP, target);
             redirected = true;
             return;
@@ -733,26 +1103,42 @@ void BackEnd::Impl::retire_and_redirect(bool& redirected)
 // Clock
 // =============================================================================
 
+bool BackEnd::Impl::draw_ready(Backpressure mode, unsigned percent, unsigned length, unsigned hold,
+                               std::mt19937_64& source, unsigned& left, bool& stall)
+{
+    switch (mode) {
+    case Backpressure::NONE:
+        return true;
+    case Backpressure::RANDOM:
+        return source() % 100 >= percent;
+    case Backpressure::BURSTY:
+        if (left == 0) {
+            stall = source() % 100 < percent;
+            left  = 1 + unsigned(source() % (length ? length : 1));
+        }
+        left--;
+        return !stall;
+    case Backpressure::HOLD:
+        if (left == 0) {
+            stall = !stall;
+            left  = stall ? (hold ? hold : 1) : 1 + unsigned(source() % 8);
+        }
+        left--;
+        return !stall;
+    }
+    return true;
+}
+
 void BackEnd::Impl::update_ready()
 {
     bool room  = rob.size() + DISP_N <= cfg.rob_size;
-    bool allow = true;
-    switch (cfg.backpressure) {
-    case Backpressure::NONE:
-        break;
-    case Backpressure::RANDOM:
-        allow = rng() % 100 >= cfg.stall_percent;
-        break;
-    case Backpressure::BURSTY:
-        if (burst_left == 0) {
-            burst_stall = rng() % 100 < cfg.stall_percent;
-            burst_left  = 1 + unsigned(rng() % (cfg.burst_length ? cfg.burst_length : 1));
-        }
-        burst_left--;
-        allow = !burst_stall;
-        break;
-    }
+    bool allow = draw_ready(cfg.backpressure, cfg.stall_percent, cfg.burst_length, 0, rng,
+                            burst_left, burst_stall);
     ready_out = room && allow && !finished;
+
+    rgn_ready_out = !finished && draw_ready(cfg.rgn_backpressure, cfg.rgn_stall_percent,
+                                            cfg.rgn_burst_length, cfg.rgn_hold_cycles, rgn_rng,
+                                            rgn_burst_left, rgn_burst_stall);
 }
 
 void BackEnd::Impl::tick()
@@ -760,6 +1146,9 @@ void BackEnd::Impl::tick()
     stat.cycles++;
     if (!ready_out)
         stat.stall_cycles++;
+    if (!rgn_ready_out)
+        stat.rgn_stall_cycles++;
+    take_region_status();
 
     resolution_out = ResolutionOut();
     retire_out = RetireOut();
@@ -800,18 +1189,22 @@ void BackEnd::set_initial_reg(char kind, unsigned index, uint64_t value)
 }
 
 bool                 BackEnd::dis_ready() const  { return impl->ready_out; }
-bool                 BackEnd::rgn_ready() const  { return true; }
+bool                 BackEnd::rgn_ready() const  { return impl->rgn_ready_out; }
 const ResolutionOut& BackEnd::resolution() const { return impl->resolution_out; }
 const RetireOut&     BackEnd::retirement() const { return impl->retire_out; }
 const RedirectOut&   BackEnd::redirect() const   { return impl->redirect_out; }
 
 bool BackEnd::sample_dispatch(const DispatchGroup& group) { return impl->sample_dispatch(group); }
 
+// No status transfers in a cycle with a flush on the back end's ports
 void BackEnd::sample_region(bool valid, unsigned gtag, bool diverged)
 {
-    if (valid)
-        impl->error("region status for guard tag " + std::to_string(gtag) +
-                    (diverged ? " (diverged)" : "") + " without a guard in flight");
+    bool flush_now = impl->redirect_out.valid;
+    for (const ResolutionSlot& res : impl->resolution_out.slot)
+        flush_now |= res.valid && (res.mispredict || res.diverged);
+    impl->rgn_taken    = valid && impl->rgn_ready_out && !flush_now;
+    impl->rgn_tag      = gtag;
+    impl->rgn_diverged = diverged;
 }
 
 void BackEnd::tick() { impl->tick(); }
