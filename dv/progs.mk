@@ -47,7 +47,13 @@ RANDOM_COUNT   ?= 20
 RANDOM_SEEDS   := $(shell seq 1 $(RANDOM_COUNT))
 RANDOM_TESTS   := $(addprefix rand_,$(RANDOM_SEEDS))
 
-PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS)
+# Random predication candidates on fixed seeds
+PRAND_COUNT    ?= 30
+PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
+PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
+
+PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS) \
+                  $(PRAND_TESTS)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -60,7 +66,8 @@ prog_category = $(strip \
     $(if $(filter $(1),$(VM_TESTS)),vm) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
-    $(if $(filter $(1),$(RANDOM_TESTS)),random))
+    $(if $(filter $(1),$(RANDOM_TESTS)),random) \
+    $(if $(filter $(1),$(PRAND_TESTS)),prand))
 
 # =============================================================================
 # Targets
@@ -87,6 +94,15 @@ progs-clean:
 $(PROGS_DIR)/gen/rand_%.S: $(GEN_SCRIPT)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(GEN_SCRIPT) --seed $* --output $@
+
+$(PROGS_DIR)/gen/prand_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --output $@
+
+$(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/rand_%.elf: $(PROGS_DIR)/gen/rand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)

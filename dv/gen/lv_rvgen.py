@@ -38,6 +38,7 @@ class Program:
         self.cold = []
         self.tables = []
         self.label_count = 0
+        self.scratch = SCRATCH_OFFSET
 
     def label(self, stem):
         self.label_count += 1
@@ -151,13 +152,13 @@ def memory_op(prog):
             prog.emit("%s %s, %d(s0)" % (op, rng.choice(POOL),
                                          rng.randrange(0, 2048, size)))
             return 4
-        prog.emit("lui t4, %d" % (SCRATCH_OFFSET >> 12))
+        prog.emit("lui t4, %d" % (prog.scratch >> 12))
         prog.emit("add t4, t4, s0")
         prog.emit("%s %s, %d(t4)" % (op, rng.choice(POOL),
                                      rng.randrange(0, SCRATCH_BYTES, size)))
         return 12
     op, size = rng.choice(STORES)
-    prog.emit("lui t4, %d" % (SCRATCH_OFFSET >> 12))
+    prog.emit("lui t4, %d" % (prog.scratch >> 12))
     prog.emit("add t4, t4, s0")
     prog.emit("%s %s, %d(t4)" % (op, rng.choice(POOL),
                                  rng.randrange(0, SCRATCH_BYTES, size)))
@@ -469,6 +470,279 @@ def recursive_function(prog):
 
 
 # =============================================================================
+# Predication profile
+# =============================================================================
+
+# The pred profile loops many times over a larger random array, so that every
+# static candidate meets enough instances to be learned and predicated. Part
+# of the data is copied to the slow range, so branches on it resolve late,
+# close to the head of the ROB.
+PRED_DATA_WORDS = 1024
+PRED_DATA_BITS = 13
+SLOW_BASE = 0x8F000000
+SLOW_WORDS = 256
+PRED_BODY_MAX = 30
+PRED_SCRATCH = PRED_DATA_WORDS * 8
+
+
+def pred_next(prog, reg, slow=False):
+    """Next random word, from the array or its copy in the slow range."""
+    if slow:
+        prog.emit("li t4, %d" % SLOW_BASE)
+        prog.emit("andi t3, s1, %d" % ((SLOW_WORDS - 1) * 8))
+        prog.emit("add t4, t4, t3")
+    else:
+        prog.emit("add t4, s0, s1")
+    prog.emit("ld %s, 0(t4)" % reg)
+    prog.emit("addi s1, s1, 8")
+    prog.emit("slli s1, s1, %d" % (64 - PRED_DATA_BITS))
+    prog.emit("srli s1, s1, %d" % (64 - PRED_DATA_BITS))
+
+
+def pred_condition(prog, target, compressed=False):
+    """A branch on one random bit or on a compare of random words."""
+    rng = prog.rng
+    reg = rng.choice(["t0", "t1", "t2", "a4", "a5"])
+    pred_next(prog, reg, slow=rng.random() < 0.3)
+    kind = rng.random()
+    if kind < 0.55:
+        prog.emit("srli %s, %s, %d" % (reg, reg, rng.randint(0, 62)))
+        prog.emit("andi %s, %s, 1" % (reg, reg))
+        if compressed and reg in POOL_C:
+            prog.emit_c("%s %s, %s" % (rng.choice(["c.beqz", "c.bnez"]), reg, target))
+        else:
+            prog.emit("%s %s, %s" % (rng.choice(["beqz", "bnez"]), reg, target))
+    elif kind < 0.8:
+        other = rng.choice(["a0", "a1", "a2", "a3"])
+        prog.emit("%s %s, %s, %s" % (rng.choice(BRANCHES), reg, other, target))
+    else:
+        prog.emit("andi %s, %s, %d" % (reg, reg, rng.choice([3, 7])))
+        prog.emit("%s %s, %s" % (rng.choice(["beqz", "bnez"]), reg, target))
+
+
+def pred_fill(prog, count):
+    """A body run with loads, stores and FP, never writing the data cursor."""
+    for _ in range(count):
+        roll = prog.rng.random()
+        if roll < 0.35:
+            compressed_alu(prog)
+        elif roll < 0.6:
+            full_alu(prog)
+        elif roll < 0.8:
+            memory_op(prog)
+        else:
+            fp_op(prog)
+
+
+def pred_blocker(prog, functions):
+    """An instruction that makes a would-be body unfit for predication."""
+    rng = prog.rng
+    kind = rng.randint(0, 4)
+    if kind == 0:
+        prog.emit("call %s" % rng.choice(functions))
+    elif kind == 1:
+        prog.emit(rng.choice(["fence", "fence rw, rw", "fence.i"]))
+    elif kind == 2:
+        prog.emit("csrr %s, mscratch" % rng.choice(POOL))
+    elif kind == 3:
+        prog.emit("lui t4, %d" % (prog.scratch >> 12))
+        prog.emit("add t4, t4, s0")
+        prog.emit("%s %s, %s, (t4)" % (rng.choice(["amoadd.d", "amoxor.d", "amoor.d"]),
+                                       rng.choice(POOL), rng.choice(POOL)))
+    else:
+        prog.emit("jal ra, %s" % rng.choice(functions))
+
+
+def pred_body(prog, length, depth, functions):
+    """A body that may hold a nested candidate or an unfit instruction."""
+    rng = prog.rng
+    roll = rng.random()
+    if depth < 2 and length >= 6 and roll < 0.2:
+        pred_fill(prog, length // 3)
+        pred_hammock(prog, depth + 1, functions)
+        pred_fill(prog, max(1, length - length // 3 - 4))
+    elif roll < 0.3:
+        pred_fill(prog, length // 2)
+        pred_blocker(prog, functions)
+        pred_fill(prog, max(1, length - length // 2 - 1))
+    else:
+        pred_fill(prog, length)
+
+
+def pred_length(prog):
+    rng = prog.rng
+    return rng.randint(1, 8) if rng.random() < 0.6 else rng.randint(9, PRED_BODY_MAX)
+
+
+def pred_hammock(prog, depth, functions):
+    """A forward candidate of type 1, 2 or 3."""
+    rng = prog.rng
+    kind = rng.random()
+    join = prog.label("join")
+    if kind < 0.35:
+        length = pred_length(prog)
+        pred_condition(prog, join, compressed=length < 6)
+        pred_body(prog, length, depth, functions)
+        prog.put_label(join)
+    elif kind < 0.7:
+        other = prog.label("else")
+        pred_condition(prog, other)
+        pred_body(prog, pred_length(prog), depth, functions)
+        if rng.random() < 0.5:
+            prog.emit_c("c.j %s" % join)
+        else:
+            prog.emit("j %s" % join)
+        prog.put_label(other)
+        pred_body(prog, pred_length(prog), depth, functions)
+        prog.put_label(join)
+    else:
+        taken = prog.label("cold")
+        pred_condition(prog, taken)
+        pred_body(prog, pred_length(prog), depth, functions)
+        prog.put_label(join)
+        saved = prog.lines
+        prog.lines = []
+        prog.put_label(taken)
+        pred_fill(prog, pred_length(prog))
+        if rng.random() < 0.3:
+            prog.emit_c("c.j %s" % join)
+        else:
+            prog.emit("j %s" % join)
+        prog.cold.extend(prog.lines)
+        prog.lines = saved
+
+
+def pred_backward(prog):
+    """A backward branch on random data, bounded by the tp counter."""
+    rng = prog.rng
+    head = prog.label("back")
+    out = prog.label("bexit")
+    prog.emit("li tp, %d" % rng.randint(3, 12))
+    prog.put_label(head)
+    pred_fill(prog, rng.randint(1, 10))
+    prog.emit("addi tp, tp, -1")
+    prog.emit("beqz tp, %s" % out)
+    reg = rng.choice(["t0", "t1", "t2"])
+    pred_next(prog, reg, slow=rng.random() < 0.3)
+    prog.emit("andi %s, %s, %d" % (reg, reg, rng.choice([1, 2, 3])))
+    prog.emit("bnez %s, %s" % (reg, head))
+    prog.put_label(out)
+
+
+def pred_overlap(prog):
+    """Two forward branches whose regions overlap without nesting."""
+    rng = prog.rng
+    first = prog.label("ovone")
+    second = prog.label("ovtwo")
+    pred_condition(prog, first)
+    pred_fill(prog, rng.randint(1, 6))
+    pred_condition(prog, second)
+    pred_fill(prog, rng.randint(1, 6))
+    prog.put_label(first)
+    pred_fill(prog, rng.randint(1, 6))
+    prog.put_label(second)
+
+
+def pred_segment(prog, functions):
+    rng = prog.rng
+    roll = rng.random()
+    if roll < 0.6:
+        pred_hammock(prog, 0, functions)
+    elif roll < 0.75:
+        pred_backward(prog)
+    elif roll < 0.85:
+        pred_overlap(prog)
+    elif roll < 0.92:
+        pred_fill(prog, rng.randint(2, 10))
+    else:
+        straddle(prog)
+
+
+def pred_generate(seed):
+    rng = random.Random(seed)
+    prog = Program(rng)
+    prog.scratch = PRED_SCRATCH
+
+    leaves = ["leaf_%d" % i for i in range(3)]
+
+    head = [
+        "# " + "=" * 77,
+        "# prand_%d.S : random predication candidates, seed %d" % (seed, seed),
+        "# " + "=" * 77,
+        "",
+        "        .option norvc",
+        "        .text",
+        "        .globl  test_main",
+        "test_main:",
+        "        addi sp, sp, -16",
+        "        sd ra, 8(sp)",
+        "        la s0, rand_data",
+        "        li s1, 0",
+    ]
+    prog.lines = []
+
+    # Slow-range copy
+    prog.emit("li t4, %d" % SLOW_BASE)
+    prog.emit("li t3, %d" % SLOW_WORDS)
+    prog.emit("mv t2, s0")
+    copy = prog.label("copy")
+    prog.put_label(copy)
+    prog.emit("ld t1, 0(t2)")
+    prog.emit("sd t1, 0(t4)")
+    prog.emit("addi t2, t2, 8")
+    prog.emit("addi t4, t4, 8")
+    prog.emit("addi t3, t3, -1")
+    prog.emit("bnez t3, %s" % copy)
+
+    # Register seeds
+    for reg in POOL:
+        prog.emit("li %s, %d" % (reg, rng.randint(-(1 << 40), 1 << 40)))
+    for index, reg in enumerate(FP_POOL[:8]):
+        prog.emit("fcvt.d.l %s, %s" % (reg, POOL[index]))
+
+    prog.comment("Main body")
+    segments = rng.randint(6, 10)
+    prog.emit("li s2, %d" % rng.randint(120, 200))
+    top = prog.label("outer")
+    prog.put_label(top)
+    for _ in range(segments):
+        pred_segment(prog, leaves)
+        if prog.cold:
+            over = prog.label("over")
+            prog.emit("j %s" % over)
+            prog.lines.extend(prog.cold)
+            prog.cold = []
+            prog.put_label(over)
+    prog.emit("addi s2, s2, -1")
+    prog.emit("beqz s2, .Ldone")
+    prog.emit("j %s" % top)
+    prog.put_label(".Ldone")
+
+    prog.comment("Exit")
+    prog.emit("ld ra, 8(sp)")
+    prog.emit("addi sp, sp, 16")
+    prog.emit("li a0, 0")
+    prog.emit("ret")
+    main_lines = prog.lines + prog.cold
+    prog.cold = []
+
+    prog.lines = []
+    for name in leaves:
+        prog.comment("Function %s" % name)
+        prog.put_label(name)
+        pred_fill(prog, rng.randint(1, 6))
+        prog.emit_c("c.jr ra") if rng.random() < 0.5 else prog.emit("ret")
+    func_lines = prog.lines
+
+    data = ["", "# Random data", "        .data", "        .balign 4096", "rand_data:"]
+    for _ in range(PRED_DATA_WORDS):
+        data.append("        .dword 0x%016x" % rng.getrandbits(64))
+    data.append("        .space %d" % SCRATCH_BYTES)
+
+    return "\n".join(head + main_lines + func_lines + data) + "\n"
+
+
+# =============================================================================
 # Program
 # =============================================================================
 
@@ -554,8 +828,9 @@ def main():
         description="Write one random RV64GC test program.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--output", default="-")
+    parser.add_argument("--profile", choices=["base", "pred"], default="base")
     args = parser.parse_args()
-    text = generate(args.seed)
+    text = pred_generate(args.seed) if args.profile == "pred" else generate(args.seed)
     if args.output == "-":
         sys.stdout.write(text)
     else:
