@@ -10,6 +10,7 @@ SIM_TOP          = --top
 SIM_TB_FLAGS    ?= --timescale 1ns/1ps --stop-after-errors 1
 SIM_DPI_LIB     ?= -sv_lib
 SIM_RANDOM_INIT ?= --two-state=random:7 --two-state-module lv_fe_top
+SIM_PARAM       ?= -G
 
 # Synthesis front end used as the elaboration check
 ELAB         ?= gatesyn lint
