@@ -33,10 +33,12 @@ FETCH_TESTS    := straddle_m block_edge
 FLOW_TESTS     := branch_loops call_deep indirect_calls
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
 VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault
-DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS)
+PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_indirect pred_vm
+DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS) \
+                  $(PRED_TESTS)
 
 # Programs whose interrupts arrive at Spike's batch ends, not at a CSR write
-SYNC_TESTS     := intr_region
+SYNC_TESTS     := intr_region pred_intr
 
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
@@ -64,6 +66,7 @@ prog_category = $(strip \
     $(if $(filter $(1),$(FLOW_TESTS)),flow) \
     $(if $(filter $(1),$(TRAP_TESTS)),trap) \
     $(if $(filter $(1),$(VM_TESTS)),vm) \
+    $(if $(filter $(1),$(PRED_TESTS)),pred) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
     $(if $(filter $(1),$(RANDOM_TESTS)),random) \
@@ -107,6 +110,14 @@ $(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
 $(PROGS_DIR)/rand_%.elf: $(PROGS_DIR)/gen/rand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+# Longer throttle walk for the predication measurements
+THROTTLE_LONG_STEPS ?= 12000
+
+$(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

@@ -55,6 +55,13 @@ BURSTY_PROGS := call_deep indirect_calls rand_4
 RESET_PROGS  := isa_ldst rvc_mix fence_i vm_sv39 rand_5
 RINIT_PROGS  := isa_alu rand_6
 
+# Predication programs under backpressure and with a reset inside their loops
+PRED_PROGS       := $(PRED_TESTS) pred_intr
+PRED_STRESS      := $(addsuffix _stress,$(PRED_PROGS))
+PRED_RESET       := $(addsuffix _reset,$(PRED_PROGS))
+PRED_RESET_CYCLE := 4000
+TEST_RESET_pred_vm := 30000
+
 STRESS_TESTS := $(addsuffix _stress,$(STRESS_PROGS))
 BURSTY_TESTS := $(addsuffix _bursty,$(BURSTY_PROGS))
 RESET_TESTS  := $(addsuffix _reset,$(RESET_PROGS))
@@ -63,10 +70,14 @@ RINIT_TESTS  := $(addsuffix _rinit,$(RINIT_PROGS))
 $(foreach t,$(STRESS_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
 $(foreach t,$(BURSTY_PROGS),$(eval TEST_PROG_$(t)_bursty := $(t))$(eval TEST_ARGS_$(t)_bursty := $(BURSTY_ARGS)))
 $(foreach t,$(RESET_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := +reset_at=600 +l2_backpressure=1))
+$(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
+$(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := \
+    +reset_at=$(or $(TEST_RESET_$(t)),$(PRED_RESET_CYCLE)) +l2_backpressure=1))
 $(foreach t,$(RINIT_PROGS),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
 
 # Random programs run on their own seed
 $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
+$(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))
 
 # Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
 # and its chain of 64 jumps (main BTB hits) second, and each window below lies
@@ -78,8 +89,58 @@ TEST_PROG_kern_taken_main := kern_taken
 TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
 MEASURE_TESTS             := kern_taken_main
 
+# =============================================================================
+# Predication sweeps and measurements
+# =============================================================================
+
+# Every sweep point runs the smoke subset with predication enabled. Sizes are
+# parameters of the testbench top, control fields are plusargs.
+SWEEP_PROGS  := kern_hammock prand_1
+SWEEP_ENABLE := +ctl_pred_en=1
+
+SWEEP_PARAM_POINTS := crit32:CRIT_N=32 crit128:CRIT_N=128 crit256:CRIT_N=256 \
+                      tage2:TAGE_NUM=2 tage5:TAGE_NUM=5 tage8:TAGE_NUM=8
+SWEEP_ARG_POINTS   := body8:+ctl_body_max=8 body20:+ctl_body_max=20 body32:+ctl_body_max=32 \
+                      epoch4k:+ctl_epoch_len=4096 epoch64k:+ctl_epoch_len=65536
+
+sweep_name   = $(word 1,$(subst :, ,$(1)))
+sweep_value  = $(word 2,$(subst :, ,$(1)))
+SWEEP_POINTS := $(foreach p,$(SWEEP_PARAM_POINTS) $(SWEEP_ARG_POINTS),$(call sweep_name,$(p)))
+SWEEP_TESTS  := $(foreach p,$(SWEEP_POINTS),$(addprefix sweep_$(p)_,$(SWEEP_PROGS)))
+
+# A sweep point that opened no region fails
+REQUIRE_REGIONS := $(PYTHON) $(ROOT)/dv/scripts/require_regions.py
+$(foreach t,$(SWEEP_TESTS),$(eval TEST_POST_$(t) := $(REQUIRE_REGIONS)))
+
+$(foreach p,$(SWEEP_PARAM_POINTS),$(foreach t,$(SWEEP_PROGS),\
+    $(eval TEST_PROG_sweep_$(call sweep_name,$(p))_$(t) := $(t)) \
+    $(eval TEST_SEED_sweep_$(call sweep_name,$(p))_$(t) := $(call test_seed,$(t))) \
+    $(eval TEST_ARGS_sweep_$(call sweep_name,$(p))_$(t) := $(SWEEP_ENABLE)) \
+    $(eval TEST_SIM_sweep_$(call sweep_name,$(p))_$(t) := $(SIM_PARAM) $(call sweep_value,$(p)))))
+$(foreach p,$(SWEEP_ARG_POINTS),$(foreach t,$(SWEEP_PROGS),\
+    $(eval TEST_PROG_sweep_$(call sweep_name,$(p))_$(t) := $(t)) \
+    $(eval TEST_SEED_sweep_$(call sweep_name,$(p))_$(t) := $(call test_seed,$(t))) \
+    $(eval TEST_ARGS_sweep_$(call sweep_name,$(p))_$(t) := $(SWEEP_ENABLE) $(call sweep_value,$(p)))))
+
+# Benefit and throttle protection, each kernel with predication on and off.
+# The throttle window covers the hammock walk of kern_throttle_long alone.
+PRED_MEASURE := kern_hammock_pred_on kern_hammock_pred_off kern_throttle_pred_on \
+                kern_throttle_pred_off
+HAMMOCK_WINDOW  := +perf_warmup=15000
+THROTTLE_WINDOW := +perf_warmup=30000 +perf_end=114000
+
+TEST_PROG_kern_hammock_pred_on   := kern_hammock
+TEST_ARGS_kern_hammock_pred_on   := +ctl_pred_en=1 $(HAMMOCK_WINDOW)
+TEST_PROG_kern_hammock_pred_off  := kern_hammock
+TEST_ARGS_kern_hammock_pred_off  := +ctl_pred_en=0 $(HAMMOCK_WINDOW)
+TEST_PROG_kern_throttle_pred_on  := kern_throttle_long
+TEST_ARGS_kern_throttle_pred_on  := +ctl_pred_en=1 $(THROTTLE_WINDOW) +max_cycles=4000000
+TEST_PROG_kern_throttle_pred_off := kern_throttle_long
+TEST_ARGS_kern_throttle_pred_off := +ctl_pred_en=0 $(THROTTLE_WINDOW) +max_cycles=4000000
+
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
-             $(RINIT_TESTS)
+             $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
+RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
 test_seed = $(or $(TEST_SEED_$(1)),1)
@@ -99,10 +160,11 @@ endef
 
 .SECONDEXPANSION:
 
-$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(TOP_TESTS))): $(TEST_OUT)/%/result: \
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(RUN_TESTS))): $(TEST_OUT)/%/result: \
     $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
     $(HARNESS_LIB).so $(TB_SV)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
+	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)
 
 # =============================================================================
 # One test from the command line
@@ -124,7 +186,7 @@ sim: $(ELF) $(SPIKE_LOG) $(HARNESS_LIB).so
 tb-lib: $(HARNESS_LIB).so
 
 top-tests-list:
-	@$(foreach t,$(TOP_TESTS),echo "$(t) $(call test_prog,$(t)) $(call test_seed,$(t)) $(TEST_ARGS_$(t))";)
+	@$(foreach t,$(RUN_TESTS),echo "$(t) $(call test_prog,$(t)) $(call test_seed,$(t)) $(TEST_ARGS_$(t)) $(TEST_SIM_$(t))";)
 
 # =============================================================================
 # Verilator build of the same testbench, for line and branch coverage

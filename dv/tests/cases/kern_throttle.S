@@ -11,7 +11,9 @@
 
 #define NODES      256
 #define NODE_SIZE  64
+#ifndef STEPS
 #define STEPS      1500
+#endif
 
         .text
         .globl  test_main
