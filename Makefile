@@ -67,5 +67,22 @@ test:
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
+# =============================================================================
+# Predication sweeps and measurements
+# =============================================================================
+
+.PHONY: sweep measure-pred
+
+# The sweep points also run in the regression
+sweep:
+	rm -rf $(addprefix $(TEST_OUT)/,$(SWEEP_TESTS))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(SWEEP_TESTS)))
+	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(SWEEP_TESTS)
+
+measure-pred:
+	rm -rf $(addprefix $(TEST_OUT)/,$(PRED_MEASURE))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(PRED_MEASURE)))
+	$(PYTHON) dv/scripts/pred_measure.py $(TEST_OUT) $(PRED_MEASURE)
+
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/elab $(BUILD)/progs
