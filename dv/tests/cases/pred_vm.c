@@ -7,6 +7,7 @@
 #define VA_CODE    0x40000000ull
 #define FRAME(n)   (CODE_AREA + 0x1000 * (n))
 #define PASSES     500
+#define ROUNDS     6
 #define TEXT_(x)   #x
 #define TEXT(x)    TEXT_(x)
 #define SEED       0x9b05688c2b3e6c1full
@@ -144,18 +145,22 @@ uint64_t test_main(void)
     if (total == 0)
         return 2;
 
-    /* The page edge candidate trains on random bits with both pages mapped */
-    uint64_t taken = run(&edge, ASID_EDGE, 1);
-    if (taken == 0 || taken >= PASSES)
-        return 3;
-
-    /* Then the taken path's page goes away and the guard is never taken, so
-     * fetching that page on the false path must not trap */
-    *vm_entry(&edge, VA_CODE + 0x1000, 0) = 0;
-    sfence_all();
-    for (int i = 0; i < 3; i++)
+    /* The page edge candidate trains on random bits with both pages mapped.
+     * Then the taken path's page goes away and the guard is never taken, so
+     * fetching that page on the false path must not trap. Each round starts
+     * the unmapped run from a predictor trained on random directions. */
+    volatile uint64_t *taken_page = vm_entry(&edge, VA_CODE + 0x1000, 0);
+    for (int i = 0; i < ROUNDS; i++) {
+        *taken_page = ((FRAME(3) >> 12) << 10) | PTE_LEAF(PTE_X);
+        sfence_all();
+        uint64_t taken = run(&edge, ASID_EDGE, 1);
+        if (taken == 0 || taken >= PASSES)
+            return 3;
+        *taken_page = 0;
+        sfence_all();
         if (run(&edge, ASID_EDGE, 0) != 0)
             return 4;
+    }
 
     __asm__ volatile ("csrw satp, zero" ::: "memory");
     sfence_all();
