@@ -6,6 +6,7 @@
 #define LV_COVER_MONITOR_H
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
@@ -26,6 +27,12 @@ struct CoverCycle {
 
     // Cause of a trap redirect (bit 63 for interrupts), read from the back end
     uint64_t             trap_cause  = 0;
+
+    // Region-status port
+    bool                 rgn_valid    = false;
+    bool                 rgn_ready    = false;
+    unsigned             rgn_gtag     = 0;
+    bool                 rgn_diverged = false;
 };
 
 class CoverMonitor {
@@ -39,7 +46,33 @@ public:
     std::string report() const;
 
 private:
+    // Region types as told from the ports
+    enum RegionType { TYPE_ONE, TYPE_TWO, TYPE_THREE, TYPE_BACKWARD, TYPE_N };
+
+    struct Region {
+        uint64_t guard_pc      = 0;
+        uint64_t fall_through  = 0;
+        bool     backward      = false;
+        bool     first_seen    = false;
+        bool     taken_first   = false;
+        bool     jumper        = false;
+        bool     guard_done    = false;
+        unsigned type() const;
+    };
+
+    // Micro-ops between dispatch and retirement, oldest first
+    struct InFlight {
+        uint64_t pc         = 0;
+        uint8_t  role       = 0;
+        bool     ckpt_valid = false;
+        uint8_t  ckpt       = 0;
+        uint64_t region     = 0;
+    };
+
     void hit(unsigned point, unsigned count = 1);
+    void dispatch_region(const DispatchSlot& slot);
+    void close_region();
+    void flush_after(uint8_t ckpt);
 
     std::map<unsigned, uint64_t> hits;
 
@@ -62,6 +95,14 @@ private:
     std::set<unsigned>   rounding;
     std::set<uint64_t>   backward_taken;
     std::set<uint64_t>   backward_fallen;
+
+    // Predication state
+    std::deque<InFlight>       in_flight;
+    std::map<uint64_t, Region> regions;
+    uint64_t                   region_count = 0;
+    uint64_t                   open_region  = 0;
+    uint64_t                   opened[TYPE_N]      = {};
+    uint64_t                   interrupted[TYPE_N] = {};
 };
 
 } // namespace lv

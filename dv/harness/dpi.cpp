@@ -557,6 +557,10 @@ extern "C" int lv_dpi_step()
     seen.walk_level = walk.level;
     if (port.redirect->valid && port.redirect->kind == 0)
         seen.trap_cause = h.backend->csr(port.redirect->priv == 1 ? 0x142 : 0x342);
+    seen.rgn_valid    = h.rgn_valid;
+    seen.rgn_ready    = h.backend->rgn_ready();
+    seen.rgn_gtag     = h.rgn_gtag;
+    seen.rgn_diverged = h.rgn_diverged;
     h.cover.cycle(seen);
 
     h.backend->sample_region(h.rgn_valid, h.rgn_gtag, h.rgn_diverged);
