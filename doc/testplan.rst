@@ -20,11 +20,14 @@ The make variables below are read by the top-level runner.
 ==================  ========================================================================
 Variable            Meaning
 ==================  ========================================================================
-DIRECTED_TESTS      Directed programs (categories isa, fetch, flow, trap and vm)
+DIRECTED_TESTS      Directed programs (categories isa, fetch, flow, trap, vm and pred)
+PRED_TESTS          Directed predication programs (category pred)
 SYNC_TESTS          Programs whose interrupts arrive at Spike's batch ends (category sync)
 KERNEL_TESTS        Target kernels
 RANDOM_SEEDS        Seeds of the random programs, 1 to RANDOM_COUNT (default 20)
 RANDOM_TESTS        Random program names, ``rand_<seed>``
+PRAND_SEEDS         Seeds of the random predication programs, 1 to PRAND_COUNT (default 30)
+PRAND_TESTS         Random predication program names, ``prand_<seed>``
 PROG_TESTS          Every program name
 SPIKE_DIR           Spike package folder holding ``bin/spike`` and ``lib/``
 PROGS_DIR           Output folder, default ``build/progs``
@@ -118,7 +121,9 @@ R4     Predication benefit and throttle protection
 C1     Compressed jumper or branch at a fetch-block boundary
 C2     Backward-going candidate closing a loop
 C4     Instruction page fault on the false path, which must not trap
+C3     Divergence flush while a younger predicated instance is in flight
 C5     Interrupt taken inside a predicated region
+PC-n   Planned predication case n (section Predication cases)
 DR-n   Design review row n
 =====  ========================================================================================
 
@@ -212,6 +217,48 @@ own batch of 5,000 instructions (counted from the boot ROM, and restarted by eve
 testbench back end must sample interrupts at the same batch ends. Every other program takes its
 interrupts right after a CSR write.
 
+Predication
+-----------
+
+The predication programs below hold candidates whose direction comes from xorshift words, and
+they loop long enough (150 to 600 instances of each candidate) for the critical table to
+saturate, the learner to confirm the candidate and the confidence counter to pass half its range.
+They are plain RV64GC programs that pass against Spike with or without predication. Each also
+runs with backpressure (``<name>_stress``) and with a reset inside its loops
+(``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm).
+
+==============  =====================================================================  ==========
+Program         Covers                                                                 Label
+==============  =====================================================================  ==========
+pred_types      Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
+                with the taken path placed after the loop, a backward branch bounded
+                by a counter and a backward branch that closes its loop alone
+pred_edges      Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
+                block, 32-bit jumper and 32-bit guard across a block end, guard and
+                a two-instruction body in one decode group, a 30-instruction body
+                over several groups, a guard and body branch behind 15 branches
+                that wait on a slow load
+pred_btb        Type 2 and type 3 jumpers, each starting its own block, first          DR-2
+                resident in the BTB, then pushed out before every instance by six
+                returns placed 2 MiB apart on the same BTB set
+pred_flush      A type 1 body with an inner loop of 0 to 15 passes (3 to 48            C3, PC3
+                instructions) followed at once by another candidate, then twenty
+                back-to-back guards whose bodies load from the slow range
+pred_fencei     A trained type 1 candidate rewritten by stores and FENCE.I, first      PC2
+                with another reconvergence point, then with a jump at the guard PC
+pred_indirect   Type 2 shapes whose not-taken path ends in JALR or C.JR to the         PC4
+                reconvergence point
+pred_vm         Two address spaces with a different branch at the same guard PC,       PC1, C4
+                switched by satp writes, and a type 3 candidate whose taken path is
+                on the next page, which is unmapped while the guard is never taken
+pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
+                3 and backward candidates (category sync)
+==============  =====================================================================  ==========
+
+The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
+length changes with the random bits, so they land at many retire positions. In Spike's log they
+land in the bodies of every type as well as between candidates.
+
 Translation
 -----------
 
@@ -257,7 +304,7 @@ kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a sh
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block
 kern_hammock        1,024 random words, each with an if-then (6), an if-else (12 and  R4, benefit
-                    4), an out-of-line taken path (5 and 4) and a backward branch
+                    4), an out-of-line taken path (6 and 4) and a backward branch
                     repeating a 4-instruction body
 kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer
@@ -265,6 +312,9 @@ kern_throttle       1,500 steps of a pointer chase in the slow range whose hammo
 
 Random programs
 ===============
+
+Branch-rich profile
+-------------------
 
 ``dv/gen/lv_rvgen.py --seed N --output FILE`` writes one assembly program. The same seed always
 gives the same program, and seeds 1 to 200 have been seen to pass under Spike. Each program
@@ -283,6 +333,26 @@ segments are:
 Instructions are RV64IM, RV64C and a few D operations, about a third of them compressed. Loads
 read a 2 KiB random table and stores write a 2 KiB scratch area behind it. Every loop counter
 sits in a register that random instructions never write, so every program ends.
+
+Predication profile
+-------------------
+
+``lv_rvgen.py --profile pred`` writes the ``prand_<seed>`` programs. An outer loop of 120 to 200
+passes runs 6 to 10 segments, and every branch reads a new word of an 8 KiB random array, a
+quarter of the time from its copy in the slow range so that the branch resolves near the head
+of the ROB. Each static candidate thus meets 120 or more instances. The segments are:
+
+* type 1, type 2 (16- or 32-bit jumper) and type 3 candidates (taken path placed behind a jump
+  and jumping back below the target), with bodies of 1 to 8 or 9 to 30 instructions that mix
+  integer, compressed, load, store and D operations;
+* bodies holding a nested candidate, or an instruction that makes the candidate unfit (a call,
+  FENCE, FENCE.I, a CSR read or an AMO);
+* backward branches on random data bounded by a counter;
+* two forward candidates whose regions overlap without nesting;
+* straight runs and 32-bit instructions across block and line ends.
+
+Seeds 1 to 30 pass under Spike. The generator has no paging, so page faults on a false path
+are left to pred_vm.
 
 Cover points
 ============
@@ -321,13 +391,39 @@ CP19   Backward data-dependent branch                              kern_hammock,
 CP20   FP operation in each rounding mode                          isa_fp_s, isa_fp_d
 CP21   Interrupt taken between a guard and its reconvergence       intr_region
        point
+CP22   Region opened, per type (1, 2, 3 and backward)              pred_types, kern_hammock,
+                                                                   prand
+CP23   Region closed (region status)                               pred_types, prand
+CP24   Region diverged (region status)                             pred_flush, pred_vm,
+                                                                   pred_fencei
+CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
+CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr
+       retire, per type
+CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
+CP28   False-path micro-op retired                                 every pred program
+CP29   Divergence, per cause                                       pred_flush, pred_vm,
+                                                                   pred_fencei, pred_indirect
+CP30   Jumper adopted in f2 after a BTB miss                       pred_btb
+CP31   Throttle state transition                                   kern_throttle, prand
+CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
+       guard has resolved still waits
 =====  ==========================================================  ==============================
 
-Planned predication cases
-=========================
+The predication points CP22 to CP28 and CP32 are taken at the ports. A region's type follows
+from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
+body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
+CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
+left when an interrupt redirect arrives. CP29, CP30 and CP31 need the observation points inside
+the block and are reported as ``uncollected``. The documented observation points of region
+marking show that a region failed a check but not which one, so CP29 cannot be told apart by
+cause from them.
 
-The cases below test rules of the predication chapter whose units are not in the shipped build.
-They are planned, and none of them runs yet.
+Predication cases
+=================
+
+The cases below test rules of the predication chapter. Each runs as a program (pred_vm,
+pred_fencei, pred_flush and pred_indirect in that order), which passes against Spike in the
+shipped build, where no region opens.
 
 =====  ==============================================================================================
 Case   Stimulus and pass criterion
@@ -344,11 +440,47 @@ PC4    The not-taken path of a type 2 candidate ends in an indirect jump whose t
        must end the region as diverged
 =====  ==============================================================================================
 
+Predication measurements and sweeps
+===================================
+
+``make measure-pred`` runs kern_hammock and kern_throttle_long (kern_throttle with 12,000 steps)
+with ``+ctl_pred_en=1`` and ``+ctl_pred_en=0`` and compares the flushes and cycles of the
+measured windows. A run with predication enabled that opens no region, or a disabled run that
+opens one, fails the target, because the control field then did not take effect.
+
+================  ===============================  ==========================================
+Target            Window (retired instructions)    Pass criterion
+================  ===============================  ==========================================
+Benefit           kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer cycles
+Throttle          kern_throttle_long, 30,000 to    Cycles at most 3% above the disabled run
+protection        114,000 (the hammock walk)
+================  ===============================  ==========================================
+
+The sweep points below run in ``make test`` and alone in ``make sweep``. Each runs kern_hammock
+and prand_1 with ``+ctl_pred_en=1``, and a point passes when both match Spike and open at least
+one region. Sizes are parameters of the testbench top and control fields are plusargs.
+
+==========  =========================  =========================================
+Points      Setting                    Tests
+==========  =========================  =========================================
+crit32,     CRIT_N = 32, 128, 256      ``sweep_crit<n>_kern_hammock``,
+crit128,                               ``sweep_crit<n>_prand_1``
+crit256
+tage2,      TAGE_NUM = 2, 5, 8         ``sweep_tage<n>_kern_hammock``,
+tage5,                                 ``sweep_tage<n>_prand_1``
+tage8
+body8,      ``+ctl_body_max`` = 8,     ``sweep_body<n>_kern_hammock``,
+body20,     20, 32                     ``sweep_body<n>_prand_1``
+body32
+epoch4k,    ``+ctl_epoch_len`` =       ``sweep_epoch<n>_kern_hammock``,
+epoch64k    4,096, 65,536              ``sweep_epoch<n>_prand_1``
+==========  =========================  =========================================
+
 Not covered
 ===========
 
 Interrupts arrive only after a CSR write or, in the sync programs, at Spike's batch ends, so the
-place inside a predicated region where C5 is hit follows from Spike's batch length and is not
-chosen by the program. A divergence flush with a younger predicated instance in flight (the
-third corner case), reset under traffic and AXI or walker errors are stimulus of the testbench,
-not of these programs.
+place inside a predicated region where C5 is hit follows from Spike's batch length and the path
+lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
+are stimulus of the testbench, not of these programs. The random programs have no paging, so a
+page fault on a false path is only in pred_vm and vm_fetch_fault.

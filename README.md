@@ -75,6 +75,8 @@ with the back-end model never stalling.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | not met, no region opens | `make measure-pred` (`kern_hammock`) |
+| Throttle protection, cycles against predication disabled | within 3% | not met, no region opens | `make measure-pred` (`kern_throttle_long`) |
 
 ## Verification
 
@@ -83,8 +85,9 @@ gcc-riscv64-unknown-elf on the block, with an AXI4 L2 model, a page-table walker
 back-end model that executes the renamed micro-ops from its own physical register files, and
 compares every retired instruction's PC, instruction word and destination value with Spike's
 commit log. The programs are directed tests, target kernels and fixed-seed random programs
-(`doc/testplan.rst`, `doc/testbench.rst`). The same tests run with backpressure, reset in mid-traffic and a random
-initial state. Bound checkers hold the port rules, register conservation in rename and the
+(`doc/testplan.rst`, `doc/testbench.rst`), among them 30 random programs built around
+predication candidates and eight directed predication programs. The same tests run with
+backpressure, reset in mid-traffic and a random initial state. Bound checkers hold the port rules, register conservation in rename and the
 history-repair invariant. The cache, the FTQ and decode with rename have unit testbenches with
 models written from their documents (`doc/units/unit_tests.rst`). Planted faults (mutants, see
 `doc/mutants.rst`) are applied to copies of the RTL by `make mutants`, which `make ci` runs for
@@ -111,6 +114,21 @@ nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation
 (unit and top-level tests in the simulator, with the closing line `N passed, N failed`). `.ci/run` installs what these need and calls it. One top-level test
 runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
+The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each
+point runs the subset below with `+ctl_pred_en=1` and must match Spike and open at least one
+region.
+
+| Points | Setting | Subset |
+|---|---|---|
+| `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
+| `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
+| `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
+| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 4,096, 65,536 | `kern_hammock`, `prand_1` |
+
+`make measure-pred` (outside `make ci`) runs `kern_hammock` and `kern_throttle_long` with
+predication enabled and disabled and prints the flushes, cycles and ratios against the two
+predication targets.
+
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
 synthesis layout estimate with +1.3 ps of slack; `doc/synthesis.rst` gives the figures and the
 paths. Place and route, equivalence of the netlists and hold timing have not been
@@ -118,16 +136,18 @@ run.
 
 ## Known issues
 
-Every test in `make test` passes at present, so `dv/known_issues.txt` lists none. The items below
-are features not built yet, weaknesses found by review or by the tests' authors, and checks not yet
-in CI.
+`dv/known_issues.txt` lists the 22 predication sweep tests, which cannot pass before the
+parameters and the predication units exist. Every other test in `make test` passes. The items
+below are features not built yet, weaknesses found by review or by the tests' authors, and checks
+not yet in CI.
 
 | Item | Reason |
 |---|---|
 | Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
 | Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
-| Targets for predication benefit and throttle protection | Not measured, because predication is not built |
+| Targets for predication benefit and throttle protection | `make measure-pred` fails both, because no region opens. It stays outside `make ci` until it passes |
+| Predication sweep points | The testbench top has no CRIT_N or TAGE_NUM parameter to pass on, and the control-field points open no region, so all 22 fail and are listed in `dv/known_issues.txt` |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
@@ -135,6 +155,7 @@ in CI.
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
+| Cover points CP29, CP30, CP31 | Divergence cause, jumper adoption in f2 and throttle transitions need the observation points inside the block. They are reported as `uncollected` |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
 ## Layout
