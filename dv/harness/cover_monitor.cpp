@@ -26,12 +26,62 @@ constexpr uint8_t ROLE_GUARD  = 1;
 constexpr uint8_t ROLE_BODY   = 2;
 constexpr uint8_t ROLE_JUMPER = 3;
 
-const char* const TYPE_NAME[] = {"1", "2", "3", "B"};
+const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
+const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
+const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
+
+constexpr unsigned POINT_THROTTLE  = 31;
+constexpr unsigned THROTTLE_STATES = 5;
+constexpr unsigned PROBE_PRESENT   = 0xffff;
+
+constexpr unsigned RGN_BR_MAX   = 9;
+constexpr size_t   REGIONS_KEPT = 64;
 
 // Sign of the offset of a conditional branch, 32-bit or compressed
 bool backward_branch(uint32_t insn, bool rvc)
 {
     return rvc ? ((insn >> 12) & 1) != 0 : ((insn >> 31) & 1) != 0;
+}
+
+int64_t sign_extend(uint64_t value, unsigned bits)
+{
+    const uint64_t sign = uint64_t(1) << (bits - 1);
+    return int64_t((value ^ sign) - sign);
+}
+
+// Encoded target of a conditional branch or direct jump, 0 for anything else
+uint64_t encoded_target(uint64_t pc, uint32_t insn, bool rvc)
+{
+    if (rvc) {
+        const unsigned quadrant = insn & 3;
+        const unsigned funct3   = (insn >> 13) & 7;
+        if (quadrant != 1)
+            return 0;
+        if (funct3 == 5) {
+            const uint64_t offset = ((insn >> 12) & 1) << 11 | ((insn >> 11) & 1) << 4 | ((insn >> 9) & 3) << 8 |
+                                    ((insn >> 8) & 1) << 10 | ((insn >> 7) & 1) << 6 | ((insn >> 6) & 1) << 7 |
+                                    ((insn >> 3) & 7) << 1 | ((insn >> 2) & 1) << 5;
+            return pc + sign_extend(offset, 12);
+        }
+        if (funct3 == 6 || funct3 == 7) {
+            const uint64_t offset = ((insn >> 12) & 1) << 8 | ((insn >> 10) & 3) << 3 | ((insn >> 5) & 3) << 6 |
+                                    ((insn >> 3) & 3) << 1 | ((insn >> 2) & 1) << 5;
+            return pc + sign_extend(offset, 9);
+        }
+        return 0;
+    }
+    const unsigned opcode = insn & 0x7f;
+    if (opcode == 0x63) {
+        const uint64_t offset = ((insn >> 31) & 1) << 12 | ((insn >> 7) & 1) << 11 | ((insn >> 25) & 0x3f) << 5 |
+                                ((insn >> 8) & 0xf) << 1;
+        return pc + sign_extend(offset, 13);
+    }
+    if (opcode == 0x6f) {
+        const uint64_t offset = ((insn >> 31) & 1) << 20 | ((insn >> 12) & 0xff) << 12 | ((insn >> 20) & 1) << 11 |
+                                ((insn >> 21) & 0x3ff) << 1;
+        return pc + sign_extend(offset, 21);
+    }
+    return 0;
 }
 
 // Operations of OP-FP that round, by funct7 bits 6:2
@@ -74,19 +124,43 @@ unsigned CoverMonitor::Region::type() const
 }
 
 // Regions follow each other in dispatch order, so a region ends at the first
-// micro-op that is not of it
-void CoverMonitor::close_region()
+// micro-op that is not of it. The rules of region marking are applied to that
+// micro-op in their order to tell why it ended.
+void CoverMonitor::close_region(const DispatchSlot* next)
 {
     if (!open_region)
         return;
-    opened[regions[open_region].type()]++;
+    Region& region = regions[open_region];
+    opened[region.type()]++;
+    region.ended = true;
+    if (next) {
+        if (region.reconv_known && next->pc == region.reconv)
+            region.cause = END_RECONV;
+        else if (next->role == ROLE_GUARD)
+            region.cause = END_GUARD;
+        else if (next->flt != 0)
+            region.cause = END_FAULT;
+        else if (next->ckpt_valid && region.body_ckpts >= RGN_BR_MAX)
+            region.cause = END_CKPT;
+        else if (!region.jumper && region.type() != TYPE_ONE && region.type() != TYPE_BACKWARD)
+            region.cause = END_RECONV;
+        else
+            region.cause = END_SIZE;
+    }
+    count_cause(region);
     open_region = 0;
+}
+
+void CoverMonitor::count_cause(Region& region)
+{
+    if (region.ended && region.status_seen && region.diverged)
+        causes_seen[region.cause]++;
 }
 
 void CoverMonitor::dispatch_region(const DispatchSlot& slot)
 {
     if (slot.role == ROLE_GUARD || slot.role == ROLE_NONE)
-        close_region();
+        close_region(&slot);
     if (slot.role == ROLE_GUARD) {
         // A region whose guard has resolved but whose body still waits
         for (const InFlight& older : in_flight)
@@ -97,9 +171,14 @@ void CoverMonitor::dispatch_region(const DispatchSlot& slot)
         Region region;
         region.guard_pc     = slot.pc;
         region.fall_through = slot.pc + (slot.rvc ? 2 : 4);
+        region.target       = encoded_target(slot.pc, slot.insn, slot.rvc);
         region.backward     = backward_branch(slot.insn, slot.rvc);
+        region.gtag         = slot.gtag;
+        region.reconv       = region.backward ? region.fall_through : region.target;
         open_region         = ++region_count;
         regions[open_region] = region;
+        while (regions.size() > REGIONS_KEPT)
+            regions.erase(regions.begin());
         return;
     }
     if (!open_region || slot.role == ROLE_NONE)
@@ -108,8 +187,16 @@ void CoverMonitor::dispatch_region(const DispatchSlot& slot)
     if (!region.first_seen) {
         region.first_seen  = true;
         region.taken_first = slot.pc != region.fall_through && !region.backward;
+        region.reconv_known = region.type() == TYPE_ONE || region.backward;
     }
+    region.body++;
+    if (slot.ckpt_valid)
+        region.body_ckpts++;
     if (slot.role == ROLE_JUMPER) {
+        if (!region.jumper) {
+            region.reconv       = encoded_target(slot.pc, slot.insn, slot.rvc);
+            region.reconv_known = region.reconv != 0;
+        }
         region.jumper = true;
         hit(27);
     }
@@ -137,6 +224,15 @@ void CoverMonitor::reset()
     open_region    = 0;
     in_flight.clear();
     regions.clear();
+}
+
+void CoverMonitor::observe(unsigned point, unsigned value)
+{
+    if (point != POINT_THROTTLE)
+        return;
+    throttle_probed = true;
+    if (value != PROBE_PRESENT)
+        throttle_moves[value]++;
 }
 
 void CoverMonitor::hit(unsigned point, unsigned count)
@@ -213,7 +309,7 @@ void CoverMonitor::cycle(const CoverCycle& port)
                 interrupted[regions[next.region].type()]++;
         }
         in_flight.clear();
-        close_region();
+        close_region(nullptr);
         fault_pending = false;
         started       = true;
     } else {
@@ -225,7 +321,7 @@ void CoverMonitor::cycle(const CoverCycle& port)
             if (slot.diverged)
                 hit(25);
             flush_after(slot.ckpt);
-            close_region();
+            close_region(nullptr);
             const uint8_t cfi = ckpt_cfi[slot.ckpt & 15];
             if (slot.mispredict && (cfi == CFI_JALR || cfi == CFI_ICALL))
                 hit(9);
@@ -281,20 +377,17 @@ void CoverMonitor::cycle(const CoverCycle& port)
                     regions[entry.region].guard_done = true;
         }
     }
-    if (port.rgn_valid && port.rgn_ready)
+    if (port.rgn_valid && port.rgn_ready) {
         hit(port.rgn_diverged ? 24 : 23);
-
-    // Forget regions with nothing left in flight
-    while (!regions.empty()) {
-        const uint64_t oldest = regions.begin()->first;
-        if (oldest == open_region)
+        for (auto entry = regions.rbegin(); entry != regions.rend(); ++entry) {
+            Region& region = entry->second;
+            if (region.gtag != port.rgn_gtag || region.status_seen)
+                continue;
+            region.status_seen = true;
+            region.diverged    = port.rgn_diverged;
+            count_cause(region);
             break;
-        bool live = false;
-        for (const InFlight& entry : in_flight)
-            live = live || entry.region == oldest;
-        if (live)
-            break;
-        regions.erase(regions.begin());
+        }
     }
 
     if (port.walk_done && !port.walk_fault)
@@ -323,9 +416,26 @@ std::string CoverMonitor::report() const
     text += " CP22=" + types;
     text += " CP26=" + inside;
 
-    // Points that need observation points inside the block, none of which
-    // the testbench probes yet
-    text += " CP29=uncollected CP30=uncollected CP31=uncollected";
+    std::string ends;
+    for (unsigned cause = 0; cause < END_N; cause++)
+        ends += std::string(cause ? "," : "") + CAUSE_NAME[cause] + ":" + std::to_string(causes_seen[cause]);
+    text += " CP29=" + ends;
+
+    // The chapters give no observation point for adoption in f2
+    text += " CP30=uncollected";
+
+    std::string moves;
+    for (const auto& move : throttle_moves) {
+        const unsigned from = move.first / 8;
+        const unsigned to   = move.first % 8;
+        moves += moves.empty() ? "" : ",";
+        if (from < THROTTLE_STATES && to < THROTTLE_STATES)
+            moves += std::string(THROTTLE_STATE[from]) + ">" + THROTTLE_STATE[to];
+        else
+            moves += std::to_string(from) + ">" + std::to_string(to);
+        moves += ":" + std::to_string(move.second);
+    }
+    text += " CP31=" + (throttle_probed ? (moves.empty() ? std::string("-") : moves) : std::string("uncollected"));
     return text;
 }
 

@@ -42,6 +42,9 @@ public:
     void reset();
     void cycle(const CoverCycle& port);
 
+    // Event from an observation point inside the block
+    void observe(unsigned point, unsigned value);
+
     // One line: COVER CP1=n CP2=n ...
     std::string report() const;
 
@@ -49,14 +52,27 @@ private:
     // Region types as told from the ports
     enum RegionType { TYPE_ONE, TYPE_TWO, TYPE_THREE, TYPE_BACKWARD, TYPE_N };
 
+    // End rules of region marking, inferred from the micro-op that ends it
+    enum EndCause { END_RECONV, END_GUARD, END_FAULT, END_SIZE, END_CKPT, END_UNKNOWN, END_N };
+
     struct Region {
         uint64_t guard_pc      = 0;
         uint64_t fall_through  = 0;
+        uint64_t target        = 0;
+        uint64_t reconv        = 0;
+        bool     reconv_known  = false;
+        uint8_t  gtag          = 0;
         bool     backward      = false;
         bool     first_seen    = false;
         bool     taken_first   = false;
         bool     jumper        = false;
         bool     guard_done    = false;
+        unsigned body          = 0;
+        unsigned body_ckpts    = 0;
+        bool     ended         = false;
+        unsigned cause         = END_UNKNOWN;
+        bool     status_seen   = false;
+        bool     diverged      = false;
         unsigned type() const;
     };
 
@@ -71,7 +87,8 @@ private:
 
     void hit(unsigned point, unsigned count = 1);
     void dispatch_region(const DispatchSlot& slot);
-    void close_region();
+    void close_region(const DispatchSlot* next);
+    void count_cause(Region& region);
     void flush_after(uint8_t ckpt);
 
     std::map<unsigned, uint64_t> hits;
@@ -103,6 +120,11 @@ private:
     uint64_t                   open_region  = 0;
     uint64_t                   opened[TYPE_N]      = {};
     uint64_t                   interrupted[TYPE_N] = {};
+    uint64_t                   causes_seen[END_N]  = {};
+
+    // Observation-point events, present only in builds that have the unit
+    bool                           throttle_probed = false;
+    std::map<unsigned, uint64_t>   throttle_moves;
 };
 
 } // namespace lv

@@ -648,6 +648,11 @@ extern "C" void lv_dpi_get_ptw(svBit* req_ready, svBit* resp_valid, long long* p
     *af         = out.af;
 }
 
+extern "C" void lv_dpi_cover_obs(int point, int value)
+{
+    harness->cover.observe(unsigned(point), unsigned(value));
+}
+
 extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_valid, int* kind,
                               long long* target, int* priv, long long* satp, svBit* sf_vaddr_valid,
                               long long* sf_vaddr, svBit* sf_asid_valid, int* sf_asid)
