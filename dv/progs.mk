@@ -38,7 +38,7 @@ DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_T
                   $(PRED_TESTS)
 
 # Programs whose interrupts arrive at Spike's batch ends, not at a CSR write
-SYNC_TESTS     := intr_region pred_intr
+SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \

@@ -23,6 +23,10 @@ endif
 TB_DIR      ?= $(BUILD)/tb
 TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
+
+# The throttle's observation point is probed in builds that have the unit
+COVER_OBS_SV := $(if $(wildcard $(ROOT)/rtl/thr/lv_thr.v),$(ROOT)/dv/harness/cover_monitor.sv)
+TB_SV        += $(COVER_OBS_SV)
 TB_RTL      ?= -F $(RTL_F) $(MODELS)
 HARNESS_CPP := $(filter-out %/be_selftest.cpp,$(sort $(wildcard $(ROOT)/dv/harness/*.cpp)))
 HARNESS_H   := $(wildcard $(ROOT)/dv/harness/*.h)
@@ -56,7 +60,7 @@ RESET_PROGS  := isa_ldst rvc_mix fence_i vm_sv39 rand_5
 RINIT_PROGS  := isa_alu rand_6
 
 # Predication programs under backpressure and with a reset inside their loops
-PRED_PROGS       := $(PRED_TESTS) pred_intr
+PRED_PROGS       := $(PRED_TESTS) pred_intr pred_intr_pos
 PRED_STRESS      := $(addsuffix _stress,$(PRED_PROGS))
 PRED_RESET       := $(addsuffix _reset,$(PRED_PROGS))
 PRED_RESET_CYCLE := 4000
@@ -101,7 +105,7 @@ SWEEP_ENABLE := +ctl_pred_en=1
 SWEEP_PARAM_POINTS := crit32:CRIT_N=32 crit128:CRIT_N=128 crit256:CRIT_N=256 \
                       tage2:TAGE_NUM=2 tage5:TAGE_NUM=5 tage8:TAGE_NUM=8
 SWEEP_ARG_POINTS   := body8:+ctl_body_max=8 body20:+ctl_body_max=20 body32:+ctl_body_max=32 \
-                      epoch4k:+ctl_epoch_len=4096 epoch64k:+ctl_epoch_len=65536
+                      epoch4k:+ctl_epoch_len=0 epoch64k:+ctl_epoch_len=4
 
 sweep_name   = $(word 1,$(subst :, ,$(1)))
 sweep_value  = $(word 2,$(subst :, ,$(1)))
@@ -127,7 +131,7 @@ $(foreach p,$(SWEEP_ARG_POINTS),$(foreach t,$(SWEEP_PROGS),\
 PRED_MEASURE := kern_hammock_pred_on kern_hammock_pred_off kern_throttle_pred_on \
                 kern_throttle_pred_off
 HAMMOCK_WINDOW  := +perf_warmup=15000
-THROTTLE_WINDOW := +perf_warmup=30000 +perf_end=114000
+THROTTLE_WINDOW := +perf_warmup=40000 +perf_end=196000
 
 TEST_PROG_kern_hammock_pred_on   := kern_hammock
 TEST_ARGS_kern_hammock_pred_on   := +ctl_pred_en=1 $(HAMMOCK_WINDOW)
