@@ -17,9 +17,16 @@
         .globl  test_main
 test_main:
 
-# Random words
         la      s0, words
         li      s2, 0x9e3779b97f4a7c15
+        li      s3, 0
+        li      s6, 0
+        li      s4, PASSES
+        TEST_CASE(1)
+
+# New random words for every pass, so that no pass repeats the directions
+# of an earlier one
+pass:
         li      t0, ELEMENTS
         mv      t3, s0
 1:      slli    t1, s2, 13
@@ -33,11 +40,6 @@ test_main:
         addi    t0, t0, -1
         bnez    t0, 1b
 
-        li      s3, 0
-        li      s6, 0
-        li      s4, PASSES
-        TEST_CASE(1)
-pass:
         mv      s1, s0
         li      s5, ELEMENTS
 element:

@@ -5,12 +5,16 @@
 #include "lv_test.h"
 
 # A ring of 256 nodes in the slow range. Each node holds two next pointers
-# and a random flag. The hammock picks the second pointer when the flag is
-# set, so the next slow load depends on the body. The same walk is then
-# repeated without branches, and both walks must end on the same node.
+# and a random flag. The hammock picks the second pointer when the flag,
+# mixed with a fresh random word of the step, is set, so the next slow load
+# depends on the body. The fresh word keeps the walk from settling into a
+# cycle of the ring that the direction predictor could learn. The same walk
+# is then repeated without branches, and both walks must end on the same
+# node.
 
 #define NODES      256
 #define NODE_SIZE  64
+#define STEP_SEED  0xbb67ae8584caa73b
 #ifndef STEPS
 #define STEPS      1500
 #endif
@@ -51,9 +55,17 @@ test_main:
         mv      s1, s0
         li      s3, 0
         li      s4, STEPS
+        li      s8, STEP_SEED
 walk:
         ld      t0, 8(s1)
         ld      t1, 0(s1)
+        slli    t4, s8, 13
+        xor     s8, s8, t4
+        srli    t4, s8, 7
+        xor     s8, s8, t4
+        slli    t4, s8, 17
+        xor     s8, s8, t4
+        xor     t0, t0, s8
         andi    t2, t0, 1
         beqz    t2, keep
         addi    s3, s3, 1
@@ -69,9 +81,17 @@ keep:
         mv      s6, s0
         li      s7, 0
         li      s4, STEPS
+        li      s8, STEP_SEED
 2:      ld      t0, 8(s6)
         ld      t1, 0(s6)
         ld      t2, 16(s6)
+        slli    t4, s8, 13
+        xor     s8, s8, t4
+        srli    t4, s8, 7
+        xor     s8, s8, t4
+        slli    t4, s8, 17
+        xor     s8, s8, t4
+        xor     t0, t0, s8
         andi    t3, t0, 1
         add     s7, s7, t3
         neg     t3, t3
