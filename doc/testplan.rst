@@ -253,6 +253,9 @@ pred_vm         Two address spaces with a different branch at the same guard PC,
                 on the next page, which is unmapped while the guard is never taken
 pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
                 3 and backward candidates (category sync)
+pred_intr_pos   msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
+                backward body, so that a Spike sampling interrupts before every
+                instruction takes each interrupt at that position (category sync)
 ==============  =====================================================================  ==========
 
 The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
@@ -303,11 +306,12 @@ kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a sh
                     mispredicts resolve
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block
-kern_hammock        1,024 random words, each with an if-then (6), an if-else (12 and  R4, benefit
-                    4), an out-of-line taken path (6 and 4) and a backward branch
-                    repeating a 4-instruction body
+kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
+                    if-then (6), an if-else (12 and 4), an out-of-line taken path
+                    (6 and 4) and a backward branch repeating a 4-instruction body
 kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
-                    picks the next pointer
+                    picks the next pointer on the node's flag mixed with a fresh
+                    random word
 ==================  ================================================================  =========================
 
 Random programs
@@ -409,14 +413,22 @@ CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
 =====  ==========================================================  ==============================
 
-The predication points CP22 to CP28 and CP32 are taken at the ports. A region's type follows
+The predication points CP22 to CP29 and CP32 are taken at the ports. A region's type follows
 from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
 body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
 CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
-left when an interrupt redirect arrives. CP29, CP30 and CP31 need the observation points inside
-the block and are reported as ``uncollected``. The documented observation points of region
-marking show that a region failed a check but not which one, so CP29 cannot be told apart by
-cause from them.
+left when an interrupt redirect arrives.
+
+CP29 applies the end rules of region marking, in their order, to the first micro-op after a
+region that ended diverged. The causes are reconvergence reached with a failed check or before
+the jumper (E1), another guard (E2), a fetch fault (E3), nine body checkpoints before a micro-op
+that takes one (E5), and the body limit (E4) when none of these applies. A failed check that
+does not end the region cannot be told apart at the ports and counts under E1 or E4.
+
+CP31 is taken from ``lv_thr_state_q`` of the throttle by ``dv/harness/cover_monitor.sv``, which
+is bound into the block in builds that contain ``rtl/thr/lv_thr.v``. In other builds it reads
+``uncollected``. The chapters give no observation point for adoption of a jumper in f2, so CP30
+is reported as ``uncollected``.
 
 Predication cases
 =================
@@ -452,13 +464,14 @@ opens one, fails the target, because the control field then did not take effect.
 Target            Window (retired instructions)    Pass criterion
 ================  ===============================  ==========================================
 Benefit           kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer cycles
-Throttle          kern_throttle_long, 30,000 to    Cycles at most 3% above the disabled run
-protection        114,000 (the hammock walk)
+Throttle          kern_throttle_long, 40,000 to    Cycles at most 3% above the disabled run
+protection        196,000 (the hammock walk)
 ================  ===============================  ==========================================
 
 The sweep points below run in ``make test`` and alone in ``make sweep``. Each runs kern_hammock
 and prand_1 with ``+ctl_pred_en=1``, and a point passes when both match Spike and open at least
-one region. Sizes are parameters of the testbench top and control fields are plusargs.
+one region. Sizes are parameters of the testbench top, and control fields are plusargs that
+write the raw register value after reset.
 
 ==========  =========================  =========================================
 Points      Setting                    Tests
@@ -472,8 +485,9 @@ tage8
 body8,      ``+ctl_body_max`` = 8,     ``sweep_body<n>_kern_hammock``,
 body20,     20, 32                     ``sweep_body<n>_prand_1``
 body32
-epoch4k,    ``+ctl_epoch_len`` =       ``sweep_epoch<n>_kern_hammock``,
-epoch64k    4,096, 65,536              ``sweep_epoch<n>_prand_1``
+epoch4k,    ``+ctl_epoch_len`` = 0     ``sweep_epoch<n>_kern_hammock``,
+epoch64k    and 4 (4,096 and 65,536    ``sweep_epoch<n>_prand_1``
+            instructions)
 ==========  =========================  =========================================
 
 Not covered

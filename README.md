@@ -123,7 +123,7 @@ region.
 | `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
 | `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
 | `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
-| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 4,096, 65,536 | `kern_hammock`, `prand_1` |
+| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 0, 4 (epochs of 4,096 and 65,536 instructions) | `kern_hammock`, `prand_1` |
 
 `make measure-pred` (outside `make ci`) runs `kern_hammock` and `kern_throttle_long` with
 predication enabled and disabled and prints the flushes, cycles and ratios against the two
@@ -155,7 +155,8 @@ not yet in CI.
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
-| Cover points CP29, CP30, CP31 | Divergence cause, jumper adoption in f2 and throttle transitions need the observation points inside the block. They are reported as `uncollected` |
+| Cover points CP30, CP31 | Adoption of a jumper in f2 has no observation point and is reported as `uncollected`. Throttle transitions (CP31) are collected only in builds that contain the throttle |
+| Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
 ## Layout
