@@ -156,7 +156,7 @@ not yet in CI.
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
 | Cover points CP30, CP31 | Adoption of a jumper in f2 has no observation point and is reported as `uncollected`. Throttle transitions (CP31) are collected only in builds that contain the throttle |
-| Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The latency monitor does not set aside cycles in which rename waits for free registers behind 100-cycle loads, which is the likely cause |
+| Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The cause has not been looked into |
 | Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
