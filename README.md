@@ -86,7 +86,7 @@ back-end model that executes the renamed micro-ops from its own physical registe
 compares every retired instruction's PC, instruction word and destination value with Spike's
 commit log. The programs are directed tests, target kernels and fixed-seed random programs
 (`doc/testplan.rst`, `doc/testbench.rst`), among them 30 random programs built around
-predication candidates and eight directed predication programs. The same tests run with
+predication candidates and nine directed predication programs. The same tests run with
 backpressure, reset in mid-traffic and a random initial state. Bound checkers hold the port rules, register conservation in rename and the
 history-repair invariant. The cache, the FTQ and decode with rename have unit testbenches with
 models written from their documents (`doc/units/unit_tests.rst`). Planted faults (mutants, see
