@@ -33,10 +33,12 @@ FETCH_TESTS    := straddle_m block_edge
 FLOW_TESTS     := branch_loops call_deep indirect_calls
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
 VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault
-DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS)
+PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_indirect pred_vm
+DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS) \
+                  $(PRED_TESTS)
 
 # Programs whose interrupts arrive at Spike's batch ends, not at a CSR write
-SYNC_TESTS     := intr_region
+SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
@@ -47,7 +49,13 @@ RANDOM_COUNT   ?= 20
 RANDOM_SEEDS   := $(shell seq 1 $(RANDOM_COUNT))
 RANDOM_TESTS   := $(addprefix rand_,$(RANDOM_SEEDS))
 
-PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS)
+# Random predication candidates on fixed seeds
+PRAND_COUNT    ?= 30
+PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
+PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
+
+PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS) \
+                  $(PRAND_TESTS)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -58,9 +66,11 @@ prog_category = $(strip \
     $(if $(filter $(1),$(FLOW_TESTS)),flow) \
     $(if $(filter $(1),$(TRAP_TESTS)),trap) \
     $(if $(filter $(1),$(VM_TESTS)),vm) \
+    $(if $(filter $(1),$(PRED_TESTS)),pred) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
-    $(if $(filter $(1),$(RANDOM_TESTS)),random))
+    $(if $(filter $(1),$(RANDOM_TESTS)),random) \
+    $(if $(filter $(1),$(PRAND_TESTS)),prand))
 
 # =============================================================================
 # Targets
@@ -88,9 +98,26 @@ $(PROGS_DIR)/gen/rand_%.S: $(GEN_SCRIPT)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(GEN_SCRIPT) --seed $* --output $@
 
+$(PROGS_DIR)/gen/prand_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --output $@
+
+$(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
 $(PROGS_DIR)/rand_%.elf: $(PROGS_DIR)/gen/rand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+# Longer throttle walk for the predication measurements
+THROTTLE_LONG_STEPS ?= 12000
+
+$(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

@@ -21,6 +21,69 @@ constexpr uint64_t INTERRUPT = uint64_t(1) << 63;
 
 constexpr unsigned RAS_DEPTH = 32;
 
+constexpr uint8_t ROLE_NONE   = 0;
+constexpr uint8_t ROLE_GUARD  = 1;
+constexpr uint8_t ROLE_BODY   = 2;
+constexpr uint8_t ROLE_JUMPER = 3;
+
+const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
+const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
+const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
+
+constexpr unsigned POINT_THROTTLE  = 31;
+constexpr unsigned THROTTLE_STATES = 5;
+constexpr unsigned PROBE_PRESENT   = 0xffff;
+
+constexpr unsigned RGN_BR_MAX   = 9;
+constexpr size_t   REGIONS_KEPT = 64;
+
+// Sign of the offset of a conditional branch, 32-bit or compressed
+bool backward_branch(uint32_t insn, bool rvc)
+{
+    return rvc ? ((insn >> 12) & 1) != 0 : ((insn >> 31) & 1) != 0;
+}
+
+int64_t sign_extend(uint64_t value, unsigned bits)
+{
+    const uint64_t sign = uint64_t(1) << (bits - 1);
+    return int64_t((value ^ sign) - sign);
+}
+
+// Encoded target of a conditional branch or direct jump, 0 for anything else
+uint64_t encoded_target(uint64_t pc, uint32_t insn, bool rvc)
+{
+    if (rvc) {
+        const unsigned quadrant = insn & 3;
+        const unsigned funct3   = (insn >> 13) & 7;
+        if (quadrant != 1)
+            return 0;
+        if (funct3 == 5) {
+            const uint64_t offset = ((insn >> 12) & 1) << 11 | ((insn >> 11) & 1) << 4 | ((insn >> 9) & 3) << 8 |
+                                    ((insn >> 8) & 1) << 10 | ((insn >> 7) & 1) << 6 | ((insn >> 6) & 1) << 7 |
+                                    ((insn >> 3) & 7) << 1 | ((insn >> 2) & 1) << 5;
+            return pc + sign_extend(offset, 12);
+        }
+        if (funct3 == 6 || funct3 == 7) {
+            const uint64_t offset = ((insn >> 12) & 1) << 8 | ((insn >> 10) & 3) << 3 | ((insn >> 5) & 3) << 6 |
+                                    ((insn >> 3) & 3) << 1 | ((insn >> 2) & 1) << 5;
+            return pc + sign_extend(offset, 9);
+        }
+        return 0;
+    }
+    const unsigned opcode = insn & 0x7f;
+    if (opcode == 0x63) {
+        const uint64_t offset = ((insn >> 31) & 1) << 12 | ((insn >> 7) & 1) << 11 | ((insn >> 25) & 0x3f) << 5 |
+                                ((insn >> 8) & 0xf) << 1;
+        return pc + sign_extend(offset, 13);
+    }
+    if (opcode == 0x6f) {
+        const uint64_t offset = ((insn >> 31) & 1) << 20 | ((insn >> 12) & 0xff) << 12 | ((insn >> 20) & 1) << 11 |
+                                ((insn >> 21) & 0x3ff) << 1;
+        return pc + sign_extend(offset, 21);
+    }
+    return 0;
+}
+
 // Operations of OP-FP that round, by funct7 bits 6:2
 bool rounds(uint32_t insn)
 {
@@ -47,8 +110,107 @@ std::string list(const std::set<unsigned>& values)
 
 CoverMonitor::CoverMonitor()
 {
-    for (unsigned point : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 9u, 16u, 19u})
+    for (unsigned point : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 9u, 16u, 19u, 23u, 24u, 25u, 27u, 28u, 32u})
         hits[point] = 0;
+}
+
+unsigned CoverMonitor::Region::type() const
+{
+    if (backward)
+        return TYPE_BACKWARD;
+    if (taken_first)
+        return TYPE_THREE;
+    return jumper ? TYPE_TWO : TYPE_ONE;
+}
+
+// Regions follow each other in dispatch order, so a region ends at the first
+// micro-op that is not of it. The rules of region marking are applied to that
+// micro-op in their order to tell why it ended.
+void CoverMonitor::close_region(const DispatchSlot* next)
+{
+    if (!open_region)
+        return;
+    Region& region = regions[open_region];
+    opened[region.type()]++;
+    region.ended = true;
+    if (next) {
+        if (region.reconv_known && next->pc == region.reconv)
+            region.cause = END_RECONV;
+        else if (next->role == ROLE_GUARD)
+            region.cause = END_GUARD;
+        else if (next->flt != 0)
+            region.cause = END_FAULT;
+        else if (next->ckpt_valid && region.body_ckpts >= RGN_BR_MAX)
+            region.cause = END_CKPT;
+        else if (!region.jumper && region.type() != TYPE_ONE && region.type() != TYPE_BACKWARD)
+            region.cause = END_RECONV;
+        else
+            region.cause = END_SIZE;
+    }
+    count_cause(region);
+    open_region = 0;
+}
+
+void CoverMonitor::count_cause(Region& region)
+{
+    if (region.ended && region.status_seen && region.diverged)
+        causes_seen[region.cause]++;
+}
+
+void CoverMonitor::dispatch_region(const DispatchSlot& slot)
+{
+    if (slot.role == ROLE_GUARD || slot.role == ROLE_NONE)
+        close_region(&slot);
+    if (slot.role == ROLE_GUARD) {
+        // A region whose guard has resolved but whose body still waits
+        for (const InFlight& older : in_flight)
+            if (older.role == ROLE_BODY && regions.count(older.region) && regions[older.region].guard_done) {
+                hit(32);
+                break;
+            }
+        Region region;
+        region.guard_pc     = slot.pc;
+        region.fall_through = slot.pc + (slot.rvc ? 2 : 4);
+        region.target       = encoded_target(slot.pc, slot.insn, slot.rvc);
+        region.backward     = backward_branch(slot.insn, slot.rvc);
+        region.gtag         = slot.gtag;
+        region.reconv       = region.backward ? region.fall_through : region.target;
+        open_region         = ++region_count;
+        regions[open_region] = region;
+        while (regions.size() > REGIONS_KEPT)
+            regions.erase(regions.begin());
+        return;
+    }
+    if (!open_region || slot.role == ROLE_NONE)
+        return;
+    Region& region = regions[open_region];
+    if (!region.first_seen) {
+        region.first_seen  = true;
+        region.taken_first = slot.pc != region.fall_through && !region.backward;
+        region.reconv_known = region.type() == TYPE_ONE || region.backward;
+    }
+    region.body++;
+    if (slot.ckpt_valid)
+        region.body_ckpts++;
+    if (slot.role == ROLE_JUMPER) {
+        if (!region.jumper) {
+            region.reconv       = encoded_target(slot.pc, slot.insn, slot.rvc);
+            region.reconv_known = region.reconv != 0;
+        }
+        region.jumper = true;
+        hit(27);
+    }
+}
+
+// Drop every micro-op younger than the one holding ckpt
+void CoverMonitor::flush_after(uint8_t ckpt)
+{
+    for (size_t index = in_flight.size(); index-- > 0;) {
+        if (in_flight[index].ckpt_valid && in_flight[index].ckpt == ckpt) {
+            in_flight.erase(in_flight.begin() + long(index) + 1, in_flight.end());
+            return;
+        }
+    }
 }
 
 void CoverMonitor::reset()
@@ -59,6 +221,18 @@ void CoverMonitor::reset()
     started        = false;
     fault_pending  = false;
     call_depth     = 0;
+    open_region    = 0;
+    in_flight.clear();
+    regions.clear();
+}
+
+void CoverMonitor::observe(unsigned point, unsigned value)
+{
+    if (point != POINT_THROTTLE)
+        return;
+    throttle_probed = true;
+    if (value != PROBE_PRESENT)
+        throttle_moves[value]++;
 }
 
 void CoverMonitor::hit(unsigned point, unsigned count)
@@ -82,6 +256,13 @@ void CoverMonitor::cycle(const CoverCycle& port)
             hit(2);
         if (wide && (slot.pc & 0xfff) == 0xffe)
             hit(translated ? 4 : 3);
+
+        if (slot.false_path)
+            hit(28);
+        if (!in_flight.empty() && in_flight.front().pc == slot.pc)
+            in_flight.pop_front();
+        else
+            in_flight.clear();
 
         if (slot.cfi == CFI_CALL || slot.cfi == CFI_ICALL) {
             if (++call_depth > int(RAS_DEPTH))
@@ -120,6 +301,15 @@ void CoverMonitor::cycle(const CoverCycle& port)
             else
                 causes.insert(unsigned(port.trap_cause & 0xff));
         }
+
+        // An interrupt with the next micro-op to retire inside a region
+        if (redirect.kind == KIND_TRAP && started && (port.trap_cause & INTERRUPT) && !in_flight.empty()) {
+            const InFlight& next = in_flight.front();
+            if ((next.role == ROLE_BODY || next.role == ROLE_JUMPER) && regions.count(next.region))
+                interrupted[regions[next.region].type()]++;
+        }
+        in_flight.clear();
+        close_region(nullptr);
         fault_pending = false;
         started       = true;
     } else {
@@ -128,6 +318,10 @@ void CoverMonitor::cycle(const CoverCycle& port)
             if (!slot.valid || !(slot.mispredict || slot.diverged))
                 continue;
             flush = true;
+            if (slot.diverged)
+                hit(25);
+            flush_after(slot.ckpt);
+            close_region(nullptr);
             const uint8_t cfi = ckpt_cfi[slot.ckpt & 15];
             if (slot.mispredict && (cfi == CFI_JALR || cfi == CFI_ICALL))
                 hit(9);
@@ -150,6 +344,14 @@ void CoverMonitor::cycle(const CoverCycle& port)
                 hit(6);
             if (slot.ckpt_valid)
                 ckpt_cfi[slot.ckpt & 15] = slot.cfi;
+            dispatch_region(slot);
+            InFlight entry;
+            entry.pc         = slot.pc;
+            entry.role       = slot.role;
+            entry.ckpt_valid = slot.ckpt_valid;
+            entry.ckpt       = slot.ckpt;
+            entry.region     = slot.role == ROLE_NONE ? 0 : open_region;
+            in_flight.push_back(entry);
             if (slot.flt == FLT_IPF)
                 fault_pending = true;
             if (slot.flt == 0 && rounds(slot.insn)) {
@@ -162,6 +364,31 @@ void CoverMonitor::cycle(const CoverCycle& port)
     }
     if (flush)
         after_redirect = true;
+
+    // Resolutions of guards, and region statuses
+    if (!redirect.valid) {
+        for (unsigned index = 0; index < RES_N; index++) {
+            const ResolutionSlot& slot = port.resolution->slot[index];
+            if (!slot.valid)
+                continue;
+            for (const InFlight& entry : in_flight)
+                if (entry.role == ROLE_GUARD && entry.ckpt_valid && entry.ckpt == slot.ckpt &&
+                    regions.count(entry.region))
+                    regions[entry.region].guard_done = true;
+        }
+    }
+    if (port.rgn_valid && port.rgn_ready) {
+        hit(port.rgn_diverged ? 24 : 23);
+        for (auto entry = regions.rbegin(); entry != regions.rend(); ++entry) {
+            Region& region = entry->second;
+            if (region.gtag != port.rgn_gtag || region.status_seen)
+                continue;
+            region.status_seen = true;
+            region.diverged    = port.rgn_diverged;
+            count_cause(region);
+            break;
+        }
+    }
 
     if (port.walk_done && !port.walk_fault)
         leaf_levels.insert(port.walk_level);
@@ -179,6 +406,36 @@ std::string CoverMonitor::report() const
     text += " CP15=" + list(privileges);
     text += " CP17=" + list(interrupts);
     text += " CP20=" + list(rounding);
+
+    std::string types;
+    std::string inside;
+    for (unsigned type = 0; type < TYPE_N; type++) {
+        types += std::string(type ? "," : "") + TYPE_NAME[type] + ":" + std::to_string(opened[type]);
+        inside += std::string(type ? "," : "") + TYPE_NAME[type] + ":" + std::to_string(interrupted[type]);
+    }
+    text += " CP22=" + types;
+    text += " CP26=" + inside;
+
+    std::string ends;
+    for (unsigned cause = 0; cause < END_N; cause++)
+        ends += std::string(cause ? "," : "") + CAUSE_NAME[cause] + ":" + std::to_string(causes_seen[cause]);
+    text += " CP29=" + ends;
+
+    // The chapters give no observation point for adoption in f2
+    text += " CP30=uncollected";
+
+    std::string moves;
+    for (const auto& move : throttle_moves) {
+        const unsigned from = move.first / 8;
+        const unsigned to   = move.first % 8;
+        moves += moves.empty() ? "" : ",";
+        if (from < THROTTLE_STATES && to < THROTTLE_STATES)
+            moves += std::string(THROTTLE_STATE[from]) + ">" + THROTTLE_STATE[to];
+        else
+            moves += std::to_string(from) + ">" + std::to_string(to);
+        moves += ":" + std::to_string(move.second);
+    }
+    text += " CP31=" + (throttle_probed ? (moves.empty() ? std::string("-") : moves) : std::string("uncollected"));
     return text;
 }
 

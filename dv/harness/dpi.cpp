@@ -592,6 +592,10 @@ extern "C" int lv_dpi_step()
     seen.walk_level = walk.level;
     if (port.redirect->valid && port.redirect->kind == 0)
         seen.trap_cause = h.backend->csr(port.redirect->priv == 1 ? 0x142 : 0x342);
+    seen.rgn_valid    = h.rgn_valid;
+    seen.rgn_ready    = h.backend->rgn_ready();
+    seen.rgn_gtag     = h.rgn_gtag;
+    seen.rgn_diverged = h.rgn_diverged;
     h.cover.cycle(seen);
 
     const CsrEvents csr_seen = csr_events(port, h.ptw->request_fired());
@@ -678,6 +682,11 @@ extern "C" void lv_dpi_get_ptw(svBit* req_ready, svBit* resp_valid, long long* p
     *perm       = out.perm;
     *pf         = out.pf;
     *af         = out.af;
+}
+
+extern "C" void lv_dpi_cover_obs(int point, int value)
+{
+    harness->cover.observe(unsigned(point), unsigned(value));
 }
 
 extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_valid, int* kind,

@@ -79,6 +79,8 @@ with the back-end model never stalling.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | not met, no region opens | `make measure-pred` (`kern_hammock`) |
+| Throttle protection, cycles against predication disabled | within 3% | not met, no region opens | `make measure-pred` (`kern_throttle_long`) |
 
 ## Verification
 
@@ -87,13 +89,14 @@ gcc-riscv64-unknown-elf on the block, with an AXI4 L2 model, a page-table walker
 back-end model that executes the renamed micro-ops from its own physical register files, and
 compares every retired instruction's PC, instruction word and destination value with Spike's
 commit log. The programs are directed tests, target kernels and fixed-seed random programs
-(`doc/testplan.rst`, `doc/testbench.rst`). The same tests run with backpressure, reset in mid-traffic and a random
-initial state. Bound checkers hold the port rules, register conservation in rename and the
-history-repair invariant. The cache, the FTQ, decode with rename, the critical-branch table and the
-throttle have unit testbenches with models written from their documents
-(`doc/units/unit_tests.rst`). The control-register requester checks every response against a
-model of the register map, with exact counts for the counters whose events the ports show, and
-`make regs-check` holds the register header and the RTL to the map. Planted faults (mutants, see
+(`doc/testplan.rst`, `doc/testbench.rst`), among them 30 random programs built around
+predication candidates and nine directed predication programs. The same tests run with
+backpressure, reset in mid-traffic and a random initial state. Bound checkers hold the port rules,
+register conservation in rename and the history-repair invariant. The cache, the FTQ, decode with
+rename, the critical-branch table and the throttle have unit testbenches with models written from
+their documents (`doc/units/unit_tests.rst`). The control-register requester checks every response
+against a model of the register map, with exact counts for the counters whose events the ports
+show, and `make regs-check` holds the register header and the RTL to the map. Planted faults (mutants, see
 `doc/mutants.rst`) are applied to copies of the RTL by `make mutants`, which `make ci` runs for
 the units that have their own testbench.
 
@@ -118,6 +121,21 @@ nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation
 (unit and top-level tests in the simulator, with the closing line `N passed, N failed`). `.ci/run` installs what these need and calls it. One top-level test
 runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
+The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each
+point runs the subset below with `+ctl_pred_en=1` and must match Spike and open at least one
+region.
+
+| Points | Setting | Subset |
+|---|---|---|
+| `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
+| `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
+| `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
+| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 0, 4 (epochs of 4,096 and 65,536 instructions) | `kern_hammock`, `prand_1` |
+
+`make measure-pred` (outside `make ci`) runs `kern_hammock` and `kern_throttle_long` with
+predication enabled and disabled and prints the flushes, cycles and ratios against the two
+predication targets.
+
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
 synthesis layout estimate with +1.3 ps of slack; `doc/synthesis.rst` gives the figures and the
 paths. Place and route, equivalence of the netlists and hold timing have not been
@@ -125,17 +143,18 @@ run.
 
 ## Known issues
 
-Every test in `make test` passes at present, so `dv/known_issues.txt` lists none. The items below
-are features not built yet, weaknesses found by review or by the tests' authors, and checks not yet
-in CI.
+`dv/known_issues.txt` lists the 22 predication sweep tests, which cannot pass before the
+parameters and the predication units exist. Every other test in `make test` passes. The items
+below are features not built yet, weaknesses found by review or by the tests' authors, and checks
+not yet in CI.
 
 | Item | Reason |
 |---|---|
 | Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
-| Predication units lv_conv, lv_pred | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Inputs of lv_crit and lv_thr | `lv_res_pc`, `lv_res_cond` and `lv_res_guard` (FTQ), the learner hand-off and `lv_pred_new_*`, `lv_pred_inv_*` are tied to zero in lv_fe_top until those units drive them |
 | Performance events not connected | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG, CNT_STALL_CKPT, CNT_STALL_GTAG (rename and decode) and CNT_RGN_OPEN, CNT_FLUSH_AVOID (lv_pred) read zero, because their units do not report the events yet (`doc/units/csr.rst`) |
-| Targets for predication benefit and throttle protection | Not measured, because predication is not built |
+| Targets for predication benefit and throttle protection | `make measure-pred` fails both, because no region opens. It stays outside `make ci` until it passes |
+| Predication sweep points | The testbench top has no CRIT_N or TAGE_NUM parameter to pass on, and the control-field points open no region, so all 22 fail and are listed in `dv/known_issues.txt` |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
@@ -144,6 +163,9 @@ in CI.
 | Predication checks without regions | The back-end region rules, the free-list model at the ports and the region rules of the port and history checkers have run only on the self-test's own regions (`unit_be_*`), because the shipped build opens none. The specification does not say whether a forced-taken guard updates the speculative path history, and the history checker assumes it does |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
+| Cover points CP30, CP31 | Adoption of a jumper in f2 has no observation point and is reported as `uncollected`. Throttle transitions (CP31) are collected only in builds that contain the throttle |
+| Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The cause has not been looked into |
+| Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
 ## Layout
