@@ -18,6 +18,8 @@ core. The chapters below specify it.
    units/itlb
    units/align
    units/dec
+   units/rgn
+   units/conv
    units/ren
    units/ram
    units/unit_tests

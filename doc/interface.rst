@@ -157,8 +157,9 @@ lv_dis_blk_end       1      Last micro-op of its fetch block
 lv_dis_flt           2      Fault: 0 none, 1 instruction access, 2 instruction page, 3 illegal
 lv_dis_tval          64     Trap value for a fault (address, or instruction word when illegal)
 lv_dis_role          2      Predication role: 0 none, 1 guard, 2 body, 3 jumper
-lv_dis_gtag          4      Guard tag of the region (body and jumper micro-ops)
-lv_dis_path          1      Guard direction under which a body micro-op is on the true path
+lv_dis_gtag          4      Guard tag of the region (guard, body and jumper micro-ops), else 0
+lv_dis_path          1      Guard direction under which a body or jumper micro-op is on the true
+                            path, else 0
 ===================  =====  ========================================================================
 
 The immediate holds the instruction's immediate already assembled and shifted (I, S, B, U and J
@@ -192,9 +193,13 @@ lv_rgn_gtag       out        4      Guard tag of the region
 lv_rgn_diverged   out        1      The region ended diverged rather than closed
 ================  =========  =====  =====================================================
 
-Every guard gets exactly one status, never before the guard's own dispatch transfer. The back end
-must not issue a guard before its status has arrived, and must be able to hold a whole region of
-the largest size without issuing the guard.
+Every guard gets exactly one status, never before the guard's own dispatch transfer, unless a
+flush removes the guard first, in which case it gets none. Statuses are offered in the program
+order of their guards. An offered status stays on the port until it transfers or a flush removes
+its guard. No status transfers in a cycle with a flushing resolution or a back-end redirect, and
+a status whose guard survives that flush is offered again. The back end must not issue a guard
+before its status has arrived, and must be able to hold a whole region of the largest size
+without issuing the guard.
 
 Predicated regions
 ==================
@@ -373,6 +378,8 @@ Events in one cycle                                          Outcome
 Back-end redirect and resolutions                            Redirect wins, resolutions ignored
 Two flushing resolutions                                     Slot 0 wins
 Flushing resolution and a dispatch transfer                  No transfer
+Flush and a region-status transfer                           No transfer, offered again when
+                                                             the guard survives
 Back-end redirect and a dispatch transfer                    No transfer
 Retirements and any flush                                    Retirements take effect first
 FENCE.I redirect with fills outstanding                      Fills complete on AXI, nothing installed

@@ -1,0 +1,338 @@
+=================================
+Region Marking (lv_dec) Datasheet
+=================================
+
+.. sectnum::
+
+Design
+======
+
+Region marking is the part of the de stage that turns a predicated fetch stream into labelled
+micro-ops. The fetch side (``lv_pred``) overrides the guard's direction, substitutes the jumper's
+target and flags every instruction it fetched under an open region. Decode trusts none of these
+flags for correctness. It keeps its own region state, labels every micro-op with a role, a guard
+tag and a path, ends the region at the reconvergence PC or at a fixed limit, and compares the
+guard, the jumper and the reconvergence point against exact instruction PCs. The outcome of every
+region is reported once on the region-status port.
+
+The logic sits in two modules inside ``lv_dec``.
+
+=============  ===========================================================================
+Module         Contents
+=============  ===========================================================================
+lv_dec_rgn     Descriptor read, region state, marking of role, tag and path, region ends,
+               checks, end events
+lv_dec_tag     Guard-tag pool, region sizes, checkpoint records, status queue and the
+               region-status port
+=============  ===========================================================================
+
+In normal operation a group holding a guard reaches the decode register. Decode spends one extra
+cycle on that group to read the guard's predication-table entry (the descriptor) into flops, and
+then passes the group to rename with the guard marked and a tag taken from the pool. The next
+micro-ops are marked as body, first on the path fetched first, then, after the jumper, on the
+other path. The first micro-op at the reconvergence PC is not part of the region. It ends the
+region, and the region's status (closed, or diverged when a check failed) is written into the
+status queue one cycle later. The status is offered on the port once the guard has transferred on
+the dispatch port. The tag returns to the pool when every micro-op of the region has retired or
+been flushed.
+
+Ports
+=====
+
+The ports below are added to ``lv_dec`` for region marking. Every other port is as in the decode
+chapter. Multi-slot fields are flattened with slot *i* in bits ``[(i+1)*W-1 : i*W]``.
+
+=====================  =========  =====  ==========================================================
+Port                   Direction  Width  Description
+=====================  =========  =====  ==========================================================
+lv_ctl_body_max        in         6      Largest body, 8 to 32 micro-ops, sampled when a region
+                                         opens
+lv_ib_rgn_valid        in         6      Instruction was fetched under an open region
+lv_ib_rgn_entry        in         6x5    Predication-table entry of that region
+lv_ib_rgn_guard        in         6      Instruction is flagged as the guard
+lv_ib_rgn_jumper       in         6      Instruction is flagged as the jumper
+lv_pred_rd_entry_de    out        5      Entry of the guard in the decode register
+lv_pred_rd_type_de     in         2      Its convergence type (LV_CONV_*)
+lv_pred_rd_back_de     in         1      Its backward flag
+lv_pred_rd_target_de   in         64     Its guard target
+lv_pred_rd_reconv_de   in         64     Its reconvergence PC
+lv_dis_valid           in         1      Dispatch group valid (top-level output)
+lv_dis_ready           in         1      Dispatch ready (top-level input)
+lv_dis_role            in         6x2    Role of each dispatched micro-op
+lv_dis_gtag            in         6x4    Guard tag of each dispatched micro-op
+lv_ret_valid           in         6      Retiring micro-op in each slot
+lv_ret_role            in         6x2    Its role
+lv_rgn_valid           out        1      Region status offered
+lv_rgn_ready           in         1      Back end takes it
+lv_rgn_gtag            out        4      Guard tag of the region
+lv_rgn_diverged        out        1      The region ended diverged
+=====================  =========  =====  ==========================================================
+
+``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. ``lv_pred`` answers
+``lv_pred_rd_entry_de`` combinationally in the same cycle, and decode registers the answer.
+
+Constants
+=========
+
+The constants that bound a region are listed below. They are in ``lv_pred.vh``.
+
+==================  =====  =========================================================================
+Constant            Value  Meaning
+==================  =====  =========================================================================
+LV_BODY_SLACK       8      Body micro-ops allowed past ``lv_ctl_body_max``
+LV_RGN_BR_MAX       8      Body micro-ops with a checkpoint allowed in one region
+LV_RGN_UOP_MAX      48     Largest region the back end must hold, guard included
+LV_GTAG_N           16     Guard tags
+==================  =====  =========================================================================
+
+The body limit is ``lv_ctl_body_max`` clamped to 8 to 32, plus ``LV_BODY_SLACK``, so at most 40.
+A region therefore holds at most 41 micro-ops, below ``LV_RGN_UOP_MAX``.
+
+Opening a region
+================
+
+A micro-op opens a region when it is a conditional branch (``lv_de_cfi`` = BR) with
+``lv_ib_rgn_guard`` set. A guard flag on any other micro-op is ignored and the micro-op is marked
+as role none, because decode cannot give a resolvable guard to a micro-op that takes no
+checkpoint. The fetch side never flags such a micro-op (p2 flags only a conditional slot, and
+predecode redirects on a slot whose type differs), and the region checker reports it as a
+violation. A group holds at most one conditional branch, so at most one region opens in a group.
+
+A group that holds a guard is handled in two cycles:
+
+1. In the first cycle ``lv_de_valid`` is all low and ``lv_ib_ready`` is low.
+   ``lv_pred_rd_entry_de`` carries ``lv_ib_rgn_entry`` of the guard slot, and the answer and
+   ``lv_ctl_body_max`` are registered as the descriptor.
+2. From the second cycle the group is offered as usual. It leaves de only when a checkpoint is
+   free and the tag pool is not full. The guard takes the checkpoint and the next tag.
+
+A flush in the first cycle empties the decode register as usual, and the registered descriptor
+is discarded. The extra cycle costs one decode cycle per predicated instance and nothing on other
+groups or on the redirect path.
+
+The descriptor gives the region's shape as follows. The guard's fall-through is its PC plus 2 or 4
+(``lv_de_rvc``).
+
+==========================  ==========  ==========================  =========================
+Descriptor                  First path  Other path starts at        Reconvergence
+==========================  ==========  ==========================  =========================
+Type 1, backward low        0           none                        reconv
+Type 2, backward low        0           target                      reconv
+Type 3, backward low        1           guard fall-through          reconv
+Backward high (any type)    1           none                        reconv
+Type none, backward low     0           none                        reconv, and the region
+                                                                    is diverged
+==========================  ==========  ==========================  =========================
+
+Marking
+=======
+
+Decode marks the micro-ops of a group in slot order, one at a time, by the rules below. Every rule
+that ends a region acts before the micro-op it names, so that micro-op is never part of the ended
+region.
+
+While no region is open, a micro-op that opens a region is marked role GUARD with the new tag and
+path 0. Any other micro-op is marked role NONE, tag 0 and path 0. A jumper flag outside a region
+is ignored.
+
+While a region is open, the first of the following that applies to micro-op *u* ends it:
+
+=====  ======================================================================  ==============
+Rule   Condition on *u*                                                        Region ends
+=====  ======================================================================  ==============
+E1     PC equals the region's reconvergence PC                                 Closed, or
+                                                                               diverged when a
+                                                                               check failed or
+                                                                               a type 2 or 3
+                                                                               region has not
+                                                                               passed its jumper
+E2     ``lv_ib_rgn_guard`` set on a conditional branch                         Diverged
+E3     Fetch fault (``lv_de_flt`` = 1 or 2)                                    Diverged
+E4     The body already holds the body limit of micro-ops                      Diverged
+E5     *u* takes a checkpoint and the body already holds ``LV_RGN_BR_MAX``     Diverged
+       micro-ops with a checkpoint
+=====  ======================================================================  ==============
+
+After a region ends, *u* is marked as if no region were open, so it can open the next region
+(E1 and E2). When no rule applies, *u* belongs to the region:
+
+- its role is JUMPER when ``lv_ib_rgn_jumper`` is set, and BODY otherwise;
+- its tag is the region's tag;
+- its path is the first path while the region has not passed a jumper, and the other value
+  after it. The first jumper-flagged micro-op of the region is itself on the first path.
+
+An illegal-instruction micro-op is marked like any other and never ends a region, because a
+false-path micro-op never traps. A region is still open when the group leaves de if no rule ended
+it, and marking continues with the next group.
+
+Checks
+======
+
+The checks below never change the marking. Each one that fails makes the region's status
+diverged. The guard's decoded taken target is its PC plus the B-type immediate. A jumper's encoded
+target is its PC plus its J-type or B-type immediate.
+
+=====  ======================================================================================
+Check  Rule
+=====  ======================================================================================
+K1     Guard target: the decoded taken target equals the descriptor's reconv for type 1
+       (backward low), and the descriptor's target for every other descriptor
+K2     Guard direction: predicted not taken when the first path is 0. Predicted taken, with
+       the predicted target equal to the decoded taken target, when the first path is 1
+K3     Backward: the descriptor's reconv equals the guard's fall-through
+K4     Type: the descriptor's type is not none
+K5     Jumper: a jumper-flagged micro-op in the region is the region's first, the region is
+       type 2 or 3 with backward low, the micro-op is a conditional branch or a direct jump
+       (``lv_de_cfi`` = BR or JAL), it is predicted taken, its encoded target equals the
+       reconvergence PC, and its predicted target equals the start of the other path
+K6     Fetch region: every body or jumper micro-op has ``lv_ib_rgn_valid`` set and
+       ``lv_ib_rgn_entry`` equal to the guard's
+=====  ======================================================================================
+
+K2 and K5 are exact because the decoded stream always continues at the predicted next PC of the
+micro-op before it. K5 rules out an indirect jump or a call as the jumper.
+
+Guard-tag pool
+==============
+
+The pool is a circular queue of 16 tags with a head, a tail and a status pointer, each of five
+bits with a wrap bit. The tag of a queue position is its low four bits, so tags are handed out in
+program order and freed in program order from the head, or from the tail by a flush. The pool is
+full when tail minus head is 16.
+
+Each queue position holds the state below.
+
+==========  =====  =====================================================================
+Field       Width  Meaning
+==========  =====  =====================================================================
+ended       1      The region has ended in de and its status is known
+diverged    1      The status is diverged
+dispatched  1      The guard has transferred on the dispatch port
+size        6      Micro-ops of the region, guard included
+==========  =====  =====================================================================
+
+Every checkpoint index has a record written when the index is taken in de: the pool tail just
+after the checkpointed micro-op, whether that micro-op belongs to a region (guard, body or
+jumper), and its position in that region (1 for the guard).
+
+The pool changes by the events below, in the order given within one cycle.
+
+1. Retirement. The number of retiring micro-ops with a role other than NONE is registered and
+   added to a retired count one cycle later.
+2. Head release. When the head position is not the tail, has ended, and the retired count is at
+   least its size, its size is subtracted from the retired count and the head advances. At most
+   one position is released a cycle.
+3. Flushing resolution of checkpoint *c*. The tail is set to the record's tail. When the record
+   says *c* is in a region, the size of the position just below the new tail becomes the
+   record's position. The status pointer is set to the new tail when it lies beyond it. Region
+   end events still in their pipeline register are dropped.
+4. Back-end redirect. The head and the status pointer are set to the tail, the retired count and
+   the registered retirement count are cleared, and the pending end events are dropped.
+5. Allocation. A group with a guard that leaves de takes the tail's tag and advances the tail.
+   The new position's ended, diverged and dispatched fields are cleared.
+6. End events. The ended, diverged and size fields of the positions whose region ended in the
+   previous cycle are written.
+7. Dispatch. A dispatch transfer (``lv_dis_valid`` and ``lv_dis_ready`` high, no flush) of a
+   micro-op with role GUARD sets the dispatched field of its tag.
+
+Micro-ops of a region are contiguous in program order and retire in order, so the retired count
+always belongs to the head position first. The head is released at least one cycle after the
+region's last micro-op retires, never earlier. A diverged guard flushes every younger micro-op
+when it resolves, which truncates its region to the guard alone.
+
+A flushing resolution can name a body micro-op only after its guard has resolved, and a guard only
+after its status has transferred, so a flush never meets a region that is still open in de and
+whose guard survives. Every flush therefore clears the open region in de without a status.
+
+Region-status port
+==================
+
+The port offers the position at the status pointer when that position is not the tail and its
+ended and dispatched fields are set. ``lv_rgn_valid``, ``lv_rgn_gtag`` and ``lv_rgn_diverged`` come
+from flops through a 16-to-1 selection and depend on no input in the same cycle. A transfer is
+``lv_rgn_valid`` and ``lv_rgn_ready`` high in a cycle without ``lv_flush_all``, and it advances
+the status pointer. Statuses are therefore offered in program order, each exactly once, and at
+the earliest in the cycle after the guard's dispatch transfer.
+
+An offered status stays on the port until it transfers, unless a flush removes its guard, in which
+case the status is never sent. In a flush cycle no status transfers, and when the guard survives
+the flush the same status is offered again. ``lv_rgn_ready`` is never used by any logic that
+drives the dispatch port.
+
+Same-cycle and interacting events
+=================================
+
+The table lists the outcome wherever two events meet.
+
+===================================================  =============================================
+Events                                               Outcome
+===================================================  =============================================
+Flush while a region is open in de                   The region and its guard are flushed. No
+                                                     status is sent and the tag returns by the
+                                                     tail restore
+Flushing resolution of a guard (diverged)            The region keeps only the guard, its status
+                                                     has already transferred, and the tag is
+                                                     released when the guard retires
+Flush between region end and status transfer         The status is dropped with its guard, or
+                                                     offered again when the guard survives
+Second guard while a region is open                  The open region ends diverged (E2) and the
+                                                     new guard opens its own region
+Back-end redirect                                    Every region state, status and tag is cleared
+Reset in mid-region                                  Every flop returns to its reset value. The
+                                                     pool is empty and no status is offered
+Status backpressure with every tag held              A group with a guard waits in de. Statuses
+                                                     do not depend on de, so the waiting guard
+                                                     never holds up the ones that free tags
+Guard flag with the pool full or no checkpoint       The group waits in de
+Region end in the same group as the next guard       Two end events are written in one cycle
+Retirement and flush in one cycle                    Retirements are counted first
+Dispatch transfer of a guard and a flush             No transfer, dispatched stays clear
+===================================================  =============================================
+
+Resource limits
+===============
+
+A region holds some resources until its guard resolves, and its guard cannot issue before its
+status, which is sent only when the region ends. Each such resource therefore has a limit per
+region below its capacity, so a region can never wait for itself.
+
+====================  ========  =================================  ==============================
+Resource              Capacity  Limit per region                   Reached
+====================  ========  =================================  ==============================
+Checkpoints           16        Guard plus ``LV_RGN_BR_MAX`` (9)   E5 ends the region diverged
+Back-end entries      320       ``LV_RGN_UOP_MAX`` (48)            E4 ends the region at 41
+Integer registers     192 free  40 destinations                    Never, by E4
+FP registers          160 free  40 destinations                    Never, by E4
+Guard tags            16        1                                  Never
+====================  ========  =================================  ==============================
+
+Rename stalls only for registers and decode only for checkpoints and tags. Every stall waits for
+micro-ops older than the waiting group, which can all resolve and retire.
+
+Observation points
+==================
+
+A bound checker observes the signals below, by hierarchical name under ``lv_fe_top``. End events
+are the statuses as they are written into the queue.
+
+=============================================  ======  ===============================================
+Signal                                         Width   Meaning
+=============================================  ======  ===============================================
+u_dec.u_rgn.lv_open_q                          1       A region is open in de
+u_dec.u_rgn.lv_tag_q                           4       Its tag
+u_dec.u_rgn.lv_phase_q                         1       It has passed a jumper
+u_dec.u_rgn.lv_count_q                         6       Body micro-ops so far
+u_dec.u_rgn.lv_div_q                           1       A check has failed so far
+u_dec.u_tag.lv_end_valid_q                     2       End events written this cycle
+u_dec.u_tag.lv_end_tag_q                       2x4     Their tags
+u_dec.u_tag.lv_end_div_q                       2       Their statuses
+u_dec.u_tag.lv_end_size_q                      2x6     Their sizes
+u_dec.u_tag.lv_head_q                          5       Pool head
+u_dec.u_tag.lv_tail_q                          5       Pool tail
+u_dec.u_tag.lv_stat_q                          5       Status pointer
+=============================================  ======  ===============================================
+
+The checker holds these properties: every transferred status names a tag whose guard has
+transferred and whose region has ended, no tag is offered twice between its allocation and its
+release, the pool never holds more than 16 positions, and the head never passes the status
+pointer.
