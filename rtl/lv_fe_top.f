@@ -30,7 +30,10 @@ align/lv_align_ib.v
 align/lv_align_pd.v
 align/lv_align_rvc.v
 dec/lv_dec.v
+dec/lv_dec_rgn.v
 dec/lv_dec_slot.v
+dec/lv_dec_tag.v
+conv/lv_conv.v
 ren/lv_ren.v
 ren/lv_ren_ckpt.v
 ren/lv_ren_dep.v

@@ -134,6 +134,8 @@ module lv_fe_top (
 
 `include "lv_params.vh"
 `include "lv_uop.vh"
+`include "lv_ctl.vh"
+`include "lv_pred.vh"
 
 // =============================================================================
 // Predictor pipeline, p0 to p2
@@ -345,6 +347,32 @@ wire [LV_DISP_N*LV_VA_W-1:0]       lv_de_tval;
 wire [LV_DISP_N*LV_ROLE_W-1:0]     lv_de_role;
 wire [LV_DISP_N*LV_GTAG_W-1:0]     lv_de_gtag;
 wire [LV_DISP_N-1:0]               lv_de_path;
+
+// Predication
+wire [LV_CTL_BODY_MAX_W-1:0]       lv_ctl_body_max;
+wire [LV_CTL_LEARN_WIN_W-1:0]      lv_ctl_learn_win;
+wire [LV_DISP_N-1:0]               lv_ib_rgn_valid;
+wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
+wire [LV_DISP_N-1:0]               lv_ib_rgn_guard;
+wire [LV_DISP_N-1:0]               lv_ib_rgn_jumper;
+wire [LV_PRED_IDX_W-1:0]           lv_pred_rd_entry_de;
+wire [LV_CONV_W-1:0]               lv_pred_rd_type_de;
+wire                               lv_pred_rd_back_de;
+wire [LV_VA_W-1:0]                 lv_pred_rd_target_de;
+wire [LV_VA_W-1:0]                 lv_pred_rd_reconv_de;
+wire                               lv_crit_cand_valid;
+wire [LV_VA_W-1:0]                 lv_crit_cand_pc;
+wire                               lv_conv_cand_ready;
+wire                               lv_conv_done_valid;
+wire [LV_VA_W-1:0]                 lv_conv_done_pc;
+wire                               lv_conv_done_ok;
+wire                               lv_conv_wr_valid;
+wire [LV_VA_W-1:0]                 lv_conv_wr_pc;
+wire [LV_CONV_W-1:0]               lv_conv_wr_type;
+wire                               lv_conv_wr_backward;
+wire [LV_VA_W-1:0]                 lv_conv_wr_target;
+wire [LV_VA_W-1:0]                 lv_conv_wr_reconv;
+wire [LV_SIZE_W-1:0]               lv_conv_wr_size;
 
 // =============================================================================
 // Units
@@ -698,6 +726,27 @@ lv_dec u_dec (
     .lv_ib_tval          (lv_ib_tval),
     .lv_res_valid        (lv_res_valid),
     .lv_res_ckpt         (lv_res_ckpt),
+    .lv_ctl_body_max     (lv_ctl_body_max),
+    .lv_ib_rgn_valid     (lv_ib_rgn_valid),
+    .lv_ib_rgn_entry     (lv_ib_rgn_entry),
+    .lv_ib_rgn_guard     (lv_ib_rgn_guard),
+    .lv_ib_rgn_jumper    (lv_ib_rgn_jumper),
+    .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
+    .lv_pred_rd_type_de  (lv_pred_rd_type_de),
+    .lv_pred_rd_back_de  (lv_pred_rd_back_de),
+    .lv_pred_rd_target_de(lv_pred_rd_target_de),
+    .lv_pred_rd_reconv_de(lv_pred_rd_reconv_de),
+    .lv_dis_valid        (lv_dis_valid),
+    .lv_dis_ready        (lv_dis_ready),
+    .lv_dis_slot_valid   (lv_dis_slot_valid),
+    .lv_dis_role         (lv_dis_role),
+    .lv_dis_gtag         (lv_dis_gtag),
+    .lv_ret_valid        (lv_ret_valid),
+    .lv_ret_role         (lv_ret_role),
+    .lv_rgn_valid        (lv_rgn_valid),
+    .lv_rgn_ready        (lv_rgn_ready),
+    .lv_rgn_gtag         (lv_rgn_gtag),
+    .lv_rgn_diverged     (lv_rgn_diverged),
     .lv_de_valid         (lv_de_valid),
     .lv_de_ready         (lv_de_ready),
     .lv_de_pc            (lv_de_pc),
@@ -838,10 +887,51 @@ lv_ren u_ren (
 // Region status and control registers
 // =============================================================================
 
-// No predication unit in this build, so no region ever opens
-assign lv_rgn_valid    = 1'b0;
-assign lv_rgn_gtag     = {LV_GTAG_W{1'b0}};
-assign lv_rgn_diverged = 1'b0;
+// The predication table, the critical table and the control registers are
+// not in this build, so their signals are held idle and no region opens
+assign lv_ctl_body_max      = LV_CTL_BODY_MAX_MAX[LV_CTL_BODY_MAX_W-1:0];
+assign lv_ctl_learn_win     = LV_CTL_LEARN_WIN_MAX[LV_CTL_LEARN_WIN_W-1:0];
+assign lv_ib_rgn_valid      = {LV_DISP_N{1'b0}};
+assign lv_ib_rgn_entry      = {(LV_DISP_N*LV_PRED_IDX_W){1'b0}};
+assign lv_ib_rgn_guard      = {LV_DISP_N{1'b0}};
+assign lv_ib_rgn_jumper     = {LV_DISP_N{1'b0}};
+assign lv_pred_rd_type_de   = LV_CONV_NONE;
+assign lv_pred_rd_back_de   = 1'b0;
+assign lv_pred_rd_target_de = {LV_VA_W{1'b0}};
+assign lv_pred_rd_reconv_de = {LV_VA_W{1'b0}};
+assign lv_crit_cand_valid   = 1'b0;
+assign lv_crit_cand_pc      = {LV_VA_W{1'b0}};
+
+lv_conv u_conv (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lv_flush_all        (lv_flush_all),
+    .lv_ctl_learn_win    (lv_ctl_learn_win),
+    .lv_crit_cand_valid  (lv_crit_cand_valid),
+    .lv_crit_cand_pc     (lv_crit_cand_pc),
+    .lv_conv_cand_ready  (lv_conv_cand_ready),
+    .lv_de_valid         (lv_de_valid),
+    .lv_de_ready         (lv_de_ready),
+    .lv_de_pc            (lv_de_pc),
+    .lv_de_rvc           (lv_de_rvc),
+    .lv_de_imm           (lv_de_imm),
+    .lv_de_fu            (lv_de_fu),
+    .lv_de_op            (lv_de_op),
+    .lv_de_cfi           (lv_de_cfi),
+    .lv_de_pred_taken    (lv_de_pred_taken),
+    .lv_de_pred_target   (lv_de_pred_target),
+    .lv_de_role          (lv_de_role),
+    .lv_conv_done_valid  (lv_conv_done_valid),
+    .lv_conv_done_pc     (lv_conv_done_pc),
+    .lv_conv_done_ok     (lv_conv_done_ok),
+    .lv_conv_wr_valid    (lv_conv_wr_valid),
+    .lv_conv_wr_pc       (lv_conv_wr_pc),
+    .lv_conv_wr_type     (lv_conv_wr_type),
+    .lv_conv_wr_backward (lv_conv_wr_backward),
+    .lv_conv_wr_target   (lv_conv_wr_target),
+    .lv_conv_wr_reconv   (lv_conv_wr_reconv),
+    .lv_conv_wr_size     (lv_conv_wr_size)
+);
 
 // No control register is implemented yet, every access answers with an error
 reg lv_csr_resp_valid_q;

@@ -30,6 +30,29 @@ module lv_dec (
     input wire [1:0] lv_res_valid,
     input wire [7:0] lv_res_ckpt,
 
+    // Predicated regions
+    input  wire [ 5:0] lv_ctl_body_max,
+    input  wire [ 5:0] lv_ib_rgn_valid,
+    input  wire [29:0] lv_ib_rgn_entry,
+    input  wire [ 5:0] lv_ib_rgn_guard,
+    input  wire [ 5:0] lv_ib_rgn_jumper,
+    output wire [ 4:0] lv_pred_rd_entry_de,
+    input  wire [ 1:0] lv_pred_rd_type_de,
+    input  wire        lv_pred_rd_back_de,
+    input  wire [63:0] lv_pred_rd_target_de,
+    input  wire [63:0] lv_pred_rd_reconv_de,
+    input  wire        lv_dis_valid,
+    input  wire        lv_dis_ready,
+    input  wire [ 5:0] lv_dis_slot_valid,
+    input  wire [11:0] lv_dis_role,
+    input  wire [23:0] lv_dis_gtag,
+    input  wire [ 5:0] lv_ret_valid,
+    input  wire [11:0] lv_ret_role,
+    output wire        lv_rgn_valid,
+    input  wire        lv_rgn_ready,
+    output wire [ 3:0] lv_rgn_gtag,
+    output wire        lv_rgn_diverged,
+
     // Decoded group toward rename
     output wire [  5:0] lv_de_valid,
     input  wire         lv_de_ready,
@@ -69,6 +92,7 @@ module lv_dec (
 
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_pred.vh"
 
   localparam N = LV_DISP_N;
 
@@ -89,6 +113,7 @@ module lv_dec (
   reg  [     N*LV_VA_W-1:0] lv_tval_de_q;
 
   wire                      lv_go_de;
+  wire                      lv_rgn_hold_de;
 
   assign lv_ib_ready = !(|lv_valid_de_q) || (lv_go_de && lv_de_ready);
 
@@ -170,15 +195,6 @@ module lv_dec (
   assign lv_de_br_slot     = lv_br_slot_de_q;
 
   // ===========================================================================
-  // Predication marking
-  // ===========================================================================
-
-  // No region is ever open in this build
-  assign lv_de_role        = {N{LV_ROLE_NONE}};
-  assign lv_de_gtag        = {(N * LV_GTAG_W) {1'b0}};
-  assign lv_de_path        = {N{1'b0}};
-
-  // ===========================================================================
   // Checkpoint pool
   // ===========================================================================
 
@@ -202,8 +218,9 @@ module lv_dec (
     end
   end
 
-  // A group that needs a checkpoint waits in de while the pool is empty
-  assign lv_go_de         = !lv_ckpt_need_any_de || (|lv_ckpt_free_q);
+  // A group that needs a checkpoint waits in de while the pool is empty, and a
+  // group with a guard waits for its descriptor and a guard tag
+  assign lv_go_de         = (!lv_ckpt_need_any_de || (|lv_ckpt_free_q)) && !lv_rgn_hold_de;
   assign lv_de_valid      = lv_go_de ? lv_valid_de_q : {N{1'b0}};
   assign lv_de_ckpt_valid = lv_de_valid & lv_ckpt_need_de;
   assign lv_de_ckpt       = lv_ckpt_pick_de;
@@ -257,5 +274,95 @@ module lv_dec (
       end
     end
   endgenerate
+
+
+  // ===========================================================================
+  // Predication marking
+  // ===========================================================================
+
+  wire                       lv_rgn_alloc_de;
+  wire                       lv_leave_de;
+  wire [                1:0] lv_end_valid_de;
+  wire [    2*LV_GTAG_W-1:0] lv_end_tag_de;
+  wire [                1:0] lv_end_div_de;
+  wire [2*LV_RGN_SIZE_W-1:0] lv_end_size_de;
+  wire                       lv_ck_in_de;
+  wire [  LV_RGN_SIZE_W-1:0] lv_ck_pos_de;
+  wire                       lv_tag_full;
+  wire [      LV_GTAG_W-1:0] lv_tag_next;
+
+  assign lv_leave_de = (|lv_valid_de_q) && lv_go_de && lv_de_ready && !lv_flush_all;
+
+  lv_dec_rgn u_rgn (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lv_flush_all        (lv_flush_all),
+      .lv_ctl_body_max     (lv_ctl_body_max),
+      .lv_load_de          (lv_ib_ready),
+      .lv_ib_rgn_valid     (lv_ib_rgn_valid),
+      .lv_ib_rgn_entry     (lv_ib_rgn_entry),
+      .lv_ib_rgn_guard     (lv_ib_rgn_guard),
+      .lv_ib_rgn_jumper    (lv_ib_rgn_jumper),
+      .lv_valid_de         (lv_valid_de_q),
+      .lv_leave_de         (lv_leave_de),
+      .lv_pc_de            (lv_pc_de_q),
+      .lv_insn_de          (lv_insn_de_q),
+      .lv_rvc_de           (lv_rvc_de_q),
+      .lv_pred_taken_de    (lv_pred_taken_de_q),
+      .lv_pred_target_de   (lv_pred_target_de_q),
+      .lv_cfi_de           (lv_de_cfi),
+      .lv_flt_de           (lv_de_flt),
+      .lv_ckpt_need_de     (lv_ckpt_need_de),
+      .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
+      .lv_pred_rd_type_de  (lv_pred_rd_type_de),
+      .lv_pred_rd_back_de  (lv_pred_rd_back_de),
+      .lv_pred_rd_target_de(lv_pred_rd_target_de),
+      .lv_pred_rd_reconv_de(lv_pred_rd_reconv_de),
+      .lv_tag_full         (lv_tag_full),
+      .lv_tag_next         (lv_tag_next),
+      .lv_hold_de          (lv_rgn_hold_de),
+      .lv_alloc_de         (lv_rgn_alloc_de),
+      .lv_role_de          (lv_de_role),
+      .lv_gtag_de          (lv_de_gtag),
+      .lv_path_de          (lv_de_path),
+      .lv_end_valid_de     (lv_end_valid_de),
+      .lv_end_tag_de       (lv_end_tag_de),
+      .lv_end_div_de       (lv_end_div_de),
+      .lv_end_size_de      (lv_end_size_de),
+      .lv_ck_in_de         (lv_ck_in_de),
+      .lv_ck_pos_de        (lv_ck_pos_de)
+  );
+
+  lv_dec_tag u_tag (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lv_flush_all       (lv_flush_all),
+      .lv_flush_be        (lv_flush_be),
+      .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
+      .lv_flush_ckpt      (lv_flush_ckpt),
+      .lv_leave_de        (lv_leave_de),
+      .lv_alloc_de        (lv_rgn_alloc_de),
+      .lv_end_valid_de    (lv_end_valid_de),
+      .lv_end_tag_de      (lv_end_tag_de),
+      .lv_end_div_de      (lv_end_div_de),
+      .lv_end_size_de     (lv_end_size_de),
+      .lv_ck_take_de      (lv_ckpt_take_de),
+      .lv_ck_idx_de       (lv_ckpt_pick_de),
+      .lv_ck_in_de        (lv_ck_in_de),
+      .lv_ck_pos_de       (lv_ck_pos_de),
+      .lv_tag_full        (lv_tag_full),
+      .lv_tag_next        (lv_tag_next),
+      .lv_dis_valid       (lv_dis_valid),
+      .lv_dis_ready       (lv_dis_ready),
+      .lv_dis_slot_valid  (lv_dis_slot_valid),
+      .lv_dis_role        (lv_dis_role),
+      .lv_dis_gtag        (lv_dis_gtag),
+      .lv_ret_valid       (lv_ret_valid),
+      .lv_ret_role        (lv_ret_role),
+      .lv_rgn_valid       (lv_rgn_valid),
+      .lv_rgn_ready       (lv_rgn_ready),
+      .lv_rgn_gtag        (lv_rgn_gtag),
+      .lv_rgn_diverged    (lv_rgn_diverged)
+  );
 
 endmodule

@@ -28,6 +28,9 @@ localparam LV_THR_GOOD      = 3'd2;
 localparam LV_THR_LBAD      = 3'd3;
 localparam LV_THR_BAD       = 3'd4;
 
-// Region size: body micro-ops past the programmed maximum plus the slack diverge
+// Region limits: a body past the programmed maximum plus the slack, or more
+// body checkpoints than the maximum, ends the region diverged
 localparam LV_BODY_SLACK    = 8;
 localparam LV_RGN_UOP_MAX   = 48;
+localparam LV_RGN_BR_MAX    = 8;
+localparam LV_RGN_SIZE_W    = 6;
