@@ -198,7 +198,7 @@ module lv_dec_rgn (
   reg                      lv_desc_none_q;
   reg  [      LV_VA_W-1:0] lv_desc_target_q;
   reg  [      LV_VA_W-1:0] lv_desc_reconv_q;
-  reg  [      LV_VA_W-1:0] lv_desc_other_q;
+  reg                      lv_desc_type3_q;
   reg  [LV_PRED_IDX_W-1:0] lv_desc_entry_q;
   reg  [        CNT_W-1:0] lv_desc_limit_q;
   reg  [      LV_VA_W-1:0] lv_gfall_q;
@@ -241,7 +241,7 @@ module lv_dec_rgn (
       lv_desc_none_q   <= 1'b0;
       lv_desc_target_q <= {LV_VA_W{1'b0}};
       lv_desc_reconv_q <= {LV_VA_W{1'b0}};
-      lv_desc_other_q  <= {LV_VA_W{1'b0}};
+      lv_desc_type3_q  <= 1'b0;
       lv_desc_entry_q  <= {LV_PRED_IDX_W{1'b0}};
       lv_desc_limit_q  <= {CNT_W{1'b0}};
       lv_gfall_q       <= {LV_VA_W{1'b0}};
@@ -257,8 +257,7 @@ module lv_dec_rgn (
       lv_desc_none_q <= (lv_pred_rd_type_de == LV_CONV_NONE);
       lv_desc_target_q <= lv_pred_rd_target_de;
       lv_desc_reconv_q <= lv_pred_rd_reconv_de;
-      lv_desc_other_q  <= (lv_rd_type3_de && !lv_pred_rd_back_de) ? lv_gfall_de :
-          lv_pred_rd_target_de;
+      lv_desc_type3_q <= lv_rd_type3_de && !lv_pred_rd_back_de;
       lv_desc_entry_q <= lv_pred_rd_entry_de;
       lv_desc_limit_q <= lv_body_max_de + LV_BODY_SLACK[CNT_W-1:0];
       lv_gfall_q <= lv_gfall_de;
@@ -267,6 +266,9 @@ module lv_dec_rgn (
       lv_gpred_q <= lv_pred_target_de[lv_gslot_de*LV_VA_W+:LV_VA_W];
     end
   end
+
+  // The other path of a type 3 region starts at the guard's fall-through
+  wire [LV_VA_W-1:0] lv_desc_other = lv_desc_type3_q ? lv_gfall_q : lv_desc_target_q;
 
   // Guard checks on registered values
   wire lv_k1_de = lv_gtarget_q == (lv_desc_type1_q ? lv_desc_reconv_q : lv_desc_target_q);
@@ -288,6 +290,8 @@ module lv_dec_rgn (
   reg lv_first_q;
   reg lv_type23_q;
   reg [CNT_W-1:0] lv_limit_q;
+  reg [CNT_W-1:0] lv_room_q;
+  reg lv_br_full_q;
   reg [LV_VA_W-1:0] lv_reconv_q;
   reg [LV_VA_W-1:0] lv_other_q;
   reg [LV_PRED_IDX_W-1:0] lv_entry_q;
@@ -301,10 +305,14 @@ module lv_dec_rgn (
   generate
     for (slot = 0; slot < N; slot = slot + 1) begin : g_cmp
       wire [LV_VA_W-1:0] lv_reconv = lv_after_de[slot] ? lv_desc_reconv_q : lv_reconv_q;
-      wire [LV_VA_W-1:0] lv_other = lv_after_de[slot] ? lv_desc_other_q : lv_other_q;
+      wire [LV_VA_W-1:0] lv_other = lv_after_de[slot] ? lv_desc_other : lv_other_q;
       wire [LV_PRED_IDX_W-1:0] lv_entry = lv_after_de[slot] ? lv_desc_entry_q : lv_entry_q;
 
-      assign lv_reconv_hit_de[slot] = lv_pc_de[slot*LV_VA_W+:LV_VA_W] == lv_reconv;
+      // Both reconvergence compares run in parallel and the guard position picks
+      // one, which keeps the guard decode off the compare
+      assign lv_reconv_hit_de[slot] = lv_after_de[slot] ?
+          (lv_pc_de[slot*LV_VA_W+:LV_VA_W] == lv_desc_reconv_q) :
+          (lv_pc_de[slot*LV_VA_W+:LV_VA_W] == lv_reconv_q);
       assign lv_jumper_ok_de[slot]  = lv_jkind_de[slot] && lv_pred_taken_de[slot] &&
           (lv_enc_target_de[slot*LV_VA_W+:LV_VA_W] == lv_reconv) &&
           (lv_pred_target_de[slot*LV_VA_W+:LV_VA_W] == lv_other);
@@ -353,9 +361,11 @@ module lv_dec_rgn (
       if (lv_valid_de[sel]) begin
 
         // Region ends before this micro-op
+        // A region opened in this group cannot reach either limit within it, and
+        // an older region reaches the body limit at the slot its room names
         lv_ends_c = lv_reconv_hit_de[sel] || lv_guard_de[sel] || lv_fault_de[sel] ||
-            (lv_count_c == lv_limit_c) ||
-            (lv_ckpt_need_de[sel] && (lv_br_c == LV_RGN_BR_MAX[BR_W-1:0]));
+            (!lv_after_de[sel] && (lv_room_q == sel[CNT_W-1:0])) ||
+            (!lv_after_de[sel] && lv_ckpt_need_de[sel] && lv_br_full_q);
         if (lv_open_c && lv_ends_c) begin
           lv_end_slot = lv_after_de[sel] ? 1 : 0;
           lv_end_valid_de[lv_end_slot] = 1'b1;
@@ -409,33 +419,37 @@ module lv_dec_rgn (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_open_q   <= 1'b0;
-      lv_tag_q    <= {LV_GTAG_W{1'b0}};
-      lv_phase_q  <= 1'b0;
-      lv_count_q  <= {CNT_W{1'b0}};
-      lv_br_q     <= {BR_W{1'b0}};
-      lv_div_q    <= 1'b0;
-      lv_first_q  <= 1'b0;
-      lv_type23_q <= 1'b0;
-      lv_limit_q  <= {CNT_W{1'b0}};
-      lv_reconv_q <= {LV_VA_W{1'b0}};
-      lv_other_q  <= {LV_VA_W{1'b0}};
-      lv_entry_q  <= {LV_PRED_IDX_W{1'b0}};
+      lv_open_q    <= 1'b0;
+      lv_tag_q     <= {LV_GTAG_W{1'b0}};
+      lv_phase_q   <= 1'b0;
+      lv_count_q   <= {CNT_W{1'b0}};
+      lv_br_q      <= {BR_W{1'b0}};
+      lv_div_q     <= 1'b0;
+      lv_first_q   <= 1'b0;
+      lv_type23_q  <= 1'b0;
+      lv_limit_q   <= {CNT_W{1'b0}};
+      lv_room_q    <= {CNT_W{1'b0}};
+      lv_br_full_q <= 1'b0;
+      lv_reconv_q  <= {LV_VA_W{1'b0}};
+      lv_other_q   <= {LV_VA_W{1'b0}};
+      lv_entry_q   <= {LV_PRED_IDX_W{1'b0}};
     end else if (lv_flush_all) begin
       lv_open_q <= 1'b0;
     end else if (lv_leave_de) begin
-      lv_open_q   <= lv_open_c;
-      lv_tag_q    <= lv_tag_c;
-      lv_phase_q  <= lv_phase_c;
-      lv_count_q  <= lv_count_c;
-      lv_br_q     <= lv_br_c;
-      lv_div_q    <= lv_div_c;
-      lv_first_q  <= lv_first_c;
-      lv_type23_q <= lv_type23_c;
-      lv_limit_q  <= lv_limit_c;
+      lv_open_q    <= lv_open_c;
+      lv_tag_q     <= lv_tag_c;
+      lv_phase_q   <= lv_phase_c;
+      lv_count_q   <= lv_count_c;
+      lv_br_q      <= lv_br_c;
+      lv_div_q     <= lv_div_c;
+      lv_first_q   <= lv_first_c;
+      lv_type23_q  <= lv_type23_c;
+      lv_limit_q   <= lv_limit_c;
+      lv_room_q    <= lv_limit_c - lv_count_c;
+      lv_br_full_q <= lv_br_c == LV_RGN_BR_MAX[BR_W-1:0];
       if (lv_guard_any_de) begin
         lv_reconv_q <= lv_desc_reconv_q;
-        lv_other_q  <= lv_desc_other_q;
+        lv_other_q  <= lv_desc_other;
         lv_entry_q  <= lv_desc_entry_q;
       end
     end
