@@ -144,8 +144,9 @@ Redirects and lifetime
 
 A flush abandons the watch in progress. The stage and everything recorded (*T*, *L*, *R*, *B*)
 are kept, and the next instance of the watched direction starts a new watch. The learner counts
-the micro-ops it processes while it holds a candidate, and a candidate still held when the count
-reaches 16,384 is rejected, so a branch that stops executing cannot block learning.
+the micro-ops it examines while it holds a candidate (every slot up to the one where processing
+of a group stops), and a candidate still held after a group in which the count reaches 16,384 is
+rejected, so a branch that stops executing cannot block learning.
 
 Hand-off
 --------

@@ -15,7 +15,10 @@ is split, so the micro-op in slot *i* is the instruction in slot *i*.
 
 A group enters the decode register at the end of the ib cycle in which ``lv_ib_ready`` is high and
 leaves at the end of the de cycle in which rename takes it (``lv_de_ready``). A group that holds a
-checkpointed micro-op waits in the register while the checkpoint pool is empty.
+checkpointed micro-op waits in the register while the checkpoint pool is empty. A group that holds
+a predication guard spends one extra cycle in the register and waits while the guard-tag pool is
+full. Region marking, the guard-tag pool and the region-status port are described in the region
+marking chapter.
 
 Ports
 =====
@@ -79,16 +82,17 @@ lv_de_ckpt_valid      out        6      Slot holds the group's checkpoint
 lv_de_ckpt            out        4      Checkpoint index of the group
 lv_de_flt             out        6x2    Fault
 lv_de_tval            out        6x64   Trap value
-lv_de_role            out        6x2    Predication role, always LV_ROLE_NONE
-lv_de_gtag            out        6x4    Guard tag, always 0
-lv_de_path            out        6      Guard direction, always 0
+lv_de_role            out        6x2    Predication role (LV_ROLE_*)
+lv_de_gtag            out        6x4    Guard tag
+lv_de_path            out        6      Guard direction of the true path
 ====================  =========  =====  ======================================================
 
 Handshake and timing
 ====================
 
 ``lv_ib_ready`` is high when the decode register is empty or its group leaves at this edge. It does
-not depend on ``lv_ib_valid`` or on any flush. In a cycle with ``lv_flush_all`` the decode register
+not depend on ``lv_ib_valid`` or on any flush. The region-marking ports are listed in the region
+marking chapter. In a cycle with ``lv_flush_all`` the decode register
 is emptied and the group on the ib port is not taken, whatever ``lv_ib_ready`` shows. A group is
 taken whole, and a register holding a group of fewer than six micro-ops takes a new group only
 when the old one leaves.
@@ -200,7 +204,8 @@ Checkpoint pool
 The pool holds the 16 checkpoint indices as a free mask and an age matrix. The instruction buffer
 puts at most one conditional branch or JALR in a group, so a group needs at most one index.
 
-A group that needs an index leaves de only while the mask shows a free index. It then takes the
+A group that needs an index leaves de only while the mask shows a free index (and, for a guard,
+once its descriptor has been read and a guard tag is free). It then takes the
 lowest-numbered free index, which appears on ``lv_de_ckpt`` with ``lv_de_ckpt_valid`` set on its
 slot. While the mask is empty ``lv_de_valid`` is all low and ``lv_ib_ready`` is low. No index is
 taken in a cycle with ``lv_flush_all``.
@@ -222,6 +227,8 @@ taken again. Reset leaves every index free.
 Predication marking
 ===================
 
-No predicated region exists in this build. Every micro-op leaves decode with role
-``LV_ROLE_NONE``, guard tag 0 and path 0, and rename carries these fields unchanged to the
-dispatch port.
+Every micro-op leaves decode with a role, a guard tag and a path set by region marking
+(``lv_dec_rgn``), and rename carries these fields unchanged to the dispatch port. Without a guard
+flag from the instruction buffer no region opens, and every micro-op has role ``LV_ROLE_NONE``,
+guard tag 0 and path 0. The checkpoint record of every taken index also feeds the guard-tag pool
+(``lv_dec_tag``), so that a flushing resolution restores the pool with the checkpoint.

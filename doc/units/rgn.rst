@@ -336,3 +336,41 @@ The checker holds these properties: every transferred status names a tag whose g
 transferred and whose region has ended, no tag is offered twice between its allocation and its
 release, the pool never holds more than 16 positions, and the head never passes the status
 pointer.
+
+Unit testbench
+==============
+
+The testbench in ``dv/unit/rgn`` drives ``lv_dec`` alone. It generates a fetched stream of plain
+code and of predicated regions of every shape, writes each region's descriptor into a table that
+answers ``lv_pred_rd_entry_de``, and injects one fault into a share of the regions (a wrong
+descriptor target, reconvergence PC or type, a guard predicted the wrong way, a jumper of the
+wrong kind, target or predicted target, a missing or extra jumper flag, a fetch fault, a body over
+the limit, too many body branches, a nested guard, a missing fetch-region flag, a guard flag on a
+non-branch, and a stream that never reaches the reconvergence PC). A back-end model dispatches,
+resolves and retires the micro-ops by the rules of the interface, with random mispredictions,
+diverged guards, back-end redirects, status backpressure and resets.
+
+A reference model written from this chapter computes the role, tag and path of every micro-op and
+the status of every region. The testbench compares them with the design at every transfer out of
+de and at every status transfer, and checks that a status is never offered before its guard's
+dispatch transfer, never withdrawn or changed before its transfer except by a flush, that no tag
+leaves the pool while a micro-op still holds it, and that the oldest tag returns within eight
+cycles once its last micro-op has gone. At the end it drains the back end and requires every
+surviving region to have been reported and the pool to be empty. The checker ``lv_rgn_chk`` is
+bound into ``lv_dec_tag`` in every run.
+
+The runs below are registered in the unit test list (``make unit-rgn``).
+
+==================  =====  ============================================================
+Test                Seed   Emphasis
+==================  =====  ============================================================
+unit_rgn_mix        1      Mixed regions, faults, flushes and backpressure
+unit_rgn_mix2       2      The same with another seed
+unit_rgn_err        3      A fault in most regions
+unit_rgn_flush      4      Frequent mispredictions and back-end redirects
+unit_rgn_bp         5      Long status backpressure until the tag pool is full
+unit_rgn_rst        6      Resets in the middle of regions
+==================  =====  ============================================================
+
+Each run fails unless it has seen at least 20 closed regions, 10 diverged regions and
+20 statuses, and the emphasis of its mode (a full pool, a dropped status, a reset).
