@@ -174,3 +174,30 @@ u_conv.lv_part_q               6      *B*
 u_conv.lv_win_q                6      *W*
 u_conv.lv_life_q               15     Micro-ops processed for the candidate
 =============================  =====  ======================================================
+
+Unit testbench
+==============
+
+The testbench in ``dv/unit/conv`` drives ``lv_conv`` alone with a decoded stream. For every
+candidate it builds a small program of one shape (type 1, with or without a taken jump straight to
+the target, type 2, type 3, backward, or a branch that does not reconverge) and emits instances of
+the candidate with random directions and filler between them. A share of the watched bodies holds
+an instruction that must reject the candidate (a call, a return, an indirect jump, a CSR access,
+an AMO, a system or fence micro-op, or a guard). Flushes arrive at random to abandon watches, and
+rename takes the groups with random backpressure.
+
+A reference model written from this chapter processes the same groups. The testbench compares
+``lv_conv_cand_ready`` and the stage (``u_conv.lv_stage_q``) every cycle, and every result and
+write field when a candidate finishes. A run fails unless every type has been confirmed at least
+five times, at least 20 candidates have been rejected and at least five watches abandoned.
+
+The runs below are registered in the unit test list (``make unit-conv``).
+
+=================  =====  ==============================================================
+Test               Seed   Emphasis
+=================  =====  ==============================================================
+unit_conv_mix      1      All shapes, window 32 with some out-of-range window codes
+unit_conv_mix2     2      The same with another seed
+unit_conv_flush    3      Frequent flushes
+unit_conv_win      4      A window drawn from 8 to 32
+=================  =====  ==============================================================
