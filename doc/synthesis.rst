@@ -157,6 +157,30 @@ is also within the estimate. In the earlier run a plain timing of the netlist be
 it -269 ps, against +248 ps for the p0 loop from the PC register through the L0 BTB back to
 itself. The predecode redirect is the first path to check after placement.
 
+Region marking and learner
+==========================
+
+Decode with region marking (``lv_dec``, which holds ``lv_dec_rgn`` and ``lv_dec_tag``) and the
+convergence learner (``lv_conv``) were synthesized alone by ``make synth-unit UNIT=lv_dec`` and
+``make synth-unit UNIT=lv_conv`` at high effort, on the RTL of commit 1a609f8. The table gives the
+results.
+
+==========  =======  =========  ======  =======  =======================================================
+Unit        Cells    Registers  Macros  Area     Worst slack and path
+==========  =======  =========  ======  =======  =======================================================
+lv_dec      15,852   2,626      0       2,389.8  +6.8, decode register to ``u_rgn.lv_div_q``
+lv_conv     8,263    1,437      0       1,245.0  +6.2, ``lv_cand_pc_q`` to ``lv_target_q``
+==========  =======  =========  ======  =======  =======================================================
+
+The slowest path of ``lv_dec`` runs from the decode register through the slot decoders, the jumper
+target adders and the 64-bit jumper and reconvergence compares into the region's check bit. The
+marking outputs to rename (``lv_de_role``, ``lv_de_gtag`` and ``lv_de_path``) meet the 40% output
+budget with +10.4, because the reconvergence compares run in parallel against the open region and
+the new descriptor and both body limits are decided from registered room counts. In ``lv_conv``
+the slowest path is the first instance of a candidate, whose slot is picked by a 64-bit PC compare
+before its target is added. The learner's slack before buffering is -55.7 on the fan-out of the
+candidate PC, which placement repairs. The whole block was not synthesized again with these units.
+
 Not run
 =======
 
