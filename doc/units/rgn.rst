@@ -133,7 +133,10 @@ region.
 
 While no region is open, a micro-op that opens a region is marked role GUARD with the new tag and
 path 0. Any other micro-op is marked role NONE, tag 0 and path 0. A jumper flag outside a region
-is ignored.
+is ignored. Such a jumper keeps its substituted target and, as a direct jump, holds no checkpoint,
+so nothing would correct it. The fetch side must therefore flag the guard of every region in
+which it substitutes a jumper. After a region has ended diverged this does not matter, because
+the diverged guard flushes every younger micro-op.
 
 While a region is open, the first of the following that applies to micro-op *u* ends it:
 

@@ -136,7 +136,7 @@ in CI.
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
-| Jumper of a region that decode never opened | A jumper whose guard reaches decode without its guard flag (a guard that straddles two fetch blocks, `doc/units/pred.rst`) is dispatched with role none, its substituted target and no checkpoint, so nothing corrects it. Region marking cannot repair this, and the fetch side must not substitute a jumper in such a region. It cannot happen while `lv_ctl_pred_en` is held low |
+| Jumper of a region that decode never opened | Region marking ignores a jumper flag outside an open region, so a jumper whose guard reached decode without its guard flag would keep its substituted target and no checkpoint, and nothing would correct it. The fetch side must flag the guard of every region in which it substitutes a jumper. It cannot happen while `lv_ctl_pred_en` is held low |
 | Decode cycle of a guard group | A group that holds a guard spends one extra cycle in de to read its descriptor, which costs up to one decode cycle per predicated instance |
 
 ## Layout
