@@ -360,9 +360,9 @@ module lv_dec_rgn (
     for (sel = 0; sel < N; sel = sel + 1) begin
       if (lv_valid_de[sel]) begin
 
-        // Region ends before this micro-op
-        // A region opened in this group cannot reach either limit within it, and
-        // an older region reaches the body limit at the slot its room names
+        // Region ends before this micro-op. A region opened in this group cannot
+        // reach either limit within it, and an older one reaches the body limit
+        // at the slot its room names.
         lv_ends_c = lv_reconv_hit_de[sel] || lv_guard_de[sel] || lv_fault_de[sel] ||
             (!lv_after_de[sel] && (lv_room_q == sel[CNT_W-1:0])) ||
             (!lv_after_de[sel] && lv_ckpt_need_de[sel] && lv_br_full_q);
@@ -397,8 +397,8 @@ module lv_dec_rgn (
             lv_phase_c = 1'b1;
           end
 
-          // Guard opens a region
         end else if (lv_guard_de[sel]) begin
+          // Guard opens a region
           lv_role_de[sel*LV_ROLE_W+:LV_ROLE_W] = LV_ROLE_GUARD;
           lv_gtag_de[sel*LV_GTAG_W+:LV_GTAG_W] = lv_tag_next;
           lv_open_c                            = 1'b1;
