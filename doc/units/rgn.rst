@@ -74,7 +74,8 @@ lv_rgn_diverged        out        1      The region ended diverged
 Constants
 =========
 
-The constants that bound a region are listed below. They are in ``lv_pred.vh``.
+The constants that bound a region are listed below. ``LV_GTAG_N`` is in ``lv_params.vh`` and the
+others are in ``lv_pred.vh``.
 
 ==================  =====  =========================================================================
 Constant            Value  Meaning
