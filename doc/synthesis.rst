@@ -162,24 +162,24 @@ Region marking and learner
 
 Decode with region marking (``lv_dec``, which holds ``lv_dec_rgn`` and ``lv_dec_tag``) and the
 convergence learner (``lv_conv``) were synthesized alone by ``make synth-unit UNIT=lv_dec`` and
-``make synth-unit UNIT=lv_conv`` at high effort, on the RTL of commit 1a609f8. The table gives the
-results.
+``make synth-unit UNIT=lv_conv`` at high effort. The table gives the results.
 
 ==========  =======  =========  ======  =======  =======================================================
 Unit        Cells    Registers  Macros  Area     Worst slack and path
 ==========  =======  =========  ======  =======  =======================================================
-lv_dec      15,852   2,626      0       2,389.8  +6.8, decode register to ``u_rgn.lv_div_q``
+lv_dec      15,884   2,626      0       2,392.8  +2.3, decode register to ``u_tag.lv_end_div_q``
 lv_conv     8,263    1,437      0       1,245.0  +6.2, ``lv_cand_pc_q`` to ``lv_target_q``
 ==========  =======  =========  ======  =======  =======================================================
 
 The slowest path of ``lv_dec`` runs from the decode register through the slot decoders, the jumper
-target adders and the 64-bit jumper and reconvergence compares into the region's check bit. The
+target adders and the 64-bit jumper and reconvergence compares into the status of a region end. The
 marking outputs to rename (``lv_de_role``, ``lv_de_gtag`` and ``lv_de_path``) meet the 40% output
-budget with +10.4, because the reconvergence compares run in parallel against the open region and
-the new descriptor and both body limits are decided from registered room counts. In ``lv_conv``
-the slowest path is the first instance of a candidate, whose slot is picked by a 64-bit PC compare
+budget with +17.8, because the reconvergence compares run in parallel against the open region and
+the new descriptor and both body limits are decided from registered room counts. In ``lv_conv`` the
+slowest path is the first instance of a candidate, whose slot is picked by a 64-bit PC compare
 before its target is added. The learner's slack before buffering is -55.7 on the fan-out of the
-candidate PC, which placement repairs. The whole block was not synthesized again with these units.
+candidate PC, a high-fanout net left for placement to buffer. The whole block was not synthesized
+again with these units.
 
 Not run
 =======

@@ -348,6 +348,11 @@ wire [LV_DISP_N*LV_ROLE_W-1:0]     lv_de_role;
 wire [LV_DISP_N*LV_GTAG_W-1:0]     lv_de_gtag;
 wire [LV_DISP_N-1:0]               lv_de_path;
 
+// Decode events for the performance counters
+wire                               lv_evt_stall_ckpt;
+wire                               lv_evt_stall_gtag;
+wire                               lv_evt_rgn_open;
+
 // Predication
 wire [LV_CTL_BODY_MAX_W-1:0]       lv_ctl_body_max;
 wire [LV_CTL_LEARN_WIN_W-1:0]      lv_ctl_learn_win;
@@ -747,6 +752,9 @@ lv_dec u_dec (
     .lv_rgn_ready        (lv_rgn_ready),
     .lv_rgn_gtag         (lv_rgn_gtag),
     .lv_rgn_diverged     (lv_rgn_diverged),
+    .lv_evt_stall_ckpt   (lv_evt_stall_ckpt),
+    .lv_evt_stall_gtag   (lv_evt_stall_gtag),
+    .lv_evt_rgn_open     (lv_evt_rgn_open),
     .lv_de_valid         (lv_de_valid),
     .lv_de_ready         (lv_de_ready),
     .lv_de_pc            (lv_de_pc),

@@ -66,9 +66,14 @@ lv_rgn_valid           out        1      Region status offered
 lv_rgn_ready           in         1      Back end takes it
 lv_rgn_gtag            out        4      Guard tag of the region
 lv_rgn_diverged        out        1      The region ended diverged
+lv_evt_stall_ckpt      out        1      A group waits in de for a checkpoint
+lv_evt_stall_gtag      out        1      A group with its descriptor read waits for a guard tag
+lv_evt_rgn_open        out        1      A group with a guard leaves de, so a region opens
 =====================  =========  =====  ==========================================================
 
-``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. ``lv_pred`` answers
+``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. The three event
+outputs are combinational, high for one cycle per event, and feed the performance counters of
+``lv_csr``. ``lv_pred`` answers
 ``lv_pred_rd_entry_de`` combinationally in the same cycle, and decode registers the answer.
 
 Constants

@@ -53,6 +53,11 @@ module lv_dec (
     output wire [ 3:0] lv_rgn_gtag,
     output wire        lv_rgn_diverged,
 
+    // Performance events
+    output wire lv_evt_stall_ckpt,
+    output wire lv_evt_stall_gtag,
+    output wire lv_evt_rgn_open,
+
     // Decoded group toward rename
     output wire [  5:0] lv_de_valid,
     input  wire         lv_de_ready,
@@ -293,6 +298,10 @@ module lv_dec (
 
   assign lv_leave_de = (|lv_valid_de_q) && lv_go_de && lv_de_ready && !lv_flush_all;
 
+  // Performance events
+  assign lv_evt_stall_ckpt = lv_ckpt_need_any_de && !(|lv_ckpt_free_q);
+  assign lv_evt_rgn_open = lv_leave_de && lv_rgn_alloc_de;
+
   lv_dec_rgn u_rgn (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -321,6 +330,7 @@ module lv_dec (
       .lv_tag_full         (lv_tag_full),
       .lv_tag_next         (lv_tag_next),
       .lv_hold_de          (lv_rgn_hold_de),
+      .lv_tag_wait_de      (lv_evt_stall_gtag),
       .lv_alloc_de         (lv_rgn_alloc_de),
       .lv_role_de          (lv_de_role),
       .lv_gtag_de          (lv_de_gtag),

@@ -30,6 +30,7 @@ module lv_dec_rgn (
     lv_tag_full,
     lv_tag_next,
     lv_hold_de,
+    lv_tag_wait_de,
     lv_alloc_de,
     lv_role_de,
     lv_gtag_de,
@@ -93,6 +94,7 @@ module lv_dec_rgn (
 
   // Group control and marking
   output wire lv_hold_de;
+  output wire lv_tag_wait_de;
   output wire lv_alloc_de;
   output reg [N*LV_ROLE_W-1:0] lv_role_de;
   output reg [N*LV_GTAG_W-1:0] lv_gtag_de;
@@ -220,6 +222,7 @@ module lv_dec_rgn (
       lv_ctl_body_max[CNT_W-1:0];
 
   assign lv_hold_de = lv_guard_any_de && (!lv_desc_valid_q || lv_tag_full);
+  assign lv_tag_wait_de = lv_guard_any_de && lv_desc_valid_q && lv_tag_full;
   assign lv_alloc_de = lv_guard_any_de;
 
   always @(posedge clk or negedge rst_n) begin

@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: '
 // predication tables, which are not in this build yet.
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_conv_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_pred_rd_entry_de'*"
+
+// Decode events for the performance counters of the control registers,
+// which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_evt_*'*"

@@ -101,6 +101,8 @@ wire                        lv_rgn_valid;
 logic                       lv_rgn_ready;
 wire  [3:0]                 lv_rgn_gtag;
 wire                        lv_rgn_diverged;
+wire                        lv_evt_stall_gtag;
+wire                        lv_evt_rgn_open;
 wire  [N-1:0]               lv_de_valid;
 logic                       lv_de_ready;
 wire  [N*64-1:0]            lv_de_pc;
@@ -164,6 +166,9 @@ lv_dec u_dec (
     .lv_rgn_ready        (lv_rgn_ready),
     .lv_rgn_gtag         (lv_rgn_gtag),
     .lv_rgn_diverged     (lv_rgn_diverged),
+    .lv_evt_stall_ckpt   (),
+    .lv_evt_stall_gtag   (lv_evt_stall_gtag),
+    .lv_evt_rgn_open     (lv_evt_rgn_open),
     .lv_de_valid         (lv_de_valid),
     .lv_de_ready         (lv_de_ready),
     .lv_de_pc            (lv_de_pc),
@@ -311,6 +316,7 @@ int          m_limit;
 logic [63:0] m_reconv;
 logic [63:0] m_other;
 int          m_entry;
+bit          m_alloc;
 
 // Model of the pool
 int          m_tail;
@@ -715,7 +721,6 @@ task automatic model_group(input grp_t g, output dgrp_t d);
     int ends = 0;
     int ck_slot = -1;
     bit ck_in = 1'b0;
-    bit alloc = 1'b0;
     d.n = g.n;
     for (int s = 0; s < g.n; s++) begin
         ins_t i = g.ins[s];
@@ -775,7 +780,7 @@ task automatic model_group(input grp_t g, output dgrp_t d);
             rgns.push_back(r);
             m_rgn = rgns.size() - 1;
             m_tail = (m_tail + 1) % 32;
-            alloc = 1'b1;
+            m_alloc = 1'b1;
             m_open = 1'b1;
             m_tag = r.tag;
             m_phase = 1'b0;
@@ -996,7 +1001,9 @@ task automatic step();
             fail("decode offered a group it never took");
         end else begin
             g = de_q.pop_front();
+            m_alloc = 1'b0;
             model_group(g, d);
+            if (lv_evt_rgn_open !== m_alloc) fail($sformatf("region-open event %0b, model %0b", lv_evt_rgn_open, m_alloc));
             for (int s = 0; s < N; s++) begin
                 bit v = s < g.n;
                 if (lv_de_valid[s] !== v) fail($sformatf("slot %0d valid %0b, model %0b", s, lv_de_valid[s], v));
@@ -1030,7 +1037,13 @@ task automatic step();
     end
     flush_last = flushing;
 
-    if (u_dec.u_tag.lv_tag_full && (|u_dec.u_rgn.lv_guard_de)) cov_full++;
+    if (!de_take && lv_evt_rgn_open !== 1'b0) fail("region-open event without a transfer");
+    if (lv_evt_stall_gtag) begin
+        cov_full++;
+        if (lv_de_valid != 0 || ((u_dec.u_tag.lv_tail_q - u_dec.u_tag.lv_head_q) & 31) != LV_GTAG_N) begin
+            fail("guard-tag stall event with a group offered or a tag free");
+        end
+    end
     if (de_take || dis_take || rgn_take || (lv_ret_valid != 0)) stuck = 0;
     else if (rob.size() > 0 || ren_q.size() > 0 || de_q.size() > 0) stuck++;
     if (stuck > STUCK_MAX) fail("no progress");
