@@ -20,3 +20,16 @@ lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: '
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ctl_learn_win'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_crit_cand_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_thr_allow'*"
+// Inputs for the critical-branch table, the predication units and the
+// control registers, which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_res_oldq'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_csr_req_*'*"
+
+// The learner's results and the descriptor read go to the critical and
+// predication tables, which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_conv_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_pred_rd_entry_de'*"
+
+// Decode events for the performance counters of the control registers,
+// which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_evt_*'*"

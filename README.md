@@ -167,6 +167,8 @@ not yet in CI.
 | Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The cause has not been looked into |
 | Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
+| Jumper of a region that decode never opened | Region marking ignores a jumper flag outside an open region, so a jumper whose guard reached decode without its guard flag would keep its substituted target and no checkpoint, and nothing would correct it. The fetch side must flag the guard of every region in which it substitutes a jumper. It cannot happen while `lv_ctl_pred_en` is held low |
+| Decode cycle of a guard group | A group that holds a guard spends one extra cycle in de to read its descriptor, which costs up to one decode cycle per predicated instance |
 
 ## Layout
 
