@@ -126,6 +126,8 @@ bool load_elf(const std::string& path, Memory& mem, Program& program)
 
 class FrontEnd {
 public:
+    bool fault_injected() const { return injected; }
+
     FrontEnd(Memory& memory, uint64_t seed, const std::string& fault)
         : mem(memory), rng(seed), inject(fault)
     {
@@ -1078,7 +1080,10 @@ int main(int argc, char** argv)
     }
 
     // A broken rule must be reported by the model itself
-    if (!fault.empty()) {
+    if (!fault.empty() && !fe.fault_injected()) {
+        std::printf("FAIL: %s fault never injected\n", fault.c_str());
+        ok = false;
+    } else if (!fault.empty()) {
         bool reported = be.failed();
         std::printf("%s: injected %s fault %s by the model\n", reported ? "PASS" : "FAIL",
                     fault.c_str(), reported ? "reported" : "not reported");
