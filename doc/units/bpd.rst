@@ -7,111 +7,126 @@ lv_bpd Direction Predictor Datasheet
 Design
 ======
 
-The direction predictor answers the FTQ for every block that starts in p0. It reads a bimodal table
-with two 2-bit counters per set in p0 and gives their directions in p1 and again in p2. It keeps the
-speculative global history, path history and folded copies of the global history for the tagged
-components, and a committed copy of the global and path history. The tagged components and the
-loop predictor are not built yet. They will take over the p2 direction and the upper meta-data
-bits, and index their tables with the folded copies, which are already maintained and
-checkpointed.
+The direction predictor gives the direction of both branch slots of every block that the FTQ
+starts in p0. It is a TAGE predictor with a bimodal base table, ``TAGE_NUM`` tagged components and
+a 32-entry loop predictor. The bimodal table answers in p1 (the quick direction) and the full
+predictor answers in p2, where it can override the quick direction. Training arrives from the FTQ
+training queue after retirement and is written through single-port RAM write queues, using only
+the meta-data captured in p2.
+
+The predictor also keeps the speculative and committed global history, the path history and the
+folded copies of the global history that the tagged components hash with.
 
 =============  ==================================================================
 Module         Contents
 =============  ==================================================================
-lv_bpd         Bimodal table, training write queue, p1 and p2 outputs
+lv_bpd         Bimodal table, selection in p2, meta-data, training, write queues
+lv_bpd_tage    One tagged component, its RAMs and write queue
+lv_bpd_loop    Loop predictor
 lv_bpd_hist    Speculative and committed global history, path history, folded
                copies, checkpoint, repair and restore
 lv_bpd_fold    One folded copy, incremental update and full fold
 =============  ==================================================================
 
-The parameter ``TAGE_NUM`` (2 to 8, default 8) sets the number of tagged components whose folded
-copies are kept. Folded copies of unused components are zero.
+The parameter ``TAGE_NUM`` (2 to 8, shipped 8) of ``lv_fe_top`` sets the number of tagged
+components. Components are numbered from 0 (shortest history). Fields of unused components are
+zero in the meta-data and the checkpoint.
 
 Ports
 =====
 
-The ports are those of ``lv_bpd`` in ``lv_fe_top``. Widths are those of the shipped build.
+The ports of ``lv_bpd`` are listed below with the widths of the shipped build.
 
 ======================  =========  =====  ==================================================================
 Port                    Direction  Width  Description
 ======================  =========  =====  ==================================================================
 clk                     in         1      Clock
 rst_n                   in         1      Asynchronous reset, active low
-lv_bp_valid_p0          in         1      A block starts in p0, the bimodal table is read
+lv_bp_valid_p0          in         1      A block starts in p0, the tables are read
 lv_bp_pc_p0             in         64     Start PC of the p0 block
 lv_bp_path_p0           out        16     Current speculative path history
 lv_bpd_taken_p1         out        2      Bimodal direction of each slot of the p1 block
 lv_bpd_taken_p2         out        2      Final direction of each slot of the p2 block
 lv_bpd_meta_p2          out        256    Meta-data of the p2 block
-lv_bpd_hist_p2          out        290    Speculative history state, the checkpoint before the p2 block
-lv_bpd_steal_p0         out        1      Write queue full, p0 must not issue
+lv_bpd_hist_p2          out        309    Speculative checkpoint, the state before the p2 block
+lv_bpd_steal_p0         out        1      A write queue is full, p0 must not issue
 lv_hist_shift_p2        in         2      Bits shifted by the p2 block (0 to 2)
 lv_hist_bits_p2         in         2      Shifted bits, bit 0 older
 lv_hist_path_valid_p2   in         1      Path update by the p2 block
 lv_hist_path_tgt_p2     in         64     Its target
 lv_hist_fix_valid       in         1      Repair
-lv_hist_fix_state       in         290    Checkpoint to restore
+lv_hist_fix_state       in         309    Checkpoint to restore
 lv_hist_fix_shift       in         2      Bits shifted after the restore (0 to 3)
 lv_hist_fix_bits        in         3      Shifted bits, bit 0 older
 lv_hist_fix_path_valid  in         1      Path update after the restore
 lv_hist_fix_path_tgt    in         64     Its target
-lv_hist_cmt_restore     in         1      Copy the committed state into the speculative state
+lv_hist_cmt_restore     in         1      Back-end redirect, copy the committed state into the speculative state
 lv_hist_cmt_br          in         6      Retirement slot shifts the committed history
 lv_hist_cmt_taken       in         6      Retirement slot is taken, giving the bit shifted and a path update
 lv_hist_cmt_tgt         in         6x64   Target of each retirement slot
 lv_bpd_upd_valid        in         1      Training update
-lv_bpd_upd_ready        out        1      Write queue has room
-lv_bpd_upd_pc           in         64     Block start PC (not used by the bimodal table)
+lv_bpd_upd_ready        out        1      No write queue is full
+lv_bpd_upd_pc           in         64     Block start PC
 lv_bpd_upd_meta         in         256    Meta-data captured in p2
 lv_bpd_upd_cond         in         2      Slot retired as a conditional branch
 lv_bpd_upd_taken        in         2      Its resolved direction
 ======================  =========  =====  ==================================================================
 
+Pipeline
+========
+
+A block is predicted over three cycles, as shown below. Nothing in the pipeline stalls. A block
+in p1 or p2 is dropped by the FTQ on a redirect, and its state in the predictor is simply
+overwritten by the next block.
+
+=====  ========================================================================================
+Stage  Work
+=====  ========================================================================================
+p0     Bimodal and tagged indices and tags are hashed from ``lv_bp_pc_p0`` and the registered
+       speculative history, and every RAM is read
+p1     RAM read-out, tag compares, loop predictor search. The bimodal direction leaves as
+       ``lv_bpd_taken_p1``. Hits, counters and loop results are registered
+p2     Provider and alternate selection, use-alternate decision and loop override give
+       ``lv_bpd_taken_p2``. Meta-data and checkpoint leave for the FTQ
+=====  ========================================================================================
+
+The history used in p0 is the speculative state registered in that cycle, which is
+``lv_bpd_hist_p2`` of the same cycle. It does not yet contain the blocks in p1 and p2.
+
+The p2 direction of slot *s* is built from flops and a priority select only, so
+``lv_bpd_taken_p2`` is a few gate levels from the p1 registers.
 
 Bimodal table
 =============
 
 The table has 4,096 sets in one ``lv_ram_sp``. A set holds a 2-bit counter for slot 0 in bits 1:0
-and one for slot 1 in bits 3:2, and a slot is predicted taken when the upper bit of its counter is
-set. The set index is PC bits 12:1 XOR PC bits 24:13 of the block start. The RAM is read in every
-cycle with ``lv_bp_valid_p0``, and the counters give ``lv_bpd_taken_p1`` in the next cycle and
-``lv_bpd_taken_p2`` in the one after. Counters are not reset.
+and one for slot 1 in bits 3:2. A slot is predicted taken when the upper bit of its counter is
+set. The set index is PC bits 12:1 XOR PC bits 24:13 of the block start.
 
-The meta-data of a block is laid out as below.
+Tagged components
+=================
 
-=========  =====================================================
-Bits       Content
-=========  =====================================================
-11:0       Bimodal set index
-15:12      Both counters as read (slot 0 in bits 13:12)
-255:16     Reserved for the tagged components, zero
-=========  =====================================================
+Organisation
+------------
 
-Training
-========
+Every component has 1,024 sets of two slots. A slot entry holds a 12-bit partial tag, a 3-bit
+signed counter (taken when not negative) and a useful bit. Each component uses three
+``lv_ram_sp`` instances, all indexed by the same set, as listed below.
 
-An update is accepted when ``lv_bpd_upd_ready`` is high, which is whenever the four-entry write
-queue is not full. For each slot with ``lv_bpd_upd_cond`` set, the counter from the meta-data is
-incremented when ``lv_bpd_upd_taken`` is set and decremented otherwise, saturating at 0 and 3.
-The other counter is written back as read. An update that leaves both counters unchanged is
-accepted and dropped, so a saturated branch costs no p0 cycle. The queue writes one set in every
-cycle without ``lv_bp_valid_p0``. ``lv_bpd_steal_p0`` is high while the queue is full, from registered state
-only, which forces a cycle without p0 in which the queue drains.
+===========  ===========  ==========================================================
+RAM          Rows x bits  Word
+===========  ===========  ==========================================================
+Entry 0      1024 x 15    Slot 0, tag in bits 14:3, counter in bits 2:0
+Entry 1      1024 x 15    Slot 1, same layout
+Useful       1024 x 2     Useful bit of slot 0 in bit 0, of slot 1 in bit 1
+===========  ===========  ==========================================================
 
-Global history
-==============
+Keeping the useful bits apart lets training clear them without the tag and counter, which the
+meta-data does not carry. RAM contents are not reset, and a garbage entry can hit until it is
+overwritten.
 
-The global history is a circular buffer of 1,024 bits with a 10-bit pointer. A shift writes the
-new bit at the pointer minus one and then decrements the pointer, so the bit of age *a* (0 for the
-newest) is at the pointer plus *a*. Bits shifted in one cycle are taken in order from bit 0.
-
-Each tagged component *k* has a history length *L(k)* and three folded copies of widths 10 (index),
-12 and 11 (tags). Bit *i* of a copy of width *W* is the XOR of every history bit of age *a* below
-*L(k)* with *a* mod *W* = *i*. A shift rotates the copy left by one, XORs the new bit into bit 0
-and XORs the bit that leaves the window (age *L(k)* - 1 before the shift) into bit *L(k)* mod *W*.
-
-The history lengths are geometric from 4 to 640, rounded to the nearest integer, and are given by
-``lv_tage_hist.vh``, which ``gen_tage_hist.py`` writes.
+Component *k* has history length *L(k)* from ``lv_tage_hist.vh``, which ``gen_tage_hist.py``
+writes. The lengths are geometric from 4 to 640, rounded to the nearest integer.
 
 ==========  ==========================================
 Components  Lengths, component 0 first
@@ -125,30 +140,270 @@ Components  Lengths, component 0 first
 8           4 8 17 35 73 150 310 640
 ==========  ==========================================
 
+Index and tag
+-------------
+
+Let *PC* be the block start, *I(k)* the 10-bit index copy, *T1(k)* the 12-bit and *T2(k)* the
+11-bit tag copy of component *k*, and *P* the 16-bit path history, all from the registered
+speculative state in p0. The set index and tag are:
+
+* index(k) = PC[10:1] ^ PC[20:11] ^ I(k) ^ rotl10(P[9:0], k)
+* tag(k) = PC[12:1] ^ T1(k) ^ {T2(k), 1'b0}
+
+where rotl10(x, k) rotates the 10-bit value *x* left by *k* places. Both slots of a block share
+the index and the tag.
+
+Prediction
+----------
+
+For each slot *s*, component *k* hits when the tag read from entry RAM *s* equals tag(k). In p2
+the direction is formed as follows.
+
+* The provider is the hitting component with the highest number. The alternate is the hitting
+  component with the next highest number.
+* The provider direction is the sign of its counter (taken when bit 2 is clear). The alternate
+  direction is the sign of the alternate counter, or the bimodal direction of slot *s* when there
+  is no alternate.
+* The provider is new when its counter is 0 or -1 (3'b000 or 3'b111) and its useful bit is clear.
+* The tagged direction is the bimodal direction without a provider. With a provider it is the
+  alternate direction when the provider is new and bit 3 of the use-alternate counter is set,
+  and the provider direction otherwise.
+* The final direction ``lv_bpd_taken_p2[s]`` is the loop direction when the loop predictor is
+  confident for slot *s*, and the tagged direction otherwise.
+
+The use-alternate counter is a single 4-bit unsigned counter, reset to 8, read as it stands in p2.
+
+Loop predictor
+==============
+
+Entry
+-----
+
+The loop predictor has 32 entries in flops, all reset to invalid. An entry has the fields below.
+
+=========  =====  ===============================================================
+Field      Bits   Meaning
+=========  =====  ===============================================================
+valid      1      Entry in use
+tag        14     PC bits 14:1 of the block start
+slot       1      Branch slot within the block
+dir        1      Direction that leaves the loop
+trip       10     Executions of the branch in one visit, exit included (0 unknown)
+spec       10     Speculative count of executions since the last exit
+cmt        10     Committed count of executions since the last exit
+conf       2      Confidence, 0 to 3
+age        3      Replacement age, 0 to 7
+=========  =====  ===============================================================
+
+Prediction
+----------
+
+In p1 the block start PC bits 14:1 are compared with the tag of every valid entry. Entry *e*
+hits slot *s* when it is valid and its tag and slot match. Training never creates two valid
+entries with the same tag and slot, and the lowest hitting entry is used. For a hit the loop
+direction is ``dir`` when spec + 1 equals trip and the opposite of ``dir`` otherwise, and the loop
+predictor is confident when conf is 3.
+
+The lookup sees the speculative count after the update by the block in p2 in the same cycle, so
+every block sees the counts left by all older blocks.
+
+Speculative count
+-----------------
+
+At the end of p2, each slot *s* of the p2 block that hits entry *e* and lies within the shifted
+bits (``lv_hist_shift_p2`` above *s*) updates spec with bit *s* of ``lv_hist_bits_p2``. A bit
+equal to ``dir`` sets spec to 0, and any other bit increments spec, saturating at 1,023.
+
+The checkpoint carries one loop field of 18 bits, laid out below. The tracked entry is the entry
+hit by the p2 block (its lower hitting slot) or, without a hit, the most recently hit entry.
+
+=======  =====================================================================
+Bits     Content
+=======  =====================================================================
+17       Field valid
+16:12    Tracked entry
+11       The p2 block hits the tracked entry
+10       Its slot
+9:0      spec of the tracked entry before the p2 block
+=======  =====================================================================
+
+The most recently hit entry is a register, set by every p2 block that hits, loaded from the
+checkpoint by a repair and invalidated by a committed restore.
+
+A repair (``lv_hist_fix_valid``) with a valid field loads spec of the tracked entry from bits 9:0.
+When bit 11 is set and ``lv_hist_fix_shift`` is above the slot in bit 10, the bit of
+``lv_hist_fix_bits`` at that slot position is then applied as at p2. Other entries keep their
+speculative counts, so an entry advanced on the wrong path and not tracked stays advanced until
+its next exit or the next committed restore.
+
+A committed restore (``lv_hist_cmt_restore``) loads spec of every entry from its cmt, after the
+training update of the same cycle.
+
+Training
+--------
+
+Every accepted update trains the loop predictor in the same cycle. The entry search is repeated
+on ``lv_bpd_upd_pc``, before any change of this update. Slot 0 is trained before slot 1, each with
+outcome *t* and hitting entry *e*, and with n = cmt + 1.
+
+* When conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
+  opposite otherwise) differs from *t*, the entry is invalidated.
+* Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n equals trip, conf increments
+  (saturating at 3) and age is set to 7. If not, trip is set to n and conf to 0.
+* Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
+
+Then at most one entry is allocated, for the lower conditional slot that did not hit and whose
+tagged direction (meta-data bit 16 of the slot) differs from *t*. The victim is the lowest
+invalid entry, or else the lowest entry with age 0. Without a victim the age of every valid entry
+decrements by one (saturating at 0) and nothing is allocated. A new entry is valid, takes tag
+PC bits 14:1 and the slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7.
+
+Meta-data
+=========
+
+The meta-data of a block is laid out as below. Slot fields are 32 bits wide.
+
+=========  ==============================================================
+Bits       Content
+=========  ==============================================================
+11:0       Bimodal set index
+15:12      Both bimodal counters as read (slot 0 in bits 13:12)
+95:16      index(k) of component *k* at bit 16 + 10 *k*
+191:96     tag(k) of component *k* at bit 96 + 12 *k*
+223:192    Slot 0 field
+255:224    Slot 1 field
+=========  ==============================================================
+
+A slot field holds the fields below.
+
+======  ================================================================
+Bits    Content
+======  ================================================================
+3:0     Provider, 0 for none, *k* + 1 for component *k*
+6:4     Provider counter as read
+7       Alternate direction
+15:8    Useful bit of component *k* for this slot at bit 8 + *k*, as read
+16      Tagged direction
+17      Loop predictor confident, its direction was used
+18      Loop direction
+31:19   Zero
+======  ================================================================
+
+Training
+========
+
+Update rules
+------------
+
+An update is accepted when ``lv_bpd_upd_ready`` is high. Each conditional slot *s*
+(``lv_bpd_upd_cond[s]``) with outcome *t* is handled from its meta-data field, slot 0 first, with
+provider *p* (-1 for none), counter *c*, alternate direction *a*, provider direction *d* and
+tagged direction *g*.
+
+* With a provider, its counter becomes c + 1 when *t* is taken and c - 1 otherwise, saturating at
+  3 and -4. When *d* differs from *a*, its useful bit is set if *d* equals *t* and cleared otherwise.
+* With a provider that is new (counter 0 or -1 and useful bit clear) and *d* different from *a*,
+  the use-alternate counter increments when *a* equals *t* and decrements otherwise, saturating
+  at 15 and 0.
+* Without a provider, bimodal counter *s* increments when *t* is taken and decrements otherwise,
+  saturating at 3 and 0.
+* When *g* differs from *t* and *p* is below ``TAGE_NUM`` - 1, an entry is allocated.
+
+Allocation
+----------
+
+The candidates are the components above *p* whose useful bit for slot *s* in the meta-data is
+clear. With at least one candidate, the lowest candidate is chosen, unless bit *s* of the LFSR is
+set and a second candidate exists, in which case the second lowest is chosen. The chosen
+component *j* writes slot *s* of set index(j) with tag(j) and a counter of 0 when *t* is taken and
+-1 otherwise. Its useful bit is already clear and is not written.
+
+Without a candidate, the useful bit of slot *s* of every component above *p* is cleared.
+
+The LFSR is 16 bits wide with polynomial x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11`
++ 1, shifting left with the feedback bit 15 ^ 13 ^ 12 ^ 10 entering bit 0. It is reset to 16'hACE1
+and advances once with every accepted update. An update uses the value before its own advance.
+
+Writes
+------
+
+The writes of one update are gathered by RAM. A RAM is written only if the new word differs from
+the word in the meta-data, which for a useful RAM is the bits of both slots. The bimodal word
+keeps the counter of a slot that is not updated as read.
+
+* Bimodal: set index, both counters.
+* Entry RAM *s* of component *k*: set index(k), tag(k) and the new counter. It is written for a
+  provider whose counter changes and for an allocation.
+* Useful RAM of component *k*: set index(k), both bits from the meta-data with the changes of
+  both slots applied.
+
+A write is based on the state captured in p2, so a second update of the same set in flight can
+undo the first. This is accepted.
+
+Write queues
+------------
+
+The bimodal table and every tagged component have a write queue of four entries. A tagged queue
+entry holds the set, one write enable for each of the three RAMs and their words, so the three
+RAMs of a component are written in the same cycle. Every queue with a pending write writes its
+oldest entry in each cycle without ``lv_bp_valid_p0``. ``lv_bpd_upd_ready`` is low and
+``lv_bpd_steal_p0`` is high, both from registered state only, while any queue is full. The FTQ
+holds training during the two cycles after a full flush.
+
+Periodic reset of the useful bits
+---------------------------------
+
+An 18-bit counter, reset to 0, increments with every accepted update that has a conditional slot.
+When it wraps to 0 a sweep starts unless one is running. The sweep writes 0 to the useful RAM of
+every component at one set per cycle, from set 0 to set 1023, in every cycle without
+``lv_bp_valid_p0`` in which no write queue holds an entry.
+
+Use-alternate counter and LFSR
+------------------------------
+
+Both are flops, changed only by accepted updates as given above.
+
+Histories
+=========
+
+Global history
+--------------
+
+The global history is a circular buffer of 2,048 bits with an 11-bit pointer. A shift writes the
+new bit at the pointer minus one and then decrements the pointer, so the bit of age *a* (0 for
+the newest) is at the pointer plus *a*. Bits shifted in one cycle are taken in order from bit 0.
+
+Each tagged component *k* keeps three folded copies of widths 10 (index), 12 and 11 (tags). Bit
+*i* of a copy of width *W* is the XOR of every history bit of age *a* below *L(k)* with
+*a* mod *W* = *i*. A shift rotates the copy left by one, XORs the new bit into bit 0 and XORs the
+bit that leaves the window (age *L(k)* - 1 before the shift) into bit *L(k)* mod *W*.
+
 The path history is 16 bits. A taken block with target *T* rotates it left by one and XORs in
 *T* bits 16:1.
 
 Checkpoint
-==========
+----------
 
 ``lv_bpd_hist_p2`` is the current speculative state, which is the state before the block in p2
-because p2 updates it at the end of the cycle. Its 290 bits are laid out as below.
+because p2 updates it at the end of the cycle. Its 309 bits are laid out as below.
 
 ==========  ====================================================================
 Bits        Content
 ==========  ====================================================================
-289:280     Pointer
+308:291     Loop field
+290:280     Pointer
 279:264     Path history
 263:0       Folded copies. Component *k* takes 33 bits from bit 33 *k*, with the
             index copy in the low 10 bits, then the 12-bit and the 11-bit tag copies
 ==========  ====================================================================
 
-The history bits themselves are not in the checkpoint. A restore is exact as long as the bits at
-the restored pointer and older have not been overwritten, which holds while fewer than 384 bits
-(1,024 minus 640) have been shifted since the checkpoint was taken.
+The history bits themselves are not in the checkpoint. A restore is exact while fewer than
+1,408 bits (2,048 minus 640) have been shifted since the checkpoint was taken. With 320
+micro-ops in the back end and 48 blocks of two slots in the FTQ at most about 416 bits can be
+shifted, so every repair is exact.
 
 Update, repair and restore
-==========================
+--------------------------
 
 Every cycle applies exactly one of the cases below, in priority order.
 
@@ -167,23 +422,55 @@ Otherwise                      ``lv_hist_shift_p2`` bits and the path update are
 
 The FTQ never shifts in the cycle after a restore, because the restore empties p1, p2 and f2.
 
-The committed copy has its own 1,024-bit buffer, pointer and path history. In each cycle the six
+The committed copy has its own 2,048-bit buffer, pointer and path history. In each cycle the six
 retirement slots are applied in order. A slot with ``lv_hist_cmt_br`` shifts in
 ``lv_hist_cmt_taken``, and a slot with ``lv_hist_cmt_taken`` updates the path with
 ``lv_hist_cmt_tgt``.
 
+Observation point
+=================
+
+The signals below are internal to ``lv_bpd`` (``u_bpd`` in ``lv_fe_top``) and show every table
+write in the cycle it reaches the RAM, so that a bound module can compare them with a reference
+model. Vectors are indexed by component *k* and slot *s*.
+
+=========================  ===========  ====================================================
+Signal                     Width        Content
+=========================  ===========  ====================================================
+lv_obs_bim_we              1            Bimodal write this cycle
+lv_obs_bim_set             12           Its set
+lv_obs_bim_data            4            Both counters
+lv_obs_tage_we             16           Entry RAM write, bit 2 *k* + *s*
+lv_obs_tage_set            80           Set of component *k* at bit 10 *k*
+lv_obs_tage_data           240          Word of entry RAM (*k*, *s*) at bit 15 (2 *k* + *s*)
+lv_obs_u_we                8            Useful RAM write of component *k*
+lv_obs_u_data              16           Its word at bit 2 *k*
+lv_obs_sweep               1            The useful writes of this cycle belong to the sweep
+lv_use_alt_q               4            Use-alternate counter
+lv_lfsr_q                  16           LFSR
+=========================  ===========  ====================================================
+
+The loop predictor is in flops and is observed whole in ``u_bpd.u_loop``. Its fields are packed
+vectors with entry *e* at the field width times *e*: ``lv_loop_valid_q``, ``lv_loop_tag_q``,
+``lv_loop_slot_q``, ``lv_loop_dir_q``, ``lv_loop_trip_q``, ``lv_loop_spec_q``,
+``lv_loop_cmt_q``, ``lv_loop_conf_q`` and ``lv_loop_age_q``. Training changes them at the clock
+edge that accepts the update.
+
 Reset
 =====
 
-``rst_n`` clears both buffers, pointers, path histories and folded copies, the write queue
-pointers and the refold flag. The bimodal table and the write queue data are not reset.
+``rst_n`` clears both history buffers, pointers, path histories and folded copies, the refold
+flag, the write queue pointers, every loop entry, the tracked-entry register, the use-alternate
+counter (to 8), the LFSR (to 16'hACE1), the update counter and the sweep. RAM contents and write
+queue data are not reset.
 
 Limitations
 ===========
 
-The 1,024-bit buffer keeps repairs exact only while fewer than 384 bits are shifted between a
-checkpoint and its use. With 320 micro-ops in the back end and 48 blocks of two slots in the FTQ
-the worst case exceeds this, so a repair after more than 384 younger conditional branches can
-corrupt the folded copies and the history bits older than age 384. Prediction accuracy suffers,
-and the history-repair invariant then holds only for the newest 384 bits. A buffer of 2,048 bits
-would remove the limit.
+The index of a block is hashed from a history that does not contain the blocks in p1 and p2, so
+after a redirect the same branch can be looked up with up to three different histories.
+
+Only the tracked loop entry is repaired on a repair, and the committed loop count advances when
+the training update arrives, which can be some cycles after retirement. A committed restore
+while retired updates wait in the FTQ training queue therefore loads a count that lags by those
+updates.
