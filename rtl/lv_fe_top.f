@@ -13,6 +13,8 @@ ftq/lv_ftq_tq.v
 bpd/lv_bpd.v
 bpd/lv_bpd_fold.v
 bpd/lv_bpd_hist.v
+bpd/lv_bpd_loop.v
+bpd/lv_bpd_tage.v
 btb/lv_btb.v
 btb/lv_btb_ind.v
 btb/lv_btb_l0.v

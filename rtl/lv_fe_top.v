@@ -2,7 +2,9 @@
 // lv_fe_top.v : Livingston-FE front end and rename top level
 // =============================================================================
 
-module lv_fe_top (
+module lv_fe_top #(
+    parameter TAGE_NUM = 8
+) (
     input  wire                          clk,
     input  wire                          rst_n,
 
@@ -482,7 +484,9 @@ lv_ftq u_ftq (
     .lv_bred_target         (lv_bred_target)
 );
 
-lv_bpd u_bpd (
+lv_bpd #(
+    .TAGE_NUM(TAGE_NUM)
+) u_bpd (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_bp_valid_p0         (lv_bp_valid_p0),

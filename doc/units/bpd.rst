@@ -143,15 +143,17 @@ Components  Lengths, component 0 first
 Index and tag
 -------------
 
-Let *PC* be the block start, *I(k)* the 10-bit index copy, *T1(k)* the 12-bit and *T2(k)* the
-11-bit tag copy of component *k*, and *P* the 16-bit path history, all from the registered
-speculative state in p0. The set index and tag are:
+Let *PC* be the block start, and *I(k)* the 10-bit index copy, *T1(k)* the 12-bit and *T2(k)* the
+11-bit tag copy of component *k*, all from the registered speculative state in p0. The set index
+and tag are:
 
-* index(k) = PC[10:1] ^ PC[20:11] ^ I(k) ^ rotl10(P[9:0], k)
+* index(k) = PC[10:1] ^ PC[20:11] ^ I(k)
 * tag(k) = PC[12:1] ^ T1(k) ^ {T2(k), 1'b0}
 
-where rotl10(x, k) rotates the 10-bit value *x* left by *k* places. Both slots of a block share
-the index and the tag.
+Both slots of a block share the index and the tag. The path history is not hashed in. It rotates
+and XORs every taken target without ever dropping one, so it depends on the whole past of the
+program, and a branch that is reached by different paths, or after a random branch, would find a
+different set each time.
 
 Prediction
 ----------
@@ -227,8 +229,8 @@ Bits     Content
 9:0      spec of the tracked entry before the p2 block
 =======  =====================================================================
 
-The most recently hit entry is a register, set by every p2 block that hits, loaded from the
-checkpoint by a repair and invalidated by a committed restore.
+The most recently hit entry is a register, set by every p2 block with a hitting slot within the
+shifted bits, loaded from the checkpoint by a repair and invalidated by a committed restore.
 
 A repair (``lv_hist_fix_valid``) with a valid field loads spec of the tracked entry from bits 9:0.
 When bit 11 is set and ``lv_hist_fix_shift`` is above the slot in bit 10, the bit of
@@ -305,8 +307,9 @@ tagged direction *g*.
 * With a provider that is new (counter 0 or -1 and useful bit clear) and *d* different from *a*,
   the use-alternate counter increments when *a* equals *t* and decrements otherwise, saturating
   at 15 and 0.
-* Without a provider, bimodal counter *s* increments when *t* is taken and decrements otherwise,
-  saturating at 3 and 0.
+* Bimodal counter *s* increments when *t* is taken and decrements otherwise, saturating at 3 and
+  0. It is updated with or without a provider, because the bimodal direction is also the quick
+  prediction of p1, which the FTQ keeps for a block that it has already sent to fetch.
 * When *g* differs from *t* and *p* is below ``TAGE_NUM`` - 1, an entry is allocated.
 
 Allocation
@@ -347,7 +350,8 @@ The bimodal table and every tagged component have a write queue of four entries.
 entry holds the set, one write enable for each of the three RAMs and their words, so the three
 RAMs of a component are written in the same cycle. Every queue with a pending write writes its
 oldest entry in each cycle without ``lv_bp_valid_p0``. ``lv_bpd_upd_ready`` is low and
-``lv_bpd_steal_p0`` is high, both from registered state only, while any queue is full. The FTQ
+``lv_bpd_steal_p0`` is high, both from registered state only, while any queue is full.
+``lv_bpd_steal_p0`` is also high during the sweep that follows reset. The FTQ
 holds training during the two cycles after a full flush.
 
 Periodic reset of the useful bits
@@ -357,6 +361,10 @@ An 18-bit counter, reset to 0, increments with every accepted update that has a 
 When it wraps to 0 a sweep starts unless one is running. The sweep writes 0 to the useful RAM of
 every component at one set per cycle, from set 0 to set 1023, in every cycle without
 ``lv_bp_valid_p0`` in which no write queue holds an entry.
+
+A sweep also starts at reset. ``lv_bpd_steal_p0`` stays high until it ends, which takes 1,024
+cycles, so that no lookup reads a useful bit that was never written. The useful RAMs are
+small enough to be built from flops, which hold no defined value at power-up.
 
 Use-alternate counter and LFSR
 ------------------------------
@@ -460,9 +468,9 @@ Reset
 =====
 
 ``rst_n`` clears both history buffers, pointers, path histories and folded copies, the refold
-flag, the write queue pointers, every loop entry, the tracked-entry register, the use-alternate
-counter (to 8), the LFSR (to 16'hACE1), the update counter and the sweep. RAM contents and write
-queue data are not reset.
+flag, the write queue pointers, every loop entry, the tracked-entry register and the update
+counter. It sets the use-alternate counter to 8 and the LFSR to 16'hACE1, and starts the sweep
+at set 0. RAM contents and write queue data are not reset.
 
 Limitations
 ===========

@@ -43,12 +43,12 @@ module lv_hist_chk #(
     input logic lv_bred_valid,
 
     // Observed history state
-    input logic [  1023:0] lv_spec_ghr,
-    input logic [     9:0] lv_spec_ptr,
+    input logic [  2047:0] lv_spec_ghr,
+    input logic [    10:0] lv_spec_ptr,
     input logic [    15:0] lv_spec_path,
     input logic [8*33-1:0] lv_spec_fold,
-    input logic [  1023:0] lv_cmt_ghr,
-    input logic [     9:0] lv_cmt_ptr,
+    input logic [  2047:0] lv_cmt_ghr,
+    input logic [    10:0] lv_cmt_ptr,
     input logic [    15:0] lv_cmt_path
 );
 
@@ -97,8 +97,8 @@ module lv_hist_chk #(
   endfunction
 
   // Newest HIST_N bits of a circular buffer, age 0 in bit 0
-  function automatic lv_hist_t newest(input logic [1023:0] ghr, input logic [9:0] ptr);
-    logic [2047:0] twice;
+  function automatic lv_hist_t newest(input logic [2047:0] ghr, input logic [10:0] ptr);
+    logic [4095:0] twice;
     twice = {ghr, ghr} >> ptr;
     return twice[HIST_N-1:0];
   endfunction

@@ -52,7 +52,7 @@ module lv_bpd_hist (
 
   // Repair
   input wire lv_hist_fix_valid;
-  input wire [LV_HIST_W-1:0] lv_hist_fix_state;
+  input wire [LV_GHR_STATE_W-1:0] lv_hist_fix_state;
   input wire [1:0] lv_hist_fix_shift;
   input wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   input wire lv_hist_fix_path_valid;
@@ -69,7 +69,7 @@ module lv_bpd_hist (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Current speculative state
-  output wire [LV_HIST_W-1:0] lv_hist_state;
+  output wire [LV_GHR_STATE_W-1:0] lv_hist_state;
   output wire [LV_PATH_W-1:0] lv_hist_path;
 
   function [LV_PATH_W-1:0] path_step;

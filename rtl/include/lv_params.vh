@@ -38,13 +38,17 @@ localparam LV_TAGE_MAX      = 8;
 localparam LV_TAGE_SETS     = 1024;
 localparam LV_TAGE_IDX_W    = 10;
 localparam LV_TAGE_TAG_W    = 12;
+localparam LV_TAGE_CTR_W    = 3;
+localparam LV_TAGE_ENTRY_W  = LV_TAGE_TAG_W + LV_TAGE_CTR_W;
 localparam LV_LOOP_N        = 32;
-localparam LV_GHR_N         = 1024;
-localparam LV_GHR_PTR_W     = 10;
+localparam LV_LOOP_CKPT_W   = 18;
+localparam LV_GHR_N         = 2048;
+localparam LV_GHR_PTR_W     = 11;
 localparam LV_GHR_MAX_LEN   = 640;
 localparam LV_PATH_W        = 16;
 localparam LV_FOLD_W        = LV_TAGE_IDX_W + LV_TAGE_TAG_W + (LV_TAGE_TAG_W - 1);
-localparam LV_HIST_W        = LV_GHR_PTR_W + LV_PATH_W + LV_TAGE_MAX * LV_FOLD_W;
+localparam LV_GHR_STATE_W   = LV_GHR_PTR_W + LV_PATH_W + LV_TAGE_MAX * LV_FOLD_W;
+localparam LV_HIST_W        = LV_GHR_STATE_W + LV_LOOP_CKPT_W;
 
 // Target buffers and return stack
 localparam LV_L0_N          = 16;
