@@ -66,6 +66,7 @@ const Option OPTION_TABLE[] = {
     {"max_redirect_latency", "9"},
     {"min_dispatch_bw",      "-1"},
     {"max_taken_bubbles",    "-1"},
+    {"max_cond_mpki",        "-1"},
     {nullptr,                nullptr},
 };
 
@@ -358,6 +359,7 @@ extern "C" int lv_dpi_start()
         limits.end_retired = uint64_t(h.compare->end_index()) + 1;
     limits.min_dispatch_bw    = option_real("min_dispatch_bw");
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
+    limits.max_cond_mpki      = option_real("max_cond_mpki");
     h.perf.reset(new PerfMonitor(limits));
 
     h.csr.rate = unsigned(option_number("csr_rate"));
@@ -544,6 +546,7 @@ extern "C" int lv_dpi_step()
     port.r_addr      = h.l2->r_addr();
     port.fills       = fills;
     port.ptw_request = h.ptw_request.valid;
+    port.retirement  = &h.backend->retirement();
     h.perf->cycle(port);
 
     CoverCycle seen;

@@ -11,7 +11,9 @@ namespace lv {
 
 namespace {
 
-constexpr uint8_t CFI_NONE = 0;
+constexpr uint8_t CFI_NONE   = 0;
+constexpr uint8_t CFI_BR     = 1;
+constexpr uint8_t ROLE_GUARD = 1;
 
 std::string hex(uint64_t value)
 {
@@ -36,6 +38,7 @@ void PerfMonitor::reset()
 {
     pending = Pending();
     retired = 0;
+    tracked.clear();
 }
 
 bool PerfMonitor::in_window() const
@@ -149,8 +152,101 @@ void PerfMonitor::cycle(const PortCycle& port)
         }
     }
 
+    if (port.retirement) {
+        port_tracked = true;
+        track_branches(port, flush);
+    }
+
     retired += port.retired;
     now++;
+}
+
+// =============================================================================
+// Conditional branch mispredictions
+// =============================================================================
+
+// Control-flow micro-ops are kept in dispatch order with the direction they
+// were dispatched with. Retirement pops them in order, a flushing resolution
+// drops those younger than its checkpoint holder and a back-end redirect drops
+// all. Guards and false-path instances are predicated, not predicted.
+void PerfMonitor::track_branches(const PortCycle& port, bool flush)
+{
+    const bool window = in_window();
+
+    for (unsigned index = 0; index < RET_N; index++) {
+        const RetireSlot& slot = port.retirement->slot[index];
+        if (!slot.valid || slot.cfi == CFI_NONE)
+            continue;
+        if (tracked.empty() || tracked.front().pc != slot.pc) {
+            if (first_track_error.empty())
+                first_track_error = "cycle " + std::to_string(now) + ": retired branch at " + hex(slot.pc) +
+                                    " is not the oldest dispatched one";
+            track_errors++;
+            tracked.clear();
+            continue;
+        }
+        const Tracked oldest = tracked.front();
+        tracked.pop_front();
+        if (!oldest.cond || slot.false_path || slot.role == ROLE_GUARD || !window)
+            continue;
+        window_cond++;
+        if (oldest.pred != slot.taken)
+            window_cond_missed++;
+    }
+
+    const auto youngest_holder = [&](uint8_t ckpt) {
+        for (size_t index = tracked.size(); index-- > 0;)
+            if (tracked[index].ckpt_valid && tracked[index].ckpt == ckpt)
+                return int(index);
+        return -1;
+    };
+
+    if (port.redirect->valid) {
+        tracked.clear();
+        return;
+    }
+    for (unsigned index = 0; index < RES_N; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        if (slot.valid && !slot.mispredict && !slot.diverged) {
+            const int found = youngest_holder(slot.ckpt);
+            if (found >= 0)
+                tracked[size_t(found)].ckpt_valid = false;
+        }
+    }
+    if (flush) {
+        const unsigned        winner = port.resolution->slot[0].valid &&
+                                        (port.resolution->slot[0].mispredict || port.resolution->slot[0].diverged)
+                                           ? 0 : 1;
+        const ResolutionSlot& slot   = port.resolution->slot[winner];
+        const int             found  = youngest_holder(slot.ckpt);
+        if (found < 0) {
+            if (first_track_error.empty())
+                first_track_error = "cycle " + std::to_string(now) + ": flushing resolution names checkpoint " +
+                                    std::to_string(slot.ckpt) + ", held by no dispatched branch";
+            track_errors++;
+            tracked.clear();
+            return;
+        }
+        tracked[size_t(found)].ckpt_valid = false;
+        tracked.resize(size_t(found) + 1);
+        return;
+    }
+
+    const DispatchGroup& group = *port.group;
+    if (!group.valid || !port.dis_ready)
+        return;
+    for (unsigned index = 0; index < DISP_N; index++) {
+        const DispatchSlot& slot = group.slot[index];
+        if (!slot.valid || slot.cfi == CFI_NONE)
+            continue;
+        Tracked entry;
+        entry.pc         = slot.pc;
+        entry.cond       = slot.cfi == CFI_BR && slot.role != ROLE_GUARD;
+        entry.pred       = slot.pred_taken;
+        entry.ckpt_valid = slot.ckpt_valid;
+        entry.ckpt       = slot.ckpt;
+        tracked.push_back(entry);
+    }
 }
 
 std::vector<std::string> PerfMonitor::report() const
@@ -183,6 +279,13 @@ std::vector<std::string> PerfMonitor::report() const
     const double bubbles = window_taken ? double(window_cycles) / double(window_taken) - 1.0 : 0.0;
     std::snprintf(text, sizeof text, "METRIC taken_bubbles per_taken=%.3f taken=%llu cycles=%llu", bubbles,
                   static_cast<unsigned long long>(window_taken), static_cast<unsigned long long>(window_cycles));
+    lines.push_back(text);
+
+    const double mpki = window_cond ? 1000.0 * double(window_cond_missed) / double(window_cond) : 0.0;
+    std::snprintf(text, sizeof text,
+                  "METRIC cond_mispredicts per_kilo=%.3f mispredicted=%llu branches=%llu track_errors=%llu", mpki,
+                  static_cast<unsigned long long>(window_cond_missed), static_cast<unsigned long long>(window_cond),
+                  static_cast<unsigned long long>(track_errors));
     lines.push_back(text);
     return lines;
 }
@@ -228,6 +331,28 @@ bool PerfMonitor::check(std::string& reason) const
         if (bubbles > limits.max_taken_bubbles) {
             std::snprintf(text, sizeof text, "%.3f bubbles per taken branch, above %.3f", bubbles,
                           limits.max_taken_bubbles);
+            reason = text;
+            return false;
+        }
+    }
+    if (limits.max_cond_mpki >= 0.0) {
+        char text[160];
+        if (!port_tracked) {
+            reason = "retirement port not connected to the branch tracker";
+            return false;
+        }
+        if (track_errors) {
+            reason = first_track_error + " (" + std::to_string(track_errors) + " tracking errors)";
+            return false;
+        }
+        if (window_cond == 0) {
+            reason = "no conditional branch retired in the window";
+            return false;
+        }
+        const double mpki = 1000.0 * double(window_cond_missed) / double(window_cond);
+        if (mpki > limits.max_cond_mpki) {
+            std::snprintf(text, sizeof text, "%.3f mispredictions per thousand conditional branches, above %.3f",
+                          mpki, limits.max_cond_mpki);
             reason = text;
             return false;
         }

@@ -6,6 +6,7 @@
 #define LV_PERF_MONITOR_H
 
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -26,6 +27,7 @@ struct PortCycle {
     uint64_t             r_addr      = 0;
     unsigned             fills       = 0;
     bool                 ptw_request = false;
+    const RetireOut*     retirement  = nullptr;
 };
 
 struct PerfLimits {
@@ -40,6 +42,7 @@ struct PerfLimits {
     // Checks on the window, negative turns them off
     double   min_dispatch_bw     = -1.0;
     double   max_taken_bubbles   = -1.0;
+    double   max_cond_mpki       = -1.0;
 };
 
 class PerfMonitor {
@@ -67,6 +70,7 @@ private:
     };
 
     bool in_window() const;
+    void track_branches(const PortCycle& port, bool flush);
 
     PerfLimits limits;
     uint64_t   now      = 0;
@@ -89,6 +93,21 @@ private:
     uint64_t   window_taken  = 0;
     uint64_t   window_stalls = 0;
     uint64_t   window_flushes = 0;
+
+    // Conditional branch directions, dispatched prediction against retirement
+    struct Tracked {
+        uint64_t pc         = 0;
+        bool     cond       = false;
+        bool     pred       = false;
+        bool     ckpt_valid = false;
+        uint8_t  ckpt       = 0;
+    };
+    std::deque<Tracked> tracked;
+    uint64_t   window_cond        = 0;
+    uint64_t   window_cond_missed = 0;
+    uint64_t   track_errors       = 0;
+    bool       port_tracked       = false;
+    std::string first_track_error;
 };
 
 } // namespace lv
