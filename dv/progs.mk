@@ -41,6 +41,7 @@ SYNC_TESTS     := intr_region
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
                   kern_hammock kern_throttle
+KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops
 
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20

@@ -78,6 +78,13 @@ TEST_PROG_kern_taken_main := kern_taken
 TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
 MEASURE_TESTS             := kern_taken_main
 
+# Direction accuracy after warm-up, in mispredictions per thousand retired
+# conditional branches. The correlated kernel's random branch alone costs
+# about 4.1, so its bound adds 1.5 to that.
+TEST_ARGS_kern_bp_periodic := +perf_warmup=10400 +max_cond_mpki=10
+TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
+TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
+
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS)
 
