@@ -48,14 +48,14 @@ lv_bp_path_p0           out        16     Current speculative path history
 lv_bpd_taken_p1         out        2      Bimodal direction of each slot of the p1 block
 lv_bpd_taken_p2         out        2      Final direction of each slot of the p2 block
 lv_bpd_meta_p2          out        256    Meta-data of the p2 block
-lv_bpd_hist_p2          out        309    Speculative checkpoint, the state before the p2 block
+lv_bpd_hist_p2          out        319    Speculative checkpoint, the state before the p2 block
 lv_bpd_steal_p0         out        1      A write queue is full, p0 must not issue
 lv_hist_shift_p2        in         2      Bits shifted by the p2 block (0 to 2)
 lv_hist_bits_p2         in         2      Shifted bits, bit 0 older
 lv_hist_path_valid_p2   in         1      Path update by the p2 block
 lv_hist_path_tgt_p2     in         64     Its target
 lv_hist_fix_valid       in         1      Repair
-lv_hist_fix_state       in         309    Checkpoint to restore
+lv_hist_fix_state       in         319    Checkpoint to restore
 lv_hist_fix_shift       in         2      Bits shifted after the restore (0 to 3)
 lv_hist_fix_bits        in         3      Shifted bits, bit 0 older
 lv_hist_fix_path_valid  in         1      Path update after the restore
@@ -216,30 +216,41 @@ At the end of p2, each slot *s* of the p2 block that hits entry *e* and lies wit
 bits (``lv_hist_shift_p2`` above *s*) updates spec with bit *s* of ``lv_hist_bits_p2``. A bit
 equal to ``dir`` sets spec to 0, and any other bit increments spec, saturating at 1,023.
 
-The checkpoint carries one loop field of 18 bits, laid out below. The tracked entry is the entry
+A 10-bit block sequence number, reset to 0, increments at the end of every cycle in which
+``lv_hist_shift_p2`` is not 0. Every entry keeps the sequence number of its last speculative
+step (``seq``, reset to 0), which a step at p2 sets to the sequence number before the increment.
+
+The checkpoint carries one loop field of 28 bits, laid out below. The tracked entry is the entry
 hit by the p2 block (its lower hitting slot) or, without a hit, the most recently hit entry.
 
 =======  =====================================================================
 Bits     Content
 =======  =====================================================================
-17       Field valid
-16:12    Tracked entry
-11       The p2 block hits the tracked entry
-10       Its slot
-9:0      spec of the tracked entry before the p2 block
+27       Field valid
+26:22    Tracked entry
+21       The p2 block hits the tracked entry
+20       Its slot
+19:10    spec of the tracked entry before the p2 block
+9:0      Sequence number before the p2 block (*S*)
 =======  =====================================================================
 
 The most recently hit entry is a register, set by every p2 block with a hitting slot within the
 shifted bits, loaded from the checkpoint by a repair and invalidated by a committed restore.
 
-A repair (``lv_hist_fix_valid``) with a valid field loads spec of the tracked entry from bits 9:0.
-When bit 11 is set and ``lv_hist_fix_shift`` is above the slot in bit 10, the bit of
-``lv_hist_fix_bits`` at that slot position is then applied as at p2. Other entries keep their
-speculative counts, so an entry advanced on the wrong path and not tracked stays advanced until
-its next exit or the next committed restore.
+A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
+
+* Every entry whose seq minus *S*, modulo 1,024, is below 512 was stepped by the repaired block
+  or a younger one. It loads spec from its cmt and sets seq to *S* - 1.
+* With a valid field, the tracked entry loads spec from bits 19:10 and sets seq to *S* - 1. When
+  bit 21 is set and ``lv_hist_fix_shift`` is above the slot in bit 20, the bit of
+  ``lv_hist_fix_bits`` at that slot position is then applied as at p2, and seq is set to *S*.
+* The sequence number becomes *S*, plus one when ``lv_hist_fix_shift`` is not 0.
+
+The committed count lacks the steps of older executions that have not been trained yet, so the
+first rule is exact only for an entry whose older executions have all been trained.
 
 A committed restore (``lv_hist_cmt_restore``) loads spec of every entry from its cmt, after the
-training update of the same cycle.
+training update of the same cycle, and leaves the sequence numbers as they are.
 
 Training
 --------
@@ -258,7 +269,8 @@ Then at most one entry is allocated, for the lower conditional slot that did not
 tagged direction (meta-data bit 16 of the slot) differs from *t*. The victim is the lowest
 invalid entry, or else the lowest entry with age 0. Without a victim the age of every valid entry
 decrements by one (saturating at 0) and nothing is allocated. A new entry is valid, takes tag
-PC bits 14:1 and the slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7.
+PC bits 14:1 and the slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7. Its
+seq keeps its value.
 
 Meta-data
 =========
@@ -393,12 +405,12 @@ Checkpoint
 ----------
 
 ``lv_bpd_hist_p2`` is the current speculative state, which is the state before the block in p2
-because p2 updates it at the end of the cycle. Its 309 bits are laid out as below.
+because p2 updates it at the end of the cycle. Its 319 bits are laid out as below.
 
 ==========  ====================================================================
 Bits        Content
 ==========  ====================================================================
-308:291     Loop field
+318:291     Loop field
 290:280     Pointer
 279:264     Path history
 263:0       Folded copies. Component *k* takes 33 bits from bit 33 *k*, with the
@@ -461,16 +473,17 @@ lv_lfsr_q                  16           LFSR
 The loop predictor is in flops and is observed whole in ``u_bpd.u_loop``. Its fields are packed
 vectors with entry *e* at the field width times *e*: ``lv_loop_valid_q``, ``lv_loop_tag_q``,
 ``lv_loop_slot_q``, ``lv_loop_dir_q``, ``lv_loop_trip_q``, ``lv_loop_spec_q``,
-``lv_loop_cmt_q``, ``lv_loop_conf_q`` and ``lv_loop_age_q``. Training changes them at the clock
-edge that accepts the update.
+``lv_loop_cmt_q``, ``lv_loop_conf_q``, ``lv_loop_age_q`` and ``lv_loop_seq_q``, with the block
+sequence number in ``lv_seq_q``. Training changes the committed fields at the clock edge that
+accepts the update.
 
 Reset
 =====
 
 ``rst_n`` clears both history buffers, pointers, path histories and folded copies, the refold
-flag, the write queue pointers, every loop entry, the tracked-entry register and the update
-counter. It sets the use-alternate counter to 8 and the LFSR to 16'hACE1, and starts the sweep
-at set 0. RAM contents and write queue data are not reset.
+flag, the write queue pointers, every loop entry, the tracked-entry register, the block sequence
+number and the update counter. It sets the use-alternate counter to 8 and the LFSR to 16'hACE1,
+and starts the sweep at set 0. RAM contents and write queue data are not reset.
 
 Limitations
 ===========
@@ -478,7 +491,7 @@ Limitations
 The index of a block is hashed from a history that does not contain the blocks in p1 and p2, so
 after a redirect the same branch can be looked up with up to three different histories.
 
-Only the tracked loop entry is repaired on a repair, and the committed loop count advances when
-the training update arrives, which can be some cycles after retirement. A committed restore
-while retired updates wait in the FTQ training queue therefore loads a count that lags by those
-updates.
+Only the tracked loop entry is repaired exactly. The committed loop count advances when the
+training update arrives, which can be some cycles after retirement, so an entry reloaded from it
+by a repair or by a committed restore lags by the updates still waiting in the FTQ training
+queue.

@@ -38,12 +38,16 @@ module lv_bpd_loop (
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
+  localparam SEQ_W = 10;
+  localparam [SEQ_W-1:0] SEQ_HALF = {1'b1, {(SEQ_W - 1) {1'b0}}};
+
   // Checkpoint field
-  localparam CK_ITER_LO = 0;
-  localparam CK_SLOT = ITER_W;
-  localparam CK_HIT = ITER_W + 1;
-  localparam CK_ENT_LO = ITER_W + 2;
-  localparam CK_VALID = ITER_W + 2 + ENT_W;
+  localparam CK_SEQ_LO = 0;
+  localparam CK_ITER_LO = SEQ_W;
+  localparam CK_SLOT = CK_ITER_LO + ITER_W;
+  localparam CK_HIT = CK_SLOT + 1;
+  localparam CK_ENT_LO = CK_HIT + 1;
+  localparam CK_VALID = CK_ENT_LO + ENT_W;
 
   input wire clk;
   input wire rst_n;
@@ -87,6 +91,11 @@ module lv_bpd_loop (
   reg lv_track_valid_q;
   reg [ENT_W-1:0] lv_track_ent_q;
 
+  // Block sequence number, advanced by every p2 block that shifts, and the
+  // number at each entry's last speculative step
+  reg [SEQ_W-1:0] lv_seq_q;
+  reg [N*SEQ_W-1:0] lv_loop_seq_q;
+
   function [ITER_W-1:0] iter_step;
     input [ITER_W-1:0] iter;
     input exit;
@@ -105,35 +114,64 @@ module lv_bpd_loop (
 
   reg [LV_FB_SLOTS-1:0] lv_hit_p1;
   reg [ENT_W-1:0] lv_ent_p1[0:LV_FB_SLOTS-1];
+  reg [N-1:0] lv_match_p1[0:LV_FB_SLOTS-1];
+  reg [N-1:0] lv_onehot_p1[0:LV_FB_SLOTS-1];
   reg [LV_FB_SLOTS-1:0] lv_hit_p2;
   reg [ENT_W-1:0] lv_ent_p2[0:LV_FB_SLOTS-1];
+  reg [N-1:0] lv_onehot_p2[0:LV_FB_SLOTS-1];
   reg [ITER_W-1:0] lv_iter_p2[0:LV_FB_SLOTS-1];
   integer entry;
   integer slot;
 
-  // Highest index wins in the loop, so count down to keep the lowest
+  // Every entry's direction for the three counts a lookup can see: the count
+  // as it stands, after a continue and after an exit of the p2 block. They
+  // depend on flops only and are ready when the tag compare is.
+  reg [N-1:0] lv_pred_stay;
+  reg [N-1:0] lv_pred_next;
+  reg [N-1:0] lv_pred_zero;
+  reg [N-1:0] lv_conf_full;
+  reg [ITER_W:0] lv_trip_wide;
+  reg [ITER_W:0] lv_spec_wide;
+  reg [ITER_W:0] lv_next_wide;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      lv_trip_wide = {1'b0, lv_loop_trip_q[entry*ITER_W+:ITER_W]};
+      lv_spec_wide = {1'b0, lv_loop_spec_q[entry*ITER_W+:ITER_W]};
+      lv_next_wide = {1'b0, iter_step(lv_loop_spec_q[entry*ITER_W+:ITER_W], 1'b0)};
+      lv_pred_stay[entry] = lv_loop_dir_q[entry] ~^ (lv_spec_wide + 1'b1 == lv_trip_wide);
+      lv_pred_next[entry] = lv_loop_dir_q[entry] ~^ (lv_next_wide + 1'b1 == lv_trip_wide);
+      lv_pred_zero[entry] = lv_loop_dir_q[entry] ~^ (lv_trip_wide == {{ITER_W{1'b0}}, 1'b1});
+      lv_conf_full[entry] = (lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX);
+    end
+  end
+
+  // Training never leaves two valid entries with one tag and slot, but the
+  // lowest match is isolated anyway so that the entry number is defined
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      lv_hit_p1[slot] = 1'b0;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        lv_match_p1[slot][entry] = lv_loop_valid_q[entry] &&
+            (lv_loop_slot_q[entry] == slot[0]) &&
+            (lv_loop_tag_q[entry*TAG_W+:TAG_W] == lv_tag_p1);
+      end
+      lv_onehot_p1[slot] = lv_match_p1[slot] & (~lv_match_p1[slot] + 1'b1);
+      lv_hit_p1[slot] = (lv_match_p1[slot] != {N{1'b0}});
       lv_ent_p1[slot] = {ENT_W{1'b0}};
-      for (entry = N - 1; entry >= 0; entry = entry - 1) begin
-        if (lv_loop_valid_q[entry] && (lv_loop_slot_q[entry] == slot[0]) &&
-            (lv_loop_tag_q[entry*TAG_W+:TAG_W] == lv_tag_p1)) begin
-          lv_hit_p1[slot] = 1'b1;
-          lv_ent_p1[slot] = entry[ENT_W-1:0];
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (lv_onehot_p1[slot][entry]) begin
+          lv_ent_p1[slot] = lv_ent_p1[slot] | entry[ENT_W-1:0];
         end
       end
     end
   end
 
-  // The p2 block updates the count at the end of this cycle. Both outcomes
-  // are evaluated here and the late shift bits only select, so the path from
-  // the final direction through the FTQ stays short.
+  // The p2 block updates the count at the end of this cycle, and its late
+  // shift bits only select between the precomputed directions
   reg [ITER_W-1:0] lv_base_p1;
-  reg [ITER_W-1:0] lv_trip_p1;
   reg lv_dir_p1;
-  reg lv_same_p1;
   reg lv_step_p1;
+  reg lv_exit_p1;
   reg [ITER_W-1:0] lv_iter_p1[0:LV_FB_SLOTS-1];
   reg [LV_FB_SLOTS-1:0] lv_use_p1;
   reg [LV_FB_SLOTS-1:0] lv_pdir_p1;
@@ -141,25 +179,27 @@ module lv_bpd_loop (
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       lv_base_p1 = lv_loop_spec_q[lv_ent_p1[slot]*ITER_W+:ITER_W];
-      lv_trip_p1 = lv_loop_trip_q[lv_ent_p1[slot]*ITER_W+:ITER_W];
-      lv_dir_p1  = lv_loop_dir_q[lv_ent_p1[slot]];
-      lv_same_p1 = lv_hit_p2[slot] && (lv_ent_p2[slot] == lv_ent_p1[slot]);
-      lv_step_p1 = lv_same_p1 && (lv_hist_shift_p2 > slot[1:0]);
-      if (lv_step_p1) begin
-        lv_iter_p1[slot] = iter_step(lv_base_p1, lv_hist_bits_p2[slot] == lv_dir_p1);
+      lv_dir_p1 = |(lv_onehot_p1[slot] & lv_loop_dir_q);
+      lv_step_p1 = lv_hit_p2[slot] && ((lv_onehot_p1[slot] & lv_onehot_p2[slot]) != {N{1'b0}}) &&
+          (lv_hist_shift_p2 > slot[1:0]);
+      lv_exit_p1 = (lv_hist_bits_p2[slot] == lv_dir_p1);
+      lv_iter_p1[slot] = lv_step_p1 ? iter_step(lv_base_p1, lv_exit_p1) : lv_base_p1;
+      lv_use_p1[slot] = |(lv_onehot_p1[slot] & lv_conf_full);
+      if (!lv_step_p1) begin
+        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_stay);
+      end else if (lv_exit_p1) begin
+        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_zero);
       end else begin
-        lv_iter_p1[slot] = lv_base_p1;
+        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_next);
       end
-      lv_use_p1[slot] = lv_hit_p1[slot] &&
-          (lv_loop_conf_q[lv_ent_p1[slot]*CONF_W+:CONF_W] == CONF_MAX);
-      lv_pdir_p1[slot] = (lv_iter_p1[slot] + 1'b1 == lv_trip_p1) ? lv_dir_p1 : !lv_dir_p1;
     end
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      lv_ent_p2[slot]  <= lv_ent_p1[slot];
-      lv_iter_p2[slot] <= lv_iter_p1[slot];
+      lv_ent_p2[slot]    <= lv_ent_p1[slot];
+      lv_onehot_p2[slot] <= lv_onehot_p1[slot];
+      lv_iter_p2[slot]   <= lv_iter_p1[slot];
     end
     lv_use_p2 <= lv_use_p1;
     lv_dir_p2 <= lv_pdir_p1;
@@ -183,7 +223,9 @@ module lv_bpd_loop (
   wire [ITER_W-1:0] lv_ck_iter = lv_ck_hit ? lv_iter_p2[lv_ck_slot] :
       lv_loop_spec_q[lv_track_ent_q*ITER_W+:ITER_W];
 
-  assign lv_ckpt_p2 = {lv_ck_hit || lv_track_valid_q, lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter};
+  assign lv_ckpt_p2 = {
+    lv_ck_hit || lv_track_valid_q, lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_seq_q
+  };
 
   // ===========================================================================
   // Training
@@ -285,22 +327,48 @@ module lv_bpd_loop (
   wire [ITER_W-1:0] lv_fix_iter = lv_fix_ckpt[CK_ITER_LO+:ITER_W];
   wire lv_fix_exit = (lv_fix_bits[{1'b0, lv_fix_slot}] == lv_loop_dir_q[lv_fix_ent]);
 
-  reg [N*ITER_W-1:0] lv_spec_next;
+  wire [SEQ_W-1:0] lv_fix_seq = lv_fix_ckpt[CK_SEQ_LO+:SEQ_W];
+  wire [SEQ_W-1:0] lv_fix_older = lv_fix_seq - 1'b1;
+  wire lv_p2_shift_any = (lv_hist_shift_p2 != 2'd0);
 
+  reg [N*ITER_W-1:0] lv_spec_next;
+  reg [N*SEQ_W-1:0] lv_loop_seq_next;
+  reg [SEQ_W-1:0] lv_seq_next;
+  reg [SEQ_W-1:0] lv_seq_age;
+
+  // A repair restores the tracked entry from the checkpoint. Any other entry
+  // stepped by the repaired block or a younger one is reloaded from its
+  // committed count, which lacks only older steps not yet trained.
   always @(*) begin
     lv_spec_next = lv_loop_spec_q;
+    lv_loop_seq_next = lv_loop_seq_q;
+    lv_seq_next = lv_seq_q;
+    lv_seq_age = {SEQ_W{1'b0}};
     if (lv_cmt_restore) begin
       lv_spec_next = lv_cmt_t;
     end else if (lv_fix_valid) begin
+      lv_seq_next = lv_fix_seq + {{(SEQ_W - 1) {1'b0}}, lv_fix_shift != 2'd0};
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        lv_seq_age = lv_loop_seq_q[entry*SEQ_W+:SEQ_W] - lv_fix_seq;
+        if (lv_seq_age < SEQ_HALF) begin
+          lv_spec_next[entry*ITER_W+:ITER_W]   = lv_cmt_t[entry*ITER_W+:ITER_W];
+          lv_loop_seq_next[entry*SEQ_W+:SEQ_W] = lv_fix_older;
+        end
+      end
       if (lv_fix_ckpt[CK_VALID]) begin
         lv_spec_next[lv_fix_ent*ITER_W+:ITER_W] = lv_fix_step ?
             iter_step(lv_fix_iter, lv_fix_exit) : lv_fix_iter;
+        lv_loop_seq_next[lv_fix_ent*SEQ_W+:SEQ_W] = lv_fix_step ? lv_fix_seq : lv_fix_older;
       end
     end else begin
+      if (lv_p2_shift_any) begin
+        lv_seq_next = lv_seq_q + 1'b1;
+      end
       for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
         if (lv_hit_p2[slot] && (lv_hist_shift_p2 > slot[1:0])) begin
           lv_spec_next[lv_ent_p2[slot]*ITER_W+:ITER_W] =
               iter_step(lv_iter_p2[slot], lv_hist_bits_p2[slot] == lv_loop_dir_q[lv_ent_p2[slot]]);
+          lv_loop_seq_next[lv_ent_p2[slot]*SEQ_W+:SEQ_W] = lv_seq_q;
         end
       end
     end
@@ -329,7 +397,11 @@ module lv_bpd_loop (
       lv_loop_age_q    <= {(N * AGE_W) {1'b0}};
       lv_track_valid_q <= 1'b0;
       lv_track_ent_q   <= {ENT_W{1'b0}};
+      lv_seq_q         <= {SEQ_W{1'b0}};
+      lv_loop_seq_q    <= {(N * SEQ_W) {1'b0}};
     end else begin
+      lv_seq_q        <= lv_seq_next;
+      lv_loop_seq_q   <= lv_loop_seq_next;
       lv_loop_valid_q <= lv_valid_t;
       lv_loop_trip_q  <= lv_trip_t;
       lv_loop_cmt_q   <= lv_cmt_t;
