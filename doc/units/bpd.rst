@@ -10,9 +10,9 @@ Design
 The direction predictor gives the direction of both branch slots of every block that the FTQ
 starts in p0. It is a TAGE predictor with a bimodal base table, ``TAGE_NUM`` tagged components and
 a 32-entry loop predictor. The bimodal table answers in p1 (the quick direction) and the full
-predictor answers in p2, where it can override the quick direction. Training arrives from the FTQ
-training queue after retirement and is written through single-port RAM write queues, using only
-the meta-data captured in p2.
+predictor answers in p2 from a register, where it can override the quick direction. Training
+arrives from the FTQ training queue after retirement and is written through single-port RAM write
+queues, using only the meta-data captured in p2.
 
 The predictor also keeps the speculative and committed global history, the path history and the
 folded copies of the global history that the tagged components hash with.
@@ -84,17 +84,20 @@ Stage  Work
 =====  ========================================================================================
 p0     Bimodal and tagged indices and tags are hashed from ``lv_bp_pc_p0`` and the registered
        speculative history, and every RAM is read
-p1     RAM read-out, tag compares, loop predictor search. The bimodal direction leaves as
-       ``lv_bpd_taken_p1``. Hits, counters and loop results are registered
-p2     Provider and alternate selection, use-alternate decision and loop override give
-       ``lv_bpd_taken_p2``. Meta-data and checkpoint leave for the FTQ
+p1     RAM read-out, tag compares and loop predictor search. The bimodal direction leaves as
+       ``lv_bpd_taken_p1``. Provider and alternate selection, the use-alternate decision and
+       the loop override form the final direction and the meta-data, which are registered
+p2     The final direction leaves as ``lv_bpd_taken_p2``, and the meta-data and the checkpoint
+       leave for the FTQ
 =====  ========================================================================================
 
 The history used in p0 is the speculative state registered in that cycle, which is
 ``lv_bpd_hist_p2`` of the same cycle. It does not yet contain the blocks in p1 and p2.
 
-The p2 direction of slot *s* is built from flops and a priority select only, so
-``lv_bpd_taken_p2`` is a few gate levels from the p1 registers.
+``lv_bpd_taken_p2`` and ``lv_bpd_meta_p2`` come straight from registers. The FTQ's override
+decision, its squash of younger entries and the history update all start from
+``lv_bpd_taken_p2`` in the same cycle, so no predictor logic is placed in front of them. The
+selection runs behind the RAM read-out in p1 instead, where it has the rest of the cycle.
 
 Bimodal table
 =============
@@ -158,8 +161,8 @@ different set each time.
 Prediction
 ----------
 
-For each slot *s*, component *k* hits when the tag read from entry RAM *s* equals tag(k). In p2
-the direction is formed as follows.
+For each slot *s*, component *k* hits when the tag read from entry RAM *s* equals tag(k). At the
+end of p1 the direction is formed as follows.
 
 * The provider is the hitting component with the highest number. The alternate is the hitting
   component with the next highest number.
@@ -170,10 +173,10 @@ the direction is formed as follows.
 * The tagged direction is the bimodal direction without a provider. With a provider it is the
   alternate direction when the provider is new and bit 3 of the use-alternate counter is set,
   and the provider direction otherwise.
-* The final direction ``lv_bpd_taken_p2[s]`` is the loop direction when the loop predictor is
+* The final direction, ``lv_bpd_taken_p2[s]`` in the next cycle, is the loop direction when the loop predictor is
   confident for slot *s*, and the tagged direction otherwise.
 
-The use-alternate counter is a single 4-bit unsigned counter, reset to 8, read as it stands in p2.
+The use-alternate counter is a single 4-bit unsigned counter, reset to 8, read as it stands in p1.
 
 Loop predictor
 ==============
@@ -202,7 +205,7 @@ Prediction
 
 In p1 the block start PC bits 14:1 are compared with the tag of every valid entry. Entry *e*
 hits slot *s* when it is valid and its tag and slot match. Training never creates two valid
-entries with the same tag and slot, and the lowest hitting entry is used. For a hit the loop
+entries with the same tag and slot, so at most one entry hits a slot. For a hit the loop
 direction is ``dir`` when spec + 1 equals trip and the opposite of ``dir`` otherwise, and the loop
 predictor is confident when conf is 3.
 

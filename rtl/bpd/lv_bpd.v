@@ -425,13 +425,10 @@ module lv_bpd (
     lv_bim_ctr_p2 <= lv_bim_ctr_p1;
   end
 
-  wire [LV_FB_SLOTS-1:0] lv_bim_taken_p2;
-
   genvar taken_slot;
   generate
     for (taken_slot = 0; taken_slot < LV_FB_SLOTS; taken_slot = taken_slot + 1) begin : g_bim_dir
       assign lv_bpd_taken_p1[taken_slot] = lv_bim_ctr_p1[taken_slot*CTR_W+CTR_W-1];
-      assign lv_bim_taken_p2[taken_slot] = lv_bim_ctr_p2[taken_slot*CTR_W+CTR_W-1];
     end
   endgenerate
 
@@ -448,9 +445,9 @@ module lv_bpd (
   reg [LV_TAGE_MAX*LV_TAGE_TAG_W-1:0] lv_ttag_p1;
   reg [LV_TAGE_MAX*LV_TAGE_IDX_W-1:0] lv_tidx_p2;
   reg [LV_TAGE_MAX*LV_TAGE_TAG_W-1:0] lv_ttag_p2;
-  wire [LV_TAGE_MAX*LV_FB_SLOTS-1:0] lv_thit_p2;
-  wire [LV_TAGE_MAX*LV_FB_SLOTS*TCTR_W-1:0] lv_tctr_p2;
-  wire [LV_TAGE_MAX*LV_FB_SLOTS-1:0] lv_tu_p2;
+  wire [LV_TAGE_MAX*LV_FB_SLOTS-1:0] lv_thit_p1;
+  wire [LV_TAGE_MAX*LV_FB_SLOTS*TCTR_W-1:0] lv_tctr_p1;
+  wire [LV_TAGE_MAX*LV_FB_SLOTS-1:0] lv_tu_p1;
   wire [LV_TAGE_MAX-1:0] lv_tq_full;
   wire [LV_TAGE_MAX-1:0] lv_tq_empty;
 
@@ -490,9 +487,9 @@ module lv_bpd (
             .lv_rd_p0(lv_bp_valid_p0),
             .lv_idx_p0(lv_tidx_p0[tc*LV_TAGE_IDX_W+:LV_TAGE_IDX_W]),
             .lv_tag_p1(lv_ttag_p1[tc*LV_TAGE_TAG_W+:LV_TAGE_TAG_W]),
-            .lv_hit_p2(lv_thit_p2[tc*LV_FB_SLOTS+:LV_FB_SLOTS]),
-            .lv_ctr_p2(lv_tctr_p2[tc*LV_FB_SLOTS*TCTR_W+:LV_FB_SLOTS*TCTR_W]),
-            .lv_u_p2(lv_tu_p2[tc*LV_FB_SLOTS+:LV_FB_SLOTS]),
+            .lv_hit_p1(lv_thit_p1[tc*LV_FB_SLOTS+:LV_FB_SLOTS]),
+            .lv_ctr_p1(lv_tctr_p1[tc*LV_FB_SLOTS*TCTR_W+:LV_FB_SLOTS*TCTR_W]),
+            .lv_u_p1(lv_tu_p1[tc*LV_FB_SLOTS+:LV_FB_SLOTS]),
             .lv_wq_push(lv_push),
             .lv_wq_set(lv_bpd_upd_meta[META_TIDX_LO+tc*LV_TAGE_IDX_W+:LV_TAGE_IDX_W]),
             .lv_wq_we({lv_w_u[tc] != lv_w_u_old[tc], lv_w_entry_we[tc]}),
@@ -516,10 +513,10 @@ module lv_bpd (
       end else begin : g_unused
         assign lv_tidx_p0[tc*LV_TAGE_IDX_W+:LV_TAGE_IDX_W] = {LV_TAGE_IDX_W{1'b0}};
         assign lv_ttag_p0[tc*LV_TAGE_TAG_W+:LV_TAGE_TAG_W] = {LV_TAGE_TAG_W{1'b0}};
-        assign lv_thit_p2[tc*LV_FB_SLOTS+:LV_FB_SLOTS] = {LV_FB_SLOTS{1'b0}};
-        assign lv_tctr_p2[tc*LV_FB_SLOTS*TCTR_W+:LV_FB_SLOTS*TCTR_W] =
+        assign lv_thit_p1[tc*LV_FB_SLOTS+:LV_FB_SLOTS] = {LV_FB_SLOTS{1'b0}};
+        assign lv_tctr_p1[tc*LV_FB_SLOTS*TCTR_W+:LV_FB_SLOTS*TCTR_W] =
             {(LV_FB_SLOTS * TCTR_W) {1'b0}};
-        assign lv_tu_p2[tc*LV_FB_SLOTS+:LV_FB_SLOTS] = {LV_FB_SLOTS{1'b0}};
+        assign lv_tu_p1[tc*LV_FB_SLOTS+:LV_FB_SLOTS] = {LV_FB_SLOTS{1'b0}};
         assign lv_tq_full[tc] = 1'b0;
         assign lv_tq_empty[tc] = 1'b1;
         assign lv_obs_tage_we[tc*LV_FB_SLOTS+:LV_FB_SLOTS] = {LV_FB_SLOTS{1'b0}};
@@ -547,8 +544,8 @@ module lv_bpd (
   // ===========================================================================
 
   reg  [ LOOP_TAG_W-1:0] lv_loop_tag_p1;
-  wire [LV_FB_SLOTS-1:0] lv_loop_use_p2;
-  wire [LV_FB_SLOTS-1:0] lv_loop_dir_p2;
+  wire [LV_FB_SLOTS-1:0] lv_loop_use_p1;
+  wire [LV_FB_SLOTS-1:0] lv_loop_dir_p1;
   reg  [LV_FB_SLOTS-1:0] lv_upd_tage_dir;
 
   always @(posedge clk) begin
@@ -565,8 +562,8 @@ module lv_bpd (
       .clk             (clk),
       .rst_n           (rst_n),
       .lv_tag_p1       (lv_loop_tag_p1),
-      .lv_use_p2       (lv_loop_use_p2),
-      .lv_dir_p2       (lv_loop_dir_p2),
+      .lv_use_p1       (lv_loop_use_p1),
+      .lv_pdir_p1      (lv_loop_dir_p1),
       .lv_ckpt_p2      (lv_loop_ckpt_p2),
       .lv_hist_shift_p2(lv_hist_shift_p2),
       .lv_hist_bits_p2 (lv_hist_bits_p2),
@@ -583,8 +580,13 @@ module lv_bpd (
   );
 
   // ===========================================================================
-  // Final direction in p2
+  // Direction, formed at the end of p1
   // ===========================================================================
+
+  // The whole selection is done behind the tag compares in p1, so that the
+  // p2 direction leaves from a register and the FTQ's p2 override path
+  // starts at a flop.
+  wire [LV_FB_SLOTS-1:0] lv_bim_taken_p1 = lv_bpd_taken_p1;
 
   reg [LV_TAGE_MAX-1:0] lv_hit_s;
   reg [LV_TAGE_MAX-1:0] lv_dir_s;
@@ -593,37 +595,37 @@ module lv_bpd (
   reg [LV_TAGE_MAX-1:0] lv_alt_oh;
   reg [LV_TAGE_MAX-1:0] lv_seen;
   reg [TCTR_W-1:0] lv_ctr_s[0:LV_TAGE_MAX-1];
-  reg [PROV_W-1:0] lv_prov_p2[0:LV_FB_SLOTS-1];
-  reg [TCTR_W-1:0] lv_pctr_p2[0:LV_FB_SLOTS-1];
-  reg [LV_TAGE_MAX-1:0] lv_u_p2[0:LV_FB_SLOTS-1];
-  reg [LV_FB_SLOTS-1:0] lv_alt_p2;
-  reg [LV_FB_SLOTS-1:0] lv_tage_p2;
+  reg [PROV_W-1:0] lv_prov_p1[0:LV_FB_SLOTS-1];
+  reg [TCTR_W-1:0] lv_pctr_p1[0:LV_FB_SLOTS-1];
+  reg [LV_TAGE_MAX-1:0] lv_u_p1[0:LV_FB_SLOTS-1];
+  reg [LV_FB_SLOTS-1:0] lv_alt_p1;
+  reg [LV_FB_SLOTS-1:0] lv_tage_p1;
   reg lv_pdir;
   reg lv_pnew;
 
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       for (comp = 0; comp < LV_TAGE_MAX; comp = comp + 1) begin
-        lv_hit_s[comp] = lv_thit_p2[comp*LV_FB_SLOTS+slot];
-        lv_ctr_s[comp] = lv_tctr_p2[(comp*LV_FB_SLOTS+slot)*TCTR_W+:TCTR_W];
-        lv_u_p2[slot][comp] = lv_tu_p2[comp*LV_FB_SLOTS+slot];
+        lv_hit_s[comp] = lv_thit_p1[comp*LV_FB_SLOTS+slot];
+        lv_ctr_s[comp] = lv_tctr_p1[(comp*LV_FB_SLOTS+slot)*TCTR_W+:TCTR_W];
+        lv_u_p1[slot][comp] = lv_tu_p1[comp*LV_FB_SLOTS+slot];
         lv_dir_s[comp] = !lv_ctr_s[comp][TCTR_W-1];
         lv_new_s[comp] = ((lv_ctr_s[comp] == TCTR_WEAK_T) || (lv_ctr_s[comp] == TCTR_WEAK_N)) &&
-            !lv_u_p2[slot][comp];
+            !lv_u_p1[slot][comp];
       end
 
       // Provider and alternate, highest hits first
       lv_seen = {LV_TAGE_MAX{1'b0}};
       lv_prov_oh = {LV_TAGE_MAX{1'b0}};
       lv_alt_oh = {LV_TAGE_MAX{1'b0}};
-      lv_prov_p2[slot] = {PROV_W{1'b0}};
-      lv_pctr_p2[slot] = {TCTR_W{1'b0}};
+      lv_prov_p1[slot] = {PROV_W{1'b0}};
+      lv_pctr_p1[slot] = {TCTR_W{1'b0}};
       for (comp = LV_TAGE_MAX - 1; comp >= 0; comp = comp - 1) begin
         if (lv_hit_s[comp]) begin
           if (lv_seen == {LV_TAGE_MAX{1'b0}}) begin
             lv_prov_oh[comp] = 1'b1;
-            lv_prov_p2[slot] = comp[PROV_W-1:0] + 1'b1;
-            lv_pctr_p2[slot] = lv_ctr_s[comp];
+            lv_prov_p1[slot] = comp[PROV_W-1:0] + 1'b1;
+            lv_pctr_p1[slot] = lv_ctr_s[comp];
           end else if (lv_alt_oh == {LV_TAGE_MAX{1'b0}}) begin
             lv_alt_oh[comp] = 1'b1;
           end
@@ -633,41 +635,43 @@ module lv_bpd (
 
       lv_pdir = |(lv_prov_oh & lv_dir_s);
       lv_pnew = |(lv_prov_oh & lv_new_s);
-      lv_alt_p2[slot] = (lv_alt_oh == {LV_TAGE_MAX{1'b0}}) ? lv_bim_taken_p2[slot] :
+      lv_alt_p1[slot] = (lv_alt_oh == {LV_TAGE_MAX{1'b0}}) ? lv_bim_taken_p1[slot] :
           |(lv_alt_oh & lv_dir_s);
       if (lv_prov_oh == {LV_TAGE_MAX{1'b0}}) begin
-        lv_tage_p2[slot] = lv_bim_taken_p2[slot];
+        lv_tage_p1[slot] = lv_bim_taken_p1[slot];
       end else if (lv_pnew && lv_use_alt_q[UA_W-1]) begin
-        lv_tage_p2[slot] = lv_alt_p2[slot];
+        lv_tage_p1[slot] = lv_alt_p1[slot];
       end else begin
-        lv_tage_p2[slot] = lv_pdir;
+        lv_tage_p1[slot] = lv_pdir;
       end
     end
   end
 
-  assign lv_bpd_taken_p2 = (lv_loop_use_p2 & lv_loop_dir_p2) | (~lv_loop_use_p2 & lv_tage_p2);
-
   // ===========================================================================
-  // Meta-data
+  // p2 outputs and meta-data, from registers
   // ===========================================================================
 
-  wire [SLOT_META_W*LV_FB_SLOTS-1:0] lv_slot_meta_p2;
+  reg [LV_FB_SLOTS-1:0] lv_final_p2;
+  reg [SLOT_META_W*LV_FB_SLOTS-1:0] lv_slot_meta_p2;
+  integer meta_slot;
 
-  generate
-    for (taken_slot = 0; taken_slot < LV_FB_SLOTS; taken_slot = taken_slot + 1) begin : g_meta
-      assign lv_slot_meta_p2[taken_slot*SLOT_META_W+:SLOT_META_W] = {
+  always @(posedge clk) begin
+    lv_final_p2 <= (lv_loop_use_p1 & lv_loop_dir_p1) | (~lv_loop_use_p1 & lv_tage_p1);
+    for (meta_slot = 0; meta_slot < LV_FB_SLOTS; meta_slot = meta_slot + 1) begin
+      lv_slot_meta_p2[meta_slot*SLOT_META_W+:SLOT_META_W] <= {
         {(SLOT_META_W - SF_USED_W) {1'b0}},
-        lv_loop_dir_p2[taken_slot],
-        lv_loop_use_p2[taken_slot],
-        lv_tage_p2[taken_slot],
-        lv_u_p2[taken_slot],
-        lv_alt_p2[taken_slot],
-        lv_pctr_p2[taken_slot],
-        lv_prov_p2[taken_slot]
+        lv_loop_dir_p1[meta_slot],
+        lv_loop_use_p1[meta_slot],
+        lv_tage_p1[meta_slot],
+        lv_u_p1[meta_slot],
+        lv_alt_p1[meta_slot],
+        lv_pctr_p1[meta_slot],
+        lv_prov_p1[meta_slot]
       };
     end
-  endgenerate
+  end
 
-  assign lv_bpd_meta_p2 = {lv_slot_meta_p2, lv_ttag_p2, lv_tidx_p2, lv_bim_ctr_p2, lv_bim_idx_p2};
+  assign lv_bpd_taken_p2 = lv_final_p2;
+  assign lv_bpd_meta_p2  = {lv_slot_meta_p2, lv_ttag_p2, lv_tidx_p2, lv_bim_ctr_p2, lv_bim_idx_p2};
 
 endmodule

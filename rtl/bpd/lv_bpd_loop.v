@@ -6,8 +6,8 @@ module lv_bpd_loop (
     clk,
     rst_n,
     lv_tag_p1,
-    lv_use_p2,
-    lv_dir_p2,
+    lv_use_p1,
+    lv_pdir_p1,
     lv_ckpt_p2,
     lv_hist_shift_p2,
     lv_hist_bits_p2,
@@ -54,8 +54,8 @@ module lv_bpd_loop (
 
   // Lookup in p1, result in p2
   input wire [TAG_W-1:0] lv_tag_p1;
-  output reg [LV_FB_SLOTS-1:0] lv_use_p2;
-  output reg [LV_FB_SLOTS-1:0] lv_dir_p2;
+  output reg [LV_FB_SLOTS-1:0] lv_use_p1;
+  output reg [LV_FB_SLOTS-1:0] lv_pdir_p1;
   output wire [LV_LOOP_CKPT_W-1:0] lv_ckpt_p2;
   input wire [1:0] lv_hist_shift_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
@@ -115,10 +115,9 @@ module lv_bpd_loop (
   reg [LV_FB_SLOTS-1:0] lv_hit_p1;
   reg [ENT_W-1:0] lv_ent_p1[0:LV_FB_SLOTS-1];
   reg [N-1:0] lv_match_p1[0:LV_FB_SLOTS-1];
-  reg [N-1:0] lv_onehot_p1[0:LV_FB_SLOTS-1];
   reg [LV_FB_SLOTS-1:0] lv_hit_p2;
   reg [ENT_W-1:0] lv_ent_p2[0:LV_FB_SLOTS-1];
-  reg [N-1:0] lv_onehot_p2[0:LV_FB_SLOTS-1];
+  reg [N-1:0] lv_match_p2[0:LV_FB_SLOTS-1];
   reg [ITER_W-1:0] lv_iter_p2[0:LV_FB_SLOTS-1];
   integer entry;
   integer slot;
@@ -146,8 +145,8 @@ module lv_bpd_loop (
     end
   end
 
-  // Training never leaves two valid entries with one tag and slot, but the
-  // lowest match is isolated anyway so that the entry number is defined
+  // Training never leaves two valid entries with one tag and slot, so at
+  // most one bit of a match vector is set
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       for (entry = 0; entry < N; entry = entry + 1) begin
@@ -155,11 +154,10 @@ module lv_bpd_loop (
             (lv_loop_slot_q[entry] == slot[0]) &&
             (lv_loop_tag_q[entry*TAG_W+:TAG_W] == lv_tag_p1);
       end
-      lv_onehot_p1[slot] = lv_match_p1[slot] & (~lv_match_p1[slot] + 1'b1);
       lv_hit_p1[slot] = (lv_match_p1[slot] != {N{1'b0}});
       lv_ent_p1[slot] = {ENT_W{1'b0}};
       for (entry = 0; entry < N; entry = entry + 1) begin
-        if (lv_onehot_p1[slot][entry]) begin
+        if (lv_match_p1[slot][entry]) begin
           lv_ent_p1[slot] = lv_ent_p1[slot] | entry[ENT_W-1:0];
         end
       end
@@ -173,36 +171,32 @@ module lv_bpd_loop (
   reg lv_step_p1;
   reg lv_exit_p1;
   reg [ITER_W-1:0] lv_iter_p1[0:LV_FB_SLOTS-1];
-  reg [LV_FB_SLOTS-1:0] lv_use_p1;
-  reg [LV_FB_SLOTS-1:0] lv_pdir_p1;
 
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       lv_base_p1 = lv_loop_spec_q[lv_ent_p1[slot]*ITER_W+:ITER_W];
-      lv_dir_p1 = |(lv_onehot_p1[slot] & lv_loop_dir_q);
-      lv_step_p1 = lv_hit_p2[slot] && ((lv_onehot_p1[slot] & lv_onehot_p2[slot]) != {N{1'b0}}) &&
+      lv_dir_p1 = |(lv_match_p1[slot] & lv_loop_dir_q);
+      lv_step_p1 = lv_hit_p2[slot] && ((lv_match_p1[slot] & lv_match_p2[slot]) != {N{1'b0}}) &&
           (lv_hist_shift_p2 > slot[1:0]);
       lv_exit_p1 = (lv_hist_bits_p2[slot] == lv_dir_p1);
       lv_iter_p1[slot] = lv_step_p1 ? iter_step(lv_base_p1, lv_exit_p1) : lv_base_p1;
-      lv_use_p1[slot] = |(lv_onehot_p1[slot] & lv_conf_full);
+      lv_use_p1[slot] = |(lv_match_p1[slot] & lv_conf_full);
       if (!lv_step_p1) begin
-        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_stay);
+        lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_stay);
       end else if (lv_exit_p1) begin
-        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_zero);
+        lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_zero);
       end else begin
-        lv_pdir_p1[slot] = |(lv_onehot_p1[slot] & lv_pred_next);
+        lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_next);
       end
     end
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      lv_ent_p2[slot]    <= lv_ent_p1[slot];
-      lv_onehot_p2[slot] <= lv_onehot_p1[slot];
-      lv_iter_p2[slot]   <= lv_iter_p1[slot];
+      lv_ent_p2[slot]   <= lv_ent_p1[slot];
+      lv_match_p2[slot] <= lv_match_p1[slot];
+      lv_iter_p2[slot]  <= lv_iter_p1[slot];
     end
-    lv_use_p2 <= lv_use_p1;
-    lv_dir_p2 <= lv_pdir_p1;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -8,9 +8,9 @@ module lv_bpd_tage (
     lv_rd_p0,
     lv_idx_p0,
     lv_tag_p1,
-    lv_hit_p2,
-    lv_ctr_p2,
-    lv_u_p2,
+    lv_hit_p1,
+    lv_ctr_p1,
+    lv_u_p1,
     lv_wq_push,
     lv_wq_set,
     lv_wq_we,
@@ -47,9 +47,9 @@ module lv_bpd_tage (
   input wire lv_rd_p0;
   input wire [LV_TAGE_IDX_W-1:0] lv_idx_p0;
   input wire [LV_TAGE_TAG_W-1:0] lv_tag_p1;
-  output reg [LV_FB_SLOTS-1:0] lv_hit_p2;
-  output reg [LV_FB_SLOTS*LV_TAGE_CTR_W-1:0] lv_ctr_p2;
-  output reg [LV_FB_SLOTS-1:0] lv_u_p2;
+  output reg [LV_FB_SLOTS-1:0] lv_hit_p1;
+  output reg [LV_FB_SLOTS*LV_TAGE_CTR_W-1:0] lv_ctr_p1;
+  output wire [LV_FB_SLOTS-1:0] lv_u_p1;
 
   // Training writes
   input wire lv_wq_push;
@@ -135,7 +135,6 @@ module lv_bpd_tage (
   // ===========================================================================
 
   wire [LV_TAGE_ENTRY_W-1:0] lv_entry_p1[0:LV_FB_SLOTS-1];
-  wire [LV_FB_SLOTS-1:0] lv_u_p1;
 
   lv_ram_sp #(
       .DEPTH(LV_TAGE_SETS),
@@ -179,12 +178,11 @@ module lv_bpd_tage (
 
   integer slot;
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      lv_hit_p2[slot] <= (lv_entry_p1[slot][LV_TAGE_ENTRY_W-1:LV_TAGE_CTR_W] == lv_tag_p1);
-      lv_ctr_p2[slot*LV_TAGE_CTR_W+:LV_TAGE_CTR_W] <= lv_entry_p1[slot][CTR_HI:0];
+      lv_hit_p1[slot] = (lv_entry_p1[slot][LV_TAGE_ENTRY_W-1:LV_TAGE_CTR_W] == lv_tag_p1);
+      lv_ctr_p1[slot*LV_TAGE_CTR_W+:LV_TAGE_CTR_W] = lv_entry_p1[slot][CTR_HI:0];
     end
-    lv_u_p2 <= lv_u_p1;
   end
 
 endmodule
