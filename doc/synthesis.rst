@@ -78,15 +78,16 @@ Unit results
 
 Each unit was synthesized alone at high effort by ``make synth-unit UNIT=<module>``. The table
 gives the worst setup slack and the path that sets it. These runs were made before the latest changes to the
-cache (fill-buffer forwarding), the FTQ (training filter and prefetch bound), the direction
-predictor and the ITLB, and have not been repeated. The block results below are for the current
+cache (fill-buffer forwarding), the FTQ (training filter and prefetch bound) and the ITLB, and
+have not been repeated. The direction predictor row is for its current RTL, described in its own
+section below. The block results below are for the current
 RTL.
 
 ==========  =======  =========  ======  =======  =======================================================
 Unit        Cells    Registers  Macros  Area     Worst slack and path
 ==========  =======  =========  ======  =======  =======================================================
 lv_ftq      96,524   18,338     37      21,308   -309.2, ``lv_bpd_taken_p2`` to ``lv_flush_mask``
-lv_bpd      43,064   2,466      2       12,316   +2.1, ``lv_hist_fix_valid`` to the folded histories
+lv_bpd      175,209  24,868     66      52,091   +3.8, ``lv_hist_cmt_br`` to the speculative history
 lv_btb      81,484   14,989     56      31,115   -85.5, ``lv_bp_pc_p0`` to ``lv_l0_target_p0``
 lv_icache   235,671  61,241     32      83,101   +4.5, ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1``
 lv_itlb     31,223   6,909      0       4,462    +2.1, ``lv_tlb_req_valid_f0`` to the response register
@@ -97,7 +98,8 @@ lv_ren      82,500   12,773     12      13,366   +0.5, integer free-list head to
 
 The macros are these. The target buffers use 48 ``fakeram7_256x32`` and 8 ``fakeregfile_128x64``,
 the instruction cache 32 ``fakeram7_64x256``, the FTQ 27 ``fakeregfile_64x64`` and
-10 ``fakeregfile_32x46``, the direction predictor 2 ``fakeram7_2048x39``, and
+10 ``fakeregfile_32x46``, the direction predictor 2 ``fakeram7_2048x39`` and 64
+``fakeram7_256x32``, and
 rename 12 ``fakeregfile_32x46``. The instruction-cache tags are 16 arrays of 2,816 bits, which the
 wrapper keeps in flops, and they hold most of the cache's 61,241 registers.
 
@@ -157,8 +159,51 @@ is also within the estimate. In the earlier run a plain timing of the netlist be
 it -269 ps, against +248 ps for the p0 loop from the PC register through the L0 BTB back to
 itself. The predecode redirect is the first path to check after placement.
 
+Direction predictor
+===================
+
+``make synth-unit UNIT=lv_bpd`` was run on the predictor with eight tagged components and the
+loop predictor, at high effort. Its results are given in the following table.
+
+=============================  ====================================================
+Figure                         Value
+=============================  ====================================================
+Worst setup slack              +3.8
+Slack before buffering         -227.4
+Cells                          175,209
+Registers                      24,868
+Area                           52,090.6, of which 28,722.8 in macros
+Macros                         2 ``fakeram7_2048x39`` (bimodal table), 64
+                               ``fakeram7_256x32`` (16 entry RAMs of 1,024 x 15)
+=============================  ====================================================
+
+The useful-bit RAMs (1,024 x 2 for each component) are below the wrapper's macro threshold and
+are built from flops, 16,384 registers in all. The two history buffers hold another 4,096.
+
+The paths with the least slack are listed below.
+
+========================================  ========================================  =======
+Start                                     End                                       Slack
+========================================  ========================================  =======
+``lv_hist_cmt_br`` (port)                 ``u_hist.lv_spec_ghr_q``                  +3.8
+``lv_bp_valid_p0`` (port)                 useful-bit RAM read register              +9.9
+``lv_bpd_upd_pc`` (port)                  ``u_loop.lv_loop_spec_q``                 +9.9
+``u_hist.lv_spec_ptr_q``                  ``u_hist.lv_spec_fold_q``                 +20.3
+========================================  ========================================  =======
+
+The first three start at ports with the 40% input budget and are judged again in the block run.
+The first is the committed restore of the 2,048-bit buffer. The second is the read of a flop
+array of 1,024 rows behind the p0 address select, and the third the training search of the loop
+predictor followed by the reload of the speculative counts on a repair. The fourth is the full
+fold of the history after a committed restore.
+
+``lv_bpd_taken_p2`` and ``lv_bpd_meta_p2`` leave from registers. The loop field of
+``lv_bpd_hist_p2`` arrives 851 ps after the clock edge, through the selection of the tracked
+entry's count.
+
 Not run
 =======
 
-The direction predictor was synthesized without its tagged components and loop predictor, which
-are not yet in the RTL. Placement, routing, the fast corner and hold timing were not run.
+The block has not been synthesized with the tagged components and the loop predictor, so the
+block results above are for the RTL before them. Placement, routing, the fast corner and hold
+timing were not run.
