@@ -13,8 +13,8 @@ onto 224 integer and 192 FP physical registers. The back end and the L2 are test
                  v                     v
    +--------+  +----------------------------+  +--------+
    | lv_btb |<>|  lv_ftq: PC, FTQ (48),     |<>| lv_bpd |
-   |  L0,   |  |  redirects, snapshots (16),|  | bimodal|
-   |  BTB,  |  |  training queue (64)       |  | history|
+   |  L0,   |  |  redirects, snapshots (16),|  | TAGE,  |
+   |  BTB,  |  |  training queue (64)       |  | loop   |
    |  RAS   |  +----------------------------+  +--------+
    +--------+        | f0 fetch, prefetch
                      v
@@ -50,7 +50,7 @@ Spike.
 | Unit | Built |
 |---|---|
 | lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, 16-entry branch snapshot table, 64-entry training queue, committed history and return stack, fetch-directed prefetch probes |
-| lv_bpd | 4,096-set bimodal base with two slots, 1,024-bit global history with folded copies for up to eight tagged components, path history, exact repair |
+| lv_bpd | TAGE predictor: 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (12-bit tags, 3-bit counters, useful bits, set by the `TAGE_NUM` parameter of `lv_fe_top`), use-alternate counter, LFSR allocation and periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
 | lv_btb | 16-entry L0 BTB with random replacement, 4,096-entry four-way main BTB with two slots per block, 512-entry tagged indirect predictor, 32-entry return stack with checkpoint repair |
 | lv_icache | 64 KiB, eight ways, even and odd set banks, eight fill buffers on AXI4, out-of-order fills, forwarding of complete lines, FENCE.I, AXI errors as access faults |
 | lv_itlb | 64 entries, Sv39 and Sv48, ASIDs, global pages, four page sizes, one walk at a time, SFENCE.VMA |
@@ -58,10 +58,9 @@ Spike.
 | lv_dec | Six-wide decode of RV64IMAFDC, Zicsr, Zifencei and the privileged instructions, checkpoint allocation |
 | lv_ren | Six-wide rename over 224 integer and 192 FP registers, free lists, 16 checkpoints, retirement RAT, stall on exhaustion |
 
-The tagged components and loop predictor of lv_bpd, the predication units (lv_crit, lv_conv,
-lv_pred, lv_thr) and the control registers (lv_csr) are not built yet. The region-status port is
-held idle and every control-register access is answered with an error, as `doc/interface.rst`
-specifies for this build.
+The predication units (lv_crit, lv_conv, lv_pred, lv_thr) and the control registers (lv_csr) are
+not built yet. The region-status port is held idle and every control-register access is answered
+with an error, as `doc/interface.rst` specifies for this build.
 
 ## Measured results
 
@@ -75,6 +74,7 @@ with the back-end model never stalling.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
+| Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 411 | `hist_deep` |
 
 ## Verification
 
@@ -118,17 +118,18 @@ run.
 
 ## Known issues
 
-Every test in `make test` passes at present, so `dv/known_issues.txt` lists none. The items below
-are features not built yet, weaknesses found by review or by the tests' authors, and checks not yet
-in CI.
+The three accuracy kernels of the direction predictor fail and are listed in
+`dv/known_issues.txt`. Every other test in `make test` passes. The items below are features not
+built yet, weaknesses found by review or by the tests' authors, and checks not yet in CI.
 
 | Item | Reason |
 |---|---|
-| Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
+| p2 direction of lv_bpd mostly unused | The FTQ keeps the p1 (bimodal) direction for a block it has already sent to fetch, which is most blocks when fetch keeps up. The tagged components and the loop predictor therefore rarely decide a direction. The FTQ must redirect fetch from p2 for the p2 direction to take effect |
+| Mispredictions per thousand conditional branches after warm-up | Periodic patterns with periods 2 to 32: 204.4 against 10 (`kern_bp_periodic`). Loops with trip counts 3 to 60: 132.3 against 10 (`kern_bp_loops`). Branch correlated with one 121 conditional branches earlier: 16.4 against 5.6, of which about 4.1 is its random first branch (`kern_bp_corr`). All three equal the bimodal table's figures because of the item above |
+| Tagged lookups after a redirect | The tagged index is hashed from the history before the blocks in p1 and p2, so one branch is looked up with up to three histories depending on the distance from the last redirect |
 | Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
-| History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
 | JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
