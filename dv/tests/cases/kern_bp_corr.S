@@ -1,5 +1,5 @@
 # =============================================================================
-# kern_bp_corr.S : branch correlated with one 120 branches earlier
+# kern_bp_corr.S : branch correlated with one 121 branches earlier
 # =============================================================================
 
 #include "lv_test.h"
