@@ -497,6 +497,7 @@ lv_bpd #(
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
+    .lv_flush_all           (lv_flush_all),
     .lv_hist_shift_p2       (lv_hist_shift_p2),
     .lv_hist_bits_p2        (lv_hist_bits_p2),
     .lv_hist_path_valid_p2  (lv_hist_path_valid_p2),

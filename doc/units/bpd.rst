@@ -50,6 +50,7 @@ lv_bpd_taken_p2         out        2      Final direction of each slot of the p2
 lv_bpd_meta_p2          out        256    Meta-data of the p2 block
 lv_bpd_hist_p2          out        319    Speculative checkpoint, the state before the p2 block
 lv_bpd_steal_p0         out        1      A write queue is full, p0 must not issue
+lv_flush_all            in         1      Full flush (resolution or back-end redirect) in this cycle
 lv_hist_shift_p2        in         2      Bits shifted by the p2 block (0 to 2)
 lv_hist_bits_p2         in         2      Shifted bits, bit 0 older
 lv_hist_path_valid_p2   in         1      Path update by the p2 block
@@ -364,10 +365,11 @@ Write queues
 The bimodal table and every tagged component have a write queue of four entries. A tagged queue
 entry holds the set, one write enable for each of the three RAMs and their words, so the three
 RAMs of a component are written in the same cycle. Every queue with a pending write writes its
-oldest entry in each cycle without ``lv_bp_valid_p0``. ``lv_bpd_upd_ready`` is low and
-``lv_bpd_steal_p0`` is high, both from registered state only, while any queue is full.
-``lv_bpd_steal_p0`` is also high during the sweep that follows reset. The FTQ
-holds training during the two cycles after a full flush.
+oldest entry in each cycle without ``lv_bp_valid_p0``. ``lv_bpd_upd_ready`` is low while any
+queue is full. ``lv_bpd_steal_p0`` is high while any queue is full, except in the two cycles
+after a cycle with ``lv_flush_all``, which belong to the redirect target, and during the sweep
+that follows reset. Both come from registered state only. The FTQ holds training during the two
+cycles after a full flush.
 
 Periodic reset of the useful bits
 ---------------------------------

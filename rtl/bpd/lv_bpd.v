@@ -13,6 +13,7 @@ module lv_bpd (
     lv_bpd_meta_p2,
     lv_bpd_hist_p2,
     lv_bpd_steal_p0,
+    lv_flush_all,
     lv_hist_shift_p2,
     lv_hist_bits_p2,
     lv_hist_path_valid_p2,
@@ -95,6 +96,7 @@ module lv_bpd (
   output wire [LV_BPD_META_W-1:0] lv_bpd_meta_p2;
   output wire [LV_HIST_W-1:0] lv_bpd_hist_p2;
   output wire lv_bpd_steal_p0;
+  input wire lv_flush_all;
 
   // History update, repair and committed copy
   input wire [1:0] lv_hist_shift_p2;
@@ -189,10 +191,24 @@ module lv_bpd (
 
   // The sweep after reset clears the useful bits before the first lookup and
   // holds p0 meanwhile, so no lookup reads a useful bit that was never written.
+  // A full queue does not take p0 in the two cycles after a full flush, which
+  // belong to the redirect target.
   reg  lv_sweep_init_q;
+  reg  lv_flush_d1_q;
+  reg  lv_flush_d2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_flush_d1_q <= 1'b0;
+      lv_flush_d2_q <= 1'b0;
+    end else begin
+      lv_flush_d1_q <= lv_flush_all;
+      lv_flush_d2_q <= lv_flush_d1_q;
+    end
+  end
 
   assign lv_bpd_upd_ready = !lv_any_full;
-  assign lv_bpd_steal_p0  = lv_any_full || lv_sweep_init_q;
+  assign lv_bpd_steal_p0  = (lv_any_full && !lv_flush_d1_q && !lv_flush_d2_q) || lv_sweep_init_q;
 
   reg [UA_W-1:0] lv_use_alt_q;
   reg [LFSR_W-1:0] lv_lfsr_q;
