@@ -87,7 +87,7 @@ RTL.
 Unit        Cells    Registers  Macros  Area     Worst slack and path
 ==========  =======  =========  ======  =======  =======================================================
 lv_ftq      96,524   18,338     37      21,308   -309.2, ``lv_bpd_taken_p2`` to ``lv_flush_mask``
-lv_bpd      175,209  24,868     66      52,091   +3.8, ``lv_hist_cmt_br`` to the speculative history
+lv_bpd      176,048  24,870     66      52,044   +1.3, ``lv_hist_fix_valid`` to the folded histories
 lv_btb      81,484   14,989     56      31,115   -85.5, ``lv_bp_pc_p0`` to ``lv_l0_target_p0``
 lv_icache   235,671  61,241     32      83,101   +4.5, ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1``
 lv_itlb     31,223   6,909      0       4,462    +2.1, ``lv_tlb_req_valid_f0`` to the response register
@@ -168,11 +168,11 @@ loop predictor, at high effort. Its results are given in the following table.
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +3.8
-Slack before buffering         -227.4
-Cells                          175,209
-Registers                      24,868
-Area                           52,090.6, of which 28,722.8 in macros
+Worst setup slack              +1.3
+Slack before buffering         -291.5
+Cells                          176,048
+Registers                      24,870
+Area                           52,044.0, of which 28,722.8 in macros
 Macros                         2 ``fakeram7_2048x39`` (bimodal table), 64
                                ``fakeram7_256x32`` (16 entry RAMs of 1,024 x 15)
 =============================  ====================================================
@@ -185,21 +185,19 @@ The paths with the least slack are listed below.
 ========================================  ========================================  =======
 Start                                     End                                       Slack
 ========================================  ========================================  =======
-``lv_hist_cmt_br`` (port)                 ``u_hist.lv_spec_ghr_q``                  +3.8
-``lv_bp_valid_p0`` (port)                 useful-bit RAM read register              +9.9
-``lv_bpd_upd_pc`` (port)                  ``u_loop.lv_loop_spec_q``                 +9.9
-``u_hist.lv_spec_ptr_q``                  ``u_hist.lv_spec_fold_q``                 +20.3
+``lv_hist_fix_valid`` (port)              ``u_hist.lv_spec_fold_q``                 +1.3
+``u_hist.lv_spec_ptr_q``                  ``u_hist.lv_spec_fold_q``                 +18.9
+``u_hist.lv_spec_ptr_q``                  ``lv_bpd_hist_p2``                        +445.9
+``u_loop.lv_hit_p2``                      ``lv_bpd_hist_p2``                        +699.1
 ========================================  ========================================  =======
 
-The first three start at ports with the 40% input budget and are judged again in the block run.
-The first is the committed restore of the 2,048-bit buffer. The second is the read of a flop
-array of 1,024 rows behind the p0 address select, and the third the training search of the loop
-predictor followed by the reload of the speculative counts on a repair. The fourth is the full
-fold of the history after a committed restore.
+The first is the repair of the folded copies, which reads the bits that leave each window from
+the 2,048-bit buffer at the restored pointer. It starts at a port with the 40% input budget, while
+in the block ``lv_hist_fix_valid`` leaves a register of the FTQ. The second is the full fold of
+the history in the cycle after a committed restore. Before buffering, the worst path is the read
+of the useful-bit flop arrays behind the p0 address select, from ``lv_bp_valid_p0`` (-291.5).
 
-``lv_bpd_taken_p2`` and ``lv_bpd_meta_p2`` leave from registers. The loop field of
-``lv_bpd_hist_p2`` arrives 851 ps after the clock edge, through the selection of the tracked
-entry's count.
+``lv_bpd_taken_p2`` and ``lv_bpd_meta_p2`` leave from registers.
 
 Not run
 =======
