@@ -174,8 +174,8 @@ end of p1 the direction is formed as follows.
 * The tagged direction is the bimodal direction without a provider. With a provider it is the
   alternate direction when the provider is new and bit 3 of the use-alternate counter is set,
   and the provider direction otherwise.
-* The final direction, ``lv_bpd_taken_p2[s]`` in the next cycle, is the loop direction when the loop predictor is
-  confident for slot *s*, and the tagged direction otherwise.
+* The final direction, ``lv_bpd_taken_p2[s]`` in the next cycle, is the loop direction when the
+  loop predictor is confident for slot *s*, and the tagged direction otherwise.
 
 The use-alternate counter is a single 4-bit unsigned counter, reset to 8, read as it stands in p1.
 
