@@ -142,6 +142,12 @@ TEST_PROG_kern_throttle_pred_on  := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_on  := +ctl_pred_en=1 $(THROTTLE_WINDOW) +max_cycles=4000000
 TEST_PROG_kern_throttle_pred_off := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_off := +ctl_pred_en=0 $(THROTTLE_WINDOW) +max_cycles=4000000
+# Direction accuracy after warm-up, in mispredictions per thousand retired
+# conditional branches. The correlated kernel's random branch alone costs
+# about 4.1, so its bound adds 1.5 to that.
+TEST_ARGS_kern_bp_periodic := +perf_warmup=10400 +max_cond_mpki=10
+TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
+TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
