@@ -2,7 +2,9 @@
 // lv_fe_top.v : Livingston-FE front end and rename top level
 // =============================================================================
 
-module lv_fe_top (
+module lv_fe_top #(
+    parameter TAGE_NUM = 8
+) (
     input  wire                          clk,
     input  wire                          rst_n,
 
@@ -515,7 +517,9 @@ lv_ftq u_ftq (
     .lv_bred_target         (lv_bred_target)
 );
 
-lv_bpd u_bpd (
+lv_bpd #(
+    .TAGE_NUM(TAGE_NUM)
+) u_bpd (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_bp_valid_p0         (lv_bp_valid_p0),
@@ -526,6 +530,7 @@ lv_bpd u_bpd (
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
+    .lv_flush_all           (lv_flush_all),
     .lv_hist_shift_p2       (lv_hist_shift_p2),
     .lv_hist_bits_p2        (lv_hist_bits_p2),
     .lv_hist_path_valid_p2  (lv_hist_path_valid_p2),
