@@ -34,6 +34,8 @@ CXX         ?= g++
 DPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 HARNESS_CXXFLAGS ?= -std=c++17 -O2 -g -fPIC -Wall -frounding-math
 
+include $(ROOT)/dv/tlm/tlm.mk
+
 # The harness is built once as a shared library that every run loads
 $(HARNESS_LIB).so: $(HARNESS_CPP) $(HARNESS_H)
 	@mkdir -p $(dir $@)

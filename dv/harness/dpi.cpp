@@ -22,6 +22,7 @@
 #include "perf_monitor.h"
 #include "ptw_model.h"
 #include "spike_log.h"
+#include "../tlm/tlm.h"
 
 namespace {
 
@@ -241,6 +242,8 @@ void print_summary()
     for (const auto& line : h.perf->report())
         std::printf("%s\n", line.c_str());
     std::printf("%s\n", h.cover.report().c_str());
+    for (const auto& line : tlm::report())
+        std::printf("%s\n", line.c_str());
     const L2Stats&  l2  = h.l2->stats();
     const PtwStats& ptw = h.ptw->stats();
     std::printf("STATS cycles=%llu retired=%llu resets=%llu l2_bursts=%llu l2_errors=%llu "
@@ -584,6 +587,8 @@ extern "C" int lv_dpi_step()
         return fail("PTW: " + h.ptw->errors().front());
     if (!h.csr.error_text.empty())
         return fail(h.csr.error_text);
+    if (tlm::failed())
+        return fail("model: " + tlm::message());
 
     // End of the program
     if (h.backend->done()) {
@@ -594,6 +599,8 @@ extern "C" int lv_dpi_step()
             return fail(h.compare->message());
         std::string reason;
         if (!h.perf->check(reason))
+            return fail(reason);
+        if (!tlm::check_end(reason))
             return fail(reason);
         h.status = PASSED;
         return h.status;

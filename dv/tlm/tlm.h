@@ -1,0 +1,24 @@
+// =============================================================================
+// tlm.h : transaction-level model, harness entry points
+// =============================================================================
+
+#ifndef LV_TLM_H
+#define LV_TLM_H
+
+#include <string>
+#include <vector>
+
+namespace lv {
+namespace tlm {
+
+bool                     failed();
+std::string              message();
+std::vector<std::string> report();
+
+// False with a reason when the model was never attached or found a mismatch
+bool check_end(std::string& reason);
+
+} // namespace tlm
+} // namespace lv
+
+#endif

@@ -1,0 +1,791 @@
+// =============================================================================
+// tlm_bpd.cpp : direction predictor model
+// =============================================================================
+
+#include "tlm_bpd.h"
+
+#include <algorithm>
+
+namespace lv {
+namespace tlm {
+
+namespace {
+
+// Meta-data layout
+constexpr unsigned META_BIM_SET  = 0;
+constexpr unsigned META_BIM_CTR  = 12;
+constexpr unsigned META_INDEX    = 16;
+constexpr unsigned META_TAG      = 96;
+constexpr unsigned META_SLOT     = 192;
+constexpr unsigned SLOT_PROVIDER = 0;
+constexpr unsigned SLOT_COUNTER  = 4;
+constexpr unsigned SLOT_ALT      = 7;
+constexpr unsigned SLOT_USEFUL   = 8;
+constexpr unsigned SLOT_TAGGED   = 16;
+constexpr unsigned SLOT_LOOP_CONF = 17;
+constexpr unsigned SLOT_LOOP_DIR = 18;
+
+// Checkpoint layout
+constexpr unsigned HIST_FOLD = 0;
+constexpr unsigned HIST_PATH = 264;
+
+constexpr unsigned LOOP_COUNT_MAX = 1023;
+constexpr unsigned USE_ALT_MAX    = 15;
+constexpr unsigned UPDATE_WRAP    = 1u << 18;
+
+// A block trains well within this many cycles of its prediction
+constexpr uint64_t PRODUCED_CYCLES = 100000;
+
+uint64_t meta_field(const Meta& meta, unsigned low, unsigned width)
+{
+    return field(meta.data(), low, width);
+}
+
+unsigned slot_field(const Meta& meta, unsigned slot, unsigned low, unsigned width)
+{
+    return unsigned(meta_field(meta, META_SLOT + 32 * slot + low, width));
+}
+
+int counter_value(unsigned word)
+{
+    const unsigned counter = word & 7;
+    return counter & 4 ? int(counter) - 8 : int(counter);
+}
+
+unsigned counter_word(int value)
+{
+    return unsigned(value) & 7;
+}
+
+unsigned rotl10(unsigned value, unsigned places)
+{
+    value &= 0x3ff;
+    places %= 10;
+    return ((value << places) | (value >> (10 - places))) & 0x3ff;
+}
+
+std::string slot_name(unsigned component, unsigned slot)
+{
+    return "component " + std::to_string(component) + " slot " + std::to_string(slot);
+}
+
+} // namespace
+
+// =============================================================================
+// Hashes
+// =============================================================================
+
+unsigned bim_index(uint64_t pc)
+{
+    return unsigned(((pc >> 1) ^ (pc >> 13)) & 0xfff);
+}
+
+unsigned tage_index(uint64_t pc, unsigned fold_index, unsigned path, unsigned component)
+{
+    return unsigned(((pc >> 1) ^ (pc >> 11) ^ fold_index ^ rotl10(path, component)) & 0x3ff);
+}
+
+unsigned tage_tag(uint64_t pc, unsigned fold_tag1, unsigned fold_tag2)
+{
+    return unsigned(((pc >> 1) ^ fold_tag1 ^ (fold_tag2 << 1)) & 0xfff);
+}
+
+unsigned lfsr_next(unsigned value)
+{
+    const unsigned feedback = ((value >> 15) ^ (value >> 13) ^ (value >> 12) ^ (value >> 10)) & 1;
+    return ((value << 1) | feedback) & 0xffff;
+}
+
+// =============================================================================
+// Set-up
+// =============================================================================
+
+void BpdModel::configure(const BpdConfig& config)
+{
+    config_ = config;
+    for (unsigned component = 0; component < TAGE_MAX; component++) {
+        const unsigned sets = component < config.tage_num ? TAGE_SETS : 0;
+        entry_[component][0].assign(sets, Cell());
+        entry_[component][1].assign(sets, Cell());
+        useful_[component].assign(sets, Cell());
+    }
+    enable();
+    reset();
+}
+
+// Flops only, the tables keep their contents
+void BpdModel::reset()
+{
+    bim_queue_.clear();
+    for (auto& queue : tage_queue_)
+        queue.clear();
+    use_alt_      = 8;
+    lfsr_         = 0xace1;
+    updates_      = 0;
+    sweep_active_ = false;
+    sweep_set_    = 0;
+    for (auto& entry : loop_)
+        entry = LoopEntry();
+    for (auto& read : pipe_)
+        read = Read();
+    dispatch_cycle_.clear();
+    last_dis_tq_ = false;
+    flushed_     = false;
+    open_.clear();
+    blocks_.clear();
+}
+
+unsigned BpdModel::queue_max() const
+{
+    size_t most = bim_queue_.size();
+    for (unsigned component = 0; component < config_.tage_num; component++)
+        most = std::max(most, tage_queue_[component].size());
+    return unsigned(most);
+}
+
+// =============================================================================
+// Cycle
+// =============================================================================
+
+void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
+{
+    if (!enabled())
+        return;
+    if (!ports.rst_n) {
+        reset();
+        return;
+    }
+    const uint64_t cycle = ports.cycle;
+
+    if (config_.observe)
+        check_flops(cycle, bpd);
+
+    // Queue state is registered
+    const bool full = queue_max() >= QUEUE_N;
+    if (bpd.upd_ready != !full)
+        mismatch(cycle, "write queues", "lv_bpd_upd_ready", !full, bpd.upd_ready,
+                 "fullest queue holds " + std::to_string(queue_max()));
+    if (bpd.steal != full)
+        mismatch(cycle, "write queues", "lv_bpd_steal_p0", full, bpd.steal,
+                 "fullest queue holds " + std::to_string(queue_max()));
+
+    retire(ports);
+
+    // Stages advance every cycle
+    pipe_[2] = pipe_[1];
+    pipe_[1] = pipe_[0];
+    pipe_[0] = Read();
+    check_p1(cycle, bpd);
+    check_p2(cycle, bpd);
+    read_p0(cycle, bpd);
+
+    writes(cycle, bpd);
+    if (bpd.upd_valid && bpd.upd_ready)
+        update(cycle, bpd);
+
+    // Committed restore, after the training of the same cycle
+    if (ports.bred_valid)
+        for (auto& entry : loop_)
+            entry.spec = entry.cmt;
+}
+
+// =============================================================================
+// Observed flops
+// =============================================================================
+
+void BpdModel::check_flops(uint64_t cycle, const BpdCycle& bpd)
+{
+    if (bpd.use_alt != use_alt_)
+        mismatch(cycle, "use-alternate counter", "lv_use_alt_q", use_alt_, bpd.use_alt);
+    if (bpd.lfsr != lfsr_)
+        mismatch(cycle, "LFSR", "lv_lfsr_q", lfsr_, bpd.lfsr);
+    if (config_.tage_num == 0)
+        return;
+
+    for (unsigned index = 0; index < LOOP_N; index++) {
+        const LoopEntry& want = loop_[index];
+        const LoopEntry& seen = bpd.loop[index];
+        const std::string entry = "loop entry " + std::to_string(index);
+        if (want.valid != seen.valid) {
+            mismatch(cycle, entry, "valid", want.valid, seen.valid);
+            continue;
+        }
+        if (!want.valid)
+            continue;
+        const struct {
+            const char* name;
+            unsigned    want;
+            unsigned    seen;
+        } fields[] = {
+            {"tag", want.tag, seen.tag},   {"slot", want.slot, seen.slot}, {"dir", want.dir, seen.dir},
+            {"trip", want.trip, seen.trip}, {"cmt", want.cmt, seen.cmt},   {"conf", want.conf, seen.conf},
+            {"age", want.age, seen.age},
+        };
+        for (const auto& item : fields)
+            if (item.want != item.seen)
+                mismatch(cycle, entry, item.name, item.want, item.seen);
+    }
+    count("loop entry checks", LOOP_N);
+}
+
+// =============================================================================
+// Retirement stream
+// =============================================================================
+
+void BpdModel::retire(const PortCycle& ports)
+{
+    const uint64_t cycle = ports.cycle;
+
+    // First dispatch of each block, for the flush rule of the training queue
+    if (ports.dis_fire())
+        for (const DisSlot& slot : ports.dis) {
+            if (!slot.valid || !slot.tq_valid)
+                continue;
+            if (!last_dis_tq_ || slot.tq_idx != last_dis_idx_)
+                dispatch_cycle_[slot.tq_idx] = cycle;
+            last_dis_tq_  = true;
+            last_dis_idx_ = slot.tq_idx;
+        }
+
+    for (const RetSlot& slot : ports.ret) {
+        if (!slot.valid || !slot.tq_valid)
+            continue;
+        Open& open = open_[slot.tq_idx];
+        if (!open.valid) {
+            open          = Open();
+            open.valid    = true;
+            open.first_pc = slot.pc;
+        }
+        if (slot.cfi == CFI_BR && slot.br_slot < 2 && !slot.false_path) {
+            open.cond |= 1u << slot.br_slot;
+            if (slot.taken)
+                open.taken |= 1u << slot.br_slot;
+        }
+        if (!slot.blk_end)
+            continue;
+        if (open.cond) {
+            Block block;
+            block.first_pc   = open.first_pc;
+            block.cond       = open.cond;
+            block.taken      = open.taken;
+            block.dispatched = dispatch_cycle_.count(slot.tq_idx) ? dispatch_cycle_[slot.tq_idx] : 0;
+            block.retired    = cycle;
+            blocks_.push_back(block);
+        }
+        open_.erase(slot.tq_idx);
+    }
+
+    // A full flush can release waiting entries untrained, and a back-end
+    // redirect drops every retired block not yet in the output register
+    if (ports.full_flush()) {
+        last_flush_  = cycle;
+        flushed_     = true;
+        last_dis_tq_ = false;
+    }
+    if (ports.bred_valid) {
+        open_.clear();
+        for (Block& block : blocks_)
+            block.dropped_ok = true;
+    }
+}
+
+// =============================================================================
+// Prediction
+// =============================================================================
+
+int BpdModel::loop_hit(uint64_t pc, unsigned slot) const
+{
+    const unsigned tag = unsigned((pc >> 1) & 0x3fff);
+    for (unsigned index = 0; index < LOOP_N; index++)
+        if (loop_[index].valid && loop_[index].tag == tag && loop_[index].slot == slot)
+            return int(index);
+    return -1;
+}
+
+void BpdModel::read_p0(uint64_t cycle, const BpdCycle& bpd)
+{
+    if (!bpd.p0_valid)
+        return;
+    Read& read   = pipe_[0];
+    read.valid   = true;
+    read.cycle   = cycle;
+    read.pc      = bpd.p0_pc;
+    read.bim_set = bim_index(bpd.p0_pc);
+    read.bim     = bim_[read.bim_set];
+
+    // The history of p0 is the checkpoint output of the same cycle
+    const unsigned path = unsigned(field(bpd.hist_p2, HIST_PATH, 16));
+    for (unsigned component = 0; component < config_.tage_num; component++) {
+        const unsigned base  = HIST_FOLD + 33 * component;
+        const unsigned fold0 = unsigned(field(bpd.hist_p2, base, 10));
+        const unsigned fold1 = unsigned(field(bpd.hist_p2, base + 10, 12));
+        const unsigned fold2 = unsigned(field(bpd.hist_p2, base + 22, 11));
+        read.index[component] = tage_index(bpd.p0_pc, fold0, path, component);
+        read.tag[component]   = tage_tag(bpd.p0_pc, fold1, fold2);
+        for (unsigned slot = 0; slot < 2; slot++)
+            read.entry[component][slot] = entry_[component][slot][read.index[component]];
+        read.useful[component] = useful_[component][read.index[component]];
+    }
+}
+
+void BpdModel::check_p1(uint64_t cycle, const BpdCycle& bpd)
+{
+    Read& read = pipe_[1];
+    if (!read.valid)
+        return;
+
+    // Loop search sees the entries as they stand in p1
+    for (unsigned slot = 0; slot < 2; slot++) {
+        const int hit = config_.tage_num ? loop_hit(read.pc, slot) : -1;
+        read.loop_conf[slot] = hit >= 0 && loop_[hit].conf == 3;
+    }
+    if (!read.bim.known)
+        return;
+    const unsigned want = ((read.bim.word >> 1) & 1) | ((read.bim.word >> 2) & 2);
+    if (bpd.taken_p1 != want)
+        mismatch(cycle, "bimodal set " + hex(read.bim_set), "lv_bpd_taken_p1", want, bpd.taken_p1,
+                 "block " + hex(read.pc));
+    count("p1 directions checked");
+}
+
+void BpdModel::check_p2(uint64_t cycle, const BpdCycle& bpd)
+{
+    Read& read = pipe_[2];
+    if (!read.valid)
+        return;
+    const Meta&       meta    = bpd.meta_p2;
+    const std::string context = "block " + hex(read.pc) + " read in cycle " + std::to_string(read.cycle);
+
+    auto expect = [&](const std::string& entry, const char* name, uint64_t want, uint64_t seen) {
+        if (want != seen)
+            mismatch(cycle, entry, name, want, seen, context);
+    };
+
+    // Bimodal set, unknown contents are taken as read
+    const std::string bim_entry = "bimodal set " + hex(read.bim_set);
+    expect(bim_entry, "meta set index", read.bim_set, meta_field(meta, META_BIM_SET, 12));
+    const unsigned counters = unsigned(meta_field(meta, META_BIM_CTR, 4));
+    if (read.bim.known) {
+        expect(bim_entry, "meta counters", read.bim.word, counters);
+        count("bimodal reads checked");
+    } else {
+        if (!bim_[read.bim_set].known)
+            bim_[read.bim_set] = {counters, true};
+        count("bimodal sets first read");
+    }
+    const unsigned bim_dir = ((counters >> 1) & 1) | ((counters >> 2) & 2);
+
+    // Without tagged components the rest of the meta-data is zero
+    if (config_.tage_num == 0) {
+        for (unsigned word = 0; word < META_W; word++) {
+            const uint32_t seen = word == 0 ? meta[0] >> 16 : meta[word];
+            if (seen)
+                mismatch(cycle, "meta-data word " + std::to_string(word), "reserved bits", 0, seen, context);
+        }
+        expect("block", "lv_bpd_taken_p2", bim_dir, bpd.taken_p2);
+    } else {
+        unsigned final_dir = 0;
+        for (unsigned component = 0; component < config_.tage_num; component++) {
+            const std::string entry = "component " + std::to_string(component);
+            expect(entry, "meta index", read.index[component], meta_field(meta, META_INDEX + 10 * component, 10));
+            expect(entry, "meta tag", read.tag[component], meta_field(meta, META_TAG + 12 * component, 12));
+        }
+        for (unsigned slot = 0; slot < 2; slot++) {
+            const std::string slot_text = "slot " + std::to_string(slot);
+
+            // Hits are known only when every entry of the slot is known
+            bool all_known = true;
+            int  provider  = -1;
+            int  alternate = -1;
+            for (int component = int(config_.tage_num) - 1; component >= 0; component--) {
+                const Cell& cell = read.entry[component][slot];
+                if (!cell.known) {
+                    all_known = false;
+                    continue;
+                }
+                if (((cell.word >> 3) & 0xfff) != read.tag[component])
+                    continue;
+                if (provider < 0)
+                    provider = component;
+                else if (alternate < 0)
+                    alternate = component;
+            }
+
+            for (unsigned component = 0; component < config_.tage_num; component++) {
+                Cell&          cell = read.useful[component];
+                const unsigned seen = slot_field(meta, slot, SLOT_USEFUL + component, 1);
+                if (cell.known)
+                    expect(slot_name(component, slot), "meta useful bit", (cell.word >> slot) & 1, seen);
+                else if (!useful_[component][read.index[component]].known && slot == 1) {
+                    const unsigned word = slot_field(meta, 0, SLOT_USEFUL + component, 1) | (seen << 1);
+                    useful_[component][read.index[component]] = {word, true};
+                }
+            }
+
+            const unsigned tagged = slot_field(meta, slot, SLOT_TAGGED, 1);
+            const unsigned loop_conf = slot_field(meta, slot, SLOT_LOOP_CONF, 1);
+            const unsigned loop_dir  = slot_field(meta, slot, SLOT_LOOP_DIR, 1);
+            expect(slot_text, "meta loop confident", read.loop_conf[slot], loop_conf);
+            expect(slot_text, "meta bits 31:19", 0, slot_field(meta, slot, 19, 13));
+
+            if (all_known) {
+                const unsigned seen_provider = slot_field(meta, slot, SLOT_PROVIDER, 4);
+                expect(slot_text, "meta provider", unsigned(provider + 1), seen_provider);
+                unsigned want_tagged = (bim_dir >> slot) & 1;
+                if (provider >= 0) {
+                    const unsigned word = read.entry[provider][slot].word;
+                    expect(slot_text, "meta provider counter", word & 7, slot_field(meta, slot, SLOT_COUNTER, 3));
+                    const unsigned alt_dir = alternate >= 0
+                                                 ? unsigned(counter_value(read.entry[alternate][slot].word) >= 0)
+                                                 : (bim_dir >> slot) & 1;
+                    expect(slot_text, "meta alternate direction", alt_dir, slot_field(meta, slot, SLOT_ALT, 1));
+                    const unsigned provider_dir = counter_value(word) >= 0;
+                    const unsigned useful = slot_field(meta, slot, SLOT_USEFUL + provider, 1);
+                    const bool     fresh  = (counter_value(word) == 0 || counter_value(word) == -1) && !useful;
+                    want_tagged           = fresh && (use_alt_ & 8) ? alt_dir : provider_dir;
+                }
+                expect(slot_text, "meta tagged direction", want_tagged, tagged);
+                count("tagged predictions checked");
+            }
+            const unsigned want_final = loop_conf ? loop_dir : tagged;
+            final_dir |= want_final << slot;
+        }
+        expect("block", "lv_bpd_taken_p2", final_dir, bpd.taken_p2);
+    }
+    count("p2 predictions checked");
+
+    // Remember what p2 produced, so an update can be traced back to it
+    auto& seen = produced_[read.pc];
+    bool  again = false;
+    for (auto& item : seen)
+        if (item.first == meta) {
+            item.second = cycle;
+            again       = true;
+        }
+    if (!again)
+        seen.emplace_back(meta, cycle);
+    if (seen.size() > 64)
+        seen.erase(std::remove_if(seen.begin(), seen.end(),
+                                  [&](const std::pair<Meta, uint64_t>& item) {
+                                      return cycle - item.second > PRODUCED_CYCLES;
+                                  }),
+                   seen.end());
+}
+
+// =============================================================================
+// Table writes
+// =============================================================================
+
+void BpdModel::writes(uint64_t cycle, const BpdCycle& bpd)
+{
+    const bool slot_free = !bpd.p0_valid;
+
+    // Bimodal
+    const bool bim_due = slot_free && !bim_queue_.empty();
+    if (config_.observe) {
+        if (bpd.bim_we != bim_due)
+            mismatch(cycle, "bimodal queue", "lv_obs_bim_we", bim_due, bpd.bim_we,
+                     std::to_string(bim_queue_.size()) + " queued, p0 " + (bpd.p0_valid ? "busy" : "free"));
+        else if (bim_due) {
+            const BimWrite& want = bim_queue_.front();
+            const std::string entry = "bimodal set " + hex(want.set);
+            if (bpd.bim_set != want.set)
+                mismatch(cycle, entry, "lv_obs_bim_set", want.set, bpd.bim_set);
+            if (bpd.bim_data != want.data)
+                mismatch(cycle, entry, "lv_obs_bim_data", want.data, bpd.bim_data);
+            count("bimodal writes checked");
+        }
+    }
+    if (bim_due) {
+        bim_[bim_queue_.front().set] = {bim_queue_.front().data, true};
+        bim_queue_.pop_front();
+        if (!config_.observe)
+            count("bimodal writes applied");
+    }
+
+    // Tagged components, then the useful sweep when every queue is empty
+    bool queued = !bim_queue_.empty() || bim_due;
+    for (unsigned component = 0; component < config_.tage_num; component++)
+        queued = queued || !tage_queue_[component].empty();
+    const bool sweep_due = slot_free && sweep_active_ && !queued;
+    if (config_.observe && config_.tage_num && bpd.sweep != sweep_due)
+        mismatch(cycle, "useful sweep", "lv_obs_sweep", sweep_due, bpd.sweep, "set " + hex(sweep_set_));
+
+    for (unsigned component = 0; component < config_.tage_num; component++) {
+        auto&     queue = tage_queue_[component];
+        TageWrite want;
+        const bool due = slot_free && !queue.empty();
+        if (due)
+            want = queue.front();
+        else if (sweep_due) {
+            want.set     = sweep_set_;
+            want.we[2]   = true;
+            want.word[2] = 0;
+        }
+
+        if (config_.observe) {
+            const bool seen_we[3] = {bool((bpd.tage_we >> (2 * component)) & 1),
+                                     bool((bpd.tage_we >> (2 * component + 1)) & 1),
+                                     bool((bpd.u_we >> component) & 1)};
+            const unsigned seen_word[3] = {bpd.tage_data[component][0], bpd.tage_data[component][1],
+                                           bpd.u_data[component]};
+            static const char* ram_name[3] = {"entry RAM 0", "entry RAM 1", "useful RAM"};
+            bool any = false;
+            for (unsigned ram = 0; ram < 3; ram++) {
+                const std::string entry = "component " + std::to_string(component) + " " + ram_name[ram] +
+                                          " set " + hex(want.set);
+                if (seen_we[ram] != want.we[ram]) {
+                    mismatch(cycle, entry, "write enable", want.we[ram], seen_we[ram]);
+                    continue;
+                }
+                if (!want.we[ram])
+                    continue;
+                any = true;
+                if (seen_word[ram] != want.word[ram])
+                    mismatch(cycle, entry, "word", want.word[ram], seen_word[ram]);
+            }
+            if (any) {
+                if (bpd.tage_set[component] != want.set)
+                    mismatch(cycle, "component " + std::to_string(component), "lv_obs_tage_set", want.set,
+                             bpd.tage_set[component]);
+                count(sweep_due && !due ? "sweep writes checked" : "tagged writes checked");
+            }
+        }
+
+        for (unsigned slot = 0; slot < 2; slot++)
+            if (want.we[slot])
+                entry_[component][slot][want.set] = {want.word[slot], true};
+        if (want.we[2])
+            useful_[component][want.set] = {want.word[2], true};
+        if (due)
+            queue.pop_front();
+    }
+    if (sweep_due && ++sweep_set_ == TAGE_SETS) {
+        sweep_active_ = false;
+        sweep_set_    = 0;
+    }
+}
+
+// =============================================================================
+// Training
+// =============================================================================
+
+void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
+{
+    const std::string context = "update of block " + hex(bpd.upd_pc);
+
+    // The next retired block, past those a flush allowed to drop
+    bool matched = false;
+    while (!blocks_.empty()) {
+        const Block& block  = blocks_.front();
+        const uint64_t gap  = block.first_pc - bpd.upd_pc;
+        const bool same     = block.cond == bpd.upd_cond && block.taken == bpd.upd_taken && (gap == 0 || gap == 2);
+        const bool droppable = block.dropped_ok || (flushed_ && block.dispatched <= last_flush_);
+        if (same) {
+            matched = true;
+            blocks_.pop_front();
+            break;
+        }
+        if (droppable) {
+            count("blocks released untrained by a flush");
+            blocks_.pop_front();
+            continue;
+        }
+        const std::string entry = "retired block " + hex(block.first_pc);
+        if (block.cond != bpd.upd_cond)
+            mismatch(cycle, entry, "lv_bpd_upd_cond", block.cond, bpd.upd_cond, context);
+        else if (block.taken != bpd.upd_taken)
+            mismatch(cycle, entry, "lv_bpd_upd_taken", block.taken, bpd.upd_taken, context);
+        else
+            mismatch(cycle, entry, "lv_bpd_upd_pc", block.first_pc, bpd.upd_pc, context);
+        blocks_.pop_front();
+        matched = true;
+        break;
+    }
+    if (!matched)
+        mismatch(cycle, "training stream", "update without a retired block", 0, bpd.upd_cond, context);
+
+    // The meta-data must be what p2 gave for that block
+    const auto found = produced_.find(bpd.upd_pc);
+    bool       known = false;
+    if (found != produced_.end())
+        for (const auto& item : found->second)
+            known = known || item.first == bpd.upd_meta;
+    if (!known)
+        mismatch(cycle, "training stream", "meta-data not produced by p2 for this block", 0,
+                 meta_field(bpd.upd_meta, 0, 64), context);
+    if (bim_index(bpd.upd_pc) != meta_field(bpd.upd_meta, META_BIM_SET, 12))
+        mismatch(cycle, "training stream", "meta set index", bim_index(bpd.upd_pc),
+                 meta_field(bpd.upd_meta, META_BIM_SET, 12), context);
+
+    const Training result = train(bpd.upd_pc, bpd.upd_meta, bpd.upd_cond, bpd.upd_taken);
+    if (result.bim_we)
+        bim_queue_.push_back(result.bim);
+    for (unsigned component = 0; component < config_.tage_num; component++)
+        if (result.tage_valid[component])
+            tage_queue_[component].push_back(result.tage[component]);
+    count("updates checked");
+}
+
+BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken)
+{
+    Training result;
+    const unsigned number = config_.tage_num;
+    const unsigned lfsr   = lfsr_;
+
+    const unsigned bim_read = unsigned(meta_field(meta, META_BIM_CTR, 4));
+    unsigned       bim_word = bim_read;
+    unsigned       useful_read[TAGE_MAX] = {};
+    for (unsigned component = 0; component < number; component++)
+        for (unsigned slot = 0; slot < 2; slot++)
+            useful_read[component] |= slot_field(meta, slot, SLOT_USEFUL + component, 1) << slot;
+    unsigned useful_word[TAGE_MAX];
+    std::copy(useful_read, useful_read + TAGE_MAX, useful_word);
+
+    auto index_of = [&](unsigned component) { return unsigned(meta_field(meta, META_INDEX + 10 * component, 10)); };
+    auto tag_of   = [&](unsigned component) { return unsigned(meta_field(meta, META_TAG + 12 * component, 12)); };
+    auto write_entry = [&](unsigned component, unsigned slot, int counter) {
+        TageWrite& write    = result.tage[component];
+        write.set           = index_of(component);
+        write.we[slot]      = true;
+        write.word[slot]    = (tag_of(component) << 3) | counter_word(counter);
+        result.tage_valid[component] = true;
+    };
+
+    for (unsigned slot = 0; slot < 2; slot++) {
+        if (!((cond >> slot) & 1))
+            continue;
+        const bool     outcome  = (taken >> slot) & 1;
+        const int      provider = int(slot_field(meta, slot, SLOT_PROVIDER, 4)) - 1;
+        const bool     alt_dir  = slot_field(meta, slot, SLOT_ALT, 1);
+        const bool     tagged   = slot_field(meta, slot, SLOT_TAGGED, 1);
+
+        if (provider >= 0 && unsigned(provider) < number) {
+            const int  counter = counter_value(slot_field(meta, slot, SLOT_COUNTER, 3));
+            const bool dir     = counter >= 0;
+            const int  next    = outcome ? std::min(counter + 1, 3) : std::max(counter - 1, -4);
+            if (next != counter)
+                write_entry(provider, slot, next);
+            const bool useful = (useful_read[provider] >> slot) & 1;
+            if (dir != alt_dir) {
+                if (dir == outcome)
+                    useful_word[provider] |= 1u << slot;
+                else
+                    useful_word[provider] &= ~(1u << slot);
+            }
+            const bool fresh = (counter == 0 || counter == -1) && !useful;
+            if (fresh && dir != alt_dir)
+                use_alt_ = alt_dir == outcome ? std::min(use_alt_ + 1, USE_ALT_MAX)
+                                              : (use_alt_ ? use_alt_ - 1 : 0);
+        } else {
+            const unsigned shift   = 2 * slot;
+            const unsigned counter = (bim_word >> shift) & 3;
+            const unsigned next    = outcome ? std::min(counter + 1, 3u) : (counter ? counter - 1 : 0);
+            bim_word = (bim_word & ~(3u << shift)) | (next << shift);
+        }
+
+        // Allocation above the provider
+        if (tagged != outcome && provider < int(number) - 1) {
+            std::vector<unsigned> candidates;
+            for (unsigned component = unsigned(provider + 1); component < number; component++)
+                if (!((useful_read[component] >> slot) & 1))
+                    candidates.push_back(component);
+            if (!candidates.empty()) {
+                const bool second = ((lfsr >> slot) & 1) && candidates.size() > 1;
+                write_entry(candidates[second ? 1 : 0], slot, outcome ? 0 : -1);
+            } else {
+                for (unsigned component = unsigned(provider + 1); component < number; component++)
+                    useful_word[component] &= ~(1u << slot);
+            }
+        }
+    }
+
+    if (bim_word != bim_read) {
+        result.bim_we   = true;
+        result.bim.set  = unsigned(meta_field(meta, META_BIM_SET, 12));
+        result.bim.data = bim_word;
+    }
+    for (unsigned component = 0; component < number; component++)
+        if (useful_word[component] != useful_read[component]) {
+            TageWrite& write = result.tage[component];
+            write.set        = index_of(component);
+            write.we[2]      = true;
+            write.word[2]    = useful_word[component];
+            result.tage_valid[component] = true;
+        }
+
+    lfsr_ = lfsr_next(lfsr_);
+    if (cond) {
+        updates_ = (updates_ + 1) % UPDATE_WRAP;
+        if (updates_ == 0 && !sweep_active_) {
+            sweep_active_ = true;
+            sweep_set_    = 0;
+        }
+    }
+    if (number)
+        train_loop(pc, meta, cond, taken);
+    return result;
+}
+
+void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken)
+{
+    int hit[2];
+    for (unsigned slot = 0; slot < 2; slot++)
+        hit[slot] = loop_hit(pc, slot);
+
+    for (unsigned slot = 0; slot < 2; slot++) {
+        if (!((cond >> slot) & 1) || hit[slot] < 0)
+            continue;
+        LoopEntry&     entry   = loop_[hit[slot]];
+        const bool     outcome = (taken >> slot) & 1;
+        const unsigned next    = entry.cmt + 1;
+        const bool     loop_dir = next == entry.trip ? entry.dir : !entry.dir;
+        if (entry.conf == 3 && loop_dir != outcome) {
+            entry.valid = false;
+        } else if (outcome == entry.dir) {
+            entry.cmt = 0;
+            if (next == entry.trip) {
+                entry.conf = std::min(entry.conf + 1, 3u);
+                entry.age  = 7;
+            } else {
+                entry.trip = next;
+                entry.conf = 0;
+            }
+        } else if (next == LOOP_COUNT_MAX) {
+            entry.valid = false;
+        } else {
+            entry.cmt = next;
+        }
+    }
+
+    // One allocation, for the lower slot that missed and was mispredicted
+    for (unsigned slot = 0; slot < 2; slot++) {
+        const bool outcome = (taken >> slot) & 1;
+        if (!((cond >> slot) & 1) || hit[slot] >= 0 || slot_field(meta, slot, SLOT_TAGGED, 1) == outcome)
+            continue;
+        int victim = -1;
+        for (unsigned index = 0; index < LOOP_N && victim < 0; index++)
+            if (!loop_[index].valid)
+                victim = int(index);
+        for (unsigned index = 0; index < LOOP_N && victim < 0; index++)
+            if (loop_[index].age == 0)
+                victim = int(index);
+        if (victim < 0) {
+            for (auto& entry : loop_)
+                if (entry.valid && entry.age)
+                    entry.age--;
+        } else {
+            LoopEntry& entry = loop_[victim];
+            entry       = LoopEntry();
+            entry.valid = true;
+            entry.tag   = unsigned((pc >> 1) & 0x3fff);
+            entry.slot  = slot;
+            entry.dir   = outcome;
+            entry.age   = 7;
+        }
+        break;
+    }
+}
+
+} // namespace tlm
+} // namespace lv

@@ -1,0 +1,277 @@
+// =============================================================================
+// tlm_dpi.cpp : DPI entry points of the bound observation module
+// =============================================================================
+
+#include <cstdio>
+#include <string>
+
+#include "svdpi.h"
+
+#include "tlm.h"
+#include "tlm_bpd.h"
+#include "tlm_core.h"
+
+namespace lv {
+namespace tlm {
+
+namespace {
+
+struct State {
+    bool      attached = false;
+    uint64_t  cycle    = 0;
+    PortCycle ports;
+    BpdCycle  bpd;
+    BpdModel  bpd_model;
+    std::string bpd_mode;
+};
+
+State& state()
+{
+    static State value;
+    return value;
+}
+
+uint64_t bits(const svBitVecVal* vector, unsigned low, unsigned width)
+{
+    return field(reinterpret_cast<const uint32_t*>(vector), low, width);
+}
+
+} // namespace
+
+// =============================================================================
+// Harness side
+// =============================================================================
+
+bool failed()
+{
+    return verdict().failed;
+}
+
+std::string message()
+{
+    return verdict().first;
+}
+
+std::vector<std::string> report()
+{
+    State&                   model = state();
+    std::vector<std::string> lines;
+
+    const Unit* units[] = {&model.bpd_model};
+    std::string metric  = "METRIC tlm_updates_checked";
+    for (const Unit* unit : units) {
+        if (!unit->enabled()) {
+            lines.push_back("TLM " + unit->name() + " disabled: " + unit->reason());
+            metric += " " + unit->name() + "=disabled";
+            continue;
+        }
+        std::string line = "TLM " + unit->name() + " mode=" + model.bpd_mode;
+        for (const auto& item : unit->counts())
+            line += ", " + item.first + " " + std::to_string(item.second);
+        lines.push_back(line);
+        metric += " " + unit->name() + "=" + std::to_string(unit->counted("updates checked"));
+    }
+    lines.push_back("TLM crit disabled: lv_crit is not in the build");
+    lines.push_back("TLM conv disabled: lv_conv is not in the build");
+    lines.push_back("TLM pred disabled: lv_pred is not in the build");
+    lines.push_back("TLM thr disabled: lv_thr is not in the build");
+    metric += " crit=disabled conv=disabled pred=disabled thr=disabled";
+    lines.push_back(metric);
+    if (verdict().total)
+        lines.push_back("TLM mismatches " + std::to_string(verdict().total) + ", first: " + verdict().first);
+    return lines;
+}
+
+bool check_end(std::string& reason)
+{
+    if (!state().attached) {
+        reason = "transaction-level model not attached (observation module missing from the build)";
+        return false;
+    }
+    if (verdict().failed) {
+        reason = "model: " + verdict().first;
+        return false;
+    }
+    return true;
+}
+
+} // namespace tlm
+} // namespace lv
+
+using namespace lv::tlm;
+
+// =============================================================================
+// Bound module side
+// =============================================================================
+
+// bpd_mode: 0 bimodal ports only, 1 ports and the observation point
+extern "C" void lv_tlm_attach(int bpd_mode, int tage_num)
+{
+    State& model = state();
+    model.attached = true;
+    BpdConfig config;
+    config.tage_num = bpd_mode ? unsigned(tage_num) : 0;
+    config.observe  = bpd_mode != 0;
+    model.bpd_model.configure(config);
+    model.bpd_mode = bpd_mode ? "tage" + std::to_string(tage_num) + "-observed" : "bimodal-ports";
+    std::printf("TLM attached, bpd %s\n", model.bpd_mode.c_str());
+}
+
+extern "C" void lv_tlm_dis(svBit valid, svBit ready, const svBitVecVal* slot_valid, const svBitVecVal* pc,
+                           const svBitVecVal* insn, const svBitVecVal* rvc, const svBitVecVal* fu,
+                           const svBitVecVal* cfi, const svBitVecVal* br_slot, const svBitVecVal* ckpt_valid,
+                           const svBitVecVal* ckpt, const svBitVecVal* tq_valid, const svBitVecVal* tq_idx,
+                           const svBitVecVal* blk_end, const svBitVecVal* role, const svBitVecVal* gtag,
+                           const svBitVecVal* path)
+{
+    PortCycle& ports = state().ports;
+    ports.dis_valid  = valid;
+    ports.dis_ready  = ready;
+    for (unsigned index = 0; index < DIS_N; index++) {
+        DisSlot& slot   = ports.dis[index];
+        slot.valid      = bits(slot_valid, index, 1);
+        slot.pc         = bits(pc, 64 * index, 64);
+        slot.insn       = uint32_t(bits(insn, 32 * index, 32));
+        slot.rvc        = bits(rvc, index, 1);
+        slot.fu         = unsigned(bits(fu, 4 * index, 4));
+        slot.cfi        = unsigned(bits(cfi, 3 * index, 3));
+        slot.br_slot    = unsigned(bits(br_slot, 2 * index, 2));
+        slot.ckpt_valid = bits(ckpt_valid, index, 1);
+        slot.ckpt       = unsigned(bits(ckpt, 4 * index, 4));
+        slot.tq_valid   = bits(tq_valid, index, 1);
+        slot.tq_idx     = unsigned(bits(tq_idx, 6 * index, 6));
+        slot.blk_end    = bits(blk_end, index, 1);
+        slot.role       = unsigned(bits(role, 2 * index, 2));
+        slot.gtag       = unsigned(bits(gtag, 4 * index, 4));
+        slot.path       = bits(path, index, 1);
+    }
+}
+
+extern "C" void lv_tlm_res(const svBitVecVal* valid, const svBitVecVal* ckpt, const svBitVecVal* tq_idx,
+                           const svBitVecVal* taken, const svBitVecVal* target, const svBitVecVal* mispredict,
+                           const svBitVecVal* diverged, const svBitVecVal* oldq)
+{
+    PortCycle& ports = state().ports;
+    for (unsigned index = 0; index < RES_N; index++) {
+        ResSlot& slot   = ports.res[index];
+        slot.valid      = bits(valid, index, 1);
+        slot.ckpt       = unsigned(bits(ckpt, 4 * index, 4));
+        slot.tq_idx     = unsigned(bits(tq_idx, 6 * index, 6));
+        slot.taken      = bits(taken, index, 1);
+        slot.target     = bits(target, 64 * index, 64);
+        slot.mispredict = bits(mispredict, index, 1);
+        slot.diverged   = bits(diverged, index, 1);
+        slot.oldq       = bits(oldq, index, 1);
+    }
+}
+
+extern "C" void lv_tlm_ret(const svBitVecVal* valid, const svBitVecVal* tq_valid, const svBitVecVal* tq_idx,
+                           const svBitVecVal* blk_end, const svBitVecVal* pc, const svBitVecVal* rvc,
+                           const svBitVecVal* cfi, const svBitVecVal* br_slot, const svBitVecVal* taken,
+                           const svBitVecVal* target, const svBitVecVal* false_path, const svBitVecVal* role)
+{
+    PortCycle& ports = state().ports;
+    for (unsigned index = 0; index < RET_N; index++) {
+        RetSlot& slot   = ports.ret[index];
+        slot.valid      = bits(valid, index, 1);
+        slot.tq_valid   = bits(tq_valid, index, 1);
+        slot.tq_idx     = unsigned(bits(tq_idx, 6 * index, 6));
+        slot.blk_end    = bits(blk_end, index, 1);
+        slot.pc         = bits(pc, 64 * index, 64);
+        slot.rvc        = bits(rvc, index, 1);
+        slot.cfi        = unsigned(bits(cfi, 3 * index, 3));
+        slot.br_slot    = unsigned(bits(br_slot, 2 * index, 2));
+        slot.taken      = bits(taken, index, 1);
+        slot.target     = bits(target, 64 * index, 64);
+        slot.false_path = bits(false_path, index, 1);
+        slot.role       = unsigned(bits(role, 2 * index, 2));
+    }
+}
+
+extern "C" void lv_tlm_misc(svBit rst_n, svBit bred_valid, int bred_kind, long long bred_target,
+                            svBit rgn_valid, svBit rgn_ready, int rgn_gtag, svBit rgn_diverged, svBit csr_valid,
+                            svBit csr_ready, int csr_addr, svBit csr_write, long long csr_wdata)
+{
+    PortCycle& ports   = state().ports;
+    ports.rst_n        = rst_n;
+    ports.bred_valid   = bred_valid;
+    ports.bred_kind    = unsigned(bred_kind);
+    ports.bred_target  = uint64_t(bred_target);
+    ports.rgn_valid    = rgn_valid;
+    ports.rgn_ready    = rgn_ready;
+    ports.rgn_gtag     = unsigned(rgn_gtag);
+    ports.rgn_diverged = rgn_diverged;
+    ports.csr_valid    = csr_valid;
+    ports.csr_ready    = csr_ready;
+    ports.csr_addr     = unsigned(csr_addr);
+    ports.csr_write    = csr_write;
+    ports.csr_wdata    = uint64_t(csr_wdata);
+}
+
+extern "C" void lv_tlm_bpd(svBit p0_valid, long long p0_pc, int taken_p1, int taken_p2,
+                           const svBitVecVal* meta_p2, const svBitVecVal* hist_p2, svBit steal, svBit upd_valid,
+                           svBit upd_ready, long long upd_pc, const svBitVecVal* upd_meta, int upd_cond,
+                           int upd_taken)
+{
+    BpdCycle& bpd = state().bpd;
+    bpd.p0_valid  = p0_valid;
+    bpd.p0_pc     = uint64_t(p0_pc);
+    bpd.taken_p1  = unsigned(taken_p1) & 3;
+    bpd.taken_p2  = unsigned(taken_p2) & 3;
+    for (unsigned word = 0; word < META_W; word++) {
+        bpd.meta_p2[word]  = uint32_t(bits(meta_p2, 32 * word, 32));
+        bpd.upd_meta[word] = uint32_t(bits(upd_meta, 32 * word, 32));
+    }
+    for (unsigned word = 0; word < HIST_W; word++)
+        bpd.hist_p2[word] = uint32_t(bits(hist_p2, 32 * word, word == HIST_W - 1 ? 309 - 32 * word : 32));
+    bpd.steal     = steal;
+    bpd.upd_valid = upd_valid;
+    bpd.upd_ready = upd_ready;
+    bpd.upd_pc    = uint64_t(upd_pc);
+    bpd.upd_cond  = unsigned(upd_cond) & 3;
+    bpd.upd_taken = unsigned(upd_taken) & 3;
+}
+
+extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage_we, const svBitVecVal* tage_set,
+                               const svBitVecVal* tage_data, int u_we, int u_data, svBit sweep, int use_alt,
+                               int lfsr, const svBitVecVal* loop_valid, const svBitVecVal* loop_tag,
+                               const svBitVecVal* loop_slot, const svBitVecVal* loop_dir,
+                               const svBitVecVal* loop_trip, const svBitVecVal* loop_spec,
+                               const svBitVecVal* loop_cmt, const svBitVecVal* loop_conf,
+                               const svBitVecVal* loop_age)
+{
+    BpdCycle& bpd = state().bpd;
+    bpd.bim_we    = bim_we;
+    bpd.bim_set   = unsigned(bim_set);
+    bpd.bim_data  = unsigned(bim_data);
+    bpd.tage_we   = unsigned(tage_we);
+    bpd.u_we      = unsigned(u_we);
+    for (unsigned component = 0; component < TAGE_MAX; component++) {
+        bpd.tage_set[component] = unsigned(bits(tage_set, 10 * component, 10));
+        for (unsigned slot = 0; slot < 2; slot++)
+            bpd.tage_data[component][slot] = unsigned(bits(tage_data, 15 * (2 * component + slot), 15));
+        bpd.u_data[component] = (unsigned(u_data) >> (2 * component)) & 3;
+    }
+    bpd.sweep   = sweep;
+    bpd.use_alt = unsigned(use_alt);
+    bpd.lfsr    = unsigned(lfsr);
+    for (unsigned index = 0; index < LOOP_N; index++) {
+        LoopEntry& entry = bpd.loop[index];
+        entry.valid = bits(loop_valid, index, 1);
+        entry.tag   = unsigned(bits(loop_tag, 14 * index, 14));
+        entry.slot  = unsigned(bits(loop_slot, index, 1));
+        entry.dir   = bits(loop_dir, index, 1);
+        entry.trip  = unsigned(bits(loop_trip, 10 * index, 10));
+        entry.spec  = unsigned(bits(loop_spec, 10 * index, 10));
+        entry.cmt   = unsigned(bits(loop_cmt, 10 * index, 10));
+        entry.conf  = unsigned(bits(loop_conf, 2 * index, 2));
+        entry.age   = unsigned(bits(loop_age, 3 * index, 3));
+    }
+}
+
+extern "C" void lv_tlm_step()
+{
+    State& model = state();
+    model.ports.cycle = ++model.cycle;
+    model.bpd_model.step(model.ports, model.bpd);
+}

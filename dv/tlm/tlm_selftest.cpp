@@ -1,0 +1,438 @@
+// =============================================================================
+// tlm_selftest.cpp : directed streams through the unit models
+// =============================================================================
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tlm_bpd.h"
+#include "tlm_core.h"
+
+using namespace lv::tlm;
+
+namespace {
+
+std::vector<std::string> failures;
+unsigned                 checks = 0;
+
+void expect(bool condition, const std::string& text)
+{
+    checks++;
+    if (!condition)
+        failures.push_back(text);
+}
+
+void set_bits(Meta& meta, unsigned low, unsigned width, uint64_t value)
+{
+    for (unsigned index = 0; index < width; index++) {
+        const unsigned position = low + index;
+        const uint32_t mask     = 1u << (position % 32);
+        if ((value >> index) & 1)
+            meta[position / 32] |= mask;
+        else
+            meta[position / 32] &= ~mask;
+    }
+}
+
+// Slot field of the meta-data
+struct SlotMeta {
+    unsigned provider = 0;
+    unsigned counter  = 0;
+    unsigned alt      = 0;
+    unsigned useful   = 0;
+    unsigned tagged   = 0;
+};
+
+Meta make_meta(uint64_t pc, unsigned bim, const unsigned* index, const unsigned* tag, unsigned number,
+               const SlotMeta& slot0, const SlotMeta& slot1)
+{
+    Meta meta = {};
+    set_bits(meta, 0, 12, bim_index(pc));
+    set_bits(meta, 12, 4, bim);
+    for (unsigned component = 0; component < number; component++) {
+        set_bits(meta, 16 + 10 * component, 10, index[component]);
+        set_bits(meta, 96 + 12 * component, 12, tag[component]);
+    }
+    const SlotMeta* slots[2] = {&slot0, &slot1};
+    for (unsigned slot = 0; slot < 2; slot++) {
+        const unsigned base = 192 + 32 * slot;
+        set_bits(meta, base, 4, slots[slot]->provider);
+        set_bits(meta, base + 4, 3, slots[slot]->counter);
+        set_bits(meta, base + 7, 1, slots[slot]->alt);
+        set_bits(meta, base + 8, 8, slots[slot]->useful);
+        set_bits(meta, base + 16, 1, slots[slot]->tagged);
+    }
+    return meta;
+}
+
+// A cycle-level driver for the predictor model
+struct Bench {
+    BpdModel  model;
+    PortCycle ports;
+    BpdCycle  bpd;
+    uint64_t  cycle = 0;
+
+    explicit Bench(unsigned tage_num, bool observe)
+    {
+        BpdConfig config;
+        config.tage_num = tage_num;
+        config.observe  = observe;
+        model.configure(config);
+        bpd.use_alt  = 8;
+        bpd.lfsr     = 0xace1;
+        ports.rst_n  = true;
+        bpd.upd_ready = true;
+    }
+
+    // One cycle; the observed flops follow the model unless a test overrides them
+    void step(const std::function<void()>& drive = nullptr)
+    {
+        bpd.use_alt = model.use_alt();
+        bpd.lfsr    = model.lfsr();
+        for (unsigned index = 0; index < LOOP_N; index++)
+            bpd.loop[index] = model.loop(index);
+        if (drive)
+            drive();
+        ports.cycle = ++cycle;
+        model.step(ports, bpd);
+        ports = PortCycle();
+        ports.rst_n = true;
+        const unsigned keep_alt = bpd.use_alt, keep_lfsr = bpd.lfsr;
+        bpd = BpdCycle();
+        bpd.use_alt   = keep_alt;
+        bpd.lfsr      = keep_lfsr;
+        bpd.upd_ready = true;
+    }
+
+    // Retire one block with one conditional branch in slot 0
+    void retire(uint64_t pc, unsigned tq_idx, bool taken, unsigned slot = 0)
+    {
+        step([&] {
+            ports.dis_valid = ports.dis_ready = true;
+            ports.dis[0].valid = true;
+            ports.dis[0].pc = pc;
+            ports.dis[0].tq_valid = true;
+            ports.dis[0].tq_idx = tq_idx;
+        });
+        step([&] {
+            RetSlot& ret = ports.ret[0];
+            ret.valid = ret.tq_valid = ret.blk_end = true;
+            ret.tq_idx  = tq_idx;
+            ret.pc      = pc;
+            ret.cfi     = CFI_BR;
+            ret.br_slot = slot;
+            ret.taken   = taken;
+        });
+    }
+
+    // p0 read of a block and its p2 output two cycles later
+    void predict(uint64_t pc, const Meta& meta, unsigned taken)
+    {
+        step([&] {
+            bpd.p0_valid = true;
+            bpd.p0_pc    = pc;
+        });
+        step([&] { bpd.taken_p1 = taken; });
+        step([&] {
+            bpd.meta_p2  = meta;
+            bpd.taken_p2 = taken;
+        });
+    }
+};
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+void test_lfsr()
+{
+    expect(lfsr_next(0xace1) == 0x59c3, "LFSR step from the reset value");
+    unsigned value = 0xace1, period = 0;
+    do {
+        value = lfsr_next(value);
+        period++;
+    } while (value != 0xace1 && period < 70000);
+    expect(period == 65535, "LFSR period " + std::to_string(period));
+}
+
+void test_hashes()
+{
+    expect(bim_index(0x80000490) == (((0x80000490 >> 1) ^ (0x80000490 >> 13)) & 0xfff), "bimodal index");
+    expect(tage_index(0x2, 0, 0x1, 3) == (1 ^ 8), "tagged index with a rotated path");
+    expect(tage_tag(0x0, 0x001, 0x001) == 0x003, "tag with the shifted second fold");
+}
+
+// Bimodal counters through the ports, with read-back of the written set
+void test_bimodal_ports()
+{
+    verdict().clear();
+    Bench          bench(0, false);
+    const uint64_t pc = 0x80001000;
+    const Meta     meta = make_meta(pc, 0x6, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, meta, 0x1);
+    bench.retire(pc, 5, true);
+    bench.step([&] {
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    bench.step();
+    const Meta written = make_meta(pc, 0x7, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, written, 0x1);
+    expect(!verdict().failed, "bimodal increment read back: " + verdict().first);
+    expect(bench.model.counted("bimodal reads checked") == 1, "one read-back checked");
+
+    // The same read-back with the old counters must fail
+    verdict().clear();
+    bench.step([&] { bench.bpd.upd_ready = true; });
+    Bench stale(0, false);
+    stale.predict(pc, meta, 0x1);
+    stale.retire(pc, 6, true);
+    stale.step([&] {
+        stale.bpd.upd_valid = true;
+        stale.bpd.upd_pc    = pc;
+        stale.bpd.upd_meta  = meta;
+        stale.bpd.upd_cond  = 1;
+        stale.bpd.upd_taken = 1;
+    });
+    stale.step();
+    stale.predict(pc, meta, 0x1);
+    expect(verdict().failed, "a write that never happened is caught at the read-back");
+    verdict().clear();
+}
+
+// Update stream against the retirement stream
+void test_update_stream()
+{
+    verdict().clear();
+    Bench          bench(0, false);
+    const uint64_t pc   = 0x80002000;
+    const Meta     meta = make_meta(pc, 0x0, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, meta, 0);
+    bench.retire(pc, 1, false);
+    bench.step([&] {
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    expect(verdict().failed && verdict().first.find("lv_bpd_upd_taken") != std::string::npos,
+           "a wrong direction in the update is caught");
+    verdict().clear();
+
+    // Ready must follow the queue, which fills while p0 reads every cycle
+    Bench full(0, false);
+    for (unsigned block = 0; block < 5; block++) {
+        const uint64_t address = 0x80003000 + 0x40 * block;
+        const Meta     data    = make_meta(address, 0x0, nullptr, nullptr, 0, {}, {});
+        full.predict(address, data, 0);
+        full.retire(address, block, true);
+    }
+    const Meta busy = make_meta(0x80009000, 0x0, nullptr, nullptr, 0, {}, {});
+    for (unsigned block = 0; block < 5; block++) {
+        const uint64_t address = 0x80003000 + 0x40 * block;
+        const Meta     data    = make_meta(address, 0x0, nullptr, nullptr, 0, {}, {});
+        full.step([&] {
+            full.bpd.meta_p2   = busy;
+            full.bpd.p0_valid  = true;
+            full.bpd.p0_pc     = 0x80009000;
+            full.bpd.upd_valid = true;
+            full.bpd.upd_ready = block < 4;
+            full.bpd.steal     = block >= 4;
+            full.bpd.upd_pc    = address;
+            full.bpd.upd_meta  = data;
+            full.bpd.upd_cond  = 1;
+            full.bpd.upd_taken = 1;
+        });
+    }
+    expect(!verdict().failed, "ready and steal with a full queue: " + verdict().first);
+    verdict().clear();
+}
+
+// Tagged training rules and the observed writes
+void test_tagged_training()
+{
+    verdict().clear();
+    Bench          bench(4, true);
+    const uint64_t pc        = 0x80004000;
+    const unsigned index[4]  = {0x011, 0x022, 0x033, 0x044};
+    const unsigned tag[4]    = {0x101, 0x202, 0x303, 0x404};
+
+    // Provider 1 with counter 0, useful clear, alternate not taken, outcome
+    // not taken: counter to -1, useful bit unchanged because d = taken differs
+    // from the outcome and is cleared, use-alternate up, allocation in 2
+    SlotMeta slot0;
+    slot0.provider = 2;
+    slot0.counter  = 0;
+    slot0.alt      = 0;
+    slot0.useful   = 0x0;
+    slot0.tagged   = 1;
+    const Meta meta = make_meta(pc, 0x5, index, tag, 4, slot0, {});
+    BpdModel::Training result = bench.model.train(pc, meta, 1, 0);
+    expect(!result.bim_we, "no bimodal write with a provider");
+    expect(result.tage_valid[1] && result.tage[1].we[0] && result.tage[1].set == 0x022 &&
+               result.tage[1].word[0] == ((0x202u << 3) | 7),
+           "provider counter 0 to -1");
+    expect(bench.model.use_alt() == 9, "use-alternate up for a new provider");
+    expect(result.tage_valid[3] && result.tage[3].we[0] && result.tage[3].word[0] == ((0x404u << 3) | 7),
+           "allocation in the second candidate, LFSR bit 0 of 0xace1 being set");
+    expect(!result.tage_valid[2], "nothing written in component 2");
+
+    // Second candidate chosen when bit 0 of the LFSR is set (0x59c3 after one step)
+    SlotMeta slot1;
+    slot1.provider = 0;
+    slot1.tagged   = 0;
+    slot1.useful   = 0x2;
+    const Meta meta2 = make_meta(pc, 0x0, index, tag, 4, {}, slot1);
+    result = bench.model.train(pc, meta2, 2, 2);
+    expect(result.bim_we && result.bim.data == 0x4, "bimodal slot 1 increments");
+    expect(result.tage_valid[2] && result.tage[2].we[1] && result.tage[2].word[1] == (0x303u << 3),
+           "second candidate with LFSR bit 1 set, component 1 skipped as useful");
+
+    // No candidate: useful bits above the provider are cleared
+    SlotMeta slot2;
+    slot2.provider = 3;
+    slot2.counter  = 3;
+    slot2.alt      = 1;
+    slot2.useful   = 0x8 | 0x4;
+    slot2.tagged   = 1;
+    const Meta meta3 = make_meta(pc, 0x0, index, tag, 4, slot2, {});
+    result = bench.model.train(pc, meta3, 1, 0);
+    expect(result.tage_valid[2] && result.tage[2].we[0] && result.tage[2].word[0] == ((0x303u << 3) | 2),
+           "provider 2 counter 3 to 2");
+    expect(result.tage_valid[3] && result.tage[3].we[2] && result.tage[3].word[2] == 0,
+           "useful bit of component 3 cleared without a candidate");
+    expect(!(result.tage[2].we[2]), "provider useful bit kept when d equals a");
+}
+
+// Observed writes must follow the queues in cycles without p0
+void test_observed_writes()
+{
+    verdict().clear();
+    Bench          bench(2, true);
+    const uint64_t pc       = 0x80005000;
+    const unsigned index[2] = {tage_index(pc, 0, 0, 0), tage_index(pc, 0, 0, 1)};
+    const unsigned tag[2]   = {tage_tag(pc, 0, 0), tage_tag(pc, 0, 0)};
+    SlotMeta       slot0;
+    slot0.tagged = 0;
+    const Meta meta = make_meta(pc, 0x0, index, tag, 2, slot0, {});
+    bench.predict(pc, meta, 0);
+    bench.retire(pc, 3, true);
+    bench.step([&] {
+        bench.bpd.p0_valid  = true;
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+
+    // Bimodal 0 to 1, allocation in component 0 (LFSR bit 0 of 0xace1 is set,
+    // so the second candidate, component 1, takes it)
+    bench.step([&] {
+        bench.bpd.bim_we      = true;
+        bench.bpd.bim_set     = bim_index(pc);
+        bench.bpd.bim_data    = 0x1;
+        bench.bpd.tage_we     = 1u << 2;
+        bench.bpd.tage_set[1] = index[1];
+        bench.bpd.tage_data[1][0] = tag[1] << 3;
+    });
+    expect(!verdict().failed, "observed writes of one update: " + verdict().first);
+    expect(bench.model.counted("tagged writes checked") == 1, "one tagged write checked");
+
+    // A write with the wrong word is caught
+    verdict().clear();
+    bench.predict(pc, make_meta(pc, 0x1, index, tag, 2, slot0, {}), 0);
+    bench.retire(pc, 4, true);
+    bench.step([&] {
+        bench.bpd.p0_valid  = true;
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = make_meta(pc, 0x1, index, tag, 2, slot0, {});
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    bench.step([&] {
+        bench.bpd.bim_we   = true;
+        bench.bpd.bim_set  = bim_index(pc);
+        bench.bpd.bim_data = 0x3;
+        bench.bpd.tage_we  = 1u << 0;
+        bench.bpd.tage_set[0] = index[0];
+        bench.bpd.tage_data[0][0] = tag[0] << 3;
+    });
+    expect(verdict().failed && verdict().first.find("lv_obs_bim_data") != std::string::npos,
+           "wrong bimodal word caught");
+    verdict().clear();
+}
+
+// Loop predictor: allocation, trip learning and confidence
+void test_loop()
+{
+    verdict().clear();
+    Bench          bench(2, false);
+    const uint64_t pc       = 0x80006010;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    const Meta meta = make_meta(pc, 0, index, tag, 2, taken_guess, {});
+
+    // Loop of four iterations taken and one exit not taken
+    auto visit = [&] {
+        for (unsigned iteration = 0; iteration < 5; iteration++)
+            bench.model.train(pc, meta, 1, iteration < 4 ? 1 : 0);
+    };
+    visit();
+    const LoopEntry& entry = bench.model.loop(0);
+    expect(entry.valid && entry.tag == ((pc >> 1) & 0x3fff) && !entry.dir, "entry allocated at the first exit");
+    expect(entry.trip == 0 && entry.age == 7, "new entry starts with trip 0");
+    visit();
+    expect(entry.trip == 5 && entry.conf == 0 && entry.cmt == 0, "trip learned as five");
+    visit();
+    visit();
+    visit();
+    expect(entry.conf == 3, "confidence after three matching visits");
+    bench.model.train(pc, meta, 1, 0);
+    expect(!entry.valid, "confident entry dropped by an early exit");
+    bench.model.train(pc, meta, 1, 0);
+    expect(entry.valid && entry.trip == 0, "entry allocated again at the next misprediction");
+}
+
+// Observed flops compared every cycle
+void test_flop_check()
+{
+    verdict().clear();
+    Bench bench(2, true);
+    bench.step([&] { bench.bpd.lfsr = 0x1234; });
+    expect(verdict().failed && verdict().first.find("lv_lfsr_q") != std::string::npos, "LFSR mismatch caught");
+    verdict().clear();
+}
+
+} // namespace
+
+int main()
+{
+    test_lfsr();
+    test_hashes();
+    test_bimodal_ports();
+    test_update_stream();
+    test_tagged_training();
+    test_observed_writes();
+    test_loop();
+    test_flop_check();
+
+    for (const auto& text : failures)
+        std::printf("check failed: %s\n", text.c_str());
+    std::printf("%u checks, %zu failed\n", checks, failures.size());
+    if (failures.empty()) {
+        std::printf("PASS tlm_selftest\n");
+        return 0;
+    }
+    std::printf("FAIL tlm_selftest: %s\n", failures.front().c_str());
+    return 1;
+}
