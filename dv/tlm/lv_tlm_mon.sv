@@ -231,7 +231,10 @@ module lv_tlm_mon #(
                      obs_tage_data, int'(obs_u_we), int'(obs_u_data), obs_sweep, int'(obs_use_alt),
                      int'(obs_lfsr), obs_loop_valid, obs_loop_tag, obs_loop_slot, obs_loop_dir,
                      obs_loop_trip, obs_loop_spec, obs_loop_cmt, obs_loop_conf, obs_loop_age);
-    lv_tlm_step();
   end
+
+  // Every bound module samples at the rising edge, and the model steps once
+  // all of them have
+  always @(negedge clk) lv_tlm_step();
 
 endmodule

@@ -2,13 +2,16 @@
 # tlm.mk : transaction-level model build and self-test
 # =============================================================================
 
-# TLM_BIND selects the binding: bim for the bimodal-only predictor, obs once
-# the observation point of lv_bpd is in the build
-TLM_DIR  := $(ROOT)/dv/tlm
-TLM_BIND ?= bim
-TLM_SV   := $(TLM_DIR)/lv_tlm_mon.sv $(TLM_DIR)/lv_tlm_bind_$(TLM_BIND).sv
-TLM_CPP  := $(filter-out %/tlm_selftest.cpp %/tlm_dpi.cpp,$(sort $(wildcard $(TLM_DIR)/*.cpp)))
-TLM_H    := $(wildcard $(TLM_DIR)/*.h)
+# TLM_BIND selects the predictor binding: bim for the bimodal-only predictor,
+# obs once the observation point of lv_bpd is in the build. TLM_UNITS lists
+# the other units whose observation modules are bound (crit thr).
+TLM_DIR   := $(ROOT)/dv/tlm
+TLM_BIND  ?= bim
+TLM_UNITS ?=
+TLM_SV    := $(TLM_DIR)/lv_tlm_mon.sv $(TLM_DIR)/lv_tlm_bind_$(TLM_BIND).sv \
+             $(foreach unit,$(TLM_UNITS),$(TLM_DIR)/lv_tlm_$(unit).sv)
+TLM_CPP   := $(filter-out %/tlm_selftest.cpp %/tlm_dpi.cpp,$(sort $(wildcard $(TLM_DIR)/*.cpp)))
+TLM_H     := $(wildcard $(TLM_DIR)/*.h)
 
 TB_SV            += $(TLM_SV)
 HARNESS_CPP      += $(TLM_CPP) $(TLM_DIR)/tlm_dpi.cpp

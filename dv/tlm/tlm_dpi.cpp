@@ -10,6 +10,9 @@
 #include "tlm.h"
 #include "tlm_bpd.h"
 #include "tlm_core.h"
+#include "tlm_crit.h"
+#include "tlm_ctl.h"
+#include "tlm_thr.h"
 
 namespace lv {
 namespace tlm {
@@ -18,11 +21,31 @@ namespace {
 
 struct State {
     bool      attached = false;
+    bool      sampled  = false;
     uint64_t  cycle    = 0;
     PortCycle ports;
-    BpdCycle  bpd;
-    BpdModel  bpd_model;
+    CkptTable ckpt;
+    CtlModel  ctl;
+
+    BpdCycle    bpd;
+    BpdModel    bpd_model;
     std::string bpd_mode;
+    CritCycle   crit;
+    CritModel   crit_model;
+    ThrCycle    thr;
+    ThrModel    thr_model;
+    Unit        conv_model{"conv"};
+    Unit        pred_model{"pred"};
+
+    // A unit is checked only once its observation module attaches it
+    State()
+    {
+        bpd_model.disable("no lv_tlm_mon module in the build");
+        crit_model.disable("no lv_crit observation module in the build");
+        thr_model.disable("no lv_thr observation module in the build");
+        conv_model.disable("no model of lv_conv yet");
+        pred_model.disable("no model of lv_pred yet");
+    }
 };
 
 State& state()
@@ -57,7 +80,8 @@ std::vector<std::string> report()
     State&                   model = state();
     std::vector<std::string> lines;
 
-    const Unit* units[] = {&model.bpd_model};
+    const Unit* units[] = {&model.bpd_model, &model.crit_model, &model.conv_model, &model.pred_model,
+                           &model.thr_model};
     std::string metric  = "METRIC tlm_updates_checked";
     for (const Unit* unit : units) {
         if (!unit->enabled()) {
@@ -65,17 +89,14 @@ std::vector<std::string> report()
             metric += " " + unit->name() + "=disabled";
             continue;
         }
-        std::string line = "TLM " + unit->name() + " mode=" + model.bpd_mode;
+        std::string line = "TLM " + unit->name();
+        if (unit == &model.bpd_model)
+            line += " mode=" + model.bpd_mode;
         for (const auto& item : unit->counts())
             line += ", " + item.first + " " + std::to_string(item.second);
         lines.push_back(line);
         metric += " " + unit->name() + "=" + std::to_string(unit->counted("updates checked"));
     }
-    lines.push_back("TLM crit disabled: lv_crit is not in the build");
-    lines.push_back("TLM conv disabled: lv_conv is not in the build");
-    lines.push_back("TLM pred disabled: lv_pred is not in the build");
-    lines.push_back("TLM thr disabled: lv_thr is not in the build");
-    metric += " crit=disabled conv=disabled pred=disabled thr=disabled";
     lines.push_back(metric);
     if (verdict().total)
         lines.push_back("TLM mismatches " + std::to_string(verdict().total) + ", first: " + verdict().first);
@@ -109,6 +130,7 @@ extern "C" void lv_tlm_attach(int bpd_mode, int tage_num)
 {
     State& model = state();
     model.attached = true;
+
     BpdConfig config;
     config.tage_num = bpd_mode ? unsigned(tage_num) : 0;
     config.observe  = bpd_mode != 0;
@@ -193,6 +215,7 @@ extern "C" void lv_tlm_misc(svBit rst_n, svBit bred_valid, int bred_kind, long l
                             svBit csr_ready, int csr_addr, svBit csr_write, long long csr_wdata)
 {
     PortCycle& ports   = state().ports;
+    state().sampled    = true;
     ports.rst_n        = rst_n;
     ports.bred_valid   = bred_valid;
     ports.bred_kind    = unsigned(bred_kind);
@@ -269,9 +292,104 @@ extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage
     }
 }
 
+extern "C" void lv_tlm_crit_attach(int entries)
+{
+    state().crit_model.configure(unsigned(entries));
+    std::printf("TLM attached, crit %d entries\n", entries);
+}
+
+extern "C" void lv_tlm_crit(svBit cand_ready, svBit done_valid, long long done_pc, svBit done_ok, svBit cand_valid,
+                            long long cand_pc, int ctl_win, const svBitVecVal* valid, const svBitVecVal* tag,
+                            const svBitVecVal* util, const svBitVecVal* miss, int cnt, const svBitVecVal* pc,
+                            svBit hold_valid, svBit hold_sent, int hold_idx, long long hold_pc, int win,
+                            svBit clear)
+{
+    CritCycle& crit = state().crit;
+    crit.cand_ready = cand_ready;
+    crit.done_valid = done_valid;
+    crit.done_pc    = uint64_t(done_pc);
+    crit.done_ok    = done_ok;
+    crit.cand_valid = cand_valid;
+    crit.cand_pc    = uint64_t(cand_pc);
+    crit.ctl_win    = unsigned(ctl_win);
+    for (unsigned index = 0; index < CRIT_MAX; index++) {
+        CritEntry& entry = crit.entry[index];
+        entry.valid = bits(valid, index, 1);
+        entry.tag   = unsigned(bits(tag, 12 * index, 12));
+        entry.util  = unsigned(bits(util, 2 * index, 2));
+        entry.miss  = unsigned(bits(miss, 4 * index, 4));
+    }
+    crit.cnt        = unsigned(cnt) & 3;
+    crit.pc[0]      = bits(pc, 0, 64);
+    crit.pc[1]      = bits(pc, 64, 64);
+    crit.hold.valid = hold_valid;
+    crit.hold.sent  = hold_sent;
+    crit.hold.index = unsigned(hold_idx);
+    crit.hold.pc    = uint64_t(hold_pc);
+    crit.win        = unsigned(win);
+    crit.clear      = clear;
+}
+
+extern "C" void lv_tlm_thr_attach()
+{
+    state().thr_model.configure();
+    std::printf("TLM attached, thr\n");
+}
+
+extern "C" void lv_tlm_thr(svBit new_valid, int new_entry, svBit inv_valid, int inv_entry, int ctl_epoch,
+                           int ctl_shift, int ctl_period, int allow, int moves, const svBitVecVal* states,
+                           const svBitVecVal* inv, svBit phase, int code, int inst, int pre, int ret,
+                           svBit epoch_end, int cyc, int off, int on, svBit go, int pairs, svBit cmp, svBit bad,
+                           svBit good, svBit pair_reset)
+{
+    ThrCycle& thr  = state().thr;
+    thr.new_valid  = new_valid;
+    thr.new_entry  = unsigned(new_entry);
+    thr.inv_valid  = inv_valid;
+    thr.inv_entry  = unsigned(inv_entry);
+    thr.ctl_epoch  = unsigned(ctl_epoch);
+    thr.ctl_shift  = unsigned(ctl_shift);
+    thr.ctl_period = unsigned(ctl_period);
+    thr.allow      = uint32_t(allow);
+    thr.moves      = unsigned(moves);
+    thr.end        = epoch_end;
+    ThrState& seen = thr.seen;
+    for (unsigned entry = 0; entry < PRED_N; entry++) {
+        seen.state[entry] = unsigned(bits(states, 3 * entry, 3));
+        seen.inv[entry]   = unsigned(bits(inv, 4 * entry, 4));
+    }
+    seen.phase = phase;
+    seen.code  = unsigned(code);
+    seen.inst  = unsigned(inst);
+    seen.pre   = unsigned(pre);
+    seen.ret   = unsigned(ret);
+    seen.cyc   = unsigned(cyc);
+    seen.off   = unsigned(off);
+    seen.on    = unsigned(on);
+    seen.go    = go;
+    seen.pairs = unsigned(pairs);
+    seen.cmp   = cmp;
+    seen.bad   = bad;
+    seen.good  = good;
+    seen.reset = pair_reset;
+}
+
+// Runs once per cycle after every bound module has sampled it
 extern "C" void lv_tlm_step()
 {
     State& model = state();
+    if (!model.sampled)
+        return;
+    model.sampled     = false;
     model.ports.cycle = ++model.cycle;
+    if (!model.ports.rst_n)
+        model.ckpt = CkptTable();
+
     model.bpd_model.step(model.ports, model.bpd);
+    model.crit_model.step(model.ports, model.ckpt, model.ctl.fields(), model.crit);
+    model.thr_model.step(model.ports, model.ctl.fields(), model.thr);
+
+    // Checkpoint kinds and control fields are seen from the next cycle on
+    model.ckpt.dispatch(model.ports);
+    model.ctl.step(model.ports);
 }

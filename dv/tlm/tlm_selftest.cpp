@@ -9,6 +9,9 @@
 
 #include "tlm_bpd.h"
 #include "tlm_core.h"
+#include "tlm_crit.h"
+#include "tlm_ctl.h"
+#include "tlm_thr.h"
 
 using namespace lv::tlm;
 
@@ -413,6 +416,203 @@ void test_flop_check()
     verdict().clear();
 }
 
+// Critical table driven from the resolution port, observed state following the model
+struct CritBench {
+    CritModel model;
+    CkptTable ckpt;
+    CtlFields ctl;
+    uint64_t  cycle = 0;
+
+    CritBench() { model.configure(32); }
+
+    CritCycle seen() const
+    {
+        CritCycle crit;
+        for (unsigned index = 0; index < 32; index++)
+            crit.entry[index] = model.entry(index);
+        crit.cnt  = model.counted();
+        crit.pc[0] = model.counted_pc(0);
+        crit.pc[1] = model.counted_pc(1);
+        crit.hold = model.hold();
+        crit.win  = model.window();
+        crit.clear = model.window() + model.retired() >= (1u << ctl.crit_win);
+        crit.ctl_win    = ctl.crit_win;
+        crit.cand_valid = model.hold().valid && !model.hold().sent;
+        crit.cand_pc    = model.hold().pc;
+        return crit;
+    }
+
+    void step(const PortCycle& ports, CritCycle crit)
+    {
+        PortCycle copy = ports;
+        copy.rst_n     = true;
+        copy.cycle     = ++cycle;
+        model.step(copy, ckpt, ctl, crit);
+    }
+
+    // One mispredicted conditional branch in the oldest quarter
+    void mispredict(uint64_t pc, unsigned slot_index = 0)
+    {
+        ckpt.pc[3]    = pc;
+        ckpt.cond[3]  = true;
+        ckpt.guard[3] = false;
+        PortCycle ports;
+        ResSlot&  res = ports.res[slot_index];
+        res.valid = res.mispredict = res.oldq = true;
+        res.ckpt  = 3;
+        step(ports, seen());
+        step(PortCycle(), seen());
+    }
+};
+
+void test_crit()
+{
+    verdict().clear();
+    CritBench bench;
+    const uint64_t pc = 0x80000104;
+    const unsigned index = (pc >> 1) & 31;
+    bench.mispredict(pc);
+    expect(bench.model.entry(index).valid && bench.model.entry(index).miss == 1 &&
+               bench.model.entry(index).util == 1,
+           "allocation on the first counted misprediction");
+    for (unsigned count = 1; count < 15; count++)
+        bench.mispredict(pc);
+    expect(bench.model.entry(index).miss == 15 && bench.model.entry(index).util == 3, "counters saturate");
+    expect(bench.model.hold().valid && bench.model.hold().pc == pc, "saturated entry held");
+    expect(!verdict().failed, "model against itself: " + verdict().first);
+
+    // A conflicting PC on the held entry is dropped
+    bench.mispredict(pc + 64);
+    expect(bench.model.entry(index).tag == ((pc >> 6) & 0xfff), "held entry unchanged");
+
+    // Offer, learner result and window clear
+    CritCycle crit = bench.seen();
+    crit.cand_ready = true;
+    bench.step(PortCycle(), crit);
+    expect(bench.model.hold().sent, "offer transferred");
+    crit = bench.seen();
+    crit.done_valid = true;
+    crit.done_pc    = pc;
+    crit.done_ok    = false;
+    bench.step(PortCycle(), crit);
+    expect(!bench.model.hold().valid && bench.model.entry(index).valid && bench.model.entry(index).miss == 0,
+           "rejected candidate keeps its entry with the miss counter cleared");
+
+    // A seen state that differs is reported
+    crit = bench.seen();
+    crit.entry[index].util = 0;
+    bench.step(PortCycle(), crit);
+    expect(verdict().failed && verdict().first.find("utility") != std::string::npos, "utility mismatch caught");
+    verdict().clear();
+
+    // Window: 2^10 true-path retirements clear the miss counters
+    CritBench window;
+    window.ctl.crit_win = 10;
+    window.mispredict(pc);
+    PortCycle ports;
+    for (unsigned slot = 0; slot < 4; slot++)
+        ports.ret[slot].valid = true;
+    for (unsigned step = 0; step < 256; step++)
+        window.step(ports, window.seen());
+    expect(window.model.entry(index).miss == 1, "no clear before the window is full");
+    window.step(PortCycle(), window.seen());
+    expect(window.model.entry(index).miss == 0 && window.model.window() == 0, "clear when 1024 retired");
+
+    // Guards, slot 1 behind a flushing slot 0 and young branches do not count
+    CritBench quiet;
+    quiet.ckpt.pc[1] = pc;
+    quiet.ckpt.cond[1] = true;
+    quiet.ckpt.guard[1] = true;
+    PortCycle guard;
+    guard.res[0].valid = guard.res[0].mispredict = guard.res[0].oldq = true;
+    guard.res[0].ckpt = 1;
+    guard.res[1] = guard.res[0];
+    guard.res[1].ckpt = 2;
+    quiet.ckpt.pc[2] = pc + 2;
+    quiet.ckpt.cond[2] = true;
+    quiet.step(guard, quiet.seen());
+    expect(quiet.model.counted() == 0, "guard and the slot behind its flush not counted");
+    expect(!verdict().failed, "crit directed: " + verdict().first);
+    verdict().clear();
+}
+
+// Control fields follow writes two cycles later, clamped
+void test_ctl()
+{
+    CtlModel  ctl;
+    PortCycle ports;
+    ports.rst_n     = true;
+    ports.csr_valid = ports.csr_ready = ports.csr_write = true;
+    ports.csr_addr  = 0x003;
+    ports.csr_wdata = 3;
+    ctl.step(ports);
+    PortCycle idle;
+    idle.rst_n = true;
+    expect(ctl.fields().crit_win == 14, "old value in cycle a + 1");
+    ctl.step(idle);
+    expect(ctl.fields().crit_win == 10, "clamped new value from cycle a + 2");
+}
+
+// Throttle epochs with one involved entry
+void test_thr()
+{
+    verdict().clear();
+    ThrModel  model;
+    CtlFields ctl;
+    ctl.epoch_len = 0;
+    model.configure();
+    uint64_t cycle = 0;
+
+    auto step = [&](unsigned retire, bool involve, bool fresh) {
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        for (unsigned slot = 0; slot < retire; slot++)
+            ports.ret[slot].valid = true;
+        ThrCycle thr;
+        thr.seen       = model.state();
+        thr.ctl_epoch  = ctl.epoch_len;
+        thr.ctl_shift  = ctl.thr_shift;
+        thr.ctl_period = ctl.thr_period;
+        for (unsigned entry = 0; entry < PRED_N; entry++) {
+            const unsigned state = model.state().state[entry];
+            const bool allow = model.state().phase ? state != THR_BAD : state == THR_GOOD;
+            thr.allow |= uint32_t(allow) << entry;
+        }
+        const unsigned length = 4096u << model.state().code;
+        thr.end       = model.state().inst + model.state().ret >= length;
+        thr.inv_valid = involve;
+        thr.inv_entry = 7;
+        thr.new_valid = fresh;
+        thr.new_entry = 7;
+        model.step(ports, ctl, thr);
+    };
+
+    step(0, false, true);
+    step(0, false, false);
+    expect(model.state().code == 2, "first epoch has the reset code");
+
+    // First epoch (16K) at six a cycle, off; then the on epoch (4K) at two a
+    // cycle is slower, so entry 7 with saturated involvement steps toward bad
+    unsigned guard = 0;
+    while (model.state().phase == 0 && guard++ < 10000)
+        step(6, false, false);
+    expect(model.state().phase == 1 && model.state().code == 0, "on epoch with the new code");
+    const unsigned off = model.state().off;
+    expect(off >= 682 && off <= 684, "off epoch cycles over four " + std::to_string(off));
+    for (unsigned count = 0; count < 20; count++)
+        step(2, true, false);
+    while (model.state().phase == 1 && guard++ < 20000)
+        step(2, false, false);
+    step(0, false, false);
+    expect(model.state().bad, "verdict toward bad");
+    step(0, false, false);
+    expect(model.state().state[7] == THR_LBAD && model.state().inv[7] == 0, "entry 7 moved to LBAD");
+    expect(model.state().state[6] == THR_NEUTRAL, "uninvolved entry kept");
+    expect(!verdict().failed, "thr directed: " + verdict().first);
+    verdict().clear();
+}
+
 } // namespace
 
 int main()
@@ -425,6 +625,9 @@ int main()
     test_observed_writes();
     test_loop();
     test_flop_check();
+    test_crit();
+    test_ctl();
+    test_thr();
 
     for (const auto& text : failures)
         std::printf("check failed: %s\n", text.c_str());
