@@ -12,6 +12,7 @@
 #include "tlm_core.h"
 #include "tlm_crit.h"
 #include "tlm_ctl.h"
+#include "tlm_pred.h"
 #include "tlm_thr.h"
 
 namespace lv {
@@ -35,7 +36,8 @@ struct State {
     ThrCycle    thr;
     ThrModel    thr_model;
     Unit        conv_model{"conv"};
-    Unit        pred_model{"pred"};
+    PredCycle   pred;
+    PredModel   pred_model;
 
     // A unit is checked only once its observation module attaches it
     State()
@@ -44,7 +46,7 @@ struct State {
         crit_model.disable("no lv_crit observation module in the build");
         thr_model.disable("no lv_thr observation module in the build");
         conv_model.disable("no model of lv_conv yet");
-        pred_model.disable("no model of lv_pred yet");
+        pred_model.disable("no lv_pred observation module in the build");
     }
 };
 
@@ -374,6 +376,55 @@ extern "C" void lv_tlm_thr(svBit new_valid, int new_entry, svBit inv_valid, int 
     seen.reset = pair_reset;
 }
 
+extern "C" void lv_tlm_pred_attach()
+{
+    state().pred_model.configure();
+    std::printf("TLM attached, pred\n");
+}
+
+extern "C" void lv_tlm_pred(svBit wr_valid, long long wr_pc, int wr_type, svBit wr_backward, long long wr_target,
+                            long long wr_reconv, int wr_size, svBit trn_valid, long long trn_pc, int trn_slot,
+                            int trn_cond, int trn_taken, int trn_meta, svBit new_valid, int new_entry,
+                            svBit inv_valid, int inv_entry, int learn_mask, int lfsr, int repl)
+{
+    PredCycle& pred  = state().pred;
+    pred.wr_valid    = wr_valid;
+    pred.wr_pc       = uint64_t(wr_pc);
+    pred.wr_type     = unsigned(wr_type);
+    pred.wr_backward = wr_backward;
+    pred.wr_target   = uint64_t(wr_target);
+    pred.wr_reconv   = uint64_t(wr_reconv);
+    pred.wr_size     = unsigned(wr_size);
+    pred.trn_valid   = trn_valid;
+    pred.trn_pc      = uint64_t(trn_pc);
+    pred.trn_slot[0] = unsigned(trn_slot) & 0x1ff;
+    pred.trn_slot[1] = (unsigned(trn_slot) >> 9) & 0x1ff;
+    pred.trn_cond    = unsigned(trn_cond);
+    pred.trn_taken   = unsigned(trn_taken);
+    pred.trn_meta    = unsigned(trn_meta);
+    pred.new_valid   = new_valid;
+    pred.new_entry   = unsigned(new_entry);
+    pred.inv_valid   = inv_valid;
+    pred.inv_entry   = unsigned(inv_entry);
+    pred.learn_mask  = uint32_t(learn_mask);
+    pred.lfsr        = unsigned(lfsr);
+    pred.repl        = unsigned(repl);
+}
+
+extern "C" void lv_tlm_pred_entry(int index, svBit valid, long long pc, long long target, long long reconv,
+                                  int kind, svBit backward, int size, int conf)
+{
+    PredEntry& entry = state().pred.entry[index & 31];
+    entry.valid      = valid;
+    entry.pc         = uint64_t(pc);
+    entry.target     = uint64_t(target);
+    entry.reconv     = uint64_t(reconv);
+    entry.type       = unsigned(kind);
+    entry.backward   = backward;
+    entry.size       = unsigned(size);
+    entry.conf       = unsigned(conf);
+}
+
 // Runs once per cycle after every bound module has sampled it
 extern "C" void lv_tlm_step()
 {
@@ -388,6 +439,7 @@ extern "C" void lv_tlm_step()
     model.bpd_model.step(model.ports, model.bpd);
     model.crit_model.step(model.ports, model.ckpt, model.ctl.fields(), model.crit);
     model.thr_model.step(model.ports, model.ctl.fields(), model.thr);
+    model.pred_model.step(model.ports, model.pred);
 
     // Checkpoint kinds and control fields are seen from the next cycle on
     model.ckpt.dispatch(model.ports);

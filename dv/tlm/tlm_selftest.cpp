@@ -11,6 +11,7 @@
 #include "tlm_core.h"
 #include "tlm_crit.h"
 #include "tlm_ctl.h"
+#include "tlm_pred.h"
 #include "tlm_thr.h"
 
 using namespace lv::tlm;
@@ -613,6 +614,89 @@ void test_thr()
     verdict().clear();
 }
 
+// Predication table: allocation order, training draws and throttle pulses
+void test_pred()
+{
+    verdict().clear();
+    PredModel model;
+    model.configure();
+    uint64_t cycle = 0;
+
+    auto seen = [&] {
+        PredCycle pred;
+        for (unsigned index = 0; index < TABLE_N; index++)
+            pred.entry[index] = model.entry(index);
+        pred.learn_mask = model.learn_mask();
+        pred.lfsr       = model.lfsr();
+        pred.repl       = model.repl();
+        pred.new_valid  = model.new_pending();
+        pred.new_entry  = model.new_index();
+        return pred;
+    };
+    auto step = [&](PredCycle pred) {
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, pred);
+    };
+    auto write = [&](uint64_t pc, unsigned size) {
+        PredCycle pred = seen();
+        pred.wr_valid  = true;
+        pred.wr_pc     = pc;
+        pred.wr_type   = 1;
+        pred.wr_target = pc + 0x20;
+        pred.wr_reconv = pc + 0x20;
+        pred.wr_size   = size;
+        step(pred);
+    };
+
+    for (unsigned index = 0; index < TABLE_N; index++)
+        write(0x80001000 + 4 * index, 3);
+    expect(model.entry(31).valid && model.entry(31).pc == 0x8000107c, "invalid entries filled lowest first");
+    expect(model.new_pending() && model.new_index() == 31, "allocation announced in the next cycle");
+    write(0x80001004, 1);
+    expect(model.entry(1).size == 1 && model.new_pending() == false, "in-place write keeps the entry quiet");
+    write(0x80002000, 0);
+    expect(model.entry(0).pc == 0x80002000 && model.repl() == 1, "confidence below 32 from the pointer");
+
+    // Events: entry 5 (PC 0x80001014) mispredicts until it passes half range
+    auto train = [&](bool predicted, bool taken, bool guard) {
+        PredCycle pred = seen();
+        pred.trn_valid   = true;
+        pred.trn_pc      = 0x80001010;
+        pred.trn_slot[0] = (1u << 8) | (2u << 4) | (1u << 1);
+        pred.trn_cond    = 1;
+        pred.trn_taken   = taken;
+        pred.trn_meta    = 1u | (5u << 1) | (unsigned(predicted) << 6) | (unsigned(guard) << 7);
+        pred.inv_valid   = guard;
+        pred.inv_entry   = 5;
+        step(pred);
+    };
+    for (unsigned count = 0; count < 40; count++)
+        train(false, true, false);
+    expect(model.entry(5).conf == 40, "mispredictions count up");
+    const unsigned before = model.lfsr();
+    train(true, true, true);
+    const bool draw = (before & 0xff) < 39;
+    expect(model.entry(5).conf == (draw ? 39u : 40u), "correct prediction decrements on a draw below K");
+    expect(model.lfsr() == lfsr_next(before), "one draw per event");
+    step(seen());
+    expect(!verdict().failed, "pred directed: " + verdict().first);
+
+    // Every further allocation goes past the confident entry 5
+    for (unsigned count = 0; count < 5; count++)
+        write(0x80003000 + 4 * count, 0);
+    expect(model.entry(5).pc == 0x80001014 && model.entry(6).pc == 0x80003010 && model.repl() == 7,
+           "confident entry skipped by replacement");
+
+    // A wrong confidence is reported
+    PredCycle wrong = seen();
+    wrong.entry[5].conf = 0;
+    step(wrong);
+    expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
+    verdict().clear();
+}
+
 } // namespace
 
 int main()
@@ -628,6 +712,7 @@ int main()
     test_crit();
     test_ctl();
     test_thr();
+    test_pred();
 
     for (const auto& text : failures)
         std::printf("check failed: %s\n", text.c_str());

@@ -1,0 +1,195 @@
+// =============================================================================
+// tlm_pred.cpp : predication-table model
+// =============================================================================
+
+#include "tlm_pred.h"
+
+#include <algorithm>
+
+#include "tlm_bpd.h"
+
+namespace lv {
+namespace tlm {
+
+namespace {
+
+// Decrement thresholds of the four body-size codes
+constexpr unsigned DRAW_K[4] = {9, 18, 28, 39};
+
+constexpr unsigned CONF_MAX  = 63;
+constexpr unsigned CONF_HALF = 32;
+
+// Slot match of the training meta-data
+constexpr unsigned SM_W     = 8;
+constexpr unsigned SM_HIT   = 0;
+constexpr unsigned SM_ENTRY = 1;
+constexpr unsigned SM_DIR   = 6;
+constexpr unsigned SM_GUARD = 7;
+
+uint64_t halfwords(uint64_t pc)
+{
+    return pc >> 1;
+}
+
+} // namespace
+
+void PredModel::configure()
+{
+    enable();
+    reset();
+}
+
+void PredModel::reset()
+{
+    for (auto& entry : table_)
+        entry = PredEntry();
+    lfsr_       = 0xace1;
+    repl_       = 0;
+    learn_mask_ = 0;
+    new_valid_  = false;
+}
+
+void PredModel::step(const PortCycle& ports, const PredCycle& pred)
+{
+    if (!enabled())
+        return;
+    if (!ports.rst_n) {
+        reset();
+        return;
+    }
+    const uint64_t cycle = ports.cycle;
+    compare(cycle, pred);
+
+    if (pred.new_valid != new_valid_)
+        mismatch(cycle, "learner write", "lv_pred_new_valid", new_valid_, pred.new_valid);
+    else if (new_valid_ && pred.new_entry != new_entry_)
+        mismatch(cycle, "learner write", "lv_pred_new_entry", new_entry_, pred.new_entry);
+
+    train(cycle, pred);
+    learn(pred);
+}
+
+void PredModel::train(uint64_t cycle, const PredCycle& pred)
+{
+    bool     inv       = false;
+    unsigned inv_entry = 0;
+    if (pred.trn_valid) {
+        for (unsigned slot = 0; slot < 2; slot++) {
+            const unsigned match = (pred.trn_meta >> (SM_W * slot)) & 0xff;
+            const unsigned index = (match >> SM_ENTRY) & 31;
+            if (!((pred.trn_cond >> slot) & 1))
+                continue;
+            if ((match >> SM_GUARD) & 1) {
+                inv       = true;
+                inv_entry = index;
+            }
+            if (!((match >> SM_HIT) & 1))
+                continue;
+            PredEntry&     entry  = table_[index];
+            const unsigned offset = (pred.trn_slot[slot] >> 4) & 15;
+            const uint64_t pc     = pred.trn_pc + 2 * offset;
+            if (!entry.valid || halfwords(entry.pc) != halfwords(pc)) {
+                count("events on a replaced entry");
+                continue;
+            }
+            const bool predicted = (match >> SM_DIR) & 1;
+            const bool taken     = (pred.trn_taken >> slot) & 1;
+            if (predicted != taken)
+                entry.conf = std::min(entry.conf + 1, CONF_MAX);
+            else if ((lfsr_ & 0xff) < DRAW_K[entry.size] && entry.conf)
+                entry.conf--;
+            lfsr_ = lfsr_next(lfsr_);
+            count("updates checked");
+        }
+    }
+    if (pred.inv_valid != inv)
+        mismatch(cycle, "training", "lv_pred_inv_valid", inv, pred.inv_valid,
+                 "block " + hex(pred.trn_pc));
+    else if (inv && pred.inv_entry != inv_entry)
+        mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, pred.inv_entry);
+}
+
+void PredModel::learn(const PredCycle& pred)
+{
+    learn_mask_ = 0;
+    new_valid_  = false;
+    if (!pred.wr_valid)
+        return;
+
+    // Orders 1 to 4 of the specification
+    int  chosen  = -1;
+    bool inplace = false;
+    for (unsigned index = 0; index < TABLE_N && chosen < 0; index++)
+        if (table_[index].valid && halfwords(table_[index].pc) == halfwords(pred.wr_pc)) {
+            chosen  = int(index);
+            inplace = true;
+        }
+    for (unsigned index = 0; index < TABLE_N && chosen < 0; index++)
+        if (!table_[index].valid)
+            chosen = int(index);
+    bool moves_pointer = false;
+    for (unsigned step = 0; step < TABLE_N && chosen < 0; step++) {
+        const unsigned index = (repl_ + step) % TABLE_N;
+        if (table_[index].conf < CONF_HALF) {
+            chosen        = int(index);
+            moves_pointer = true;
+        }
+    }
+    if (chosen < 0) {
+        chosen        = int(repl_);
+        moves_pointer = true;
+    }
+
+    PredEntry& entry = table_[chosen];
+    entry.target     = pred.wr_target & ~1ull;
+    entry.reconv     = pred.wr_reconv & ~1ull;
+    entry.type       = pred.wr_type;
+    entry.backward   = pred.wr_backward;
+    entry.size       = pred.wr_size;
+    if (!inplace) {
+        entry.valid = true;
+        entry.pc    = pred.wr_pc & ~1ull;
+        entry.conf  = 0;
+        new_valid_  = true;
+        new_entry_  = unsigned(chosen);
+    }
+    if (moves_pointer)
+        repl_ = (unsigned(chosen) + 1) % TABLE_N;
+    learn_mask_ = 1u << chosen;
+    count(inplace ? "learner writes in place" : "learner allocations");
+}
+
+void PredModel::compare(uint64_t cycle, const PredCycle& pred)
+{
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        const PredEntry&  want = table_[index];
+        const PredEntry&  seen = pred.entry[index];
+        const std::string name = "entry " + std::to_string(index);
+        if (want.valid != seen.valid) {
+            mismatch(cycle, name, "valid", want.valid, seen.valid);
+            continue;
+        }
+        const struct {
+            const char* field;
+            uint64_t    want;
+            uint64_t    seen;
+        } fields[] = {
+            {"guard PC", want.pc, seen.pc},       {"target", want.target, seen.target},
+            {"reconvergence", want.reconv, seen.reconv}, {"type", want.type, seen.type},
+            {"backward", want.backward, seen.backward},  {"size code", want.size, seen.size},
+            {"confidence", want.conf, seen.conf},
+        };
+        for (const auto& item : fields)
+            if (item.want != item.seen)
+                mismatch(cycle, name, item.field, item.want, item.seen);
+    }
+    if (pred.learn_mask != learn_mask_)
+        mismatch(cycle, "table", "lv_obs_learn_q", learn_mask_, pred.learn_mask);
+    if (pred.lfsr != lfsr_)
+        mismatch(cycle, "table", "lv_lfsr_q", lfsr_, pred.lfsr);
+    if (pred.repl != repl_)
+        mismatch(cycle, "table", "lv_repl_q", repl_, pred.repl);
+}
+
+} // namespace tlm
+} // namespace lv
