@@ -9,6 +9,7 @@
 
 #include "tlm.h"
 #include "tlm_bpd.h"
+#include "tlm_conv.h"
 #include "tlm_core.h"
 #include "tlm_crit.h"
 #include "tlm_ctl.h"
@@ -35,7 +36,8 @@ struct State {
     CritModel   crit_model;
     ThrCycle    thr;
     ThrModel    thr_model;
-    Unit        conv_model{"conv"};
+    ConvCycle   conv;
+    ConvModel   conv_model;
     PredCycle   pred;
     PredModel   pred_model;
 
@@ -45,7 +47,7 @@ struct State {
         bpd_model.disable("no lv_tlm_mon module in the build");
         crit_model.disable("no lv_crit observation module in the build");
         thr_model.disable("no lv_thr observation module in the build");
-        conv_model.disable("no model of lv_conv yet");
+        conv_model.disable("no lv_conv observation module in the build");
         pred_model.disable("no lv_pred observation module in the build");
     }
 };
@@ -425,6 +427,63 @@ extern "C" void lv_tlm_pred_entry(int index, svBit valid, long long pc, long lon
     entry.conf       = unsigned(conf);
 }
 
+extern "C" void lv_tlm_conv_attach()
+{
+    state().conv_model.configure();
+    std::printf("TLM attached, conv\n");
+}
+
+extern "C" void lv_tlm_conv(svBit flush, int ctl_win, svBit cand_valid, long long cand_pc, svBit cand_ready,
+                            int de_valid, svBit de_ready, const svBitVecVal* de_pc, int de_rvc,
+                            const svBitVecVal* de_imm, int de_fu, const svBitVecVal* de_op, int de_cfi,
+                            int de_pred_taken, const svBitVecVal* de_pred_target, int de_role, svBit done_valid,
+                            long long done_pc, svBit done_ok, svBit wr_valid, long long wr_pc, int wr_type,
+                            svBit wr_backward, long long wr_target, long long wr_reconv, int wr_size, int stage,
+                            svBit watch, int pos, long long cand, long long target, long long reconv, int part,
+                            int win, int life)
+{
+    ConvCycle& conv = state().conv;
+    conv.flush      = flush;
+    conv.ctl_win    = unsigned(ctl_win);
+    conv.cand_valid = cand_valid;
+    conv.cand_pc    = uint64_t(cand_pc);
+    conv.cand_ready = cand_ready;
+    conv.de_ready   = de_ready;
+    for (unsigned index = 0; index < 6; index++) {
+        DeSlot& slot     = conv.de[index];
+        slot.valid       = (unsigned(de_valid) >> index) & 1;
+        slot.pc          = bits(de_pc, 64 * index, 64);
+        slot.rvc         = (unsigned(de_rvc) >> index) & 1;
+        slot.imm         = uint32_t(bits(de_imm, 32 * index, 32));
+        slot.fu          = (unsigned(de_fu) >> (4 * index)) & 15;
+        slot.op          = unsigned(bits(de_op, 6 * index, 6));
+        slot.cfi         = (unsigned(de_cfi) >> (3 * index)) & 7;
+        slot.pred_taken  = (unsigned(de_pred_taken) >> index) & 1;
+        slot.pred_target = bits(de_pred_target, 64 * index, 64);
+        slot.role        = (unsigned(de_role) >> (2 * index)) & 3;
+    }
+    conv.done_valid  = done_valid;
+    conv.done_pc     = uint64_t(done_pc);
+    conv.done_ok     = done_ok;
+    conv.wr_valid    = wr_valid;
+    conv.wr_pc       = uint64_t(wr_pc);
+    conv.wr_type     = unsigned(wr_type);
+    conv.wr_backward = wr_backward;
+    conv.wr_target   = uint64_t(wr_target);
+    conv.wr_reconv   = uint64_t(wr_reconv);
+    conv.wr_size     = unsigned(wr_size);
+    ConvState& seen  = conv.seen;
+    seen.stage  = unsigned(stage);
+    seen.watch  = watch;
+    seen.pos    = unsigned(pos);
+    seen.cand   = uint64_t(cand);
+    seen.target = uint64_t(target);
+    seen.reconv = uint64_t(reconv);
+    seen.part   = unsigned(part);
+    seen.win    = unsigned(win);
+    seen.life   = unsigned(life);
+}
+
 // Runs once per cycle after every bound module has sampled it
 extern "C" void lv_tlm_step()
 {
@@ -437,6 +496,7 @@ extern "C" void lv_tlm_step()
         model.ckpt = CkptTable();
 
     model.bpd_model.step(model.ports, model.bpd);
+    model.conv_model.step(model.ports, model.conv);
     model.crit_model.step(model.ports, model.ckpt, model.ctl.fields(), model.crit);
     model.thr_model.step(model.ports, model.ctl.fields(), model.thr);
     model.pred_model.step(model.ports, model.pred);

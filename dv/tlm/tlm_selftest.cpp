@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tlm_bpd.h"
+#include "tlm_conv.h"
 #include "tlm_core.h"
 #include "tlm_crit.h"
 #include "tlm_ctl.h"
@@ -697,6 +698,120 @@ void test_pred()
     verdict().clear();
 }
 
+// Learner on a decoded stream: type 1, then a type 2 and a rejection
+struct ConvBench {
+    ConvModel model;
+    uint64_t  cycle = 0;
+    std::vector<ConvResult> results;
+
+    ConvBench() { model.configure(); }
+
+    void step(const std::vector<DeSlot>& group, bool offer = false, uint64_t pc = 0)
+    {
+        ConvCycle conv;
+        conv.seen       = model.state();
+        conv.cand_ready = model.state().stage == STAGE_IDLE;
+        conv.cand_valid = offer;
+        conv.cand_pc    = pc;
+        conv.ctl_win    = 32;
+        const ConvResult& want = model.pending();
+        conv.done_valid  = want.done;
+        conv.done_pc     = want.pc;
+        conv.done_ok     = want.ok;
+        conv.wr_valid    = want.done && want.ok;
+        conv.wr_pc       = want.pc;
+        conv.wr_type     = want.type;
+        conv.wr_backward = want.backward;
+        conv.wr_target   = want.target;
+        conv.wr_reconv   = want.reconv;
+        conv.wr_size     = want.size;
+        if (want.done)
+            results.push_back(want);
+        conv.de_ready = true;
+        for (size_t index = 0; index < group.size() && index < 6; index++)
+            conv.de[index] = group[index];
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, conv);
+    }
+};
+
+DeSlot insn(uint64_t pc, unsigned cfi = CFI_NONE, bool taken = false, uint64_t target = 0, uint32_t imm = 0)
+{
+    DeSlot slot;
+    slot.valid       = true;
+    slot.pc          = pc;
+    slot.cfi         = cfi;
+    slot.pred_taken  = taken;
+    slot.pred_target = target;
+    slot.imm         = imm;
+    slot.fu          = cfi == CFI_NONE ? 1 : 2;
+    return slot;
+}
+
+void test_conv()
+{
+    verdict().clear();
+    const uint64_t guard = 0x80001000;
+
+    // Type 1: the not-taken path runs into the target after three instructions
+    ConvBench one;
+    one.step({}, true, guard);
+    expect(one.model.state().stage == STAGE_INIT, "candidate taken");
+    one.step({insn(guard, CFI_BR, true, guard + 0x10, 0x10)});
+    one.step({});
+    expect(one.model.state().stage == STAGE_NT1 && one.model.state().target == guard + 0x10, "INIT learns T");
+    one.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4), insn(guard + 8), insn(guard + 12),
+              insn(guard + 16)});
+    for (unsigned count = 0; count < 3; count++)
+        one.step({});
+    expect(one.results.size() == 1 && one.results[0].ok && one.results[0].type == 1 &&
+               one.results[0].reconv == guard + 0x10 && one.results[0].size == 0,
+           "type 1 confirmed with size code 0");
+    expect(one.model.state().stage == STAGE_IDLE, "back to IDLE after the result");
+
+    // Type 2: a jumper past T on the not-taken path, then the taken path reaches R
+    ConvBench two;
+    two.step({}, true, guard);
+    two.step({insn(guard, CFI_BR, false, 0, 0x10)});
+    two.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4), insn(guard + 8, CFI_JAL, true, guard + 0x20)});
+    two.step({});
+    expect(two.model.state().stage == STAGE_T2 && two.model.state().reconv == guard + 0x20 &&
+               two.model.state().part == 2,
+           "W4 records R and the body part");
+    two.step({insn(guard, CFI_BR, true, guard + 0x10, 0x10), insn(guard + 0x10), insn(guard + 0x14),
+              insn(guard + 0x18), insn(guard + 0x1c), insn(guard + 0x20)});
+    for (unsigned count = 0; count < 3; count++)
+        two.step({});
+    expect(two.results.size() == 1 && two.results[0].type == 2 && two.results[0].size == 0 &&
+               two.results[0].reconv == guard + 0x20,
+           "type 2 confirmed");
+
+    // A call inside the watch rejects the candidate
+    ConvBench bad;
+    bad.step({}, true, guard);
+    bad.step({insn(guard, CFI_BR, false, 0, 0x10)});
+    bad.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4, CFI_CALL, true, 0x80009000)});
+    for (unsigned count = 0; count < 3; count++)
+        bad.step({});
+    expect(bad.results.size() == 1 && !bad.results[0].ok, "call in the body rejects");
+    expect(!verdict().failed, "conv directed: " + verdict().first);
+
+    // The model flags a learner that stays in its stage
+    ConvBench stuck;
+    stuck.step({}, true, guard);
+    ConvCycle conv;
+    conv.seen       = stuck.model.state();
+    conv.seen.stage = STAGE_IDLE;
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = 99;
+    stuck.model.step(ports, conv);
+    expect(verdict().failed && verdict().first.find("lv_stage_q") != std::string::npos, "stage mismatch caught");
+    verdict().clear();
+}
+
 } // namespace
 
 int main()
@@ -713,6 +828,7 @@ int main()
     test_ctl();
     test_thr();
     test_pred();
+    test_conv();
 
     for (const auto& text : failures)
         std::printf("check failed: %s\n", text.c_str());
