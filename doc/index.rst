@@ -22,6 +22,7 @@ core. The chapters below specify it.
    units/ram
    units/unit_tests
    testbench
+   tlm
    testplan
    units/formal
    mutants

@@ -30,35 +30,50 @@ module lv_tlm_crit_obs #(
   import "DPI-C" function void lv_tlm_crit_attach(input int entries);
 
   import "DPI-C" function void lv_tlm_crit(
-    input bit                    cand_ready,
-    input bit                    done_valid,
-    input longint                done_pc,
-    input bit                    done_ok,
-    input bit                    cand_valid,
-    input longint                cand_pc,
-    input int                    ctl_win,
-    input bit [           255:0] valid,
-    input bit [        256*12-1:0] tag,
-    input bit [         256*2-1:0] util,
-    input bit [         256*4-1:0] miss,
-    input int                    cnt,
-    input bit [           127:0] pc,
-    input bit                    hold_valid,
-    input bit                    hold_sent,
-    input int                    hold_idx,
-    input longint                hold_pc,
-    input int                    win,
-    input bit                    clear
+    input bit                  cand_ready,
+    input bit                  done_valid,
+    input longint              done_pc,
+    input bit                  done_ok,
+    input bit                  cand_valid,
+    input longint              cand_pc,
+    input int                  ctl_win,
+    input bit     [     255:0] valid,
+    input bit     [256*12-1:0] tag,
+    input bit     [ 256*2-1:0] util,
+    input bit     [ 256*4-1:0] miss,
+    input int                  cnt,
+    input bit     [     127:0] pc,
+    input bit                  hold_valid,
+    input bit                  hold_sent,
+    input int                  hold_idx,
+    input longint              hold_pc,
+    input int                  win,
+    input bit                  clear
   );
 
   initial lv_tlm_crit_attach(CRIT_N);
 
   always @(posedge clk)
-    lv_tlm_crit(lv_conv_cand_ready, lv_conv_done_valid, lv_conv_done_pc, lv_conv_done_ok,
-                lv_crit_cand_valid, lv_crit_cand_pc, int'(lv_ctl_crit_win), 256'(lv_crit_valid_q),
-                (256 * 12)'(lv_crit_tag_q), (256 * 2)'(lv_crit_util_q), (256 * 4)'(lv_crit_miss_q),
-                int'(lv_crit_cnt_q), lv_crit_pc_q, lv_crit_hold_valid_q, lv_crit_hold_sent_q,
-                int'(lv_crit_hold_idx_q), lv_crit_hold_pc_q, int'(lv_crit_win_q), lv_crit_clear);
+    lv_tlm_crit(
+        lv_conv_cand_ready,
+        lv_conv_done_valid,
+        lv_conv_done_pc,
+        lv_conv_done_ok,
+        lv_crit_cand_valid,
+        lv_crit_cand_pc,
+        int'(lv_ctl_crit_win),
+        256'(lv_crit_valid_q),
+        (256 * 12)'(lv_crit_tag_q),
+        (256 * 2)'(lv_crit_util_q),
+        (256 * 4)'(lv_crit_miss_q),
+        int'(lv_crit_cnt_q),
+        lv_crit_pc_q,
+        lv_crit_hold_valid_q,
+        lv_crit_hold_sent_q,
+        int'(lv_crit_hold_idx_q),
+        lv_crit_hold_pc_q,
+        int'(lv_crit_win_q),
+        lv_crit_clear);
 
 endmodule
 

@@ -82,21 +82,21 @@ module lv_tlm_mon #(
     input logic [  1:0] bpd_upd_taken,
 
     // Direction predictor observation point
-    input logic           obs_bim_we,
-    input logic [   11:0] obs_bim_set,
-    input logic [    3:0] obs_bim_data,
-    input logic [   15:0] obs_tage_we,
-    input logic [   79:0] obs_tage_set,
-    input logic [  239:0] obs_tage_data,
-    input logic [    7:0] obs_u_we,
-    input logic [   15:0] obs_u_data,
-    input logic           obs_sweep,
-    input logic [    3:0] obs_use_alt,
-    input logic [   15:0] obs_lfsr,
-    input logic [   31:0] obs_loop_valid,
+    input logic             obs_bim_we,
+    input logic [     11:0] obs_bim_set,
+    input logic [      3:0] obs_bim_data,
+    input logic [     15:0] obs_tage_we,
+    input logic [     79:0] obs_tage_set,
+    input logic [    239:0] obs_tage_data,
+    input logic [      7:0] obs_u_we,
+    input logic [     15:0] obs_u_data,
+    input logic             obs_sweep,
+    input logic [      3:0] obs_use_alt,
+    input logic [     15:0] obs_lfsr,
+    input logic [     31:0] obs_loop_valid,
     input logic [32*14-1:0] obs_loop_tag,
-    input logic [   31:0] obs_loop_slot,
-    input logic [   31:0] obs_loop_dir,
+    input logic [     31:0] obs_loop_slot,
+    input logic [     31:0] obs_loop_dir,
     input logic [32*10-1:0] obs_loop_trip,
     input logic [32*10-1:0] obs_loop_spec,
     input logic [32*10-1:0] obs_loop_cmt,
@@ -104,7 +104,10 @@ module lv_tlm_mon #(
     input logic [ 32*3-1:0] obs_loop_age
 );
 
-  import "DPI-C" function void lv_tlm_attach(input int bpd_mode, input int tage_num);
+  import "DPI-C" function void lv_tlm_attach(
+    input int bpd_mode,
+    input int tage_num
+  );
 
   import "DPI-C" function void lv_tlm_dis(
     input bit            valid,
@@ -169,42 +172,42 @@ module lv_tlm_mon #(
   );
 
   import "DPI-C" function void lv_tlm_bpd(
-    input bit           p0_valid,
-    input longint       p0_pc,
-    input int           taken_p1,
-    input int           taken_p2,
-    input bit [255:0]   meta_p2,
-    input bit [308:0]   hist_p2,
-    input bit           steal,
-    input bit           upd_valid,
-    input bit           upd_ready,
-    input longint       upd_pc,
-    input bit [255:0]   upd_meta,
-    input int           upd_cond,
-    input int           upd_taken
+    input bit             p0_valid,
+    input longint         p0_pc,
+    input int             taken_p1,
+    input int             taken_p2,
+    input bit     [255:0] meta_p2,
+    input bit     [308:0] hist_p2,
+    input bit             steal,
+    input bit             upd_valid,
+    input bit             upd_ready,
+    input longint         upd_pc,
+    input bit     [255:0] upd_meta,
+    input int             upd_cond,
+    input int             upd_taken
   );
 
   import "DPI-C" function void lv_tlm_bpd_obs(
-    input bit              bim_we,
-    input int              bim_set,
-    input int              bim_data,
-    input int              tage_we,
-    input bit [     79:0]  tage_set,
-    input bit [    239:0]  tage_data,
-    input int              u_we,
-    input int              u_data,
-    input bit              sweep,
-    input int              use_alt,
-    input int              lfsr,
-    input bit [     31:0]  loop_valid,
-    input bit [32*14-1:0]  loop_tag,
-    input bit [     31:0]  loop_slot,
-    input bit [     31:0]  loop_dir,
-    input bit [32*10-1:0]  loop_trip,
-    input bit [32*10-1:0]  loop_spec,
-    input bit [32*10-1:0]  loop_cmt,
-    input bit [ 32*2-1:0]  loop_conf,
-    input bit [ 32*3-1:0]  loop_age
+    input bit             bim_we,
+    input int             bim_set,
+    input int             bim_data,
+    input int             tage_we,
+    input bit [     79:0] tage_set,
+    input bit [    239:0] tage_data,
+    input int             u_we,
+    input int             u_data,
+    input bit             sweep,
+    input int             use_alt,
+    input int             lfsr,
+    input bit [     31:0] loop_valid,
+    input bit [32*14-1:0] loop_tag,
+    input bit [     31:0] loop_slot,
+    input bit [     31:0] loop_dir,
+    input bit [32*10-1:0] loop_trip,
+    input bit [32*10-1:0] loop_spec,
+    input bit [32*10-1:0] loop_cmt,
+    input bit [ 32*2-1:0] loop_conf,
+    input bit [ 32*3-1:0] loop_age
   );
 
   import "DPI-C" function void lv_tlm_step();
@@ -214,23 +217,26 @@ module lv_tlm_mon #(
   // Values of the cycle that ends, read before the edge updates any flop
   always @(posedge clk) begin
     lv_tlm_dis(lv_dis_valid, lv_dis_ready, lv_dis_slot_valid, lv_dis_pc, lv_dis_insn, lv_dis_rvc,
-               lv_dis_fu, lv_dis_cfi, lv_dis_br_slot, lv_dis_ckpt_valid, lv_dis_ckpt, lv_dis_tq_valid,
-               lv_dis_tq_idx, lv_dis_blk_end, lv_dis_role, lv_dis_gtag, lv_dis_path);
-    lv_tlm_res(lv_res_valid, lv_res_ckpt, lv_res_tq_idx, lv_res_taken, lv_res_target, lv_res_mispredict,
-               lv_res_diverged, lv_res_oldq);
+               lv_dis_fu, lv_dis_cfi, lv_dis_br_slot, lv_dis_ckpt_valid, lv_dis_ckpt,
+               lv_dis_tq_valid, lv_dis_tq_idx, lv_dis_blk_end, lv_dis_role, lv_dis_gtag,
+               lv_dis_path);
+    lv_tlm_res(lv_res_valid, lv_res_ckpt, lv_res_tq_idx, lv_res_taken, lv_res_target,
+               lv_res_mispredict, lv_res_diverged, lv_res_oldq);
     lv_tlm_ret(lv_ret_valid, lv_ret_tq_valid, lv_ret_tq_idx, lv_ret_blk_end, lv_ret_pc, lv_ret_rvc,
-               lv_ret_cfi, lv_ret_br_slot, lv_ret_taken, lv_ret_target, lv_ret_false_path, lv_ret_role);
-    lv_tlm_misc(rst_n, lv_bred_valid, int'(lv_bred_kind), lv_bred_target, lv_rgn_valid, lv_rgn_ready,
-                int'(lv_rgn_gtag), lv_rgn_diverged, lv_csr_req_valid, lv_csr_req_ready,
-                int'(lv_csr_req_addr), lv_csr_req_write, lv_csr_req_wdata);
-    lv_tlm_bpd(bpd_p0_valid, bpd_p0_pc, int'(bpd_taken_p1), int'(bpd_taken_p2), bpd_meta_p2, bpd_hist_p2,
-               bpd_steal_p0, bpd_upd_valid, bpd_upd_ready, bpd_upd_pc, bpd_upd_meta, int'(bpd_upd_cond),
-               int'(bpd_upd_taken));
+               lv_ret_cfi, lv_ret_br_slot, lv_ret_taken, lv_ret_target, lv_ret_false_path,
+               lv_ret_role);
+    lv_tlm_misc(rst_n, lv_bred_valid, int'(lv_bred_kind), lv_bred_target, lv_rgn_valid,
+                lv_rgn_ready, int'(lv_rgn_gtag), lv_rgn_diverged, lv_csr_req_valid,
+                lv_csr_req_ready, int'(lv_csr_req_addr), lv_csr_req_write, lv_csr_req_wdata);
+    lv_tlm_bpd(bpd_p0_valid, bpd_p0_pc, int'(bpd_taken_p1), int'(bpd_taken_p2), bpd_meta_p2,
+               bpd_hist_p2, bpd_steal_p0, bpd_upd_valid, bpd_upd_ready, bpd_upd_pc, bpd_upd_meta,
+               int'(bpd_upd_cond), int'(bpd_upd_taken));
     if (BPD_MODE != 0)
-      lv_tlm_bpd_obs(obs_bim_we, int'(obs_bim_set), int'(obs_bim_data), int'(obs_tage_we), obs_tage_set,
-                     obs_tage_data, int'(obs_u_we), int'(obs_u_data), obs_sweep, int'(obs_use_alt),
-                     int'(obs_lfsr), obs_loop_valid, obs_loop_tag, obs_loop_slot, obs_loop_dir,
-                     obs_loop_trip, obs_loop_spec, obs_loop_cmt, obs_loop_conf, obs_loop_age);
+      lv_tlm_bpd_obs(obs_bim_we, int'(obs_bim_set), int'(obs_bim_data), int'(obs_tage_we),
+                     obs_tage_set, obs_tage_data, int'(obs_u_we), int'(obs_u_data), obs_sweep,
+                     int'(obs_use_alt), int'(obs_lfsr), obs_loop_valid, obs_loop_tag, obs_loop_slot,
+                     obs_loop_dir, obs_loop_trip, obs_loop_spec, obs_loop_cmt, obs_loop_conf,
+                     obs_loop_age);
   end
 
   // Every bound module samples at the rising edge, and the model steps once

@@ -10,26 +10,26 @@ module lv_tlm_pred_obs (
   import "DPI-C" function void lv_tlm_pred_attach();
 
   import "DPI-C" function void lv_tlm_pred(
-    input bit            wr_valid,
-    input longint        wr_pc,
-    input int            wr_type,
-    input bit            wr_backward,
-    input longint        wr_target,
-    input longint        wr_reconv,
-    input int            wr_size,
-    input bit            trn_valid,
-    input longint        trn_pc,
-    input int            trn_slot,
-    input int            trn_cond,
-    input int            trn_taken,
-    input int            trn_meta,
-    input bit            new_valid,
-    input int            new_entry,
-    input bit            inv_valid,
-    input int            inv_entry,
-    input int            learn_mask,
-    input int            lfsr,
-    input int            repl
+    input bit     wr_valid,
+    input longint wr_pc,
+    input int     wr_type,
+    input bit     wr_backward,
+    input longint wr_target,
+    input longint wr_reconv,
+    input int     wr_size,
+    input bit     trn_valid,
+    input longint trn_pc,
+    input int     trn_slot,
+    input int     trn_cond,
+    input int     trn_taken,
+    input int     trn_meta,
+    input bit     new_valid,
+    input int     new_entry,
+    input bit     inv_valid,
+    input int     inv_entry,
+    input int     learn_mask,
+    input int     lfsr,
+    input int     repl
   );
 
   import "DPI-C" function void lv_tlm_pred_entry(
@@ -50,17 +50,19 @@ module lv_tlm_pred_obs (
     lv_tlm_pred(u_pred.lv_conv_wr_valid, u_pred.lv_conv_wr_pc, int'(u_pred.lv_conv_wr_type),
                 u_pred.lv_conv_wr_backward, u_pred.lv_conv_wr_target, u_pred.lv_conv_wr_reconv,
                 int'(u_pred.lv_conv_wr_size), u_pred.lv_pred_trn_valid, u_pred.lv_pred_trn_pc,
-                int'(u_pred.lv_pred_trn_slot), int'(u_pred.lv_pred_trn_cond), int'(u_pred.lv_pred_trn_taken),
-                int'(u_pred.lv_pred_trn_meta), u_pred.lv_pred_new_valid, int'(u_pred.lv_pred_new_entry),
-                u_pred.lv_pred_inv_valid, int'(u_pred.lv_pred_inv_entry), int'(u_pred.u_table.lv_obs_learn_q),
+                int'(u_pred.lv_pred_trn_slot), int'(u_pred.lv_pred_trn_cond),
+                int'(u_pred.lv_pred_trn_taken), int'(u_pred.lv_pred_trn_meta),
+                u_pred.lv_pred_new_valid, int'(u_pred.lv_pred_new_entry), u_pred.lv_pred_inv_valid,
+                int'(u_pred.lv_pred_inv_entry), int'(u_pred.u_table.lv_obs_learn_q),
                 int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q));
     for (int index = 0; index < 32; index++)
-      lv_tlm_pred_entry(index, u_pred.u_table.lv_tab_valid_q[index],
-                        longint'({u_pred.u_table.lv_tab_pc_q[index], 1'b0}),
-                        longint'({u_pred.u_table.lv_tab_target_q[index], 1'b0}),
-                        longint'({u_pred.u_table.lv_tab_reconv_q[index], 1'b0}),
-                        int'(u_pred.u_table.lv_tab_type_q[index]), u_pred.u_table.lv_tab_back_q[index],
-                        int'(u_pred.u_table.lv_tab_size_q[index]), int'(u_pred.u_table.lv_tab_conf_q[index]));
+    lv_tlm_pred_entry(
+        index, u_pred.u_table.lv_tab_valid_q[index], longint'({
+        u_pred.u_table.lv_tab_pc_q[index], 1'b0}), longint'({
+        u_pred.u_table.lv_tab_target_q[index], 1'b0}), longint'({
+        u_pred.u_table.lv_tab_reconv_q[index], 1'b0}), int'(u_pred.u_table.lv_tab_type_q[index]),
+        u_pred.u_table.lv_tab_back_q[index], int'(u_pred.u_table.lv_tab_size_q[index]),
+        int'(u_pred.u_table.lv_tab_conf_q[index]));
   end
 
 endmodule

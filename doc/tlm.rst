@@ -1,0 +1,246 @@
+=======================================
+Livingston-FE Transaction-Level Model
+=======================================
+
+.. sectnum::
+
+Design
+======
+
+The transaction-level model is a C++ reference of the direction predictor, the critical-branch
+table, the convergence learner, the predication table, the throttle and the control fields,
+written from their chapters. It runs inside the top-level testbench, takes the port streams of
+the block in every cycle and compares its own state with the state of the design at the
+observation points that the unit chapters name. The first difference fails the test with the
+cycle, the entry, the field, the expected value and the seen value.
+
+The model is built into the harness library (``dv/tlm``). Bound SystemVerilog modules sample the
+ports and the observation points at every rising edge and pass them over DPI-C, and the model
+steps once per cycle at the following falling edge, after every module has sampled. The harness
+fails the run at its next cycle when a mismatch was found, prints the model's summary at the end
+of the run, and fails a run in which the model was never attached.
+
+The files are listed below.
+
+=========================  ===================================================================
+File                       Content
+=========================  ===================================================================
+``lv_tlm_mon.sv``          Port streams and the ports of ``lv_bpd``, bound into ``lv_fe_top``
+``lv_tlm_bind_bim.sv``     Binding for the bimodal-only predictor, observation inputs tied off
+``lv_tlm_bind_obs.sv``     Binding with the observation point of ``lv_bpd``
+``lv_tlm_crit.sv``         Observation module of ``lv_crit``
+``lv_tlm_conv.sv``         Observation module of ``lv_conv``
+``lv_tlm_pred.sv``         Observation module of the predication table in ``lv_pred``
+``lv_tlm_thr.sv``          Observation module of ``lv_thr``
+``tlm_dpi.cpp``            DPI entry points, cycle step and the summary
+``tlm_bpd.*``              Direction predictor
+``tlm_crit.*``             Critical-branch table and the checkpoint table of the dispatch port
+``tlm_conv.*``             Convergence learner
+``tlm_pred.*``             Predication table
+``tlm_thr.*``              Throttle
+``tlm_ctl.*``              Control fields from the control-register port
+``tlm_selftest.cpp``       Directed streams through every model
+=========================  ===================================================================
+
+Streams
+=======
+
+Every cycle the model receives the dispatch port, the region-status port, both resolution slots,
+the six retirement slots, the back-end redirect and the control-register requests, as the block
+sees them at the rising edge. A dispatch transfer is taken as the port rule defines it (valid and
+ready, no back-end redirect and no flushing resolution in the same cycle). The model keeps its own
+table of the 16 checkpoints from the dispatch transfers, holding the PC, whether the micro-op is a
+conditional branch and whether it is a guard, and reads it for each resolution.
+
+The control fields are computed from the control-register port. A write accepted in cycle *a* is
+clamped to the legal range of the register map and is seen by the units from cycle *a* + 2. The
+fields are compared with the ``lv_ctl_*`` inputs of each unit that is observed.
+
+Direction predictor
+===================
+
+State
+-----
+
+The model holds the bimodal table (4,096 sets), the tagged components (1,024 sets of two entries
+and the useful bits, for each component), the 32 loop entries without their speculative counts,
+the use-alternate counter, the LFSR, the update counter and the useful sweep, and one write queue
+for each table. RAM contents are not reset, so a set or entry is unknown until the model has
+written it. The first read of an unknown bimodal set or useful word takes the value that the
+design read, and an unknown tagged entry leaves the hit of its slot unchecked.
+
+Retirement stream
+-----------------
+
+For every training-queue entry the model collects, from the retirement port, the slots that
+retired as true-path conditional branches with a branch slot, their directions and the PC of the
+first micro-op. The block is complete at the micro-op with ``lv_ret_blk_end``. Each accepted
+update (``lv_bpd_upd_valid`` and ``lv_bpd_upd_ready``) must match the oldest complete block in
+its conditional slots, their directions and its start PC, which is the first micro-op's PC or
+two bytes below it. A block may be skipped only when a full flush came after its first dispatch,
+because a flush releases entries whose copy is still pending, or when a back-end redirect came
+after its retirement. Skipped blocks are counted in the summary.
+
+Checks
+------
+
+The checks below are made in every cycle with ``rst_n`` high.
+
+====================================  ===============================================================
+Check                                 Rule
+====================================  ===============================================================
+Queue state                           ``lv_bpd_upd_ready`` is high and ``lv_bpd_steal_p0`` low
+                                      exactly when no write queue holds four entries
+p1 direction                          Upper bits of the bimodal counters read in p0
+p2 meta-data                          Bimodal set from the block PC, counters as held by the model,
+                                      tagged indices and tags from the PC and ``lv_bpd_hist_p2`` of
+                                      the p0 cycle, provider, counter, alternate direction, useful
+                                      bits and tagged direction where the entries are known, loop
+                                      confidence from the model's loop entries, zero fields
+p2 direction                          Loop direction when the meta-data says confident, the tagged
+                                      direction otherwise (bimodal direction without tagged
+                                      components)
+Update                                Matches the retirement stream, carries meta-data that p2 gave
+                                      for the same PC, and a bimodal set index of its PC
+Table writes                          With the observation point, the head of each queue in every
+                                      cycle without ``lv_bp_valid_p0``, with its set and words, and
+                                      the sweep when every queue is empty
+Flops                                 With the observation point, the use-alternate counter, the
+                                      LFSR and every field of every valid loop entry except its
+                                      speculative count
+====================================  ===============================================================
+
+The model computes each update's writes from the meta-data and the outcomes by the training
+rules of the chapter and applies them to its own tables in the cycle in which the specification
+writes them. Without the observation point a write is therefore checked when the set is next read
+in p0, so a wrong counter, a lost write or a write in the wrong cycle shows as a wrong p2
+meta-data.
+
+Critical-branch table
+=====================
+
+The model holds every entry, the hold register, the two counted slots of the table stage, the
+registered true-path retirement count and the window counter. A resolution slot counts from the
+resolution port and the model's checkpoint table, so the PC, the branch kind and the guard flag
+come from the dispatch port, not from ``lv_ftq``. Every cycle the model compares each entry, the
+counted slots with their PCs, the hold register, the window counter, ``lv_crit_clear``, the
+offer (``lv_crit_cand_valid`` and ``lv_crit_cand_pc``) and the window code. The learner's
+handshake and results are taken from the ports of ``lv_crit``.
+
+Convergence learner
+===================
+
+The model runs the stages of the learner on the decoded groups at the ports of ``lv_conv``
+(``lv_de_*``), with the flush, the window code and the offer from ``lv_crit``. It compares the
+stage and the watch flag in every cycle, and the position, the candidate, the target, the
+reconvergence PC, the body part, the window and the lifetime count while they hold a value, ``lv_conv_cand_ready`` against the idle
+stage, and the done and write pulses with every field in the cycle after the decision.
+
+Predication table
+=================
+
+The model holds the 32 entries, the LFSR and the replacement pointer. It applies the training
+pulses (``lv_pred_trn_*``) and then the learner writes (``lv_conv_wr_*``) by the rules of the
+predication chapter, and compares every field of every entry, the learner-write mask, the LFSR
+and the pointer in the next cycle. ``lv_pred_new_valid`` and its entry are checked in the cycle
+after an allocation, and ``lv_pred_inv_valid`` and its entry in the cycle of the training pulse.
+
+Throttle
+========
+
+The model holds the state and involvement counter of each entry and every epoch register of the
+observation point (phase, code, instruction count, prescaler, registered retirements, cycle
+count, saved counts, pair pipeline and pair count). It counts true-path retirements from the
+retirement port and takes the allocation and involvement pulses from the ports of ``lv_thr``.
+Every cycle it compares all of these, ``lv_thr_end`` and ``lv_thr_allow``, and
+``lv_thr_moves`` three cycles after each epoch pair ends.
+
+Report
+======
+
+A mismatch prints a line of the form below and fails the run with the first one.
+
+::
+
+   TLM MISMATCH <unit> cycle <n>: <entry> field <field> expected <value> seen <value> (<context>)
+
+At the end of a run the harness prints one ``TLM`` line for each unit, with its counts or the
+reason it is disabled, and one ``METRIC tlm_updates_checked`` line with the updates checked for
+each unit. An update is an accepted training update for ``lv_bpd``, a counted slot applied by the
+table stage for ``lv_crit``, a confirmed or rejected candidate for ``lv_conv``, a training event
+for ``lv_pred`` and a pair update for ``lv_thr``. A disabled unit is printed as ``disabled`` and
+never as a count.
+
+Builds and runs
+===============
+
+Every top-level test runs the model. The make variables below select the bound modules, because
+a hierarchical name of a unit that is not in the build stops elaboration.
+
+=============  =======  ======================================================================
+Variable       Default  Meaning
+=============  =======  ======================================================================
+TLM_BIND       bim      ``bim`` checks ``lv_bpd`` at its ports only, ``obs`` also through its
+                        observation point
+TLM_UNITS      (empty)  Observation modules bound in addition, from ``crit``, ``conv``,
+                        ``pred`` and ``thr``
+=============  =======  ======================================================================
+
+``make tlm-selftest`` builds the models without the simulator and runs directed streams through
+each of them, including streams in which the observed state differs from the model's and a
+mismatch must be reported. It is part of ``make test``.
+
+In the shipped build ``make sim TEST=branch_loops`` checks 2,755 predictor updates and 11,489 p2
+predictions, and the other four units are reported as disabled because they are not in the build.
+
+Limits
+======
+
+The model cannot see the items below.
+
+* Table contents before their first write. They are taken from the first read, so an error in a
+  set that is read once and never written is not found.
+* The speculative loop counts, which depend on the FTQ's speculative shifts and repairs. The loop
+  direction in the meta-data is taken as given, and only its confidence is checked.
+* The association of a training update with its prediction inside the FTQ. An update's
+  meta-data is accepted when p2 gave exactly that meta-data for the same PC within the last
+  100,000 cycles.
+* The history that indexes the tagged components. It is taken from ``lv_bpd_hist_p2``, which the
+  history checker covers.
+* Training-queue entries that a flush releases untrained. Any block dispatched before a full flush
+  may be skipped.
+* The learner's input stream. It is taken from the ports of ``lv_conv``, not derived from the
+  dispatch port.
+
+Specification gaps
+==================
+
+The rules below are not settled by the chapters. The model follows the reading given, and each
+needs a sentence in its chapter.
+
+====  ==========  ===================================================================================
+No.   Unit        Question and the reading of the model
+====  ==========  ===================================================================================
+1     lv_bpd      Whether a false-path conditional branch or a guard trains the direction
+                  predictor. The model trains guards and not false-path branches
+2     lv_bpd      Loop allocation names "the lower conditional slot that did not hit and whose tagged
+                  direction differs". The model takes the lowest slot that meets all three conditions,
+                  and chooses the victim after the update's own training
+3     lv_crit     Whether slot 1 is dropped when slot 0 of the same cycle has just taken the hold
+                  register for the same entry. The model drops it
+4     lv_crit     Whether the window clear spares an entry held in the same cycle. The model spares
+                  only the entry held at the start of the cycle
+5     lv_thr      Whether ``lv_thr_moves`` counts the entries returned to NEUTRAL by a periodic reset.
+                  The model counts none
+6     lv_pred     The cycle of ``lv_pred_inv_valid`` relative to the training pulse. The model expects
+                  the same cycle
+7     lv_pred     Whether a learner write of order 3 compares the confidences before or after the
+                  training of the same cycle. The model uses them after it
+8     lv_pred     Whether a training event that leaves a saturated counter unchanged sets
+                  ``lv_obs_mask_q``. The model compares only ``lv_obs_learn_q``
+9     lv_conv     The cycle in which the stage returns to IDLE. The model keeps the stage through
+                  the cycle of the done pulse and is idle from the next
+10    lv_conv     Whether a watch can start and finish in the same group. The model lets it
+11    lv_conv     Which micro-ops the lifetime count includes. The model counts every valid slot it
+                  looks at while it holds a candidate
+====  ==========  ===================================================================================
