@@ -27,7 +27,6 @@ constexpr unsigned SLOT_LOOP_DIR = 18;
 
 // Checkpoint layout
 constexpr unsigned HIST_FOLD = 0;
-constexpr unsigned HIST_PATH = 264;
 
 constexpr unsigned LOOP_COUNT_MAX = 1023;
 constexpr unsigned USE_ALT_MAX    = 15;
@@ -35,6 +34,9 @@ constexpr unsigned UPDATE_WRAP    = 1u << 18;
 
 // A block trains well within this many cycles of its prediction
 constexpr uint64_t PRODUCED_CYCLES = 100000;
+
+// Longest wait of a retired block for its update that the model accepts
+constexpr uint64_t TRAIN_CYCLES = 4096;
 
 uint64_t meta_field(const Meta& meta, unsigned low, unsigned width)
 {
@@ -57,13 +59,6 @@ unsigned counter_word(int value)
     return unsigned(value) & 7;
 }
 
-unsigned rotl10(unsigned value, unsigned places)
-{
-    value &= 0x3ff;
-    places %= 10;
-    return ((value << places) | (value >> (10 - places))) & 0x3ff;
-}
-
 std::string slot_name(unsigned component, unsigned slot)
 {
     return "component " + std::to_string(component) + " slot " + std::to_string(slot);
@@ -80,9 +75,9 @@ unsigned bim_index(uint64_t pc)
     return unsigned(((pc >> 1) ^ (pc >> 13)) & 0xfff);
 }
 
-unsigned tage_index(uint64_t pc, unsigned fold_index, unsigned path, unsigned component)
+unsigned tage_index(uint64_t pc, unsigned fold_index)
 {
-    return unsigned(((pc >> 1) ^ (pc >> 11) ^ fold_index ^ rotl10(path, component)) & 0x3ff);
+    return unsigned(((pc >> 1) ^ (pc >> 11) ^ fold_index) & 0x3ff);
 }
 
 unsigned tage_tag(uint64_t pc, unsigned fold_tag1, unsigned fold_tag2)
@@ -122,7 +117,10 @@ void BpdModel::reset()
     use_alt_      = 8;
     lfsr_         = 0xace1;
     updates_      = 0;
-    sweep_active_ = false;
+
+    // Reset starts a sweep of the useful bits, which steals p0 until it ends
+    sweep_active_ = config_.tage_num != 0;
+    reset_sweep_  = sweep_active_;
     sweep_set_    = 0;
     for (auto& entry : loop_)
         entry = LoopEntry();
@@ -165,9 +163,9 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     if (bpd.upd_ready != !full)
         mismatch(cycle, "write queues", "lv_bpd_upd_ready", !full, bpd.upd_ready,
                  "fullest queue holds " + std::to_string(queue_max()));
-    if (bpd.steal != full)
-        mismatch(cycle, "write queues", "lv_bpd_steal_p0", full, bpd.steal,
-                 "fullest queue holds " + std::to_string(queue_max()));
+    if (bpd.steal != (full || reset_sweep_))
+        mismatch(cycle, "write queues", "lv_bpd_steal_p0", full || reset_sweep_, bpd.steal,
+                 "fullest queue holds " + std::to_string(queue_max()) + (reset_sweep_ ? ", reset sweep" : ""));
 
     retire(ports);
 
@@ -182,6 +180,17 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     writes(cycle, bpd);
     if (bpd.upd_valid && bpd.upd_ready)
         update(cycle, bpd);
+
+    // A retired block that no flush released must be trained
+    while (!blocks_.empty() && cycle - blocks_.front().retired > TRAIN_CYCLES) {
+        const Block& block = blocks_.front();
+        if (!block.dropped_ok && !(flushed_ && block.dispatched <= last_flush_))
+            mismatch(cycle, "retired block " + hex(block.first_pc), "update", 1, 0,
+                     "retired in cycle " + std::to_string(block.retired) + ", never trained");
+        else
+            count("blocks released untrained by a flush");
+        blocks_.pop_front();
+    }
 
     // Committed restore, after the training of the same cycle
     if (ports.bred_valid)
@@ -314,13 +323,12 @@ void BpdModel::read_p0(uint64_t cycle, const BpdCycle& bpd)
     read.bim     = bim_[read.bim_set];
 
     // The history of p0 is the checkpoint output of the same cycle
-    const unsigned path = unsigned(field(bpd.hist_p2, HIST_PATH, 16));
     for (unsigned component = 0; component < config_.tage_num; component++) {
         const unsigned base  = HIST_FOLD + 33 * component;
         const unsigned fold0 = unsigned(field(bpd.hist_p2, base, 10));
         const unsigned fold1 = unsigned(field(bpd.hist_p2, base + 10, 12));
         const unsigned fold2 = unsigned(field(bpd.hist_p2, base + 22, 11));
-        read.index[component] = tage_index(bpd.p0_pc, fold0, path, component);
+        read.index[component] = tage_index(bpd.p0_pc, fold0);
         read.tag[component]   = tage_tag(bpd.p0_pc, fold1, fold2);
         for (unsigned slot = 0; slot < 2; slot++)
             read.entry[component][slot] = entry_[component][slot][read.index[component]];
@@ -562,6 +570,7 @@ void BpdModel::writes(uint64_t cycle, const BpdCycle& bpd)
     }
     if (sweep_due && ++sweep_set_ == TAGE_SETS) {
         sweep_active_ = false;
+        reset_sweep_  = false;
         sweep_set_    = 0;
     }
 }
@@ -677,12 +686,13 @@ BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond,
             if (fresh && dir != alt_dir)
                 use_alt_ = alt_dir == outcome ? std::min(use_alt_ + 1, USE_ALT_MAX)
                                               : (use_alt_ ? use_alt_ - 1 : 0);
-        } else {
-            const unsigned shift   = 2 * slot;
-            const unsigned counter = (bim_word >> shift) & 3;
-            const unsigned next    = outcome ? std::min(counter + 1, 3u) : (counter ? counter - 1 : 0);
-            bim_word = (bim_word & ~(3u << shift)) | (next << shift);
         }
+
+        // The bimodal counter trains with or without a provider
+        const unsigned shift   = 2 * slot;
+        const unsigned counter = (bim_word >> shift) & 3;
+        const unsigned next    = outcome ? std::min(counter + 1, 3u) : (counter ? counter - 1 : 0);
+        bim_word = (bim_word & ~(3u << shift)) | (next << shift);
 
         // Allocation above the provider
         if (tagged != outcome && provider < int(number) - 1) {

@@ -167,6 +167,7 @@ private:
     unsigned  lfsr_    = 0xace1;
     unsigned  updates_ = 0;
     bool      sweep_active_ = false;
+    bool      reset_sweep_  = false;
     unsigned  sweep_set_    = 0;
     LoopEntry loop_[LOOP_N];
 
@@ -185,7 +186,7 @@ private:
 
 // Index and tag hashes of the specification
 unsigned bim_index(uint64_t pc);
-unsigned tage_index(uint64_t pc, unsigned fold_index, unsigned path, unsigned component);
+unsigned tage_index(uint64_t pc, unsigned fold_index);
 unsigned tage_tag(uint64_t pc, unsigned fold_tag1, unsigned fold_tag2);
 unsigned lfsr_next(unsigned value);
 

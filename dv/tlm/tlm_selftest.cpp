@@ -132,6 +132,19 @@ struct Bench {
         });
     }
 
+    // Reset sweep of the useful bits, one set a cycle with p0 stolen
+    void sweep(unsigned tage_num)
+    {
+        for (unsigned set = 0; set < TAGE_SETS; set++)
+            step([&] {
+                bpd.steal = true;
+                bpd.sweep = true;
+                bpd.u_we  = (1u << tage_num) - 1;
+                for (unsigned component = 0; component < tage_num; component++)
+                    bpd.tage_set[component] = set;
+            });
+    }
+
     // p0 read of a block and its p2 output two cycles later
     void predict(uint64_t pc, const Meta& meta, unsigned taken)
     {
@@ -165,7 +178,7 @@ void test_lfsr()
 void test_hashes()
 {
     expect(bim_index(0x80000490) == (((0x80000490 >> 1) ^ (0x80000490 >> 13)) & 0xfff), "bimodal index");
-    expect(tage_index(0x2, 0, 0x1, 3) == (1 ^ 8), "tagged index with a rotated path");
+    expect(tage_index(0x802, 0x3) == (1 ^ 1 ^ 3), "tagged index from PC and the index fold");
     expect(tage_tag(0x0, 0x001, 0x001) == 0x003, "tag with the shifted second fold");
 }
 
@@ -230,6 +243,15 @@ void test_update_stream()
            "a wrong direction in the update is caught");
     verdict().clear();
 
+    // A retired block that is never trained is reported
+    Bench idle(0, false);
+    idle.retire(pc, 2, true);
+    for (unsigned count = 0; count < 4200; count++)
+        idle.step();
+    expect(verdict().failed && verdict().first.find("never trained") != std::string::npos,
+           "an untrained block is caught");
+    verdict().clear();
+
     // Ready must follow the queue, which fills while p0 reads every cycle
     Bench full(0, false);
     for (unsigned block = 0; block < 5; block++) {
@@ -279,7 +301,7 @@ void test_tagged_training()
     slot0.tagged   = 1;
     const Meta meta = make_meta(pc, 0x5, index, tag, 4, slot0, {});
     BpdModel::Training result = bench.model.train(pc, meta, 1, 0);
-    expect(!result.bim_we, "no bimodal write with a provider");
+    expect(result.bim_we && result.bim.data == 0x4, "bimodal trains beside the provider");
     expect(result.tage_valid[1] && result.tage[1].we[0] && result.tage[1].set == 0x022 &&
                result.tage[1].word[0] == ((0x202u << 3) | 7),
            "provider counter 0 to -1");
@@ -320,8 +342,10 @@ void test_observed_writes()
 {
     verdict().clear();
     Bench          bench(2, true);
+    bench.sweep(2);
+    expect(!verdict().failed && !bench.model.sweeping(), "reset sweep: " + verdict().first);
     const uint64_t pc       = 0x80005000;
-    const unsigned index[2] = {tage_index(pc, 0, 0, 0), tage_index(pc, 0, 0, 1)};
+    const unsigned index[2] = {tage_index(pc, 0), tage_index(pc, 0)};
     const unsigned tag[2]   = {tage_tag(pc, 0, 0), tage_tag(pc, 0, 0)};
     SlotMeta       slot0;
     slot0.tagged = 0;
