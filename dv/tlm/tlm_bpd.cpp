@@ -401,22 +401,27 @@ void BpdModel::check_p2(uint64_t cycle, const BpdCycle& bpd)
         for (unsigned slot = 0; slot < 2; slot++) {
             const std::string slot_text = "slot " + std::to_string(slot);
 
-            // Hits are known only when every entry of the slot is known
-            bool all_known = true;
-            int  provider  = -1;
-            int  alternate = -1;
+            // A hit is known from the highest component down to the first unknown entry
+            int  provider       = -1;
+            int  alternate      = -1;
+            bool provider_known = true;
+            bool alt_known      = true;
             for (int component = int(config_.tage_num) - 1; component >= 0; component--) {
                 const Cell& cell = read.entry[component][slot];
                 if (!cell.known) {
-                    all_known = false;
-                    continue;
+                    if (provider < 0)
+                        provider_known = false;
+                    alt_known = false;
+                    break;
                 }
                 if (((cell.word >> 3) & 0xfff) != read.tag[component])
                     continue;
-                if (provider < 0)
+                if (provider < 0) {
                     provider = component;
-                else if (alternate < 0)
+                } else {
                     alternate = component;
+                    break;
+                }
             }
 
             for (unsigned component = 0; component < config_.tage_num; component++) {
@@ -436,24 +441,34 @@ void BpdModel::check_p2(uint64_t cycle, const BpdCycle& bpd)
             expect(slot_text, "meta loop confident", read.loop_conf[slot], loop_conf);
             expect(slot_text, "meta bits 31:19", 0, slot_field(meta, slot, 19, 13));
 
-            if (all_known) {
+            if (provider_known) {
                 const unsigned seen_provider = slot_field(meta, slot, SLOT_PROVIDER, 4);
                 expect(slot_text, "meta provider", unsigned(provider + 1), seen_provider);
+                count("providers checked");
                 unsigned want_tagged = (bim_dir >> slot) & 1;
+                bool     tagged_known = provider < 0;
                 if (provider >= 0) {
                     const unsigned word = read.entry[provider][slot].word;
                     expect(slot_text, "meta provider counter", word & 7, slot_field(meta, slot, SLOT_COUNTER, 3));
-                    const unsigned alt_dir = alternate >= 0
-                                                 ? unsigned(counter_value(read.entry[alternate][slot].word) >= 0)
-                                                 : (bim_dir >> slot) & 1;
-                    expect(slot_text, "meta alternate direction", alt_dir, slot_field(meta, slot, SLOT_ALT, 1));
                     const unsigned provider_dir = counter_value(word) >= 0;
                     const unsigned useful = slot_field(meta, slot, SLOT_USEFUL + provider, 1);
                     const bool     fresh  = (counter_value(word) == 0 || counter_value(word) == -1) && !useful;
-                    want_tagged           = fresh && (use_alt_ & 8) ? alt_dir : provider_dir;
+                    if (alt_known) {
+                        const unsigned alt_dir = alternate >= 0
+                                                     ? unsigned(counter_value(read.entry[alternate][slot].word) >= 0)
+                                                     : (bim_dir >> slot) & 1;
+                        expect(slot_text, "meta alternate direction", alt_dir, slot_field(meta, slot, SLOT_ALT, 1));
+                        want_tagged  = fresh && (use_alt_ & 8) ? alt_dir : provider_dir;
+                        tagged_known = true;
+                    } else if (!(fresh && (use_alt_ & 8))) {
+                        want_tagged  = provider_dir;
+                        tagged_known = true;
+                    }
                 }
-                expect(slot_text, "meta tagged direction", want_tagged, tagged);
-                count("tagged predictions checked");
+                if (tagged_known) {
+                    expect(slot_text, "meta tagged direction", want_tagged, tagged);
+                    count("tagged directions checked");
+                }
             }
             const unsigned want_final = loop_conf ? loop_dir : tagged;
             final_dir |= want_final << slot;
@@ -540,8 +555,9 @@ void BpdModel::writes(uint64_t cycle, const BpdCycle& bpd)
             static const char* ram_name[3] = {"entry RAM 0", "entry RAM 1", "useful RAM"};
             bool any = false;
             for (unsigned ram = 0; ram < 3; ram++) {
+                const unsigned    set   = want.we[ram] ? want.set : bpd.tage_set[component];
                 const std::string entry = "component " + std::to_string(component) + " " + ram_name[ram] +
-                                          " set " + hex(want.set);
+                                          " set " + hex(set);
                 if (seen_we[ram] != want.we[ram]) {
                     mismatch(cycle, entry, "write enable", want.we[ram], seen_we[ram]);
                     continue;

@@ -374,15 +374,25 @@ void test_observed_writes()
     expect(!verdict().failed, "observed writes of one update: " + verdict().first);
     expect(bench.model.counted("tagged writes checked") == 1, "one tagged write checked");
 
-    // A write with the wrong word is caught
+    // The same block again hits the allocated entry of component 1, which is
+    // new, so the alternate (bimodal, not taken) gives the tagged direction. A
+    // write with the wrong bimodal word is caught
     verdict().clear();
-    bench.predict(pc, make_meta(pc, 0x1, index, tag, 2, slot0, {}), 0);
+    SlotMeta hit;
+    hit.provider = 2;
+    hit.counter  = 0;
+    hit.alt      = 0;
+    hit.tagged   = 0;
+    const Meta again = make_meta(pc, 0x1, index, tag, 2, hit, {});
+    bench.predict(pc, again, 0);
+    expect(!verdict().failed && bench.model.counted("providers checked") == 1,
+           "hit on the allocated entry: " + verdict().first);
     bench.retire(pc, 4, true);
     bench.step([&] {
         bench.bpd.p0_valid  = true;
         bench.bpd.upd_valid = true;
         bench.bpd.upd_pc    = pc;
-        bench.bpd.upd_meta  = make_meta(pc, 0x1, index, tag, 2, slot0, {});
+        bench.bpd.upd_meta  = again;
         bench.bpd.upd_cond  = 1;
         bench.bpd.upd_taken = 1;
     });
@@ -390,9 +400,11 @@ void test_observed_writes()
         bench.bpd.bim_we   = true;
         bench.bpd.bim_set  = bim_index(pc);
         bench.bpd.bim_data = 0x3;
-        bench.bpd.tage_we  = 1u << 0;
-        bench.bpd.tage_set[0] = index[0];
-        bench.bpd.tage_data[0][0] = tag[0] << 3;
+        bench.bpd.tage_we  = 1u << 2;
+        bench.bpd.u_we     = 1u << 1;
+        bench.bpd.tage_set[1] = index[1];
+        bench.bpd.tage_data[1][0] = (tag[1] << 3) | 1;
+        bench.bpd.u_data[1] = 1;
     });
     expect(verdict().failed && verdict().first.find("lv_obs_bim_data") != std::string::npos,
            "wrong bimodal word caught");
