@@ -92,10 +92,7 @@ void ConvModel::process(const DeSlot* group)
         if (!slot.valid || now_.stage == STAGE_IDLE || leaving_)
             return;
 
-        if (++now_.life >= LIFE_MAX) {
-            finish(false, 0, false, 0, 0);
-            return;
-        }
+        now_.life++;
 
         const bool instance = slot.pc == now_.cand;
         if (now_.stage == STAGE_INIT) {
@@ -199,6 +196,10 @@ void ConvModel::step(const PortCycle& ports, const ConvCycle& conv)
             now_.watch   = false;
         } else if (group_valid_) {
             process(group_);
+
+            // A candidate still held after the group that reaches the limit is rejected
+            if (now_.stage != STAGE_IDLE && !leaving_ && now_.life >= LIFE_MAX)
+                finish(false, 0, false, 0, 0);
         }
         if (now_.stage == STAGE_IDLE && conv.cand_valid) {
             now_       = ConvState();

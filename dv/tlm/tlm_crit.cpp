@@ -60,31 +60,28 @@ void CritModel::step(const PortCycle& ports, const CkptTable& ckpt, const CtlFie
     else if (offer && crit.cand_pc != hold_.pc)
         mismatch(cycle, "hold register", "lv_crit_cand_pc", hold_.pc, crit.cand_pc);
 
-    // Table stage: the slots counted in the previous cycle, slot 0 first
+    // Table stage: the slot counted in the previous cycle
     const bool hold_free = !hold_.valid;
     CritHold   hold      = hold_;
-    for (unsigned slot = 0; slot < 2; slot++) {
-        if (!((cnt_ >> slot) & 1))
-            continue;
-        const uint64_t pc    = pc_[slot];
-        const unsigned index = unsigned((pc >> 1) & (entries_ - 1));
-        const unsigned tag   = unsigned((pc >> (index_w_ + 1)) & 0xfff);
+    if (cnt_) {
+        const unsigned index = unsigned((pc_ >> 1) & (entries_ - 1));
+        const unsigned tag   = unsigned((pc_ >> (index_w_ + 1)) & 0xfff);
         CritEntry&     entry = table_[index];
         if (hold.valid && hold.index == index) {
             count("mispredictions dropped on the held entry");
-            continue;
-        }
-        if (entry.valid && entry.tag == tag) {
-            entry.util = std::min(entry.util + 1, 3u);
-            entry.miss = std::min(entry.miss + 1, 15u);
-        } else if (entry.valid && entry.util) {
-            entry.util--;
         } else {
-            entry = {true, tag, 1, 1};
-        }
-        if (entry.valid && entry.tag == tag && entry.miss == 15 && hold_free && !hold.valid) {
-            hold = {true, false, index, pc};
-            count("candidates held");
+            if (entry.valid && entry.tag == tag) {
+                entry.util = std::min(entry.util + 1, 3u);
+                entry.miss = std::min(entry.miss + 1, 15u);
+            } else if (entry.valid && entry.util) {
+                entry.util--;
+            } else {
+                entry = {true, tag, 1, 1};
+            }
+            if (entry.valid && entry.tag == tag && entry.miss == 15 && hold_free) {
+                hold = {true, false, index, pc_};
+                count("candidates held");
+            }
         }
         count("updates checked");
     }
@@ -122,15 +119,16 @@ void CritModel::step(const PortCycle& ports, const CkptTable& ckpt, const CtlFie
     ret_q_ = 0;
     for (const RetSlot& slot : ports.ret)
         ret_q_ += slot.valid && !slot.false_path;
-    cnt_ = 0;
+    // At most one slot counts, because a counted slot flushes every younger one
+    cnt_ = false;
     const bool slot0_flush = ports.res[0].valid && (ports.res[0].mispredict || ports.res[0].diverged);
-    for (unsigned slot = 0; slot < 2; slot++) {
+    for (unsigned slot = 0; slot < 2 && !cnt_; slot++) {
         const ResSlot& res = ports.res[slot];
         const bool counts  = res.valid && res.mispredict && res.oldq && ckpt.cond[res.ckpt] &&
                             !ckpt.guard[res.ckpt] && !ports.bred_valid && (slot == 0 || !slot0_flush);
         if (counts) {
-            cnt_ |= 1u << slot;
-            pc_[slot] = ckpt.pc[res.ckpt];
+            cnt_ = true;
+            pc_  = ckpt.pc[res.ckpt];
         }
     }
 }
@@ -151,10 +149,9 @@ void CritModel::compare(uint64_t cycle, const CritCycle& crit)
             mismatch(cycle, name, "miss", want.miss, seen.miss);
     }
     if (crit.cnt != cnt_)
-        mismatch(cycle, "counted slots", "lv_crit_cnt_q", cnt_, crit.cnt);
-    for (unsigned slot = 0; slot < 2; slot++)
-        if (((cnt_ >> slot) & 1) && crit.pc[slot] != pc_[slot])
-            mismatch(cycle, "counted slot " + std::to_string(slot), "lv_crit_pc_q", pc_[slot], crit.pc[slot]);
+        mismatch(cycle, "counted slot", "lv_crit_cnt_q", cnt_, crit.cnt);
+    else if (cnt_ && crit.pc != pc_)
+        mismatch(cycle, "counted slot", "lv_crit_pc_q", pc_, crit.pc);
     if (crit.hold.valid != hold_.valid)
         mismatch(cycle, "hold register", "valid", hold_.valid, crit.hold.valid);
     else if (hold_.valid) {

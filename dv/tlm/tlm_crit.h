@@ -41,8 +41,8 @@ struct CritCycle {
     unsigned ctl_win    = 0;
 
     CritEntry entry[CRIT_MAX];
-    unsigned  cnt   = 0;
-    uint64_t  pc[2] = {0, 0};
+    bool      cnt   = false;
+    uint64_t  pc    = 0;
     CritHold  hold;
     unsigned  win   = 0;
     bool      clear = false;
@@ -68,8 +68,8 @@ public:
     unsigned         window() const { return win_; }
 
     // Registered counted slots, exposed for the self-test
-    unsigned counted() const { return cnt_; }
-    uint64_t counted_pc(unsigned slot) const { return pc_[slot]; }
+    bool     counted() const { return cnt_; }
+    uint64_t counted_pc() const { return pc_; }
     unsigned retired() const { return ret_q_; }
 
 private:
@@ -80,8 +80,8 @@ private:
     unsigned index_w_ = 7;
     std::vector<CritEntry> table_;
     CritHold hold_;
-    unsigned cnt_   = 0;
-    uint64_t pc_[2] = {0, 0};
+    bool     cnt_   = false;
+    uint64_t pc_    = 0;
     unsigned ret_q_ = 0;
     unsigned win_   = 0;
     bool     clear_ = false;

@@ -304,7 +304,7 @@ extern "C" void lv_tlm_crit_attach(int entries)
 
 extern "C" void lv_tlm_crit(svBit cand_ready, svBit done_valid, long long done_pc, svBit done_ok, svBit cand_valid,
                             long long cand_pc, int ctl_win, const svBitVecVal* valid, const svBitVecVal* tag,
-                            const svBitVecVal* util, const svBitVecVal* miss, int cnt, const svBitVecVal* pc,
+                            const svBitVecVal* util, const svBitVecVal* miss, svBit cnt, long long pc,
                             svBit hold_valid, svBit hold_sent, int hold_idx, long long hold_pc, int win,
                             svBit clear)
 {
@@ -323,9 +323,8 @@ extern "C" void lv_tlm_crit(svBit cand_ready, svBit done_valid, long long done_p
         entry.util  = unsigned(bits(util, 2 * index, 2));
         entry.miss  = unsigned(bits(miss, 4 * index, 4));
     }
-    crit.cnt        = unsigned(cnt) & 3;
-    crit.pc[0]      = bits(pc, 0, 64);
-    crit.pc[1]      = bits(pc, 64, 64);
+    crit.cnt        = cnt;
+    crit.pc         = uint64_t(pc);
     crit.hold.valid = hold_valid;
     crit.hold.sent  = hold_sent;
     crit.hold.index = unsigned(hold_idx);
@@ -343,7 +342,8 @@ extern "C" void lv_tlm_thr_attach()
 extern "C" void lv_tlm_thr(svBit new_valid, int new_entry, svBit inv_valid, int inv_entry, int ctl_epoch,
                            int ctl_shift, int ctl_period, int allow, int moves, const svBitVecVal* states,
                            const svBitVecVal* inv, svBit phase, int code, int inst, int pre, int ret,
-                           svBit epoch_end, int cyc, int off, int on, svBit go, int pairs, svBit cmp, svBit bad,
+                           svBit epoch_end, int cyc, int off, int on, int margin, svBit go, int pairs, svBit cmp,
+                           svBit bad,
                            svBit good, svBit pair_reset)
 {
     ThrCycle& thr  = state().thr;
@@ -370,6 +370,7 @@ extern "C" void lv_tlm_thr(svBit new_valid, int new_entry, svBit inv_valid, int 
     seen.cyc   = unsigned(cyc);
     seen.off   = unsigned(off);
     seen.on    = unsigned(on);
+    seen.margin = unsigned(margin);
     seen.go    = go;
     seen.pairs = unsigned(pairs);
     seen.cmp   = cmp;

@@ -47,6 +47,7 @@ void PredModel::reset()
     repl_       = 0;
     learn_mask_ = 0;
     new_valid_  = false;
+    arrived_    = PredCycle();
 }
 
 void PredModel::step(const PortCycle& ports, const PredCycle& pred)
@@ -65,11 +66,27 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     else if (new_valid_ && pred.new_entry != new_entry_)
         mismatch(cycle, "learner write", "lv_pred_new_entry", new_entry_, pred.new_entry);
 
-    train(cycle, pred);
-    learn(pred);
+    train(cycle, pred, arrived_);
+    learn(arrived_);
+
+    arrived_ = PredCycle();
+    arrived_.wr_valid    = pred.wr_valid;
+    arrived_.wr_pc       = pred.wr_pc;
+    arrived_.wr_type     = pred.wr_type;
+    arrived_.wr_backward = pred.wr_backward;
+    arrived_.wr_target   = pred.wr_target;
+    arrived_.wr_reconv   = pred.wr_reconv;
+    arrived_.wr_size     = pred.wr_size;
+    arrived_.trn_valid   = pred.trn_valid;
+    arrived_.trn_pc      = pred.trn_pc;
+    arrived_.trn_slot[0] = pred.trn_slot[0];
+    arrived_.trn_slot[1] = pred.trn_slot[1];
+    arrived_.trn_cond    = pred.trn_cond;
+    arrived_.trn_taken   = pred.trn_taken;
+    arrived_.trn_meta    = pred.trn_meta;
 }
 
-void PredModel::train(uint64_t cycle, const PredCycle& pred)
+void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pred)
 {
     bool     inv       = false;
     unsigned inv_entry = 0;
@@ -102,11 +119,10 @@ void PredModel::train(uint64_t cycle, const PredCycle& pred)
             count("updates checked");
         }
     }
-    if (pred.inv_valid != inv)
-        mismatch(cycle, "training", "lv_pred_inv_valid", inv, pred.inv_valid,
-                 "block " + hex(pred.trn_pc));
-    else if (inv && pred.inv_entry != inv_entry)
-        mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, pred.inv_entry);
+    if (seen.inv_valid != inv)
+        mismatch(cycle, "training", "lv_pred_inv_valid", inv, seen.inv_valid, "block " + hex(pred.trn_pc));
+    else if (inv && seen.inv_entry != inv_entry)
+        mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
 }
 
 void PredModel::learn(const PredCycle& pred)

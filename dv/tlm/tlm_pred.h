@@ -70,8 +70,8 @@ public:
 private:
     void reset();
     void compare(uint64_t cycle, const PredCycle& pred);
-    void train(uint64_t cycle, const PredCycle& pred);
-    void learn(const PredCycle& pred);
+    void train(uint64_t cycle, const PredCycle& pred, const PredCycle& applied);
+    void learn(const PredCycle& applied);
 
     PredEntry table_[TABLE_N];
     unsigned  lfsr_       = 0xace1;
@@ -79,6 +79,9 @@ private:
     uint32_t  learn_mask_ = 0;
     bool      new_valid_  = false;
     unsigned  new_entry_  = 0;
+
+    // Learner writes and training blocks are applied in the cycle after they arrive
+    PredCycle arrived_;
 };
 
 } // namespace tlm

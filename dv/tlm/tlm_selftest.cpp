@@ -469,8 +469,7 @@ struct CritBench {
         for (unsigned index = 0; index < 32; index++)
             crit.entry[index] = model.entry(index);
         crit.cnt  = model.counted();
-        crit.pc[0] = model.counted_pc(0);
-        crit.pc[1] = model.counted_pc(1);
+        crit.pc    = model.counted_pc();
         crit.hold = model.hold();
         crit.win  = model.window();
         crit.clear = model.window() + model.retired() >= (1u << ctl.crit_win);
@@ -569,7 +568,7 @@ void test_crit()
     quiet.ckpt.pc[2] = pc + 2;
     quiet.ckpt.cond[2] = true;
     quiet.step(guard, quiet.seen());
-    expect(quiet.model.counted() == 0, "guard and the slot behind its flush not counted");
+    expect(!quiet.model.counted(), "guard and the slot behind its flush not counted");
     expect(!verdict().failed, "crit directed: " + verdict().first);
     verdict().clear();
 }
@@ -597,7 +596,6 @@ void test_thr()
     verdict().clear();
     ThrModel  model;
     CtlFields ctl;
-    ctl.epoch_len = 0;
     model.configure();
     uint64_t cycle = 0;
 
@@ -627,8 +625,11 @@ void test_thr()
     };
 
     step(0, false, true);
-    step(0, false, false);
-    expect(model.state().code == 2, "first epoch has the reset code");
+    step(6, false, false);
+    step(6, false, false);
+    ctl.epoch_len = 0;
+    step(6, false, false);
+    expect(model.state().code == 2, "first epoch keeps the code it had when its first micro-op counted");
 
     // First epoch (16K) at six a cycle, off; then the on epoch (4K) at two a
     // cycle is slower, so entry 7 with saturated involvement steps toward bad
@@ -637,7 +638,7 @@ void test_thr()
         step(6, false, false);
     expect(model.state().phase == 1 && model.state().code == 0, "on epoch with the new code");
     const unsigned off = model.state().off;
-    expect(off >= 682 && off <= 684, "off epoch cycles over four " + std::to_string(off));
+    expect(off >= 682 && off <= 686, "off epoch cycles over four " + std::to_string(off));
     for (unsigned count = 0; count < 20; count++)
         step(2, true, false);
     while (model.state().phase == 1 && guard++ < 20000)
@@ -657,10 +658,13 @@ void test_pred()
     verdict().clear();
     PredModel model;
     model.configure();
-    uint64_t cycle = 0;
+    uint64_t cycle   = 0;
+    bool     inv     = false;
+    unsigned inv_idx = 0;
 
-    auto seen = [&] {
-        PredCycle pred;
+    // The observed side follows the model, with the involvement pulse a cycle
+    // after the training block arrives
+    auto step = [&](PredCycle pred) {
         for (unsigned index = 0; index < TABLE_N; index++)
             pred.entry[index] = model.entry(index);
         pred.learn_mask = model.learn_mask();
@@ -668,16 +672,19 @@ void test_pred()
         pred.repl       = model.repl();
         pred.new_valid  = model.new_pending();
         pred.new_entry  = model.new_index();
-        return pred;
-    };
-    auto step = [&](PredCycle pred) {
+        pred.inv_valid  = inv;
+        pred.inv_entry  = inv_idx;
+        const unsigned match = pred.trn_meta & 0xff;
+        inv     = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
+        inv_idx = (match >> 1) & 31;
         PortCycle ports;
         ports.rst_n = true;
         ports.cycle = ++cycle;
         model.step(ports, pred);
     };
+    auto idle = [&] { step(PredCycle()); };
     auto write = [&](uint64_t pc, unsigned size) {
-        PredCycle pred = seen();
+        PredCycle pred;
         pred.wr_valid  = true;
         pred.wr_pc     = pc;
         pred.wr_type   = 1;
@@ -685,51 +692,61 @@ void test_pred()
         pred.wr_reconv = pc + 0x20;
         pred.wr_size   = size;
         step(pred);
+        idle();
     };
 
     for (unsigned index = 0; index < TABLE_N; index++)
         write(0x80001000 + 4 * index, 3);
     expect(model.entry(31).valid && model.entry(31).pc == 0x8000107c, "invalid entries filled lowest first");
-    expect(model.new_pending() && model.new_index() == 31, "allocation announced in the next cycle");
+    expect(model.new_pending() && model.new_index() == 31, "allocation announced in the cycle after it");
     write(0x80001004, 1);
-    expect(model.entry(1).size == 1 && model.new_pending() == false, "in-place write keeps the entry quiet");
+    expect(model.entry(1).size == 1 && !model.new_pending(), "in-place write keeps the entry quiet");
     write(0x80002000, 0);
     expect(model.entry(0).pc == 0x80002000 && model.repl() == 1, "confidence below 32 from the pointer");
 
     // Events: entry 5 (PC 0x80001014) mispredicts until it passes half range
     auto train = [&](bool predicted, bool taken, bool guard) {
-        PredCycle pred = seen();
+        PredCycle pred;
         pred.trn_valid   = true;
         pred.trn_pc      = 0x80001010;
         pred.trn_slot[0] = (1u << 8) | (2u << 4) | (1u << 1);
         pred.trn_cond    = 1;
         pred.trn_taken   = taken;
         pred.trn_meta    = 1u | (5u << 1) | (unsigned(predicted) << 6) | (unsigned(guard) << 7);
-        pred.inv_valid   = guard;
-        pred.inv_entry   = 5;
         step(pred);
     };
     for (unsigned count = 0; count < 40; count++)
         train(false, true, false);
+    idle();
     expect(model.entry(5).conf == 40, "mispredictions count up");
     const unsigned before = model.lfsr();
     train(true, true, true);
+    idle();
     const bool draw = (before & 0xff) < 39;
     expect(model.entry(5).conf == (draw ? 39u : 40u), "correct prediction decrements on a draw below K");
     expect(model.lfsr() == lfsr_next(before), "one draw per event");
-    step(seen());
+    idle();
     expect(!verdict().failed, "pred directed: " + verdict().first);
 
-    // Every further allocation goes past the confident entry 5
+    // Allocations go past the confident entry 5
     for (unsigned count = 0; count < 5; count++)
         write(0x80003000 + 4 * count, 0);
     expect(model.entry(5).pc == 0x80001014 && model.entry(6).pc == 0x80003010 && model.repl() == 7,
            "confident entry skipped by replacement");
+    expect(!verdict().failed, "pred replacement: " + verdict().first);
 
     // A wrong confidence is reported
-    PredCycle wrong = seen();
+    PredCycle wrong;
+    for (unsigned index = 0; index < TABLE_N; index++)
+        wrong.entry[index] = model.entry(index);
     wrong.entry[5].conf = 0;
-    step(wrong);
+    wrong.learn_mask    = model.learn_mask();
+    wrong.lfsr          = model.lfsr();
+    wrong.repl          = model.repl();
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = ++cycle;
+    model.step(ports, wrong);
     expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
     verdict().clear();
 }

@@ -97,7 +97,6 @@ void ThrModel::step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle
             next.off = cyc;
         next.go    = now_.phase != 0;
         next.phase = now_.phase ^ 1;
-        next.code  = std::min(ctl.epoch_len, 4u);
         next.inst  = 0;
         next.pre   = 0;
         next.cyc   = 0;
@@ -107,6 +106,12 @@ void ThrModel::step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle
         next.pre  = pre;
         next.cyc  = cyc;
     }
+
+    // The code follows the field until the first micro-op of the epoch counts
+    if (end || now_.inst == 0)
+        next.code = std::min(ctl.epoch_len, 4u);
+    next.margin = now_.off >> std::max(ctl.thr_shift, 1u);
+
     next.ret = 0;
     for (const RetSlot& slot : ports.ret)
         next.ret += slot.valid && !slot.false_path;
@@ -117,11 +122,11 @@ void ThrModel::step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle
     next.good  = false;
     next.reset = false;
     if (now_.go) {
-        const unsigned shift = ctl.thr_shift ? ctl.thr_shift : 1;
-        const unsigned on    = now_.on;
-        const unsigned off   = now_.off;
-        const unsigned pairs = now_.pairs + 1;
-        if (pairs >= (1u << ctl.thr_period)) {
+        const unsigned on     = now_.on;
+        const unsigned off    = now_.off;
+        const unsigned margin = now_.margin;
+        const unsigned pairs  = now_.pairs + 1;
+        if (pairs >= (1u << std::max(ctl.thr_period, 1u))) {
             next.reset = true;
             next.pairs = 0;
         } else {
@@ -130,9 +135,9 @@ void ThrModel::step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle
                 next.bad = true;
             else if (on == CYC_MAX && off == CYC_MAX)
                 ;
-            else if (on > off + (off >> shift))
+            else if (on > off + margin)
                 next.bad = true;
-            else if (on < off - (off >> shift))
+            else if (on < off - margin)
                 next.good = true;
         }
     }
@@ -199,6 +204,7 @@ void ThrModel::compare(uint64_t cycle, const ThrCycle& thr)
         {"lv_thr_inst_q", now_.inst, seen.inst},    {"lv_thr_pre_q", now_.pre, seen.pre},
         {"lv_thr_ret_q", now_.ret, seen.ret},       {"lv_thr_cyc_q", now_.cyc, seen.cyc},
         {"lv_thr_off_q", now_.off, seen.off},       {"lv_thr_on_q", now_.on, seen.on},
+        {"lv_thr_margin_q", now_.margin, seen.margin},
         {"lv_thr_go_q", now_.go, seen.go},          {"lv_thr_pairs_q", now_.pairs, seen.pairs},
         {"lv_thr_cmp_q", now_.cmp, seen.cmp},       {"lv_thr_bad_q", now_.bad, seen.bad},
         {"lv_thr_good_q", now_.good, seen.good},    {"lv_thr_reset_q", now_.reset, seen.reset},

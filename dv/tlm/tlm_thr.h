@@ -33,6 +33,7 @@ struct ThrState {
     unsigned cyc   = 0;
     unsigned off   = 0;
     unsigned on    = 0;
+    unsigned margin = 0;
     bool     go    = false;
     unsigned pairs = 0;
     bool     cmp   = false;
