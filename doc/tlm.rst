@@ -79,7 +79,8 @@ update (``lv_bpd_upd_valid`` and ``lv_bpd_upd_ready``) must match the oldest com
 its conditional slots, their directions and its start PC, which is the first micro-op's PC or
 two bytes below it. A block may be skipped only when a full flush came after its first dispatch,
 because a flush releases entries whose copy is still pending, or when a back-end redirect came
-after its retirement. Skipped blocks are counted in the summary.
+after its retirement. Skipped blocks are counted in the summary. Any other block that is still
+untrained 4,096 cycles after its retirement is reported as a mismatch.
 
 Checks
 ------
@@ -89,13 +90,16 @@ The checks below are made in every cycle with ``rst_n`` high.
 ====================================  ===============================================================
 Check                                 Rule
 ====================================  ===============================================================
-Queue state                           ``lv_bpd_upd_ready`` is high and ``lv_bpd_steal_p0`` low
-                                      exactly when no write queue holds four entries
+Queue state                           ``lv_bpd_upd_ready`` is high exactly when no write queue holds
+                                      four entries, and ``lv_bpd_steal_p0`` is high when one does or
+                                      while the sweep that follows reset runs
 p1 direction                          Upper bits of the bimodal counters read in p0
 p2 meta-data                          Bimodal set from the block PC, counters as held by the model,
                                       tagged indices and tags from the PC and ``lv_bpd_hist_p2`` of
-                                      the p0 cycle, provider, counter, alternate direction, useful
-                                      bits and tagged direction where the entries are known, loop
+                                      the p0 cycle, useful bits where known, the provider and its
+                                      counter when every entry from the highest component down to it
+                                      is known, the alternate and the tagged direction when the
+                                      entries down to the alternate are known as well, loop
                                       confidence from the model's loop entries, zero fields
 p2 direction                          Loop direction when the meta-data says confident, the tagged
                                       direction otherwise (bimodal direction without tagged
@@ -119,7 +123,7 @@ meta-data.
 Critical-branch table
 =====================
 
-The model holds every entry, the hold register, the two counted slots of the table stage, the
+The model holds every entry, the hold register, the counted slot of the table stage, the
 registered true-path retirement count and the window counter. A resolution slot counts from the
 resolution port and the model's checkpoint table, so the PC, the branch kind and the guard flag
 come from the dispatch port, not from ``lv_ftq``. Every cycle the model compares each entry, the
@@ -139,18 +143,19 @@ stage, and the done and write pulses with every field in the cycle after the dec
 Predication table
 =================
 
-The model holds the 32 entries, the LFSR and the replacement pointer. It applies the training
-pulses (``lv_pred_trn_*``) and then the learner writes (``lv_conv_wr_*``) by the rules of the
-predication chapter, and compares every field of every entry, the learner-write mask, the LFSR
-and the pointer in the next cycle. ``lv_pred_new_valid`` and its entry are checked in the cycle
-after an allocation, and ``lv_pred_inv_valid`` and its entry in the cycle of the training pulse.
+The model holds the 32 entries, the LFSR and the replacement pointer. A training block
+(``lv_pred_trn_*``) and a learner write (``lv_conv_wr_*``) are applied in the cycle after they
+arrive, the training events first, by the rules of the predication chapter. The model compares
+every field of every entry, the learner-write mask, the LFSR and the pointer in the cycle after
+they are applied. ``lv_pred_new_valid`` and its entry are checked in the cycle after an
+allocation, and ``lv_pred_inv_valid`` and its entry in the cycle in which the block is applied.
 
 Throttle
 ========
 
 The model holds the state and involvement counter of each entry and every epoch register of the
 observation point (phase, code, instruction count, prescaler, registered retirements, cycle
-count, saved counts, pair pipeline and pair count). It counts true-path retirements from the
+count, saved counts, margin, pair pipeline and pair count). It counts true-path retirements from the
 retirement port and takes the allocation and involvement pulses from the ports of ``lv_thr``.
 Every cycle it compares all of these, ``lv_thr_end`` and ``lv_thr_allow``, and
 ``lv_thr_moves`` three cycles after each epoch pair ends.
@@ -199,7 +204,9 @@ Limits
 The model cannot see the items below.
 
 * Table contents before their first write. They are taken from the first read, so an error in a
-  set that is read once and never written is not found.
+  set that is read once and never written is not found. A tagged prediction is checked only when
+  the entries above its provider have been written by training, which with eight components is
+  rare in a short test, while every training write is checked.
 * The speculative loop counts, which depend on the FTQ's speculative shifts and repairs. The loop
   direction in the meta-data is taken as given, and only its confidence is checked.
 * The association of a training update with its prediction inside the FTQ. An update's
@@ -226,21 +233,17 @@ No.   Unit        Question and the reading of the model
 2     lv_bpd      Loop allocation names "the lower conditional slot that did not hit and whose tagged
                   direction differs". The model takes the lowest slot that meets all three conditions,
                   and chooses the victim after the update's own training
-3     lv_crit     Whether slot 1 is dropped when slot 0 of the same cycle has just taken the hold
-                  register for the same entry. The model drops it
+3     lv_ftq      How long a retired block may wait for its training update. The model allows
+                  4,096 cycles
 4     lv_crit     Whether the window clear spares an entry held in the same cycle. The model spares
                   only the entry held at the start of the cycle
 5     lv_thr      Whether ``lv_thr_moves`` counts the entries returned to NEUTRAL by a periodic reset.
                   The model counts none
-6     lv_pred     The cycle of ``lv_pred_inv_valid`` relative to the training pulse. The model expects
-                  the same cycle
-7     lv_pred     Whether a learner write of order 3 compares the confidences before or after the
-                  training of the same cycle. The model uses them after it
-8     lv_pred     Whether a training event that leaves a saturated counter unchanged sets
+6     lv_pred     Whether a learner write of order 3 compares the confidences before or after the
+                  training applied in the same cycle. The model uses them after it
+7     lv_pred     Whether a training event that leaves a saturated counter unchanged sets
                   ``lv_obs_mask_q``. The model compares only ``lv_obs_learn_q``
-9     lv_conv     The cycle in which the stage returns to IDLE. The model keeps the stage through
+8     lv_conv     The cycle in which the stage returns to IDLE. The model keeps the stage through
                   the cycle of the done pulse and is idle from the next
-10    lv_conv     Whether a watch can start and finish in the same group. The model lets it
-11    lv_conv     Which micro-ops the lifetime count includes. The model counts every valid slot it
-                  looks at while it holds a candidate
+9     lv_conv     Whether a watch can start and finish in the same group. The model lets it
 ====  ==========  ===================================================================================
