@@ -126,6 +126,7 @@ void BpdModel::reset()
         entry = LoopEntry();
     for (auto& read : pipe_)
         read = Read();
+    flush_q_[0] = flush_q_[1] = false;
     dispatch_cycle_.clear();
     last_dis_tq_ = false;
     flushed_     = false;
@@ -163,9 +164,16 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     if (bpd.upd_ready != !full)
         mismatch(cycle, "write queues", "lv_bpd_upd_ready", !full, bpd.upd_ready,
                  "fullest queue holds " + std::to_string(queue_max()));
-    if (bpd.steal != (full || reset_sweep_))
-        mismatch(cycle, "write queues", "lv_bpd_steal_p0", full || reset_sweep_, bpd.steal,
-                 "fullest queue holds " + std::to_string(queue_max()) + (reset_sweep_ ? ", reset sweep" : ""));
+
+    // The tagged build leaves the two cycles after a full flush to the redirect target
+    const bool hold  = config_.tage_num && (flush_q_[0] || flush_q_[1]);
+    const bool steal = (full && !hold) || reset_sweep_;
+    if (bpd.steal != steal)
+        mismatch(cycle, "write queues", "lv_bpd_steal_p0", steal, bpd.steal,
+                 "fullest queue holds " + std::to_string(queue_max()) + (reset_sweep_ ? ", reset sweep" : "") +
+                     (hold ? ", after a flush" : ""));
+    flush_q_[1] = flush_q_[0];
+    flush_q_[0] = ports.full_flush();
 
     retire(ports);
 
@@ -342,7 +350,8 @@ void BpdModel::check_p1(uint64_t cycle, const BpdCycle& bpd)
     if (!read.valid)
         return;
 
-    // Loop search sees the entries as they stand in p1
+    // Loop search and the use-alternate counter as they stand in p1
+    read.use_alt = use_alt_;
     for (unsigned slot = 0; slot < 2; slot++) {
         const int hit = config_.tage_num ? loop_hit(read.pc, slot) : -1;
         read.loop_conf[slot] = hit >= 0 && loop_[hit].conf == 3;
@@ -458,9 +467,9 @@ void BpdModel::check_p2(uint64_t cycle, const BpdCycle& bpd)
                                                      ? unsigned(counter_value(read.entry[alternate][slot].word) >= 0)
                                                      : (bim_dir >> slot) & 1;
                         expect(slot_text, "meta alternate direction", alt_dir, slot_field(meta, slot, SLOT_ALT, 1));
-                        want_tagged  = fresh && (use_alt_ & 8) ? alt_dir : provider_dir;
+                        want_tagged  = fresh && (read.use_alt & 8) ? alt_dir : provider_dir;
                         tagged_known = true;
-                    } else if (!(fresh && (use_alt_ & 8))) {
+                    } else if (!(fresh && (read.use_alt & 8))) {
                         want_tagged  = provider_dir;
                         tagged_known = true;
                     }

@@ -45,7 +45,7 @@ struct BpdCycle {
     unsigned taken_p1  = 0;
     unsigned taken_p2  = 0;
     Meta     meta_p2   = {};
-    uint32_t hist_p2[HIST_W] = {};
+    uint32_t hist_p2[HIST_W] = {};  // 319 bits
     bool     steal     = false;
     bool     upd_valid = false;
     bool     upd_ready = false;
@@ -124,6 +124,7 @@ private:
         Cell     entry[TAGE_MAX][2];
         Cell     useful[TAGE_MAX];
         bool     loop_conf[2] = {false, false};
+        unsigned use_alt      = 8;
     };
 
     // A retired block waiting for its update
@@ -168,6 +169,7 @@ private:
     unsigned  updates_ = 0;
     bool      sweep_active_ = false;
     bool      reset_sweep_  = false;
+    bool      flush_q_[2]   = {false, false};
     unsigned  sweep_set_    = 0;
     LoopEntry loop_[LOOP_N];
 

@@ -250,7 +250,7 @@ extern "C" void lv_tlm_bpd(svBit p0_valid, long long p0_pc, int taken_p1, int ta
         bpd.upd_meta[word] = uint32_t(bits(upd_meta, 32 * word, 32));
     }
     for (unsigned word = 0; word < HIST_W; word++)
-        bpd.hist_p2[word] = uint32_t(bits(hist_p2, 32 * word, word == HIST_W - 1 ? 309 - 32 * word : 32));
+        bpd.hist_p2[word] = uint32_t(bits(hist_p2, 32 * word, word == HIST_W - 1 ? 319 - 32 * word : 32));
     bpd.steal     = steal;
     bpd.upd_valid = upd_valid;
     bpd.upd_ready = upd_ready;
