@@ -147,7 +147,8 @@ The model holds the 32 entries, the LFSR and the replacement pointer. A training
 (``lv_pred_trn_*``) and a learner write (``lv_conv_wr_*``) are applied in the cycle after they
 arrive, the training events first, by the rules of the predication chapter. The model compares
 every field of every entry, the learner-write mask, the LFSR and the pointer in the cycle after
-they are applied. ``lv_pred_new_valid`` and its entry are checked in the cycle after an
+they are applied, except that a trained confidence is compared a cycle later, when its counter
+is written. ``lv_pred_new_valid`` and its entry are checked in the cycle after an
 allocation, and ``lv_pred_inv_valid`` and its entry in the cycle in which the block is applied.
 
 Throttle
@@ -246,4 +247,7 @@ No.   Unit        Question and the reading of the model
 8     lv_conv     The cycle in which the stage returns to IDLE. The model keeps the stage through
                   the cycle of the done pulse and is idle from the next
 9     lv_conv     Whether a watch can start and finish in the same group. The model lets it
+10    lv_pred     Which value an entry keeps when a learner write of orders 2 to 4 is applied in the
+                  cycle in which a counter trained in the cycle before is written. The model keeps
+                  the learner's zero
 ====  ==========  ===================================================================================

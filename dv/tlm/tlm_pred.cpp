@@ -48,6 +48,10 @@ void PredModel::reset()
     learn_mask_ = 0;
     new_valid_  = false;
     arrived_    = PredCycle();
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        shown_[index] = 0;
+        due_[index]   = false;
+    }
 }
 
 void PredModel::step(const PortCycle& ports, const PredCycle& pred)
@@ -65,6 +69,13 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
         mismatch(cycle, "learner write", "lv_pred_new_valid", new_valid_, pred.new_valid);
     else if (new_valid_ && pred.new_entry != new_entry_)
         mismatch(cycle, "learner write", "lv_pred_new_entry", new_entry_, pred.new_entry);
+
+    // Counters trained in the previous cycle are written now
+    for (unsigned index = 0; index < TABLE_N; index++)
+        if (due_[index]) {
+            shown_[index] = table_[index].conf;
+            due_[index]   = false;
+        }
 
     train(cycle, pred, arrived_);
     learn(arrived_);
@@ -115,7 +126,8 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
                 entry.conf = std::min(entry.conf + 1, CONF_MAX);
             else if ((lfsr_ & 0xff) < DRAW_K[entry.size] && entry.conf)
                 entry.conf--;
-            lfsr_ = lfsr_next(lfsr_);
+            lfsr_        = lfsr_next(lfsr_);
+            due_[index]  = true;
             count("updates checked");
         }
     }
@@ -163,11 +175,13 @@ void PredModel::learn(const PredCycle& pred)
     entry.backward   = pred.wr_backward;
     entry.size       = pred.wr_size;
     if (!inplace) {
-        entry.valid = true;
-        entry.pc    = pred.wr_pc & ~1ull;
-        entry.conf  = 0;
-        new_valid_  = true;
-        new_entry_  = unsigned(chosen);
+        entry.valid     = true;
+        entry.pc        = pred.wr_pc & ~1ull;
+        entry.conf      = 0;
+        shown_[chosen]  = 0;
+        due_[chosen]    = false;
+        new_valid_      = true;
+        new_entry_      = unsigned(chosen);
     }
     if (moves_pointer)
         repl_ = (unsigned(chosen) + 1) % TABLE_N;
@@ -193,7 +207,7 @@ void PredModel::compare(uint64_t cycle, const PredCycle& pred)
             {"guard PC", want.pc, seen.pc},       {"target", want.target, seen.target},
             {"reconvergence", want.reconv, seen.reconv}, {"type", want.type, seen.type},
             {"backward", want.backward, seen.backward},  {"size code", want.size, seen.size},
-            {"confidence", want.conf, seen.conf},
+            {"confidence", shown_[index], seen.conf},
         };
         for (const auto& item : fields)
             if (item.want != item.seen)

@@ -61,6 +61,7 @@ public:
     void step(const PortCycle& ports, const PredCycle& pred);
 
     const PredEntry& entry(unsigned index) const { return table_[index]; }
+    unsigned         shown_conf(unsigned index) const { return shown_[index]; }
     unsigned         lfsr() const { return lfsr_; }
     unsigned         repl() const { return repl_; }
     uint32_t         learn_mask() const { return learn_mask_; }
@@ -80,8 +81,11 @@ private:
     bool      new_valid_  = false;
     unsigned  new_entry_  = 0;
 
-    // Learner writes and training blocks are applied in the cycle after they arrive
+    // Learner writes and training blocks are applied in the cycle after they
+    // arrive, and a trained counter reaches its flops a cycle after that
     PredCycle arrived_;
+    unsigned  shown_[TABLE_N] = {};
+    bool      due_[TABLE_N]   = {};
 };
 
 } // namespace tlm

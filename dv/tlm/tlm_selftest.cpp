@@ -665,8 +665,10 @@ void test_pred()
     // The observed side follows the model, with the involvement pulse a cycle
     // after the training block arrives
     auto step = [&](PredCycle pred) {
-        for (unsigned index = 0; index < TABLE_N; index++)
-            pred.entry[index] = model.entry(index);
+        for (unsigned index = 0; index < TABLE_N; index++) {
+            pred.entry[index]      = model.entry(index);
+            pred.entry[index].conf = model.shown_conf(index);
+        }
         pred.learn_mask = model.learn_mask();
         pred.lfsr       = model.lfsr();
         pred.repl       = model.repl();
@@ -718,7 +720,9 @@ void test_pred()
     for (unsigned count = 0; count < 40; count++)
         train(false, true, false);
     idle();
-    expect(model.entry(5).conf == 40, "mispredictions count up");
+    expect(model.entry(5).conf == 40 && model.shown_conf(5) == 39, "mispredictions count up, flops a cycle behind");
+    idle();
+    expect(model.shown_conf(5) == 40, "counter reaches its flops");
     const unsigned before = model.lfsr();
     train(true, true, true);
     idle();
@@ -737,8 +741,10 @@ void test_pred()
 
     // A wrong confidence is reported
     PredCycle wrong;
-    for (unsigned index = 0; index < TABLE_N; index++)
-        wrong.entry[index] = model.entry(index);
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        wrong.entry[index]      = model.entry(index);
+        wrong.entry[index].conf = model.shown_conf(index);
+    }
     wrong.entry[5].conf = 0;
     wrong.learn_mask    = model.learn_mask();
     wrong.lfsr          = model.lfsr();
