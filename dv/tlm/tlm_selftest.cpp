@@ -411,6 +411,61 @@ void test_observed_writes()
     verdict().clear();
 }
 
+// A full queue does not steal p0 in the two cycles after a full flush
+void test_flush_hold()
+{
+    verdict().clear();
+    Bench bench(2, true);
+    bench.sweep(2);
+    std::vector<Meta> metas;
+    for (unsigned block = 0; block < 4; block++) {
+        const uint64_t address = 0x80007000 + 0x40 * block;
+        const unsigned index[2] = {tage_index(address, 0), tage_index(address, 0)};
+        const unsigned tag[2]   = {tage_tag(address, 0, 0), tage_tag(address, 0, 0)};
+        SlotMeta       slot0;
+        slot0.tagged = 1;
+        metas.push_back(make_meta(address, 0x2, index, tag, 2, slot0, {}));
+        bench.predict(address, metas.back(), 1);
+        bench.retire(address, block, true);
+    }
+    const unsigned busy_index[2] = {tage_index(0x80009000, 0), tage_index(0x80009000, 0)};
+    const unsigned busy_tag[2]   = {tage_tag(0x80009000, 0, 0), tage_tag(0x80009000, 0, 0)};
+    const Meta     busy          = make_meta(0x80009000, 0, busy_index, busy_tag, 2, {}, {});
+    for (unsigned block = 0; block < 4; block++)
+        bench.step([&] {
+            bench.bpd.p0_valid  = true;
+            bench.bpd.p0_pc     = 0x80009000;
+            bench.bpd.meta_p2   = busy;
+            bench.bpd.upd_valid = true;
+            bench.bpd.upd_pc    = 0x80007000 + 0x40 * block;
+            bench.bpd.upd_meta  = metas[block];
+            bench.bpd.upd_cond  = 1;
+            bench.bpd.upd_taken = 1;
+        });
+    verdict().clear();
+
+    // The bimodal queue now holds four writes and p0 stays busy, so it stays full
+    auto cycle = [&](bool flush, bool steal) {
+        bench.step([&] {
+            bench.bpd.p0_valid     = true;
+            bench.bpd.p0_pc        = 0x80009000;
+            bench.bpd.meta_p2      = busy;
+            bench.bpd.steal        = steal;
+            bench.bpd.upd_ready    = false;
+            bench.ports.bred_valid = flush;
+        });
+    };
+    cycle(true, true);
+    cycle(false, false);
+    cycle(false, false);
+    const bool quiet = verdict().first.find("lv_bpd_steal_p0") == std::string::npos;
+    expect(quiet, "no steal in the two cycles after a flush: " + verdict().first);
+    verdict().clear();
+    cycle(false, false);
+    expect(verdict().first.find("lv_bpd_steal_p0") != std::string::npos, "steal again in the third cycle");
+    verdict().clear();
+}
+
 // Loop predictor: allocation, trip learning and confidence
 void test_loop()
 {
@@ -883,6 +938,7 @@ int main()
     test_observed_writes();
     test_loop();
     test_flop_check();
+    test_flush_hold();
     test_crit();
     test_ctl();
     test_thr();
