@@ -181,16 +181,23 @@ Builds and runs
 ===============
 
 Every top-level test runs the model. The make variables below select the bound modules, because
-a hierarchical name of a unit that is not in the build stops elaboration.
+a hierarchical name of a unit that is not in the build stops elaboration. By default they follow
+the RTL that is present.
 
-=============  =======  ======================================================================
-Variable       Default  Meaning
-=============  =======  ======================================================================
-TLM_BIND       bim      ``bim`` checks ``lv_bpd`` at its ports only, ``obs`` also through its
-                        observation point
-TLM_UNITS      (empty)  Observation modules bound in addition, from ``crit``, ``conv``,
-                        ``pred`` and ``thr``
-=============  =======  ======================================================================
+=============  ==================================  ==============================================
+Variable       Default                             Meaning
+=============  ==================================  ==============================================
+TLM_BIND       ``obs`` when ``lv_bpd_loop.v``      ``bim`` checks ``lv_bpd`` at its ports only,
+               exists, ``bim`` otherwise           ``obs`` also through its observation point
+TLM_UNITS      Each of ``thr``, ``conv`` and       Observation modules bound in addition
+               ``pred`` whose unit exists, and
+               ``crit`` once ``lv_pred`` exists
+=============  ==================================  ==============================================
+
+``lv_crit`` waits for ``lv_pred`` because ``lv_pred`` drives the resolution PC, branch kind and
+guard flag of the critical table, which are tied to zero before. The model takes them from the
+dispatch port, so it would count a misprediction that the table cannot see. The bound modules of
+``lv_bpd`` and ``lv_crit`` assume the shipped ``TAGE_NUM`` (8) and ``CRIT_N`` (128).
 
 ``make tlm-selftest`` builds the models without the simulator and runs directed streams through
 each of them, including streams in which the observed state differs from the model's and a

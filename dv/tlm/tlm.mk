@@ -3,11 +3,16 @@
 # =============================================================================
 
 # TLM_BIND selects the predictor binding: bim for the bimodal-only predictor,
-# obs once the observation point of lv_bpd is in the build. TLM_UNITS lists
-# the other units whose observation modules are bound (crit thr).
+# obs once the loop predictor and the observation point of lv_bpd are built.
+# TLM_UNITS lists the other units whose observation modules are bound, by
+# default every unit whose RTL is present. lv_crit waits for lv_pred, which
+# drives its resolution PC and branch kind, because they are tied off before.
 TLM_DIR   := $(ROOT)/dv/tlm
-TLM_BIND  ?= bim
-TLM_UNITS ?=
+TLM_RTL   := $(or $(RTL_ROOT),$(ROOT)/rtl)
+tlm_built  = $(wildcard $(TLM_RTL)/$(1)/lv_$(1).v)
+TLM_BIND  ?= $(if $(wildcard $(TLM_RTL)/bpd/lv_bpd_loop.v),obs,bim)
+TLM_UNITS ?= $(foreach unit,thr conv pred,$(if $(call tlm_built,$(unit)),$(unit))) \
+             $(if $(and $(call tlm_built,crit),$(call tlm_built,pred)),crit)
 TLM_SV    := $(TLM_DIR)/lv_tlm_mon.sv $(TLM_DIR)/lv_tlm_bind_$(TLM_BIND).sv \
              $(foreach unit,$(TLM_UNITS),$(TLM_DIR)/lv_tlm_$(unit).sv)
 TLM_CPP   := $(filter-out %/tlm_selftest.cpp %/tlm_dpi.cpp,$(sort $(wildcard $(TLM_DIR)/*.cpp)))

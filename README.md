@@ -135,7 +135,7 @@ in CI.
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
-| Transaction-level model (`doc/tlm.rst`) | Only the direction predictor is checked in the top-level tests, at its ports, so a training write is checked when its set is read again. The models of lv_crit, lv_conv, lv_pred, lv_thr and of the predictor's observation point run in `make tlm-selftest` until those units are in the shipped build |
+| Transaction-level model (`doc/tlm.rst`) | In this build only the direction predictor is checked in the top-level tests, at its ports, so a training write is checked when its set is read again. The other models run in `make tlm-selftest` and are bound into the top-level tests once their units are in the build, lv_crit only together with lv_pred |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
 ## Layout
