@@ -5,8 +5,8 @@
 # TLM_BIND selects the predictor binding: bim for the bimodal-only predictor,
 # obs once the loop predictor and the observation point of lv_bpd are built.
 # TLM_UNITS lists the other units whose observation modules are bound, by
-# default every unit whose RTL is present. lv_crit waits for lv_pred, which
-# drives its resolution PC and branch kind, because they are tied off before.
+# default every unit whose RTL is present. lv_crit waits for lv_pred, because
+# its resolution PC and branch kind are tied off until lv_pred drives them.
 TLM_DIR   := $(ROOT)/dv/tlm
 TLM_RTL   := $(or $(RTL_ROOT),$(ROOT)/rtl)
 tlm_built  = $(wildcard $(TLM_RTL)/$(1)/lv_$(1).v)
