@@ -27,6 +27,7 @@ core. The chapters below specify it.
    units/csr
    units/unit_tests
    testbench
+   tlm
    testplan
    units/formal
    mutants

@@ -1,0 +1,957 @@
+// =============================================================================
+// tlm_selftest.cpp : directed streams through the unit models
+// =============================================================================
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tlm_bpd.h"
+#include "tlm_conv.h"
+#include "tlm_core.h"
+#include "tlm_crit.h"
+#include "tlm_ctl.h"
+#include "tlm_pred.h"
+#include "tlm_thr.h"
+
+using namespace lv::tlm;
+
+namespace {
+
+std::vector<std::string> failures;
+unsigned                 checks = 0;
+
+void expect(bool condition, const std::string& text)
+{
+    checks++;
+    if (!condition)
+        failures.push_back(text);
+}
+
+void set_bits(Meta& meta, unsigned low, unsigned width, uint64_t value)
+{
+    for (unsigned index = 0; index < width; index++) {
+        const unsigned position = low + index;
+        const uint32_t mask     = 1u << (position % 32);
+        if ((value >> index) & 1)
+            meta[position / 32] |= mask;
+        else
+            meta[position / 32] &= ~mask;
+    }
+}
+
+// Slot field of the meta-data
+struct SlotMeta {
+    unsigned provider = 0;
+    unsigned counter  = 0;
+    unsigned alt      = 0;
+    unsigned useful   = 0;
+    unsigned tagged   = 0;
+};
+
+Meta make_meta(uint64_t pc, unsigned bim, const unsigned* index, const unsigned* tag, unsigned number,
+               const SlotMeta& slot0, const SlotMeta& slot1)
+{
+    Meta meta = {};
+    set_bits(meta, 0, 12, bim_index(pc));
+    set_bits(meta, 12, 4, bim);
+    for (unsigned component = 0; component < number; component++) {
+        set_bits(meta, 16 + 10 * component, 10, index[component]);
+        set_bits(meta, 96 + 12 * component, 12, tag[component]);
+    }
+    const SlotMeta* slots[2] = {&slot0, &slot1};
+    for (unsigned slot = 0; slot < 2; slot++) {
+        const unsigned base = 192 + 32 * slot;
+        set_bits(meta, base, 4, slots[slot]->provider);
+        set_bits(meta, base + 4, 3, slots[slot]->counter);
+        set_bits(meta, base + 7, 1, slots[slot]->alt);
+        set_bits(meta, base + 8, 8, slots[slot]->useful);
+        set_bits(meta, base + 16, 1, slots[slot]->tagged);
+    }
+    return meta;
+}
+
+// A cycle-level driver for the predictor model
+struct Bench {
+    BpdModel  model;
+    PortCycle ports;
+    BpdCycle  bpd;
+    uint64_t  cycle = 0;
+
+    explicit Bench(unsigned tage_num, bool observe)
+    {
+        BpdConfig config;
+        config.tage_num = tage_num;
+        config.observe  = observe;
+        model.configure(config);
+        bpd.use_alt  = 8;
+        bpd.lfsr     = 0xace1;
+        ports.rst_n  = true;
+        bpd.upd_ready = true;
+    }
+
+    // One cycle; the observed flops follow the model unless a test overrides them
+    void step(const std::function<void()>& drive = nullptr)
+    {
+        bpd.use_alt = model.use_alt();
+        bpd.lfsr    = model.lfsr();
+        for (unsigned index = 0; index < LOOP_N; index++)
+            bpd.loop[index] = model.loop(index);
+        if (drive)
+            drive();
+        ports.cycle = ++cycle;
+        model.step(ports, bpd);
+        ports = PortCycle();
+        ports.rst_n = true;
+        const unsigned keep_alt = bpd.use_alt, keep_lfsr = bpd.lfsr;
+        bpd = BpdCycle();
+        bpd.use_alt   = keep_alt;
+        bpd.lfsr      = keep_lfsr;
+        bpd.upd_ready = true;
+    }
+
+    // Retire one block with one conditional branch in slot 0
+    void retire(uint64_t pc, unsigned tq_idx, bool taken, unsigned slot = 0)
+    {
+        step([&] {
+            ports.dis_valid = ports.dis_ready = true;
+            ports.dis[0].valid = true;
+            ports.dis[0].pc = pc;
+            ports.dis[0].tq_valid = true;
+            ports.dis[0].tq_idx = tq_idx;
+        });
+        step([&] {
+            RetSlot& ret = ports.ret[0];
+            ret.valid = ret.tq_valid = ret.blk_end = true;
+            ret.tq_idx  = tq_idx;
+            ret.pc      = pc;
+            ret.cfi     = CFI_BR;
+            ret.br_slot = slot;
+            ret.taken   = taken;
+        });
+    }
+
+    // Reset sweep of the useful bits, one set a cycle with p0 stolen
+    void sweep(unsigned tage_num)
+    {
+        for (unsigned set = 0; set < TAGE_SETS; set++)
+            step([&] {
+                bpd.steal = true;
+                bpd.sweep = true;
+                bpd.u_we  = (1u << tage_num) - 1;
+                for (unsigned component = 0; component < tage_num; component++)
+                    bpd.tage_set[component] = set;
+            });
+    }
+
+    // p0 read of a block and its p2 output two cycles later
+    void predict(uint64_t pc, const Meta& meta, unsigned taken)
+    {
+        step([&] {
+            bpd.p0_valid = true;
+            bpd.p0_pc    = pc;
+        });
+        step([&] { bpd.taken_p1 = taken; });
+        step([&] {
+            bpd.meta_p2  = meta;
+            bpd.taken_p2 = taken;
+        });
+    }
+};
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+void test_lfsr()
+{
+    expect(lfsr_next(0xace1) == 0x59c3, "LFSR step from the reset value");
+    unsigned value = 0xace1, period = 0;
+    do {
+        value = lfsr_next(value);
+        period++;
+    } while (value != 0xace1 && period < 70000);
+    expect(period == 65535, "LFSR period " + std::to_string(period));
+}
+
+void test_hashes()
+{
+    expect(bim_index(0x80000490) == (((0x80000490 >> 1) ^ (0x80000490 >> 13)) & 0xfff), "bimodal index");
+    expect(tage_index(0x802, 0x3) == (1 ^ 1 ^ 3), "tagged index from PC and the index fold");
+    expect(tage_tag(0x0, 0x001, 0x001) == 0x003, "tag with the shifted second fold");
+}
+
+// Bimodal counters through the ports, with read-back of the written set
+void test_bimodal_ports()
+{
+    verdict().clear();
+    Bench          bench(0, false);
+    const uint64_t pc = 0x80001000;
+    const Meta     meta = make_meta(pc, 0x6, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, meta, 0x1);
+    bench.retire(pc, 5, true);
+    bench.step([&] {
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    bench.step();
+    const Meta written = make_meta(pc, 0x7, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, written, 0x1);
+    expect(!verdict().failed, "bimodal increment read back: " + verdict().first);
+    expect(bench.model.counted("bimodal reads checked") == 1, "one read-back checked");
+
+    // The same read-back with the old counters must fail
+    verdict().clear();
+    bench.step([&] { bench.bpd.upd_ready = true; });
+    Bench stale(0, false);
+    stale.predict(pc, meta, 0x1);
+    stale.retire(pc, 6, true);
+    stale.step([&] {
+        stale.bpd.upd_valid = true;
+        stale.bpd.upd_pc    = pc;
+        stale.bpd.upd_meta  = meta;
+        stale.bpd.upd_cond  = 1;
+        stale.bpd.upd_taken = 1;
+    });
+    stale.step();
+    stale.predict(pc, meta, 0x1);
+    expect(verdict().failed, "a write that never happened is caught at the read-back");
+    verdict().clear();
+}
+
+// Update stream against the retirement stream
+void test_update_stream()
+{
+    verdict().clear();
+    Bench          bench(0, false);
+    const uint64_t pc   = 0x80002000;
+    const Meta     meta = make_meta(pc, 0x0, nullptr, nullptr, 0, {}, {});
+    bench.predict(pc, meta, 0);
+    bench.retire(pc, 1, false);
+    bench.step([&] {
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    expect(verdict().failed && verdict().first.find("lv_bpd_upd_taken") != std::string::npos,
+           "a wrong direction in the update is caught");
+    verdict().clear();
+
+    // A retired block that is never trained is reported
+    Bench idle(0, false);
+    idle.retire(pc, 2, true);
+    for (unsigned count = 0; count < 4200; count++)
+        idle.step();
+    expect(verdict().failed && verdict().first.find("never trained") != std::string::npos,
+           "an untrained block is caught");
+    verdict().clear();
+
+    // Ready must follow the queue, which fills while p0 reads every cycle
+    Bench full(0, false);
+    for (unsigned block = 0; block < 5; block++) {
+        const uint64_t address = 0x80003000 + 0x40 * block;
+        const Meta     data    = make_meta(address, 0x0, nullptr, nullptr, 0, {}, {});
+        full.predict(address, data, 0);
+        full.retire(address, block, true);
+    }
+    const Meta busy = make_meta(0x80009000, 0x0, nullptr, nullptr, 0, {}, {});
+    for (unsigned block = 0; block < 5; block++) {
+        const uint64_t address = 0x80003000 + 0x40 * block;
+        const Meta     data    = make_meta(address, 0x0, nullptr, nullptr, 0, {}, {});
+        full.step([&] {
+            full.bpd.meta_p2   = busy;
+            full.bpd.p0_valid  = true;
+            full.bpd.p0_pc     = 0x80009000;
+            full.bpd.upd_valid = true;
+            full.bpd.upd_ready = block < 4;
+            full.bpd.steal     = block >= 4;
+            full.bpd.upd_pc    = address;
+            full.bpd.upd_meta  = data;
+            full.bpd.upd_cond  = 1;
+            full.bpd.upd_taken = 1;
+        });
+    }
+    expect(!verdict().failed, "ready and steal with a full queue: " + verdict().first);
+    verdict().clear();
+}
+
+// Tagged training rules and the observed writes
+void test_tagged_training()
+{
+    verdict().clear();
+    Bench          bench(4, true);
+    const uint64_t pc        = 0x80004000;
+    const unsigned index[4]  = {0x011, 0x022, 0x033, 0x044};
+    const unsigned tag[4]    = {0x101, 0x202, 0x303, 0x404};
+
+    // Provider 1 with counter 0, useful clear, alternate not taken, outcome
+    // not taken: counter to -1, useful bit unchanged because d = taken differs
+    // from the outcome and is cleared, use-alternate up, allocation in 2
+    SlotMeta slot0;
+    slot0.provider = 2;
+    slot0.counter  = 0;
+    slot0.alt      = 0;
+    slot0.useful   = 0x0;
+    slot0.tagged   = 1;
+    const Meta meta = make_meta(pc, 0x5, index, tag, 4, slot0, {});
+    BpdModel::Training result = bench.model.train(pc, meta, 1, 0);
+    expect(result.bim_we && result.bim.data == 0x4, "bimodal trains beside the provider");
+    expect(result.tage_valid[1] && result.tage[1].we[0] && result.tage[1].set == 0x022 &&
+               result.tage[1].word[0] == ((0x202u << 3) | 7),
+           "provider counter 0 to -1");
+    expect(bench.model.use_alt() == 9, "use-alternate up for a new provider");
+    expect(result.tage_valid[3] && result.tage[3].we[0] && result.tage[3].word[0] == ((0x404u << 3) | 7),
+           "allocation in the second candidate, LFSR bit 0 of 0xace1 being set");
+    expect(!result.tage_valid[2], "nothing written in component 2");
+
+    // Second candidate chosen when bit 0 of the LFSR is set (0x59c3 after one step)
+    SlotMeta slot1;
+    slot1.provider = 0;
+    slot1.tagged   = 0;
+    slot1.useful   = 0x2;
+    const Meta meta2 = make_meta(pc, 0x0, index, tag, 4, {}, slot1);
+    result = bench.model.train(pc, meta2, 2, 2);
+    expect(result.bim_we && result.bim.data == 0x4, "bimodal slot 1 increments");
+    expect(result.tage_valid[2] && result.tage[2].we[1] && result.tage[2].word[1] == (0x303u << 3),
+           "second candidate with LFSR bit 1 set, component 1 skipped as useful");
+
+    // No candidate: useful bits above the provider are cleared
+    SlotMeta slot2;
+    slot2.provider = 3;
+    slot2.counter  = 3;
+    slot2.alt      = 1;
+    slot2.useful   = 0x8 | 0x4;
+    slot2.tagged   = 1;
+    const Meta meta3 = make_meta(pc, 0x0, index, tag, 4, slot2, {});
+    result = bench.model.train(pc, meta3, 1, 0);
+    expect(result.tage_valid[2] && result.tage[2].we[0] && result.tage[2].word[0] == ((0x303u << 3) | 2),
+           "provider 2 counter 3 to 2");
+    expect(result.tage_valid[3] && result.tage[3].we[2] && result.tage[3].word[2] == 0,
+           "useful bit of component 3 cleared without a candidate");
+    expect(!(result.tage[2].we[2]), "provider useful bit kept when d equals a");
+}
+
+// Observed writes must follow the queues in cycles without p0
+void test_observed_writes()
+{
+    verdict().clear();
+    Bench          bench(2, true);
+    bench.sweep(2);
+    expect(!verdict().failed && !bench.model.sweeping(), "reset sweep: " + verdict().first);
+    const uint64_t pc       = 0x80005000;
+    const unsigned index[2] = {tage_index(pc, 0), tage_index(pc, 0)};
+    const unsigned tag[2]   = {tage_tag(pc, 0, 0), tage_tag(pc, 0, 0)};
+    SlotMeta       slot0;
+    slot0.tagged = 0;
+    const Meta meta = make_meta(pc, 0x0, index, tag, 2, slot0, {});
+    bench.predict(pc, meta, 0);
+    bench.retire(pc, 3, true);
+    bench.step([&] {
+        bench.bpd.p0_valid  = true;
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = meta;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+
+    // Bimodal 0 to 1, allocation in component 0 (LFSR bit 0 of 0xace1 is set,
+    // so the second candidate, component 1, takes it)
+    bench.step([&] {
+        bench.bpd.bim_we      = true;
+        bench.bpd.bim_set     = bim_index(pc);
+        bench.bpd.bim_data    = 0x1;
+        bench.bpd.tage_we     = 1u << 2;
+        bench.bpd.tage_set[1] = index[1];
+        bench.bpd.tage_data[1][0] = tag[1] << 3;
+    });
+    expect(!verdict().failed, "observed writes of one update: " + verdict().first);
+    expect(bench.model.counted("tagged writes checked") == 1, "one tagged write checked");
+
+    // The same block again hits the allocated entry of component 1, which is
+    // new, so the alternate (bimodal, not taken) gives the tagged direction. A
+    // write with the wrong bimodal word is caught
+    verdict().clear();
+    SlotMeta hit;
+    hit.provider = 2;
+    hit.counter  = 0;
+    hit.alt      = 0;
+    hit.tagged   = 0;
+    const Meta again = make_meta(pc, 0x1, index, tag, 2, hit, {});
+    bench.predict(pc, again, 0);
+    expect(!verdict().failed && bench.model.counted("providers checked") == 1,
+           "hit on the allocated entry: " + verdict().first);
+    bench.retire(pc, 4, true);
+    bench.step([&] {
+        bench.bpd.p0_valid  = true;
+        bench.bpd.upd_valid = true;
+        bench.bpd.upd_pc    = pc;
+        bench.bpd.upd_meta  = again;
+        bench.bpd.upd_cond  = 1;
+        bench.bpd.upd_taken = 1;
+    });
+    bench.step([&] {
+        bench.bpd.bim_we   = true;
+        bench.bpd.bim_set  = bim_index(pc);
+        bench.bpd.bim_data = 0x3;
+        bench.bpd.tage_we  = 1u << 2;
+        bench.bpd.u_we     = 1u << 1;
+        bench.bpd.tage_set[1] = index[1];
+        bench.bpd.tage_data[1][0] = (tag[1] << 3) | 1;
+        bench.bpd.u_data[1] = 1;
+    });
+    expect(verdict().failed && verdict().first.find("lv_obs_bim_data") != std::string::npos,
+           "wrong bimodal word caught");
+    verdict().clear();
+}
+
+// A full queue does not steal p0 in the two cycles after a full flush
+void test_flush_hold()
+{
+    verdict().clear();
+    Bench bench(2, true);
+    bench.sweep(2);
+    std::vector<Meta> metas;
+    for (unsigned block = 0; block < 4; block++) {
+        const uint64_t address = 0x80007000 + 0x40 * block;
+        const unsigned index[2] = {tage_index(address, 0), tage_index(address, 0)};
+        const unsigned tag[2]   = {tage_tag(address, 0, 0), tage_tag(address, 0, 0)};
+        SlotMeta       slot0;
+        slot0.tagged = 1;
+        metas.push_back(make_meta(address, 0x2, index, tag, 2, slot0, {}));
+        bench.predict(address, metas.back(), 1);
+        bench.retire(address, block, true);
+    }
+    const unsigned busy_index[2] = {tage_index(0x80009000, 0), tage_index(0x80009000, 0)};
+    const unsigned busy_tag[2]   = {tage_tag(0x80009000, 0, 0), tage_tag(0x80009000, 0, 0)};
+    const Meta     busy          = make_meta(0x80009000, 0, busy_index, busy_tag, 2, {}, {});
+    for (unsigned block = 0; block < 4; block++)
+        bench.step([&] {
+            bench.bpd.p0_valid  = true;
+            bench.bpd.p0_pc     = 0x80009000;
+            bench.bpd.meta_p2   = busy;
+            bench.bpd.upd_valid = true;
+            bench.bpd.upd_pc    = 0x80007000 + 0x40 * block;
+            bench.bpd.upd_meta  = metas[block];
+            bench.bpd.upd_cond  = 1;
+            bench.bpd.upd_taken = 1;
+        });
+    verdict().clear();
+
+    // The bimodal queue now holds four writes and p0 stays busy, so it stays full
+    auto cycle = [&](bool flush, bool steal) {
+        bench.step([&] {
+            bench.bpd.p0_valid     = true;
+            bench.bpd.p0_pc        = 0x80009000;
+            bench.bpd.meta_p2      = busy;
+            bench.bpd.steal        = steal;
+            bench.bpd.upd_ready    = false;
+            bench.ports.bred_valid = flush;
+        });
+    };
+    cycle(true, true);
+    cycle(false, false);
+    cycle(false, false);
+    const bool quiet = verdict().first.find("lv_bpd_steal_p0") == std::string::npos;
+    expect(quiet, "no steal in the two cycles after a flush: " + verdict().first);
+    verdict().clear();
+    cycle(false, false);
+    expect(verdict().first.find("lv_bpd_steal_p0") != std::string::npos, "steal again in the third cycle");
+    verdict().clear();
+}
+
+// Loop predictor: allocation, trip learning and confidence
+void test_loop()
+{
+    verdict().clear();
+    Bench          bench(2, false);
+    const uint64_t pc       = 0x80006010;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    const Meta meta = make_meta(pc, 0, index, tag, 2, taken_guess, {});
+
+    // Loop of four iterations taken and one exit not taken
+    auto visit = [&] {
+        for (unsigned iteration = 0; iteration < 5; iteration++)
+            bench.model.train(pc, meta, 1, iteration < 4 ? 1 : 0);
+    };
+    visit();
+    const LoopEntry& entry = bench.model.loop(0);
+    expect(entry.valid && entry.tag == ((pc >> 1) & 0x3fff) && !entry.dir, "entry allocated at the first exit");
+    expect(entry.trip == 0 && entry.age == 7, "new entry starts with trip 0");
+    visit();
+    expect(entry.trip == 5 && entry.conf == 0 && entry.cmt == 0, "trip learned as five");
+    visit();
+    visit();
+    visit();
+    expect(entry.conf == 3, "confidence after three matching visits");
+    bench.model.train(pc, meta, 1, 0);
+    expect(!entry.valid, "confident entry dropped by an early exit");
+    bench.model.train(pc, meta, 1, 0);
+    expect(entry.valid && entry.trip == 0, "entry allocated again at the next misprediction");
+}
+
+// Observed flops compared every cycle
+void test_flop_check()
+{
+    verdict().clear();
+    Bench bench(2, true);
+    bench.step([&] { bench.bpd.lfsr = 0x1234; });
+    expect(verdict().failed && verdict().first.find("lv_lfsr_q") != std::string::npos, "LFSR mismatch caught");
+    verdict().clear();
+}
+
+// Critical table driven from the resolution port, observed state following the model
+struct CritBench {
+    CritModel model;
+    CkptTable ckpt;
+    CtlFields ctl;
+    uint64_t  cycle = 0;
+
+    CritBench() { model.configure(32); }
+
+    CritCycle seen() const
+    {
+        CritCycle crit;
+        for (unsigned index = 0; index < 32; index++)
+            crit.entry[index] = model.entry(index);
+        crit.cnt  = model.counted();
+        crit.pc    = model.counted_pc();
+        crit.hold = model.hold();
+        crit.win  = model.window();
+        crit.clear = model.window() + model.retired() >= (1u << ctl.crit_win);
+        crit.ctl_win    = ctl.crit_win;
+        crit.cand_valid = model.hold().valid && !model.hold().sent;
+        crit.cand_pc    = model.hold().pc;
+        return crit;
+    }
+
+    void step(const PortCycle& ports, CritCycle crit)
+    {
+        PortCycle copy = ports;
+        copy.rst_n     = true;
+        copy.cycle     = ++cycle;
+        model.step(copy, ckpt, ctl, crit);
+    }
+
+    // One mispredicted conditional branch in the oldest quarter
+    void mispredict(uint64_t pc, unsigned slot_index = 0)
+    {
+        ckpt.pc[3]    = pc;
+        ckpt.cond[3]  = true;
+        ckpt.guard[3] = false;
+        PortCycle ports;
+        ResSlot&  res = ports.res[slot_index];
+        res.valid = res.mispredict = res.oldq = true;
+        res.ckpt  = 3;
+        step(ports, seen());
+        step(PortCycle(), seen());
+    }
+};
+
+void test_crit()
+{
+    verdict().clear();
+    CritBench bench;
+    const uint64_t pc = 0x80000104;
+    const unsigned index = (pc >> 1) & 31;
+    bench.mispredict(pc);
+    expect(bench.model.entry(index).valid && bench.model.entry(index).miss == 1 &&
+               bench.model.entry(index).util == 1,
+           "allocation on the first counted misprediction");
+    for (unsigned count = 1; count < 15; count++)
+        bench.mispredict(pc);
+    expect(bench.model.entry(index).miss == 15 && bench.model.entry(index).util == 3, "counters saturate");
+    expect(bench.model.hold().valid && bench.model.hold().pc == pc, "saturated entry held");
+    expect(!verdict().failed, "model against itself: " + verdict().first);
+
+    // A conflicting PC on the held entry is dropped
+    bench.mispredict(pc + 64);
+    expect(bench.model.entry(index).tag == ((pc >> 6) & 0xfff), "held entry unchanged");
+
+    // Offer, learner result and window clear
+    CritCycle crit = bench.seen();
+    crit.cand_ready = true;
+    bench.step(PortCycle(), crit);
+    expect(bench.model.hold().sent, "offer transferred");
+    crit = bench.seen();
+    crit.done_valid = true;
+    crit.done_pc    = pc;
+    crit.done_ok    = false;
+    bench.step(PortCycle(), crit);
+    expect(!bench.model.hold().valid && bench.model.entry(index).valid && bench.model.entry(index).miss == 0,
+           "rejected candidate keeps its entry with the miss counter cleared");
+
+    // A seen state that differs is reported
+    crit = bench.seen();
+    crit.entry[index].util = 0;
+    bench.step(PortCycle(), crit);
+    expect(verdict().failed && verdict().first.find("utility") != std::string::npos, "utility mismatch caught");
+    verdict().clear();
+
+    // Window: 2^10 true-path retirements clear the miss counters
+    CritBench window;
+    window.ctl.crit_win = 10;
+    window.mispredict(pc);
+    PortCycle ports;
+    for (unsigned slot = 0; slot < 4; slot++)
+        ports.ret[slot].valid = true;
+    for (unsigned step = 0; step < 256; step++)
+        window.step(ports, window.seen());
+    expect(window.model.entry(index).miss == 1, "no clear before the window is full");
+    window.step(PortCycle(), window.seen());
+    expect(window.model.entry(index).miss == 0 && window.model.window() == 0, "clear when 1024 retired");
+
+    // Guards, slot 1 behind a flushing slot 0 and young branches do not count
+    CritBench quiet;
+    quiet.ckpt.pc[1] = pc;
+    quiet.ckpt.cond[1] = true;
+    quiet.ckpt.guard[1] = true;
+    PortCycle guard;
+    guard.res[0].valid = guard.res[0].mispredict = guard.res[0].oldq = true;
+    guard.res[0].ckpt = 1;
+    guard.res[1] = guard.res[0];
+    guard.res[1].ckpt = 2;
+    quiet.ckpt.pc[2] = pc + 2;
+    quiet.ckpt.cond[2] = true;
+    quiet.step(guard, quiet.seen());
+    expect(!quiet.model.counted(), "guard and the slot behind its flush not counted");
+    expect(!verdict().failed, "crit directed: " + verdict().first);
+    verdict().clear();
+}
+
+// Control fields follow writes two cycles later, clamped
+void test_ctl()
+{
+    CtlModel  ctl;
+    PortCycle ports;
+    ports.rst_n     = true;
+    ports.csr_valid = ports.csr_ready = ports.csr_write = true;
+    ports.csr_addr  = 0x003;
+    ports.csr_wdata = 3;
+    ctl.step(ports);
+    PortCycle idle;
+    idle.rst_n = true;
+    expect(ctl.fields().crit_win == 14, "old value in cycle a + 1");
+    ctl.step(idle);
+    expect(ctl.fields().crit_win == 10, "clamped new value from cycle a + 2");
+}
+
+// Throttle epochs with one involved entry
+void test_thr()
+{
+    verdict().clear();
+    ThrModel  model;
+    CtlFields ctl;
+    model.configure();
+    uint64_t cycle = 0;
+
+    auto step = [&](unsigned retire, bool involve, bool fresh) {
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        for (unsigned slot = 0; slot < retire; slot++)
+            ports.ret[slot].valid = true;
+        ThrCycle thr;
+        thr.seen       = model.state();
+        thr.ctl_epoch  = ctl.epoch_len;
+        thr.ctl_shift  = ctl.thr_shift;
+        thr.ctl_period = ctl.thr_period;
+        for (unsigned entry = 0; entry < PRED_N; entry++) {
+            const unsigned state = model.state().state[entry];
+            const bool allow = model.state().phase ? state != THR_BAD : state == THR_GOOD;
+            thr.allow |= uint32_t(allow) << entry;
+        }
+        const unsigned length = 4096u << model.state().code;
+        thr.end       = model.state().inst + model.state().ret >= length;
+        thr.inv_valid = involve;
+        thr.inv_entry = 7;
+        thr.new_valid = fresh;
+        thr.new_entry = 7;
+        model.step(ports, ctl, thr);
+    };
+
+    step(0, false, true);
+    step(6, false, false);
+    step(6, false, false);
+    ctl.epoch_len = 0;
+    step(6, false, false);
+    expect(model.state().code == 2, "first epoch keeps the code it had when its first micro-op counted");
+
+    // First epoch (16K) at six a cycle, off; then the on epoch (4K) at two a
+    // cycle is slower, so entry 7 with saturated involvement steps toward bad
+    unsigned guard = 0;
+    while (model.state().phase == 0 && guard++ < 10000)
+        step(6, false, false);
+    expect(model.state().phase == 1 && model.state().code == 0, "on epoch with the new code");
+    const unsigned off = model.state().off;
+    expect(off >= 682 && off <= 686, "off epoch cycles over four " + std::to_string(off));
+    for (unsigned count = 0; count < 20; count++)
+        step(2, true, false);
+    while (model.state().phase == 1 && guard++ < 20000)
+        step(2, false, false);
+    step(0, false, false);
+    expect(model.state().bad, "verdict toward bad");
+    step(0, false, false);
+    expect(model.state().state[7] == THR_LBAD && model.state().inv[7] == 0, "entry 7 moved to LBAD");
+    expect(model.state().state[6] == THR_NEUTRAL, "uninvolved entry kept");
+    expect(!verdict().failed, "thr directed: " + verdict().first);
+    verdict().clear();
+}
+
+// Predication table: allocation order, training draws and throttle pulses
+void test_pred()
+{
+    verdict().clear();
+    PredModel model;
+    model.configure();
+    uint64_t cycle   = 0;
+    bool     inv     = false;
+    unsigned inv_idx = 0;
+
+    // The observed side follows the model, with the involvement pulse a cycle
+    // after the training block arrives
+    auto step = [&](PredCycle pred) {
+        for (unsigned index = 0; index < TABLE_N; index++) {
+            pred.entry[index]      = model.entry(index);
+            pred.entry[index].conf = model.shown_conf(index);
+        }
+        pred.learn_mask = model.learn_mask();
+        pred.lfsr       = model.lfsr();
+        pred.repl       = model.repl();
+        pred.new_valid  = model.new_pending();
+        pred.new_entry  = model.new_index();
+        pred.inv_valid  = inv;
+        pred.inv_entry  = inv_idx;
+        const unsigned match = pred.trn_meta & 0xff;
+        inv     = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
+        inv_idx = (match >> 1) & 31;
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, pred);
+    };
+    auto idle = [&] { step(PredCycle()); };
+    auto write = [&](uint64_t pc, unsigned size) {
+        PredCycle pred;
+        pred.wr_valid  = true;
+        pred.wr_pc     = pc;
+        pred.wr_type   = 1;
+        pred.wr_target = pc + 0x20;
+        pred.wr_reconv = pc + 0x20;
+        pred.wr_size   = size;
+        step(pred);
+        idle();
+    };
+
+    for (unsigned index = 0; index < TABLE_N; index++)
+        write(0x80001000 + 4 * index, 3);
+    expect(model.entry(31).valid && model.entry(31).pc == 0x8000107c, "invalid entries filled lowest first");
+    expect(model.new_pending() && model.new_index() == 31, "allocation announced in the cycle after it");
+    write(0x80001004, 1);
+    expect(model.entry(1).size == 1 && !model.new_pending(), "in-place write keeps the entry quiet");
+    write(0x80002000, 0);
+    expect(model.entry(0).pc == 0x80002000 && model.repl() == 1, "confidence below 32 from the pointer");
+
+    // Events: entry 5 (PC 0x80001014) mispredicts until it passes half range
+    auto train = [&](bool predicted, bool taken, bool guard) {
+        PredCycle pred;
+        pred.trn_valid   = true;
+        pred.trn_pc      = 0x80001010;
+        pred.trn_slot[0] = (1u << 8) | (2u << 4) | (1u << 1);
+        pred.trn_cond    = 1;
+        pred.trn_taken   = taken;
+        pred.trn_meta    = 1u | (5u << 1) | (unsigned(predicted) << 6) | (unsigned(guard) << 7);
+        step(pred);
+    };
+    for (unsigned count = 0; count < 40; count++)
+        train(false, true, false);
+    idle();
+    expect(model.entry(5).conf == 40 && model.shown_conf(5) == 39, "mispredictions count up, flops a cycle behind");
+    idle();
+    expect(model.shown_conf(5) == 40, "counter reaches its flops");
+    const unsigned before = model.lfsr();
+    train(true, true, true);
+    idle();
+    const bool draw = (before & 0xff) < 39;
+    expect(model.entry(5).conf == (draw ? 39u : 40u), "correct prediction decrements on a draw below K");
+    expect(model.lfsr() == lfsr_next(before), "one draw per event");
+    idle();
+    expect(!verdict().failed, "pred directed: " + verdict().first);
+
+    // Allocations go past the confident entry 5
+    for (unsigned count = 0; count < 5; count++)
+        write(0x80003000 + 4 * count, 0);
+    expect(model.entry(5).pc == 0x80001014 && model.entry(6).pc == 0x80003010 && model.repl() == 7,
+           "confident entry skipped by replacement");
+    expect(!verdict().failed, "pred replacement: " + verdict().first);
+
+    // A wrong confidence is reported
+    PredCycle wrong;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        wrong.entry[index]      = model.entry(index);
+        wrong.entry[index].conf = model.shown_conf(index);
+    }
+    wrong.entry[5].conf = 0;
+    wrong.learn_mask    = model.learn_mask();
+    wrong.lfsr          = model.lfsr();
+    wrong.repl          = model.repl();
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = ++cycle;
+    model.step(ports, wrong);
+    expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
+    verdict().clear();
+}
+
+// Learner on a decoded stream: type 1, then a type 2 and a rejection
+struct ConvBench {
+    ConvModel model;
+    uint64_t  cycle = 0;
+    std::vector<ConvResult> results;
+
+    ConvBench() { model.configure(); }
+
+    void step(const std::vector<DeSlot>& group, bool offer = false, uint64_t pc = 0)
+    {
+        ConvCycle conv;
+        conv.seen       = model.state();
+        conv.cand_ready = model.state().stage == STAGE_IDLE;
+        conv.cand_valid = offer;
+        conv.cand_pc    = pc;
+        conv.ctl_win    = 32;
+        const ConvResult& want = model.pending();
+        conv.done_valid  = want.done;
+        conv.done_pc     = want.pc;
+        conv.done_ok     = want.ok;
+        conv.wr_valid    = want.done && want.ok;
+        conv.wr_pc       = want.pc;
+        conv.wr_type     = want.type;
+        conv.wr_backward = want.backward;
+        conv.wr_target   = want.target;
+        conv.wr_reconv   = want.reconv;
+        conv.wr_size     = want.size;
+        if (want.done)
+            results.push_back(want);
+        conv.de_ready = true;
+        for (size_t index = 0; index < group.size() && index < 6; index++)
+            conv.de[index] = group[index];
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, conv);
+    }
+};
+
+DeSlot insn(uint64_t pc, unsigned cfi = CFI_NONE, bool taken = false, uint64_t target = 0, uint32_t imm = 0)
+{
+    DeSlot slot;
+    slot.valid       = true;
+    slot.pc          = pc;
+    slot.cfi         = cfi;
+    slot.pred_taken  = taken;
+    slot.pred_target = target;
+    slot.imm         = imm;
+    slot.fu          = cfi == CFI_NONE ? 1 : 2;
+    return slot;
+}
+
+void test_conv()
+{
+    verdict().clear();
+    const uint64_t guard = 0x80001000;
+
+    // Type 1: the not-taken path runs into the target after three instructions
+    ConvBench one;
+    one.step({}, true, guard);
+    expect(one.model.state().stage == STAGE_INIT, "candidate taken");
+    one.step({insn(guard, CFI_BR, true, guard + 0x10, 0x10)});
+    one.step({});
+    expect(one.model.state().stage == STAGE_NT1 && one.model.state().target == guard + 0x10, "INIT learns T");
+    one.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4), insn(guard + 8), insn(guard + 12),
+              insn(guard + 16)});
+    for (unsigned count = 0; count < 3; count++)
+        one.step({});
+    expect(one.results.size() == 1 && one.results[0].ok && one.results[0].type == 1 &&
+               one.results[0].reconv == guard + 0x10 && one.results[0].size == 0,
+           "type 1 confirmed with size code 0");
+    expect(one.model.state().stage == STAGE_IDLE, "back to IDLE after the result");
+
+    // Type 2: a jumper past T on the not-taken path, then the taken path reaches R
+    ConvBench two;
+    two.step({}, true, guard);
+    two.step({insn(guard, CFI_BR, false, 0, 0x10)});
+    two.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4), insn(guard + 8, CFI_JAL, true, guard + 0x20)});
+    two.step({});
+    expect(two.model.state().stage == STAGE_T2 && two.model.state().reconv == guard + 0x20 &&
+               two.model.state().part == 2,
+           "W4 records R and the body part");
+    two.step({insn(guard, CFI_BR, true, guard + 0x10, 0x10), insn(guard + 0x10), insn(guard + 0x14),
+              insn(guard + 0x18), insn(guard + 0x1c), insn(guard + 0x20)});
+    for (unsigned count = 0; count < 3; count++)
+        two.step({});
+    expect(two.results.size() == 1 && two.results[0].type == 2 && two.results[0].size == 0 &&
+               two.results[0].reconv == guard + 0x20,
+           "type 2 confirmed");
+
+    // A call inside the watch rejects the candidate
+    ConvBench bad;
+    bad.step({}, true, guard);
+    bad.step({insn(guard, CFI_BR, false, 0, 0x10)});
+    bad.step({insn(guard, CFI_BR, false, 0, 0x10), insn(guard + 4, CFI_CALL, true, 0x80009000)});
+    for (unsigned count = 0; count < 3; count++)
+        bad.step({});
+    expect(bad.results.size() == 1 && !bad.results[0].ok, "call in the body rejects");
+    expect(!verdict().failed, "conv directed: " + verdict().first);
+
+    // The model flags a learner that stays in its stage
+    ConvBench stuck;
+    stuck.step({}, true, guard);
+    ConvCycle conv;
+    conv.seen       = stuck.model.state();
+    conv.seen.stage = STAGE_IDLE;
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = 99;
+    stuck.model.step(ports, conv);
+    expect(verdict().failed && verdict().first.find("lv_stage_q") != std::string::npos, "stage mismatch caught");
+    verdict().clear();
+}
+
+} // namespace
+
+int main()
+{
+    test_lfsr();
+    test_hashes();
+    test_bimodal_ports();
+    test_update_stream();
+    test_tagged_training();
+    test_observed_writes();
+    test_loop();
+    test_flop_check();
+    test_flush_hold();
+    test_crit();
+    test_ctl();
+    test_thr();
+    test_pred();
+    test_conv();
+
+    for (const auto& text : failures)
+        std::printf("check failed: %s\n", text.c_str());
+    std::printf("%u checks, %zu failed\n", checks, failures.size());
+    if (failures.empty()) {
+        std::printf("PASS tlm_selftest\n");
+        return 0;
+    }
+    std::printf("FAIL tlm_selftest: %s\n", failures.front().c_str());
+    return 1;
+}

@@ -182,6 +182,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Cover points CP30, CP31 | Adoption of a jumper in f2 has no observation point and is reported as `uncollected`. Throttle transitions (CP31) are collected only in builds that contain the throttle |
 | Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The cause has not been looked into |
 | Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
+| Transaction-level model (`doc/tlm.rst`) | In this build only the direction predictor is checked in the top-level tests, at its ports, so a training write is checked when its set is read again. The other models run in `make tlm-selftest` and are bound into the top-level tests once their units are in the build, lv_crit only together with lv_pred |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 | Jumper of a region that decode never opened | Region marking ignores a jumper flag outside an open region, so a jumper whose guard reached decode without its guard flag would keep its substituted target and no checkpoint, and nothing would correct it. The fetch side must flag the guard of every region in which it substitutes a jumper. It cannot happen while `lv_ctl_pred_en` is held low |
 | Decode cycle of a guard group | A group that holds a guard spends one extra cycle in de to read its descriptor, which costs up to one decode cycle per predicated instance |
