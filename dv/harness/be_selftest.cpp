@@ -126,7 +126,7 @@ bool load_elf(const std::string& path, Memory& mem, Program& program)
 
 class FrontEnd {
 public:
-    bool fault_injected() const { return injected; }
+    bool fault_injected() const { return injected || applied; }
 
     FrontEnd(Memory& memory, uint64_t seed, const std::string& fault)
         : mem(memory), rng(seed), inject(fault)
@@ -754,6 +754,7 @@ private:
             bool late  = inject_now("early") && !open.has_jumper && open.uops >= 3 &&
                          slot.pc + (slot.rvc ? 2 : 4) == open.first_hi;
             if (late) {
+                applied = true;
                 close_region();
             } else if (first || other) {
                 slot.role = slot.pc == open.jumper && open.has_jumper ? ROLE_JUMPER : ROLE_BODY;
@@ -831,7 +832,8 @@ private:
                             std::find(pending.begin(), pending.end(), index) != pending.end() ||
                             (status.valid && status.tag == index);
                 if (pass == 0 && state.guard_live && !state.resolved) {
-                    tag = index;
+                    tag     = index;
+                    applied = true;
                     return true;
                 }
                 if (pass == 1 && !busy) {
@@ -916,6 +918,7 @@ private:
     std::vector<std::string> failure_list;
     std::string          inject;
     bool                 injected = false;
+    bool                 applied  = false;
     uint64_t             renamed  = 0;
     uint64_t             cycle    = 0;
     OpenRegion           open;
