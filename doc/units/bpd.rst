@@ -69,7 +69,7 @@ lv_bpd_upd_valid        in         1      Training update
 lv_bpd_upd_ready        out        1      No write queue is full
 lv_bpd_upd_pc           in         64     Block start PC
 lv_bpd_upd_meta         in         256    Meta-data captured in p2
-lv_bpd_upd_cond         in         2      Slot retired as a conditional branch
+lv_bpd_upd_cond         in         2      Slot retired on the true path as a conditional branch
 lv_bpd_upd_taken        in         2      Its resolved direction
 ======================  =========  =====  ==================================================================
 
@@ -269,12 +269,15 @@ outcome *t* and hitting entry *e*, and with n = cmt + 1.
   (saturating at 3) and age is set to 7. If not, trip is set to n and conf to 0.
 * Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
 
-Then at most one entry is allocated, for the lower conditional slot that did not hit and whose
-tagged direction (meta-data bit 16 of the slot) differs from *t*. The victim is the lowest
-invalid entry, or else the lowest entry with age 0. Without a victim the age of every valid entry
-decrements by one (saturating at 0) and nothing is allocated. A new entry is valid, takes tag
-PC bits 14:1 and the slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7. Its
-seq keeps its value.
+Then at most one entry is allocated. A slot asks for an entry when it is conditional in the
+update, no entry hit it in the search before this update's changes, and its tagged direction
+(meta-data bit 16 of the slot) differs from *t*. Only the lowest such slot is allocated. The
+victim is taken from the entries as the training of this update left them, as the lowest
+invalid entry, or else the lowest entry with age 0. An entry that this update has just
+invalidated can therefore be the victim, but the slot that hit it does not ask for an entry.
+Without a victim the age of every valid entry, again after the training, decrements by one
+(saturating at 0) and nothing is allocated. A new entry is valid, takes tag PC bits 14:1 and the
+slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7. Its seq keeps its value.
 
 Meta-data
 =========
@@ -312,6 +315,13 @@ Training
 
 Update rules
 ------------
+
+Only conditional slots that retired on the true path are trained. A guard trains like any other
+conditional branch, with its resolved direction, because its meta-data holds the direction that
+the predictor gave it in p2 before predication overrode it. A conditional branch on the false
+path of a region trains nothing, because its retired direction is not an outcome of the program.
+Its bit of ``lv_bpd_upd_cond`` is clear, and a block whose conditional slots all retired on the
+false path gets no update.
 
 An update is accepted when ``lv_bpd_upd_ready`` is high. Each conditional slot *s*
 (``lv_bpd_upd_cond[s]``) with outcome *t* is handled from its meta-data field, slot 0 first, with
