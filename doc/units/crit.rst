@@ -39,9 +39,9 @@ lv_res_valid            in    2       Resolution port, slot valid
 lv_res_mispredict       in    2       Resolution port, misprediction
 lv_res_diverged         in    2       Resolution port, diverged guard
 lv_res_oldq             in    2       Resolution port, within the oldest quarter of the ROB
-lv_res_pc               in    2x64    PC of the resolved micro-op, from ``lv_ftq``
-lv_res_cond             in    2       It is a conditional branch, from ``lv_ftq``
-lv_res_guard            in    2       It is the guard of a predicated region, from ``lv_ftq``
+lv_res_pc               in    2x64    PC of the resolved micro-op, from ``lv_pred``
+lv_res_cond             in    2       It is a conditional branch, from ``lv_pred``
+lv_res_guard            in    2       It is the guard of a predicated region, from ``lv_pred``
 lv_bred_valid           in    1       Back-end redirect
 lv_ret_valid            in    6       Retirement port, slot valid
 lv_ret_false_path       in    6       Retirement port, false-path micro-op
@@ -109,8 +109,9 @@ The true-path micro-ops of the retirement port (``lv_ret_valid`` without
 ``lv_ret_false_path``) are counted into a 21-bit window counter, through a register that delays
 them by one cycle. When the counter reaches 2 to the power ``lv_ctl_crit_win`` (10 to 20), it
 restarts at zero, dropping the excess, and every miss counter except the held entry's is
-cleared in the same cycle. The clear acts after the resolution updates of that cycle. The
-window code is read every cycle, so a new code applies to the current window.
+cleared in the same cycle. The entry spared is the one held at the start of the cycle. The
+clear acts after the resolution updates of that cycle. The window code is read every cycle, so a
+new code applies to the current window.
 
 Same-cycle events
 =================
@@ -121,8 +122,10 @@ The table lists the outcome wherever two events meet in one cycle of the table s
 Events in one cycle                                     Outcome
 ======================================================  ======================================
 Window clear and a counted slot on an entry             Update applied, then the miss counter
-                                                        cleared (an offer from the update still
-                                                        takes place)
+                                                        cleared. A slot that saturates the
+                                                        entry still fills the hold register,
+                                                        and the entry is held with a miss
+                                                        counter of 0
 ``lv_conv_done_valid`` and a counted slot on the held   Slot dropped, done applied, the entry
 entry                                                   is no longer held from the next cycle
 ``lv_conv_done_valid`` and a saturating slot            Hold register freed only, the saturated
