@@ -100,8 +100,10 @@ The rows are tried in order. The margin ``off >> s`` is registered every cycle, 
 uses the shift read in cycle *E*. The period code is read in cycle *E* + 1. A shift or a period
 code of 0 counts as 1. At the end of cycle *E* + 2 every entry whose involvement
 counter is saturated (15) takes one step in the direction of the verdict, and every involvement
-counter is cleared. ``lv_thr_moves`` gives the number of entries whose state changed, in cycle
-*E* + 3, and is zero in every other cycle.
+counter is cleared. ``lv_thr_moves`` gives the number of entries that the verdict moved, in cycle
+*E* + 3, and is zero in every other cycle. It counts steps of a verdict only. A pair that resets
+instead (section Periodic reset) gives zero, whatever the entries it returns to NEUTRAL, and an
+entry that a new-entry write sets to NEUTRAL at the same clock edge is not counted.
 
 The involvement counter of an entry counts the cycles in which ``lv_pred_inv_valid`` names it, at
 the end of the cycle after the port, and saturates at 15. An increment in the cycle of the clear
