@@ -15,9 +15,10 @@ for each instance and the predicted next PC of every instruction. A wrong classi
 only performance, because region marking checks every region against exact PCs.
 
 A candidate is first seen once to learn its taken target *T* and its length. A forward candidate
-(*T* above its PC *G*) is then tried as type 1 or 2 on a not-taken instance, confirmed as type 2
-on a taken instance, and tried as type 3 on a taken instance and confirmed on a not-taken one. A
-backward candidate (*T* at or below *G*) is learned in the transformed view on a taken instance.
+(a positive B-type immediate, so *T* above its PC *G*) is then tried as type 1 or 2 on a
+not-taken instance, confirmed as type 2 on a taken instance, and tried as type 3 on a taken
+instance and confirmed on a not-taken one. A backward candidate (an immediate of zero or below)
+is learned in the transformed view on a taken instance.
 Every watch covers at most the window of *W* instructions after the instance.
 
 Ports
@@ -86,9 +87,11 @@ Stream
 
 The learner registers every group that transfers from de to rename (``lv_de_valid`` slots with
 ``lv_de_ready`` high and no flush) and processes it in the next cycle, slot by slot in order. A
-flush in the cycle of processing discards the group. At most one watch starts or finishes in a
-group, and the slots after the one where a watch finishes (or where INIT takes its instance) are
-ignored.
+flush in the cycle of processing discards the group. A watch can start and finish in the same
+group, because the slots after the instance are watched at once. Processing stops at the slot
+where a watch ends by any rule of the watch table, where an instance rejects the candidate, or
+where INIT takes its instance, and the slots after it are ignored. At most one watch therefore
+starts and at most one ends in a group.
 
 An instance is a micro-op whose PC equals *G*. When it is not a conditional branch the candidate
 is rejected. An instance with a role other than NONE is skipped, so a predicated instance is
@@ -151,10 +154,13 @@ rejected, so a branch that stops executing cannot block learning.
 Hand-off
 --------
 
-On a confirmation the learner drives ``lv_conv_wr_valid`` with *G*, the type, the backward flag,
-*T*, the reconvergence PC and the body-size code, and ``lv_conv_done_valid`` with
-``lv_conv_done_ok`` high, in the same cycle. On a rejection it drives ``lv_conv_done_valid`` alone.
-In both cases it returns to IDLE in that cycle, so ``lv_conv_cand_ready`` is high from the next.
+The stage returns to IDLE at the end of the cycle that processes the deciding group. The
+results leave in the next cycle, which already finds the stage in IDLE and
+``lv_conv_cand_ready`` high. On a confirmation the learner drives ``lv_conv_wr_valid`` with *G*,
+the type, the backward flag, *T*, the reconvergence PC and the body-size code, and
+``lv_conv_done_valid`` with ``lv_conv_done_ok`` high, in that cycle. On a rejection it drives
+``lv_conv_done_valid`` alone. No candidate can be taken in the cycle of the pulses, because
+``lv_crit`` keeps ``lv_crit_cand_valid`` low until the done has freed its hold register.
 
 Observation points
 ==================
