@@ -230,8 +230,8 @@ The model cannot see the items below.
 Specification gaps
 ==================
 
-The rules below are not settled by the chapters. The model follows the reading given, and each
-needs a sentence in its chapter.
+The rules below were not settled by the chapters when the model was written. The model follows
+the reading given.
 
 ====  ==========  ===================================================================================
 No.   Unit        Question and the reading of the model
@@ -258,3 +258,21 @@ No.   Unit        Question and the reading of the model
                   cycle in which a counter trained in the cycle before is written. The model keeps
                   the learner's zero
 ====  ==========  ===================================================================================
+
+Each rule is now settled in the section of its chapter listed below, or remains open where its
+chapter has not yet been changed.
+
+====  ========================================================================================
+No.   Status
+====  ========================================================================================
+1     Settled in the lv_bpd Direction Predictor Datasheet, section 8.1
+2     Settled in the lv_bpd Direction Predictor Datasheet, section 6.4
+3     Open, for the lv_ftq Fetch Target Queue Datasheet (section Training)
+4     Settled in the lv_crit Critical-Branch Table chapter, sections 5 and 6
+5     Settled in the lv_thr Throttle chapter, section 5
+6     Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
+7     Open, for the Livingston-FE Dynamic Predication chapter (section Observation point)
+8     Settled in the lv_conv Convergence Learner Datasheet, section 3.5
+9     Settled in the lv_conv Convergence Learner Datasheet, section 3.1
+10    Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
+====  ========================================================================================
