@@ -6,9 +6,12 @@ common/lv_ram_1r1w_macro.v
 common/lv_ram_sp.v
 common/lv_ram_sp_macro.v
 ftq/lv_ftq.v
+ftq/lv_ftq_entry.v
 ftq/lv_ftq_fix.v
 ftq/lv_ftq_pd.v
 ftq/lv_ftq_pred.v
+ftq/lv_ftq_ptr.v
+ftq/lv_ftq_redir.v
 ftq/lv_ftq_tq.v
 bpd/lv_bpd.v
 bpd/lv_bpd_fold.v

@@ -16,13 +16,19 @@ in order, or takes the p0 block directly when no entry waits. An entry is releas
 micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
 table, and prediction meta-data into the training queue, which trains the tables at retirement.
 
-The unit is split into five modules.
+The unit is split into eight modules, which are listed in the following table. The top module
+holds only the ports and the connections between the others.
 
 =============  =====================================================================
 Module         Contents
 =============  =====================================================================
-lv_ftq         Pointers, entry flops, arbitration, flush, fetch, prefetch, block
-               information, r2 release and snapshot request
+lv_ftq         Ports and connections
+lv_ftq_redir   Redirect arbitration, squash mask, flush outputs, holds after a
+               full flush
+lv_ftq_entry   Entry flops, information-taken and rewritten flags, read ports,
+               block information for the aligner, snapshot request from rename
+lv_ftq_ptr     Head, tail, fetch and prefetch pointers, room, release, fetch and
+               prefetch requests
 lv_ftq_pred    PC register and the p0, p1 and p2 stages, overrides, history and
                return-stack update, L0 fill
 lv_ftq_pd      Entry rewrite and repair values for a predecode redirect
@@ -30,6 +36,9 @@ lv_ftq_fix     Entry checkpoint tables, branch snapshot table, repair outputs
 lv_ftq_tq      Copy queue, meta-data table, training queue, training, committed
                copies
 =============  =====================================================================
+
+The pointer arithmetic (increment, add, distance and the pointer of a live index) is shared
+through ``rtl/include/lv_ftq_ptr.vh``.
 
 Ports
 =====

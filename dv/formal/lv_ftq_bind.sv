@@ -8,9 +8,9 @@ bind lv_ftq lv_ftq_formal #(
 ) u_ftq_formal (
     .clk        (clk),
     .rst_n      (rst_n),
-    .head       (lv_head_q),
-    .tail       (lv_tail_q),
-    .fetch      (lv_fetch_q),
+    .head       (lv_head),
+    .tail       (lv_tail),
+    .fetch      (lv_fetch_ptr),
     .prefetch   (lv_pf_cand),
     .probe      (lv_pf_done),
     .keep       (lv_keep_ptr),

@@ -144,7 +144,6 @@ module lv_ftq (
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
   localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
-  localparam LINE_W = LV_VA_W - 6;
   localparam CNT_W = 3;
 
   input wire clk;
@@ -305,162 +304,85 @@ module lv_ftq (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LV_VA_W-1:0] lv_bred_target;
 
-  integer entry;
-  integer slot;
-
   // ===========================================================================
-  // Queue pointers, index plus wrap bit
+  // Redirect arbitration and flush
   // ===========================================================================
 
-  function [PTR_W-1:0] ptr_inc;
-    input [PTR_W-1:0] ptr;
-    begin
-      if (ptr[LV_FTQ_IDX_W-1:0] == LV_FTQ_N[LV_FTQ_IDX_W-1:0] - 1'b1) begin
-        ptr_inc = {!ptr[LV_FTQ_IDX_W], {LV_FTQ_IDX_W{1'b0}}};
-      end else begin
-        ptr_inc = ptr + 1'b1;
-      end
-    end
-  endfunction
+  // Pointer state that the bound proof checker reads in full
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PTR_W-1:0] lv_tail;
+  wire [PTR_W-1:0] lv_fetch_ptr;
+  wire [PTR_W-1:0] lv_pf_cand;
+  wire [PTR_W-1:0] lv_keep_ptr;
+  wire [LV_FTQ_IDX_W-1:0] lv_part_idx;
+  wire [CNT_W-1:0] lv_release;
+  wire lv_pf_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function [PTR_W-1:0] ptr_add;
-    input [PTR_W-1:0] ptr;
-    input [CNT_W-1:0] count;
-    reg [LV_FTQ_IDX_W:0] sum;
-    begin
-      sum = {1'b0, ptr[LV_FTQ_IDX_W-1:0]} + {{(LV_FTQ_IDX_W + 1 - CNT_W) {1'b0}}, count};
-      if (sum >= LV_FTQ_N[LV_FTQ_IDX_W:0]) begin
-        ptr_add = {!ptr[LV_FTQ_IDX_W], sum[LV_FTQ_IDX_W-1:0] - LV_FTQ_N[LV_FTQ_IDX_W-1:0]};
-      end else begin
-        ptr_add = {ptr[LV_FTQ_IDX_W], sum[LV_FTQ_IDX_W-1:0]};
-      end
-    end
-  endfunction
-
-  // Entries from a to b, 0 to LV_FTQ_N
-  function [PTR_W-1:0] ptr_dist;
-    input [PTR_W-1:0] from;
-    input [PTR_W-1:0] to;
-    begin
-      if (from[LV_FTQ_IDX_W] == to[LV_FTQ_IDX_W]) begin
-        ptr_dist = {1'b0, to[LV_FTQ_IDX_W-1:0] - from[LV_FTQ_IDX_W-1:0]};
-      end else begin
-        ptr_dist = LV_FTQ_N[PTR_W-1:0] + {1'b0, to[LV_FTQ_IDX_W-1:0]} - {1'b0, from[LV_FTQ_IDX_W-1:0]};
-      end
-    end
-  endfunction
-
-  // Live index as a pointer, found from the head
-  function [PTR_W-1:0] ptr_of;
-    input [LV_FTQ_IDX_W-1:0] index;
-    input [PTR_W-1:0] head;
-    begin
-      ptr_of = {
-        (index >= head[LV_FTQ_IDX_W-1:0]) ? head[LV_FTQ_IDX_W] : !head[LV_FTQ_IDX_W], index
-      };
-    end
-  endfunction
-
-  reg [PTR_W-1:0] lv_head_q;
-  reg [PTR_W-1:0] lv_tail_q;
-  reg [PTR_W-1:0] lv_fetch_q;
-  reg [PTR_W-1:0] lv_pf_q;
-
-  // Reads are decodes over the 48 entries, so an index above 47 reads zero
-  // instead of an undefined value.
-  reg [LV_VA_W-1:0] lv_rd_pd_start;
-  reg [SLOTS_W-1:0] lv_rd_pd_slot;
-  reg [LV_FB_END_W-1:0] lv_rd_al_end;
-  reg lv_rd_al_taken;
-  reg lv_rd_al_tslot;
-  reg [LV_VA_W-1:0] lv_rd_al_target;
-  reg [SLOTS_W-1:0] lv_rd_al_slot;
-  reg [LV_VA_W-1:0] lv_rd_fetch_start;
-  reg [LV_VA_W-1:1] lv_rd_pf_start;
-  reg [LV_FB_END_W-1:0] lv_rd_pf_end;
-  reg [LV_FB_END_W:1] lv_rd_snap_start;
-  reg [LV_FB_HW_W-1:0] lv_rd_snap_off0;
-  reg [LV_FB_HW_W-1:0] lv_rd_snap_off1;
-  reg [LV_FB_SLOTS-1:0] lv_rd_snap_shift;
-  reg [LV_VA_W-1:0] lv_rd_copy_start;
-  reg [SLOTS_W-1:0] lv_rd_copy_slot;
-  reg lv_rd_copy_fixed;
-  reg lv_rd_info_p2;
-
-  // ===========================================================================
-  // Redirect arbitration
-  // ===========================================================================
-
-  wire [LV_RES_N-1:0] lv_res_flush = lv_res_valid & (lv_res_mispredict | lv_res_diverged);
-  wire lv_res_win = !lv_bred_valid && (lv_res_flush != {LV_RES_N{1'b0}});
-  wire lv_res_sel = !lv_res_flush[0];
-  wire lv_pd_win = !lv_bred_valid && !lv_res_win && lv_pd_valid_f2;
-  wire lv_ext_valid = lv_bred_valid || lv_res_win || lv_pd_win;
-
-  wire [LV_VA_W-1:0] lv_res_win_target = lv_res_target[lv_res_sel*LV_VA_W+:LV_VA_W];
-  wire [LV_VA_W-1:0] lv_ext_target = lv_bred_valid ? lv_bred_target :
-      (lv_res_win ? lv_res_win_target : lv_pd_target_f2);
-
-  assign lv_flush_all = lv_bred_valid || lv_res_win;
-  assign lv_flush_be = lv_bred_valid;
-  assign lv_flush_ckpt_valid = lv_res_win;
-  assign lv_flush_ckpt = lv_res_ckpt[lv_res_sel*LV_CKPT_IDX_W+:LV_CKPT_IDX_W];
-
+  wire [PTR_W-1:0] lv_head;
   wire lv_over_p1;
   wire lv_over_p2;
   wire lv_live_p1;
   wire lv_live_p2;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  wire lv_ext_valid;
+  wire [LV_VA_W-1:0] lv_ext_target;
+  wire lv_pd_win;
+  wire lv_res_win;
+  wire lv_res_win_taken;
+  wire [LV_VA_W-1:0] lv_res_win_target;
+  wire lv_part_valid;
+  wire [PTR_W-1:0] lv_part_tail;
+  wire lv_train_hold;
+  wire lv_pf_hold;
 
-  // Partial flush keeps the redirecting entry and drops every younger one
-  wire lv_part_valid = lv_pd_win || lv_over_p2 || lv_over_p1;
-  wire [LV_FTQ_IDX_W-1:0] lv_part_idx = lv_pd_win ? lv_pd_idx_f2 : (lv_over_p2 ? lv_idx_p2 : lv_idx_p1);
-  wire [PTR_W-1:0] lv_part_tail = ptr_inc(ptr_of(lv_part_idx, lv_head_q));
-
-  reg [LV_FTQ_N-1:0] lv_mask;
-  always @(*) begin
-    for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-      if (lv_flush_all) begin
-        lv_mask[entry] = 1'b1;
-      end else if (!lv_part_valid) begin
-        lv_mask[entry] = 1'b0;
-      end else if (lv_head_q[LV_FTQ_IDX_W-1:0] <= lv_part_idx) begin
-        lv_mask[entry] = !((entry >= lv_head_q[LV_FTQ_IDX_W-1:0]) && (entry <= lv_part_idx));
-      end else begin
-        lv_mask[entry] = !((entry >= lv_head_q[LV_FTQ_IDX_W-1:0]) || (entry <= lv_part_idx));
-      end
-    end
-  end
-
-  assign lv_flush_mask = lv_mask;
-
-  // Training and prefetch wait in the first cycles after a full flush
-  reg lv_flush_d1_q;
-  reg lv_flush_d2_q;
-  wire lv_train_hold = lv_flush_all || lv_flush_d1_q;
-  wire lv_pf_hold = lv_flush_all || lv_flush_d1_q || lv_flush_d2_q;
+  lv_ftq_redir u_redir (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lv_head            (lv_head),
+      .lv_bred_valid      (lv_bred_valid),
+      .lv_bred_target     (lv_bred_target),
+      .lv_res_valid       (lv_res_valid),
+      .lv_res_ckpt        (lv_res_ckpt),
+      .lv_res_taken       (lv_res_taken),
+      .lv_res_target      (lv_res_target),
+      .lv_res_mispredict  (lv_res_mispredict),
+      .lv_res_diverged    (lv_res_diverged),
+      .lv_pd_valid_f2     (lv_pd_valid_f2),
+      .lv_pd_idx_f2       (lv_pd_idx_f2),
+      .lv_pd_target_f2    (lv_pd_target_f2),
+      .lv_over_p1         (lv_over_p1),
+      .lv_idx_p1          (lv_idx_p1),
+      .lv_over_p2         (lv_over_p2),
+      .lv_idx_p2          (lv_idx_p2),
+      .lv_ext_valid       (lv_ext_valid),
+      .lv_ext_target      (lv_ext_target),
+      .lv_pd_win          (lv_pd_win),
+      .lv_res_win         (lv_res_win),
+      .lv_res_win_taken   (lv_res_win_taken),
+      .lv_res_win_target  (lv_res_win_target),
+      .lv_part_valid      (lv_part_valid),
+      .lv_part_idx        (lv_part_idx),
+      .lv_part_tail       (lv_part_tail),
+      .lv_train_hold      (lv_train_hold),
+      .lv_pf_hold         (lv_pf_hold),
+      .lv_flush_all       (lv_flush_all),
+      .lv_flush_mask      (lv_flush_mask),
+      .lv_flush_be        (lv_flush_be),
+      .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
+      .lv_flush_ckpt      (lv_flush_ckpt)
+  );
 
   // ===========================================================================
   // Prediction pipeline
   // ===========================================================================
 
-  wire lv_copy_busy;
-  wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
-  wire [PTR_W-1:0] lv_copy_ptr;
-  wire [PTR_W-1:0] lv_keep_ptr = lv_copy_busy ? lv_copy_ptr : lv_head_q;
-  wire lv_room_p0 = (ptr_dist(lv_keep_ptr, lv_tail_q) < LV_FTQ_N[PTR_W-1:0]);
+  wire lv_room_p0;
+  wire lv_sent_p2;
+  wire lv_rd_info_p2;
 
-  reg [LV_FTQ_N-1:0] lv_info_q;
-  reg [LV_FTQ_N-1:0] lv_fixed_q;
-  // A block sent to f0 before this cycle can be taken by the aligner in this
-  // cycle, so p2 keeps the p1 prediction for it. Looking at the aligner's take
-  // itself would close a loop through the cache's flush gating.
-  wire lv_sent_p2 = (ptr_dist(
-      lv_head_q, ptr_of(lv_idx_p2, lv_head_q)
-  ) < ptr_dist(
-      lv_head_q, lv_fetch_q
-  ));
+  // A block the aligner has taken keeps its p1 prediction in p2
   wire lv_info_taken_p2 = lv_rd_info_p2 || lv_sent_p2;
 
   wire [LV_FB_END_W-1:0] lv_p0_end;
@@ -489,7 +411,7 @@ module lv_ftq (
       .lv_bred_valid        (lv_bred_valid),
       .lv_ext_valid         (lv_ext_valid),
       .lv_ext_target        (lv_ext_target),
-      .lv_alloc_idx_p0      (lv_tail_q[LV_FTQ_IDX_W-1:0]),
+      .lv_alloc_idx_p0      (lv_tail[LV_FTQ_IDX_W-1:0]),
       .lv_info_taken_p2     (lv_info_taken_p2),
       .lv_bp_valid_p0       (lv_bp_valid_p0),
       .lv_bp_pc_p0          (lv_bp_pc_p0),
@@ -543,22 +465,12 @@ module lv_ftq (
       .lv_l0_wr_target      (lv_l0_wr_target)
   );
 
-  wire lv_issue_p0 = lv_bp_valid_p0;
-
   // ===========================================================================
-  // Entries
+  // Predecode rewrite
   // ===========================================================================
 
-  reg [LV_VA_W-1:0] lv_start_q[0:LV_FTQ_N-1];
-  reg [LV_FB_END_W-1:0] lv_end_q[0:LV_FTQ_N-1];
-  reg lv_taken_q[0:LV_FTQ_N-1];
-  reg lv_tslot_q[0:LV_FTQ_N-1];
-  reg [LV_VA_W-1:0] lv_target_q[0:LV_FTQ_N-1];
-  reg [SLOTS_W-1:0] lv_slot_q[0:LV_FTQ_N-1];
-  reg [LV_FB_SLOTS-1:0] lv_shift_q[0:LV_FTQ_N-1];
-
-
-  // Predecode rewrite of its entry
+  wire [LV_VA_W-1:0] lv_rd_pd_start;
+  wire [SLOTS_W-1:0] lv_rd_pd_slot;
   wire [LV_FB_END_W-1:0] lv_pd_end;
   wire lv_pd_taken;
   wire lv_pd_tslot;
@@ -591,316 +503,134 @@ module lv_ftq (
       .lv_pd_ras_addr      (lv_pd_ras_addr)
   );
 
-  // Writes in p0, p1, p2 and predecode, the later ones winning
-  always @(posedge clk) begin
-    if (lv_issue_p0) begin
-      lv_start_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]  <= lv_bp_pc_p0;
-      lv_end_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]    <= lv_p0_end;
-      lv_taken_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]  <= lv_p0_taken;
-      lv_tslot_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]  <= lv_p0_tslot;
-      lv_target_q[lv_tail_q[LV_FTQ_IDX_W-1:0]] <= lv_p0_target;
-      lv_slot_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]   <= lv_p0_slot;
-      lv_shift_q[lv_tail_q[LV_FTQ_IDX_W-1:0]]  <= {LV_FB_SLOTS{1'b0}};
-    end
-
-    if (lv_live_p1) begin
-      lv_end_q[lv_idx_p1]    <= lv_p1_end;
-      lv_taken_q[lv_idx_p1]  <= lv_p1_taken;
-      lv_tslot_q[lv_idx_p1]  <= lv_p1_tslot;
-      lv_target_q[lv_idx_p1] <= lv_p1_target;
-      lv_slot_q[lv_idx_p1]   <= lv_p1_slot;
-    end
-
-    if (lv_live_p2) begin
-      lv_end_q[lv_idx_p2]    <= lv_p2_end;
-      lv_taken_q[lv_idx_p2]  <= lv_p2_taken;
-      lv_tslot_q[lv_idx_p2]  <= lv_p2_tslot;
-      lv_target_q[lv_idx_p2] <= lv_p2_target;
-      lv_shift_q[lv_idx_p2]  <= lv_p2_shift;
-    end
-
-    if (lv_pd_win) begin
-      lv_end_q[lv_pd_idx_f2]    <= lv_pd_end;
-      lv_taken_q[lv_pd_idx_f2]  <= lv_pd_taken;
-      lv_tslot_q[lv_pd_idx_f2]  <= lv_pd_tslot;
-      lv_target_q[lv_pd_idx_f2] <= lv_pd_target_f2;
-      lv_slot_q[lv_pd_idx_f2]   <= lv_pd_slot;
-      lv_shift_q[lv_pd_idx_f2]  <= lv_pd_shift;
-    end
-  end
-
-  // Block information taken by the aligner
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_info_q <= {LV_FTQ_N{1'b0}};
-    end else begin
-      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-        if (lv_issue_p0 && (lv_tail_q[LV_FTQ_IDX_W-1:0] == entry[LV_FTQ_IDX_W-1:0])) begin
-          lv_info_q[entry] <= 1'b0;
-        end else if (lv_al_take_f1 && (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0])) begin
-          lv_info_q[entry] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Slots rewritten by predecode
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_fixed_q <= {LV_FTQ_N{1'b0}};
-    end else begin
-      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-        if (lv_pd_win && (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0])) begin
-          lv_fixed_q[entry] <= 1'b1;
-        end else if (lv_issue_p0 && (lv_tail_q[LV_FTQ_IDX_W-1:0] == entry[LV_FTQ_IDX_W-1:0])) begin
-          lv_fixed_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // ===========================================================================
-  // Block information for the aligner
+  // Entries
   // ===========================================================================
 
-  wire lv_fbi_fwd = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1);
+  wire lv_copy_busy;
+  wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
+  wire [PTR_W-1:0] lv_copy_ptr;
+  wire [LV_VA_W-1:0] lv_rd_fetch_start;
+  wire [LV_VA_W-1:1] lv_rd_pf_start;
+  wire [LV_FB_END_W-1:0] lv_rd_pf_end;
+  wire [LV_VA_W-1:0] lv_rd_copy_start;
+  wire [SLOTS_W-1:0] lv_rd_copy_slot;
+  wire lv_rd_copy_fixed;
+  wire lv_snap_valid;
+  wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
+  wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
+  wire [LV_VA_W-1:0] lv_snap_pc;
+  wire lv_snap_rvc;
+  wire [LV_CFI_W-1:0] lv_snap_cfi;
+  wire [1:0] lv_snap_older;
 
-  assign lv_fbi_end_f1 = lv_fbi_fwd ? lv_p1_end : lv_rd_al_end;
-  assign lv_fbi_taken_f1 = lv_fbi_fwd ? lv_p1_taken : lv_rd_al_taken;
-  assign lv_fbi_tslot_f1 = lv_fbi_fwd ? lv_p1_tslot : lv_rd_al_tslot;
-  assign lv_fbi_target_f1 = lv_fbi_fwd ? lv_p1_target : lv_rd_al_target;
-  assign lv_fbi_slot_f1 = lv_fbi_fwd ? lv_p1_slot : lv_rd_al_slot;
-
-  // ===========================================================================
-  // Fetch, with the p0 block sent straight to f0 when nothing waits
-  // ===========================================================================
-
-  wire lv_unfetched = (lv_fetch_q != lv_tail_q);
-
-  assign lv_fetch_valid_f0 = lv_unfetched || lv_issue_p0;
-  assign lv_fetch_pc_f0 = lv_unfetched ? lv_rd_fetch_start : lv_bp_pc_p0;
-  assign lv_fetch_idx_f0 = lv_fetch_q[LV_FTQ_IDX_W-1:0];
-
-  wire [PTR_W-1:0] lv_fetch_step = (lv_fetch_valid_f0 && lv_fetch_ready_f0) ? ptr_inc(
-      lv_fetch_q
-  ) : lv_fetch_q;
-
-  // ===========================================================================
-  // Prefetch, line probes for entries ahead of fetch
-  // ===========================================================================
-
-  reg lv_pf_second_q;
-  reg lv_pf_last_valid_q;
-  reg [LINE_W-1:0] lv_pf_last_q;
-
-  wire lv_pf_behind = (ptr_dist(lv_head_q, lv_pf_q) <= ptr_dist(lv_head_q, lv_fetch_q));
-  wire [PTR_W-1:0] lv_pf_cand = lv_pf_behind ? ptr_inc(lv_fetch_q) : lv_pf_q;
-  // The candidate after fetch can lie past a full queue's tail, where the
-  // distance from the head wraps, so that case compares the fetch distance.
-  wire [PTR_W-1:0] lv_pf_fetch_dist = ptr_dist(lv_head_q, lv_fetch_q);
-  wire [PTR_W-1:0] lv_pf_tail_dist = ptr_dist(lv_head_q, lv_tail_q);
-  wire lv_pf_avail = lv_pf_behind ? ((lv_pf_fetch_dist + 1'b1) < lv_pf_tail_dist) :
-      (ptr_dist(lv_head_q, lv_pf_q) < lv_pf_tail_dist);
-  wire [LV_FB_END_W:0] lv_pf_reach = {1'b0, lv_rd_pf_start[LV_FB_END_W:1]} + {1'b0, lv_rd_pf_end};
-  wire lv_pf_cross = (lv_pf_reach > 6'd32);
-  wire lv_pf_second = lv_pf_second_q && !lv_pf_behind;
-  wire [LINE_W-1:0] lv_pf_line = lv_rd_pf_start[LV_VA_W-1:6] + {{(LINE_W - 1) {1'b0}}, lv_pf_second};
-  wire lv_pf_dup = lv_pf_last_valid_q && (lv_pf_line == lv_pf_last_q);
-
-  // Probes leave from a register, so the cache sees no path from the queue
-  reg lv_pf_out_q;
-  reg [LINE_W-1:0] lv_pf_out_line_q;
-
-  assign lv_pf_valid = lv_pf_out_q && !lv_pf_hold;
-  assign lv_pf_vaddr = {lv_pf_out_line_q, 6'd0};
-
-  wire lv_pf_free = !lv_pf_out_q || (lv_pf_valid && lv_pf_ready);
-  wire lv_pf_load = lv_pf_avail && !lv_pf_hold && lv_pf_free && !lv_pf_dup;
-  wire lv_pf_done = lv_pf_avail && !lv_pf_hold && lv_pf_free;
-  wire lv_pf_next_line = lv_pf_done && lv_pf_cross && !lv_pf_second;
-
-  reg [PTR_W-1:0] lv_pf_step;
-  always @(*) begin
-    if (lv_pf_done && !lv_pf_next_line) begin
-      lv_pf_step = ptr_inc(lv_pf_cand);
-    end else begin
-      lv_pf_step = lv_pf_cand;
-    end
-  end
-
-  // ===========================================================================
-  // Rename releases entries and takes snapshots
-  // ===========================================================================
-
-  wire lv_r2_ok = !lv_flush_all;
-  reg [CNT_W-1:0] lv_release;
-  reg lv_snap_valid;
-  reg [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
-  reg [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  reg [LV_VA_W-1:0] lv_snap_pc;
-  reg lv_snap_rvc;
-  reg [LV_CFI_W-1:0] lv_snap_cfi;
-
-  always @(*) begin
-    lv_release = {CNT_W{1'b0}};
-    lv_snap_valid = 1'b0;
-    lv_snap_ftq = lv_r2_ftq_idx[0+:LV_FTQ_IDX_W];
-    lv_snap_ckpt = lv_r2_ckpt[0+:LV_CKPT_IDX_W];
-    lv_snap_pc = lv_r2_pc[0+:LV_VA_W];
-    lv_snap_rvc = lv_r2_rvc[0];
-    lv_snap_cfi = lv_r2_cfi[0+:LV_CFI_W];
-    for (slot = LV_DISP_N - 1; slot >= 0; slot = slot - 1) begin
-      if (lv_r2_valid[slot] && lv_r2_blk_end[slot]) begin
-        lv_release = lv_release + 1'b1;
-      end
-      if (lv_r2_valid[slot] && lv_r2_ckpt_valid[slot]) begin
-        lv_snap_valid = lv_r2_ok;
-        lv_snap_ftq = lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
-        lv_snap_ckpt = lv_r2_ckpt[slot*LV_CKPT_IDX_W+:LV_CKPT_IDX_W];
-        lv_snap_pc = lv_r2_pc[slot*LV_VA_W+:LV_VA_W];
-        lv_snap_rvc = lv_r2_rvc[slot];
-        lv_snap_cfi = lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W];
-      end
-    end
-  end
-
-  // Older slots of the same block that shifted, found by offset
-  wire [LV_FB_END_W-1:0] lv_snap_off = lv_snap_pc[LV_FB_END_W:1] - lv_rd_snap_start;
-  // Shifted flags written by p2 in the same cycle are taken from p2
-  wire [LV_FB_SLOTS-1:0] lv_snap_shift = (lv_live_p2 && (lv_idx_p2 == lv_snap_ftq)) ? lv_p2_shift : lv_rd_snap_shift;
-  wire lv_older0 = lv_snap_shift[0] && ({1'b0, lv_rd_snap_off0} < lv_snap_off);
-  wire lv_older1 = lv_snap_shift[1] && ({1'b0, lv_rd_snap_off1} < lv_snap_off);
-  wire [1:0] lv_snap_older = {1'b0, lv_older0} + {1'b0, lv_older1};
+  lv_ftq_entry u_entry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lv_issue_p0      (lv_bp_valid_p0),
+      .lv_alloc_idx_p0  (lv_tail[LV_FTQ_IDX_W-1:0]),
+      .lv_bp_pc_p0      (lv_bp_pc_p0),
+      .lv_p0_end        (lv_p0_end),
+      .lv_p0_taken      (lv_p0_taken),
+      .lv_p0_tslot      (lv_p0_tslot),
+      .lv_p0_target     (lv_p0_target),
+      .lv_p0_slot       (lv_p0_slot),
+      .lv_live_p1       (lv_live_p1),
+      .lv_idx_p1        (lv_idx_p1),
+      .lv_p1_end        (lv_p1_end),
+      .lv_p1_taken      (lv_p1_taken),
+      .lv_p1_tslot      (lv_p1_tslot),
+      .lv_p1_target     (lv_p1_target),
+      .lv_p1_slot       (lv_p1_slot),
+      .lv_live_p2       (lv_live_p2),
+      .lv_idx_p2        (lv_idx_p2),
+      .lv_p2_end        (lv_p2_end),
+      .lv_p2_taken      (lv_p2_taken),
+      .lv_p2_tslot      (lv_p2_tslot),
+      .lv_p2_target     (lv_p2_target),
+      .lv_p2_shift      (lv_p2_shift),
+      .lv_pd_win        (lv_pd_win),
+      .lv_pd_idx_f2     (lv_pd_idx_f2),
+      .lv_pd_end        (lv_pd_end),
+      .lv_pd_taken      (lv_pd_taken),
+      .lv_pd_tslot      (lv_pd_tslot),
+      .lv_pd_target_f2  (lv_pd_target_f2),
+      .lv_pd_slot       (lv_pd_slot),
+      .lv_pd_shift      (lv_pd_shift),
+      .lv_al_take_f1    (lv_al_take_f1),
+      .lv_al_idx_f1     (lv_al_idx_f1),
+      .lv_fetch_idx     (lv_fetch_ptr[LV_FTQ_IDX_W-1:0]),
+      .lv_pf_idx        (lv_pf_cand[LV_FTQ_IDX_W-1:0]),
+      .lv_copy_idx      (lv_copy_idx),
+      .lv_flush_all     (lv_flush_all),
+      .lv_r2_valid      (lv_r2_valid),
+      .lv_r2_ftq_idx    (lv_r2_ftq_idx),
+      .lv_r2_ckpt_valid (lv_r2_ckpt_valid),
+      .lv_r2_ckpt       (lv_r2_ckpt),
+      .lv_r2_pc         (lv_r2_pc),
+      .lv_r2_rvc        (lv_r2_rvc),
+      .lv_r2_cfi        (lv_r2_cfi),
+      .lv_rd_pd_start   (lv_rd_pd_start),
+      .lv_rd_pd_slot    (lv_rd_pd_slot),
+      .lv_rd_fetch_start(lv_rd_fetch_start),
+      .lv_rd_pf_start   (lv_rd_pf_start),
+      .lv_rd_pf_end     (lv_rd_pf_end),
+      .lv_rd_copy_start (lv_rd_copy_start),
+      .lv_rd_copy_slot  (lv_rd_copy_slot),
+      .lv_rd_copy_fixed (lv_rd_copy_fixed),
+      .lv_rd_info_p2    (lv_rd_info_p2),
+      .lv_fbi_end_f1    (lv_fbi_end_f1),
+      .lv_fbi_taken_f1  (lv_fbi_taken_f1),
+      .lv_fbi_tslot_f1  (lv_fbi_tslot_f1),
+      .lv_fbi_target_f1 (lv_fbi_target_f1),
+      .lv_fbi_slot_f1   (lv_fbi_slot_f1),
+      .lv_snap_valid    (lv_snap_valid),
+      .lv_snap_ftq      (lv_snap_ftq),
+      .lv_snap_ckpt     (lv_snap_ckpt),
+      .lv_snap_pc       (lv_snap_pc),
+      .lv_snap_rvc      (lv_snap_rvc),
+      .lv_snap_cfi      (lv_snap_cfi),
+      .lv_snap_older    (lv_snap_older)
+  );
 
   // ===========================================================================
-  // Entry read ports
+  // Pointers, fetch and prefetch
   // ===========================================================================
 
-  always @(*) begin
-    lv_rd_pd_start    = {LV_VA_W{1'b0}};
-    lv_rd_pd_slot     = {SLOTS_W{1'b0}};
-    lv_rd_al_end      = {LV_FB_END_W{1'b0}};
-    lv_rd_al_taken    = 1'b0;
-    lv_rd_al_tslot    = 1'b0;
-    lv_rd_al_target   = {LV_VA_W{1'b0}};
-    lv_rd_al_slot     = {SLOTS_W{1'b0}};
-    lv_rd_fetch_start = {LV_VA_W{1'b0}};
-    lv_rd_pf_start    = {(LV_VA_W - 1) {1'b0}};
-    lv_rd_pf_end      = {LV_FB_END_W{1'b0}};
-    lv_rd_snap_start  = {LV_FB_END_W{1'b0}};
-    lv_rd_snap_off0   = {LV_FB_HW_W{1'b0}};
-    lv_rd_snap_off1   = {LV_FB_HW_W{1'b0}};
-    lv_rd_snap_shift  = {LV_FB_SLOTS{1'b0}};
-    lv_rd_copy_start  = {LV_VA_W{1'b0}};
-    lv_rd_copy_slot   = {SLOTS_W{1'b0}};
-    lv_rd_copy_fixed  = 1'b0;
-    lv_rd_info_p2     = 1'b0;
-    for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-      if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_pd_start = lv_start_q[entry];
-        lv_rd_pd_slot  = lv_slot_q[entry];
-      end
-      if (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_al_end    = lv_end_q[entry];
-        lv_rd_al_taken  = lv_taken_q[entry];
-        lv_rd_al_tslot  = lv_tslot_q[entry];
-        lv_rd_al_target = lv_target_q[entry];
-        lv_rd_al_slot   = lv_slot_q[entry];
-      end
-      if (lv_fetch_q[LV_FTQ_IDX_W-1:0] == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_fetch_start = lv_start_q[entry];
-      end
-      if (lv_pf_cand[LV_FTQ_IDX_W-1:0] == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_pf_start = lv_start_q[entry][LV_VA_W-1:1];
-        lv_rd_pf_end   = lv_end_q[entry];
-      end
-      if (lv_snap_ftq == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_snap_start = lv_start_q[entry][LV_FB_END_W:1];
-        lv_rd_snap_off0  = lv_slot_q[entry][LV_SI_OFF_HI:LV_SI_OFF_LO];
-        lv_rd_snap_off1  = lv_slot_q[entry][LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W];
-        lv_rd_snap_shift = lv_shift_q[entry];
-      end
-      if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_copy_start = lv_start_q[entry];
-        lv_rd_copy_slot  = lv_slot_q[entry];
-        lv_rd_copy_fixed = lv_fixed_q[entry];
-      end
-      if (lv_idx_p2 == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_info_p2 = lv_info_q[entry];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Pointer registers
-  // ===========================================================================
-
-  wire [PTR_W-1:0] lv_part_dist = ptr_dist(lv_head_q, lv_part_tail);
-  wire lv_fetch_past = (ptr_dist(lv_head_q, lv_fetch_step) > lv_part_dist);
-  wire lv_pf_past = (ptr_dist(lv_head_q, lv_pf_step) > lv_part_dist);
-
-  wire [PTR_W-1:0] lv_tail_next = lv_flush_all ? lv_tail_q :
-      (lv_part_valid ? lv_part_tail : (lv_issue_p0 ? ptr_inc(
-      lv_tail_q
-  ) : lv_tail_q));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_head_q          <= {PTR_W{1'b0}};
-      lv_tail_q          <= {PTR_W{1'b0}};
-      lv_fetch_q         <= {PTR_W{1'b0}};
-      lv_pf_q            <= {PTR_W{1'b0}};
-      lv_pf_second_q     <= 1'b0;
-      lv_pf_last_valid_q <= 1'b0;
-      lv_pf_last_q       <= {LINE_W{1'b0}};
-      lv_pf_out_q        <= 1'b0;
-      lv_pf_out_line_q   <= {LINE_W{1'b0}};
-      lv_flush_d1_q      <= 1'b0;
-      lv_flush_d2_q      <= 1'b0;
-    end else begin
-      lv_flush_d1_q <= lv_flush_all;
-      lv_flush_d2_q <= lv_flush_d1_q;
-      lv_tail_q     <= lv_tail_next;
-
-      if (lv_flush_all) begin
-        lv_head_q          <= lv_tail_q;
-        lv_fetch_q         <= lv_tail_q;
-        lv_pf_q            <= lv_tail_q;
-        lv_pf_second_q     <= 1'b0;
-        lv_pf_last_valid_q <= 1'b0;
-        lv_pf_out_q        <= 1'b0;
-      end else begin
-        lv_head_q <= ptr_add(lv_head_q, lv_release);
-
-        // Pointers past the new tail come back to it
-        if (lv_part_valid && lv_fetch_past) begin
-          lv_fetch_q <= lv_part_tail;
-        end else begin
-          lv_fetch_q <= lv_fetch_step;
-        end
-
-        if (lv_part_valid && lv_pf_past) begin
-          lv_pf_q        <= lv_part_tail;
-          lv_pf_second_q <= 1'b0;
-        end else begin
-          lv_pf_q        <= lv_pf_step;
-          lv_pf_second_q <= lv_pf_next_line;
-        end
-
-        // A partial flush drops the probe waiting in the register
-        if (lv_part_valid) begin
-          lv_pf_out_q <= 1'b0;
-        end else if (lv_pf_load) begin
-          lv_pf_out_q        <= 1'b1;
-          lv_pf_out_line_q   <= lv_pf_line;
-          lv_pf_last_valid_q <= 1'b1;
-          lv_pf_last_q       <= lv_pf_line;
-        end else if (lv_pf_valid && lv_pf_ready) begin
-          lv_pf_out_q <= 1'b0;
-        end
-      end
-    end
-  end
+  lv_ftq_ptr u_ptr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lv_issue_p0      (lv_bp_valid_p0),
+      .lv_bp_pc_p0      (lv_bp_pc_p0),
+      .lv_idx_p2        (lv_idx_p2),
+      .lv_flush_all     (lv_flush_all),
+      .lv_part_valid    (lv_part_valid),
+      .lv_part_tail     (lv_part_tail),
+      .lv_pf_hold       (lv_pf_hold),
+      .lv_copy_busy     (lv_copy_busy),
+      .lv_copy_ptr      (lv_copy_ptr),
+      .lv_r2_valid      (lv_r2_valid),
+      .lv_r2_blk_end    (lv_r2_blk_end),
+      .lv_rd_fetch_start(lv_rd_fetch_start),
+      .lv_rd_pf_start   (lv_rd_pf_start),
+      .lv_rd_pf_end     (lv_rd_pf_end),
+      .lv_head          (lv_head),
+      .lv_tail          (lv_tail),
+      .lv_fetch_ptr     (lv_fetch_ptr),
+      .lv_keep_ptr      (lv_keep_ptr),
+      .lv_room_p0       (lv_room_p0),
+      .lv_sent_p2       (lv_sent_p2),
+      .lv_release       (lv_release),
+      .lv_pf_cand       (lv_pf_cand),
+      .lv_pf_done       (lv_pf_done),
+      .lv_fetch_valid_f0(lv_fetch_valid_f0),
+      .lv_fetch_ready_f0(lv_fetch_ready_f0),
+      .lv_fetch_pc_f0   (lv_fetch_pc_f0),
+      .lv_fetch_idx_f0  (lv_fetch_idx_f0),
+      .lv_pf_valid      (lv_pf_valid),
+      .lv_pf_ready      (lv_pf_ready),
+      .lv_pf_vaddr      (lv_pf_vaddr)
+  );
 
   // ===========================================================================
   // Checkpoints and repair
@@ -932,7 +662,7 @@ module lv_ftq (
       .lv_pd_ras_addr        (lv_pd_ras_addr),
       .lv_res_win            (lv_res_win),
       .lv_res_win_ckpt       (lv_flush_ckpt),
-      .lv_res_win_taken      (lv_res_taken[lv_res_sel]),
+      .lv_res_win_taken      (lv_res_win_taken),
       .lv_res_win_target     (lv_res_win_target),
       .lv_hist_fix_valid     (lv_hist_fix_valid),
       .lv_hist_fix_state     (lv_hist_fix_state),
@@ -960,7 +690,7 @@ module lv_ftq (
       .lv_meta_wen_p2     (lv_live_p2),
       .lv_meta_idx_p2     (lv_idx_p2),
       .lv_meta_wdata_p2   ({lv_bpd_meta_p2, lv_meta_p2}),
-      .lv_ftq_head        (lv_head_q),
+      .lv_ftq_head        (lv_head),
       .lv_r2_valid        (lv_r2_valid),
       .lv_r2_ftq_idx      (lv_r2_ftq_idx),
       .lv_r2_tq_new       (lv_r2_tq_new),

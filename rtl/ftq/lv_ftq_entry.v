@@ -1,0 +1,363 @@
+// =============================================================================
+// lv_ftq_entry.v : FTQ entry flops, read ports and snapshot request
+// =============================================================================
+
+module lv_ftq_entry (
+    clk,
+    rst_n,
+    lv_issue_p0,
+    lv_alloc_idx_p0,
+    lv_bp_pc_p0,
+    lv_p0_end,
+    lv_p0_taken,
+    lv_p0_tslot,
+    lv_p0_target,
+    lv_p0_slot,
+    lv_live_p1,
+    lv_idx_p1,
+    lv_p1_end,
+    lv_p1_taken,
+    lv_p1_tslot,
+    lv_p1_target,
+    lv_p1_slot,
+    lv_live_p2,
+    lv_idx_p2,
+    lv_p2_end,
+    lv_p2_taken,
+    lv_p2_tslot,
+    lv_p2_target,
+    lv_p2_shift,
+    lv_pd_win,
+    lv_pd_idx_f2,
+    lv_pd_end,
+    lv_pd_taken,
+    lv_pd_tslot,
+    lv_pd_target_f2,
+    lv_pd_slot,
+    lv_pd_shift,
+    lv_al_take_f1,
+    lv_al_idx_f1,
+    lv_fetch_idx,
+    lv_pf_idx,
+    lv_copy_idx,
+    lv_flush_all,
+    lv_r2_valid,
+    lv_r2_ftq_idx,
+    lv_r2_ckpt_valid,
+    lv_r2_ckpt,
+    lv_r2_pc,
+    lv_r2_rvc,
+    lv_r2_cfi,
+    lv_rd_pd_start,
+    lv_rd_pd_slot,
+    lv_rd_fetch_start,
+    lv_rd_pf_start,
+    lv_rd_pf_end,
+    lv_rd_copy_start,
+    lv_rd_copy_slot,
+    lv_rd_copy_fixed,
+    lv_rd_info_p2,
+    lv_fbi_end_f1,
+    lv_fbi_taken_f1,
+    lv_fbi_tslot_f1,
+    lv_fbi_target_f1,
+    lv_fbi_slot_f1,
+    lv_snap_valid,
+    lv_snap_ftq,
+    lv_snap_ckpt,
+    lv_snap_pc,
+    lv_snap_rvc,
+    lv_snap_cfi,
+    lv_snap_older
+);
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Writes from p0, p1, p2 and predecode
+  input wire lv_issue_p0;
+  input wire [LV_FTQ_IDX_W-1:0] lv_alloc_idx_p0;
+  input wire [LV_VA_W-1:0] lv_bp_pc_p0;
+  input wire [LV_FB_END_W-1:0] lv_p0_end;
+  input wire lv_p0_taken;
+  input wire lv_p0_tslot;
+  input wire [LV_VA_W-1:0] lv_p0_target;
+  input wire [SLOTS_W-1:0] lv_p0_slot;
+  input wire lv_live_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  input wire [LV_FB_END_W-1:0] lv_p1_end;
+  input wire lv_p1_taken;
+  input wire lv_p1_tslot;
+  input wire [LV_VA_W-1:0] lv_p1_target;
+  input wire [SLOTS_W-1:0] lv_p1_slot;
+  input wire lv_live_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  input wire [LV_FB_END_W-1:0] lv_p2_end;
+  input wire lv_p2_taken;
+  input wire lv_p2_tslot;
+  input wire [LV_VA_W-1:0] lv_p2_target;
+  input wire [LV_FB_SLOTS-1:0] lv_p2_shift;
+  input wire lv_pd_win;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [LV_FB_END_W-1:0] lv_pd_end;
+  input wire lv_pd_taken;
+  input wire lv_pd_tslot;
+  input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  input wire [SLOTS_W-1:0] lv_pd_slot;
+  input wire [LV_FB_SLOTS-1:0] lv_pd_shift;
+  input wire lv_al_take_f1;
+
+  // Read indices
+  input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pf_idx;
+  input wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
+
+  // Rename
+  input wire lv_flush_all;
+  input wire [LV_DISP_N-1:0] lv_r2_valid;
+  input wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_r2_ftq_idx;
+  input wire [LV_DISP_N-1:0] lv_r2_ckpt_valid;
+  input wire [LV_DISP_N*LV_CKPT_IDX_W-1:0] lv_r2_ckpt;
+  input wire [LV_DISP_N*LV_VA_W-1:0] lv_r2_pc;
+  input wire [LV_DISP_N-1:0] lv_r2_rvc;
+  input wire [LV_DISP_N*LV_CFI_W-1:0] lv_r2_cfi;
+
+  // Read data
+  output reg [LV_VA_W-1:0] lv_rd_pd_start;
+  output reg [SLOTS_W-1:0] lv_rd_pd_slot;
+  output reg [LV_VA_W-1:0] lv_rd_fetch_start;
+  output reg [LV_VA_W-1:1] lv_rd_pf_start;
+  output reg [LV_FB_END_W-1:0] lv_rd_pf_end;
+  output reg [LV_VA_W-1:0] lv_rd_copy_start;
+  output reg [SLOTS_W-1:0] lv_rd_copy_slot;
+  output reg lv_rd_copy_fixed;
+  output reg lv_rd_info_p2;
+
+  // Block information for the aligner
+  output wire [LV_FB_END_W-1:0] lv_fbi_end_f1;
+  output wire lv_fbi_taken_f1;
+  output wire lv_fbi_tslot_f1;
+  output wire [LV_VA_W-1:0] lv_fbi_target_f1;
+  output wire [SLOTS_W-1:0] lv_fbi_slot_f1;
+
+  // Snapshot request
+  output reg lv_snap_valid;
+  output reg [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
+  output reg [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
+  output reg [LV_VA_W-1:0] lv_snap_pc;
+  output reg lv_snap_rvc;
+  output reg [LV_CFI_W-1:0] lv_snap_cfi;
+  output wire [1:0] lv_snap_older;
+
+  integer entry;
+  integer slot;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  reg [LV_VA_W-1:0] lv_start_q[0:LV_FTQ_N-1];
+  reg [LV_FB_END_W-1:0] lv_end_q[0:LV_FTQ_N-1];
+  reg lv_taken_q[0:LV_FTQ_N-1];
+  reg lv_tslot_q[0:LV_FTQ_N-1];
+  reg [LV_VA_W-1:0] lv_target_q[0:LV_FTQ_N-1];
+  reg [SLOTS_W-1:0] lv_slot_q[0:LV_FTQ_N-1];
+  reg [LV_FB_SLOTS-1:0] lv_shift_q[0:LV_FTQ_N-1];
+  reg [LV_FTQ_N-1:0] lv_info_q;
+  reg [LV_FTQ_N-1:0] lv_fixed_q;
+
+  // Writes in p0, p1, p2 and predecode, the later ones winning
+  always @(posedge clk) begin
+    if (lv_issue_p0) begin
+      lv_start_q[lv_alloc_idx_p0]  <= lv_bp_pc_p0;
+      lv_end_q[lv_alloc_idx_p0]    <= lv_p0_end;
+      lv_taken_q[lv_alloc_idx_p0]  <= lv_p0_taken;
+      lv_tslot_q[lv_alloc_idx_p0]  <= lv_p0_tslot;
+      lv_target_q[lv_alloc_idx_p0] <= lv_p0_target;
+      lv_slot_q[lv_alloc_idx_p0]   <= lv_p0_slot;
+      lv_shift_q[lv_alloc_idx_p0]  <= {LV_FB_SLOTS{1'b0}};
+    end
+
+    if (lv_live_p1) begin
+      lv_end_q[lv_idx_p1]    <= lv_p1_end;
+      lv_taken_q[lv_idx_p1]  <= lv_p1_taken;
+      lv_tslot_q[lv_idx_p1]  <= lv_p1_tslot;
+      lv_target_q[lv_idx_p1] <= lv_p1_target;
+      lv_slot_q[lv_idx_p1]   <= lv_p1_slot;
+    end
+
+    if (lv_live_p2) begin
+      lv_end_q[lv_idx_p2]    <= lv_p2_end;
+      lv_taken_q[lv_idx_p2]  <= lv_p2_taken;
+      lv_tslot_q[lv_idx_p2]  <= lv_p2_tslot;
+      lv_target_q[lv_idx_p2] <= lv_p2_target;
+      lv_shift_q[lv_idx_p2]  <= lv_p2_shift;
+    end
+
+    if (lv_pd_win) begin
+      lv_end_q[lv_pd_idx_f2]    <= lv_pd_end;
+      lv_taken_q[lv_pd_idx_f2]  <= lv_pd_taken;
+      lv_tslot_q[lv_pd_idx_f2]  <= lv_pd_tslot;
+      lv_target_q[lv_pd_idx_f2] <= lv_pd_target_f2;
+      lv_slot_q[lv_pd_idx_f2]   <= lv_pd_slot;
+      lv_shift_q[lv_pd_idx_f2]  <= lv_pd_shift;
+    end
+  end
+
+  // Block information taken by the aligner
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_info_q <= {LV_FTQ_N{1'b0}};
+    end else begin
+      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+        if (lv_issue_p0 && (lv_alloc_idx_p0 == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_info_q[entry] <= 1'b0;
+        end else if (lv_al_take_f1 && (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_info_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slots rewritten by predecode
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_fixed_q <= {LV_FTQ_N{1'b0}};
+    end else begin
+      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+        if (lv_pd_win && (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_fixed_q[entry] <= 1'b1;
+        end else if (lv_issue_p0 && (lv_alloc_idx_p0 == entry[LV_FTQ_IDX_W-1:0])) begin
+          lv_fixed_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Snapshot request from rename
+  // ===========================================================================
+
+  // The lowest slot that holds a checkpoint takes the snapshot
+  always @(*) begin
+    lv_snap_valid = 1'b0;
+    lv_snap_ftq   = lv_r2_ftq_idx[0+:LV_FTQ_IDX_W];
+    lv_snap_ckpt  = lv_r2_ckpt[0+:LV_CKPT_IDX_W];
+    lv_snap_pc    = lv_r2_pc[0+:LV_VA_W];
+    lv_snap_rvc   = lv_r2_rvc[0];
+    lv_snap_cfi   = lv_r2_cfi[0+:LV_CFI_W];
+    for (slot = LV_DISP_N - 1; slot >= 0; slot = slot - 1) begin
+      if (lv_r2_valid[slot] && lv_r2_ckpt_valid[slot]) begin
+        lv_snap_valid = !lv_flush_all;
+        lv_snap_ftq   = lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
+        lv_snap_ckpt  = lv_r2_ckpt[slot*LV_CKPT_IDX_W+:LV_CKPT_IDX_W];
+        lv_snap_pc    = lv_r2_pc[slot*LV_VA_W+:LV_VA_W];
+        lv_snap_rvc   = lv_r2_rvc[slot];
+        lv_snap_cfi   = lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W];
+      end
+    end
+  end
+
+  reg [LV_FB_END_W:1] lv_rd_snap_start;
+  reg [LV_FB_HW_W-1:0] lv_rd_snap_off0;
+  reg [LV_FB_HW_W-1:0] lv_rd_snap_off1;
+  reg [LV_FB_SLOTS-1:0] lv_rd_snap_shift;
+
+  // Older slots of the same block that shifted, found by offset
+  wire [LV_FB_END_W-1:0] lv_snap_off = lv_snap_pc[LV_FB_END_W:1] - lv_rd_snap_start;
+  // Shifted flags written by p2 in the same cycle are taken from p2
+  wire [LV_FB_SLOTS-1:0] lv_snap_shift = (lv_live_p2 && (lv_idx_p2 == lv_snap_ftq)) ? lv_p2_shift : lv_rd_snap_shift;
+  wire lv_older0 = lv_snap_shift[0] && ({1'b0, lv_rd_snap_off0} < lv_snap_off);
+  wire lv_older1 = lv_snap_shift[1] && ({1'b0, lv_rd_snap_off1} < lv_snap_off);
+
+  assign lv_snap_older = {1'b0, lv_older0} + {1'b0, lv_older1};
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+
+  reg [LV_FB_END_W-1:0] lv_rd_al_end;
+  reg lv_rd_al_taken;
+  reg lv_rd_al_tslot;
+  reg [LV_VA_W-1:0] lv_rd_al_target;
+  reg [SLOTS_W-1:0] lv_rd_al_slot;
+
+  // Reads are decodes over the 48 entries, so an index above 47 reads zero
+  // instead of an undefined value.
+  always @(*) begin
+    lv_rd_pd_start    = {LV_VA_W{1'b0}};
+    lv_rd_pd_slot     = {SLOTS_W{1'b0}};
+    lv_rd_al_end      = {LV_FB_END_W{1'b0}};
+    lv_rd_al_taken    = 1'b0;
+    lv_rd_al_tslot    = 1'b0;
+    lv_rd_al_target   = {LV_VA_W{1'b0}};
+    lv_rd_al_slot     = {SLOTS_W{1'b0}};
+    lv_rd_fetch_start = {LV_VA_W{1'b0}};
+    lv_rd_pf_start    = {(LV_VA_W - 1) {1'b0}};
+    lv_rd_pf_end      = {LV_FB_END_W{1'b0}};
+    lv_rd_snap_start  = {LV_FB_END_W{1'b0}};
+    lv_rd_snap_off0   = {LV_FB_HW_W{1'b0}};
+    lv_rd_snap_off1   = {LV_FB_HW_W{1'b0}};
+    lv_rd_snap_shift  = {LV_FB_SLOTS{1'b0}};
+    lv_rd_copy_start  = {LV_VA_W{1'b0}};
+    lv_rd_copy_slot   = {SLOTS_W{1'b0}};
+    lv_rd_copy_fixed  = 1'b0;
+    lv_rd_info_p2     = 1'b0;
+    for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+      if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_pd_start = lv_start_q[entry];
+        lv_rd_pd_slot  = lv_slot_q[entry];
+      end
+      if (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_al_end    = lv_end_q[entry];
+        lv_rd_al_taken  = lv_taken_q[entry];
+        lv_rd_al_tslot  = lv_tslot_q[entry];
+        lv_rd_al_target = lv_target_q[entry];
+        lv_rd_al_slot   = lv_slot_q[entry];
+      end
+      if (lv_fetch_idx == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_fetch_start = lv_start_q[entry];
+      end
+      if (lv_pf_idx == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_pf_start = lv_start_q[entry][LV_VA_W-1:1];
+        lv_rd_pf_end   = lv_end_q[entry];
+      end
+      if (lv_snap_ftq == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_snap_start = lv_start_q[entry][LV_FB_END_W:1];
+        lv_rd_snap_off0  = lv_slot_q[entry][LV_SI_OFF_HI:LV_SI_OFF_LO];
+        lv_rd_snap_off1  = lv_slot_q[entry][LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W];
+        lv_rd_snap_shift = lv_shift_q[entry];
+      end
+      if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_copy_start = lv_start_q[entry];
+        lv_rd_copy_slot  = lv_slot_q[entry];
+        lv_rd_copy_fixed = lv_fixed_q[entry];
+      end
+      if (lv_idx_p2 == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_info_p2 = lv_info_q[entry];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Block information, with the p1 rewrite forwarded
+  // ===========================================================================
+
+  wire lv_fbi_fwd = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1);
+
+  assign lv_fbi_end_f1    = lv_fbi_fwd ? lv_p1_end : lv_rd_al_end;
+  assign lv_fbi_taken_f1  = lv_fbi_fwd ? lv_p1_taken : lv_rd_al_taken;
+  assign lv_fbi_tslot_f1  = lv_fbi_fwd ? lv_p1_tslot : lv_rd_al_tslot;
+  assign lv_fbi_target_f1 = lv_fbi_fwd ? lv_p1_target : lv_rd_al_target;
+  assign lv_fbi_slot_f1   = lv_fbi_fwd ? lv_p1_slot : lv_rd_al_slot;
+
+endmodule

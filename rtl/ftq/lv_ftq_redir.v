@@ -1,0 +1,166 @@
+// =============================================================================
+// lv_ftq_redir.v : redirect arbitration and flush generation
+// =============================================================================
+
+module lv_ftq_redir (
+    clk,
+    rst_n,
+    lv_head,
+    lv_bred_valid,
+    lv_bred_target,
+    lv_res_valid,
+    lv_res_ckpt,
+    lv_res_taken,
+    lv_res_target,
+    lv_res_mispredict,
+    lv_res_diverged,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_target_f2,
+    lv_over_p1,
+    lv_idx_p1,
+    lv_over_p2,
+    lv_idx_p2,
+    lv_ext_valid,
+    lv_ext_target,
+    lv_pd_win,
+    lv_res_win,
+    lv_res_win_taken,
+    lv_res_win_target,
+    lv_part_valid,
+    lv_part_idx,
+    lv_part_tail,
+    lv_train_hold,
+    lv_pf_hold,
+    lv_flush_all,
+    lv_flush_mask,
+    lv_flush_be,
+    lv_flush_ckpt_valid,
+    lv_flush_ckpt
+);
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PTR_W = LV_FTQ_IDX_W + 1;
+  localparam CNT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PTR_W-1:0] lv_head;
+
+  // Redirect sources, oldest first
+  input wire lv_bred_valid;
+  input wire [LV_VA_W-1:0] lv_bred_target;
+  input wire [LV_RES_N-1:0] lv_res_valid;
+  input wire [LV_RES_N*LV_CKPT_IDX_W-1:0] lv_res_ckpt;
+  input wire [LV_RES_N-1:0] lv_res_taken;
+  input wire [LV_RES_N*LV_VA_W-1:0] lv_res_target;
+  input wire [LV_RES_N-1:0] lv_res_mispredict;
+  input wire [LV_RES_N-1:0] lv_res_diverged;
+  input wire lv_pd_valid_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  input wire lv_over_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  input wire lv_over_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+
+  // Winner
+  output wire lv_ext_valid;
+  output wire [LV_VA_W-1:0] lv_ext_target;
+  output wire lv_pd_win;
+  output wire lv_res_win;
+  output wire lv_res_win_taken;
+  output wire [LV_VA_W-1:0] lv_res_win_target;
+
+  // Partial flush and holds
+  output wire lv_part_valid;
+  output wire [LV_FTQ_IDX_W-1:0] lv_part_idx;
+  output wire [PTR_W-1:0] lv_part_tail;
+  output wire lv_train_hold;
+  output wire lv_pf_hold;
+
+  // Flush
+  output wire lv_flush_all;
+  output wire [LV_FTQ_N-1:0] lv_flush_mask;
+  output wire lv_flush_be;
+  output wire lv_flush_ckpt_valid;
+  output wire [LV_CKPT_IDX_W-1:0] lv_flush_ckpt;
+
+  `include "lv_ftq_ptr.vh"
+
+  integer entry;
+
+  // ===========================================================================
+  // Redirect arbitration
+  // ===========================================================================
+
+  wire [LV_RES_N-1:0] lv_res_flush = lv_res_valid & (lv_res_mispredict | lv_res_diverged);
+  wire lv_res_sel = !lv_res_flush[0];
+
+  assign lv_res_win = !lv_bred_valid && (lv_res_flush != {LV_RES_N{1'b0}});
+  assign lv_pd_win = !lv_bred_valid && !lv_res_win && lv_pd_valid_f2;
+  assign lv_ext_valid = lv_bred_valid || lv_res_win || lv_pd_win;
+
+  assign lv_res_win_taken = lv_res_taken[lv_res_sel];
+  assign lv_res_win_target = lv_res_target[lv_res_sel*LV_VA_W+:LV_VA_W];
+  assign lv_ext_target = lv_bred_valid ? lv_bred_target :
+      (lv_res_win ? lv_res_win_target : lv_pd_target_f2);
+
+  assign lv_flush_all = lv_bred_valid || lv_res_win;
+  assign lv_flush_be = lv_bred_valid;
+  assign lv_flush_ckpt_valid = lv_res_win;
+  assign lv_flush_ckpt = lv_res_ckpt[lv_res_sel*LV_CKPT_IDX_W+:LV_CKPT_IDX_W];
+
+  // ===========================================================================
+  // Squash mask
+  // ===========================================================================
+
+  // Partial flush keeps the redirecting entry and drops every younger one
+  assign lv_part_valid = lv_pd_win || lv_over_p2 || lv_over_p1;
+  assign lv_part_idx = lv_pd_win ? lv_pd_idx_f2 : (lv_over_p2 ? lv_idx_p2 : lv_idx_p1);
+  assign lv_part_tail = ptr_inc(ptr_of(lv_part_idx, lv_head));
+
+  reg [LV_FTQ_N-1:0] lv_mask;
+  always @(*) begin
+    for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+      if (lv_flush_all) begin
+        lv_mask[entry] = 1'b1;
+      end else if (!lv_part_valid) begin
+        lv_mask[entry] = 1'b0;
+      end else if (lv_head[LV_FTQ_IDX_W-1:0] <= lv_part_idx) begin
+        lv_mask[entry] = !((entry >= lv_head[LV_FTQ_IDX_W-1:0]) && (entry <= lv_part_idx));
+      end else begin
+        lv_mask[entry] = !((entry >= lv_head[LV_FTQ_IDX_W-1:0]) || (entry <= lv_part_idx));
+      end
+    end
+  end
+
+  assign lv_flush_mask = lv_mask;
+
+  // ===========================================================================
+  // Holds after a full flush
+  // ===========================================================================
+
+  // Training and prefetch wait in the first cycles after a full flush
+  reg lv_flush_d1_q;
+  reg lv_flush_d2_q;
+
+  assign lv_train_hold = lv_flush_all || lv_flush_d1_q;
+  assign lv_pf_hold = lv_flush_all || lv_flush_d1_q || lv_flush_d2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_flush_d1_q <= 1'b0;
+      lv_flush_d2_q <= 1'b0;
+    end else begin
+      lv_flush_d1_q <= lv_flush_all;
+      lv_flush_d2_q <= lv_flush_d1_q;
+    end
+  end
+
+endmodule
