@@ -39,6 +39,8 @@ ren/lv_ren_ckpt.v
 ren/lv_ren_dep.v
 ren/lv_ren_freelist.v
 ren/lv_ren_out.v
+ren/lv_ren_r1.v
+ren/lv_ren_r2.v
 ren/lv_ren_rat.v
 ren/lv_ren_tq.v
 lv_fe_top.v

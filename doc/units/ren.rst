@@ -19,6 +19,29 @@ committed head. Sixteen checkpoints hold copies of both RATs, both free-list hea
 training-queue tail. The dispatch output register has one skid entry behind it, so that
 ``lv_dis_ready`` reaches nothing but those two registers.
 
+The unit is built from the modules in the following table.
+
+=================  ==================================================================
+Module             Contents
+=================  ==================================================================
+lv_ren             Ports, stage control, checkpoint data, report to the FTQ,
+                   dispatch bundle
+lv_ren_r1          Operand gathering, r1 register, RAT read
+lv_ren_dep         Dependency check within the group and against the r2 group,
+                   free-list pop positions
+lv_ren_r2          r2 register, physical-register pop and source select, previous
+                   group's destinations
+lv_ren_rat         Speculative and retirement RAT of one class
+lv_ren_freelist    Free list of one class
+lv_ren_ckpt        Checkpoint store and restore
+lv_ren_tq          Training-queue tail and block entry assignment
+lv_ren_out         Dispatch output register with its skid entry
+=================  ==================================================================
+
+Fields that neither stage reads (PC, instruction, immediate, control-flow and predication fields)
+travel from decode to the output register as one bundle in the r1 and r2 registers. Port and
+field widths are derived from the shared parameters in ``rtl/include``.
+
 Ports
 =====
 

@@ -3,113 +3,103 @@
 // =============================================================================
 
 module lv_ren (
-    input wire clk,
-    input wire rst_n,
-
-    // Flush
-    input wire       lv_flush_all,
-    input wire       lv_flush_be,
-    input wire       lv_flush_ckpt_valid,
-    input wire [3:0] lv_flush_ckpt,
-
-    // Decoded group from decode
-    input  wire [  5:0] lv_de_valid,
-    output wire         lv_de_ready,
-    input  wire [383:0] lv_de_pc,
-    input  wire [191:0] lv_de_insn,
-    input  wire [  5:0] lv_de_rvc,
-    input  wire [ 35:0] lv_de_ftq_idx,
-    input  wire [  5:0] lv_de_blk_end,
-    input  wire [  5:0] lv_de_pred_taken,
-    input  wire [383:0] lv_de_pred_target,
-    input  wire [ 11:0] lv_de_br_slot,
-    input  wire [ 23:0] lv_de_fu,
-    input  wire [ 35:0] lv_de_op,
-    input  wire [191:0] lv_de_imm,
-    input  wire [  5:0] lv_de_use_imm,
-    input  wire [  5:0] lv_de_src1_valid,
-    input  wire [  5:0] lv_de_src1_class,
-    input  wire [ 29:0] lv_de_src1_lreg,
-    input  wire [  5:0] lv_de_src2_valid,
-    input  wire [  5:0] lv_de_src2_class,
-    input  wire [ 29:0] lv_de_src2_lreg,
-    input  wire [  5:0] lv_de_src3_valid,
-    input  wire [  5:0] lv_de_src3_class,
-    input  wire [ 29:0] lv_de_src3_lreg,
-    input  wire [  5:0] lv_de_dst_valid,
-    input  wire [  5:0] lv_de_dst_class,
-    input  wire [ 29:0] lv_de_dst_lreg,
-    input  wire [ 17:0] lv_de_cfi,
-    input  wire [  5:0] lv_de_ckpt_valid,
-    input  wire [  3:0] lv_de_ckpt,
-    input  wire [ 11:0] lv_de_flt,
-    input  wire [383:0] lv_de_tval,
-    input  wire [ 11:0] lv_de_role,
-    input  wire [ 23:0] lv_de_gtag,
-    input  wire [  5:0] lv_de_path,
-
-    // Report to the FTQ
-    output wire [  5:0] lv_r2_valid,
-    output wire [ 35:0] lv_r2_ftq_idx,
-    output wire [  5:0] lv_r2_blk_end,
-    output wire [  5:0] lv_r2_tq_new,
-    output wire [ 35:0] lv_r2_tq_idx,
-    output wire [  5:0] lv_r2_ckpt_valid,
-    output wire [ 23:0] lv_r2_ckpt,
-    output wire [383:0] lv_r2_pc,
-    output wire [  5:0] lv_r2_rvc,
-    output wire [ 17:0] lv_r2_cfi,
-    output wire [ 11:0] lv_r2_br_slot,
-    output wire [  5:0] lv_r2_pred_taken,
-    input  wire [  6:0] lv_tq_head,
-
-    // Retirement
-    input wire [ 5:0] lv_ret_valid,
-    input wire [ 5:0] lv_ret_dst_valid,
-    input wire [ 5:0] lv_ret_dst_class,
-    input wire [29:0] lv_ret_dst_lreg,
-    input wire [47:0] lv_ret_dst_preg,
-    input wire [47:0] lv_ret_dst_old,
-
-    // Dispatch
-    output wire         lv_dis_valid,
-    input  wire         lv_dis_ready,
-    output wire [  5:0] lv_dis_slot_valid,
-    output wire [383:0] lv_dis_pc,
-    output wire [191:0] lv_dis_insn,
-    output wire [  5:0] lv_dis_rvc,
-    output wire [ 23:0] lv_dis_fu,
-    output wire [ 35:0] lv_dis_op,
-    output wire [191:0] lv_dis_imm,
-    output wire [  5:0] lv_dis_use_imm,
-    output wire [  5:0] lv_dis_src1_valid,
-    output wire [  5:0] lv_dis_src1_class,
-    output wire [ 47:0] lv_dis_src1_preg,
-    output wire [  5:0] lv_dis_src2_valid,
-    output wire [  5:0] lv_dis_src2_class,
-    output wire [ 47:0] lv_dis_src2_preg,
-    output wire [  5:0] lv_dis_src3_valid,
-    output wire [  5:0] lv_dis_src3_class,
-    output wire [ 47:0] lv_dis_src3_preg,
-    output wire [  5:0] lv_dis_dst_valid,
-    output wire [  5:0] lv_dis_dst_class,
-    output wire [ 29:0] lv_dis_dst_lreg,
-    output wire [ 47:0] lv_dis_dst_preg,
-    output wire [ 47:0] lv_dis_dst_old,
-    output wire [ 17:0] lv_dis_cfi,
-    output wire [ 11:0] lv_dis_br_slot,
-    output wire [  5:0] lv_dis_pred_taken,
-    output wire [383:0] lv_dis_pred_target,
-    output wire [  5:0] lv_dis_ckpt_valid,
-    output wire [ 23:0] lv_dis_ckpt,
-    output wire [  5:0] lv_dis_tq_valid,
-    output wire [ 35:0] lv_dis_tq_idx,
-    output wire [  5:0] lv_dis_blk_end,
-    output wire [ 11:0] lv_dis_flt,
-    output wire [383:0] lv_dis_tval,
-    output wire [ 11:0] lv_dis_role,
-    output wire [ 23:0] lv_dis_gtag,
-    output wire [  5:0] lv_dis_path
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_flush_be,
+    lv_flush_ckpt_valid,
+    lv_flush_ckpt,
+    lv_de_valid,
+    lv_de_ready,
+    lv_de_pc,
+    lv_de_insn,
+    lv_de_rvc,
+    lv_de_ftq_idx,
+    lv_de_blk_end,
+    lv_de_pred_taken,
+    lv_de_pred_target,
+    lv_de_br_slot,
+    lv_de_fu,
+    lv_de_op,
+    lv_de_imm,
+    lv_de_use_imm,
+    lv_de_src1_valid,
+    lv_de_src1_class,
+    lv_de_src1_lreg,
+    lv_de_src2_valid,
+    lv_de_src2_class,
+    lv_de_src2_lreg,
+    lv_de_src3_valid,
+    lv_de_src3_class,
+    lv_de_src3_lreg,
+    lv_de_dst_valid,
+    lv_de_dst_class,
+    lv_de_dst_lreg,
+    lv_de_cfi,
+    lv_de_ckpt_valid,
+    lv_de_ckpt,
+    lv_de_flt,
+    lv_de_tval,
+    lv_de_role,
+    lv_de_gtag,
+    lv_de_path,
+    lv_r2_valid,
+    lv_r2_ftq_idx,
+    lv_r2_blk_end,
+    lv_r2_tq_new,
+    lv_r2_tq_idx,
+    lv_r2_ckpt_valid,
+    lv_r2_ckpt,
+    lv_r2_pc,
+    lv_r2_rvc,
+    lv_r2_cfi,
+    lv_r2_br_slot,
+    lv_r2_pred_taken,
+    lv_tq_head,
+    lv_ret_valid,
+    lv_ret_dst_valid,
+    lv_ret_dst_class,
+    lv_ret_dst_lreg,
+    lv_ret_dst_preg,
+    lv_ret_dst_old,
+    lv_dis_valid,
+    lv_dis_ready,
+    lv_dis_slot_valid,
+    lv_dis_pc,
+    lv_dis_insn,
+    lv_dis_rvc,
+    lv_dis_fu,
+    lv_dis_op,
+    lv_dis_imm,
+    lv_dis_use_imm,
+    lv_dis_src1_valid,
+    lv_dis_src1_class,
+    lv_dis_src1_preg,
+    lv_dis_src2_valid,
+    lv_dis_src2_class,
+    lv_dis_src2_preg,
+    lv_dis_src3_valid,
+    lv_dis_src3_class,
+    lv_dis_src3_preg,
+    lv_dis_dst_valid,
+    lv_dis_dst_class,
+    lv_dis_dst_lreg,
+    lv_dis_dst_preg,
+    lv_dis_dst_old,
+    lv_dis_cfi,
+    lv_dis_br_slot,
+    lv_dis_pred_taken,
+    lv_dis_pred_target,
+    lv_dis_ckpt_valid,
+    lv_dis_ckpt,
+    lv_dis_tq_valid,
+    lv_dis_tq_idx,
+    lv_dis_blk_end,
+    lv_dis_flt,
+    lv_dis_tval,
+    lv_dis_role,
+    lv_dis_gtag,
+    lv_dis_path
 );
 
   `include "lv_params.vh"
@@ -118,8 +108,10 @@ module lv_ren (
   localparam N = LV_DISP_N;
   localparam OPND_N = 4;
   localparam DST = 3;
-  localparam SLOT_W = 3;
-  localparam SEL_N = 8;
+  localparam SLOT_W = $clog2(LV_DISP_N);
+  localparam CNT_W = $clog2(LV_DISP_N + 1);
+  localparam STEP_N = 1 << CNT_W;
+  localparam IMM_W = 32;
   localparam INT_FL_N = LV_PREG_INT_N - 32;
   localparam FP_FL_N = LV_PREG_FP_N - 32;
   localparam FL_IDX_W = 8;
@@ -129,424 +121,358 @@ module lv_ren (
   localparam CKPT_W = 2 * MAP_W + 2 * FL_PTR_W + TQ_PTR_W;
 
   // Dispatch bundle layout, fields in port order
-  localparam OUT_W = N * (1 + LV_VA_W + 32 + 1 + LV_FU_W + LV_OP_W + 32 + 1 + 3 * (2 + LV_PREG_W) +
+  localparam OUT_W = N * (1 + LV_VA_W + LV_INSN_W + 1 + LV_FU_W + LV_OP_W + IMM_W + 1 + 3 * (2 + LV_PREG_W) +
       2 + LV_LREG_W + 2 * LV_PREG_W + LV_CFI_W + LV_SLOT_W + 1 + LV_VA_W + 1 + LV_CKPT_IDX_W +
       1 + LV_TQ_IDX_W + 1 + LV_FLT_W + LV_VA_W + LV_ROLE_W + LV_GTAG_W + 1);
+
+  // Fields that pass from decode to dispatch unchanged
+  localparam PAY_W = N * (LV_VA_W + LV_INSN_W + 1 + LV_FTQ_IDX_W + 1 + 1 + LV_VA_W + LV_SLOT_W +
+      LV_FU_W + LV_OP_W + IMM_W + 1 + LV_CFI_W + LV_FLT_W + LV_VA_W + LV_ROLE_W + LV_GTAG_W + 1);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Flush
+  input wire lv_flush_all;
+  input wire lv_flush_be;
+  input wire lv_flush_ckpt_valid;
+  input wire [LV_CKPT_IDX_W-1:0] lv_flush_ckpt;
+
+  // Decoded group from decode
+  input wire [N-1:0] lv_de_valid;
+  output wire lv_de_ready;
+  input wire [N*LV_VA_W-1:0] lv_de_pc;
+  input wire [N*LV_INSN_W-1:0] lv_de_insn;
+  input wire [N-1:0] lv_de_rvc;
+  input wire [N*LV_FTQ_IDX_W-1:0] lv_de_ftq_idx;
+  input wire [N-1:0] lv_de_blk_end;
+  input wire [N-1:0] lv_de_pred_taken;
+  input wire [N*LV_VA_W-1:0] lv_de_pred_target;
+  input wire [N*LV_SLOT_W-1:0] lv_de_br_slot;
+  input wire [N*LV_FU_W-1:0] lv_de_fu;
+  input wire [N*LV_OP_W-1:0] lv_de_op;
+  input wire [N*IMM_W-1:0] lv_de_imm;
+  input wire [N-1:0] lv_de_use_imm;
+  input wire [N-1:0] lv_de_src1_valid;
+  input wire [N-1:0] lv_de_src1_class;
+  input wire [N*LV_LREG_W-1:0] lv_de_src1_lreg;
+  input wire [N-1:0] lv_de_src2_valid;
+  input wire [N-1:0] lv_de_src2_class;
+  input wire [N*LV_LREG_W-1:0] lv_de_src2_lreg;
+  input wire [N-1:0] lv_de_src3_valid;
+  input wire [N-1:0] lv_de_src3_class;
+  input wire [N*LV_LREG_W-1:0] lv_de_src3_lreg;
+  input wire [N-1:0] lv_de_dst_valid;
+  input wire [N-1:0] lv_de_dst_class;
+  input wire [N*LV_LREG_W-1:0] lv_de_dst_lreg;
+  input wire [N*LV_CFI_W-1:0] lv_de_cfi;
+  input wire [N-1:0] lv_de_ckpt_valid;
+  input wire [LV_CKPT_IDX_W-1:0] lv_de_ckpt;
+  input wire [N*LV_FLT_W-1:0] lv_de_flt;
+  input wire [N*LV_VA_W-1:0] lv_de_tval;
+  input wire [N*LV_ROLE_W-1:0] lv_de_role;
+  input wire [N*LV_GTAG_W-1:0] lv_de_gtag;
+  input wire [N-1:0] lv_de_path;
+
+  // Report to the FTQ
+  output wire [N-1:0] lv_r2_valid;
+  output wire [N*LV_FTQ_IDX_W-1:0] lv_r2_ftq_idx;
+  output wire [N-1:0] lv_r2_blk_end;
+  output wire [N-1:0] lv_r2_tq_new;
+  output wire [N*LV_TQ_IDX_W-1:0] lv_r2_tq_idx;
+  output wire [N-1:0] lv_r2_ckpt_valid;
+  output wire [N*LV_CKPT_IDX_W-1:0] lv_r2_ckpt;
+  output wire [N*LV_VA_W-1:0] lv_r2_pc;
+  output wire [N-1:0] lv_r2_rvc;
+  output wire [N*LV_CFI_W-1:0] lv_r2_cfi;
+  output wire [N*LV_SLOT_W-1:0] lv_r2_br_slot;
+  output wire [N-1:0] lv_r2_pred_taken;
+  input wire [TQ_PTR_W-1:0] lv_tq_head;
+
+  // Retirement
+  input wire [N-1:0] lv_ret_valid;
+  input wire [N-1:0] lv_ret_dst_valid;
+  input wire [N-1:0] lv_ret_dst_class;
+  input wire [N*LV_LREG_W-1:0] lv_ret_dst_lreg;
+  input wire [N*LV_PREG_W-1:0] lv_ret_dst_preg;
+  input wire [N*LV_PREG_W-1:0] lv_ret_dst_old;
+
+  // Dispatch
+  output wire lv_dis_valid;
+  input wire lv_dis_ready;
+  output wire [N-1:0] lv_dis_slot_valid;
+  output wire [N*LV_VA_W-1:0] lv_dis_pc;
+  output wire [N*LV_INSN_W-1:0] lv_dis_insn;
+  output wire [N-1:0] lv_dis_rvc;
+  output wire [N*LV_FU_W-1:0] lv_dis_fu;
+  output wire [N*LV_OP_W-1:0] lv_dis_op;
+  output wire [N*IMM_W-1:0] lv_dis_imm;
+  output wire [N-1:0] lv_dis_use_imm;
+  output wire [N-1:0] lv_dis_src1_valid;
+  output wire [N-1:0] lv_dis_src1_class;
+  output wire [N*LV_PREG_W-1:0] lv_dis_src1_preg;
+  output wire [N-1:0] lv_dis_src2_valid;
+  output wire [N-1:0] lv_dis_src2_class;
+  output wire [N*LV_PREG_W-1:0] lv_dis_src2_preg;
+  output wire [N-1:0] lv_dis_src3_valid;
+  output wire [N-1:0] lv_dis_src3_class;
+  output wire [N*LV_PREG_W-1:0] lv_dis_src3_preg;
+  output wire [N-1:0] lv_dis_dst_valid;
+  output wire [N-1:0] lv_dis_dst_class;
+  output wire [N*LV_LREG_W-1:0] lv_dis_dst_lreg;
+  output wire [N*LV_PREG_W-1:0] lv_dis_dst_preg;
+  output wire [N*LV_PREG_W-1:0] lv_dis_dst_old;
+  output wire [N*LV_CFI_W-1:0] lv_dis_cfi;
+  output wire [N*LV_SLOT_W-1:0] lv_dis_br_slot;
+  output wire [N-1:0] lv_dis_pred_taken;
+  output wire [N*LV_VA_W-1:0] lv_dis_pred_target;
+  output wire [N-1:0] lv_dis_ckpt_valid;
+  output wire [N*LV_CKPT_IDX_W-1:0] lv_dis_ckpt;
+  output wire [N-1:0] lv_dis_tq_valid;
+  output wire [N*LV_TQ_IDX_W-1:0] lv_dis_tq_idx;
+  output wire [N-1:0] lv_dis_blk_end;
+  output wire [N*LV_FLT_W-1:0] lv_dis_flt;
+  output wire [N*LV_VA_W-1:0] lv_dis_tval;
+  output wire [N*LV_ROLE_W-1:0] lv_dis_role;
+  output wire [N*LV_GTAG_W-1:0] lv_dis_gtag;
+  output wire [N-1:0] lv_dis_path;
+
+  integer slot;
+  integer opnd;
 
   // ===========================================================================
   // Stage control
   // ===========================================================================
 
-  reg  [     N-1:0] lv_valid_r1_q;
-  reg  [     N-1:0] lv_valid_r2_q;
-  wire              lv_go_r2;
-  wire              lv_fire_r2;
-  wire              lv_take_r2;
-  wire              lv_space_r2;
+  wire [N-1:0] lv_valid_r1;
+  wire [N-1:0] lv_valid_r2;
+  wire lv_go_r2;
+  wire lv_fire_r2;
+  wire lv_take_r2;
+  wire lv_space_r2;
   wire [FL_IDX_W:0] lv_int_free_r2;
   wire [FL_IDX_W:0] lv_fp_free_r2;
-  reg  [       2:0] lv_int_need_r2_q;
-  reg  [       2:0] lv_fp_need_r2_q;
+  wire [CNT_W-1:0] lv_int_need_r2;
+  wire [CNT_W-1:0] lv_fp_need_r2;
 
   // The whole group waits for registers of both classes and a free output entry
-  assign lv_go_r2 = (|lv_valid_r2_q) && lv_space_r2 &&
-      ({{(FL_IDX_W - 2) {1'b0}}, lv_int_need_r2_q} <= lv_int_free_r2) &&
-      ({{(FL_IDX_W - 2) {1'b0}}, lv_fp_need_r2_q} <= lv_fp_free_r2);
+  assign lv_go_r2 = (|lv_valid_r2) && lv_space_r2 &&
+      ({{(FL_IDX_W + 1 - CNT_W) {1'b0}}, lv_int_need_r2} <= lv_int_free_r2) &&
+      ({{(FL_IDX_W + 1 - CNT_W) {1'b0}}, lv_fp_need_r2} <= lv_fp_free_r2);
   assign lv_fire_r2 = lv_go_r2 && !lv_flush_all;
-  assign lv_take_r2 = !(|lv_valid_r2_q) || lv_go_r2;
-  assign lv_de_ready = !(|lv_valid_r1_q) || lv_take_r2;
+  assign lv_take_r2 = !(|lv_valid_r2) || lv_go_r2;
+  assign lv_de_ready = !(|lv_valid_r1) || lv_take_r2;
 
   // ===========================================================================
-  // r1 register
+  // r1, map read and dependency check
   // ===========================================================================
 
-  reg     [         N*LV_VA_W-1:0] lv_pc_r1_q;
-  reg     [              N*32-1:0] lv_insn_r1_q;
-  reg     [                 N-1:0] lv_rvc_r1_q;
-  reg     [    N*LV_FTQ_IDX_W-1:0] lv_ftq_idx_r1_q;
-  reg     [                 N-1:0] lv_blk_end_r1_q;
-  reg     [                 N-1:0] lv_pred_taken_r1_q;
-  reg     [         N*LV_VA_W-1:0] lv_pred_target_r1_q;
-  reg     [       N*LV_SLOT_W-1:0] lv_br_slot_r1_q;
-  reg     [         N*LV_FU_W-1:0] lv_fu_r1_q;
-  reg     [         N*LV_OP_W-1:0] lv_op_r1_q;
-  reg     [              N*32-1:0] lv_imm_r1_q;
-  reg     [                 N-1:0] lv_use_imm_r1_q;
-  reg     [          N*OPND_N-1:0] lv_opnd_valid_r1_q;
-  reg     [          N*OPND_N-1:0] lv_opnd_class_r1_q;
-  reg     [N*OPND_N*LV_LREG_W-1:0] lv_opnd_lreg_r1_q;
-  reg     [        N*LV_CFI_W-1:0] lv_cfi_r1_q;
-  reg     [                 N-1:0] lv_ckpt_valid_r1_q;
-  reg     [     LV_CKPT_IDX_W-1:0] lv_ckpt_r1_q;
-  reg     [        N*LV_FLT_W-1:0] lv_flt_r1_q;
-  reg     [         N*LV_VA_W-1:0] lv_tval_r1_q;
-  reg     [       N*LV_ROLE_W-1:0] lv_role_r1_q;
-  reg     [       N*LV_GTAG_W-1:0] lv_gtag_r1_q;
-  reg     [                 N-1:0] lv_path_r1_q;
+  wire [PAY_W-1:0] lv_de_payload = {
+    lv_de_pc,
+    lv_de_insn,
+    lv_de_rvc,
+    lv_de_ftq_idx,
+    lv_de_blk_end,
+    lv_de_pred_taken,
+    lv_de_pred_target,
+    lv_de_br_slot,
+    lv_de_fu,
+    lv_de_op,
+    lv_de_imm,
+    lv_de_use_imm,
+    lv_de_cfi,
+    lv_de_flt,
+    lv_de_tval,
+    lv_de_role,
+    lv_de_gtag,
+    lv_de_path
+  };
 
-  // Operands gathered as src1 src2 src3 dst for each slot
-  reg     [          N*OPND_N-1:0] lv_opnd_valid_de;
-  reg     [          N*OPND_N-1:0] lv_opnd_class_de;
-  reg     [N*OPND_N*LV_LREG_W-1:0] lv_opnd_lreg_de;
-  integer                          slot;
-  integer                          opnd;
+  wire [MAP_W-1:0] lv_int_map;
+  wire [MAP_W-1:0] lv_fp_map;
+  wire [PAY_W-1:0] lv_payload_r1;
+  wire [N*OPND_N-1:0] lv_opnd_valid_r1;
+  wire [N*OPND_N-1:0] lv_opnd_class_r1;
+  wire [N*OPND_N*LV_LREG_W-1:0] lv_opnd_lreg_r1;
+  wire [N*OPND_N*LV_PREG_W-1:0] lv_opnd_map_r1;
+  wire [N*OPND_N-1:0] lv_intra_hit_r1;
+  wire [N*OPND_N*SLOT_W-1:0] lv_intra_slot_r1;
+  wire [N*OPND_N-1:0] lv_prev_hit_r1;
+  wire [N*OPND_N*SLOT_W-1:0] lv_prev_slot_r1;
+  wire [N*SLOT_W-1:0] lv_pop_pos_r1;
+  wire [CNT_W-1:0] lv_int_need_r1;
+  wire [CNT_W-1:0] lv_fp_need_r1;
+  wire [N-1:0] lv_ckpt_valid_r1;
+  wire [LV_CKPT_IDX_W-1:0] lv_ckpt_r1;
+  wire [N-1:0] lv_dst_valid_r2;
+  wire [N-1:0] lv_dst_class_r2;
+  wire [N*LV_LREG_W-1:0] lv_dst_lreg_r2;
 
-  always @* begin
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      lv_opnd_valid_de[slot*OPND_N+0] = lv_de_valid[slot] && lv_de_src1_valid[slot];
-      lv_opnd_valid_de[slot*OPND_N+1] = lv_de_valid[slot] && lv_de_src2_valid[slot];
-      lv_opnd_valid_de[slot*OPND_N+2] = lv_de_valid[slot] && lv_de_src3_valid[slot];
-      lv_opnd_valid_de[slot*OPND_N+3] = lv_de_valid[slot] && lv_de_dst_valid[slot];
-      lv_opnd_class_de[slot*OPND_N+0] = lv_de_src1_class[slot];
-      lv_opnd_class_de[slot*OPND_N+1] = lv_de_src2_class[slot];
-      lv_opnd_class_de[slot*OPND_N+2] = lv_de_src3_class[slot];
-      lv_opnd_class_de[slot*OPND_N+3] = lv_de_dst_class[slot];
-      lv_opnd_lreg_de[(slot*OPND_N+0)*LV_LREG_W+:LV_LREG_W] =
-          lv_de_src1_lreg[slot*LV_LREG_W+:LV_LREG_W];
-      lv_opnd_lreg_de[(slot*OPND_N+1)*LV_LREG_W+:LV_LREG_W] =
-          lv_de_src2_lreg[slot*LV_LREG_W+:LV_LREG_W];
-      lv_opnd_lreg_de[(slot*OPND_N+2)*LV_LREG_W+:LV_LREG_W] =
-          lv_de_src3_lreg[slot*LV_LREG_W+:LV_LREG_W];
-      lv_opnd_lreg_de[(slot*OPND_N+3)*LV_LREG_W+:LV_LREG_W] =
-          lv_de_dst_lreg[slot*LV_LREG_W+:LV_LREG_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_valid_r1_q <= {N{1'b0}};
-    end else if (lv_flush_all) begin
-      lv_valid_r1_q <= {N{1'b0}};
-    end else if (lv_de_ready) begin
-      lv_valid_r1_q <= lv_de_valid;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_pc_r1_q          <= {(N * LV_VA_W) {1'b0}};
-      lv_insn_r1_q        <= {(N * 32) {1'b0}};
-      lv_rvc_r1_q         <= {N{1'b0}};
-      lv_ftq_idx_r1_q     <= {(N * LV_FTQ_IDX_W) {1'b0}};
-      lv_blk_end_r1_q     <= {N{1'b0}};
-      lv_pred_taken_r1_q  <= {N{1'b0}};
-      lv_pred_target_r1_q <= {(N * LV_VA_W) {1'b0}};
-      lv_br_slot_r1_q     <= {(N * LV_SLOT_W) {1'b0}};
-      lv_fu_r1_q          <= {(N * LV_FU_W) {1'b0}};
-      lv_op_r1_q          <= {(N * LV_OP_W) {1'b0}};
-      lv_imm_r1_q         <= {(N * 32) {1'b0}};
-      lv_use_imm_r1_q     <= {N{1'b0}};
-      lv_opnd_valid_r1_q  <= {(N * OPND_N) {1'b0}};
-      lv_opnd_class_r1_q  <= {(N * OPND_N) {1'b0}};
-      lv_opnd_lreg_r1_q   <= {(N * OPND_N * LV_LREG_W) {1'b0}};
-      lv_cfi_r1_q         <= {(N * LV_CFI_W) {1'b0}};
-      lv_ckpt_valid_r1_q  <= {N{1'b0}};
-      lv_ckpt_r1_q        <= {LV_CKPT_IDX_W{1'b0}};
-      lv_flt_r1_q         <= {(N * LV_FLT_W) {1'b0}};
-      lv_tval_r1_q        <= {(N * LV_VA_W) {1'b0}};
-      lv_role_r1_q        <= {(N * LV_ROLE_W) {1'b0}};
-      lv_gtag_r1_q        <= {(N * LV_GTAG_W) {1'b0}};
-      lv_path_r1_q        <= {N{1'b0}};
-    end else if (lv_de_ready) begin
-      lv_pc_r1_q          <= lv_de_pc;
-      lv_insn_r1_q        <= lv_de_insn;
-      lv_rvc_r1_q         <= lv_de_rvc;
-      lv_ftq_idx_r1_q     <= lv_de_ftq_idx;
-      lv_blk_end_r1_q     <= lv_de_blk_end;
-      lv_pred_taken_r1_q  <= lv_de_pred_taken;
-      lv_pred_target_r1_q <= lv_de_pred_target;
-      lv_br_slot_r1_q     <= lv_de_br_slot;
-      lv_fu_r1_q          <= lv_de_fu;
-      lv_op_r1_q          <= lv_de_op;
-      lv_imm_r1_q         <= lv_de_imm;
-      lv_use_imm_r1_q     <= lv_de_use_imm;
-      lv_opnd_valid_r1_q  <= lv_opnd_valid_de;
-      lv_opnd_class_r1_q  <= lv_opnd_class_de;
-      lv_opnd_lreg_r1_q   <= lv_opnd_lreg_de;
-      lv_cfi_r1_q         <= lv_de_cfi;
-      lv_ckpt_valid_r1_q  <= lv_de_valid & lv_de_ckpt_valid;
-      lv_ckpt_r1_q        <= lv_de_ckpt;
-      lv_flt_r1_q         <= lv_de_flt;
-      lv_tval_r1_q        <= lv_de_tval;
-      lv_role_r1_q        <= lv_de_role;
-      lv_gtag_r1_q        <= lv_de_gtag;
-      lv_path_r1_q        <= lv_de_path;
-    end
-  end
-
-  // ===========================================================================
-  // r1 map read and dependency check
-  // ===========================================================================
-
-  wire [             MAP_W-1:0] lv_int_map;
-  wire [             MAP_W-1:0] lv_fp_map;
-  reg  [N*OPND_N*LV_PREG_W-1:0] lv_opnd_map_r1;
-  wire [          N*OPND_N-1:0] lv_intra_hit_r1;
-  wire [   N*OPND_N*SLOT_W-1:0] lv_intra_slot_r1;
-  wire [          N*OPND_N-1:0] lv_prev_hit_r1;
-  wire [   N*OPND_N*SLOT_W-1:0] lv_prev_slot_r1;
-  wire [          N*SLOT_W-1:0] lv_pop_pos_r1;
-  wire [                   2:0] lv_int_need_r1;
-  wire [                   2:0] lv_fp_need_r1;
-  reg  [                 N-1:0] lv_dst_valid_r2;
-  reg  [                 N-1:0] lv_dst_class_r2;
-  reg  [       N*LV_LREG_W-1:0] lv_dst_lreg_r2;
-  reg  [         LV_LREG_W-1:0] lv_lreg_r1;
-
-  always @* begin
-    for (slot = 0; slot < N * OPND_N; slot = slot + 1) begin
-      lv_lreg_r1 = lv_opnd_lreg_r1_q[slot*LV_LREG_W+:LV_LREG_W];
-      lv_opnd_map_r1[slot*LV_PREG_W+:LV_PREG_W] = lv_opnd_class_r1_q[slot] ?
-          lv_fp_map[lv_lreg_r1*LV_PREG_W+:LV_PREG_W] : lv_int_map[lv_lreg_r1*LV_PREG_W+:LV_PREG_W];
-    end
-  end
-
-  lv_ren_dep u_dep (
-      .lv_valid_r1     (lv_valid_r1_q),
-      .lv_opnd_valid_r1(lv_opnd_valid_r1_q),
-      .lv_opnd_class_r1(lv_opnd_class_r1_q),
-      .lv_opnd_lreg_r1 (lv_opnd_lreg_r1_q),
-      .lv_valid_r2     (lv_valid_r2_q),
+  lv_ren_r1 #(
+      .PAY_W(PAY_W)
+  ) u_r1 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lv_flush_all    (lv_flush_all),
+      .lv_de_ready     (lv_de_ready),
+      .lv_de_valid     (lv_de_valid),
+      .lv_de_payload   (lv_de_payload),
+      .lv_de_src1_valid(lv_de_src1_valid),
+      .lv_de_src1_class(lv_de_src1_class),
+      .lv_de_src1_lreg (lv_de_src1_lreg),
+      .lv_de_src2_valid(lv_de_src2_valid),
+      .lv_de_src2_class(lv_de_src2_class),
+      .lv_de_src2_lreg (lv_de_src2_lreg),
+      .lv_de_src3_valid(lv_de_src3_valid),
+      .lv_de_src3_class(lv_de_src3_class),
+      .lv_de_src3_lreg (lv_de_src3_lreg),
+      .lv_de_dst_valid (lv_de_dst_valid),
+      .lv_de_dst_class (lv_de_dst_class),
+      .lv_de_dst_lreg  (lv_de_dst_lreg),
+      .lv_de_ckpt_valid(lv_de_ckpt_valid),
+      .lv_de_ckpt      (lv_de_ckpt),
+      .lv_int_map      (lv_int_map),
+      .lv_fp_map       (lv_fp_map),
+      .lv_valid_r2     (lv_valid_r2),
       .lv_dst_valid_r2 (lv_dst_valid_r2),
       .lv_dst_class_r2 (lv_dst_class_r2),
       .lv_dst_lreg_r2  (lv_dst_lreg_r2),
+      .lv_valid_r1     (lv_valid_r1),
+      .lv_payload_r1   (lv_payload_r1),
+      .lv_opnd_valid_r1(lv_opnd_valid_r1),
+      .lv_opnd_class_r1(lv_opnd_class_r1),
+      .lv_opnd_lreg_r1 (lv_opnd_lreg_r1),
+      .lv_opnd_map_r1  (lv_opnd_map_r1),
       .lv_intra_hit_r1 (lv_intra_hit_r1),
       .lv_intra_slot_r1(lv_intra_slot_r1),
       .lv_prev_hit_r1  (lv_prev_hit_r1),
       .lv_prev_slot_r1 (lv_prev_slot_r1),
       .lv_pop_pos_r1   (lv_pop_pos_r1),
       .lv_int_need_r1  (lv_int_need_r1),
-      .lv_fp_need_r1   (lv_fp_need_r1)
+      .lv_fp_need_r1   (lv_fp_need_r1),
+      .lv_ckpt_valid_r1(lv_ckpt_valid_r1),
+      .lv_ckpt_r1      (lv_ckpt_r1)
   );
 
   // ===========================================================================
-  // r2 register
+  // r2, register pop and operand select
   // ===========================================================================
 
-  reg [         N*LV_VA_W-1:0] lv_pc_r2_q;
-  reg [              N*32-1:0] lv_insn_r2_q;
-  reg [                 N-1:0] lv_rvc_r2_q;
-  reg [    N*LV_FTQ_IDX_W-1:0] lv_ftq_idx_r2_q;
-  reg [                 N-1:0] lv_blk_end_r2_q;
-  reg [                 N-1:0] lv_pred_taken_r2_q;
-  reg [         N*LV_VA_W-1:0] lv_pred_target_r2_q;
-  reg [       N*LV_SLOT_W-1:0] lv_br_slot_r2_q;
-  reg [         N*LV_FU_W-1:0] lv_fu_r2_q;
-  reg [         N*LV_OP_W-1:0] lv_op_r2_q;
-  reg [              N*32-1:0] lv_imm_r2_q;
-  reg [                 N-1:0] lv_use_imm_r2_q;
-  reg [          N*OPND_N-1:0] lv_opnd_valid_r2_q;
-  reg [          N*OPND_N-1:0] lv_opnd_class_r2_q;
-  reg [N*OPND_N*LV_LREG_W-1:0] lv_opnd_lreg_r2_q;
-  reg [N*OPND_N*LV_PREG_W-1:0] lv_opnd_map_r2_q;
-  reg [          N*OPND_N-1:0] lv_intra_hit_r2_q;
-  reg [   N*OPND_N*SLOT_W-1:0] lv_intra_slot_r2_q;
-  reg [          N*OPND_N-1:0] lv_prev_hit_r2_q;
-  reg [   N*OPND_N*SLOT_W-1:0] lv_prev_slot_r2_q;
-  reg [          N*SLOT_W-1:0] lv_pop_pos_r2_q;
-  reg [        N*LV_CFI_W-1:0] lv_cfi_r2_q;
-  reg [                 N-1:0] lv_ckpt_valid_r2_q;
-  reg [     LV_CKPT_IDX_W-1:0] lv_ckpt_r2_q;
-  reg [        N*LV_FLT_W-1:0] lv_flt_r2_q;
-  reg [         N*LV_VA_W-1:0] lv_tval_r2_q;
-  reg [       N*LV_ROLE_W-1:0] lv_role_r2_q;
-  reg [       N*LV_GTAG_W-1:0] lv_gtag_r2_q;
-  reg [                 N-1:0] lv_path_r2_q;
+  wire [N*LV_PREG_W-1:0] lv_int_pop_r2;
+  wire [N*LV_PREG_W-1:0] lv_fp_pop_r2;
+  wire [PAY_W-1:0] lv_payload_r2;
+  wire [N*OPND_N-1:0] lv_opnd_valid_r2;
+  wire [N*OPND_N-1:0] lv_opnd_class_r2;
+  wire [N*OPND_N*LV_PREG_W-1:0] lv_opnd_preg_r2;
+  wire [N*LV_PREG_W-1:0] lv_dst_preg_r2;
+  wire [N-1:0] lv_ckpt_valid_r2;
+  wire [LV_CKPT_IDX_W-1:0] lv_ckpt_r2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_valid_r2_q <= {N{1'b0}};
-    end else if (lv_flush_all) begin
-      lv_valid_r2_q <= {N{1'b0}};
-    end else if (lv_take_r2) begin
-      lv_valid_r2_q <= lv_valid_r1_q;
-    end
-  end
+  lv_ren_r2 #(
+      .PAY_W(PAY_W)
+  ) u_r2 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lv_flush_all    (lv_flush_all),
+      .lv_take_r2      (lv_take_r2),
+      .lv_fire_r2      (lv_fire_r2),
+      .lv_valid_r1     (lv_valid_r1),
+      .lv_payload_r1   (lv_payload_r1),
+      .lv_opnd_valid_r1(lv_opnd_valid_r1),
+      .lv_opnd_class_r1(lv_opnd_class_r1),
+      .lv_opnd_lreg_r1 (lv_opnd_lreg_r1),
+      .lv_opnd_map_r1  (lv_opnd_map_r1),
+      .lv_intra_hit_r1 (lv_intra_hit_r1),
+      .lv_intra_slot_r1(lv_intra_slot_r1),
+      .lv_prev_hit_r1  (lv_prev_hit_r1),
+      .lv_prev_slot_r1 (lv_prev_slot_r1),
+      .lv_pop_pos_r1   (lv_pop_pos_r1),
+      .lv_int_need_r1  (lv_int_need_r1),
+      .lv_fp_need_r1   (lv_fp_need_r1),
+      .lv_ckpt_valid_r1(lv_ckpt_valid_r1),
+      .lv_ckpt_r1      (lv_ckpt_r1),
+      .lv_int_pop_r2   (lv_int_pop_r2),
+      .lv_fp_pop_r2    (lv_fp_pop_r2),
+      .lv_valid_r2     (lv_valid_r2),
+      .lv_payload_r2   (lv_payload_r2),
+      .lv_opnd_valid_r2(lv_opnd_valid_r2),
+      .lv_opnd_class_r2(lv_opnd_class_r2),
+      .lv_opnd_preg_r2 (lv_opnd_preg_r2),
+      .lv_dst_valid_r2 (lv_dst_valid_r2),
+      .lv_dst_class_r2 (lv_dst_class_r2),
+      .lv_dst_lreg_r2  (lv_dst_lreg_r2),
+      .lv_dst_preg_r2  (lv_dst_preg_r2),
+      .lv_int_need_r2  (lv_int_need_r2),
+      .lv_fp_need_r2   (lv_fp_need_r2),
+      .lv_ckpt_valid_r2(lv_ckpt_valid_r2),
+      .lv_ckpt_r2      (lv_ckpt_r2)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_pc_r2_q          <= {(N * LV_VA_W) {1'b0}};
-      lv_insn_r2_q        <= {(N * 32) {1'b0}};
-      lv_rvc_r2_q         <= {N{1'b0}};
-      lv_ftq_idx_r2_q     <= {(N * LV_FTQ_IDX_W) {1'b0}};
-      lv_blk_end_r2_q     <= {N{1'b0}};
-      lv_pred_taken_r2_q  <= {N{1'b0}};
-      lv_pred_target_r2_q <= {(N * LV_VA_W) {1'b0}};
-      lv_br_slot_r2_q     <= {(N * LV_SLOT_W) {1'b0}};
-      lv_fu_r2_q          <= {(N * LV_FU_W) {1'b0}};
-      lv_op_r2_q          <= {(N * LV_OP_W) {1'b0}};
-      lv_imm_r2_q         <= {(N * 32) {1'b0}};
-      lv_use_imm_r2_q     <= {N{1'b0}};
-      lv_opnd_valid_r2_q  <= {(N * OPND_N) {1'b0}};
-      lv_opnd_class_r2_q  <= {(N * OPND_N) {1'b0}};
-      lv_opnd_lreg_r2_q   <= {(N * OPND_N * LV_LREG_W) {1'b0}};
-      lv_opnd_map_r2_q    <= {(N * OPND_N * LV_PREG_W) {1'b0}};
-      lv_intra_hit_r2_q   <= {(N * OPND_N) {1'b0}};
-      lv_intra_slot_r2_q  <= {(N * OPND_N * SLOT_W) {1'b0}};
-      lv_prev_hit_r2_q    <= {(N * OPND_N) {1'b0}};
-      lv_prev_slot_r2_q   <= {(N * OPND_N * SLOT_W) {1'b0}};
-      lv_pop_pos_r2_q     <= {(N * SLOT_W) {1'b0}};
-      lv_int_need_r2_q    <= 3'd0;
-      lv_fp_need_r2_q     <= 3'd0;
-      lv_cfi_r2_q         <= {(N * LV_CFI_W) {1'b0}};
-      lv_ckpt_valid_r2_q  <= {N{1'b0}};
-      lv_ckpt_r2_q        <= {LV_CKPT_IDX_W{1'b0}};
-      lv_flt_r2_q         <= {(N * LV_FLT_W) {1'b0}};
-      lv_tval_r2_q        <= {(N * LV_VA_W) {1'b0}};
-      lv_role_r2_q        <= {(N * LV_ROLE_W) {1'b0}};
-      lv_gtag_r2_q        <= {(N * LV_GTAG_W) {1'b0}};
-      lv_path_r2_q        <= {N{1'b0}};
-    end else if (lv_take_r2) begin
-      lv_pc_r2_q          <= lv_pc_r1_q;
-      lv_insn_r2_q        <= lv_insn_r1_q;
-      lv_rvc_r2_q         <= lv_rvc_r1_q;
-      lv_ftq_idx_r2_q     <= lv_ftq_idx_r1_q;
-      lv_blk_end_r2_q     <= lv_blk_end_r1_q;
-      lv_pred_taken_r2_q  <= lv_pred_taken_r1_q;
-      lv_pred_target_r2_q <= lv_pred_target_r1_q;
-      lv_br_slot_r2_q     <= lv_br_slot_r1_q;
-      lv_fu_r2_q          <= lv_fu_r1_q;
-      lv_op_r2_q          <= lv_op_r1_q;
-      lv_imm_r2_q         <= lv_imm_r1_q;
-      lv_use_imm_r2_q     <= lv_use_imm_r1_q;
-      lv_opnd_valid_r2_q  <= lv_opnd_valid_r1_q;
-      lv_opnd_class_r2_q  <= lv_opnd_class_r1_q;
-      lv_opnd_lreg_r2_q   <= lv_opnd_lreg_r1_q;
-      lv_opnd_map_r2_q    <= lv_opnd_map_r1;
-      lv_intra_hit_r2_q   <= lv_intra_hit_r1;
-      lv_intra_slot_r2_q  <= lv_intra_slot_r1;
-      lv_prev_hit_r2_q    <= lv_prev_hit_r1;
-      lv_prev_slot_r2_q   <= lv_prev_slot_r1;
-      lv_pop_pos_r2_q     <= lv_pop_pos_r1;
-      lv_int_need_r2_q    <= lv_int_need_r1;
-      lv_fp_need_r2_q     <= lv_fp_need_r1;
-      lv_cfi_r2_q         <= lv_cfi_r1_q;
-      lv_ckpt_valid_r2_q  <= lv_ckpt_valid_r1_q;
-      lv_ckpt_r2_q        <= lv_ckpt_r1_q;
-      lv_flt_r2_q         <= lv_flt_r1_q;
-      lv_tval_r2_q        <= lv_tval_r1_q;
-      lv_role_r2_q        <= lv_role_r1_q;
-      lv_gtag_r2_q        <= lv_gtag_r1_q;
-      lv_path_r2_q        <= lv_path_r1_q;
-    end
-  end
+  wire [N*LV_VA_W-1:0] lv_pc_r2;
+  wire [N*LV_INSN_W-1:0] lv_insn_r2;
+  wire [N-1:0] lv_rvc_r2;
+  wire [N*LV_FTQ_IDX_W-1:0] lv_ftq_idx_r2;
+  wire [N-1:0] lv_blk_end_r2;
+  wire [N-1:0] lv_pred_taken_r2;
+  wire [N*LV_VA_W-1:0] lv_pred_target_r2;
+  wire [N*LV_SLOT_W-1:0] lv_br_slot_r2;
+  wire [N*LV_FU_W-1:0] lv_fu_r2;
+  wire [N*LV_OP_W-1:0] lv_op_r2;
+  wire [N*IMM_W-1:0] lv_imm_r2;
+  wire [N-1:0] lv_use_imm_r2;
+  wire [N*LV_CFI_W-1:0] lv_cfi_r2;
+  wire [N*LV_FLT_W-1:0] lv_flt_r2;
+  wire [N*LV_VA_W-1:0] lv_tval_r2;
+  wire [N*LV_ROLE_W-1:0] lv_role_r2;
+  wire [N*LV_GTAG_W-1:0] lv_gtag_r2;
+  wire [N-1:0] lv_path_r2;
 
-  // Destinations of the r2 group, for the r1 check
-  always @* begin
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      lv_dst_valid_r2[slot] = lv_opnd_valid_r2_q[slot*OPND_N+DST];
-      lv_dst_class_r2[slot] = lv_opnd_class_r2_q[slot*OPND_N+DST];
-      lv_dst_lreg_r2[slot*LV_LREG_W+:LV_LREG_W] =
-          lv_opnd_lreg_r2_q[(slot*OPND_N+DST)*LV_LREG_W+:LV_LREG_W];
-    end
-  end
-
-  // ===========================================================================
-  // r2 free-list pop and operand select
-  // ===========================================================================
-
-  wire [       N*LV_PREG_W-1:0] lv_int_pop_r2;
-  wire [       N*LV_PREG_W-1:0] lv_fp_pop_r2;
-  wire [    SEL_N*FL_PTR_W-1:0] lv_int_head_plus_r2;
-  wire [    SEL_N*FL_PTR_W-1:0] lv_fp_head_plus_r2;
-  reg  [       N*LV_PREG_W-1:0] lv_dst_preg_r2;
-  reg  [       N*LV_PREG_W-1:0] lv_prev_dst_q;
-  wire [   SEL_N*LV_PREG_W-1:0] lv_int_pop_sel_r2;
-  wire [   SEL_N*LV_PREG_W-1:0] lv_fp_pop_sel_r2;
-  wire [   SEL_N*LV_PREG_W-1:0] lv_dst_preg_sel_r2;
-  wire [   SEL_N*LV_PREG_W-1:0] lv_prev_dst_sel_r2;
-  reg  [N*OPND_N*LV_PREG_W-1:0] lv_opnd_preg_r2;
-  reg  [            SLOT_W-1:0] lv_pos_r2;
-  reg  [            SLOT_W-1:0] lv_from_r2;
-
-  // Selects are three bits wide, so the six-entry vectors are padded to eight
-  assign lv_int_pop_sel_r2  = {{((SEL_N - N) * LV_PREG_W) {1'b0}}, lv_int_pop_r2};
-  assign lv_fp_pop_sel_r2   = {{((SEL_N - N) * LV_PREG_W) {1'b0}}, lv_fp_pop_r2};
-  assign lv_dst_preg_sel_r2 = {{((SEL_N - N) * LV_PREG_W) {1'b0}}, lv_dst_preg_r2};
-  assign lv_prev_dst_sel_r2 = {{((SEL_N - N) * LV_PREG_W) {1'b0}}, lv_prev_dst_q};
-
-  // New destinations
-  always @* begin
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      lv_pos_r2 = lv_pop_pos_r2_q[slot*SLOT_W+:SLOT_W];
-      if (!lv_dst_valid_r2[slot]) begin
-        lv_dst_preg_r2[slot*LV_PREG_W+:LV_PREG_W] = {LV_PREG_W{1'b0}};
-      end else if (lv_dst_class_r2[slot]) begin
-        lv_dst_preg_r2[slot*LV_PREG_W+:LV_PREG_W] = lv_fp_pop_sel_r2[lv_pos_r2*LV_PREG_W+:LV_PREG_W];
-      end else begin
-        lv_dst_preg_r2[slot*LV_PREG_W+:LV_PREG_W] = lv_int_pop_sel_r2[lv_pos_r2*LV_PREG_W+:LV_PREG_W];
-      end
-    end
-  end
-
-  // Sources and old mappings take an older slot of the group first, then the
-  // previous group, then the map read in r1
-  always @* begin
-    for (opnd = 0; opnd < N * OPND_N; opnd = opnd + 1) begin
-      lv_from_r2 = {SLOT_W{1'b0}};
-      if (!lv_opnd_valid_r2_q[opnd]) begin
-        lv_opnd_preg_r2[opnd*LV_PREG_W+:LV_PREG_W] = {LV_PREG_W{1'b0}};
-      end else if (lv_intra_hit_r2_q[opnd]) begin
-        lv_from_r2 = lv_intra_slot_r2_q[opnd*SLOT_W+:SLOT_W];
-        lv_opnd_preg_r2[opnd*LV_PREG_W+:LV_PREG_W] = lv_dst_preg_sel_r2[lv_from_r2*LV_PREG_W+:LV_PREG_W];
-      end else if (lv_prev_hit_r2_q[opnd]) begin
-        lv_from_r2 = lv_prev_slot_r2_q[opnd*SLOT_W+:SLOT_W];
-        lv_opnd_preg_r2[opnd*LV_PREG_W+:LV_PREG_W] = lv_prev_dst_sel_r2[lv_from_r2*LV_PREG_W+:LV_PREG_W];
-      end else begin
-        lv_opnd_preg_r2[opnd*LV_PREG_W+:LV_PREG_W] = lv_opnd_map_r2_q[opnd*LV_PREG_W+:LV_PREG_W];
-      end
-    end
-  end
-
-  // The previous group's destinations, for the group behind it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_prev_dst_q <= {(N * LV_PREG_W) {1'b0}};
-    end else if (lv_fire_r2) begin
-      lv_prev_dst_q <= lv_dst_preg_r2;
-    end
-  end
+  assign {lv_pc_r2, lv_insn_r2, lv_rvc_r2, lv_ftq_idx_r2, lv_blk_end_r2, lv_pred_taken_r2,
+          lv_pred_target_r2, lv_br_slot_r2, lv_fu_r2, lv_op_r2, lv_imm_r2, lv_use_imm_r2, lv_cfi_r2,
+          lv_flt_r2, lv_tval_r2, lv_role_r2, lv_gtag_r2, lv_path_r2} = lv_payload_r2;
 
   // ===========================================================================
   // r2 map write, checkpoint and free lists
   // ===========================================================================
 
-  reg  [       N-1:0] lv_ckpt_mask_r2;
-  reg  [         2:0] lv_int_ckpt_pops_r2;
-  reg  [         2:0] lv_fp_ckpt_pops_r2;
-  wire [       N-1:0] lv_int_wr_r2;
-  wire [       N-1:0] lv_fp_wr_r2;
-  wire [   MAP_W-1:0] lv_int_ckpt_map_r2;
-  wire [   MAP_W-1:0] lv_fp_ckpt_map_r2;
-  wire [TQ_PTR_W-1:0] lv_ckpt_tail_r2;
-  wire [  CKPT_W-1:0] lv_ckpt_data_r2;
-  wire                lv_restore_be;
-  wire                lv_restore_ckpt;
-  wire [  CKPT_W-1:0] lv_restore_data;
-  wire [   MAP_W-1:0] lv_restore_int_map;
-  wire [   MAP_W-1:0] lv_restore_fp_map;
-  wire [FL_PTR_W-1:0] lv_restore_int_head;
-  wire [FL_PTR_W-1:0] lv_restore_fp_head;
-  wire [TQ_PTR_W-1:0] lv_restore_tail;
-  wire [       N-1:0] lv_ret_int_wr;
-  wire [       N-1:0] lv_ret_fp_wr;
+  wire [STEP_N*FL_PTR_W-1:0] lv_int_head_plus_r2;
+  wire [STEP_N*FL_PTR_W-1:0] lv_fp_head_plus_r2;
+  reg  [              N-1:0] lv_ckpt_mask_r2;
+  reg  [          CNT_W-1:0] lv_int_ckpt_pops_r2;
+  reg  [          CNT_W-1:0] lv_fp_ckpt_pops_r2;
+  wire [              N-1:0] lv_int_wr_r2;
+  wire [              N-1:0] lv_fp_wr_r2;
+  wire [          MAP_W-1:0] lv_int_ckpt_map_r2;
+  wire [          MAP_W-1:0] lv_fp_ckpt_map_r2;
+  wire [       TQ_PTR_W-1:0] lv_ckpt_tail_r2;
+  wire [         CKPT_W-1:0] lv_ckpt_data_r2;
+  wire                       lv_restore_be;
+  wire                       lv_restore_ckpt;
+  wire [         CKPT_W-1:0] lv_restore_data;
+  wire [          MAP_W-1:0] lv_restore_int_map;
+  wire [          MAP_W-1:0] lv_restore_fp_map;
+  wire [       FL_PTR_W-1:0] lv_restore_int_head;
+  wire [       FL_PTR_W-1:0] lv_restore_fp_head;
+  wire [       TQ_PTR_W-1:0] lv_restore_tail;
+  wire [              N-1:0] lv_ret_int_wr;
+  wire [              N-1:0] lv_ret_fp_wr;
 
-  assign lv_int_wr_r2  = {N{lv_fire_r2}} & lv_valid_r2_q & lv_dst_valid_r2 & ~lv_dst_class_r2;
-  assign lv_fp_wr_r2   = {N{lv_fire_r2}} & lv_valid_r2_q & lv_dst_valid_r2 & lv_dst_class_r2;
+  assign lv_int_wr_r2  = {N{lv_fire_r2}} & lv_valid_r2 & lv_dst_valid_r2 & ~lv_dst_class_r2;
+  assign lv_fp_wr_r2   = {N{lv_fire_r2}} & lv_valid_r2 & lv_dst_valid_r2 & lv_dst_class_r2;
   assign lv_ret_int_wr = lv_ret_valid & lv_ret_dst_valid & ~lv_ret_dst_class;
   assign lv_ret_fp_wr  = lv_ret_valid & lv_ret_dst_valid & lv_ret_dst_class;
 
   // The checkpoint covers its own slot and every older one of the group
   always @* begin
-    lv_int_ckpt_pops_r2 = 3'd0;
-    lv_fp_ckpt_pops_r2  = 3'd0;
+    lv_int_ckpt_pops_r2 = {CNT_W{1'b0}};
+    lv_fp_ckpt_pops_r2  = {CNT_W{1'b0}};
     for (slot = 0; slot < N; slot = slot + 1) begin
-      lv_ckpt_mask_r2[slot] = |(lv_ckpt_valid_r2_q >> slot);
+      lv_ckpt_mask_r2[slot] = |(lv_ckpt_valid_r2 >> slot);
       if (lv_ckpt_mask_r2[slot] && lv_dst_valid_r2[slot]) begin
         if (lv_dst_class_r2[slot]) begin
-          lv_fp_ckpt_pops_r2 = lv_fp_ckpt_pops_r2 + 3'd1;
+          lv_fp_ckpt_pops_r2 = lv_fp_ckpt_pops_r2 + 1'b1;
         end else begin
-          lv_int_ckpt_pops_r2 = lv_int_ckpt_pops_r2 + 3'd1;
+          lv_int_ckpt_pops_r2 = lv_int_ckpt_pops_r2 + 1'b1;
         end
       end
     end
@@ -568,8 +494,8 @@ module lv_ren (
   ) u_ckpt (
       .clk                (clk),
       .rst_n              (rst_n),
-      .lv_wr_valid_r2     (lv_fire_r2 && (|lv_ckpt_valid_r2_q)),
-      .lv_wr_idx_r2       (lv_ckpt_r2_q),
+      .lv_wr_valid_r2     (lv_fire_r2 && (|lv_ckpt_valid_r2)),
+      .lv_wr_idx_r2       (lv_ckpt_r2),
       .lv_wr_data_r2      (lv_ckpt_data_r2),
       .lv_flush_be        (lv_flush_be),
       .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
@@ -628,7 +554,7 @@ module lv_ren (
       .lv_free_cnt_r2 (lv_int_free_r2),
       .lv_head_plus_r2(lv_int_head_plus_r2),
       .lv_pop_valid_r2(lv_fire_r2),
-      .lv_pop_cnt_r2  (lv_int_need_r2_q),
+      .lv_pop_cnt_r2  (lv_int_need_r2),
       .lv_push_valid  (lv_ret_int_wr),
       .lv_push_preg   (lv_ret_dst_old),
       .lv_restore_be  (lv_restore_be),
@@ -647,7 +573,7 @@ module lv_ren (
       .lv_free_cnt_r2 (lv_fp_free_r2),
       .lv_head_plus_r2(lv_fp_head_plus_r2),
       .lv_pop_valid_r2(lv_fire_r2),
-      .lv_pop_cnt_r2  (lv_fp_need_r2_q),
+      .lv_pop_cnt_r2  (lv_fp_need_r2),
       .lv_push_valid  (lv_ret_fp_wr),
       .lv_push_preg   (lv_ret_dst_old),
       .lv_restore_be  (lv_restore_be),
@@ -671,8 +597,8 @@ module lv_ren (
       .lv_restore_ckpt(lv_restore_ckpt),
       .lv_restore_tail(lv_restore_tail),
       .lv_tq_head     (lv_tq_head),
-      .lv_valid_r2    (lv_valid_r2_q),
-      .lv_blk_end_r2  (lv_blk_end_r2_q),
+      .lv_valid_r2    (lv_valid_r2),
+      .lv_blk_end_r2  (lv_blk_end_r2),
       .lv_fire_r2     (lv_fire_r2),
       .lv_ckpt_mask_r2(lv_ckpt_mask_r2),
       .lv_tq_valid_r2 (lv_tq_valid_r2),
@@ -691,22 +617,22 @@ module lv_ren (
   generate
     for (each = 0; each < N; each = each + 1) begin : g_ckpt_slot
       assign lv_ckpt_slot_r2[each*LV_CKPT_IDX_W+:LV_CKPT_IDX_W] =
-          lv_ckpt_valid_r2_q[each] ? lv_ckpt_r2_q : {LV_CKPT_IDX_W{1'b0}};
+          lv_ckpt_valid_r2[each] ? lv_ckpt_r2 : {LV_CKPT_IDX_W{1'b0}};
     end
   endgenerate
 
-  assign lv_r2_valid      = {N{lv_fire_r2}} & lv_valid_r2_q;
-  assign lv_r2_ftq_idx    = lv_ftq_idx_r2_q;
-  assign lv_r2_blk_end    = lv_blk_end_r2_q;
+  assign lv_r2_valid      = {N{lv_fire_r2}} & lv_valid_r2;
+  assign lv_r2_ftq_idx    = lv_ftq_idx_r2;
+  assign lv_r2_blk_end    = lv_blk_end_r2;
   assign lv_r2_tq_new     = {N{lv_fire_r2}} & lv_tq_new_r2;
   assign lv_r2_tq_idx     = lv_tq_idx_r2;
-  assign lv_r2_ckpt_valid = {N{lv_fire_r2}} & lv_ckpt_valid_r2_q;
+  assign lv_r2_ckpt_valid = {N{lv_fire_r2}} & lv_ckpt_valid_r2;
   assign lv_r2_ckpt       = lv_ckpt_slot_r2;
-  assign lv_r2_pc         = lv_pc_r2_q;
-  assign lv_r2_rvc        = lv_rvc_r2_q;
-  assign lv_r2_cfi        = lv_cfi_r2_q;
-  assign lv_r2_br_slot    = lv_br_slot_r2_q;
-  assign lv_r2_pred_taken = lv_pred_taken_r2_q;
+  assign lv_r2_pc         = lv_pc_r2;
+  assign lv_r2_rvc        = lv_rvc_r2;
+  assign lv_r2_cfi        = lv_cfi_r2;
+  assign lv_r2_br_slot    = lv_br_slot_r2;
+  assign lv_r2_pred_taken = lv_pred_taken_r2;
 
   // ===========================================================================
   // Dispatch output
@@ -722,9 +648,9 @@ module lv_ren (
   always @* begin
     for (slot = 0; slot < N; slot = slot + 1) begin
       for (opnd = 0; opnd < 3; opnd = opnd + 1) begin
-        lv_src_valid_r2[opnd][slot] = lv_opnd_valid_r2_q[slot*OPND_N+opnd];
-        lv_src_class_r2[opnd][slot] = lv_opnd_valid_r2_q[slot*OPND_N+opnd] &&
-            lv_opnd_class_r2_q[slot*OPND_N+opnd];
+        lv_src_valid_r2[opnd][slot] = lv_opnd_valid_r2[slot*OPND_N+opnd];
+        lv_src_class_r2[opnd][slot] = lv_opnd_valid_r2[slot*OPND_N+opnd] &&
+            lv_opnd_class_r2[slot*OPND_N+opnd];
         lv_src_preg_r2[opnd][slot*LV_PREG_W+:LV_PREG_W] =
             lv_opnd_preg_r2[(slot*OPND_N+opnd)*LV_PREG_W+:LV_PREG_W];
       end
@@ -734,14 +660,14 @@ module lv_ren (
   end
 
   assign lv_out_data_r2 = {
-    lv_valid_r2_q,
-    lv_pc_r2_q,
-    lv_insn_r2_q,
-    lv_rvc_r2_q,
-    lv_fu_r2_q,
-    lv_op_r2_q,
-    lv_imm_r2_q,
-    lv_use_imm_r2_q,
+    lv_valid_r2,
+    lv_pc_r2,
+    lv_insn_r2,
+    lv_rvc_r2,
+    lv_fu_r2,
+    lv_op_r2,
+    lv_imm_r2,
+    lv_use_imm_r2,
     lv_src_valid_r2[0],
     lv_src_class_r2[0],
     lv_src_preg_r2[0],
@@ -756,20 +682,20 @@ module lv_ren (
     lv_dst_lreg_r2,
     lv_dst_preg_r2,
     lv_dst_old_r2,
-    lv_cfi_r2_q,
-    lv_br_slot_r2_q,
-    lv_pred_taken_r2_q,
-    lv_pred_target_r2_q,
-    lv_ckpt_valid_r2_q,
+    lv_cfi_r2,
+    lv_br_slot_r2,
+    lv_pred_taken_r2,
+    lv_pred_target_r2,
+    lv_ckpt_valid_r2,
     lv_ckpt_slot_r2,
     lv_tq_valid_r2,
     lv_tq_idx_r2,
-    lv_blk_end_r2_q,
-    lv_flt_r2_q,
-    lv_tval_r2_q,
-    lv_role_r2_q,
-    lv_gtag_r2_q,
-    lv_path_r2_q
+    lv_blk_end_r2,
+    lv_flt_r2,
+    lv_tval_r2,
+    lv_role_r2,
+    lv_gtag_r2,
+    lv_path_r2
   };
 
   lv_ren_out #(

@@ -5,24 +5,36 @@
 module lv_ren_ckpt #(
     parameter WIDTH = 529
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Write in r2
-    input wire             lv_wr_valid_r2,
-    input wire [      3:0] lv_wr_idx_r2,
-    input wire [WIDTH-1:0] lv_wr_data_r2,
-
-    // Flush, restored one cycle later
-    input  wire             lv_flush_be,
-    input  wire             lv_flush_ckpt_valid,
-    input  wire [      3:0] lv_flush_ckpt,
-    output reg              lv_restore_be,
-    output reg              lv_restore_ckpt,
-    output wire [WIDTH-1:0] lv_restore_data
+    clk,
+    rst_n,
+    lv_wr_valid_r2,
+    lv_wr_idx_r2,
+    lv_wr_data_r2,
+    lv_flush_be,
+    lv_flush_ckpt_valid,
+    lv_flush_ckpt,
+    lv_restore_be,
+    lv_restore_ckpt,
+    lv_restore_data
 );
 
   `include "lv_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Write in r2
+  input wire lv_wr_valid_r2;
+  input wire [LV_CKPT_IDX_W-1:0] lv_wr_idx_r2;
+  input wire [WIDTH-1:0] lv_wr_data_r2;
+
+  // Flush, restored one cycle later
+  input wire lv_flush_be;
+  input wire lv_flush_ckpt_valid;
+  input wire [LV_CKPT_IDX_W-1:0] lv_flush_ckpt;
+  output reg lv_restore_be;
+  output reg lv_restore_ckpt;
+  output wire [WIDTH-1:0] lv_restore_data;
 
   reg             lv_wr_valid_q;
   reg [      3:0] lv_wr_idx_q;
@@ -34,7 +46,7 @@ module lv_ren_ckpt #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_wr_valid_q <= 1'b0;
-      lv_wr_idx_q   <= 4'd0;
+      lv_wr_idx_q   <= {LV_CKPT_IDX_W{1'b0}};
     end else begin
       lv_wr_valid_q <= lv_wr_valid_r2;
       lv_wr_idx_q   <= lv_wr_idx_r2;

@@ -3,28 +3,21 @@
 // =============================================================================
 
 module lv_ren_dep (
-    // Group in r1, operands in the order src1 src2 src3 dst
-    input wire [  5:0] lv_valid_r1,
-    input wire [ 23:0] lv_opnd_valid_r1,
-    input wire [ 23:0] lv_opnd_class_r1,
-    input wire [119:0] lv_opnd_lreg_r1,
-
-    // Group in r2, whose writes the r1 table read misses
-    input wire [ 5:0] lv_valid_r2,
-    input wire [ 5:0] lv_dst_valid_r2,
-    input wire [ 5:0] lv_dst_class_r2,
-    input wire [29:0] lv_dst_lreg_r2,
-
-    // Producer of each operand
-    output reg [23:0] lv_intra_hit_r1,
-    output reg [71:0] lv_intra_slot_r1,
-    output reg [23:0] lv_prev_hit_r1,
-    output reg [71:0] lv_prev_slot_r1,
-
-    // Pop position of each destination within its class, and the totals
-    output reg [17:0] lv_pop_pos_r1,
-    output reg [ 2:0] lv_int_need_r1,
-    output reg [ 2:0] lv_fp_need_r1
+    lv_valid_r1,
+    lv_opnd_valid_r1,
+    lv_opnd_class_r1,
+    lv_opnd_lreg_r1,
+    lv_valid_r2,
+    lv_dst_valid_r2,
+    lv_dst_class_r2,
+    lv_dst_lreg_r2,
+    lv_intra_hit_r1,
+    lv_intra_slot_r1,
+    lv_prev_hit_r1,
+    lv_prev_slot_r1,
+    lv_pop_pos_r1,
+    lv_int_need_r1,
+    lv_fp_need_r1
 );
 
   `include "lv_params.vh"
@@ -32,7 +25,31 @@ module lv_ren_dep (
   localparam N = LV_DISP_N;
   localparam OPND_N = 4;
   localparam DST = 3;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(LV_DISP_N);
+  localparam CNT_W = $clog2(LV_DISP_N + 1);
+
+  // Group in r1, operands in the order src1 src2 src3 dst
+  input wire [N-1:0] lv_valid_r1;
+  input wire [N*OPND_N-1:0] lv_opnd_valid_r1;
+  input wire [N*OPND_N-1:0] lv_opnd_class_r1;
+  input wire [N*OPND_N*LV_LREG_W-1:0] lv_opnd_lreg_r1;
+
+  // Group in r2, whose writes the r1 table read misses
+  input wire [N-1:0] lv_valid_r2;
+  input wire [N-1:0] lv_dst_valid_r2;
+  input wire [N-1:0] lv_dst_class_r2;
+  input wire [N*LV_LREG_W-1:0] lv_dst_lreg_r2;
+
+  // Producer of each operand
+  output reg [N*OPND_N-1:0] lv_intra_hit_r1;
+  output reg [N*OPND_N*SLOT_W-1:0] lv_intra_slot_r1;
+  output reg [N*OPND_N-1:0] lv_prev_hit_r1;
+  output reg [N*OPND_N*SLOT_W-1:0] lv_prev_slot_r1;
+
+  // Pop position of each destination within its class, and the totals
+  output reg [N*SLOT_W-1:0] lv_pop_pos_r1;
+  output reg [CNT_W-1:0] lv_int_need_r1;
+  output reg [CNT_W-1:0] lv_fp_need_r1;
 
   integer slot;
   integer opnd;
@@ -78,16 +95,16 @@ module lv_ren_dep (
   // Free-list pop positions
   always @* begin
     lv_pop_pos_r1  = {(N * SLOT_W) {1'b0}};
-    lv_int_need_r1 = 3'd0;
-    lv_fp_need_r1  = 3'd0;
+    lv_int_need_r1 = {CNT_W{1'b0}};
+    lv_fp_need_r1  = {CNT_W{1'b0}};
     for (slot = 0; slot < N; slot = slot + 1) begin
       lv_pop_pos_r1[slot*SLOT_W+:SLOT_W] =
           lv_opnd_class_r1[slot*OPND_N+DST] ? lv_fp_need_r1 : lv_int_need_r1;
       if (lv_valid_r1[slot] && lv_opnd_valid_r1[slot*OPND_N+DST]) begin
         if (lv_opnd_class_r1[slot*OPND_N+DST]) begin
-          lv_fp_need_r1 = lv_fp_need_r1 + 3'd1;
+          lv_fp_need_r1 = lv_fp_need_r1 + 1'b1;
         end else begin
-          lv_int_need_r1 = lv_int_need_r1 + 3'd1;
+          lv_int_need_r1 = lv_int_need_r1 + 1'b1;
         end
       end
     end

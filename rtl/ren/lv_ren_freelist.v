@@ -7,39 +7,53 @@ module lv_ren_freelist #(
     parameter FIRST   = 32,
     parameter IDX_W   = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Pop in r2
-    output wire [       47:0] lv_pop_preg_r2,
-    output wire [    IDX_W:0] lv_free_cnt_r2,
-    output wire [8*IDX_W+7:0] lv_head_plus_r2,
-    input  wire               lv_pop_valid_r2,
-    input  wire [        2:0] lv_pop_cnt_r2,
-
-    // Push from retirement, one slot for each retiring micro-op
-    input wire [ 5:0] lv_push_valid,
-    input wire [47:0] lv_push_preg,
-
-    // Restore
-    input wire           lv_restore_be,
-    input wire           lv_restore_ckpt,
-    input wire [IDX_W:0] lv_restore_head
+    clk,
+    rst_n,
+    lv_pop_preg_r2,
+    lv_free_cnt_r2,
+    lv_head_plus_r2,
+    lv_pop_valid_r2,
+    lv_pop_cnt_r2,
+    lv_push_valid,
+    lv_push_preg,
+    lv_restore_be,
+    lv_restore_ckpt,
+    lv_restore_head
 );
 
   `include "lv_params.vh"
 
   localparam N = LV_DISP_N;
   localparam PTR_W = IDX_W + 1;
-  localparam STEP_N = 8;
+  localparam CNT_W = $clog2(LV_DISP_N + 1);
+  localparam STEP_N = 1 << CNT_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Pop in r2
+  output wire [N*LV_PREG_W-1:0] lv_pop_preg_r2;
+  output wire [IDX_W:0] lv_free_cnt_r2;
+  output wire [STEP_N*PTR_W-1:0] lv_head_plus_r2;
+  input wire lv_pop_valid_r2;
+  input wire [CNT_W-1:0] lv_pop_cnt_r2;
+
+  // Push from retirement, one slot for each retiring micro-op
+  input wire [N-1:0] lv_push_valid;
+  input wire [N*LV_PREG_W-1:0] lv_push_preg;
+
+  // Restore
+  input wire lv_restore_be;
+  input wire lv_restore_ckpt;
+  input wire [IDX_W:0] lv_restore_head;
 
   // Pointer arithmetic, a pointer is a wrap bit over an index below ENTRIES
   function [IDX_W:0] ptr_add;
     input [IDX_W:0] ptr;
-    input [2:0] step;
+    input [CNT_W-1:0] step;
     reg [IDX_W:0] sum;
     begin
-      sum = {1'b0, ptr[IDX_W-1:0]} + {{(IDX_W - 2) {1'b0}}, step};
+      sum = {1'b0, ptr[IDX_W-1:0]} + {{(IDX_W + 1 - CNT_W) {1'b0}}, step};
       if (sum >= ENTRIES[IDX_W:0]) begin
         ptr_add = {!ptr[IDX_W], sum[IDX_W-1:0] - ENTRIES[IDX_W-1:0]};
       end else begin
@@ -69,7 +83,7 @@ module lv_ren_freelist #(
   wire    [      IDX_W:0] lv_tail_plus [ 0:STEP_N-1];
   reg     [LV_PREG_W-1:0] lv_pop_r2    [      0:N-1];
   reg     [      IDX_W:0] lv_push_addr [      0:N-1];
-  reg     [          2:0] lv_push_cnt;
+  reg     [    CNT_W-1:0] lv_push_cnt;
 
   integer                 entry;
   integer                 slot;
@@ -78,8 +92,8 @@ module lv_ren_freelist #(
   genvar step;
   generate
     for (step = 0; step < STEP_N; step = step + 1) begin : g_plus
-      assign lv_head_plus[step] = ptr_add(lv_head_q, step[2:0]);
-      assign lv_tail_plus[step] = ptr_add(lv_tail_q, step[2:0]);
+      assign lv_head_plus[step] = ptr_add(lv_head_q, step[CNT_W-1:0]);
+      assign lv_tail_plus[step] = ptr_add(lv_tail_q, step[CNT_W-1:0]);
       assign lv_head_plus_r2[step*PTR_W+:PTR_W] = lv_head_plus[step];
     end
     for (step = 0; step < N; step = step + 1) begin : g_pop
@@ -103,11 +117,11 @@ module lv_ren_freelist #(
 
   // Retiring slots are packed onto consecutive tail positions
   always @* begin
-    lv_push_cnt = 3'd0;
+    lv_push_cnt = {CNT_W{1'b0}};
     for (slot = 0; slot < N; slot = slot + 1) begin
       lv_push_addr[slot] = lv_tail_plus[lv_push_cnt];
       if (lv_push_valid[slot]) begin
-        lv_push_cnt = lv_push_cnt + 3'd1;
+        lv_push_cnt = lv_push_cnt + 1'b1;
       end
     end
     lv_tail_next = lv_tail_plus[lv_push_cnt];

@@ -5,28 +5,20 @@
 module lv_ren_rat #(
     parameter FIXED_ZERO = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Speculative map, read in r1
-    output wire [255:0] lv_map,
-
-    // Group write in r2
-    input  wire [  5:0] lv_wr_valid_r2,
-    input  wire [ 29:0] lv_wr_lreg_r2,
-    input  wire [ 47:0] lv_wr_preg_r2,
-    input  wire [  5:0] lv_ckpt_mask_r2,
-    output reg  [255:0] lv_ckpt_map_r2,
-
-    // Retirement
-    input wire [ 5:0] lv_ret_wr_valid,
-    input wire [29:0] lv_ret_wr_lreg,
-    input wire [47:0] lv_ret_wr_preg,
-
-    // Restore
-    input wire         lv_restore_be,
-    input wire         lv_restore_ckpt,
-    input wire [255:0] lv_restore_map
+    clk,
+    rst_n,
+    lv_map,
+    lv_wr_valid_r2,
+    lv_wr_lreg_r2,
+    lv_wr_preg_r2,
+    lv_ckpt_mask_r2,
+    lv_ckpt_map_r2,
+    lv_ret_wr_valid,
+    lv_ret_wr_lreg,
+    lv_ret_wr_preg,
+    lv_restore_be,
+    lv_restore_ckpt,
+    lv_restore_map
 );
 
   `include "lv_params.vh"
@@ -34,6 +26,29 @@ module lv_ren_rat #(
   localparam N = LV_DISP_N;
   localparam LREG_N = 32;
   localparam MAP_W = LREG_N * LV_PREG_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Speculative map, read in r1
+  output wire [MAP_W-1:0] lv_map;
+
+  // Group write in r2
+  input wire [N-1:0] lv_wr_valid_r2;
+  input wire [N*LV_LREG_W-1:0] lv_wr_lreg_r2;
+  input wire [N*LV_PREG_W-1:0] lv_wr_preg_r2;
+  input wire [N-1:0] lv_ckpt_mask_r2;
+  output reg [MAP_W-1:0] lv_ckpt_map_r2;
+
+  // Retirement
+  input wire [N-1:0] lv_ret_wr_valid;
+  input wire [N*LV_LREG_W-1:0] lv_ret_wr_lreg;
+  input wire [N*LV_PREG_W-1:0] lv_ret_wr_preg;
+
+  // Restore
+  input wire lv_restore_be;
+  input wire lv_restore_ckpt;
+  input wire [MAP_W-1:0] lv_restore_map;
 
   reg [MAP_W-1:0] lv_map_q;
   reg [MAP_W-1:0] lv_map_next;

@@ -3,33 +3,49 @@
 // =============================================================================
 
 module lv_ren_tq (
-    input wire clk,
-    input wire rst_n,
-
-    // Flush and restore
-    input wire       lv_flush_all,
-    input wire       lv_restore_be,
-    input wire       lv_restore_ckpt,
-    input wire [6:0] lv_restore_tail,
-
-    // Head from the FTQ, with its wrap bit
-    input wire [6:0] lv_tq_head,
-
-    // Group in r2
-    input  wire [ 5:0] lv_valid_r2,
-    input  wire [ 5:0] lv_blk_end_r2,
-    input  wire        lv_fire_r2,
-    input  wire [ 5:0] lv_ckpt_mask_r2,
-    output reg  [ 5:0] lv_tq_valid_r2,
-    output reg  [35:0] lv_tq_idx_r2,
-    output reg  [ 5:0] lv_tq_new_r2,
-    output reg  [ 6:0] lv_ckpt_tail_r2
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_restore_be,
+    lv_restore_ckpt,
+    lv_restore_tail,
+    lv_tq_head,
+    lv_valid_r2,
+    lv_blk_end_r2,
+    lv_fire_r2,
+    lv_ckpt_mask_r2,
+    lv_tq_valid_r2,
+    lv_tq_idx_r2,
+    lv_tq_new_r2,
+    lv_ckpt_tail_r2
 );
 
   `include "lv_params.vh"
 
   localparam N = LV_DISP_N;
   localparam PTR_W = LV_TQ_IDX_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Flush and restore
+  input wire lv_flush_all;
+  input wire lv_restore_be;
+  input wire lv_restore_ckpt;
+  input wire [PTR_W-1:0] lv_restore_tail;
+
+  // Head from the FTQ, with its wrap bit
+  input wire [PTR_W-1:0] lv_tq_head;
+
+  // Group in r2
+  input wire [N-1:0] lv_valid_r2;
+  input wire [N-1:0] lv_blk_end_r2;
+  input wire lv_fire_r2;
+  input wire [N-1:0] lv_ckpt_mask_r2;
+  output reg [N-1:0] lv_tq_valid_r2;
+  output reg [N*LV_TQ_IDX_W-1:0] lv_tq_idx_r2;
+  output reg [N-1:0] lv_tq_new_r2;
+  output reg [PTR_W-1:0] lv_ckpt_tail_r2;
 
   reg                       lv_start_q;
   reg                       lv_cur_valid_q;
