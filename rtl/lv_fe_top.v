@@ -196,6 +196,8 @@ wire                          lv_btb_steal_p0;
 // Direction predictor
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p1;
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p2;
+// Guard slots kept out of the history, driven by predication when it is built
+wire [LV_FB_SLOTS-1:0]        lv_pred_noshift_p2 = {LV_FB_SLOTS{1'b0}};
 wire [LV_BPD_META_W-1:0]      lv_bpd_meta_p2;
 wire [LV_HIST_W-1:0]          lv_bpd_hist_p2;
 wire                          lv_bpd_steal_p0;
@@ -308,6 +310,7 @@ wire [LV_DISP_N-1:0]          lv_r2_rvc;
 wire [LV_DISP_N*LV_CFI_W-1:0] lv_r2_cfi;
 wire [LV_DISP_N*LV_SLOT_W-1:0] lv_r2_br_slot;
 wire [LV_DISP_N-1:0]          lv_r2_pred_taken;
+wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
 wire [LV_TQ_IDX_W:0]          lv_tq_head;
 
 // Decode to rename
@@ -398,6 +401,7 @@ lv_ftq u_ftq (
     .lv_btb_steal_p0        (lv_btb_steal_p0),
     .lv_bpd_taken_p1        (lv_bpd_taken_p1),
     .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_pred_noshift_p2     (lv_pred_noshift_p2),
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
@@ -458,6 +462,7 @@ lv_ftq u_ftq (
     .lv_r2_cfi              (lv_r2_cfi),
     .lv_r2_br_slot          (lv_r2_br_slot),
     .lv_r2_pred_taken       (lv_r2_pred_taken),
+    .lv_r2_role             (lv_r2_role),
     .lv_tq_head             (lv_tq_head),
     .lv_res_valid           (lv_res_valid),
     .lv_res_ckpt            (lv_res_ckpt),
@@ -477,6 +482,7 @@ lv_ftq u_ftq (
     .lv_ret_taken           (lv_ret_taken),
     .lv_ret_target          (lv_ret_target),
     .lv_ret_false_path      (lv_ret_false_path),
+    .lv_ret_role            (lv_ret_role),
     .lv_bred_valid          (lv_bred_valid),
     .lv_bred_kind           (lv_bred_kind),
     .lv_bred_target         (lv_bred_target)
@@ -787,6 +793,7 @@ lv_ren u_ren (
     .lv_r2_cfi           (lv_r2_cfi),
     .lv_r2_br_slot       (lv_r2_br_slot),
     .lv_r2_pred_taken    (lv_r2_pred_taken),
+    .lv_r2_role          (lv_r2_role),
     .lv_tq_head          (lv_tq_head),
     .lv_ret_valid        (lv_ret_valid),
     .lv_ret_dst_valid    (lv_ret_dst_valid),

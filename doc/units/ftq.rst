@@ -98,6 +98,7 @@ lv_bpd_taken_p1         in         2      Bimodal direction of each slot
 lv_bpd_taken_p2         in         2      Final direction of each slot
 lv_bpd_meta_p2          in         256    Direction meta-data, returned with training
 lv_bpd_hist_p2          in         290    History checkpoint before the p2 block
+lv_pred_noshift_p2      in         2      Slot of the p2 block is a predicated guard and shifts nothing
 lv_bpd_steal_p0         in         1      Direction predictor writes its RAM this cycle
 lv_hist_shift_p2        out        2      Number of bits shifted by the p2 block (0 to 2)
 lv_hist_bits_p2         out        2      Shifted bits, bit 0 older
@@ -156,6 +157,7 @@ lv_r2_rvc               in         6      Micro-op is 16 bits long
 lv_r2_cfi               in         6x3    Control-flow type
 lv_r2_br_slot           in         6x2    Branch slot (not used)
 lv_r2_pred_taken        in         6      Predicted direction (not used)
+lv_r2_role              in         6x2    Predication role, a guard appends nothing on repair
 lv_tq_head              out        7      Training-queue head with wrap bit
 lv_res_valid            in         2      Resolution
 lv_res_ckpt             in         2x4    Checkpoint index
@@ -175,6 +177,7 @@ lv_ret_br_slot          in         6x2    Branch slot
 lv_ret_taken            in         6      Resolved direction
 lv_ret_target           in         6x64   Resolved target
 lv_ret_false_path       in         6      On a false path, ignored by the committed copies
+lv_ret_role             in         6x2    Predication role, a guard is ignored by the committed history
 lv_bred_valid           in         1      Back-end redirect
 lv_bred_kind            in         3      Kind (not used, every kind restarts fetch alike)
 lv_bred_target          in         64     Restart PC
@@ -197,6 +200,8 @@ Taken, taken slot  2       Flops                      p0, p1, p2, predecode
 Target             64      Flops                      p0, p1, p2, predecode
 Slot descriptors   18      Flops                      p0, p1, predecode
 Shifted flags      2       Flops                      p2, predecode
+Guard flags        2       Flops                      Cleared in p0, p2 (``lv_pred_noshift_p2``),
+                                                      predecode (kept slots only)
 Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
 Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
 History and RAS    359     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
@@ -267,6 +272,13 @@ conditional slot up to and including the ending slot, or for every conditional s
 through. Only the bit of a taken ending slot is 1, and bit 0 is the older. The entry's shifted
 flags record which slots shifted. A taken block updates the path history with its target. A block
 that ends in a call pushes the address after the call, and one that ends in a return pops.
+
+A slot whose bit of ``lv_pred_noshift_p2`` is set is a guard that predication has chosen to
+predicate, and it must leave no trace in the history. Its bit is removed from the shift and from
+the entry's shifted flags, and the path history is not updated when the block ends at that slot.
+The input is stored with the entry as its guard flags, so that a later repair replays only the
+slots that shifted. In the shipped build the input is tied to zero in ``lv_fe_top``, and the
+predication unit will drive it.
 
 Fetch and prefetch
 ==================
@@ -347,8 +359,9 @@ state. A back-end redirect in cycle 1 cancels the pending repair. A table writte
 the address being read (a p2 checkpoint, or a snapshot) is caught and its write data used.
 
 For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
-each valid conditional slot before ``lv_pd_off_f2`` and appends a one when ``lv_pd_cfi_f2`` is a
-conditional branch. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
+each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
+``lv_pd_cfi_f2`` is a conditional branch. A predecode redirect in the p2 cycle of its own block
+takes the guard flags from p2. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
 return stack pushes the address after the instruction for a call and pops for a return.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
@@ -358,7 +371,8 @@ slot it stays slotless, and the entry is not taken. The target is ``lv_pd_target
 
 For a resolution the state is the snapshot of ``lv_res_ckpt``. The shift replays a zero for each
 older shifted slot of the block and appends ``lv_res_taken`` for a conditional branch. The path
-is updated with ``lv_res_target`` when taken. The return stack pushes the address after the
+is updated with ``lv_res_target`` when taken. A guard (``lv_r2_role`` of the snapshot's micro-op)
+appends nothing and leaves the path alone. The return stack pushes the address after the
 micro-op for a call (direct or indirect) and pops for a return.
 
 The shift of a repair can reach three bits (two older slots and a slotless branch after them), so
@@ -444,7 +458,8 @@ Committed copies
 ================
 
 The committed copies are driven combinationally from the retirement port, in slot order, for
-micro-ops that are not on a false path.
+micro-ops that are not on a false path. A micro-op whose ``lv_ret_role`` is guard sets neither
+history output.
 
 ==================  ========================================================================
 Output              Set for slot *i* when
@@ -468,7 +483,5 @@ not reset and are read only behind these.
 Limitations
 ===========
 
-The guard role is not on the rename or retirement ports, so a guard is treated as a conditional
-branch in repair and in the committed history. The stored history stays exact only while fewer
-than 384 bits are shifted between a checkpoint and its repair, as the lv_bpd Direction Predictor
-Datasheet explains under Limitations.
+The stored history stays exact only while fewer than 384 bits are shifted between a checkpoint
+and its repair, as the lv_bpd Direction Predictor Datasheet explains under Limitations.

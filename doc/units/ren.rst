@@ -72,6 +72,7 @@ lv_r2_rvc              out        6      Compressed flag
 lv_r2_cfi              out        6x3    Control-flow type
 lv_r2_br_slot          out        6x2    Branch slot
 lv_r2_pred_taken       out        6      Predicted taken
+lv_r2_role             out        6x2    Predication role
 lv_tq_head             in         7      Training-queue head from the FTQ, with its wrap bit
 lv_ret_valid           in         6      Retiring micro-op in each slot
 lv_ret_dst_valid       in         6      It has a destination

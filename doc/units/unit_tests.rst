@@ -276,6 +276,8 @@ unit_ftq_redir     redir  3     60,000  Frequent predecode redirects, mispredict
                                         and back-end redirects, two flushing resolutions a cycle
 unit_ftq_rst       rst    4     40,000  Resets of 1 to 4 cycles every 200 to 3,000 cycles
 unit_ftq_rinit     s1     5     30,000  Random start state of the FTQ
+unit_ftq_guard     guard  6     60,000  Redirect traffic as in redir, with random guard flags in p2
+                                        and guard roles at rename and retirement
 =================  =====  ====  ======  ===========================================================
 
 Cover points
@@ -287,6 +289,9 @@ rewrite, training-queue head moves and direction updates. Modes other than ``ful
 resolution repair that replays an older slot. ``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.
+``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution
+repair of a guard, resolution and predecode repairs past a guard slot, and a retiring guard
+removed from the committed history.
 
 Decode and rename testbench
 ===========================

@@ -50,6 +50,7 @@ module lv_ftq (
     lv_btb_steal_p0,
     lv_bpd_taken_p1,
     lv_bpd_taken_p2,
+    lv_pred_noshift_p2,
     lv_bpd_meta_p2,
     lv_bpd_hist_p2,
     lv_bpd_steal_p0,
@@ -110,6 +111,7 @@ module lv_ftq (
     lv_r2_cfi,
     lv_r2_br_slot,
     lv_r2_pred_taken,
+    lv_r2_role,
     lv_tq_head,
     lv_res_valid,
     lv_res_ckpt,
@@ -129,6 +131,7 @@ module lv_ftq (
     lv_ret_taken,
     lv_ret_target,
     lv_ret_false_path,
+    lv_ret_role,
     lv_bred_valid,
     lv_bred_kind,
     lv_bred_target
@@ -201,6 +204,7 @@ module lv_ftq (
   // Direction predictor
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   input wire [LV_BPD_META_W-1:0] lv_bpd_meta_p2;
   input wire [LV_HIST_W-1:0] lv_bpd_hist_p2;
   input wire lv_bpd_steal_p0;
@@ -273,6 +277,7 @@ module lv_ftq (
   input wire [LV_DISP_N*LV_SLOT_W-1:0] lv_r2_br_slot;
   input wire [LV_DISP_N-1:0] lv_r2_pred_taken;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
   output wire [LV_TQ_IDX_W:0] lv_tq_head;
 
   // Back end
@@ -297,6 +302,7 @@ module lv_ftq (
   input wire [LV_RET_N-1:0] lv_ret_taken;
   input wire [LV_RET_N*LV_VA_W-1:0] lv_ret_target;
   input wire [LV_RET_N-1:0] lv_ret_false_path;
+  input wire [LV_RET_N*LV_ROLE_W-1:0] lv_ret_role;
   input wire lv_bred_valid;
   // Every redirect kind restarts fetch the same way
   /* verilator lint_off UNUSEDSIGNAL */
@@ -426,6 +432,7 @@ module lv_ftq (
       .lv_btb_meta_p1       (lv_btb_meta_p1),
       .lv_bpd_taken_p1      (lv_bpd_taken_p1),
       .lv_bpd_taken_p2      (lv_bpd_taken_p2),
+      .lv_pred_noshift_p2   (lv_pred_noshift_p2),
       .lv_ras_top_p2        (lv_ras_top_p2),
       .lv_ind_hit_p2        (lv_ind_hit_p2),
       .lv_ind_target_p2     (lv_ind_target_p2),
@@ -471,6 +478,8 @@ module lv_ftq (
 
   wire [LV_VA_W-1:0] lv_rd_pd_start;
   wire [SLOTS_W-1:0] lv_rd_pd_slot;
+  wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
+  wire [LV_FB_SLOTS-1:0] lv_pd_noshift;
   wire [LV_FB_END_W-1:0] lv_pd_end;
   wire lv_pd_taken;
   wire lv_pd_tslot;
@@ -486,6 +495,7 @@ module lv_ftq (
   lv_ftq_pd u_pd (
       .lv_pd_start         (lv_rd_pd_start),
       .lv_pd_slot_old      (lv_rd_pd_slot),
+      .lv_pd_noshift_old   (lv_rd_pd_noshift),
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),
       .lv_pd_cfi_f2        (lv_pd_cfi_f2),
@@ -495,6 +505,7 @@ module lv_ftq (
       .lv_pd_tslot         (lv_pd_tslot),
       .lv_pd_slot          (lv_pd_slot),
       .lv_pd_shift         (lv_pd_shift),
+      .lv_pd_noshift       (lv_pd_noshift),
       .lv_pd_fix_shift     (lv_pd_fix_shift),
       .lv_pd_fix_bits      (lv_pd_fix_bits),
       .lv_pd_fix_path_valid(lv_pd_fix_path_valid),
@@ -523,6 +534,7 @@ module lv_ftq (
   wire lv_snap_rvc;
   wire [LV_CFI_W-1:0] lv_snap_cfi;
   wire [1:0] lv_snap_older;
+  wire lv_snap_guard;
 
   lv_ftq_entry u_entry (
       .clk              (clk),
@@ -549,6 +561,7 @@ module lv_ftq (
       .lv_p2_tslot      (lv_p2_tslot),
       .lv_p2_target     (lv_p2_target),
       .lv_p2_shift      (lv_p2_shift),
+      .lv_p2_noshift    (lv_pred_noshift_p2),
       .lv_pd_win        (lv_pd_win),
       .lv_pd_idx_f2     (lv_pd_idx_f2),
       .lv_pd_end        (lv_pd_end),
@@ -557,6 +570,7 @@ module lv_ftq (
       .lv_pd_target_f2  (lv_pd_target_f2),
       .lv_pd_slot       (lv_pd_slot),
       .lv_pd_shift      (lv_pd_shift),
+      .lv_pd_noshift    (lv_pd_noshift),
       .lv_al_take_f1    (lv_al_take_f1),
       .lv_al_idx_f1     (lv_al_idx_f1),
       .lv_fetch_idx     (lv_fetch_ptr[LV_FTQ_IDX_W-1:0]),
@@ -570,8 +584,10 @@ module lv_ftq (
       .lv_r2_pc         (lv_r2_pc),
       .lv_r2_rvc        (lv_r2_rvc),
       .lv_r2_cfi        (lv_r2_cfi),
+      .lv_r2_role       (lv_r2_role),
       .lv_rd_pd_start   (lv_rd_pd_start),
       .lv_rd_pd_slot    (lv_rd_pd_slot),
+      .lv_rd_pd_noshift (lv_rd_pd_noshift),
       .lv_rd_fetch_start(lv_rd_fetch_start),
       .lv_rd_pf_start   (lv_rd_pf_start),
       .lv_rd_pf_end     (lv_rd_pf_end),
@@ -590,7 +606,8 @@ module lv_ftq (
       .lv_snap_pc       (lv_snap_pc),
       .lv_snap_rvc      (lv_snap_rvc),
       .lv_snap_cfi      (lv_snap_cfi),
-      .lv_snap_older    (lv_snap_older)
+      .lv_snap_older    (lv_snap_older),
+      .lv_snap_guard    (lv_snap_guard)
   );
 
   // ===========================================================================
@@ -650,6 +667,7 @@ module lv_ftq (
       .lv_snap_rvc_r2        (lv_snap_rvc),
       .lv_snap_cfi_r2        (lv_snap_cfi),
       .lv_snap_older_r2      (lv_snap_older),
+      .lv_snap_guard_r2      (lv_snap_guard),
       .lv_bred_valid         (lv_bred_valid),
       .lv_pd_win             (lv_pd_win),
       .lv_pd_idx_f2          (lv_pd_idx_f2),
@@ -713,6 +731,7 @@ module lv_ftq (
       .lv_ret_taken       (lv_ret_taken),
       .lv_ret_target      (lv_ret_target),
       .lv_ret_false_path  (lv_ret_false_path),
+      .lv_ret_role        (lv_ret_role),
       .lv_btb_upd_valid   (lv_btb_upd_valid),
       .lv_btb_upd_ready   (lv_btb_upd_ready),
       .lv_btb_upd_pc      (lv_btb_upd_pc),

@@ -27,6 +27,7 @@ module lv_ftq_entry (
     lv_p2_tslot,
     lv_p2_target,
     lv_p2_shift,
+    lv_p2_noshift,
     lv_pd_win,
     lv_pd_idx_f2,
     lv_pd_end,
@@ -35,6 +36,7 @@ module lv_ftq_entry (
     lv_pd_target_f2,
     lv_pd_slot,
     lv_pd_shift,
+    lv_pd_noshift,
     lv_al_take_f1,
     lv_al_idx_f1,
     lv_fetch_idx,
@@ -48,8 +50,10 @@ module lv_ftq_entry (
     lv_r2_pc,
     lv_r2_rvc,
     lv_r2_cfi,
+    lv_r2_role,
     lv_rd_pd_start,
     lv_rd_pd_slot,
+    lv_rd_pd_noshift,
     lv_rd_fetch_start,
     lv_rd_pf_start,
     lv_rd_pf_end,
@@ -68,7 +72,8 @@ module lv_ftq_entry (
     lv_snap_pc,
     lv_snap_rvc,
     lv_snap_cfi,
-    lv_snap_older
+    lv_snap_older,
+    lv_snap_guard
 );
 
   // Shared constants, of which each module uses only some
@@ -105,6 +110,7 @@ module lv_ftq_entry (
   input wire lv_p2_tslot;
   input wire [LV_VA_W-1:0] lv_p2_target;
   input wire [LV_FB_SLOTS-1:0] lv_p2_shift;
+  input wire [LV_FB_SLOTS-1:0] lv_p2_noshift;
   input wire lv_pd_win;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_FB_END_W-1:0] lv_pd_end;
@@ -113,6 +119,7 @@ module lv_ftq_entry (
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
   input wire [SLOTS_W-1:0] lv_pd_slot;
   input wire [LV_FB_SLOTS-1:0] lv_pd_shift;
+  input wire [LV_FB_SLOTS-1:0] lv_pd_noshift;
   input wire lv_al_take_f1;
 
   // Read indices
@@ -130,10 +137,12 @@ module lv_ftq_entry (
   input wire [LV_DISP_N*LV_VA_W-1:0] lv_r2_pc;
   input wire [LV_DISP_N-1:0] lv_r2_rvc;
   input wire [LV_DISP_N*LV_CFI_W-1:0] lv_r2_cfi;
+  input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
 
   // Read data
   output reg [LV_VA_W-1:0] lv_rd_pd_start;
   output reg [SLOTS_W-1:0] lv_rd_pd_slot;
+  output wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
   output reg [LV_VA_W-1:0] lv_rd_fetch_start;
   output reg [LV_VA_W-1:1] lv_rd_pf_start;
   output reg [LV_FB_END_W-1:0] lv_rd_pf_end;
@@ -157,6 +166,7 @@ module lv_ftq_entry (
   output reg lv_snap_rvc;
   output reg [LV_CFI_W-1:0] lv_snap_cfi;
   output wire [1:0] lv_snap_older;
+  output reg lv_snap_guard;
 
   integer entry;
   integer slot;
@@ -172,6 +182,7 @@ module lv_ftq_entry (
   reg [LV_VA_W-1:0] lv_target_q[0:LV_FTQ_N-1];
   reg [SLOTS_W-1:0] lv_slot_q[0:LV_FTQ_N-1];
   reg [LV_FB_SLOTS-1:0] lv_shift_q[0:LV_FTQ_N-1];
+  reg [LV_FB_SLOTS-1:0] lv_noshift_q[0:LV_FTQ_N-1];
   reg [LV_FTQ_N-1:0] lv_info_q;
   reg [LV_FTQ_N-1:0] lv_fixed_q;
 
@@ -185,6 +196,7 @@ module lv_ftq_entry (
       lv_target_q[lv_alloc_idx_p0] <= lv_p0_target;
       lv_slot_q[lv_alloc_idx_p0]   <= lv_p0_slot;
       lv_shift_q[lv_alloc_idx_p0]  <= {LV_FB_SLOTS{1'b0}};
+      lv_noshift_q[lv_alloc_idx_p0] <= {LV_FB_SLOTS{1'b0}};
     end
 
     if (lv_live_p1) begin
@@ -201,6 +213,7 @@ module lv_ftq_entry (
       lv_tslot_q[lv_idx_p2]  <= lv_p2_tslot;
       lv_target_q[lv_idx_p2] <= lv_p2_target;
       lv_shift_q[lv_idx_p2]  <= lv_p2_shift;
+      lv_noshift_q[lv_idx_p2] <= lv_p2_noshift;
     end
 
     if (lv_pd_win) begin
@@ -210,6 +223,7 @@ module lv_ftq_entry (
       lv_target_q[lv_pd_idx_f2] <= lv_pd_target_f2;
       lv_slot_q[lv_pd_idx_f2]   <= lv_pd_slot;
       lv_shift_q[lv_pd_idx_f2]  <= lv_pd_shift;
+      lv_noshift_q[lv_pd_idx_f2] <= lv_pd_noshift;
     end
   end
 
@@ -255,6 +269,7 @@ module lv_ftq_entry (
     lv_snap_pc    = lv_r2_pc[0+:LV_VA_W];
     lv_snap_rvc   = lv_r2_rvc[0];
     lv_snap_cfi   = lv_r2_cfi[0+:LV_CFI_W];
+    lv_snap_guard = (lv_r2_role[0+:LV_ROLE_W] == LV_ROLE_GUARD);
     for (slot = LV_DISP_N - 1; slot >= 0; slot = slot - 1) begin
       if (lv_r2_valid[slot] && lv_r2_ckpt_valid[slot]) begin
         lv_snap_valid = !lv_flush_all;
@@ -263,6 +278,7 @@ module lv_ftq_entry (
         lv_snap_pc    = lv_r2_pc[slot*LV_VA_W+:LV_VA_W];
         lv_snap_rvc   = lv_r2_rvc[slot];
         lv_snap_cfi   = lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W];
+        lv_snap_guard = (lv_r2_role[slot*LV_ROLE_W+:LV_ROLE_W] == LV_ROLE_GUARD);
       end
     end
   end
@@ -285,6 +301,7 @@ module lv_ftq_entry (
   // Read ports
   // ===========================================================================
 
+  reg [LV_FB_SLOTS-1:0] lv_rd_pd_flags;
   reg [LV_FB_END_W-1:0] lv_rd_al_end;
   reg lv_rd_al_taken;
   reg lv_rd_al_tslot;
@@ -296,6 +313,7 @@ module lv_ftq_entry (
   always @(*) begin
     lv_rd_pd_start    = {LV_VA_W{1'b0}};
     lv_rd_pd_slot     = {SLOTS_W{1'b0}};
+    lv_rd_pd_flags    = {LV_FB_SLOTS{1'b0}};
     lv_rd_al_end      = {LV_FB_END_W{1'b0}};
     lv_rd_al_taken    = 1'b0;
     lv_rd_al_tslot    = 1'b0;
@@ -316,6 +334,7 @@ module lv_ftq_entry (
       if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_pd_start = lv_start_q[entry];
         lv_rd_pd_slot  = lv_slot_q[entry];
+        lv_rd_pd_flags = lv_noshift_q[entry];
       end
       if (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_al_end    = lv_end_q[entry];
@@ -347,6 +366,9 @@ module lv_ftq_entry (
       end
     end
   end
+
+  // A predecode redirect in the p2 cycle of its own block sees the p2 flags
+  assign lv_rd_pd_noshift = (lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2)) ? lv_p2_noshift : lv_rd_pd_flags;
 
   // ===========================================================================
   // Block information, with the p1 rewrite forwarded

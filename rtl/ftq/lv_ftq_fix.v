@@ -16,6 +16,7 @@ module lv_ftq_fix (
     lv_snap_rvc_r2,
     lv_snap_cfi_r2,
     lv_snap_older_r2,
+    lv_snap_guard_r2,
     lv_bred_valid,
     lv_pd_win,
     lv_pd_idx_f2,
@@ -54,7 +55,8 @@ module lv_ftq_fix (
   localparam SN_RET_LO = CK_W;
   localparam SN_CFI_LO = SN_RET_LO + LV_VA_W;
   localparam SN_OLD_LO = SN_CFI_LO + LV_CFI_W;
-  localparam SN_W = SN_OLD_LO + 2;
+  localparam SN_GUARD = SN_OLD_LO + 2;
+  localparam SN_W = SN_GUARD + 1;
 
   input wire clk;
   input wire rst_n;
@@ -73,6 +75,7 @@ module lv_ftq_fix (
   input wire lv_snap_rvc_r2;
   input wire [LV_CFI_W-1:0] lv_snap_cfi_r2;
   input wire [1:0] lv_snap_older_r2;
+  input wire lv_snap_guard_r2;
 
   // Winning redirect
   input wire lv_bred_valid;
@@ -165,7 +168,9 @@ module lv_ftq_fix (
 
   always @(posedge clk) begin
     lv_sn_waddr_q <= lv_snap_ckpt_r2;
-    lv_sn_fields_q[SN_W-1:CK_W] <= {lv_snap_older_r2, lv_snap_cfi_r2, lv_snap_ret_r2};
+    lv_sn_fields_q[SN_W-1:CK_W] <= {
+      lv_snap_guard_r2, lv_snap_older_r2, lv_snap_cfi_r2, lv_snap_ret_r2
+    };
     lv_sn_fwd_q <= lv_sn_fwd;
     lv_sn_fwd_ck_q <= lv_ck_wdata;
   end
@@ -234,10 +239,12 @@ module lv_ftq_fix (
   wire [SN_W-1:0] lv_word = lv_fix_fwd_q ? lv_fix_word_q :
       (lv_fix_res_q ? lv_sn_rdata : {{(SN_W - CK_W) {1'b0}}, lv_ck_pd_rdata});
 
-  // Resolution, older shifted slots replay as zeros and a branch appends
+  // Resolution, older shifted slots replay as zeros and a branch appends,
+  // except a guard, which leaves the history and path alone
   wire [1:0] lv_res_older = lv_word[SN_OLD_LO+:2];
   wire [LV_CFI_W-1:0] lv_res_cfi = lv_word[SN_CFI_LO+:LV_CFI_W];
-  wire lv_res_is_br = (lv_res_cfi == LV_CFI_BR);
+  wire lv_res_guard = lv_word[SN_GUARD];
+  wire lv_res_is_br = (lv_res_cfi == LV_CFI_BR) && !lv_res_guard;
   wire [1:0] lv_res_shift = lv_res_older + {1'b0, lv_res_is_br};
   wire [LV_FB_SLOTS:0] lv_res_bits = (lv_res_is_br && lv_fix_taken_q) ?
       ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_res_older) : {(LV_FB_SLOTS + 1) {1'b0}};
@@ -252,7 +259,7 @@ module lv_ftq_fix (
   assign lv_hist_fix_state = lv_word[0+:LV_HIST_W];
   assign lv_hist_fix_shift = lv_fix_res_q ? lv_res_shift : lv_fix_shift_q;
   assign lv_hist_fix_bits = lv_fix_res_q ? lv_res_bits : lv_fix_bits_q;
-  assign lv_hist_fix_path_valid = lv_fix_path_valid_q;
+  assign lv_hist_fix_path_valid = lv_fix_path_valid_q && !(lv_fix_res_q && lv_res_guard);
   assign lv_hist_fix_path_tgt = lv_fix_target_q;
   assign lv_ras_fix_valid = lv_apply;
   assign lv_ras_fix_ckpt = lv_word[LV_HIST_W+:LV_RAS_CKPT_W];

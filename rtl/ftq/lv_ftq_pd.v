@@ -5,6 +5,7 @@
 module lv_ftq_pd (
     lv_pd_start,
     lv_pd_slot_old,
+    lv_pd_noshift_old,
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
@@ -14,6 +15,7 @@ module lv_ftq_pd (
     lv_pd_tslot,
     lv_pd_slot,
     lv_pd_shift,
+    lv_pd_noshift,
     lv_pd_fix_shift,
     lv_pd_fix_bits,
     lv_pd_fix_path_valid,
@@ -32,6 +34,7 @@ module lv_ftq_pd (
 
   input wire [LV_VA_W-1:0] lv_pd_start;
   input wire [SLOTS_W-1:0] lv_pd_slot_old;
+  input wire [LV_FB_SLOTS-1:0] lv_pd_noshift_old;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
@@ -45,6 +48,7 @@ module lv_ftq_pd (
   output wire lv_pd_tslot;
   output reg [SLOTS_W-1:0] lv_pd_slot;
   output wire [LV_FB_SLOTS-1:0] lv_pd_shift;
+  output wire [LV_FB_SLOTS-1:0] lv_pd_noshift;
   output wire [1:0] lv_pd_fix_shift;
   output wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
   output wire lv_pd_fix_path_valid;
@@ -95,12 +99,14 @@ module lv_ftq_pd (
     end
   end
 
-  wire lv_cond0 = lv_before0 && (lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
-  wire lv_cond1 = lv_before1 && (lv_old1[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
+  // A predicated guard kept before the redirect stays out of the history
+  wire lv_cond0 = lv_before0 && (lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR) && !lv_pd_noshift_old[0];
+  wire lv_cond1 = lv_before1 && (lv_old1[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR) && !lv_pd_noshift_old[1];
 
   assign lv_pd_end = {1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2);
   assign lv_pd_taken = lv_ending && lv_in_slot;
   assign lv_pd_tslot = lv_tslot_sel;
+  assign lv_pd_noshift = lv_pd_noshift_old & {lv_before1, lv_before0};
   assign lv_pd_shift = {
     lv_cond1 || (lv_own_bit && lv_in_slot && lv_tslot_sel),
     lv_cond0 || (lv_own_bit && lv_in_slot && !lv_tslot_sel)

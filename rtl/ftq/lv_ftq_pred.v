@@ -26,6 +26,7 @@ module lv_ftq_pred (
     lv_btb_meta_p1,
     lv_bpd_taken_p1,
     lv_bpd_taken_p2,
+    lv_pred_noshift_p2,
     lv_ras_top_p2,
     lv_ind_hit_p2,
     lv_ind_target_p2,
@@ -102,6 +103,7 @@ module lv_ftq_pred (
   input wire [LV_BTB_META_W-1:0] lv_btb_meta_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   input wire [LV_VA_W-1:0] lv_ras_top_p2;
   input wire lv_ind_hit_p2;
   input wire [LV_VA_W-1:0] lv_ind_target_p2;
@@ -341,20 +343,24 @@ module lv_ftq_pred (
   assign lv_p2_target = lv_final_p2 ? lv_f_target_p2 : lv_q_target_p2;
   assign lv_p2_end    = lv_final_p2 ? lv_f_end_p2 : lv_q_end_p2;
 
-  // Conditional slots up to and including the ending slot shift
+  // Conditional slots up to and including the ending slot shift, except a
+  // predicated guard
   wire lv_cond0_p2 = lv_first_p2[LV_SI_VALID] && (lv_cfi0_p2 == LV_CFI_BR);
   wire lv_cond1_p2 = lv_second_p2[LV_SI_VALID] && (lv_cfi1_p2 == LV_CFI_BR);
   wire lv_end_slot0_p2 = lv_p2_taken && !lv_p2_tslot;
 
-  assign lv_p2_shift = {lv_cond1_p2 && !lv_end_slot0_p2, lv_cond0_p2};
+  assign lv_p2_shift = {lv_cond1_p2 && !lv_end_slot0_p2, lv_cond0_p2} & ~lv_pred_noshift_p2;
 
   wire lv_upd_p2 = lv_live_p2 && !lv_ext_valid;
   wire [1:0] lv_shift_count_p2 = {1'b0, lv_p2_shift[0]} + {1'b0, lv_p2_shift[1]};
-  wire lv_last_bit_p2 = lv_p2_taken && (lv_p2_tslot ? lv_cond1_p2 : lv_cond0_p2);
+  wire lv_dir0_p2 = lv_p2_taken && !lv_p2_tslot;
+  wire lv_dir1_p2 = lv_p2_taken && lv_p2_tslot;
+  wire lv_one_bit_p2 = (lv_p2_shift[0] && lv_dir0_p2) || (lv_p2_shift[1] && lv_dir1_p2);
+  wire lv_end_quiet_p2 = lv_pred_noshift_p2[lv_p2_tslot];
 
   assign lv_hist_shift_p2 = lv_upd_p2 ? lv_shift_count_p2 : 2'd0;
-  assign lv_hist_bits_p2 = (lv_shift_count_p2 == 2'd2) ? {lv_last_bit_p2, 1'b0} : {1'b0, lv_last_bit_p2};
-  assign lv_hist_path_valid_p2 = lv_upd_p2 && lv_p2_taken;
+  assign lv_hist_bits_p2 = (&lv_p2_shift) ? {lv_dir1_p2, 1'b0} : {1'b0, lv_one_bit_p2};
+  assign lv_hist_path_valid_p2 = lv_upd_p2 && lv_p2_taken && !lv_end_quiet_p2;
   assign lv_hist_path_tgt_p2 = lv_p2_target;
 
   wire [ LV_SI_W-1:0] lv_tslot_desc_p2 = lv_p2_tslot ? lv_second_p2 : lv_first_p2;

@@ -34,6 +34,7 @@ module lv_ftq_tq (
     lv_ret_taken,
     lv_ret_target,
     lv_ret_false_path,
+    lv_ret_role,
     lv_btb_upd_valid,
     lv_btb_upd_ready,
     lv_btb_upd_pc,
@@ -124,6 +125,7 @@ module lv_ftq_tq (
   input wire [LV_RET_N-1:0] lv_ret_taken;
   input wire [LV_RET_N*LV_VA_W-1:0] lv_ret_target;
   input wire [LV_RET_N-1:0] lv_ret_false_path;
+  input wire [LV_RET_N*LV_ROLE_W-1:0] lv_ret_role;
 
   // Training
   output wire lv_btb_upd_valid;
@@ -166,14 +168,17 @@ module lv_ftq_tq (
   reg [LV_RET_N*LV_VA_W-1:0] lv_cmt_addr;
   reg [LV_CFI_W-1:0] lv_ret_cfi_one;
   reg lv_ret_true;
+  reg lv_ret_guard;
 
   always @(*) begin
     for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
       lv_ret_cfi_one = lv_ret_cfi[slot*LV_CFI_W+:LV_CFI_W];
       lv_ret_true = lv_ret_valid[slot] && !lv_ret_false_path[slot];
-      lv_cmt_br[slot] = lv_ret_true && (lv_ret_cfi_one == LV_CFI_BR) &&
+      lv_ret_guard = (lv_ret_role[slot*LV_ROLE_W+:LV_ROLE_W] == LV_ROLE_GUARD);
+      lv_cmt_br[slot] = lv_ret_true && !lv_ret_guard && (lv_ret_cfi_one == LV_CFI_BR) &&
           ((lv_ret_br_slot[slot*LV_SLOT_W+:LV_SLOT_W] != LV_SLOT_NONE) || lv_ret_taken[slot]);
-      lv_cmt_taken[slot] = lv_ret_true && lv_ret_taken[slot] && (lv_ret_cfi_one != LV_CFI_NONE);
+      lv_cmt_taken[slot] = lv_ret_true && !lv_ret_guard && lv_ret_taken[slot] &&
+          (lv_ret_cfi_one != LV_CFI_NONE);
       lv_cmt_push[slot] = (lv_ret_cfi_one == LV_CFI_CALL) || (lv_ret_cfi_one == LV_CFI_ICALL);
       lv_cmt_ras[slot] = lv_ret_true && (lv_cmt_push[slot] || (lv_ret_cfi_one == LV_CFI_RET));
       lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = lv_ret_pc[slot*LV_VA_W+:LV_VA_W] +

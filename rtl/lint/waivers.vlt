@@ -14,5 +14,4 @@ lint_off -rule SYNCASYNCNET -file "*/dv/checkers/*"
 // control registers, which are not in this build yet.
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_rgn_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_res_oldq'*"
-lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_ret_role'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lv_fe_top.v" -match "*Signal is not used: 'lv_csr_req_*'*"

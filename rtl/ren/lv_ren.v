@@ -55,6 +55,7 @@ module lv_ren (
     lv_r2_cfi,
     lv_r2_br_slot,
     lv_r2_pred_taken,
+    lv_r2_role,
     lv_tq_head,
     lv_ret_valid,
     lv_ret_dst_valid,
@@ -187,6 +188,7 @@ module lv_ren (
   output wire [N*LV_CFI_W-1:0] lv_r2_cfi;
   output wire [N*LV_SLOT_W-1:0] lv_r2_br_slot;
   output wire [N-1:0] lv_r2_pred_taken;
+  output wire [N*LV_ROLE_W-1:0] lv_r2_role;
   input wire [TQ_PTR_W-1:0] lv_tq_head;
 
   // Retirement
@@ -633,6 +635,7 @@ module lv_ren (
   assign lv_r2_cfi        = lv_cfi_r2;
   assign lv_r2_br_slot    = lv_br_slot_r2;
   assign lv_r2_pred_taken = lv_pred_taken_r2;
+  assign lv_r2_role       = lv_role_r2;
 
   // ===========================================================================
   // Dispatch output

@@ -36,6 +36,8 @@ int retire_pm;
 int bred_pm;
 int upd_ready_pm;
 int false_path_pm;
+int noshift_pm;
+int guard_pm;
 
 // =============================================================================
 // Clock, reset and ports
@@ -91,6 +93,7 @@ wire [63:0]              lv_ind_upd_target;
 reg                      lv_btb_steal_p0;
 reg  [1:0]               lv_bpd_taken_p1;
 reg  [1:0]               lv_bpd_taken_p2;
+reg  [1:0]               lv_pred_noshift_p2;
 reg  [LV_BPD_META_W-1:0] lv_bpd_meta_p2;
 reg  [HIST_W-1:0]        lv_bpd_hist_p2;
 reg                      lv_bpd_steal_p0;
@@ -151,6 +154,7 @@ reg  [5:0]               lv_r2_rvc;
 reg  [6*3-1:0]           lv_r2_cfi;
 reg  [6*2-1:0]           lv_r2_br_slot;
 reg  [5:0]               lv_r2_pred_taken;
+reg  [6*2-1:0]           lv_r2_role;
 wire [6:0]               lv_tq_head;
 reg  [1:0]               lv_res_valid;
 reg  [2*4-1:0]           lv_res_ckpt;
@@ -170,6 +174,7 @@ reg  [6*2-1:0]           lv_ret_br_slot;
 reg  [5:0]               lv_ret_taken;
 reg  [6*64-1:0]          lv_ret_target;
 reg  [5:0]               lv_ret_false_path;
+reg  [6*2-1:0]           lv_ret_role;
 reg                      lv_bred_valid;
 reg  [2:0]               lv_bred_kind;
 reg  [63:0]              lv_bred_target;
@@ -222,6 +227,7 @@ lv_ftq u_dut (
     .lv_btb_steal_p0        (lv_btb_steal_p0),
     .lv_bpd_taken_p1        (lv_bpd_taken_p1),
     .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_pred_noshift_p2     (lv_pred_noshift_p2),
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
@@ -282,6 +288,7 @@ lv_ftq u_dut (
     .lv_r2_cfi              (lv_r2_cfi),
     .lv_r2_br_slot          (lv_r2_br_slot),
     .lv_r2_pred_taken       (lv_r2_pred_taken),
+    .lv_r2_role             (lv_r2_role),
     .lv_tq_head             (lv_tq_head),
     .lv_res_valid           (lv_res_valid),
     .lv_res_ckpt            (lv_res_ckpt),
@@ -301,6 +308,7 @@ lv_ftq u_dut (
     .lv_ret_taken           (lv_ret_taken),
     .lv_ret_target          (lv_ret_target),
     .lv_ret_false_path      (lv_ret_false_path),
+    .lv_ret_role            (lv_ret_role),
     .lv_bred_valid          (lv_bred_valid),
     .lv_bred_kind           (lv_bred_kind),
     .lv_bred_target         (lv_bred_target)
@@ -512,13 +520,16 @@ function automatic bit differs_p2(input pred_t p2, input pred_t p1);
 endfunction
 
 // Bits shifted into the history by a block with this final prediction
-task automatic shift_of(input pred_t p, output int count, output logic [2:0] bits);
+// (a predicated guard slot shifts nothing)
+task automatic shift_of(input pred_t p, input logic [1:0] noshift, output int count,
+                        output logic [2:0] bits);
     count = 0;
     bits  = 3'd0;
     for (int k = 0; k < 2; k++) begin
         logic [8:0] s;
         s = slot_of(p, k);
-        if (s[LV_SI_VALID] && s[3:1] == LV_CFI_BR && (!p.taken || k <= int'(p.tslot))) begin
+        if (s[LV_SI_VALID] && s[3:1] == LV_CFI_BR && (!p.taken || k <= int'(p.tslot)) &&
+            !noshift[k]) begin
             bits[count] = p.taken && k == int'(p.tslot);
             count++;
         end
@@ -649,6 +660,7 @@ typedef struct {
     logic [63:0] pc;
     pred_t       pred;
     bit [1:0]    shifted;
+    bit [1:0]    noshift;
     int          hist_id;
     int          ras_id;
     bit          info;
@@ -686,6 +698,8 @@ typedef struct {
     bit          rvc;
     logic [2:0]  cfi;
     int          older;
+    bit          guard;
+    bit          skipped;
 } snap_t;
 
 snap_t snap[LV_CKPT_N];
@@ -746,6 +760,7 @@ typedef struct {
     bit          pred_taken;
     bit          last;
     bit          first;
+    bit          guard;
 } uop_t;
 
 uop_t uop_q[$];
@@ -815,6 +830,12 @@ int cv_page_end;
 int cv_cancel_fix;
 int cv_slotless;
 int cv_reset;
+int cv_noshift_p2;
+int cv_noshift_path;
+int cv_fix_guard;
+int cv_fix_skip;
+int cv_pd_skip;
+int cv_cmt_guard;
 
 // =============================================================================
 // Table answers
@@ -948,8 +969,9 @@ task automatic predecode_rewrite(input int idx);
     end
 
     e.shifted = 2'b00;
-    if (keep0 && e.pred.slot0[3:1] == LV_CFI_BR) e.shifted[0] = 1;
-    if (keep1 && e.pred.slot1[3:1] == LV_CFI_BR) e.shifted[1] = 1;
+    if (keep0 && e.pred.slot0[3:1] == LV_CFI_BR && !e.noshift[0]) e.shifted[0] = 1;
+    if (keep1 && e.pred.slot1[3:1] == LV_CFI_BR && !e.noshift[1]) e.shifted[1] = 1;
+    e.noshift = e.noshift & {keep1, keep0};
     if (!keep0) e.pred.slot0[8] = 0;
     if (!keep1) e.pred.slot1[8] = 0;
     e.pred.end_hw = off + len;
@@ -1022,6 +1044,7 @@ task automatic decode_block(input block_t b);
         ops[i].pc    = b.pc + 64'(2 * ops[i].off);
         ops[i].first = i == 0;
         ops[i].last  = i == ops.size() - 1;
+        ops[i].guard = 0;
         uop_q.push_back(ops[i]);
     end
 endtask
@@ -1215,7 +1238,13 @@ always @(posedge clk) begin
         exp_pop    = 0;
         exp_addr   = 0;
         if (p2_live && !exp_all && win != WIN_PD) begin
-            shift_of(p2_pred, hist_count, hist_bits);
+            shift_of(p2_pred, lv_pred_noshift_p2, hist_count, hist_bits);
+            begin
+                int          all_count;
+                logic [2:0]  all_bits;
+                shift_of(p2_pred, 2'b00, all_count, all_bits);
+                if (all_count != hist_count) cv_noshift_p2++;
+            end
             if (p2_pred.taken) begin
                 logic [8:0] s;
                 s = slot_of(p2_pred, int'(p2_pred.tslot));
@@ -1224,7 +1253,10 @@ always @(posedge clk) begin
                 exp_addr = p2_pc + 64'(2 * (int'(s[7:4]) + cfi_len(s[0])));
             end
         end
-        exp_path = p2_live && !exp_all && win != WIN_PD && p2_pred.taken;
+        exp_path = p2_live && !exp_all && win != WIN_PD && p2_pred.taken &&
+                   !lv_pred_noshift_p2[p2_pred.tslot];
+        if (p2_live && !exp_all && win != WIN_PD && p2_pred.taken && lv_pred_noshift_p2[p2_pred.tslot])
+            cv_noshift_path++;
         if (int'(lv_hist_shift_p2) != hist_count ||
             (hist_count == 1 && lv_hist_bits_p2[0] !== hist_bits[0]) ||
             (hist_count == 2 && lv_hist_bits_p2 !== hist_bits[1:0]) ||
@@ -1296,6 +1328,12 @@ always @(posedge clk) begin
             pc    = lv_ret_pc[64*i +: 64];
             want_br    = live && cfi == LV_CFI_BR && (lv_ret_br_slot[2*i +: 2] != LV_SLOT_NONE || taken);
             want_taken = live && cfi != LV_CFI_NONE && taken;
+            // A retiring guard leaves the committed history and path alone
+            if (lv_ret_role[2*i +: 2] == LV_ROLE_GUARD) begin
+                if (want_br || want_taken) cv_cmt_guard++;
+                want_br    = 0;
+                want_taken = 0;
+            end
             want_ras   = live && (is_call(cfi) || cfi == LV_CFI_RET);
             want_push  = live && is_call(cfi);
             if (lv_hist_cmt_br[i] !== want_br || lv_hist_cmt_taken[i] !== want_taken ||
@@ -1381,8 +1419,14 @@ always @(posedge clk) begin
                     n.rvc     = lv_r2_rvc[i];
                     n.cfi     = lv_r2_cfi[3*i +: 3];
                     n.older   = 0;
+                    n.guard   = lv_r2_role[2*i +: 2] == LV_ROLE_GUARD;
+                    n.skipped = 0;
                     if (e.shifted[0] && int'(e.pred.slot0[7:4]) < off) n.older++;
                     if (e.shifted[1] && int'(e.pred.slot1[7:4]) < off) n.older++;
+                    if (e.noshift[0] && e.pred.slot0[8] && e.pred.slot0[3:1] == LV_CFI_BR &&
+                        int'(e.pred.slot0[7:4]) < off) n.skipped = 1;
+                    if (e.noshift[1] && e.pred.slot1[8] && e.pred.slot1[3:1] == LV_CFI_BR &&
+                        int'(e.pred.slot1[7:4]) < off) n.skipped = 1;
                     snap[lv_r2_ckpt[4*i +: 4]] = n;
                 end
                 if (lv_r2_blk_end[i]) begin
@@ -1434,6 +1478,8 @@ always @(posedge clk) begin
             ent[idx_of(p2_seq)].ras_id  = p2_ras_id;
             if (p2_hist_id < 0) fail("testbench: p2 history token not decodable");
         end
+        // The entry keeps the p2 guard flags whatever wins, as the queue does
+        if (p2_live) ent[idx_of(p2_seq)].noshift = lv_pred_noshift_p2;
         if (p2_live && !exp_all && win != WIN_PD) begin
             entry_t e;
             e = ent[idx_of(p2_seq)];
@@ -1443,7 +1489,8 @@ always @(posedge clk) begin
             for (int k = 0; k < 2; k++) begin
                 logic [8:0] s;
                 s = slot_of(p2_pred, k);
-                if (s[8] && s[3:1] == LV_CFI_BR && (!p2_pred.taken || k <= int'(p2_pred.tslot)))
+                if (s[8] && s[3:1] == LV_CFI_BR && (!p2_pred.taken || k <= int'(p2_pred.tslot)) &&
+                    !lv_pred_noshift_p2[k])
                     e.shifted[k] = 1;
             end
             ent[idx_of(p2_seq)] = e;
@@ -1458,8 +1505,14 @@ always @(posedge clk) begin
             int     count;
             e = ent[idx_of(win_seq)];
             count = 0;
-            if (e.pred.slot0[8] && e.pred.slot0[3:1] == LV_CFI_BR && int'(e.pred.slot0[7:4]) < int'(lv_pd_off_f2)) count++;
-            if (e.pred.slot1[8] && e.pred.slot1[3:1] == LV_CFI_BR && int'(e.pred.slot1[7:4]) < int'(lv_pd_off_f2)) count++;
+            for (int k = 0; k < 2; k++) begin
+                logic [8:0] s;
+                s = slot_of(e.pred, k);
+                if (s[8] && s[3:1] == LV_CFI_BR && int'(s[7:4]) < int'(lv_pd_off_f2)) begin
+                    if (!e.noshift[k]) count++;
+                    else cv_pd_skip++;
+                end
+            end
             fix_pending = 1;
             fix_source  = "predecode";
             fix_hist_id = e.hist_id;
@@ -1489,11 +1542,13 @@ always @(posedge clk) begin
             fix_hist_id = n.hist_id;
             fix_bits    = 3'd0;
             fix_shift   = n.older;
-            if (n.cfi == LV_CFI_BR) begin
+            if (n.cfi == LV_CFI_BR && !n.guard) begin
                 fix_bits[n.older] = lv_res_taken[k];
                 fix_shift++;
             end
-            fix_path    = lv_res_taken[k];
+            fix_path    = lv_res_taken[k] && !n.guard;
+            if (n.guard) cv_fix_guard++;
+            if (n.skipped) cv_fix_skip++;
             fix_target  = lv_res_target[64*k +: 64];
             fix_ras_id  = n.ras_id;
             fix_push    = is_call(n.cfi);
@@ -1526,6 +1581,7 @@ always @(posedge clk) begin
                 e.pc      = lv_bp_pc_p0;
                 e.pred    = p0_pred;
                 e.shifted = 2'b00;
+                e.noshift = 2'b00;
                 e.hist_id = -1;
                 e.ras_id  = -1;
                 e.info    = 0;
@@ -1835,6 +1891,7 @@ task automatic plan_inputs();
                 lv_ret_taken[n]            <= (r.u.cfi == LV_CFI_NONE) ? 1'b0 : r.taken;
                 lv_ret_target[64*n +: 64]  <= r.target;
                 lv_ret_false_path[n]       <= r.u.cfi == LV_CFI_NONE && chance(false_path_pm);
+                lv_ret_role[2*n +: 2]      <= r.u.guard ? LV_ROLE_GUARD : LV_ROLE_NONE;
                 n++;
             end
         end
@@ -1863,6 +1920,7 @@ task automatic plan_inputs();
             for (int c = 0; c < LV_CKPT_N; c++) if (!ckpt_busy[c] && free < 0) free = c;
             if (r.ckpt_valid && (has_ckpt || free < 0)) break;
             void'(uop_q.pop_front());
+            u.guard = guard_pm > 0 && u.cfi == LV_CFI_BR && chance(guard_pm);
             if (u.first) begin
                 block_tq_valid = ((tq_tail - tq_head_last + 128) % 128) < LV_TQ_N;
                 block_tq_idx   = tq_tail % LV_TQ_N;
@@ -1902,6 +1960,7 @@ task automatic plan_inputs();
             lv_r2_cfi[3*n +: 3]       <= u.cfi;
             lv_r2_br_slot[2*n +: 2]   <= 2'(u.slot);
             lv_r2_pred_taken[n]       <= u.pred_taken;
+            lv_r2_role[2*n +: 2]      <= u.guard ? LV_ROLE_GUARD : LV_ROLE_NONE;
             r2_plan.push_back(r);
             n++;
         end
@@ -1952,6 +2011,7 @@ task automatic plan_inputs();
         lv_btb_meta_p1   <= 8'(rand32());
         lv_bpd_taken_p1  <= flags;
         lv_bpd_taken_p2  <= lv_bpd_taken_p1 ^ {chance(150), chance(150)};
+        lv_pred_noshift_p2 <= (noshift_pm > 0) ? {chance(noshift_pm), chance(noshift_pm)} : 2'b00;
         lv_bpd_meta_p2   <= {8{rand32()}};
         lv_ind_hit_p2    <= chance(500);
         lv_ind_target_p2 <= pool_pick(rand32());
@@ -2007,6 +2067,7 @@ task automatic drive_idle();
     lv_btb_steal_p0   = 0;
     lv_bpd_taken_p1   = '0;
     lv_bpd_taken_p2   = '0;
+    lv_pred_noshift_p2 = '0;
     lv_bpd_meta_p2    = '0;
     lv_bpd_hist_p2    = hist_token(hist_spec);
     lv_bpd_steal_p0   = 0;
@@ -2033,6 +2094,7 @@ task automatic drive_idle();
     lv_r2_cfi         = '0;
     lv_r2_br_slot     = '0;
     lv_r2_pred_taken  = '0;
+    lv_r2_role        = '0;
     lv_res_valid      = '0;
     lv_res_ckpt       = '0;
     lv_res_tq_idx     = '0;
@@ -2051,6 +2113,7 @@ task automatic drive_idle();
     lv_ret_taken      = '0;
     lv_ret_target     = '0;
     lv_ret_false_path = '0;
+    lv_ret_role       = '0;
     lv_bred_valid     = 0;
     lv_bred_kind      = '0;
     lv_bred_target    = '0;
@@ -2097,11 +2160,21 @@ initial begin
     bred_pm        = 2;
     upd_ready_pm   = 800;
     false_path_pm  = 30;
+    noshift_pm     = 0;
+    guard_pm       = 0;
     if (mode == "full") begin
         rename_pm     = 150;
         take_pm       = 900;
         mispredict_pm = 15;
         bred_pm       = 1;
+    end
+    if (mode == "guard") begin
+        pd_pm         = 150;
+        mispredict_pm = 200;
+        diverge_pm    = 50;
+        resolve_pm    = 800;
+        noshift_pm    = 300;
+        guard_pm      = 300;
     end
     if (mode == "redir") begin
         pd_pm         = 150;
@@ -2166,6 +2239,8 @@ initial begin
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d", cv_cancel_fix, cv_slotless,
              cv_reset, cycle);
+    $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d cmt_guard %0d",
+             cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_cmt_guard);
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
@@ -2180,6 +2255,14 @@ initial begin
     need("direction update", cv_bpd_upd);
     if (mode == "full") need("FTQ full", cv_full);
     if (mode == "rst") need("reset in mid-traffic", cv_reset);
+    if (mode == "guard") begin
+        need("guard slot kept out of the p2 shift", cv_noshift_p2);
+        need("guard slot kept out of the p2 path update", cv_noshift_path);
+        need("resolution repair of a guard", cv_fix_guard);
+        need("resolution repair past a guard slot", cv_fix_skip);
+        need("predecode repair past a guard slot", cv_pd_skip);
+        need("retiring guard kept out of the committed history", cv_cmt_guard);
+    end
     if (mode == "redir") begin
         need("two flushing resolutions", cv_res_both);
         need("flushing resolution in slot 1", cv_res_slot1);

@@ -14,11 +14,12 @@ FTQ_UNIT_CASES := unit_ftq_s1     s1     1     60000 \
                   unit_ftq_full   full   2     60000 \
                   unit_ftq_redir  redir  3     60000 \
                   unit_ftq_rst    rst    4     40000  \
-                  unit_ftq_rinit  s1     5     30000
+                  unit_ftq_rinit  s1     5     30000 \
+                  unit_ftq_guard  guard  6     60000
 
 ftq_field = $(word $(2),$(wordlist $(1),$(words $(FTQ_UNIT_CASES)),$(FTQ_UNIT_CASES)))
-FTQ_UNIT_TESTS := $(foreach i,1 5 9 13 17,$(word $(i),$(FTQ_UNIT_CASES)))
-$(foreach i,1 5 9 13 17,$(eval FTQ_MODE_$(word $(i),$(FTQ_UNIT_CASES))   := $(call ftq_field,$(i),2)) \
+FTQ_UNIT_TESTS := $(foreach i,1 5 9 13 17 21,$(word $(i),$(FTQ_UNIT_CASES)))
+$(foreach i,1 5 9 13 17 21,$(eval FTQ_MODE_$(word $(i),$(FTQ_UNIT_CASES))   := $(call ftq_field,$(i),2)) \
                   $(eval FTQ_SEED_$(word $(i),$(FTQ_UNIT_CASES))   := $(call ftq_field,$(i),3)) \
                   $(eval FTQ_CYCLES_$(word $(i),$(FTQ_UNIT_CASES)) := $(call ftq_field,$(i),4)))
 

@@ -197,6 +197,7 @@ wire [5:0]   lv_r2_rvc;
 wire [17:0]  lv_r2_cfi;
 wire [11:0]  lv_r2_br_slot;
 wire [5:0]   lv_r2_pred_taken;
+wire [11:0]  lv_r2_role;
 
 // Dispatch
 wire         lv_dis_valid;
@@ -347,6 +348,7 @@ lv_ren u_ren (
     .lv_r2_cfi          (lv_r2_cfi),
     .lv_r2_br_slot      (lv_r2_br_slot),
     .lv_r2_pred_taken   (lv_r2_pred_taken),
+    .lv_r2_role         (lv_r2_role),
     .lv_tq_head         (lv_tq_head),
     .lv_ret_valid       (lv_ret_valid),
     .lv_ret_dst_valid   (lv_ret_dst_valid),
@@ -1625,6 +1627,7 @@ task automatic end_of_cycle();
         r.cfi = lv_r2_cfi[slot*3+:3];
         r.br_slot = lv_r2_br_slot[slot*2+:2];
         r.pred_taken = lv_r2_pred_taken[slot];
+        if (lv_r2_role[slot*2+:2] != LV_ROLE_NONE) fail($sformatf("r2 slot %0d: predication role set", slot));
         r.head = tq_head;
         reports.push_back(r);
     end
