@@ -173,6 +173,24 @@ page. An invalid encoding becomes LV_FU_EXC with fault 3 and the instruction wor
 16 bits for a compressed instruction) in tval. Privilege and CSR permission checks are the back
 end's.
 
+The control-flow type in ``lv_dis_cfi`` follows the return-stack hints of the JALR section of the
+unprivileged ISA, with x1 and x5 as the link registers. Its codes are given in the following
+table.
+
+====  ============  ====================================================================
+Code  Name          Instruction
+====  ============  ====================================================================
+0     LV_CFI_NONE   Not a jump or branch
+1     LV_CFI_BR     Conditional branch
+2     LV_CFI_JAL    JAL, rd not a link register
+3     LV_CFI_CALL   JAL, rd a link register (push)
+4     LV_CFI_JALR   JALR, neither rd nor rs1 a link register
+5     LV_CFI_ICALL  JALR, rd a link register and rs1 not, or both the same link register
+                    (push)
+6     LV_CFI_RET    JALR, rs1 a link register and rd not (pop)
+7     LV_CFI_SWAP   JALR, rd and rs1 different link registers (pop, then push)
+====  ============  ====================================================================
+
 Every conditional branch, every JALR form and every predication guard holds a checkpoint. A group
 holds at most one micro-op with a checkpoint. The back end must resolve every dispatched
 micro-op with a checkpoint exactly once on the resolution port, unless a flush removes it first.

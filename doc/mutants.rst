@@ -43,7 +43,10 @@ lv_csr     1      Not drawn, unit not built
 Results
 =======
 
-Every mutant that runs in CI is killed or waived. Two mutants are waived as equivalent, with
+Every mutant that runs in CI is killed or waived. M02 was first caught by ``unit_ftq_rinit``.
+Once the swap type joined the FTQ testbench's stimulus that run no longer reached the fault, so
+the table now names ``unit_ftq_redir``, which kills it (``unit_ftq_guard`` does too). Line
+numbers in the table follow later edits of the files. Two mutants are waived as equivalent, with
 their reasons in ``dv/mutants/waivers.tsv``: M03 adds a leading zero to an operand that is
 already zero-extended, and M16 replaces ``1'b1`` by ``2'b1``. Of the mutants run outside CI by
 ``make mutants MUTANT_UNITS="btb bpd itlb align"``, the three below survive their top-level tests

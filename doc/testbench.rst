@@ -150,6 +150,8 @@ max_redirect_latency   9           Bound for a straddling target, one less for a
                                    (0 turns the check off)
 min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns it off)
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
+max_ras_mispredicts    -1          Maximum mispredicted returns and swaps, leaving out each
+                                   PC's first four resolutions (negative turns it off)
 =====================  ==========  ========================================================
 
 Running

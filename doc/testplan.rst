@@ -176,6 +176,10 @@ call_deep       Linear recursion 100 deep, depths 30 to 41 in turn, mutual recur
                 tree recursion, Ackermann, return-stack overflow and repair
 indirect_calls  Function-pointer calls on random and cyclic targets, a dense switch    R1, DR-4
                 jump table, indirect tail calls
+ras_hints       Every JAL and JALR return-stack hint form, each return reached from    R1
+                two call sites in turn, coroutine swaps through ``jalr x1, 0(x5)``,
+                ``jalr x5, 0(x1)`` and C.JALR inside a call. Run with
+                ``+max_ras_mispredicts=0``
 ==============  =====================================================================  ==========
 
 Traps, interrupts and fences

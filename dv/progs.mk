@@ -30,7 +30,7 @@ SPIKE_LIMIT ?= 120
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
 FETCH_TESTS    := straddle_m block_edge
-FLOW_TESTS     := branch_loops call_deep indirect_calls
+FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
 VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault
 DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS)

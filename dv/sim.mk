@@ -78,6 +78,10 @@ TEST_PROG_kern_taken_main := kern_taken
 TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
 MEASURE_TESTS             := kern_taken_main
 
+# Every return and swap after its first four resolutions must take its target
+# from the return stack without a mispredict
+TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
+
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS)
 

@@ -173,6 +173,7 @@ wire [LV_VA_W-1:0]            lv_ras_fix_addr;
 wire                          lv_ras_cmt_restore;
 wire [LV_RET_N-1:0]           lv_ras_cmt_valid;
 wire [LV_RET_N-1:0]           lv_ras_cmt_push;
+wire [LV_RET_N-1:0]           lv_ras_cmt_pop;
 wire [LV_RET_N*LV_VA_W-1:0]   lv_ras_cmt_addr;
 
 // L0 fill and table training
@@ -382,6 +383,7 @@ lv_ftq u_ftq (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),
@@ -550,6 +552,7 @@ lv_btb u_btb (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),

@@ -163,8 +163,9 @@ Type              Instruction
 LV_CFI_BR         Conditional branch
 LV_CFI_JAL        JAL, rd not a link register
 LV_CFI_CALL       JAL, rd a link register
-LV_CFI_ICALL      JALR, rd a link register
-LV_CFI_RET        JALR, rd = x0, rs1 a link register
+LV_CFI_ICALL      JALR, rd a link register, rs1 not or the same
+LV_CFI_RET        JALR, rs1 a link register, rd not
+LV_CFI_SWAP       JALR, rd and rs1 different link registers
 LV_CFI_JALR       Any other JALR
 ================  ==================================================
 

@@ -59,8 +59,9 @@ lv_ras_fix_push         in    1      any    Push ``lv_ras_fix_addr`` after the r
 lv_ras_fix_pop          in    1      any    Pop after the restore
 lv_ras_fix_addr         in    64     any    Return address for the repair push
 lv_ras_cmt_restore      in    1      any    Copy the committed stack into the speculative one
-lv_ras_cmt_valid        in    6      any    Retiring call or return in each slot
-lv_ras_cmt_push         in    6      any    1 for a call (push), 0 for a return (pop)
+lv_ras_cmt_valid        in    6      any    Retiring call, return or swap in each slot
+lv_ras_cmt_push         in    6      any    Push the slot's address
+lv_ras_cmt_pop          in    6      any    Pop, before the push when both are set
 lv_ras_cmt_addr         in    384    any    Return address pushed by each call
 lv_l0_wr_valid          in    1      any    Write an L0 entry
 lv_l0_wr_pc             in    64     any    Block start PC
@@ -238,16 +239,29 @@ clock edge by the first of the rules below that applies:
 3. otherwise ``lv_ras_push_p2`` or ``lv_ras_pop_p2`` is applied.
 
 A push increments the pointer and writes the address at the new pointer. A pop decrements the
-pointer. Push wins when both are high. Pointer arithmetic wraps modulo 32, so an overflow
-overwrites the oldest entry and a pop of an empty stack returns whatever entry it reaches.
+pointer. When both are high the operation is a swap (a JALR between the two link registers):
+the pop comes first, so the address overwrites the top entry and the pointer stays. The
+checkpoint keeps the old top entry, so a repair restores it. Pointer arithmetic wraps modulo 32,
+so an overflow overwrites the oldest entry and a pop of an empty stack returns whatever entry it
+reaches.
+
+The FTQ asks for these operations by control-flow type, as the following table shows.
+
+============  ===========================  ============================================
+Type          Operation                    Predicted target
+============  ===========================  ============================================
+CALL, ICALL   Push the address after it    Main BTB or indirect predictor
+RET           Pop                          Top entry
+SWAP          Pop, then push               Top entry
+============  ===========================  ============================================
 
 Committed stack
 ---------------
 
 The committed stack has the same form. In each cycle the six slots of ``lv_ras_cmt_valid`` are
-applied in order from slot 0, a set ``lv_ras_cmt_push`` bit pushing the slot's address and a
-clear one popping. A later push in the same cycle overwrites an earlier one at the same
-position.
+applied in order from slot 0. In each slot a set ``lv_ras_cmt_pop`` pops first, then a set
+``lv_ras_cmt_push`` pushes the slot's address. A later push in the same cycle overwrites an
+earlier one at the same position.
 
 Reset
 -----

@@ -188,8 +188,10 @@ Instruction                            lv_de_cfi    Checkpoint
 Conditional branch                     BR           yes
 JAL, rd is x1 or x5                    CALL         no
 JAL, any other rd                      JAL          no
-JALR, rd is x1 or x5                   ICALL        yes
-JALR, rd is x0 and rs1 is x1 or x5     RET          yes
+JALR, rd and rs1 are x1 and x5         SWAP         yes
+JALR, rd is x1 or x5, rs1 is not or    ICALL        yes
+is the same register
+JALR, rs1 is x1 or x5, rd is not       RET          yes
 JALR, any other case                   JALR         yes
 Anything else                          NONE         no
 =====================================  ===========  ==========

@@ -65,8 +65,8 @@ lv_btb_meta_p1          in         8      BTB meta-data, returned with training
 lv_ras_top_p2           in         64     Return-stack top before this cycle's operation
 lv_ind_hit_p2           in         1      Indirect predictor hit for the p2 block
 lv_ind_target_p2        in         64     Indirect target for the p2 block
-lv_ras_push_p2          out        1      The p2 block ends in a call
-lv_ras_pop_p2           out        1      The p2 block ends in a return
+lv_ras_push_p2          out        1      The p2 block ends in a call or swap
+lv_ras_pop_p2           out        1      The p2 block ends in a return or swap
 lv_ras_addr_p2          out        64     Return address pushed by the call
 lv_ras_ckpt_p2          in         69     Return-stack checkpoint before the p2 block
 lv_ras_fix_valid        out        1      Return-stack repair
@@ -75,8 +75,9 @@ lv_ras_fix_push         out        1      Push after the restore
 lv_ras_fix_pop          out        1      Pop after the restore
 lv_ras_fix_addr         out        64     Address pushed after the restore
 lv_ras_cmt_restore      out        1      Copy the committed return stack into the speculative one
-lv_ras_cmt_valid        out        6      Retiring call or return, true path
-lv_ras_cmt_push         out        6      The retiring micro-op is a call
+lv_ras_cmt_valid        out        6      Retiring call, return or swap, true path
+lv_ras_cmt_push         out        6      The retiring micro-op is a call or swap (push)
+lv_ras_cmt_pop          out        6      The retiring micro-op is a return or swap (pop, before the push)
 lv_ras_cmt_addr         out        6x64   Return address of the retiring call
 lv_l0_wr_valid          out        1      L0 fill from p1
 lv_l0_wr_pc             out        64     Block start PC
@@ -238,7 +239,7 @@ Stage  Slots and direction                             Target of the ending slot
 p0     L0 slots and L0 taken flags, only on an L0 hit  ``lv_l0_target_p0``
 p1     Main BTB slots and ``lv_bpd_taken_p1`` on a     ``lv_btb_target_p1`` of the slot
        main BTB hit, otherwise the p0 prediction
-p2     p1 slots and ``lv_bpd_taken_p2``                ``lv_ras_top_p2`` for a return,
+p2     p1 slots and ``lv_bpd_taken_p2``                ``lv_ras_top_p2`` for a return or swap,
                                                        ``lv_ind_target_p2`` on a hit for a JALR
                                                        or indirect call, otherwise the p1 target
 =====  ==============================================  =======================================
@@ -257,7 +258,10 @@ A block that was sent to f0 before its p2 cycle keeps its p1 prediction in p2, b
 aligner can take its information in that cycle. It is not rewritten, does not override, and
 updates history and return stack with the p1 prediction. The rule looks at the fetch pointer
 rather than at ``lv_al_take_f1``, whose path through the cache's flush gating would close a
-combinational loop with the flush mask.
+combinational loop with the flush mask. Note that a return or swap in such a block is predicted
+with its main BTB target, not with the return stack. When fetch keeps pace with p0, for example
+after every flush, a return whose call sites alternate is therefore mispredicted at every other
+call even though the stack holds the right address.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
@@ -271,7 +275,8 @@ resolution or predecode redirect is taken in that cycle. It shifts one bit for e
 conditional slot up to and including the ending slot, or for every conditional slot when it falls
 through. Only the bit of a taken ending slot is 1, and bit 0 is the older. The entry's shifted
 flags record which slots shifted. A taken block updates the path history with its target. A block
-that ends in a call pushes the address after the call, and one that ends in a return pops.
+that ends in a call pushes the address after the call, one that ends in a return pops, and one
+that ends in a swap pops, then pushes the address after it.
 
 A slot whose bit of ``lv_pred_noshift_p2`` is set is a guard that predication has chosen to
 predicate, and it must leave no trace in the history. Its bit is removed from the shift and from
@@ -362,7 +367,8 @@ For a predecode redirect the state is the entry's own checkpoint. The shift repl
 each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
 ``lv_pd_cfi_f2`` is a conditional branch. A predecode redirect in the p2 cycle of its own block
 takes the guard flags from p2. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
-return stack pushes the address after the instruction for a call and pops for a return.
+return stack pushes the address after the instruction for a call, pops for a return and does
+both, pop first, for a swap.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
 ``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction
@@ -373,7 +379,8 @@ For a resolution the state is the snapshot of ``lv_res_ckpt``. The shift replays
 older shifted slot of the block and appends ``lv_res_taken`` for a conditional branch. The path
 is updated with ``lv_res_target`` when taken. A guard (``lv_r2_role`` of the snapshot's micro-op)
 appends nothing and leaves the path alone. The return stack pushes the address after the
-micro-op for a call (direct or indirect) and pops for a return.
+micro-op for a call (direct or indirect), pops for a return and does both, pop first, for a
+swap.
 
 The shift of a repair can reach three bits (two older slots and a slotless branch after them), so
 ``lv_hist_fix_bits`` is three bits wide.
@@ -466,8 +473,9 @@ Output              Set for slot *i* when
 ==================  ========================================================================
 lv_hist_cmt_br      Conditional branch with a slot, or taken
 lv_hist_cmt_taken   Taken branch or jump (also the direction shifted by lv_hist_cmt_br)
-lv_ras_cmt_valid    Call or return
-lv_ras_cmt_push     Call, with the address after it in lv_ras_cmt_addr
+lv_ras_cmt_valid    Call, return or swap
+lv_ras_cmt_push     Call or swap, with the address after it in lv_ras_cmt_addr
+lv_ras_cmt_pop      Return or swap
 ==================  ========================================================================
 
 ``lv_hist_cmt_restore`` and ``lv_ras_cmt_restore`` equal ``lv_bred_valid``. Retirements of the

@@ -262,7 +262,7 @@ a_dis_hold                A dispatch group not taken stays unchanged unless a fl
 a_dis_contiguous          Dispatch slots are contiguous from slot 0 and at least one is valid
 a_dis_one_ckpt            A dispatch group holds at most one checkpoint
 a_de_one_ckpt             A decoded group holds at most one checkpoint
-a_ckpt_type               Only BR, JALR, ICALL and RET micro-ops hold a checkpoint
+a_ckpt_type               Only BR, JALR, ICALL, RET and SWAP micro-ops hold a checkpoint
 a_dst_range               A new destination is in range and never integer register 0
 a_de_hold                 A decoded group not taken stays offered unless a flush occurs
 ========================  ==========================================================================

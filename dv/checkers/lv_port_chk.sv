@@ -94,6 +94,7 @@ localparam bit [2:0] CFI_BR    = 3'd1;
 localparam bit [2:0] CFI_JALR  = 3'd4;
 localparam bit [2:0] CFI_ICALL = 3'd5;
 localparam bit [2:0] CFI_RET   = 3'd6;
+localparam bit [2:0] CFI_SWAP  = 3'd7;
 
 localparam bit [1:0] ROLE_GUARD = 2'd1;
 
@@ -327,7 +328,8 @@ for (genvar slot = 0; slot < DISP_N; slot++) begin : g_slot
         else $error("slot %0d payload unknown", slot);
 
     a_slot_ckpt_cfi: assert property (@(posedge clk) disable iff (!rst_n)
-        lv_dis_live[slot] && (cfi == CFI_BR || cfi == CFI_JALR || cfi == CFI_ICALL || cfi == CFI_RET)
+        lv_dis_live[slot] && (cfi == CFI_BR || cfi == CFI_JALR || cfi == CFI_ICALL || cfi == CFI_RET ||
+                              cfi == CFI_SWAP)
             |-> lv_dis_ckpt_valid[slot])
         else $error("slot %0d branch or JALR without a checkpoint", slot);
 

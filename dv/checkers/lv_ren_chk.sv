@@ -217,7 +217,7 @@ module lv_ren_chk #(
     for (int slot = 0; slot < LV_DISP_N; slot++) begin
       if (lv_dis_slot_valid[slot] && lv_dis_ckpt_valid[slot]) begin
         lv_ckpt_type_ok &= lv_dis_cfi[slot*3+:3] inside {LV_CFI_BR, LV_CFI_JALR, LV_CFI_ICALL,
-                                                         LV_CFI_RET};
+                                                         LV_CFI_RET, LV_CFI_SWAP};
       end
     end
   end

@@ -427,9 +427,12 @@ Decoded decode(uint32_t insn)
         int_src(d, 0, rs1);
         int_dst(d, rd);
         d.ckpt = true;
-        if (is_link(rd))
+        // Return-stack hints of the register operands (unprivileged ISA, JALR)
+        if (is_link(rd) && is_link(rs1) && rd != rs1)
+            d.cfi = CFI_SWAP;
+        else if (is_link(rd))
             d.cfi = CFI_ICALL;
-        else if (rd == 0 && is_link(rs1))
+        else if (is_link(rs1))
             d.cfi = CFI_RET;
         else
             d.cfi = CFI_JALR;

@@ -62,7 +62,7 @@ enum SysOp : uint8_t {
 
 enum CfiType : uint8_t {
     CFI_NONE = 0, CFI_BR = 1, CFI_JAL = 2, CFI_CALL = 3, CFI_JALR = 4, CFI_ICALL = 5,
-    CFI_RET = 6
+    CFI_RET = 6, CFI_SWAP = 7
 };
 
 enum FaultCode : uint8_t { FLT_NONE = 0, FLT_IAF = 1, FLT_IPF = 2, FLT_ILL = 3 };

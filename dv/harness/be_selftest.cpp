@@ -405,7 +405,7 @@ private:
                 } else if (dec.op == OP_JALR) {
                     slot.pred_taken  = true;
                     slot.pred_target = fall;
-                    if (dec.cfi == CFI_RET && !return_stack.empty()) {
+                    if ((dec.cfi == CFI_RET || dec.cfi == CFI_SWAP) && !return_stack.empty()) {
                         slot.pred_target = return_stack.back();
                         return_stack.pop_back();
                     }
@@ -413,7 +413,7 @@ private:
                     slot.pred_taken  = rng() % 2;
                     slot.pred_target = fetch_pc + offset;
                 }
-                if (dec.cfi == CFI_CALL || dec.cfi == CFI_ICALL)
+                if (dec.cfi == CFI_CALL || dec.cfi == CFI_ICALL || dec.cfi == CFI_SWAP)
                     return_stack.push_back(fall);
             }
             if (dec.ckpt) {

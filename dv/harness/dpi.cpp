@@ -66,6 +66,7 @@ const Option OPTION_TABLE[] = {
     {"max_redirect_latency", "9"},
     {"min_dispatch_bw",      "-1"},
     {"max_taken_bubbles",    "-1"},
+    {"max_ras_mispredicts",  "-1"},
     {nullptr,                nullptr},
 };
 
@@ -358,6 +359,7 @@ extern "C" int lv_dpi_start()
         limits.end_retired = uint64_t(h.compare->end_index()) + 1;
     limits.min_dispatch_bw    = option_real("min_dispatch_bw");
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
+    limits.max_ras_mispredicts = long(option_real("max_ras_mispredicts"));
     h.perf.reset(new PerfMonitor(limits));
 
     h.csr.rate = unsigned(option_number("csr_rate"));

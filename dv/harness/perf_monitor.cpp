@@ -12,6 +12,8 @@ namespace lv {
 namespace {
 
 constexpr uint8_t CFI_NONE = 0;
+constexpr uint8_t CFI_RET  = 6;
+constexpr uint8_t CFI_SWAP = 7;
 
 std::string hex(uint64_t value)
 {
@@ -61,6 +63,37 @@ void PerfMonitor::cycle(const PortCycle& port)
             if (slot.valid && (slot.mispredict || slot.diverged)) {
                 flush  = true;
                 target = slot.target;
+            }
+        }
+    }
+
+    // Returns and swaps take their target from the return stack
+    for (unsigned index = 0; index < RES_N; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        const uint8_t         cfi  = ckpt_cfi[slot.ckpt & 15];
+        if (!slot.valid || (cfi != CFI_RET && cfi != CFI_SWAP))
+            continue;
+        const uint64_t pc   = ckpt_pc[slot.ckpt & 15];
+        const unsigned seen = ++ras_seen[pc];
+        ras_resolved++;
+        if (!slot.mispredict)
+            continue;
+        if (seen <= limits.ras_warm) {
+            ras_cold++;
+        } else {
+            ras_mispredicts++;
+            if (first_ras.empty())
+                first_ras = "cycle " + std::to_string(now) + ": " + (cfi == CFI_RET ? "return" : "swap") +
+                            " at " + hex(pc) + " mispredicted at its resolution " + std::to_string(seen) +
+                            ", target " + hex(slot.target);
+        }
+    }
+    if (group.valid && port.dis_ready && !flush) {
+        for (unsigned index = 0; index < DISP_N; index++) {
+            const DispatchSlot& slot = group.slot[index];
+            if (slot.valid && slot.ckpt_valid) {
+                ckpt_cfi[slot.ckpt & 15] = slot.cfi;
+                ckpt_pc[slot.ckpt & 15]  = slot.pc;
             }
         }
     }
@@ -184,6 +217,11 @@ std::vector<std::string> PerfMonitor::report() const
     std::snprintf(text, sizeof text, "METRIC taken_bubbles per_taken=%.3f taken=%llu cycles=%llu", bubbles,
                   static_cast<unsigned long long>(window_taken), static_cast<unsigned long long>(window_cycles));
     lines.push_back(text);
+
+    std::snprintf(text, sizeof text, "METRIC return_stack resolved=%llu mispredicts=%llu cold=%llu",
+                  static_cast<unsigned long long>(ras_resolved), static_cast<unsigned long long>(ras_mispredicts),
+                  static_cast<unsigned long long>(ras_cold));
+    lines.push_back(text);
     return lines;
 }
 
@@ -196,6 +234,16 @@ bool PerfMonitor::check(std::string& reason) const
     if (over_bound) {
         reason = first_over + " (" + std::to_string(over_bound) + " over the bound)";
         return false;
+    }
+    if (limits.max_ras_mispredicts >= 0) {
+        if (ras_resolved == 0) {
+            reason = "no return or swap resolved";
+            return false;
+        }
+        if (ras_mispredicts > uint64_t(limits.max_ras_mispredicts)) {
+            reason = first_ras + " (" + std::to_string(ras_mispredicts) + " return-stack mispredicts)";
+            return false;
+        }
     }
     // Both figures are defined with a back end that never stalls
     const bool measured = limits.min_dispatch_bw >= 0.0 || limits.max_taken_bubbles >= 0.0;

@@ -6,6 +6,7 @@
 #define LV_PERF_MONITOR_H
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -40,6 +41,11 @@ struct PerfLimits {
     // Checks on the window, negative turns them off
     double   min_dispatch_bw     = -1.0;
     double   max_taken_bubbles   = -1.0;
+
+    // Mispredicted returns and swaps, each PC's first resolutions left out,
+    // negative turns the check off
+    long     max_ras_mispredicts = -1;
+    unsigned ras_warm            = 4;
 };
 
 class PerfMonitor {
@@ -89,6 +95,15 @@ private:
     uint64_t   window_taken  = 0;
     uint64_t   window_stalls = 0;
     uint64_t   window_flushes = 0;
+
+    // Return-stack predictions, by the type and PC of each checkpoint
+    uint8_t    ckpt_cfi[16]  = {};
+    uint64_t   ckpt_pc[16]   = {};
+    std::map<uint64_t, unsigned> ras_seen;
+    uint64_t   ras_resolved    = 0;
+    uint64_t   ras_mispredicts = 0;
+    uint64_t   ras_cold        = 0;
+    std::string first_ras;
 };
 
 } // namespace lv

@@ -150,7 +150,8 @@ module lv_align_f2 (
 
       assign lv_branch_f2[gi] = (lv_cfi_f2[3*gi+:3] == LV_CFI_BR);
       assign lv_ckpt_f2[gi] = lv_branch_f2[gi] || (lv_cfi_f2[3*gi+:3] == LV_CFI_JALR) ||
-          (lv_cfi_f2[3*gi+:3] == LV_CFI_ICALL) || (lv_cfi_f2[3*gi+:3] == LV_CFI_RET);
+          (lv_cfi_f2[3*gi+:3] == LV_CFI_ICALL) || (lv_cfi_f2[3*gi+:3] == LV_CFI_RET) ||
+          (lv_cfi_f2[3*gi+:3] == LV_CFI_SWAP);
 
       // Instruction address and encoded target
       wire [OFS_W-1:0] lv_step_f2 = gi * 2;

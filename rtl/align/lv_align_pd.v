@@ -35,9 +35,11 @@ module lv_align_pd (
     if (lv_is_jal) begin
       lv_cfi = lv_rd_link ? LV_CFI_CALL : LV_CFI_JAL;
     end else if (lv_is_jalr) begin
-      if (lv_rd_link) begin
+      if (lv_rd_link && lv_rs1_link && (lv_rd != lv_rs1)) begin
+        lv_cfi = LV_CFI_SWAP;
+      end else if (lv_rd_link) begin
         lv_cfi = LV_CFI_ICALL;
-      end else if ((lv_rd == 5'd0) && lv_rs1_link) begin
+      end else if (lv_rs1_link) begin
         lv_cfi = LV_CFI_RET;
       end else begin
         lv_cfi = LV_CFI_JALR;

@@ -31,6 +31,7 @@ module lv_btb (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
+    lv_ras_cmt_pop,
     lv_ras_cmt_addr,
     lv_l0_wr_valid,
     lv_l0_wr_pc,
@@ -94,6 +95,7 @@ module lv_btb (
   input wire lv_ras_cmt_restore;
   input wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   input wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  input wire [LV_RET_N-1:0] lv_ras_cmt_pop;
   input wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   // L0 fill
@@ -183,6 +185,7 @@ module lv_btb (
       .lv_ras_cmt_restore(lv_ras_cmt_restore),
       .lv_ras_cmt_valid  (lv_ras_cmt_valid),
       .lv_ras_cmt_push   (lv_ras_cmt_push),
+      .lv_ras_cmt_pop    (lv_ras_cmt_pop),
       .lv_ras_cmt_addr   (lv_ras_cmt_addr)
   );
 

@@ -18,6 +18,7 @@ module lv_btb_ras (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
+    lv_ras_cmt_pop,
     lv_ras_cmt_addr
 );
 
@@ -49,6 +50,7 @@ module lv_btb_ras (
   input wire lv_ras_cmt_restore;
   input wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   input wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  input wire [LV_RET_N-1:0] lv_ras_cmt_pop;
   input wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   // ===========================================================================
@@ -64,7 +66,7 @@ module lv_btb_ras (
   integer e;
 
   // Retirement operations apply in slot order, so a later push to the same
-  // entry overwrites an earlier one.
+  // entry overwrites an earlier one. A swap pops, then pushes.
   always @(*) begin
     for (e = 0; e < LV_RAS_N; e = e + 1) begin
       lv_cmt_next[e] = lv_cmt_q[e];
@@ -72,13 +74,12 @@ module lv_btb_ras (
 
     lv_cmt_step_ptr = lv_cmt_ptr_q;
     for (i = 0; i < LV_RET_N; i = i + 1) begin
-      if (lv_ras_cmt_valid[i]) begin
-        if (lv_ras_cmt_push[i]) begin
-          lv_cmt_step_ptr = lv_cmt_step_ptr + 1'b1;
-          lv_cmt_next[lv_cmt_step_ptr] = lv_ras_cmt_addr[i*LV_VA_W+:LV_VA_W];
-        end else begin
-          lv_cmt_step_ptr = lv_cmt_step_ptr - 1'b1;
-        end
+      if (lv_ras_cmt_valid[i] && lv_ras_cmt_pop[i]) begin
+        lv_cmt_step_ptr = lv_cmt_step_ptr - 1'b1;
+      end
+      if (lv_ras_cmt_valid[i] && lv_ras_cmt_push[i]) begin
+        lv_cmt_step_ptr = lv_cmt_step_ptr + 1'b1;
+        lv_cmt_next[lv_cmt_step_ptr] = lv_ras_cmt_addr[i*LV_VA_W+:LV_VA_W];
       end
     end
     lv_cmt_ptr_next = lv_cmt_step_ptr;
@@ -139,7 +140,12 @@ module lv_btb_ras (
         lv_spec_q[lv_fix_ptr] <= lv_ras_fix_ckpt[CKPT_TOP_LO+:LV_VA_W];
       end
 
-      if (lv_op_push) begin
+      // A swap (pop, then push) overwrites the top in place. The checkpoint
+      // holds the old top, so a repair puts it back.
+      if (lv_op_push && lv_op_pop) begin
+        lv_spec_q[lv_base_ptr] <= lv_op_addr;
+        lv_spec_ptr_q <= lv_base_ptr;
+      end else if (lv_op_push) begin
         lv_spec_q[lv_push_ptr] <= lv_op_addr;
         lv_spec_ptr_q <= lv_push_ptr;
       end else if (lv_op_pop) begin

@@ -178,9 +178,11 @@ module lv_dec_slot (
         lv_use_imm_de = 1'b1;
         lv_rs1_use_de = 1'b1;
         lv_rd_use_de  = 1'b1;
-        if (lv_rd_link_de) begin
+        if (lv_rd_link_de && lv_rs1_link_de && (lv_rd_de != lv_rs1_de)) begin
+          lv_cfi_de = LV_CFI_SWAP;
+        end else if (lv_rd_link_de) begin
           lv_cfi_de = LV_CFI_ICALL;
-        end else if ((lv_rd_de == 5'd0) && lv_rs1_link_de) begin
+        end else if (lv_rs1_link_de) begin
           lv_cfi_de = LV_CFI_RET;
         end else begin
           lv_cfi_de = LV_CFI_JALR;
@@ -556,7 +558,7 @@ module lv_dec_slot (
 
   // Conditional branches and every JALR form hold a checkpoint
   assign lv_ckpt_need_de  = (lv_cfi_de == LV_CFI_BR) || (lv_cfi_de == LV_CFI_JALR) ||
-      (lv_cfi_de == LV_CFI_ICALL) || (lv_cfi_de == LV_CFI_RET);
+      (lv_cfi_de == LV_CFI_ICALL) || (lv_cfi_de == LV_CFI_RET) || (lv_cfi_de == LV_CFI_SWAP);
 
   // Fault and trap value
   assign lv_flt_de        = (lv_flt_in_de != LV_FLT_NONE) ? lv_flt_in_de :

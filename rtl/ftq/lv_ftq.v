@@ -31,6 +31,7 @@ module lv_ftq (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
+    lv_ras_cmt_pop,
     lv_ras_cmt_addr,
     lv_l0_wr_valid,
     lv_l0_wr_pc,
@@ -181,6 +182,7 @@ module lv_ftq (
   output wire lv_ras_cmt_restore;
   output wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   output wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  output wire [LV_RET_N-1:0] lv_ras_cmt_pop;
   output wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   // L0 fill and target training
@@ -755,6 +757,7 @@ module lv_ftq (
       .lv_ras_cmt_restore (lv_ras_cmt_restore),
       .lv_ras_cmt_valid   (lv_ras_cmt_valid),
       .lv_ras_cmt_push    (lv_ras_cmt_push),
+      .lv_ras_cmt_pop     (lv_ras_cmt_pop),
       .lv_ras_cmt_addr    (lv_ras_cmt_addr)
   );
 

@@ -248,8 +248,9 @@ module lv_ftq_fix (
   wire [1:0] lv_res_shift = lv_res_older + {1'b0, lv_res_is_br};
   wire [LV_FB_SLOTS:0] lv_res_bits = (lv_res_is_br && lv_fix_taken_q) ?
       ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_res_older) : {(LV_FB_SLOTS + 1) {1'b0}};
-  wire lv_res_push = (lv_res_cfi == LV_CFI_CALL) || (lv_res_cfi == LV_CFI_ICALL);
-  wire lv_res_pop = (lv_res_cfi == LV_CFI_RET);
+  wire lv_res_push = (lv_res_cfi == LV_CFI_CALL) || (lv_res_cfi == LV_CFI_ICALL) ||
+      (lv_res_cfi == LV_CFI_SWAP);
+  wire lv_res_pop = (lv_res_cfi == LV_CFI_RET) || (lv_res_cfi == LV_CFI_SWAP);
   wire [LV_VA_W-1:0] lv_res_addr = lv_word[SN_RET_LO+:LV_VA_W];
 
   // A back-end redirect in the apply cycle restores the committed copy instead

@@ -122,8 +122,9 @@ module lv_ftq_pd (
   assign lv_pd_fix_shift = lv_older + {1'b0, lv_own_bit};
   assign lv_pd_fix_bits = lv_own_bit ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_older) : {(LV_FB_SLOTS + 1) {1'b0}};
   assign lv_pd_fix_path_valid = lv_ending;
-  assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL);
-  assign lv_pd_ras_pop = (lv_pd_cfi_f2 == LV_CFI_RET);
+  assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL) ||
+      (lv_pd_cfi_f2 == LV_CFI_SWAP);
+  assign lv_pd_ras_pop = (lv_pd_cfi_f2 == LV_CFI_RET) || (lv_pd_cfi_f2 == LV_CFI_SWAP);
   assign lv_pd_ras_addr = lv_pd_start + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_pd_end, 1'b0};
 
 endmodule

@@ -319,7 +319,7 @@ module lv_ftq_pred (
   reg [LV_VA_W-1:0] lv_f_target_p2;
   always @(*) begin
     case (lv_f_cfi_p2)
-      LV_CFI_RET: lv_f_target_p2 = lv_ras_top_p2;
+      LV_CFI_RET, LV_CFI_SWAP: lv_f_target_p2 = lv_ras_top_p2;
       LV_CFI_JALR, LV_CFI_ICALL:
       lv_f_target_p2 = lv_ind_hit_p2 ? lv_ind_target_p2 : lv_f_btb_tgt_p2;
       default: lv_f_target_p2 = lv_f_btb_tgt_p2;
@@ -366,8 +366,10 @@ module lv_ftq_pred (
   wire [ LV_SI_W-1:0] lv_tslot_desc_p2 = lv_p2_tslot ? lv_second_p2 : lv_first_p2;
   wire [LV_CFI_W-1:0] lv_tcfi_p2 = lv_tslot_desc_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
 
-  assign lv_ras_push_p2 = lv_upd_p2 && lv_p2_taken && ((lv_tcfi_p2 == LV_CFI_CALL) || (lv_tcfi_p2 == LV_CFI_ICALL));
-  assign lv_ras_pop_p2 = lv_upd_p2 && lv_p2_taken && (lv_tcfi_p2 == LV_CFI_RET);
+  // A swap pops, then pushes its own return address
+  assign lv_ras_push_p2 = lv_upd_p2 && lv_p2_taken &&
+      ((lv_tcfi_p2 == LV_CFI_CALL) || (lv_tcfi_p2 == LV_CFI_ICALL) || (lv_tcfi_p2 == LV_CFI_SWAP));
+  assign lv_ras_pop_p2 = lv_upd_p2 && lv_p2_taken && ((lv_tcfi_p2 == LV_CFI_RET) || (lv_tcfi_p2 == LV_CFI_SWAP));
   assign lv_ras_addr_p2 = lv_pc_p2 + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, slot_end(
       lv_tslot_desc_p2
   ), 1'b0};

@@ -58,6 +58,7 @@ module lv_ftq_tq (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
+    lv_ras_cmt_pop,
     lv_ras_cmt_addr
 );
 
@@ -153,6 +154,7 @@ module lv_ftq_tq (
   output wire lv_ras_cmt_restore;
   output wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   output wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  output wire [LV_RET_N-1:0] lv_ras_cmt_pop;
   output wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   integer slot;
@@ -165,6 +167,7 @@ module lv_ftq_tq (
   reg [LV_RET_N-1:0] lv_cmt_taken;
   reg [LV_RET_N-1:0] lv_cmt_ras;
   reg [LV_RET_N-1:0] lv_cmt_push;
+  reg [LV_RET_N-1:0] lv_cmt_pop;
   reg [LV_RET_N*LV_VA_W-1:0] lv_cmt_addr;
   reg [LV_CFI_W-1:0] lv_ret_cfi_one;
   reg lv_ret_true;
@@ -179,8 +182,10 @@ module lv_ftq_tq (
           ((lv_ret_br_slot[slot*LV_SLOT_W+:LV_SLOT_W] != LV_SLOT_NONE) || lv_ret_taken[slot]);
       lv_cmt_taken[slot] = lv_ret_true && !lv_ret_guard && lv_ret_taken[slot] &&
           (lv_ret_cfi_one != LV_CFI_NONE);
-      lv_cmt_push[slot] = (lv_ret_cfi_one == LV_CFI_CALL) || (lv_ret_cfi_one == LV_CFI_ICALL);
-      lv_cmt_ras[slot] = lv_ret_true && (lv_cmt_push[slot] || (lv_ret_cfi_one == LV_CFI_RET));
+      lv_cmt_push[slot] = (lv_ret_cfi_one == LV_CFI_CALL) || (lv_ret_cfi_one == LV_CFI_ICALL) ||
+          (lv_ret_cfi_one == LV_CFI_SWAP);
+      lv_cmt_pop[slot] = (lv_ret_cfi_one == LV_CFI_RET) || (lv_ret_cfi_one == LV_CFI_SWAP);
+      lv_cmt_ras[slot] = lv_ret_true && (lv_cmt_push[slot] || lv_cmt_pop[slot]);
       lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = lv_ret_pc[slot*LV_VA_W+:LV_VA_W] +
           (lv_ret_rvc[slot] ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
     end
@@ -193,6 +198,7 @@ module lv_ftq_tq (
   assign lv_ras_cmt_restore = lv_bred_valid;
   assign lv_ras_cmt_valid = lv_cmt_ras;
   assign lv_ras_cmt_push = lv_cmt_push;
+  assign lv_ras_cmt_pop = lv_cmt_pop;
   assign lv_ras_cmt_addr = lv_cmt_addr;
 
   // ===========================================================================
@@ -445,7 +451,8 @@ module lv_ftq_tq (
   wire lv_t_hit = lv_tq_rdata[W_HIT];
   wire lv_t_fixed = lv_tq_rdata[W_FIXED];
   wire lv_t_slots = lv_t_first[LV_SI_VALID] || lv_t_second[LV_SI_VALID];
-  wire lv_t_moved = lv_s1_end_taken_q && (lv_s1_end_cfi_q != LV_CFI_RET) && (lv_u_tgts != lv_t_tgts);
+  wire lv_t_moved = lv_s1_end_taken_q && (lv_s1_end_cfi_q != LV_CFI_RET) &&
+      (lv_s1_end_cfi_q != LV_CFI_SWAP) && (lv_u_tgts != lv_t_tgts);
   wire lv_t_change = lv_t_insert || lv_t_fixed || lv_t_moved || (!lv_t_hit && lv_t_slots);
 
   wire lv_u_btb = lv_s1_ok_q && lv_t_change && (lv_t_slots || lv_t_insert || lv_t_hit);

@@ -157,6 +157,7 @@ localparam LV_CFI_CALL      = 3'd3;
 localparam LV_CFI_JALR      = 3'd4;
 localparam LV_CFI_ICALL     = 3'd5;
 localparam LV_CFI_RET       = 3'd6;
+localparam LV_CFI_SWAP      = 3'd7;
 
 // Branch slot of the fetch block
 localparam LV_SLOT_W        = 2;

@@ -74,6 +74,7 @@ wire [63:0]              lv_ras_fix_addr;
 wire                     lv_ras_cmt_restore;
 wire [5:0]               lv_ras_cmt_valid;
 wire [5:0]               lv_ras_cmt_push;
+wire [5:0]               lv_ras_cmt_pop;
 wire [6*64-1:0]          lv_ras_cmt_addr;
 wire                     lv_l0_wr_valid;
 wire [63:0]              lv_l0_wr_pc;
@@ -208,6 +209,7 @@ lv_ftq u_dut (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),
@@ -390,6 +392,7 @@ function automatic logic [2:0] cfi_pick(input logic [3:0] x);
         4'd11:   return LV_CFI_JALR;
         4'd12:   return LV_CFI_ICALL;
         4'd13:   return LV_CFI_RET;
+        4'd14:   return LV_CFI_SWAP;
         4'd15:   return LV_CFI_NONE;
         default: return LV_CFI_BR;
     endcase
@@ -399,12 +402,18 @@ function automatic int cfi_len(input logic rvc);
     return rvc ? 1 : 2;
 endfunction
 
+// Return-stack operations of a type; a swap pops, then pushes
 function automatic bit is_call(input logic [2:0] cfi);
-    return cfi == LV_CFI_CALL || cfi == LV_CFI_ICALL;
+    return cfi == LV_CFI_CALL || cfi == LV_CFI_ICALL || cfi == LV_CFI_SWAP;
+endfunction
+
+function automatic bit is_pop(input logic [2:0] cfi);
+    return cfi == LV_CFI_RET || cfi == LV_CFI_SWAP;
 endfunction
 
 function automatic bit needs_ckpt(input logic [2:0] cfi);
-    return cfi == LV_CFI_BR || cfi == LV_CFI_JALR || cfi == LV_CFI_ICALL || cfi == LV_CFI_RET;
+    return cfi == LV_CFI_BR || cfi == LV_CFI_JALR || cfi == LV_CFI_ICALL || cfi == LV_CFI_RET ||
+           cfi == LV_CFI_SWAP;
 endfunction
 
 // Main BTB content of a block start
@@ -1143,7 +1152,7 @@ always @(posedge clk) begin
                 logic [8:0] s;
                 s = slot_of(p2_from_p1, k);
                 t[k] = target_of(p2_from_p1, k);
-                if (s[3:1] == LV_CFI_RET) t[k] = lv_ras_top_p2;
+                if (is_pop(s[3:1])) t[k] = lv_ras_top_p2;
                 else if ((s[3:1] == LV_CFI_JALR || s[3:1] == LV_CFI_ICALL) && lv_ind_hit_p2)
                     t[k] = lv_ind_target_p2;
             end
@@ -1249,7 +1258,7 @@ always @(posedge clk) begin
                 logic [8:0] s;
                 s = slot_of(p2_pred, int'(p2_pred.tslot));
                 exp_push = is_call(s[3:1]);
-                exp_pop  = s[3:1] == LV_CFI_RET;
+                exp_pop  = is_pop(s[3:1]);
                 exp_addr = p2_pc + 64'(2 * (int'(s[7:4]) + cfi_len(s[0])));
             end
         end
@@ -1321,6 +1330,7 @@ always @(posedge clk) begin
             bit          want_taken;
             bit          want_ras;
             bit          want_push;
+            bit          want_pop;
             logic [63:0] pc;
             live  = lv_ret_valid[i] && !lv_ret_false_path[i];
             cfi   = lv_ret_cfi[3*i +: 3];
@@ -1334,15 +1344,18 @@ always @(posedge clk) begin
                 want_br    = 0;
                 want_taken = 0;
             end
-            want_ras   = live && (is_call(cfi) || cfi == LV_CFI_RET);
+            want_ras   = live && (is_call(cfi) || is_pop(cfi));
             want_push  = live && is_call(cfi);
+            want_pop   = live && is_pop(cfi);
             if (lv_hist_cmt_br[i] !== want_br || lv_hist_cmt_taken[i] !== want_taken ||
                 (want_taken && lv_hist_cmt_tgt[64*i +: 64] !== lv_ret_target[64*i +: 64]) ||
                 lv_ras_cmt_valid[i] !== want_ras || (want_ras && lv_ras_cmt_push[i] !== want_push) ||
+                (want_ras && lv_ras_cmt_pop[i] !== want_pop) ||
                 (want_push && lv_ras_cmt_addr[64*i +: 64] !== pc + (lv_ret_rvc[i] ? 64'd2 : 64'd4)))
-                fail($sformatf("committed copy of retirement slot %0d: br %b taken %b ras %b push %b, expected %b %b %b %b",
+                fail($sformatf("committed copy of retirement slot %0d: br %b taken %b ras %b push %b pop %b, expected %b %b %b %b %b",
                                i, lv_hist_cmt_br[i], lv_hist_cmt_taken[i], lv_ras_cmt_valid[i],
-                               lv_ras_cmt_push[i], want_br, want_taken, want_ras, want_push));
+                               lv_ras_cmt_push[i], lv_ras_cmt_pop[i], want_br, want_taken, want_ras,
+                               want_push, want_pop));
         end
         if (lv_hist_cmt_restore !== lv_bred_valid || lv_ras_cmt_restore !== lv_bred_valid)
             fail("committed restore does not follow lv_bred_valid");
@@ -1526,7 +1539,7 @@ always @(posedge clk) begin
             fix_target  = lv_pd_target_f2;
             fix_ras_id  = e.ras_id;
             fix_push    = is_call(lv_pd_cfi_f2);
-            fix_pop     = lv_pd_cfi_f2 == LV_CFI_RET;
+            fix_pop     = is_pop(lv_pd_cfi_f2);
             fix_addr    = e.pc + 64'(2 * int'(lv_pd_off_f2)) + (lv_pd_rvc_f2 ? 64'd2 : 64'd4);
             cv_fix_pd++;
             predecode_rewrite(idx_of(win_seq));
@@ -1552,7 +1565,7 @@ always @(posedge clk) begin
             fix_target  = lv_res_target[64*k +: 64];
             fix_ras_id  = n.ras_id;
             fix_push    = is_call(n.cfi);
-            fix_pop     = n.cfi == LV_CFI_RET;
+            fix_pop     = is_pop(n.cfi);
             fix_addr    = n.pc + (n.rvc ? 64'd2 : 64'd4);
             cv_fix_res++;
         end
@@ -1768,7 +1781,7 @@ task automatic tables_cycle();
         if (lv_hist_cmt_br[i]) hist_cmt = hist_shift(hist_cmt, 1, {2'b00, lv_hist_cmt_taken[i]});
         if (lv_hist_cmt_taken[i]) hist_cmt = hist_path(hist_cmt, lv_hist_cmt_tgt[64*i +: 64]);
         if (lv_ras_cmt_valid[i])
-            ras_cmt = ras_op(ras_cmt, lv_ras_cmt_push[i], !lv_ras_cmt_push[i],
+            ras_cmt = ras_op(ras_cmt, lv_ras_cmt_push[i], lv_ras_cmt_pop[i],
                              lv_ras_cmt_addr[64*i +: 64]);
     end
 

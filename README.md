@@ -130,7 +130,7 @@ in CI.
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 | Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
-| JALR return classification | A JALR pops the return stack only with rd = x0 and rs1 = x1 or x5. The other pop-and-push forms of the link-register hints push only |
+| Return-stack use | A block sent to fetch before its p2 cycle keeps its p1 prediction, so a return or swap in it takes its main BTB target instead of the return-stack top. When fetch keeps pace with p0, a return whose call sites alternate is mispredicted at every other call (`ras_hints` passes only because straight-line work lets the queue run ahead of fetch) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
