@@ -62,6 +62,8 @@ module lv_align_f2 (
   `include "lv_uop.vh"
 
   localparam HW = LV_FB_HW;
+  localparam GROUP = 4;
+  localparam GROUPS = HW / GROUP;
   localparam OFS_W = 22;
   localparam HI_W = LV_VA_W - OFS_W;
 
@@ -174,6 +176,7 @@ module lv_align_f2 (
 
   reg [HW-1:0] lv_start_f2;
   reg [HW-1:0] lv_kept_f2;
+  reg [HW-1:0] lv_kept_fault_f2;
   reg [HW-1:0] lv_split_f2;
   reg [HW-1:0] lv_fault_f2;
   reg [HW-1:0] lv_tval_next_f2;
@@ -183,14 +186,47 @@ module lv_align_f2 (
 
   wire lv_flt_any_f2 = (lv_flt_f2 != LV_FLT_NONE);
 
+  // The starts follow from the lengths one position after another, which is
+  // too long a chain for f2. Each group of four positions works out its starts
+  // for both states of its first position, and the group entries then select
+  // among them, so the chain is four positions plus one select per group.
+  reg [GROUP-1:0] lv_grp_on_f2[0:GROUPS-1];
+  reg [GROUP-1:0] lv_grp_off_f2[0:GROUPS-1];
+  reg [GROUPS-1:0] lv_grp_next_on_f2;
+  reg [GROUPS-1:0] lv_grp_next_off_f2;
+  reg [GROUPS-1:0] lv_grp_entry_f2;
+  integer g;
+  integer k;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      for (k = 0; k < GROUP; k = k + 1) begin
+        if (k == 0) begin
+          lv_grp_on_f2[g][k]  = 1'b1;
+          lv_grp_off_f2[g][k] = 1'b0;
+        end else begin
+          lv_grp_on_f2[g][k]  = !lv_grp_on_f2[g][k-1] || lv_one_f2[g*GROUP+k-1];
+          lv_grp_off_f2[g][k] = !lv_grp_off_f2[g][k-1] || lv_one_f2[g*GROUP+k-1];
+        end
+      end
+      lv_grp_next_on_f2[g]  = !lv_grp_on_f2[g][GROUP-1] || lv_one_f2[g*GROUP+GROUP-1];
+      lv_grp_next_off_f2[g] = !lv_grp_off_f2[g][GROUP-1] || lv_one_f2[g*GROUP+GROUP-1];
+    end
+
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (g == 0) begin
+        lv_grp_entry_f2[g] = 1'b1;
+      end else begin
+        lv_grp_entry_f2[g] = lv_grp_entry_f2[g-1] ? lv_grp_next_on_f2[g-1] : lv_grp_next_off_f2[g-1];
+      end
+      for (k = 0; k < GROUP; k = k + 1) begin
+        lv_start_f2[g*GROUP+k] = lv_grp_entry_f2[g] ? lv_grp_on_f2[g][k] : lv_grp_off_f2[g][k];
+      end
+    end
+  end
+
   always @(*) begin
     for (i = 0; i < HW; i = i + 1) begin
-      if (i == 0) begin
-        lv_start_f2[i] = 1'b1;
-      end else begin
-        lv_start_f2[i] = !lv_start_f2[i-1] || lv_one_f2[i-1];
-      end
-
       lv_kept_f2[i]  = lv_start_f2[i] && (i < lv_end_f2) && (i < lv_lim_f2);
 
       // Second half lies in the next block
@@ -205,13 +241,14 @@ module lv_align_f2 (
         lv_tval_next_f2[i] = (i < lv_flt_hw_f2);
       end
 
-      // Clean up to the first faulting instruction
-      if (i == 0) begin
-        lv_clean_f2[i] = 1'b1;
-      end else begin
-        lv_clean_f2[i] = lv_clean_f2[i-1] && !(lv_kept_f2[i-1] && lv_fault_f2[i-1]);
-      end
-      lv_cut_f2[i] = lv_kept_f2[i] && lv_clean_f2[i];
+      lv_kept_fault_f2[i] = lv_kept_f2[i] && lv_fault_f2[i];
+    end
+
+    // Clean up to the first faulting instruction, as one OR over the
+    // positions below rather than a chain
+    for (i = 0; i < HW; i = i + 1) begin
+      lv_clean_f2[i] = !(|(lv_kept_fault_f2 & ((1 << i) - 1)));
+      lv_cut_f2[i]   = lv_kept_f2[i] && lv_clean_f2[i];
     end
   end
 
@@ -311,11 +348,6 @@ module lv_align_f2 (
           (lv_whole_f2 && !lv_one_f2[i] && (i + 2 > lv_end_f2)) ||
           ((i == 0) && lv_first_extra_f2);
 
-      if (i == 0) begin
-        lv_upto_f2[i] = 1'b1;
-      end else begin
-        lv_upto_f2[i] = lv_upto_f2[i-1] && !lv_prob_f2[i-1];
-      end
 
       // Report fields of the instruction at this position
       lv_fall_step_f2 = {{(OFS_W - 5) {1'b0}}, i[3:0], 1'b0} +
@@ -339,12 +371,13 @@ module lv_align_f2 (
       lv_rep_rvc_f2[i] = lv_own_f2[i] && (lv_is16_f2[i] || lv_split_f2[i]);
     end
 
-    for (i = HW - 1; i >= 0; i = i - 1) begin
-      if (i == HW - 1) begin
-        lv_later_f2[i] = 1'b0;
-      end else begin
-        lv_later_f2[i] = lv_later_f2[i+1] || (lv_cut_f2[i+1] && lv_upto_f2[i+1]);
-      end
+    // Positions before the first problem, and kept instructions after each
+    // position, as ORs over the other positions
+    for (i = 0; i < HW; i = i + 1) begin
+      lv_upto_f2[i] = !(|(lv_prob_f2 & ((1 << i) - 1)));
+    end
+    for (i = 0; i < HW; i = i + 1) begin
+      lv_later_f2[i] = |(lv_cut_f2 & lv_upto_f2 & ~((2 << i) - 1));
     end
   end
 
@@ -357,18 +390,19 @@ module lv_align_f2 (
   assign lv_pd_valid_f2 = lv_active_f2 && lv_any_prob_f2;
   assign lv_pd_idx_f2   = (lv_cause_f2[0] && lv_join_f2) ? lv_pend_idx_f2 : lv_idx_f2;
 
+  // At most one position causes the redirect, so its fields are ORed in
+  // rather than chained through priority selects
   always @(*) begin
     lv_pd_off_f2 = 4'd0;
     lv_pd_rvc_f2 = 1'b0;
     lv_pd_cfi_f2 = LV_CFI_NONE;
     lv_pd_target_f2 = 64'd0;
     for (i = 0; i < HW; i = i + 1) begin
-      if (lv_cause_f2[i]) begin
-        lv_pd_off_f2 = ((i == 0) && lv_join_f2) ? lv_pend_off_f2 : i[3:0];
-        lv_pd_rvc_f2 = lv_rep_rvc_f2[i];
-        lv_pd_cfi_f2 = lv_rep_cfi_f2[3*i+:3];
-        lv_pd_target_f2 = lv_rep_tgt_f2[64*i+:64];
-      end
+      lv_pd_off_f2 = lv_pd_off_f2 |
+          ({4{lv_cause_f2[i]}} & (((i == 0) && lv_join_f2) ? lv_pend_off_f2 : i[3:0]));
+      lv_pd_rvc_f2 = lv_pd_rvc_f2 | (lv_cause_f2[i] && lv_rep_rvc_f2[i]);
+      lv_pd_cfi_f2 = lv_pd_cfi_f2 | ({3{lv_cause_f2[i]}} & lv_rep_cfi_f2[3*i+:3]);
+      lv_pd_target_f2 = lv_pd_target_f2 | ({64{lv_cause_f2[i]}} & lv_rep_tgt_f2[64*i+:64]);
     end
   end
 
