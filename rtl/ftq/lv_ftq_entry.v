@@ -69,8 +69,7 @@ module lv_ftq_entry (
     lv_snap_valid,
     lv_snap_ftq,
     lv_snap_ckpt,
-    lv_snap_pc,
-    lv_snap_rvc,
+    lv_snap_ret,
     lv_snap_cfi,
     lv_snap_older,
     lv_snap_guard
@@ -159,13 +158,12 @@ module lv_ftq_entry (
   output wire [SLOTS_W-1:0] lv_fbi_slot_f1;
 
   // Snapshot request
-  output reg lv_snap_valid;
+  output wire lv_snap_valid;
   output reg [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
   output reg [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  output reg [LV_VA_W-1:0] lv_snap_pc;
-  output reg lv_snap_rvc;
+  output reg [LV_VA_W-1:0] lv_snap_ret;
   output reg [LV_CFI_W-1:0] lv_snap_cfi;
-  output wire [1:0] lv_snap_older;
+  output reg [1:0] lv_snap_older;
   output reg lv_snap_guard;
 
   integer entry;
@@ -261,41 +259,78 @@ module lv_ftq_entry (
   // Snapshot request from rename
   // ===========================================================================
 
-  // The lowest slot that holds a checkpoint takes the snapshot
+  // Every slot works out its entry read, older shifted slots and return
+  // address, and the slot that takes the snapshot only selects among them.
+  // The slot valids come late from rename's flush gating, so they stay off
+  // the entry read, the offset compare and the add.
+  reg [LV_FB_END_W:1] lv_sl_start[0:LV_DISP_N-1];
+  reg [LV_FB_HW_W-1:0] lv_sl_off0[0:LV_DISP_N-1];
+  reg [LV_FB_HW_W-1:0] lv_sl_off1[0:LV_DISP_N-1];
+  reg [LV_FB_SLOTS-1:0] lv_sl_flags[0:LV_DISP_N-1];
+  reg [LV_FB_SLOTS-1:0] lv_sl_shift;
+  reg [LV_FB_END_W-1:0] lv_sl_off;
+  reg [1:0] lv_sl_older[0:LV_DISP_N-1];
+  reg [LV_VA_W-1:0] lv_sl_ret[0:LV_DISP_N-1];
+  reg [LV_DISP_N-1:0] lv_sl_take;
+  reg [LV_DISP_N-1:0] lv_sl_pick;
+
   always @(*) begin
-    lv_snap_valid = 1'b0;
-    lv_snap_ftq   = lv_r2_ftq_idx[0+:LV_FTQ_IDX_W];
-    lv_snap_ckpt  = lv_r2_ckpt[0+:LV_CKPT_IDX_W];
-    lv_snap_pc    = lv_r2_pc[0+:LV_VA_W];
-    lv_snap_rvc   = lv_r2_rvc[0];
-    lv_snap_cfi   = lv_r2_cfi[0+:LV_CFI_W];
-    lv_snap_guard = (lv_r2_role[0+:LV_ROLE_W] == LV_ROLE_GUARD);
-    for (slot = LV_DISP_N - 1; slot >= 0; slot = slot - 1) begin
-      if (lv_r2_valid[slot] && lv_r2_ckpt_valid[slot]) begin
-        lv_snap_valid = !lv_flush_all;
-        lv_snap_ftq   = lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
-        lv_snap_ckpt  = lv_r2_ckpt[slot*LV_CKPT_IDX_W+:LV_CKPT_IDX_W];
-        lv_snap_pc    = lv_r2_pc[slot*LV_VA_W+:LV_VA_W];
-        lv_snap_rvc   = lv_r2_rvc[slot];
-        lv_snap_cfi   = lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W];
-        lv_snap_guard = (lv_r2_role[slot*LV_ROLE_W+:LV_ROLE_W] == LV_ROLE_GUARD);
+    for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
+      lv_sl_start[slot] = {LV_FB_END_W{1'b0}};
+      lv_sl_off0[slot]  = {LV_FB_HW_W{1'b0}};
+      lv_sl_off1[slot]  = {LV_FB_HW_W{1'b0}};
+      lv_sl_flags[slot] = {LV_FB_SLOTS{1'b0}};
+      for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
+        if (lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] == entry[LV_FTQ_IDX_W-1:0]) begin
+          lv_sl_start[slot] = lv_start_q[entry][LV_FB_END_W:1];
+          lv_sl_off0[slot]  = lv_slot_q[entry][LV_SI_OFF_HI:LV_SI_OFF_LO];
+          lv_sl_off1[slot]  = lv_slot_q[entry][LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W];
+          lv_sl_flags[slot] = lv_shift_q[entry];
+        end
       end
+
+      // Older slots of the same block that shifted, found by offset. Flags
+      // written by p2 in the same cycle are taken from p2.
+      lv_sl_shift = (lv_live_p2 && (lv_idx_p2 == lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W])) ?
+          lv_p2_shift : lv_sl_flags[slot];
+      lv_sl_off = lv_r2_pc[slot*LV_VA_W+1+:LV_FB_END_W] - lv_sl_start[slot];
+      lv_sl_older[slot] = {1'b0, lv_sl_shift[0] && ({1'b0, lv_sl_off0[slot]} < lv_sl_off)} +
+          {1'b0, lv_sl_shift[1] && ({1'b0, lv_sl_off1[slot]} < lv_sl_off)};
+
+      // The return address is stored rather than the PC, to keep the add out
+      // of the repair path
+      lv_sl_ret[slot] = lv_r2_pc[slot*LV_VA_W+:LV_VA_W] +
+          (lv_r2_rvc[slot] ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
     end
   end
 
-  reg [LV_FB_END_W:1] lv_rd_snap_start;
-  reg [LV_FB_HW_W-1:0] lv_rd_snap_off0;
-  reg [LV_FB_HW_W-1:0] lv_rd_snap_off1;
-  reg [LV_FB_SLOTS-1:0] lv_rd_snap_shift;
+  // The lowest slot that holds a checkpoint takes the snapshot
+  always @(*) begin
+    lv_sl_take = lv_r2_valid & lv_r2_ckpt_valid;
+    for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
+      lv_sl_pick[slot] = lv_sl_take[slot] && !(|(lv_sl_take & ((1 << slot) - 1)));
+    end
 
-  // Older slots of the same block that shifted, found by offset
-  wire [LV_FB_END_W-1:0] lv_snap_off = lv_snap_pc[LV_FB_END_W:1] - lv_rd_snap_start;
-  // Shifted flags written by p2 in the same cycle are taken from p2
-  wire [LV_FB_SLOTS-1:0] lv_snap_shift = (lv_live_p2 && (lv_idx_p2 == lv_snap_ftq)) ? lv_p2_shift : lv_rd_snap_shift;
-  wire lv_older0 = lv_snap_shift[0] && ({1'b0, lv_rd_snap_off0} < lv_snap_off);
-  wire lv_older1 = lv_snap_shift[1] && ({1'b0, lv_rd_snap_off1} < lv_snap_off);
+    lv_snap_ftq   = {LV_FTQ_IDX_W{1'b0}};
+    lv_snap_ckpt  = {LV_CKPT_IDX_W{1'b0}};
+    lv_snap_ret   = {LV_VA_W{1'b0}};
+    lv_snap_cfi   = {LV_CFI_W{1'b0}};
+    lv_snap_older = 2'd0;
+    lv_snap_guard = 1'b0;
+    for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
+      lv_snap_ftq = lv_snap_ftq |
+          ({LV_FTQ_IDX_W{lv_sl_pick[slot]}} & lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W]);
+      lv_snap_ckpt = lv_snap_ckpt |
+          ({LV_CKPT_IDX_W{lv_sl_pick[slot]}} & lv_r2_ckpt[slot*LV_CKPT_IDX_W+:LV_CKPT_IDX_W]);
+      lv_snap_ret = lv_snap_ret | ({LV_VA_W{lv_sl_pick[slot]}} & lv_sl_ret[slot]);
+      lv_snap_cfi = lv_snap_cfi | ({LV_CFI_W{lv_sl_pick[slot]}} & lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W]);
+      lv_snap_older = lv_snap_older | ({2{lv_sl_pick[slot]}} & lv_sl_older[slot]);
+      lv_snap_guard = lv_snap_guard ||
+          (lv_sl_pick[slot] && (lv_r2_role[slot*LV_ROLE_W+:LV_ROLE_W] == LV_ROLE_GUARD));
+    end
+  end
 
-  assign lv_snap_older = {1'b0, lv_older0} + {1'b0, lv_older1};
+  assign lv_snap_valid = (|lv_sl_take) && !lv_flush_all;
 
   // ===========================================================================
   // Read ports
@@ -322,10 +357,6 @@ module lv_ftq_entry (
     lv_rd_fetch_start = {LV_VA_W{1'b0}};
     lv_rd_pf_start    = {(LV_VA_W - 1) {1'b0}};
     lv_rd_pf_end      = {LV_FB_END_W{1'b0}};
-    lv_rd_snap_start  = {LV_FB_END_W{1'b0}};
-    lv_rd_snap_off0   = {LV_FB_HW_W{1'b0}};
-    lv_rd_snap_off1   = {LV_FB_HW_W{1'b0}};
-    lv_rd_snap_shift  = {LV_FB_SLOTS{1'b0}};
     lv_rd_copy_start  = {LV_VA_W{1'b0}};
     lv_rd_copy_slot   = {SLOTS_W{1'b0}};
     lv_rd_copy_fixed  = 1'b0;
@@ -349,12 +380,6 @@ module lv_ftq_entry (
       if (lv_pf_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_pf_start = lv_start_q[entry][LV_VA_W-1:1];
         lv_rd_pf_end   = lv_end_q[entry];
-      end
-      if (lv_snap_ftq == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_snap_start = lv_start_q[entry][LV_FB_END_W:1];
-        lv_rd_snap_off0  = lv_slot_q[entry][LV_SI_OFF_HI:LV_SI_OFF_LO];
-        lv_rd_snap_off1  = lv_slot_q[entry][LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W];
-        lv_rd_snap_shift = lv_shift_q[entry];
       end
       if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_copy_start = lv_start_q[entry];

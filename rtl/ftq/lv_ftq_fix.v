@@ -12,8 +12,7 @@ module lv_ftq_fix (
     lv_snap_valid_r2,
     lv_snap_ftq_r2,
     lv_snap_ckpt_r2,
-    lv_snap_pc_r2,
-    lv_snap_rvc_r2,
+    lv_snap_ret_r2,
     lv_snap_cfi_r2,
     lv_snap_older_r2,
     lv_snap_guard_r2,
@@ -71,8 +70,7 @@ module lv_ftq_fix (
   input wire lv_snap_valid_r2;
   input wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq_r2;
   input wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt_r2;
-  input wire [LV_VA_W-1:0] lv_snap_pc_r2;
-  input wire lv_snap_rvc_r2;
+  input wire [LV_VA_W-1:0] lv_snap_ret_r2;
   input wire [LV_CFI_W-1:0] lv_snap_cfi_r2;
   input wire [1:0] lv_snap_older_r2;
   input wire lv_snap_guard_r2;
@@ -143,11 +141,6 @@ module lv_ftq_fix (
   // ===========================================================================
   // Branch snapshot table, written the cycle after r2
   // ===========================================================================
-
-  // The return address is stored rather than the PC, to keep the add out of
-  // the repair path
-  wire [LV_VA_W-1:0] lv_snap_ret_r2 = lv_snap_pc_r2 +
-      (lv_snap_rvc_r2 ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
 
   reg lv_sn_wen_q;
   reg [LV_CKPT_IDX_W-1:0] lv_sn_waddr_q;
