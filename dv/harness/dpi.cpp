@@ -67,6 +67,7 @@ const Option OPTION_TABLE[] = {
     {"min_dispatch_bw",      "-1"},
     {"max_taken_bubbles",    "-1"},
     {"max_ras_mispredicts",  "-1"},
+    {"max_cond_mpki",        "-1"},
     {nullptr,                nullptr},
 };
 
@@ -360,6 +361,7 @@ extern "C" int lv_dpi_start()
     limits.min_dispatch_bw    = option_real("min_dispatch_bw");
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
     limits.max_ras_mispredicts = long(option_real("max_ras_mispredicts"));
+    limits.max_cond_mpki      = option_real("max_cond_mpki");
     h.perf.reset(new PerfMonitor(limits));
 
     h.csr.rate = unsigned(option_number("csr_rate"));
@@ -546,6 +548,7 @@ extern "C" int lv_dpi_step()
     port.r_addr      = h.l2->r_addr();
     port.fills       = fills;
     port.ptw_request = h.ptw_request.valid;
+    port.retirement  = &h.backend->retirement();
     h.perf->cycle(port);
 
     CoverCycle seen;

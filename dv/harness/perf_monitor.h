@@ -6,6 +6,7 @@
 #define LV_PERF_MONITOR_H
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -27,6 +28,7 @@ struct PortCycle {
     uint64_t             r_addr      = 0;
     unsigned             fills       = 0;
     bool                 ptw_request = false;
+    const RetireOut*     retirement  = nullptr;
 };
 
 struct PerfLimits {
@@ -46,6 +48,7 @@ struct PerfLimits {
     // negative turns the check off
     long     max_ras_mispredicts = -1;
     unsigned ras_warm            = 4;
+    double   max_cond_mpki       = -1.0;
 };
 
 class PerfMonitor {
@@ -73,6 +76,7 @@ private:
     };
 
     bool in_window() const;
+    void track_branches(const PortCycle& port, bool flush);
 
     PerfLimits limits;
     uint64_t   now      = 0;
@@ -104,6 +108,20 @@ private:
     uint64_t   ras_mispredicts = 0;
     uint64_t   ras_cold        = 0;
     std::string first_ras;
+    // Conditional branch directions, dispatched prediction against retirement
+    struct Tracked {
+        uint64_t pc         = 0;
+        bool     cond       = false;
+        bool     pred       = false;
+        bool     ckpt_valid = false;
+        uint8_t  ckpt       = 0;
+    };
+    std::deque<Tracked> tracked;
+    uint64_t   window_cond        = 0;
+    uint64_t   window_cond_missed = 0;
+    uint64_t   track_errors       = 0;
+    bool       port_tracked       = false;
+    std::string first_track_error;
 };
 
 } // namespace lv
