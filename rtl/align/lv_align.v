@@ -185,6 +185,7 @@ module lv_align (
   // =========================================================================
 
   wire [             LV_FB_HW-1:0] lv_wr_valid_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_order_f2;
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
   wire [   LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
   wire [             LV_FB_HW-1:0] lv_wr_rvc_f2;
@@ -223,6 +224,7 @@ module lv_align (
       .lv_pd_cfi_f2             (lv_pd_cfi_f2),
       .lv_pd_target_f2          (lv_pd_target_f2),
       .lv_wr_valid_f2           (lv_wr_valid_f2),
+      .lv_wr_order_f2           (lv_wr_order_f2),
       .lv_wr_pc_f2              (lv_wr_pc_f2),
       .lv_wr_insn_f2            (lv_wr_insn_f2),
       .lv_wr_rvc_f2             (lv_wr_rvc_f2),
@@ -252,6 +254,7 @@ module lv_align (
       .rst_n               (rst_n),
       .lv_flush_all        (lv_flush_all),
       .lv_wr_valid_f2      (lv_wr_valid_f2),
+      .lv_wr_order_f2      (lv_wr_order_f2),
       .lv_wr_pc_f2         (lv_wr_pc_f2),
       .lv_wr_insn_f2       (lv_wr_insn_f2),
       .lv_wr_rvc_f2        (lv_wr_rvc_f2),

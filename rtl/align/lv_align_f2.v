@@ -36,6 +36,7 @@ module lv_align_f2 (
 
     // Buffer write, one entry for each halfword position
     output wire [  15:0] lv_wr_valid_f2,
+    output wire [  15:0] lv_wr_order_f2,
     output wire [1023:0] lv_wr_pc_f2,
     output wire [ 511:0] lv_wr_insn_f2,
     output wire [  15:0] lv_wr_rvc_f2,
@@ -388,6 +389,10 @@ module lv_align_f2 (
   wire [HW-1:0] lv_emit_f2 = lv_active_f2 ? (lv_final_f2 & ~lv_hold_f2) : {HW{1'b0}};
 
   assign lv_pd_valid_f2 = lv_active_f2 && lv_any_prob_f2;
+
+  // The emitted instructions are the first ones of the cut vector, because
+  // the first problem and a held straddler only ever remove its tail
+  assign lv_wr_order_f2 = lv_cut_f2;
   assign lv_pd_idx_f2   = (lv_cause_f2[0] && lv_join_f2) ? lv_pend_idx_f2 : lv_idx_f2;
 
   // At most one position causes the redirect, so its fields are ORed in

@@ -9,6 +9,7 @@ module lv_align_ib (
 
     // Block write at the end of f2
     input wire [  15:0] lv_wr_valid_f2,
+    input wire [  15:0] lv_wr_order_f2,
     input wire [1023:0] lv_wr_pc_f2,
     input wire [ 511:0] lv_wr_insn_f2,
     input wire [  15:0] lv_wr_rvc_f2,
@@ -97,15 +98,37 @@ module lv_align_ib (
     end
   endgenerate
 
-  // Rank of each written instruction
+  // Number of set bits, as a tree of adds
+  function [RANK_W-1:0] count_ones;
+    input [LV_FB_HW-1:0] bits;
+    reg [1:0] pair[0:7];
+    reg [2:0] quad[0:3];
+    reg [3:0] oct[0:1];
+    integer n;
+    begin
+      for (n = 0; n < 8; n = n + 1) begin
+        pair[n] = {1'b0, bits[2*n]} + {1'b0, bits[2*n+1]};
+      end
+      for (n = 0; n < 4; n = n + 1) begin
+        quad[n] = {1'b0, pair[2*n]} + {1'b0, pair[2*n+1]};
+      end
+      for (n = 0; n < 2; n = n + 1) begin
+        oct[n] = {1'b0, quad[2*n]} + {1'b0, quad[2*n+1]};
+      end
+      count_ones = {1'b0, oct[0]} + {1'b0, oct[1]};
+    end
+  endfunction
+
+  // The written instructions are the first ones of lv_wr_order_f2, whose
+  // positions are known long before the valids, so the ranks and the bank
+  // selects come from the order and only the count waits for the valids.
   integer i;
   integer c;
   always @(*) begin
-    lv_wr_count_f2 = {RANK_W{1'b0}};
     for (i = 0; i < LV_FB_HW; i = i + 1) begin
-      lv_wr_rank_f2[i] = lv_wr_count_f2;
-      lv_wr_count_f2   = lv_wr_count_f2 + {{(RANK_W - 1) {1'b0}}, lv_wr_valid_f2[i]};
+      lv_wr_rank_f2[i] = count_ones(lv_wr_order_f2 & ((1 << i) - 1));
     end
+    lv_wr_count_f2 = count_ones(lv_wr_valid_f2);
   end
 
   // Entry e always takes bank e mod 16, so each bank picks its instruction
@@ -116,7 +139,7 @@ module lv_align_ib (
       lv_wr_bank_rank_f2 = c[LV_FB_HW_W-1:0] - lv_tail_ib[LV_FB_HW_W-1:0];
       lv_wr_bank_f2[c]   = {E_W{1'b0}};
       for (i = 0; i < LV_FB_HW; i = i + 1) begin
-        if (lv_wr_valid_f2[i] && (lv_wr_rank_f2[i][LV_FB_HW_W-1:0] == lv_wr_bank_rank_f2)) begin
+        if (lv_wr_order_f2[i] && (lv_wr_rank_f2[i][LV_FB_HW_W-1:0] == lv_wr_bank_rank_f2)) begin
           lv_wr_bank_f2[c] = lv_wr_bank_f2[c] | lv_wr_entry_f2[i];
         end
       end
