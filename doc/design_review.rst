@@ -77,3 +77,41 @@ R2-5   A line install or a training write took the       Missed        The cache
        redirect, so a page-end target reached                          cycles after a full flush                    latency check of every top-level test
        dispatch in cycle 10
 =====  ================================================  ============  ===========================================  =============================================
+
+Code review
+===========
+
+The RTL of the fetch path and rename was read against the house rules and timed as a whole
+block. The findings are listed in the following table.
+
+=====  ================================================  ============  ===========================================  =============================================
+ID     Failing case                                      Severity      Fix                                          Covered by
+=====  ================================================  ============  ===========================================  =============================================
+CR-1   The f2 path had no margin. The instruction        Missed        The starts are computed per group of four    ``make synth``: the buffer write keeps more
+       starts were a chain over the 16 halfwords,        requirement   halfwords for both states of the group's     than +12.3, but the predecode redirect leaves
+       followed by the slot check, the predecode                       first position. Clean, kept-up-to and        +6.5 and the 125 ps target is not met (open).
+       redirect and the buffer write. The block                        later vectors are ORs, the redirect fields   An equivalence proof of the old and new
+       estimate left +1.3 ps, and the predecode                        an OR of the causing position. Buffer ranks  ``lv_align_f2``, every top-level test against
+       redirect into the PC register read -269 ps                      and bank selects come from the cut vector,   Spike with the redirect latency check
+       before buffering                                                and only the write count from the valids
+CR-2   ``lv_ftq`` (1,012 lines) and ``lv_ren`` (798      Rule          Split along their functions:                 ``unit_ftq_*``, ``unit_ren_*``, ``formal-sim``,
+       lines) were over the module-size rule                           ``lv_ftq_redir``, ``lv_ftq_entry``,          the FTQ and rename mutants, top-level tests
+                                                                       ``lv_ftq_ptr``, ``lv_ren_r1``,
+                                                                       ``lv_ren_r2``. ``lv_icache`` holds about
+                                                                       460 lines of logic and stays whole
+CR-3   ``lv_ren_dep`` (and the other rename modules)     Rule          Port widths and group counts derived from    ``make lint``, ``unit_ren_*``
+       declared ports with literal widths and counts                   the shared parameters
+       with literal sizes
+CR-4   The p2 override path into the 48-entry squash     Missed        None needed yet. The tagged predictor        ``make synth`` with the tagged predictor
+       mask failed by 309 ps in the unit run. It         requirement   still drives ``lv_bpd_taken_p2`` from a      merged: the path is not among those listed,
+       passed in the block only because its input                      register. A predictor that computes it in    so it keeps more than +12.3. To be timed
+       (``lv_bpd_taken_p2``) was a register, and the                   p2 needs the override decision split from    again if the input moves off a register
+       tagged predictor drives it                                      the mask
+CR-5   The committed history and path advanced on        Invariant     ``lv_ret_role`` reaches the committed        ``unit_ftq_guard`` against its model
+       retiring guards, because ``lv_ret_role`` did      violation     copies, and guards are skipped
+       not reach the FTQ
+CR-6   A block sent to fetch before its p2 cycle keeps   Performance   Not fixed. The FTQ must redirect fetch       ``ras_hints`` (return-stack mispredicts after
+       its p1 prediction, so a return or swap in it                    from p2 for a block already sent, as for     warm-up), the direction predictor's accuracy
+       takes its main BTB target and the p2 direction                  the p2 direction (``README``, known          kernels (known issues)
+       of the tagged predictor is rarely used                          issues)
+=====  ================================================  ============  ===========================================  =============================================

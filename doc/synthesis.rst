@@ -129,15 +129,16 @@ lv_align    ``lv_data_f2`` to ``u_ib.lv_mem_ib``                  -16.5    The s
 Block results
 =============
 
-``make synth`` gives the results in the table below for ``lv_fe_top``.
+``make synth`` gives the results in the table below for ``lv_fe_top``, with the tagged direction
+predictor and the restructured f2 path.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +1.3
-Slack before buffering         -2,421.3
-Cells                          688,004
-Area                           180,268.7
+Worst setup slack              +6.1
+Slack before buffering         -2,281.7
+Cells                          808,845
+Area                           220,351.5
 =============================  ====================================================
 
 The paths with the least slack are given in the following table.
@@ -145,19 +146,29 @@ The paths with the least slack are given in the following table.
 ==============================================  ==================================  =======
 Start                                           End                                 Slack
 ==============================================  ==================================  =======
-``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +1.3
-``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``     +10.8
-``u_align.lv_data_f2`` (f2 block register)      ``u_align.u_ib.lv_mem_ib``          +13.2
+``lv_ret_taken`` (port)                         ``u_bpd.u_hist.lv_spec_ghr_q``      +6.1
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_fix.lv_fix_addr_q``       +6.5
+``u_align.lv_data_f2`` (f2 block register)      ``u_icache.u_tag.lv_plru_q``        +7.7
+``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``     +8.4
+``lv_ret_br_slot`` (port)                       ``u_bpd.u_hist.lv_spec_ghr_q``      +11.1
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_fix.lv_fix_addr_q``       +12.3
 ==============================================  ==================================  =======
 
-The first path runs through predecode, the instruction starts of the block, the slot check and
-the placement of each instruction in the buffer, about 2.3 ns of logic. It leaves almost no margin for
-placement, and in an earlier run at medium effort (``make synth SYN_EFFORT=medium``) it missed by 199.4 ps.
+The f2 paths now end in the predecode redirect: the return address that the FTQ keeps for the
+repair, and the cache's replacement state behind the flush of younger fetches. The buffer write
+is no longer among the paths listed, so it keeps more than +12.3. Before the restructure it was the
+worst path of the block (+1.3). The target of 125 ps (5% of the cycle) on every path is not met.
+The f2 path was restructured twice. The first run, before the tagged predictor was merged,
+gave +8.7 with the buffer write as the worst path, and the second run gave the figures above.
+The path through the override of a p2 block into the squash mask is not among the paths listed,
+because ``lv_bpd_taken_p2`` still leaves a register in the tagged predictor.
 
-The predecode redirect, from the f2 block register to the PC register (``u_ftq.u_pred.lv_pc_q``),
-is also within the estimate. In the earlier run a plain timing of the netlist before buffering gave
-it -269 ps, against +248 ps for the p0 loop from the PC register through the L0 BTB back to
-itself. The predecode redirect is the first path to check after placement.
+The remaining length of the predecode redirect is predecode itself (RVC expansion, type and
+offset of every position), the target compare of the slot check and the first-problem select,
+about 2.2 ns of logic. In the earlier run of the unchanged design a plain timing of the netlist
+before buffering gave the predecode redirect into the PC register -269 ps, against +248 ps for
+the p0 loop from the PC register through the L0 BTB back to itself. That figure was not taken
+again, and the predecode redirect is the first path to check after placement.
 
 Direction predictor
 ===================

@@ -96,7 +96,9 @@ Instruction boundaries
 Halfword positions 0 to 15 of the block are predecoded in parallel. The first instruction starts
 at halfword 0, or at halfword 1 when a straddling instruction of the previous block is joined
 (section 6). Each later start follows from the length of the instruction before it, given by its
-low two bits.
+low two bits. To keep this chain short, each group of four positions computes its starts for
+both states of its first position (a start or the second half of an instruction), and the group
+entries then select among them, one select per group.
 
 An instruction is kept when its first halfword lies below both the predicted end
 (``lv_fbi_end_f1``) and the end of the page. The page limit is 16 halfwords, or fewer when the page
@@ -246,7 +248,11 @@ The buffer is a circular queue of 48 entries in flops, with a tail pointer, six 
 pointers (head plus 0 to 5) and a count. At the end of f2 the written instructions of the block
 are stored in order from the tail, up to 16 in one cycle. The entries form 16 banks of three, and
 entry *e* belongs to bank *e* mod 16. Each bank selects the one instruction it can receive from
-the block, so an entry only decodes its write enable. Each entry holds the fields below.
+the block, so an entry only decodes its write enable. The written instructions are always the
+first ones of the kept range up to the first fault (the cut vector), because the first predecode
+problem and a held straddler only remove its tail. The rank of each instruction and the bank
+selects are therefore taken from the cut vector, and only the number written, which sets the
+write enables and the tail, waits for the predecode check. Each entry holds the fields below.
 
 ==============  =====  =====================================================
 Field           Width  Content

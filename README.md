@@ -112,7 +112,7 @@ nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation
 runs with `make sim TEST=<program>`, and `make synth` synthesizes the whole block.
 
 Synthesis of the whole block (`make synth`, outside CI) meets 2.5 ns at the slow corner by the
-synthesis layout estimate with +1.3 ps of slack; `doc/synthesis.rst` gives the figures and the
+synthesis layout estimate with +6.1 ps of slack; `doc/synthesis.rst` gives the figures and the
 paths. Place and route, equivalence of the netlists and hold timing have not been
 run.
 
@@ -130,8 +130,8 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
-| Whole-block timing margin | +1.3 ps by the synthesis estimate. The aligner's f2 path is the limit, and an earlier run at medium effort missed by 199 ps there. The predecode redirect into the PC register read -269 ps before buffering |
-| Return-stack use | A block sent to fetch before its p2 cycle keeps its p1 prediction, so a return or swap in it takes its main BTB target instead of the return-stack top. When fetch keeps pace with p0, a return whose call sites alternate is mispredicted at every other call (`ras_hints` passes only because straight-line work lets the queue run ahead of fetch) |
+| Whole-block timing margin | +6.1 ps by the synthesis estimate (`make synth`), against a target of 125 ps on every path. The direction predictor's committed-history ports and the aligner's predecode redirect into the FTQ repair register (+6.5) and the cache's replacement state (+7.7) are the limits. The buffer write keeps more than +12.3 |
+| Return-stack use | For the same reason as the p2 direction, a return or swap in a block already sent to fetch takes its main BTB target instead of the return-stack top. When fetch keeps pace with p0, a return whose call sites alternate is mispredicted at every other call (`ras_hints` passes only because straight-line work lets the queue run ahead of fetch) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled, writes to misa are ignored, and an interrupt is taken where Spike would take it (after a CSR access, a trap or the end of its 5,000-instruction slice), not at an arbitrary instruction |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
