@@ -156,10 +156,16 @@ Start                                           End                             
 
 The f2 paths now end in the predecode redirect: the return address that the FTQ keeps for the
 repair, and the cache's replacement state behind the flush of younger fetches. The buffer write
-is no longer among the paths listed, so it keeps more than +12.3. Before the restructure it was the
-worst path of the block (+1.3). The target of 125 ps (5% of the cycle) on every path is not met.
-The f2 path was restructured twice. The first run, before the tagged predictor was merged,
-gave +8.7 with the buffer write as the worst path, and the second run gave the figures above.
+is no longer among the paths listed, so it keeps more than +12.3. The target of 125 ps (5% of the
+cycle) on every path is not met.
+
+Four runs led to these figures. The run that gave the earlier figures of this section had the
+buffer write as the worst path at +1.3. A run just before the restructure, after the FTQ and
+rename splits, gave +14.9 (``lv_bred_valid`` into the folded histories) with the buffer write at
++38.0. The first restructure (grouped starts, ORed vectors and report fields) gave +8.7, with the
+buffer write again the worst path, so on its own it did not shorten that path in the estimate.
+The second (buffer ranks and bank selects from the cut vector), run with the tagged predictor
+merged, gave the figures above.
 The path through the override of a p2 block into the squash mask is not among the paths listed,
 because ``lv_bpd_taken_p2`` still leaves a register in the tagged predictor.
 
