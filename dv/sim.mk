@@ -144,6 +144,10 @@ TEST_PROG_kern_throttle_pred_on  := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_on  := +ctl_pred_en=1 $(THROTTLE_WINDOW) +max_cycles=4000000
 TEST_PROG_kern_throttle_pred_off := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_off := +ctl_pred_en=0 $(THROTTLE_WINDOW) +max_cycles=4000000
+# Every return and swap after its first four resolutions must take its target
+# from the return stack without a mispredict
+TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
+
 # Direction accuracy after warm-up, in mispredictions per thousand retired
 # conditional branches. The correlated kernel's random branch alone costs
 # about 4.1, so its bound adds 1.5 to that.

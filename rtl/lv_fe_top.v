@@ -177,6 +177,7 @@ wire [LV_VA_W-1:0]            lv_ras_fix_addr;
 wire                          lv_ras_cmt_restore;
 wire [LV_RET_N-1:0]           lv_ras_cmt_valid;
 wire [LV_RET_N-1:0]           lv_ras_cmt_push;
+wire [LV_RET_N-1:0]           lv_ras_cmt_pop;
 wire [LV_RET_N*LV_VA_W-1:0]   lv_ras_cmt_addr;
 
 // L0 fill and table training
@@ -200,6 +201,8 @@ wire                          lv_btb_steal_p0;
 // Direction predictor
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p1;
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p2;
+// Guard slots kept out of the history, driven by predication when it is built
+wire [LV_FB_SLOTS-1:0]        lv_pred_noshift_p2 = {LV_FB_SLOTS{1'b0}};
 wire [LV_BPD_META_W-1:0]      lv_bpd_meta_p2;
 wire [LV_HIST_W-1:0]          lv_bpd_hist_p2;
 wire                          lv_bpd_steal_p0;
@@ -312,6 +315,7 @@ wire [LV_DISP_N-1:0]          lv_r2_rvc;
 wire [LV_DISP_N*LV_CFI_W-1:0] lv_r2_cfi;
 wire [LV_DISP_N*LV_SLOT_W-1:0] lv_r2_br_slot;
 wire [LV_DISP_N-1:0]          lv_r2_pred_taken;
+wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
 wire [LV_TQ_IDX_W:0]          lv_tq_head;
 
 // Decode to rename
@@ -414,6 +418,7 @@ lv_ftq u_ftq (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),
@@ -433,6 +438,7 @@ lv_ftq u_ftq (
     .lv_btb_steal_p0        (lv_btb_steal_p0),
     .lv_bpd_taken_p1        (lv_bpd_taken_p1),
     .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_pred_noshift_p2     (lv_pred_noshift_p2),
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
@@ -493,6 +499,7 @@ lv_ftq u_ftq (
     .lv_r2_cfi              (lv_r2_cfi),
     .lv_r2_br_slot          (lv_r2_br_slot),
     .lv_r2_pred_taken       (lv_r2_pred_taken),
+    .lv_r2_role             (lv_r2_role),
     .lv_tq_head             (lv_tq_head),
     .lv_res_valid           (lv_res_valid),
     .lv_res_ckpt            (lv_res_ckpt),
@@ -512,6 +519,7 @@ lv_ftq u_ftq (
     .lv_ret_taken           (lv_ret_taken),
     .lv_ret_target          (lv_ret_target),
     .lv_ret_false_path      (lv_ret_false_path),
+    .lv_ret_role            (lv_ret_role),
     .lv_bred_valid          (lv_bred_valid),
     .lv_bred_kind           (lv_bred_kind),
     .lv_bred_target         (lv_bred_target)
@@ -582,6 +590,7 @@ lv_btb u_btb (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),
@@ -849,6 +858,7 @@ lv_ren u_ren (
     .lv_r2_cfi           (lv_r2_cfi),
     .lv_r2_br_slot       (lv_r2_br_slot),
     .lv_r2_pred_taken    (lv_r2_pred_taken),
+    .lv_r2_role          (lv_r2_role),
     .lv_tq_head          (lv_tq_head),
     .lv_ret_valid        (lv_ret_valid),
     .lv_ret_dst_valid    (lv_ret_dst_valid),

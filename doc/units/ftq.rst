@@ -16,13 +16,19 @@ in order, or takes the p0 block directly when no entry waits. An entry is releas
 micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
 table, and prediction meta-data into the training queue, which trains the tables at retirement.
 
-The unit is split into five modules.
+The unit is split into eight modules, which are listed in the following table. The top module
+holds only the ports and the connections between the others.
 
 =============  =====================================================================
 Module         Contents
 =============  =====================================================================
-lv_ftq         Pointers, entry flops, arbitration, flush, fetch, prefetch, block
-               information, r2 release and snapshot request
+lv_ftq         Ports and connections
+lv_ftq_redir   Redirect arbitration, squash mask, flush outputs, holds after a
+               full flush
+lv_ftq_entry   Entry flops, information-taken and rewritten flags, read ports,
+               block information for the aligner, snapshot request from rename
+lv_ftq_ptr     Head, tail, fetch and prefetch pointers, room, release, fetch and
+               prefetch requests
 lv_ftq_pred    PC register and the p0, p1 and p2 stages, overrides, history and
                return-stack update, L0 fill
 lv_ftq_pd      Entry rewrite and repair values for a predecode redirect
@@ -30,6 +36,9 @@ lv_ftq_fix     Entry checkpoint tables, branch snapshot table, repair outputs
 lv_ftq_tq      Copy queue, meta-data table, training queue, training, committed
                copies
 =============  =====================================================================
+
+The pointer arithmetic (increment, add, distance and the pointer of a live index) is shared
+through ``rtl/include/lv_ftq_ptr.vh``.
 
 Ports
 =====
@@ -56,8 +65,8 @@ lv_btb_meta_p1          in         8      BTB meta-data, returned with training
 lv_ras_top_p2           in         64     Return-stack top before this cycle's operation
 lv_ind_hit_p2           in         1      Indirect predictor hit for the p2 block
 lv_ind_target_p2        in         64     Indirect target for the p2 block
-lv_ras_push_p2          out        1      The p2 block ends in a call
-lv_ras_pop_p2           out        1      The p2 block ends in a return
+lv_ras_push_p2          out        1      The p2 block ends in a call or swap
+lv_ras_pop_p2           out        1      The p2 block ends in a return or swap
 lv_ras_addr_p2          out        64     Return address pushed by the call
 lv_ras_ckpt_p2          in         69     Return-stack checkpoint before the p2 block
 lv_ras_fix_valid        out        1      Return-stack repair
@@ -66,8 +75,9 @@ lv_ras_fix_push         out        1      Push after the restore
 lv_ras_fix_pop          out        1      Pop after the restore
 lv_ras_fix_addr         out        64     Address pushed after the restore
 lv_ras_cmt_restore      out        1      Copy the committed return stack into the speculative one
-lv_ras_cmt_valid        out        6      Retiring call or return, true path
-lv_ras_cmt_push         out        6      The retiring micro-op is a call
+lv_ras_cmt_valid        out        6      Retiring call, return or swap, true path
+lv_ras_cmt_push         out        6      The retiring micro-op is a call or swap (push)
+lv_ras_cmt_pop          out        6      The retiring micro-op is a return or swap (pop, before the push)
 lv_ras_cmt_addr         out        6x64   Return address of the retiring call
 lv_l0_wr_valid          out        1      L0 fill from p1
 lv_l0_wr_pc             out        64     Block start PC
@@ -89,6 +99,7 @@ lv_bpd_taken_p1         in         2      Bimodal direction of each slot
 lv_bpd_taken_p2         in         2      Final direction of each slot
 lv_bpd_meta_p2          in         256    Direction meta-data, returned with training
 lv_bpd_hist_p2          in         290    History checkpoint before the p2 block
+lv_pred_noshift_p2      in         2      Slot of the p2 block is a predicated guard and shifts nothing
 lv_bpd_steal_p0         in         1      Direction predictor writes its RAM this cycle
 lv_hist_shift_p2        out        2      Number of bits shifted by the p2 block (0 to 2)
 lv_hist_bits_p2         out        2      Shifted bits, bit 0 older
@@ -147,6 +158,7 @@ lv_r2_rvc               in         6      Micro-op is 16 bits long
 lv_r2_cfi               in         6x3    Control-flow type
 lv_r2_br_slot           in         6x2    Branch slot (not used)
 lv_r2_pred_taken        in         6      Predicted direction (not used)
+lv_r2_role              in         6x2    Predication role, a guard appends nothing on repair
 lv_tq_head              out        7      Training-queue head with wrap bit
 lv_res_valid            in         2      Resolution
 lv_res_ckpt             in         2x4    Checkpoint index
@@ -166,6 +178,7 @@ lv_ret_br_slot          in         6x2    Branch slot
 lv_ret_taken            in         6      Resolved direction
 lv_ret_target           in         6x64   Resolved target
 lv_ret_false_path       in         6      On a false path, ignored by the committed copies
+lv_ret_role             in         6x2    Predication role, a guard is ignored by the committed history
 lv_bred_valid           in         1      Back-end redirect
 lv_bred_kind            in         3      Kind (not used, every kind restarts fetch alike)
 lv_bred_target          in         64     Restart PC
@@ -188,6 +201,8 @@ Taken, taken slot  2       Flops                      p0, p1, p2, predecode
 Target             64      Flops                      p0, p1, p2, predecode
 Slot descriptors   18      Flops                      p0, p1, predecode
 Shifted flags      2       Flops                      p2, predecode
+Guard flags        2       Flops                      Cleared in p0, p2 (``lv_pred_noshift_p2``),
+                                                      predecode (kept slots only)
 Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
 Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
 History and RAS    359     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
@@ -224,7 +239,7 @@ Stage  Slots and direction                             Target of the ending slot
 p0     L0 slots and L0 taken flags, only on an L0 hit  ``lv_l0_target_p0``
 p1     Main BTB slots and ``lv_bpd_taken_p1`` on a     ``lv_btb_target_p1`` of the slot
        main BTB hit, otherwise the p0 prediction
-p2     p1 slots and ``lv_bpd_taken_p2``                ``lv_ras_top_p2`` for a return,
+p2     p1 slots and ``lv_bpd_taken_p2``                ``lv_ras_top_p2`` for a return or swap,
                                                        ``lv_ind_target_p2`` on a hit for a JALR
                                                        or indirect call, otherwise the p1 target
 =====  ==============================================  =======================================
@@ -243,7 +258,10 @@ A block that was sent to f0 before its p2 cycle keeps its p1 prediction in p2, b
 aligner can take its information in that cycle. It is not rewritten, does not override, and
 updates history and return stack with the p1 prediction. The rule looks at the fetch pointer
 rather than at ``lv_al_take_f1``, whose path through the cache's flush gating would close a
-combinational loop with the flush mask.
+combinational loop with the flush mask. Note that a return or swap in such a block is predicted
+with its main BTB target, not with the return stack. When fetch keeps pace with p0, for example
+after every flush, a return whose call sites alternate is therefore mispredicted at every other
+call even though the stack holds the right address.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
@@ -257,7 +275,15 @@ resolution or predecode redirect is taken in that cycle. It shifts one bit for e
 conditional slot up to and including the ending slot, or for every conditional slot when it falls
 through. Only the bit of a taken ending slot is 1, and bit 0 is the older. The entry's shifted
 flags record which slots shifted. A taken block updates the path history with its target. A block
-that ends in a call pushes the address after the call, and one that ends in a return pops.
+that ends in a call pushes the address after the call, one that ends in a return pops, and one
+that ends in a swap pops, then pushes the address after it.
+
+A slot whose bit of ``lv_pred_noshift_p2`` is set is a guard that predication has chosen to
+predicate, and it must leave no trace in the history. Its bit is removed from the shift and from
+the entry's shifted flags, and the path history is not updated when the block ends at that slot.
+The input is stored with the entry as its guard flags, so that a later repair replays only the
+slots that shifted. In the shipped build the input is tied to zero in ``lv_fe_top``, and the
+predication unit will drive it.
 
 Fetch and prefetch
 ==================
@@ -338,9 +364,11 @@ state. A back-end redirect in cycle 1 cancels the pending repair. A table writte
 the address being read (a p2 checkpoint, or a snapshot) is caught and its write data used.
 
 For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
-each valid conditional slot before ``lv_pd_off_f2`` and appends a one when ``lv_pd_cfi_f2`` is a
-conditional branch. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
-return stack pushes the address after the instruction for a call and pops for a return.
+each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
+``lv_pd_cfi_f2`` is a conditional branch. A predecode redirect in the p2 cycle of its own block
+takes the guard flags from p2. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
+return stack pushes the address after the instruction for a call, pops for a return and does
+both, pop first, for a swap.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
 ``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction
@@ -349,8 +377,10 @@ slot it stays slotless, and the entry is not taken. The target is ``lv_pd_target
 
 For a resolution the state is the snapshot of ``lv_res_ckpt``. The shift replays a zero for each
 older shifted slot of the block and appends ``lv_res_taken`` for a conditional branch. The path
-is updated with ``lv_res_target`` when taken. The return stack pushes the address after the
-micro-op for a call (direct or indirect) and pops for a return.
+is updated with ``lv_res_target`` when taken. A guard (``lv_r2_role`` of the snapshot's micro-op)
+appends nothing and leaves the path alone. The return stack pushes the address after the
+micro-op for a call (direct or indirect), pops for a return and does both, pop first, for a
+swap.
 
 The shift of a repair can reach three bits (two older slots and a slotless branch after them), so
 ``lv_hist_fix_bits`` is three bits wide.
@@ -435,15 +465,17 @@ Committed copies
 ================
 
 The committed copies are driven combinationally from the retirement port, in slot order, for
-micro-ops that are not on a false path.
+micro-ops that are not on a false path. A micro-op whose ``lv_ret_role`` is guard sets neither
+history output.
 
 ==================  ========================================================================
 Output              Set for slot *i* when
 ==================  ========================================================================
 lv_hist_cmt_br      Conditional branch with a slot, or taken
 lv_hist_cmt_taken   Taken branch or jump (also the direction shifted by lv_hist_cmt_br)
-lv_ras_cmt_valid    Call or return
-lv_ras_cmt_push     Call, with the address after it in lv_ras_cmt_addr
+lv_ras_cmt_valid    Call, return or swap
+lv_ras_cmt_push     Call or swap, with the address after it in lv_ras_cmt_addr
+lv_ras_cmt_pop      Return or swap
 ==================  ========================================================================
 
 ``lv_hist_cmt_restore`` and ``lv_ras_cmt_restore`` equal ``lv_bred_valid``. Retirements of the
@@ -459,7 +491,5 @@ not reset and are read only behind these.
 Limitations
 ===========
 
-The guard role is not on the rename or retirement ports, so a guard is treated as a conditional
-branch in repair and in the committed history. The stored history stays exact only while fewer
-than 384 bits are shifted between a checkpoint and its repair, as the lv_bpd Direction Predictor
-Datasheet explains under Limitations.
+The stored history stays exact only while fewer than 384 bits are shifted between a checkpoint
+and its repair, as the lv_bpd Direction Predictor Datasheet explains under Limitations.

@@ -19,6 +19,29 @@ committed head. Sixteen checkpoints hold copies of both RATs, both free-list hea
 training-queue tail. The dispatch output register has one skid entry behind it, so that
 ``lv_dis_ready`` reaches nothing but those two registers.
 
+The unit is built from the modules in the following table.
+
+=================  ==================================================================
+Module             Contents
+=================  ==================================================================
+lv_ren             Ports, stage control, checkpoint data, report to the FTQ,
+                   dispatch bundle
+lv_ren_r1          Operand gathering, r1 register, RAT read
+lv_ren_dep         Dependency check within the group and against the r2 group,
+                   free-list pop positions
+lv_ren_r2          r2 register, physical-register pop and source select, previous
+                   group's destinations
+lv_ren_rat         Speculative and retirement RAT of one class
+lv_ren_freelist    Free list of one class
+lv_ren_ckpt        Checkpoint store and restore
+lv_ren_tq          Training-queue tail and block entry assignment
+lv_ren_out         Dispatch output register with its skid entry
+=================  ==================================================================
+
+Fields that neither stage reads (PC, instruction, immediate, control-flow and predication fields)
+travel from decode to the output register as one bundle in the r1 and r2 registers. Port and
+field widths are derived from the shared parameters in ``rtl/include``.
+
 Ports
 =====
 
@@ -49,6 +72,7 @@ lv_r2_rvc              out        6      Compressed flag
 lv_r2_cfi              out        6x3    Control-flow type
 lv_r2_br_slot          out        6x2    Branch slot
 lv_r2_pred_taken       out        6      Predicted taken
+lv_r2_role             out        6x2    Predication role
 lv_tq_head             in         7      Training-queue head from the FTQ, with its wrap bit
 lv_ret_valid           in         6      Retiring micro-op in each slot
 lv_ret_dst_valid       in         6      It has a destination
@@ -238,7 +262,7 @@ a_dis_hold                A dispatch group not taken stays unchanged unless a fl
 a_dis_contiguous          Dispatch slots are contiguous from slot 0 and at least one is valid
 a_dis_one_ckpt            A dispatch group holds at most one checkpoint
 a_de_one_ckpt             A decoded group holds at most one checkpoint
-a_ckpt_type               Only BR, JALR, ICALL and RET micro-ops hold a checkpoint
+a_ckpt_type               Only BR, JALR, ICALL, RET and SWAP micro-ops hold a checkpoint
 a_dst_range               A new destination is in range and never integer register 0
 a_de_hold                 A decoded group not taken stays offered unless a flush occurs
 ========================  ==========================================================================

@@ -197,6 +197,7 @@ wire [5:0]   lv_r2_rvc;
 wire [17:0]  lv_r2_cfi;
 wire [11:0]  lv_r2_br_slot;
 wire [5:0]   lv_r2_pred_taken;
+wire [11:0]  lv_r2_role;
 
 // Dispatch
 wire         lv_dis_valid;
@@ -371,6 +372,7 @@ lv_ren u_ren (
     .lv_r2_cfi          (lv_r2_cfi),
     .lv_r2_br_slot      (lv_r2_br_slot),
     .lv_r2_pred_taken   (lv_r2_pred_taken),
+    .lv_r2_role         (lv_r2_role),
     .lv_tq_head         (lv_tq_head),
     .lv_ret_valid       (lv_ret_valid),
     .lv_ret_dst_valid   (lv_ret_dst_valid),
@@ -772,8 +774,9 @@ task automatic make_item(input int kind, inout item_t it);
             it.fu = LV_FU_BRU;
             it.op = LV_OP_JALR;
             it.ckpt = 1'b1;
-            if (is_link(rd)) it.cfi = LV_CFI_ICALL;
-            else if (rd == 0 && is_link(rs1)) it.cfi = LV_CFI_RET;
+            if (is_link(rd) && is_link(rs1) && rd != rs1) it.cfi = LV_CFI_SWAP;
+            else if (is_link(rd)) it.cfi = LV_CFI_ICALL;
+            else if (is_link(rs1)) it.cfi = LV_CFI_RET;
             else it.cfi = LV_CFI_JALR;
             it.insn = enc_i(imm, rs1, 0, rd, 7'h67);
             it.imm = imm;
@@ -1649,6 +1652,7 @@ task automatic end_of_cycle();
         r.cfi = lv_r2_cfi[slot*3+:3];
         r.br_slot = lv_r2_br_slot[slot*2+:2];
         r.pred_taken = lv_r2_pred_taken[slot];
+        if (lv_r2_role[slot*2+:2] != LV_ROLE_NONE) fail($sformatf("r2 slot %0d: predication role set", slot));
         r.head = tq_head;
         reports.push_back(r);
     end
