@@ -1,20 +1,406 @@
-===============================
-Livingston-FE Predication Rules
-===============================
+=================================
+Livingston-FE Dynamic Predication
+=================================
 
 .. sectnum::
 
-Scope
-=====
+Design
+======
 
-Dynamic predication is carried out by lv_crit, lv_conv, lv_pred and lv_thr, which are not part of
-the shipped build yet. The dispatch fields for roles, guard tags and paths and the region-status
-port are already defined in the interface specification and are driven idle. The rules below are
-settled now because they constrain the units that are built, and each has a planned test in the
-test plan.
+A hard-to-predict conditional branch whose two paths meet again can be fetched down both paths
+instead of being predicted. The branch becomes the guard of a predicated region, every micro-op
+of both paths is dispatched, and the back end executes the micro-ops of the path that the guard
+did not take as moves, so a misprediction of the guard costs no flush. ``lv_crit`` finds the
+branches that mispredict near the ROB head, ``lv_conv`` learns where their paths meet, ``lv_pred``
+holds the learned branches in a 32-entry predication table and steers fetch through both paths,
+region marking in de labels every micro-op, and ``lv_thr`` withdraws entries that cost more than
+they save. This chapter gives the rules of the fetch side exactly, and the rules of de and of the
+back end as far as the fetch side depends on them. The lv_pred Predication Table Datasheet gives
+the ports and the pipeline.
+
+Normal operation
+================
+
+Convergence types
+-----------------
+
+A guard at PC *G* with taken target *T* has one of the convergence types below. *R* is the
+reconvergence PC, *F* the fall-through of the guard (*G* plus its length), and a jumper is a
+taken direct jump or conditional branch whose target is *R*.
+
+==========  =========================================  ==========  ===========  ==============
+Type        Shape                                      First path  Jumper       Other path
+==========  =========================================  ==========  ===========  ==============
+1           The not-taken path runs from *F* into      From *F*    None         Empty
+            *T*, so *R* equals *T*
+2           The not-taken path ends in a jumper past   From *F*    Target *R*,  From *T* to *R*
+            *T*, so *R* lies above *T*                             becomes *T*
+3           The taken path ends in a jumper back       From *T*    Target *R*,  From *F* to *R*
+            below *T*                                              becomes *F*
+Backward    *T* lies below *G*. The body is *T* up to  From *T*    None         Empty
+            the next instance of the guard, which is
+            fetched not-taken, and *R* equals *F*
+==========  =========================================  ==========  ===========  ==============
+
+Type 1
+------
+
+A block in p2 that holds a confident guard of type 1 opens a region. The guard's direction is
+forced to not-taken, so the block continues past the guard and fetch follows the not-taken path.
+The region closes on the fetch side in the first block, the guard's own block included, whose
+fetched range contains *R*. Every block from the guard's block up to the closing block carries the
+region's entry in its FTQ entry, and the aligner passes the entry, the guard flag and the jumper
+flag with every instruction to de. Region marking finds the guard by its flag, marks every
+instruction up to *R* as body, with path not-taken, and reports the region closed on the
+region-status port once it has seen the micro-op at *R*. The guard is dispatched with a checkpoint
+and waits in the back end for its status. When it resolves, the back end executes the body as
+ordinary micro-ops if the guard was not taken, and as moves if it was taken. The guard resolves
+without a misprediction either way.
+
+Type 2
+------
+
+The guard is forced not-taken as for type 1. Fetch follows the not-taken path until a block in p2
+ends in a predicted-taken direct jump or conditional branch whose predicted target is *R*. That
+slot is the jumper. Its target is replaced by *T*, so the next block starts the other path, and
+its FTQ entry records the jumper's offset. Predecode accepts the replaced target at the jumper's
+offset. The region closes in the first block after the jumper's block whose range contains *R*.
+Region marking gives the not-taken path and the jumper the path not-taken, and the other path
+the path taken. The back end takes the jumper's encoded target as its architectural successor and
+never reports the replaced target as a misprediction.
+
+Type 3
+------
+
+The guard is forced taken with the entry's target *T*, so its block ends at the guard and the
+next block starts at *T*. The jumper is found as for type 2, and its target is replaced by *F*.
+The region closes in the first block after the jumper's block whose range contains *R*.
+
+Backward guard
+--------------
+
+The guard is forced taken with target *T*. While the region is open, a block that holds the same
+guard again is given the not-taken direction for it and opens no region. Because *R* is the
+guard's fall-through, the block that holds the second instance normally contains *R* and closes
+the region. There is no jumper.
+
+Predication table
+=================
+
+Entry fields
+------------
+
+The table has 32 entries held in flops. Each entry holds the fields below.
+
+===============  ====  ==================================================================
+Field            Bits  Content
+===============  ====  ==================================================================
+Valid            1     The entry holds a learned guard
+Guard PC         63    Bits 63 to 1 of the guard's PC
+Target           63    Bits 63 to 1 of the guard's taken target *T*
+Reconvergence    63    Bits 63 to 1 of *R*
+Type             2     ``LV_CONV_TYPE1``, ``LV_CONV_TYPE2`` or ``LV_CONV_TYPE3``
+Backward         1     Backward guard, learned in the transformed view
+Size code        2     Body-size code (section 3.4)
+Confidence       6     Saturating counter, 0 to 63
+===============  ====  ==================================================================
+
+No two valid entries hold the same guard PC. Every field is reset to zero by ``rst_n``.
+
+Writes from the learner
+-----------------------
+
+A learner write (``lv_conv_wr_valid``) picks its entry in the order below. The replacement
+pointer is a five-bit register, reset to 0.
+
+=====  =======================================  ============================================
+Order  Condition                                Entry and effect
+=====  =======================================  ============================================
+1      A valid entry holds ``lv_conv_wr_pc``    That entry. Target, reconvergence, type,
+                                                backward flag and size code are written. The
+                                                confidence is kept
+2      Some entry is invalid                    The invalid entry with the lowest index
+3      Some entry has a confidence below 32     The first such entry at or after the
+                                                replacement pointer, counting upwards modulo
+                                                32
+4      Otherwise                                The entry at the replacement pointer
+=====  =======================================  ============================================
+
+In orders 2 to 4 every field is written, the valid bit is set and the confidence becomes 0. In
+orders 3 and 4 the replacement pointer becomes the chosen index plus one, modulo 32. In orders 2
+to 4 ``lv_pred_new_valid`` is raised for one cycle with the index in ``lv_pred_new_entry``, in the
+cycle after the write, so that ``lv_thr`` returns that entry to neutral. An in-place write (order
+1) raises nothing and keeps the throttle state. The learner writes at most one entry a cycle and
+the write has no ready.
+
+Confidence training
+-------------------
+
+The counter is trained from the training queue in retirement order, one block a cycle. Each block
+carries, for each of its two slots, the match found in p2 (hit flag and entry index) and the
+direction that the direction predictor gave the slot in p2 (``lv_bpd_taken_p2``). For a guard
+whose direction was forced, this is the direction the predictor would have used. A slot of the
+trained block is a training event when all of the following hold.
+
+* The slot retired as a conditional branch that was not on a false path.
+* The slot's p2 hit flag is set.
+* The entry named by the slot is valid and holds the slot's PC (the block's start PC plus twice the
+  slot offset) in the cycle of the training.
+
+An event with a predicted direction different from the retired direction is a misprediction and
+increments the counter, saturating at 63. An event with the same direction is a correct
+prediction. It decrements the counter, saturating at 0, when the draw below succeeds. The rule is
+the same for predicated and non-predicated instances.
+
+Every event makes one draw from a 16-bit Fibonacci LFSR, mispredictions included. The LFSR is
+``x^16 + x^14 + x^13 + x^11 + 1``. The next state is ``{s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]}``,
+and the reset state is ``16'hACE1``. A draw succeeds when ``s[7:0]`` is below the threshold *K*
+of the entry's size code (section 3.4), read before the draw. The state advances once after each
+draw. When both slots of a block are events, slot 0 draws first with the current state and slot 1
+draws with the next one, and the LFSR ends two steps further. The LFSR does not advance in a cycle
+without an event.
+
+A block whose training-queue entry was dropped because the queue was full trains nothing. When a
+trained block's guard slot retired as a true-path conditional branch, ``lv_pred_inv_valid`` is
+raised in the training cycle with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
+counts the involvement of that entry. A block holds at most one guard.
+
+Decrement probability
+---------------------
+
+Predicating an instance costs the allocation of the path that would not have been fetched, and
+saves the redirect penalty when the guard would have mispredicted. With a six-wide allocation, a
+body of *S* instructions on both paths and taken and not-taken equally likely, predication pays
+when the misprediction rate *m* is at least *S* / (2 x 6 x *P*), where *P* is the misprediction
+penalty in cycles. *P* is taken as 20 cycles: 9 in the front end, which is the worst redirect
+latency measured by the top-level tests (``make test``), plus 11 assumed for the back end from
+dispatch to the resolution of a hard-to-predict branch. The back end's figure is an assumption of
+this table, not a measured value.
+
+The counter drifts upwards when mispredictions outnumber the successful draws, that is when *m*
+exceeds (1 - *m*) x *K* / 256. Each size code sets *K* so that the break-even rate equals the
+required rate of the code's largest body. The learner encodes the body size *S* (instructions of
+both paths, jumper included, guard excluded) as (*S* - 1) / 8, saturated at 3.
+
+=========  ===========  ===============  =====  ==============
+Size code  Body *S*     Required *m*     *K*    *M* = 256 / *K*
+=========  ===========  ===============  =====  ==============
+0          1 to 8       3.3 %            9      28.4
+1          9 to 16      6.7 %            18     14.2
+2          17 to 24     10.0 %           28     9.1
+3          25 to 32     13.3 %           39     6.6
+=========  ===========  ===============  =====  ==============
+
+The thresholds are ``LV_PRED_DRAW_K0`` to ``LV_PRED_DRAW_K3`` in ``lv_pred.vh``.
+
+Order within a cycle
+--------------------
+
+In one cycle the training events are applied first (slot 0, then slot 1) and the learner write
+after them. An in-place learner write therefore keeps the confidence that the training of the same
+cycle produced. A learner write of orders 2 to 4 overwrites an entry trained in the same cycle,
+and its confidence becomes 0. A training event checks the entry's valid bit and guard PC as they
+were before the cycle's learner write.
+
+Observation point
+-----------------
+
+A checker bound into ``lv_pred`` sees every table write through the signals below. In the cycle
+after a write, ``u_table.lv_obs_mask_q`` has a bit set for every entry written in the previous
+cycle, and the entry flops hold the fields after the write.
+
+=================================  ======  ===================================================
+Signal                             Width   Content
+=================================  ======  ===================================================
+u_table.lv_obs_mask_q              32      Entries written in the previous cycle
+u_table.lv_obs_learn_q             32      Of those, entries written by the learner
+u_table.lv_tab_valid_q             32      Valid bits
+u_table.lv_tab_pc_q[e]             63      Guard PC of entry e
+u_table.lv_tab_target_q[e]         63      Target of entry e
+u_table.lv_tab_reconv_q[e]         63      Reconvergence PC of entry e
+u_table.lv_tab_type_q[e]           2       Type of entry e
+u_table.lv_tab_back_q[e]           1       Backward flag of entry e
+u_table.lv_tab_size_q[e]           2       Size code of entry e
+u_table.lv_tab_conf_q[e]           6       Confidence of entry e
+u_table.lv_lfsr_q                  16      LFSR state after the cycle's draws
+u_table.lv_repl_q                  5       Replacement pointer
+=================================  ======  ===================================================
+
+The names are relative to the ``lv_pred`` instance (``u_pred`` in ``lv_fe_top``).
+
+Application in p2
+=================
+
+Match
+-----
+
+The match is pipelined over p0 to p2 so that p2 compares only short offsets. In p0 every entry
+compares its guard PC with the block's start PC (``lv_bp_pc_p0``). An entry is in the block when
+its PC lies from the start PC up to 15 halfwords above it, and the difference in halfwords is its
+offset. In p1 the entries in the block are registered with their offsets. In p2 an entry matches
+a slot when it is in the block, its offset equals the slot's offset and the slot is a valid
+conditional branch. A learner write to an entry clears that entry's in-block bits in p1 and p2 in
+the same cycle, so a block in flight never matches an entry that changed after its p0 cycle.
+
+Apply condition
+---------------
+
+A slot that matches entry *e* is a guard when, in its p2 cycle, all of the following hold.
+
+* The block is live, its p2 update is not cancelled by a higher redirect, and its information has
+  not yet gone to the aligner (the condition under which p2 may override).
+* The confidence of *e* is 32 or more.
+* ``lv_thr_allow[e]`` and ``lv_ctl_pred_en`` are high.
+* No region is open before the slot, counting a region opened by slot 0 of the same block.
+* The slot is reached. Slot 0 always is, and slot 1 when slot 0 does not end the block.
+
+Slot 0 is considered first. A block holds at most one guard.
+
+Override
+--------
+
+The guard's direction is forced to not-taken for types 1 and 2, and to taken for type 3 and
+backward guards. A forced taken guard ends the block with the entry's target *T*. The guard's slot
+sets ``lv_pred_noshift_p2``, so it shifts no global history bit and the entry's shifted flag for
+the slot stays clear. When the forced prediction differs from the p1 prediction, p2 overrides as
+for any other change.
+
+Inside an open backward region, a slot that matches the region's own entry is forced not-taken
+and shifts history as an ordinary conditional branch.
+
+Jumper selection
+----------------
+
+While a type 2 or 3 region is open and has no jumper, the ending slot of a live p2 block is the
+jumper when it is a direct jump (``LV_CFI_JAL``) or a conditional branch, it is predicted taken,
+its predicted target equals *R*, and, in the guard's own block, it lies after the guard. Its target
+is replaced by the start of the other path (*T* for type 2, *F* for type 3), the region enters its
+other path, and the FTQ entry records the jumper and its offset. Calls, returns and JALR forms are
+never jumpers.
+
+Predecode checks a flagged jumper like any taken slot, except that it does not compare the
+predicted target with the encoded one. Region marking in de checks that the jumper is a direct
+jump or conditional branch whose encoded target is *R*.
+
+Adoption in f2
+--------------
+
+A direct jump that the BTB missed is found by predecode, which normally redirects to its encoded
+target. When the block was fetched in the first path of an open type 2 or 3 region without a
+jumper, the jump lies after the guard (in the guard's own block) and before any point where the
+region closed, and its encoded target equals *R*, predecode adopts it as the jumper. The redirect
+then carries the other path's start as its target, the instruction is written with
+``lv_ib_pred_target`` equal to that start and with the jumper flag, and the FTQ entry records the
+jumper. The region state is restored for the redirect (section 6) with the jumper taken.
+
+Region state
+============
+
+Region register
+---------------
+
+The region state used in p2 is one set of registers, updated by every live p2 block whose update
+is not cancelled. It holds the fields below.
+
+================  ====  =============================================================
+Field             Bits  Content
+================  ====  =============================================================
+Open              1     A region is open
+Entry             5     Its predication-table entry
+Other             1     The jumper has been found and fetch is in the other path
+Guard length      1     The guard is 16 bits long
+Count             7     Halfwords fetched in the region, saturating at 127
+Reconvergence     63    *R* of the entry, copied when the region opens
+Other start       63    *T* for type 2, *F* for type 3, copied when the region opens
+================  ====  =============================================================
+
+A block's halfwords are counted from its start, or from the halfword after the guard in the
+guard's own block, up to its predicted end.
+
+Close
+-----
+
+A block's fetched range runs from its start PC (or its guard's fall-through in the guard's own
+block) up to its predicted end, after every override. The region closes in p2 when that range
+contains *R* and one of the following holds.
+
+* The type is 1 or backward.
+* The type is 2 or 3 and the jumper was found in an older block (a normal close).
+* The type is 2 or 3 and no jumper has been found (early reconvergence).
+
+It also closes when the count exceeds twice the sum of ``lv_ctl_body_max`` and
+``LV_BODY_SLACK``, because region marking will have ended the region as diverged by then. The
+fetch side does not report how a region ended. Region marking decides that from the exact PCs.
+A block in which a region closes still carries the region's entry.
+
+State in the FTQ entry
+----------------------
+
+Every FTQ entry holds the region state from before its block (open, entry, other, guard length,
+count) and what its block did, in the fields below. They are written in the block's p2 cycle.
+
+===============  ====  ============================================================
+Field            Bits  Content
+===============  ====  ============================================================
+Region           1     The block was fetched in an open region or opened one
+Guard            5     Valid bit and offset of the guard
+Jumper           5     Valid bit and offset of the jumper
+Close            5     Valid bit and halfword offset of *R* where the region closed
+===============  ====  ============================================================
+
+The aligner reads the region, entry, guard and jumper fields with the block information in f1
+and writes ``lv_ib_rgn_valid``, ``lv_ib_rgn_entry``, ``lv_ib_rgn_guard`` and ``lv_ib_rgn_jumper``
+for every instruction. The guard and jumper flags are set for the instruction at the recorded
+offset.
+
+Front-end redirects
+===================
+
+A predecode redirect of the FTQ entry at offset *o* restores the region register to the entry's
+state from before the block and then replays the block's events that lie at or before *o*. A guard
+at or before *o* opens the region. A jumper before *o*, or an adopted jumper at *o*, moves it to
+the other path. A close at a halfword offset not above *o* closes it. The count is advanced by the
+halfwords up to the end of the instruction at *o*. The reconvergence and other-start registers are
+reloaded from the table in the next cycle, which is before the first block after the redirect
+reaches p2. The entry's own fields are rewritten to the same replayed values.
+
+A p1 or p2 override needs no restore, because the region register is updated only by blocks that
+reach p2, and the overriding block's own update stands.
+
+A back-end redirect or a flushing resolution closes the region and clears every FTQ entry's
+region fields, because every entry is released. Fetch restarts unpredicated.
+
+Special cases
+=============
+
+The cases below are handled as stated.
+
+=============================================  ====================================================
+Case                                           Handling
+=============================================  ====================================================
+Learner write to the entry of the open region  The region closes on the fetch side. Every FTQ
+                                               entry whose state names the entry loses its region
+                                               state and adoption. Region marking ends the region
+                                               as diverged if the new fields no longer fit it
+Learner write to an entry in the match         The entry's in-block bits in p1 and p2 are cleared
+pipeline
+Redirect in the cycle a region opens           A back-end redirect, flushing resolution or
+                                               predecode redirect cancels the p2 update, so the
+                                               region does not open. A p1 override does not
+Guard found while a region is open             Predicted as an ordinary branch, except the
+                                               backward case of section 4.3
+Guard in a block already sent to the aligner   Predicted as an ordinary branch, no region opens
+Back-end redirect                              Region closed, FTQ region fields cleared
+Reset                                          Table, region register, FTQ region fields,
+                                               replacement pointer and LFSR reset
+``lv_ctl_pred_en`` cleared                     No region opens. An open region runs to its close
+=============================================  ====================================================
+
+Rules of de and the back end
+============================
 
 Guard target check
-==================
+------------------
 
 A predication-table entry is found by PC alone, so after a change of address space (a satp write)
 or after code is rewritten (FENCE.I) it can match a different branch at the same address. In de
@@ -24,7 +410,7 @@ mismatch ends the region as diverged, so the guard is resolved like an ordinary 
 region's micro-ops are flushed.
 
 Guard tags
-==========
+----------
 
 Guard tags are a pool of 16 (``lv_dis_gtag``), separate from the checkpoint indices. A checkpoint
 is released when its branch resolves, but body micro-ops of the region can still wait in the back
@@ -33,7 +419,7 @@ region has retired or has been flushed. The back end looks a guard up by tag, so
 shared by two live regions. A region that cannot get a tag is not opened.
 
 Jumpers
-=======
+-------
 
 Only a direct jump (JAL, C.J) or a conditional branch can be a jumper, because decode can check
 its target against the reconvergence point. The learner rejects a candidate whose jumper would be
@@ -41,7 +427,7 @@ an indirect jump, p2 never marks an indirect jump as a jumper, and de ends the r
 when a micro-op marked as the jumper is not a direct jump or conditional branch.
 
 Redirect budget
-===============
+---------------
 
 A redirect to a 32-bit instruction in the last two bytes of a page needs two fetch blocks, in
 cycles 1 and 2 after the redirect. Neither a completed line fill nor a training write may take
@@ -50,7 +436,7 @@ buffer, and the predictor tables hold their training writes, during the two cycl
 full flush.
 
 Committed branch state
-======================
+----------------------
 
 Traps, interrupts and fences redirect from the back end without naming a checkpoint, and the
 snapshots of younger branches may already be released. The front end therefore keeps committed
