@@ -253,15 +253,16 @@ lv_ctl_thr_period    LV_CTL_THR_PERIOD_W   Throttle reset period code
 Learning
 --------
 
-The FTQ reads its branch snapshot table for each resolution slot in the cycle of the resolution,
-so that ``lv_crit`` can count a misprediction by PC.
+``lv_pred`` keeps the PC, the type and the guard role of every checkpointed micro-op, written
+at its dispatch transfer and indexed by checkpoint, and reads them for each resolution slot in the
+cycle of the resolution, so that ``lv_crit`` can count a misprediction by PC.
 
 =====================  ================  =====  ============================================
 Signal                 Driver            Width  Meaning
 =====================  ================  =====  ============================================
-lv_res_pc              lv_ftq            2x64   PC of the resolved micro-op
-lv_res_cond            lv_ftq            2      It is a conditional branch
-lv_res_guard           lv_ftq            2      It is the guard of a predicated region
+lv_res_pc              lv_pred           2x64   PC of the resolved micro-op
+lv_res_cond            lv_pred           2      It is a conditional branch
+lv_res_guard           lv_pred           2      It is the guard of a predicated region
 lv_crit_cand_valid     lv_crit           1      A saturated entry offers its PC
 lv_crit_cand_pc        lv_crit           64     That PC
 lv_conv_cand_ready     lv_conv           1      The learner is idle and takes the offer
