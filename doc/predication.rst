@@ -245,7 +245,8 @@ the same cycle, so a block in flight never matches an entry that changed after i
 Apply condition
 ---------------
 
-A slot that matches entry *e* is a guard when, in its p2 cycle, all of the following hold.
+A slot that matches entry *e* is a guard when all of the following hold. The confidence, the
+allow bit and the enable are sampled in the block's p1 cycle, the rest in its p2 cycle.
 
 * The block is live, its p2 update is not cancelled by a higher redirect, and its information has
   not yet gone to the aligner (the condition under which p2 may override).

@@ -3,7 +3,33 @@
 // =============================================================================
 
 // Predication table
-localparam LV_PRED_IDX_W    = 5;
+localparam LV_PRED_IDX_W     = 5;
+localparam LV_PRED_PC_W      = 63;
+localparam LV_PRED_CONF_W    = 6;
+localparam LV_PRED_CONF_MAX  = 63;
+localparam LV_PRED_CONF_HALF = 32;
+
+// Confidence draw, decrement when the low LFSR byte is below the size code's threshold
+localparam LV_PRED_LFSR_W    = 16;
+localparam [LV_PRED_LFSR_W-1:0] LV_PRED_LFSR_SEED = 16'hACE1;
+localparam LV_PRED_DRAW_W    = 8;
+localparam LV_PRED_DRAW_K0   = 9;
+localparam LV_PRED_DRAW_K1   = 18;
+localparam LV_PRED_DRAW_K2   = 28;
+localparam LV_PRED_DRAW_K3   = 39;
+
+// Region register
+localparam LV_PRED_CNT_W     = 7;
+localparam LV_PRED_CNT_MAX   = 127;
+
+// Training meta-data of one slot, written in p2
+localparam LV_PRED_SM_W        = 8;
+localparam LV_PRED_SM_HIT      = 0;
+localparam LV_PRED_SM_ENTRY_LO = 1;
+localparam LV_PRED_SM_ENTRY_HI = 5;
+localparam LV_PRED_SM_DIR      = 6;
+localparam LV_PRED_SM_GUARD    = 7;
+localparam LV_PRED_META_W      = 16;
 localparam LV_CRIT_IDX_MAX_W = 8;
 
 // Convergence type of a table entry

@@ -1,0 +1,129 @@
+// =============================================================================
+// lv_pred_match.v : guard match of the prediction block, p0 to p2
+// =============================================================================
+
+module lv_pred_match (
+    clk,
+    rst_n,
+    lv_bp_pc_p0,
+    lv_valid,
+    lv_conf_ok,
+    lv_tfirst,
+    lv_pc,
+    lv_kill,
+    lv_thr_allow,
+    lv_ctl_pred_en,
+    lv_slot_p2,
+    lv_hit_p2,
+    lv_sel_p2,
+    lv_appl_p2,
+    lv_tfirst_p2
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  `include "lv_pred.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LV_PRED_N;
+  localparam PC_W = LV_PRED_PC_W;
+  localparam HI_W = PC_W - LV_FB_HW_W;
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_VA_W-1:0] lv_bp_pc_p0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [N-1:0] lv_valid;
+  input wire [N-1:0] lv_conf_ok;
+  input wire [N-1:0] lv_tfirst;
+  input wire [N*PC_W-1:0] lv_pc;
+  input wire [N-1:0] lv_kill;
+  input wire [N-1:0] lv_thr_allow;
+  input wire lv_ctl_pred_en;
+
+  // Slots of the p2 block, and the match of each slot as a one-hot entry vector
+  input wire [SLOTS_W-1:0] lv_slot_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_hit_p2;
+  output wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_appl_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
+
+  // ===========================================================================
+  // p0, position of every guard PC in the block
+  // ===========================================================================
+
+  wire [HI_W-1:0] lv_blk_hi_p0 = lv_bp_pc_p0[LV_VA_W-1:LV_FB_HW_W+1];
+  wire [HI_W-1:0] lv_blk_hi1_p0 = lv_blk_hi_p0 + 1'b1;
+  wire [LV_FB_HW_W-1:0] lv_blk_lo_p0 = lv_bp_pc_p0[LV_FB_HW_W:1];
+
+  reg [N-1:0] lv_in_p0;
+  reg [N*LV_FB_HW_W-1:0] lv_off_p0;
+  reg [PC_W-1:0] lv_epc;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      lv_epc = lv_pc[i*PC_W+:PC_W];
+      lv_in_p0[i] = lv_valid[i] && (((lv_epc[PC_W-1:LV_FB_HW_W] == lv_blk_hi_p0) &&
+          (lv_epc[LV_FB_HW_W-1:0] >= lv_blk_lo_p0)) || ((lv_epc[PC_W-1:LV_FB_HW_W] == lv_blk_hi1_p0) &&
+          (lv_epc[LV_FB_HW_W-1:0] < lv_blk_lo_p0)));
+      lv_off_p0[i*LV_FB_HW_W+:LV_FB_HW_W] = lv_epc[LV_FB_HW_W-1:0] - lv_blk_lo_p0;
+    end
+  end
+
+  // ===========================================================================
+  // p1 and p2 registers, cleared for an entry the learner writes
+  // ===========================================================================
+
+  reg [N-1:0] lv_in_p1;
+  reg [N*LV_FB_HW_W-1:0] lv_off_p1;
+  reg [N-1:0] lv_in_p2;
+  reg [N-1:0] lv_ok_p2;
+  reg [N-1:0] lv_tf_p2;
+  reg [N*LV_FB_HW_W-1:0] lv_off_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_in_p1 <= {N{1'b0}};
+      lv_in_p2 <= {N{1'b0}};
+      lv_ok_p2 <= {N{1'b0}};
+    end else begin
+      lv_in_p1 <= lv_in_p0 & ~lv_kill;
+      lv_in_p2 <= lv_in_p1 & ~lv_kill;
+      lv_ok_p2 <= lv_in_p1 & ~lv_kill & lv_conf_ok & lv_thr_allow & {N{lv_ctl_pred_en}};
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_off_p1 <= lv_off_p0;
+    lv_off_p2 <= lv_off_p1;
+    lv_tf_p2  <= lv_tfirst;
+  end
+
+  // ===========================================================================
+  // p2, slot compare
+  // ===========================================================================
+
+  genvar s;
+  genvar e;
+  generate
+    for (s = 0; s < LV_FB_SLOTS; s = s + 1) begin : g_slot
+      wire [LV_SI_W-1:0] lv_sd = lv_slot_p2[s*LV_SI_W+:LV_SI_W];
+      wire lv_cond = lv_sd[LV_SI_VALID] && (lv_sd[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
+      wire [N-1:0] lv_eq;
+      for (e = 0; e < N; e = e + 1) begin : g_entry
+        assign lv_eq[e] = lv_in_p2[e] && (lv_off_p2[e*LV_FB_HW_W+:LV_FB_HW_W] ==
+            lv_sd[LV_SI_OFF_HI:LV_SI_OFF_LO]);
+      end
+      assign lv_sel_p2[s*N+:N] = lv_cond ? lv_eq : {N{1'b0}};
+      assign lv_hit_p2[s] = lv_cond && (|lv_eq);
+      assign lv_appl_p2[s] = lv_cond && (|(lv_eq & lv_ok_p2));
+      assign lv_tfirst_p2[s] = |(lv_eq & lv_tf_p2);
+    end
+  endgenerate
+
+endmodule

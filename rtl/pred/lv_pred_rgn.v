@@ -1,0 +1,541 @@
+// =============================================================================
+// lv_pred_rgn.v : region steering in p2 and region state of FTQ entries
+// =============================================================================
+
+module lv_pred_rgn (
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_kill,
+    lv_pc,
+    lv_target,
+    lv_reconv,
+    lv_type,
+    lv_back,
+    lv_ctl_body_max,
+    lv_live_p1,
+    lv_idx_p1,
+    lv_live_p2,
+    lv_upd_p2,
+    lv_final_p2,
+    lv_idx_p2,
+    lv_pc_p2,
+    lv_slot_p2,
+    lv_tgts_p2,
+    lv_bpd_taken_p2,
+    lv_hit_p2,
+    lv_sel_p2,
+    lv_appl_p2,
+    lv_tfirst_p2,
+    lv_p2_taken,
+    lv_p2_tslot,
+    lv_p2_end,
+    lv_pred_force_p2,
+    lv_pred_force_taken_p2,
+    lv_pred_force_target_p2,
+    lv_pred_jcand_p2,
+    lv_pred_jtarget_p2,
+    lv_pred_noshift_p2,
+    lv_pred_meta_p2,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_rvc_f2,
+    lv_pd_jumper_f2,
+    lv_al_idx_f1,
+    lv_rgn_valid_f1,
+    lv_rgn_entry_f1,
+    lv_rgn_guard_f1,
+    lv_rgn_goff_f1,
+    lv_rgn_jumper_f1,
+    lv_rgn_joff_f1,
+    lv_rgn_adopt_f1,
+    lv_rgn_adopt_lo_f1,
+    lv_rgn_adopt_hi_f1,
+    lv_rgn_reconv_f1,
+    lv_rgn_other_f1
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  `include "lv_ctl.vh"
+  `include "lv_pred.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LV_PRED_N;
+  localparam IDX_W = LV_PRED_IDX_W;
+  localparam PC_W = LV_PRED_PC_W;
+  localparam CNT_W = LV_PRED_CNT_W;
+  localparam OFF_W = LV_FB_HW_W;
+  localparam END_W = LV_FB_END_W;
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+  localparam LIM_W = CNT_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lv_flush_all;
+
+  // Table
+  input wire [N-1:0] lv_kill;
+  input wire [N*PC_W-1:0] lv_pc;
+  input wire [N*PC_W-1:0] lv_target;
+  input wire [N*PC_W-1:0] lv_reconv;
+  input wire [N*LV_CONV_W-1:0] lv_type;
+  input wire [N-1:0] lv_back;
+  input wire [LV_CTL_BODY_MAX_W-1:0] lv_ctl_body_max;
+
+  // Prediction pipeline
+  input wire lv_live_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  input wire lv_live_p2;
+  input wire lv_upd_p2;
+  input wire lv_final_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_VA_W-1:0] lv_pc_p2;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SLOTS_W-1:0] lv_slot_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_hit_p2;
+  input wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_appl_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
+  input wire lv_p2_taken;
+  input wire lv_p2_tslot;
+  input wire [END_W-1:0] lv_p2_end;
+
+  // Steering of the p2 block
+  output wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
+  output wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
+  output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
+  output wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
+
+  // Predecode redirect
+  input wire lv_pd_valid_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [OFF_W-1:0] lv_pd_off_f2;
+  input wire lv_pd_rvc_f2;
+  input wire lv_pd_jumper_f2;
+
+  // Region fields of the block the aligner takes
+  input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
+  output wire lv_rgn_valid_f1;
+  output wire [IDX_W-1:0] lv_rgn_entry_f1;
+  output wire lv_rgn_guard_f1;
+  output wire [OFF_W-1:0] lv_rgn_goff_f1;
+  output wire lv_rgn_jumper_f1;
+  output wire [OFF_W-1:0] lv_rgn_joff_f1;
+  output wire lv_rgn_adopt_f1;
+  output wire [END_W-1:0] lv_rgn_adopt_lo_f1;
+  output wire [END_W-1:0] lv_rgn_adopt_hi_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_other_f1;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function [PC_W-1:0] pick_pc;
+    input [N*PC_W-1:0] vec;
+    input [IDX_W-1:0] idx;
+    begin
+      pick_pc = vec[idx*PC_W+:PC_W];
+    end
+  endfunction
+
+  // One-hot select by an entry vector
+  function [PC_W-1:0] sel_pc;
+    input [N*PC_W-1:0] vec;
+    input [N-1:0] sel;
+    integer k;
+    begin
+      sel_pc = {PC_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        sel_pc = sel_pc | ({PC_W{sel[k]}} & vec[k*PC_W+:PC_W]);
+      end
+    end
+  endfunction
+
+  function [IDX_W-1:0] sel_index;
+    input [N-1:0] sel;
+    integer k;
+    begin
+      sel_index = {IDX_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        if (sel[k]) sel_index = sel_index | k[IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  // Start of the other path for a type 3 guard is its fall-through
+  function [PC_W-1:0] other_start;
+    input [LV_CONV_W-1:0] kind;
+    input [PC_W-1:0] guard_pc;
+    input [PC_W-1:0] target;
+    input guard_rvc;
+    begin
+      if (kind == LV_CONV_TYPE3)
+        other_start = guard_pc + {{(PC_W - 2) {1'b0}}, (guard_rvc ? 2'd1 : 2'd2)};
+      else other_start = target;
+    end
+  endfunction
+
+  function [CNT_W-1:0] cnt_add;
+    input [CNT_W-1:0] count;
+    input [END_W-1:0] hw;
+    reg [CNT_W:0] sum;
+    begin
+      sum = {1'b0, count} + {{(CNT_W + 1 - END_W) {1'b0}}, hw};
+      cnt_add = sum[CNT_W] ? LV_PRED_CNT_MAX[CNT_W-1:0] : sum[CNT_W-1:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Region register
+  // ===========================================================================
+
+  reg lv_open_q;
+  reg [IDX_W-1:0] lv_entry_q;
+  reg lv_other_q;
+  reg lv_glen_q;
+  reg [CNT_W-1:0] lv_cnt_q;
+  reg lv_type23_q;
+  reg lv_back_q;
+  reg [PC_W-1:0] lv_reconv_q;
+  reg [PC_W-1:0] lv_ostart_q;
+  reg lv_reload_q;
+
+  wire [CNT_W-1:0] lv_limit = {{(CNT_W - LV_CTL_BODY_MAX_W) {1'b0}}, lv_ctl_body_max} +
+      LV_BODY_SLACK[CNT_W-1:0];
+  wire [LIM_W-1:0] lv_limit_hw = {lv_limit, 1'b0};
+
+  // ===========================================================================
+  // p2, guard and steering
+  // ===========================================================================
+
+  wire [LV_SI_W-1:0] lv_sd0 = lv_slot_p2[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_sd1 = lv_slot_p2[LV_SI_W+:LV_SI_W];
+  wire [LV_CFI_W-1:0] lv_cfi0 = lv_sd0[LV_SI_CFI_HI:LV_SI_CFI_LO];
+  wire [LV_CFI_W-1:0] lv_cfi1 = lv_sd1[LV_SI_CFI_HI:LV_SI_CFI_LO];
+  wire [N-1:0] lv_sel0 = lv_sel_p2[0+:N];
+  wire [N-1:0] lv_sel1 = lv_sel_p2[N+:N];
+
+  wire lv_end0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 != LV_CFI_BR) || lv_bpd_taken_p2[0]);
+
+  wire lv_g0 = lv_final_p2 && !lv_open_q && lv_appl_p2[0];
+  wire lv_g1 = lv_final_p2 && !lv_open_q && lv_appl_p2[1] && !lv_appl_p2[0] && !lv_end0;
+  wire lv_opened = lv_g0 || lv_g1;
+  wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
+  wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);
+  wire [LV_SI_W-1:0] lv_gsd = lv_g0 ? lv_sd0 : lv_sd1;
+  wire [OFF_W-1:0] lv_goff = lv_gsd[LV_SI_OFF_HI:LV_SI_OFF_LO];
+  wire lv_grvc = lv_gsd[LV_SI_RVC];
+  wire [LV_CONV_W-1:0] lv_gtype = lv_type[lv_gidx*LV_CONV_W+:LV_CONV_W];
+  wire lv_gback = lv_back[lv_gidx];
+  wire [PC_W-1:0] lv_gtarget = sel_pc(lv_target, lv_gsel);
+  wire [PC_W-1:0] lv_greconv = sel_pc(lv_reconv, lv_gsel);
+
+  // The second instance of an open backward guard is fetched not-taken
+  wire lv_own0 = lv_open_q && lv_back_q && lv_hit_p2[0] && lv_sel0[lv_entry_q];
+  wire lv_own1 = lv_open_q && lv_back_q && lv_hit_p2[1] && lv_sel1[lv_entry_q];
+
+  assign lv_pred_force_p2 = {lv_g1 || lv_own1, lv_g0 || lv_own0};
+  assign lv_pred_force_taken_p2 = {lv_g1 && lv_tfirst_p2[1], lv_g0 && lv_tfirst_p2[0]};
+  assign lv_pred_force_target_p2 = {lv_gtarget, 1'b0};
+  assign lv_pred_noshift_p2 = {lv_g1, lv_g0};
+
+  // Jumper candidates, for the block's first path or after a type 2 guard in slot 0
+  wire lv_first23 = lv_open_q && lv_type23_q && !lv_back_q && !lv_other_q;
+  wire lv_jtype0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 == LV_CFI_JAL) || (lv_cfi0 == LV_CFI_BR));
+  wire lv_jtype1 = lv_sd1[LV_SI_VALID] && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
+  wire [PC_W-1:0] lv_tgt0 = lv_tgts_p2[1+:PC_W];
+  wire [PC_W-1:0] lv_tgt1 = lv_tgts_p2[LV_VA_W+1+:PC_W];
+  wire lv_new2 = lv_g0 && (lv_gtype == LV_CONV_TYPE2) && !lv_gback;
+
+  assign lv_pred_jcand_p2[0] = lv_final_p2 && lv_first23 && lv_jtype0 && (lv_tgt0 == lv_reconv_q);
+  assign lv_pred_jcand_p2[1] = lv_final_p2 && lv_jtype1 &&
+      ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
+  assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
+
+  // Training meta-data of each slot
+  wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
+  wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
+
+  assign lv_pred_meta_p2 = {
+    lv_g1,
+    lv_bpd_taken_p2[1],
+    lv_idx1,
+    lv_hit_p2[1],
+    lv_g0,
+    lv_bpd_taken_p2[0],
+    lv_idx0,
+    lv_hit_p2[0]
+  };
+
+  // ===========================================================================
+  // p2, region update
+  // ===========================================================================
+
+  wire lv_jump = lv_p2_taken && lv_pred_jcand_p2[lv_p2_tslot];
+  wire [OFF_W-1:0] lv_joff = lv_p2_tslot ? lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO] : lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
+
+  wire lv_in_rgn = lv_open_q || lv_opened;
+  wire [END_W-1:0] lv_start = lv_opened ? ({1'b0, lv_goff} + (lv_grvc ? 5'd1 : 5'd2)) : {END_W{1'b0}};
+  wire [END_W-1:0] lv_span = (lv_p2_end > lv_start) ? (lv_p2_end - lv_start) : {END_W{1'b0}};
+  wire [CNT_W-1:0] lv_cnt_base = lv_opened ? {CNT_W{1'b0}} : lv_cnt_q;
+  wire [CNT_W-1:0] lv_cnt_p2 = cnt_add(lv_cnt_base, lv_span);
+
+  wire [PC_W-1:0] lv_r_p2 = lv_opened ? lv_greconv : lv_reconv_q;
+  wire [PC_W-1:0] lv_r_diff = lv_r_p2 - lv_pc_p2[LV_VA_W-1:1];
+  wire lv_cover = (lv_r_diff[PC_W-1:END_W] == {(PC_W - END_W) {1'b0}}) &&
+      (lv_r_diff[END_W-1:0] >= lv_start) && (lv_r_diff[END_W-1:0] < lv_p2_end);
+  wire lv_close_p2 = lv_in_rgn && (lv_cover || ({1'b0, lv_cnt_p2} > lv_limit_hw));
+
+  wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
+
+  // ===========================================================================
+  // Region state of the FTQ entries
+  // ===========================================================================
+
+  reg [LV_FTQ_N-1:0] lv_a_rgn_q;
+  reg [LV_FTQ_N-1:0] lv_a_open_q;
+  reg [LV_FTQ_N-1:0] lv_a_other_q;
+  reg [LV_FTQ_N-1:0] lv_a_glen_q;
+  reg [LV_FTQ_N-1:0] lv_a_gv_q;
+  reg [LV_FTQ_N-1:0] lv_a_jv_q;
+  reg [LV_FTQ_N-1:0] lv_a_cv_q;
+  reg [IDX_W-1:0] lv_a_entry_q[0:LV_FTQ_N-1];
+  reg [CNT_W-1:0] lv_a_cnt_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_goff_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_joff_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_coff_q[0:LV_FTQ_N-1];
+
+  wire [OFF_W-1:0] lv_coff_p2 = lv_r_diff[OFF_W-1:0];
+
+  // Fields of the p2 block as they will be written
+  wire lv_p2_hit_pd = lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2);
+
+  wire lv_b_open = lv_p2_hit_pd ? lv_open_q : lv_a_open_q[lv_pd_idx_f2];
+  wire lv_b_other = lv_p2_hit_pd ? lv_other_q : lv_a_other_q[lv_pd_idx_f2];
+  wire lv_b_glen = lv_p2_hit_pd ? (lv_opened ? lv_grvc : lv_glen_q) : lv_a_glen_q[lv_pd_idx_f2];
+  wire lv_b_gv = lv_p2_hit_pd ? lv_opened : lv_a_gv_q[lv_pd_idx_f2];
+  wire lv_b_jv = lv_p2_hit_pd ? lv_jump : lv_a_jv_q[lv_pd_idx_f2];
+  wire lv_b_cv = lv_p2_hit_pd ? lv_cover && lv_in_rgn : lv_a_cv_q[lv_pd_idx_f2];
+  wire [IDX_W-1:0] lv_b_entry = lv_p2_hit_pd ? lv_rgn_entry_p2 : lv_a_entry_q[lv_pd_idx_f2];
+  wire [CNT_W-1:0] lv_b_cnt = lv_p2_hit_pd ? lv_cnt_q : lv_a_cnt_q[lv_pd_idx_f2];
+  wire [OFF_W-1:0] lv_b_goff = lv_p2_hit_pd ? lv_goff : lv_a_goff_q[lv_pd_idx_f2];
+  wire [OFF_W-1:0] lv_b_joff = lv_p2_hit_pd ? lv_joff : lv_a_joff_q[lv_pd_idx_f2];
+  wire [OFF_W-1:0] lv_b_coff = lv_p2_hit_pd ? lv_coff_p2 : lv_a_coff_q[lv_pd_idx_f2];
+
+  // ===========================================================================
+  // Predecode replay
+  // ===========================================================================
+
+  wire lv_pd_act = lv_pd_valid_f2 && !lv_flush_all;
+  wire lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_f2);
+  wire lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_f2)) || lv_pd_jumper_f2;
+  wire [OFF_W-1:0] lv_x_joff = lv_pd_jumper_f2 ? lv_pd_off_f2 : lv_b_joff;
+  wire lv_x_cv = lv_b_cv && (lv_b_coff <= lv_pd_off_f2);
+  wire lv_x_rgn = lv_b_open || lv_x_gv;
+  wire [END_W-1:0] lv_x_end = {1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2);
+  wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
+  wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
+  wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
+  wire lv_x_open = lv_x_rgn && !lv_x_cv && ({1'b0, lv_x_cnt} <= lv_limit_hw);
+
+  // ===========================================================================
+  // Region fields for the aligner
+  // ===========================================================================
+
+  // The aligner can take a bypassed block in its p1 or p2 cycle
+  wire lv_f1_p2 = lv_live_p2 && (lv_idx_p2 == lv_al_idx_f1);
+  wire lv_f1_p1 = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1) && !lv_f1_p2;
+
+  reg lv_open_n;
+  reg [IDX_W-1:0] lv_entry_n;
+  reg lv_other_n;
+  reg lv_glen_n;
+  reg [CNT_W-1:0] lv_cnt_n;
+
+  wire lv_c_rgn = lv_f1_p2 ? lv_in_rgn : (lv_f1_p1 ? lv_open_n : lv_a_rgn_q[lv_al_idx_f1]);
+  wire lv_c_open = lv_f1_p2 ? lv_open_q : (lv_f1_p1 ? lv_open_n : lv_a_open_q[lv_al_idx_f1]);
+  wire lv_c_other = lv_f1_p2 ? lv_other_q : (lv_f1_p1 ? lv_other_n : lv_a_other_q[lv_al_idx_f1]);
+  wire lv_c_glen = lv_f1_p2 ? (lv_opened ? lv_grvc : lv_glen_q) : (lv_f1_p1 ? lv_glen_q :
+      lv_a_glen_q[lv_al_idx_f1]);
+  wire lv_c_gv = lv_f1_p2 ? lv_opened : (!lv_f1_p1 && lv_a_gv_q[lv_al_idx_f1]);
+  wire lv_c_jv = lv_f1_p2 ? lv_jump : (!lv_f1_p1 && lv_a_jv_q[lv_al_idx_f1]);
+  wire lv_c_cv = lv_f1_p2 ? (lv_cover && lv_in_rgn) : (!lv_f1_p1 && lv_a_cv_q[lv_al_idx_f1]);
+  wire [IDX_W-1:0] lv_c_entry = lv_f1_p2 ? lv_rgn_entry_p2 : (lv_f1_p1 ? lv_entry_n :
+      lv_a_entry_q[lv_al_idx_f1]);
+  wire [OFF_W-1:0] lv_c_goff = lv_f1_p2 ? lv_goff : lv_a_goff_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_joff = lv_f1_p2 ? lv_joff : lv_a_joff_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_coff = lv_f1_p2 ? lv_coff_p2 : lv_a_coff_q[lv_al_idx_f1];
+
+  wire [LV_CONV_W-1:0] lv_c_type = lv_type[lv_c_entry*LV_CONV_W+:LV_CONV_W];
+  wire lv_c_back = lv_back[lv_c_entry];
+  wire lv_c_t23 = ((lv_c_type == LV_CONV_TYPE2) || (lv_c_type == LV_CONV_TYPE3)) && !lv_c_back;
+
+  assign lv_rgn_valid_f1 = lv_c_rgn;
+  assign lv_rgn_entry_f1 = lv_c_entry;
+  assign lv_rgn_guard_f1 = lv_c_gv;
+  assign lv_rgn_goff_f1 = lv_c_goff;
+  assign lv_rgn_jumper_f1 = lv_c_jv;
+  assign lv_rgn_joff_f1 = lv_c_joff;
+  assign lv_rgn_adopt_f1 = lv_c_t23 && ((lv_c_open && !lv_c_other) ||
+      (!lv_c_open && lv_c_gv && (lv_c_type == LV_CONV_TYPE2)));
+  assign lv_rgn_adopt_lo_f1 = lv_c_open ? {END_W{1'b0}} : ({1'b0, lv_c_goff} + 1'b1);
+  assign lv_rgn_adopt_hi_f1 = lv_c_cv ? {1'b0, lv_c_coff} : LV_FB_HW[END_W-1:0];
+  assign lv_rgn_reconv_f1 = {pick_pc(lv_reconv, lv_c_entry), 1'b0};
+  assign lv_rgn_other_f1 = {
+    other_start(lv_c_type, pick_pc(lv_pc, lv_c_entry), pick_pc(lv_target, lv_c_entry), lv_c_glen),
+    1'b0
+  };
+
+  // ===========================================================================
+  // Next region register
+  // ===========================================================================
+
+  always @(*) begin
+    lv_open_n  = lv_open_q;
+    lv_entry_n = lv_entry_q;
+    lv_other_n = lv_other_q;
+    lv_glen_n  = lv_glen_q;
+    lv_cnt_n   = lv_cnt_q;
+    if (lv_flush_all) begin
+      lv_open_n = 1'b0;
+    end else if (lv_pd_act) begin
+      lv_open_n  = lv_x_open;
+      lv_entry_n = lv_b_entry;
+      lv_other_n = lv_x_gv ? lv_x_jv : (lv_b_other || lv_x_jv);
+      lv_glen_n  = lv_b_glen;
+      lv_cnt_n   = lv_x_cnt;
+    end else if (lv_upd_p2 && lv_in_rgn) begin
+      lv_open_n  = !lv_close_p2;
+      lv_entry_n = lv_rgn_entry_p2;
+      lv_other_n = lv_opened ? lv_jump : (lv_other_q || lv_jump);
+      lv_glen_n  = lv_opened ? lv_grvc : lv_glen_q;
+      lv_cnt_n   = lv_cnt_p2;
+    end
+    if (lv_kill[lv_entry_n]) begin
+      lv_open_n = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
+  wire lv_p2_kept = !lv_kill[lv_rgn_entry_p2];
+  wire lv_pd_kept = !lv_kill[lv_b_entry];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_open_q   <= 1'b0;
+      lv_entry_q  <= {IDX_W{1'b0}};
+      lv_other_q  <= 1'b0;
+      lv_glen_q   <= 1'b0;
+      lv_cnt_q    <= {CNT_W{1'b0}};
+      lv_type23_q <= 1'b0;
+      lv_back_q   <= 1'b0;
+      lv_reconv_q <= {PC_W{1'b0}};
+      lv_ostart_q <= {PC_W{1'b0}};
+      lv_reload_q <= 1'b0;
+      lv_a_rgn_q  <= {LV_FTQ_N{1'b0}};
+      lv_a_open_q <= {LV_FTQ_N{1'b0}};
+      lv_a_other_q <= {LV_FTQ_N{1'b0}};
+      lv_a_glen_q <= {LV_FTQ_N{1'b0}};
+      lv_a_gv_q   <= {LV_FTQ_N{1'b0}};
+      lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
+      lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
+    end else begin
+      lv_open_q   <= lv_open_n;
+      lv_entry_q  <= lv_entry_n;
+      lv_other_q  <= lv_other_n;
+      lv_glen_q   <= lv_glen_n;
+      lv_cnt_q    <= lv_cnt_n;
+      lv_reload_q <= lv_pd_act;
+
+      // Descriptor of the open region, copied at the open or reloaded after a replay
+      if (!lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened) begin
+        lv_type23_q <= (lv_gtype == LV_CONV_TYPE2) || (lv_gtype == LV_CONV_TYPE3);
+        lv_back_q   <= lv_gback;
+        lv_reconv_q <= lv_greconv;
+        lv_ostart_q <= other_start(lv_gtype, sel_pc(lv_pc, lv_gsel), lv_gtarget, lv_grvc);
+      end else if (lv_reload_q) begin
+        lv_type23_q <= (lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W] == LV_CONV_TYPE2) ||
+            (lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W] == LV_CONV_TYPE3);
+        lv_back_q <= lv_back[lv_entry_q];
+        lv_reconv_q <= pick_pc(lv_reconv, lv_entry_q);
+        lv_ostart_q <= other_start(
+            lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W],
+            pick_pc(
+                lv_pc, lv_entry_q
+            ),
+            pick_pc(
+                lv_target, lv_entry_q
+            ),
+            lv_glen_q
+        );
+      end
+
+      // Entry fields, written in p2 and rewritten by a replay
+      if (lv_flush_all) begin
+        lv_a_rgn_q  <= {LV_FTQ_N{1'b0}};
+        lv_a_open_q <= {LV_FTQ_N{1'b0}};
+        lv_a_gv_q   <= {LV_FTQ_N{1'b0}};
+        lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
+        lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
+      end else begin
+        if (lv_p2_wr) begin
+          lv_a_rgn_q[lv_idx_p2]   <= lv_in_rgn && lv_p2_kept;
+          lv_a_open_q[lv_idx_p2]  <= lv_open_q && lv_p2_kept;
+          lv_a_other_q[lv_idx_p2] <= lv_other_q;
+          lv_a_glen_q[lv_idx_p2]  <= lv_opened ? lv_grvc : lv_glen_q;
+          lv_a_gv_q[lv_idx_p2]    <= lv_opened && lv_p2_kept;
+          lv_a_jv_q[lv_idx_p2]    <= lv_jump && lv_p2_kept;
+          lv_a_cv_q[lv_idx_p2]    <= lv_cover && lv_in_rgn && lv_p2_kept;
+        end
+        if (lv_pd_act) begin
+          lv_a_rgn_q[lv_pd_idx_f2]   <= lv_x_rgn && lv_pd_kept;
+          lv_a_open_q[lv_pd_idx_f2]  <= lv_b_open && lv_pd_kept;
+          lv_a_other_q[lv_pd_idx_f2] <= lv_b_other;
+          lv_a_glen_q[lv_pd_idx_f2]  <= lv_b_glen;
+          lv_a_gv_q[lv_pd_idx_f2]    <= lv_x_gv && lv_pd_kept;
+          lv_a_jv_q[lv_pd_idx_f2]    <= lv_x_jv && lv_pd_kept;
+          lv_a_cv_q[lv_pd_idx_f2]    <= lv_x_cv && lv_pd_kept;
+        end
+        for (i = 0; i < LV_FTQ_N; i = i + 1) begin
+          if (lv_kill[lv_a_entry_q[i]]) begin
+            lv_a_rgn_q[i]  <= 1'b0;
+            lv_a_open_q[i] <= 1'b0;
+            lv_a_gv_q[i]   <= 1'b0;
+            lv_a_jv_q[i]   <= 1'b0;
+            lv_a_cv_q[i]   <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Data fields, read only behind the flags above
+  always @(posedge clk) begin
+    if (lv_p2_wr) begin
+      lv_a_entry_q[lv_idx_p2] <= lv_rgn_entry_p2;
+      lv_a_cnt_q[lv_idx_p2]   <= lv_cnt_q;
+      lv_a_goff_q[lv_idx_p2]  <= lv_goff;
+      lv_a_joff_q[lv_idx_p2]  <= lv_joff;
+      lv_a_coff_q[lv_idx_p2]  <= lv_coff_p2;
+    end
+    if (lv_pd_act) begin
+      lv_a_joff_q[lv_pd_idx_f2] <= lv_x_joff;
+    end
+  end
+
+endmodule
