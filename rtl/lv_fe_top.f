@@ -31,9 +31,15 @@ align/lv_align.v
 align/lv_align_f2.v
 align/lv_align_ib.v
 align/lv_align_pd.v
+align/lv_align_rgn.v
 align/lv_align_rvc.v
 dec/lv_dec.v
 dec/lv_dec_slot.v
+pred/lv_pred.v
+pred/lv_pred_match.v
+pred/lv_pred_rgn.v
+pred/lv_pred_snap.v
+pred/lv_pred_table.v
 ren/lv_ren.v
 ren/lv_ren_ckpt.v
 ren/lv_ren_dep.v

@@ -134,6 +134,8 @@ module lv_fe_top (
 
 `include "lv_params.vh"
 `include "lv_uop.vh"
+`include "lv_ctl.vh"
+`include "lv_pred.vh"
 
 // =============================================================================
 // Predictor pipeline, p0 to p2
@@ -275,6 +277,73 @@ wire                          lv_pd_rvc_f2;
 wire [LV_CFI_W-1:0]           lv_pd_cfi_f2;
 wire [LV_VA_W-1:0]            lv_pd_target_f2;
 
+// Predication in the prediction pipeline
+wire [LV_FB_SLOTS-1:0]        lv_pred_force_p2;
+wire [LV_FB_SLOTS-1:0]        lv_pred_force_taken_p2;
+wire [LV_VA_W-1:0]            lv_pred_force_target_p2;
+wire [LV_FB_SLOTS-1:0]        lv_pred_jcand_p2;
+wire [LV_VA_W-1:0]            lv_pred_jtarget_p2;
+wire [LV_FB_SLOTS-1:0]        lv_pred_noshift_p2;
+wire [LV_PRED_META_W-1:0]     lv_pred_meta_p2;
+wire                          lv_blk_live_p1;
+wire [LV_FTQ_IDX_W-1:0]       lv_blk_idx_p1;
+wire                          lv_blk_live_p2;
+wire                          lv_blk_upd_p2;
+wire                          lv_blk_final_p2;
+wire [LV_FTQ_IDX_W-1:0]       lv_blk_idx_p2;
+wire [LV_VA_W-1:0]            lv_blk_pc_p2;
+wire [2*LV_SI_W-1:0]          lv_blk_slot_p2;
+wire [2*LV_VA_W-1:0]          lv_blk_tgts_p2;
+wire                          lv_blk_taken_p2;
+wire                          lv_blk_tslot_p2;
+wire [LV_FB_END_W-1:0]        lv_blk_end_p2;
+
+// Predication-table training
+wire                          lv_pred_trn_valid;
+wire [LV_VA_W-1:0]            lv_pred_trn_pc;
+wire [2*LV_SI_W-1:0]          lv_pred_trn_slot;
+wire [LV_FB_SLOTS-1:0]        lv_pred_trn_cond;
+wire [LV_FB_SLOTS-1:0]        lv_pred_trn_taken;
+wire [LV_PRED_META_W-1:0]     lv_pred_trn_meta;
+
+// Region fields for the aligner
+wire                          lv_rgn_valid_f1;
+wire [LV_PRED_IDX_W-1:0]      lv_rgn_entry_f1;
+wire                          lv_rgn_guard_f1;
+wire [LV_FB_HW_W-1:0]         lv_rgn_goff_f1;
+wire                          lv_rgn_jumper_f1;
+wire [LV_FB_HW_W-1:0]         lv_rgn_joff_f1;
+wire                          lv_rgn_adopt_f1;
+wire [LV_FB_END_W-1:0]        lv_rgn_adopt_lo_f1;
+wire [LV_FB_END_W-1:0]        lv_rgn_adopt_hi_f1;
+wire [LV_VA_W-1:0]            lv_rgn_reconv_f1;
+wire [LV_VA_W-1:0]            lv_rgn_other_f1;
+wire                          lv_pd_jumper_f2;
+
+// Predication units
+wire                          lv_ctl_pred_en;
+wire [LV_CTL_BODY_MAX_W-1:0]  lv_ctl_body_max;
+wire [LV_PRED_N-1:0]          lv_thr_allow;
+wire                          lv_conv_wr_valid;
+wire [LV_VA_W-1:0]            lv_conv_wr_pc;
+wire [LV_CONV_W-1:0]          lv_conv_wr_type;
+wire                          lv_conv_wr_backward;
+wire [LV_VA_W-1:0]            lv_conv_wr_target;
+wire [LV_VA_W-1:0]            lv_conv_wr_reconv;
+wire [LV_SIZE_W-1:0]          lv_conv_wr_size;
+wire                          lv_pred_new_valid;
+wire [LV_PRED_IDX_W-1:0]      lv_pred_new_entry;
+wire                          lv_pred_inv_valid;
+wire [LV_PRED_IDX_W-1:0]      lv_pred_inv_entry;
+wire [LV_PRED_IDX_W-1:0]      lv_pred_rd_entry_de;
+wire [LV_CONV_W-1:0]          lv_pred_rd_type_de;
+wire                          lv_pred_rd_back_de;
+wire [LV_VA_W-1:0]            lv_pred_rd_target_de;
+wire [LV_VA_W-1:0]            lv_pred_rd_reconv_de;
+wire [LV_RES_N*LV_VA_W-1:0]   lv_res_pc;
+wire [LV_RES_N-1:0]           lv_res_cond;
+wire [LV_RES_N-1:0]           lv_res_guard;
+
 // =============================================================================
 // Instruction buffer to decode
 // =============================================================================
@@ -291,6 +360,10 @@ wire [LV_DISP_N*LV_VA_W-1:0]  lv_ib_pred_target;
 wire [LV_DISP_N*LV_SLOT_W-1:0] lv_ib_br_slot;
 wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
 wire [LV_DISP_N*LV_VA_W-1:0]  lv_ib_tval;
+wire [LV_DISP_N-1:0]          lv_ib_rgn_valid;
+wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
+wire [LV_DISP_N-1:0]          lv_ib_rgn_guard;
+wire [LV_DISP_N-1:0]          lv_ib_rgn_jumper;
 
 // =============================================================================
 // Rename to the FTQ
@@ -479,7 +552,31 @@ lv_ftq u_ftq (
     .lv_ret_false_path      (lv_ret_false_path),
     .lv_bred_valid          (lv_bred_valid),
     .lv_bred_kind           (lv_bred_kind),
-    .lv_bred_target         (lv_bred_target)
+    .lv_bred_target         (lv_bred_target),
+    .lv_pred_force_p2       (lv_pred_force_p2),
+    .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
+    .lv_pred_force_target_p2(lv_pred_force_target_p2),
+    .lv_pred_jcand_p2       (lv_pred_jcand_p2),
+    .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
+    .lv_pred_meta_p2        (lv_pred_meta_p2),
+    .lv_blk_live_p1         (lv_blk_live_p1),
+    .lv_blk_idx_p1          (lv_blk_idx_p1),
+    .lv_blk_live_p2         (lv_blk_live_p2),
+    .lv_blk_upd_p2          (lv_blk_upd_p2),
+    .lv_blk_final_p2        (lv_blk_final_p2),
+    .lv_blk_idx_p2          (lv_blk_idx_p2),
+    .lv_blk_pc_p2           (lv_blk_pc_p2),
+    .lv_blk_slot_p2         (lv_blk_slot_p2),
+    .lv_blk_tgts_p2         (lv_blk_tgts_p2),
+    .lv_blk_taken_p2        (lv_blk_taken_p2),
+    .lv_blk_tslot_p2        (lv_blk_tslot_p2),
+    .lv_blk_end_p2          (lv_blk_end_p2),
+    .lv_pred_trn_valid      (lv_pred_trn_valid),
+    .lv_pred_trn_pc         (lv_pred_trn_pc),
+    .lv_pred_trn_slot       (lv_pred_trn_slot),
+    .lv_pred_trn_cond       (lv_pred_trn_cond),
+    .lv_pred_trn_taken      (lv_pred_trn_taken),
+    .lv_pred_trn_meta       (lv_pred_trn_meta)
 );
 
 lv_bpd u_bpd (
@@ -657,12 +754,24 @@ lv_align u_align (
     .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_rgn_valid_f1        (lv_rgn_valid_f1),
+    .lv_rgn_entry_f1        (lv_rgn_entry_f1),
+    .lv_rgn_guard_f1        (lv_rgn_guard_f1),
+    .lv_rgn_goff_f1         (lv_rgn_goff_f1),
+    .lv_rgn_jumper_f1       (lv_rgn_jumper_f1),
+    .lv_rgn_joff_f1         (lv_rgn_joff_f1),
+    .lv_rgn_adopt_f1        (lv_rgn_adopt_f1),
+    .lv_rgn_adopt_lo_f1     (lv_rgn_adopt_lo_f1),
+    .lv_rgn_adopt_hi_f1     (lv_rgn_adopt_hi_f1),
+    .lv_rgn_reconv_f1       (lv_rgn_reconv_f1),
+    .lv_rgn_other_f1        (lv_rgn_other_f1),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
     .lv_pd_rvc_f2           (lv_pd_rvc_f2),
     .lv_pd_cfi_f2           (lv_pd_cfi_f2),
     .lv_pd_target_f2        (lv_pd_target_f2),
+    .lv_pd_jumper_f2        (lv_pd_jumper_f2),
     .lv_ib_valid            (lv_ib_valid),
     .lv_ib_ready            (lv_ib_ready),
     .lv_ib_pc               (lv_ib_pc),
@@ -674,7 +783,106 @@ lv_align u_align (
     .lv_ib_pred_target      (lv_ib_pred_target),
     .lv_ib_br_slot          (lv_ib_br_slot),
     .lv_ib_flt              (lv_ib_flt),
-    .lv_ib_tval             (lv_ib_tval)
+    .lv_ib_tval             (lv_ib_tval),
+    .lv_ib_rgn_valid        (lv_ib_rgn_valid),
+    .lv_ib_rgn_entry        (lv_ib_rgn_entry),
+    .lv_ib_rgn_guard        (lv_ib_rgn_guard),
+    .lv_ib_rgn_jumper       (lv_ib_rgn_jumper)
+);
+
+// Predication stays off until the control registers, the throttle and the
+// learner drive these inputs
+assign lv_ctl_pred_en      = 1'b0;
+assign lv_ctl_body_max     = LV_CTL_BODY_MAX_MAX[LV_CTL_BODY_MAX_W-1:0];
+assign lv_thr_allow        = {LV_PRED_N{1'b0}};
+assign lv_conv_wr_valid    = 1'b0;
+assign lv_conv_wr_pc       = {LV_VA_W{1'b0}};
+assign lv_conv_wr_type     = LV_CONV_NONE;
+assign lv_conv_wr_backward = 1'b0;
+assign lv_conv_wr_target   = {LV_VA_W{1'b0}};
+assign lv_conv_wr_reconv   = {LV_VA_W{1'b0}};
+assign lv_conv_wr_size     = {LV_SIZE_W{1'b0}};
+assign lv_pred_rd_entry_de = {LV_PRED_IDX_W{1'b0}};
+
+lv_pred u_pred (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lv_ctl_pred_en         (lv_ctl_pred_en),
+    .lv_ctl_body_max        (lv_ctl_body_max),
+    .lv_thr_allow           (lv_thr_allow),
+    .lv_conv_wr_valid       (lv_conv_wr_valid),
+    .lv_conv_wr_pc          (lv_conv_wr_pc),
+    .lv_conv_wr_type        (lv_conv_wr_type),
+    .lv_conv_wr_backward    (lv_conv_wr_backward),
+    .lv_conv_wr_target      (lv_conv_wr_target),
+    .lv_conv_wr_reconv      (lv_conv_wr_reconv),
+    .lv_conv_wr_size        (lv_conv_wr_size),
+    .lv_pred_new_valid      (lv_pred_new_valid),
+    .lv_pred_new_entry      (lv_pred_new_entry),
+    .lv_pred_inv_valid      (lv_pred_inv_valid),
+    .lv_pred_inv_entry      (lv_pred_inv_entry),
+    .lv_pred_trn_valid      (lv_pred_trn_valid),
+    .lv_pred_trn_pc         (lv_pred_trn_pc),
+    .lv_pred_trn_slot       (lv_pred_trn_slot),
+    .lv_pred_trn_cond       (lv_pred_trn_cond),
+    .lv_pred_trn_taken      (lv_pred_trn_taken),
+    .lv_pred_trn_meta       (lv_pred_trn_meta),
+    .lv_bp_pc_p0            (lv_bp_pc_p0),
+    .lv_blk_live_p1         (lv_blk_live_p1),
+    .lv_blk_idx_p1          (lv_blk_idx_p1),
+    .lv_blk_live_p2         (lv_blk_live_p2),
+    .lv_blk_upd_p2          (lv_blk_upd_p2),
+    .lv_blk_final_p2        (lv_blk_final_p2),
+    .lv_blk_idx_p2          (lv_blk_idx_p2),
+    .lv_blk_pc_p2           (lv_blk_pc_p2),
+    .lv_blk_slot_p2         (lv_blk_slot_p2),
+    .lv_blk_tgts_p2         (lv_blk_tgts_p2),
+    .lv_bpd_taken_p2        (lv_bpd_taken_p2),
+    .lv_blk_taken_p2        (lv_blk_taken_p2),
+    .lv_blk_tslot_p2        (lv_blk_tslot_p2),
+    .lv_blk_end_p2          (lv_blk_end_p2),
+    .lv_pred_force_p2       (lv_pred_force_p2),
+    .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
+    .lv_pred_force_target_p2(lv_pred_force_target_p2),
+    .lv_pred_jcand_p2       (lv_pred_jcand_p2),
+    .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
+    .lv_pred_noshift_p2     (lv_pred_noshift_p2),
+    .lv_pred_meta_p2        (lv_pred_meta_p2),
+    .lv_flush_all           (lv_flush_all),
+    .lv_pd_valid_f2         (lv_pd_valid_f2),
+    .lv_pd_idx_f2           (lv_pd_idx_f2),
+    .lv_pd_off_f2           (lv_pd_off_f2),
+    .lv_pd_rvc_f2           (lv_pd_rvc_f2),
+    .lv_pd_jumper_f2        (lv_pd_jumper_f2),
+    .lv_al_idx_f1           (lv_al_idx_f1),
+    .lv_rgn_valid_f1        (lv_rgn_valid_f1),
+    .lv_rgn_entry_f1        (lv_rgn_entry_f1),
+    .lv_rgn_guard_f1        (lv_rgn_guard_f1),
+    .lv_rgn_goff_f1         (lv_rgn_goff_f1),
+    .lv_rgn_jumper_f1       (lv_rgn_jumper_f1),
+    .lv_rgn_joff_f1         (lv_rgn_joff_f1),
+    .lv_rgn_adopt_f1        (lv_rgn_adopt_f1),
+    .lv_rgn_adopt_lo_f1     (lv_rgn_adopt_lo_f1),
+    .lv_rgn_adopt_hi_f1     (lv_rgn_adopt_hi_f1),
+    .lv_rgn_reconv_f1       (lv_rgn_reconv_f1),
+    .lv_rgn_other_f1        (lv_rgn_other_f1),
+    .lv_pred_rd_entry_de    (lv_pred_rd_entry_de),
+    .lv_pred_rd_type_de     (lv_pred_rd_type_de),
+    .lv_pred_rd_back_de     (lv_pred_rd_back_de),
+    .lv_pred_rd_target_de   (lv_pred_rd_target_de),
+    .lv_pred_rd_reconv_de   (lv_pred_rd_reconv_de),
+    .lv_dis_valid           (lv_dis_valid),
+    .lv_dis_ready           (lv_dis_ready),
+    .lv_dis_slot_valid      (lv_dis_slot_valid),
+    .lv_dis_pc              (lv_dis_pc),
+    .lv_dis_cfi             (lv_dis_cfi),
+    .lv_dis_ckpt_valid      (lv_dis_ckpt_valid),
+    .lv_dis_ckpt            (lv_dis_ckpt),
+    .lv_dis_role            (lv_dis_role),
+    .lv_res_ckpt            (lv_res_ckpt),
+    .lv_res_pc              (lv_res_pc),
+    .lv_res_cond            (lv_res_cond),
+    .lv_res_guard           (lv_res_guard)
 );
 
 lv_dec u_dec (

@@ -25,6 +25,19 @@ module lv_align (
     input  wire [63:0] lv_fbi_target_f1,
     input  wire [17:0] lv_fbi_slot_f1,
 
+    // Region fields from lv_pred
+    input wire        lv_rgn_valid_f1,
+    input wire [ 4:0] lv_rgn_entry_f1,
+    input wire        lv_rgn_guard_f1,
+    input wire [ 3:0] lv_rgn_goff_f1,
+    input wire        lv_rgn_jumper_f1,
+    input wire [ 3:0] lv_rgn_joff_f1,
+    input wire        lv_rgn_adopt_f1,
+    input wire [ 4:0] lv_rgn_adopt_lo_f1,
+    input wire [ 4:0] lv_rgn_adopt_hi_f1,
+    input wire [63:0] lv_rgn_reconv_f1,
+    input wire [63:0] lv_rgn_other_f1,
+
     // Predecode redirect
     output wire        lv_pd_valid_f2,
     output wire [ 5:0] lv_pd_idx_f2,
@@ -32,6 +45,7 @@ module lv_align (
     output wire        lv_pd_rvc_f2,
     output wire [ 2:0] lv_pd_cfi_f2,
     output wire [63:0] lv_pd_target_f2,
+    output wire        lv_pd_jumper_f2,
 
     // Decode group
     output wire [  5:0] lv_ib_valid,
@@ -45,11 +59,16 @@ module lv_align (
     output wire [383:0] lv_ib_pred_target,
     output wire [ 11:0] lv_ib_br_slot,
     output wire [ 11:0] lv_ib_flt,
-    output wire [383:0] lv_ib_tval
+    output wire [383:0] lv_ib_tval,
+    output wire [  5:0] lv_ib_rgn_valid,
+    output wire [ 29:0] lv_ib_rgn_entry,
+    output wire [  5:0] lv_ib_rgn_guard,
+    output wire [  5:0] lv_ib_rgn_jumper
 );
 
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_pred.vh"
 
   // =========================================================================
   // f1 to f2 handshake
@@ -195,6 +214,10 @@ module lv_align (
   wire [   LV_FB_HW*LV_SLOT_W-1:0] lv_wr_br_slot_f2;
   wire [    LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
   wire [             LV_FB_HW-1:0] lv_wr_ckpt_f2;
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_raw_target_f2;
+  wire [LV_FB_HW*LV_PRED_RGN_W-1:0] lv_wr_rgn_f2;
+  wire [                  LV_VA_W-1:0] lv_pd_raw_target_f2;
+  wire                             lv_rgn_jumper_f2;
 
   lv_align_f2 u_f2 (
       .lv_active_f2             (lv_active_f2),
@@ -208,6 +231,7 @@ module lv_align (
       .lv_tslot_f2              (lv_tslot_f2),
       .lv_target_f2             (lv_target_f2),
       .lv_slot_f2               (lv_slot_f2),
+      .lv_rgn_jumper_f2         (lv_rgn_jumper_f2),
       .lv_join_f2               (lv_join_f2),
       .lv_pend_pc_f2            (lv_pend_pc_f2),
       .lv_pend_idx_f2           (lv_pend_idx_f2),
@@ -221,7 +245,7 @@ module lv_align (
       .lv_pd_off_f2             (lv_pd_off_f2),
       .lv_pd_rvc_f2             (lv_pd_rvc_f2),
       .lv_pd_cfi_f2             (lv_pd_cfi_f2),
-      .lv_pd_target_f2          (lv_pd_target_f2),
+      .lv_pd_target_f2          (lv_pd_raw_target_f2),
       .lv_wr_valid_f2           (lv_wr_valid_f2),
       .lv_wr_pc_f2              (lv_wr_pc_f2),
       .lv_wr_insn_f2            (lv_wr_insn_f2),
@@ -229,7 +253,7 @@ module lv_align (
       .lv_wr_ftq_idx_f2         (lv_wr_ftq_idx_f2),
       .lv_wr_blk_end_f2         (lv_wr_blk_end_f2),
       .lv_wr_pred_taken_f2      (lv_wr_pred_taken_f2),
-      .lv_wr_pred_target_f2     (lv_wr_pred_target_f2),
+      .lv_wr_pred_target_f2     (lv_wr_raw_target_f2),
       .lv_wr_br_slot_f2         (lv_wr_br_slot_f2),
       .lv_wr_flt_f2             (lv_wr_flt_f2),
       .lv_wr_ckpt_f2            (lv_wr_ckpt_f2),
@@ -241,6 +265,41 @@ module lv_align (
       .lv_pend_slot_valid_set_f2(lv_pend_slot_valid_set_f2),
       .lv_pend_slot_set_f2      (lv_pend_slot_set_f2),
       .lv_pend_slot_cfi_set_f2  (lv_pend_slot_cfi_set_f2)
+  );
+
+  // =========================================================================
+  // Region fields and jumper adoption
+  // =========================================================================
+
+  wire [LV_DISP_N*LV_PRED_RGN_W-1:0] lv_ib_rgn;
+
+  lv_align_rgn u_rgn (
+      .clk                 (clk),
+      .lv_al_take_f1       (lv_al_take_f1),
+      .lv_rgn_valid_f1     (lv_rgn_valid_f1),
+      .lv_rgn_entry_f1     (lv_rgn_entry_f1),
+      .lv_rgn_guard_f1     (lv_rgn_guard_f1),
+      .lv_rgn_goff_f1      (lv_rgn_goff_f1),
+      .lv_rgn_jumper_f1    (lv_rgn_jumper_f1),
+      .lv_rgn_joff_f1      (lv_rgn_joff_f1),
+      .lv_rgn_adopt_f1     (lv_rgn_adopt_f1),
+      .lv_rgn_adopt_lo_f1  (lv_rgn_adopt_lo_f1),
+      .lv_rgn_adopt_hi_f1  (lv_rgn_adopt_hi_f1),
+      .lv_rgn_reconv_f1    (lv_rgn_reconv_f1),
+      .lv_rgn_other_f1     (lv_rgn_other_f1),
+      .lv_idx_f2           (lv_idx_f2),
+      .lv_join_f2          (lv_join_f2),
+      .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),
+      .lv_pd_valid_f2      (lv_pd_valid_f2),
+      .lv_pd_idx_f2        (lv_pd_idx_f2),
+      .lv_pd_off_f2        (lv_pd_off_f2),
+      .lv_pd_cfi_f2        (lv_pd_cfi_f2),
+      .lv_pd_raw_target_f2 (lv_pd_raw_target_f2),
+      .lv_pd_target_f2     (lv_pd_target_f2),
+      .lv_pd_jumper_f2     (lv_pd_jumper_f2),
+      .lv_wr_raw_target_f2 (lv_wr_raw_target_f2),
+      .lv_wr_pred_target_f2(lv_wr_pred_target_f2),
+      .lv_wr_rgn_f2        (lv_wr_rgn_f2)
   );
 
   // =========================================================================
@@ -262,6 +321,7 @@ module lv_align (
       .lv_wr_br_slot_f2    (lv_wr_br_slot_f2),
       .lv_wr_flt_f2        (lv_wr_flt_f2),
       .lv_wr_ckpt_f2       (lv_wr_ckpt_f2),
+      .lv_wr_rgn_f2        (lv_wr_rgn_f2),
       .lv_wr_bound_f2      (lv_bound_f2),
       .lv_ib_room          (lv_room_f1),
       .lv_ib_valid         (lv_ib_valid),
@@ -275,7 +335,20 @@ module lv_align (
       .lv_ib_pred_target   (lv_ib_pred_target),
       .lv_ib_br_slot       (lv_ib_br_slot),
       .lv_ib_flt           (lv_ib_flt),
-      .lv_ib_tval          (lv_ib_tval)
+      .lv_ib_tval          (lv_ib_tval),
+      .lv_ib_rgn           (lv_ib_rgn)
   );
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < LV_DISP_N; gs = gs + 1) begin : g_rgn
+      wire [LV_PRED_RGN_W-1:0] lv_fields = lv_ib_rgn[gs*LV_PRED_RGN_W+:LV_PRED_RGN_W];
+      assign lv_ib_rgn_valid[gs] = lv_fields[LV_PRED_RGN_VALID];
+      assign lv_ib_rgn_entry[gs*LV_PRED_IDX_W+:LV_PRED_IDX_W] =
+          lv_fields[LV_PRED_RGN_ENTRY_HI:LV_PRED_RGN_ENTRY_LO];
+      assign lv_ib_rgn_guard[gs] = lv_fields[LV_PRED_RGN_GUARD];
+      assign lv_ib_rgn_jumper[gs] = lv_fields[LV_PRED_RGN_JUMPER];
+    end
+  endgenerate
 
 endmodule

@@ -15,6 +15,7 @@ module lv_align_f2 (
     input wire         lv_tslot_f2,
     input wire [ 63:0] lv_target_f2,
     input wire [ 17:0] lv_slot_f2,
+    input wire         lv_rgn_jumper_f2,
 
     // Straddling instruction left over from the previous block
     input wire        lv_join_f2,
@@ -279,7 +280,8 @@ module lv_align_f2 (
       {HW{1'b0}};
   wire [3:0] lv_toff_f2 = lv_tslot_f2 ? lv_slot_f2[LV_SI_W+LV_SI_OFF_LO+:4] :
       lv_slot_f2[LV_SI_OFF_LO+:4];
-  wire lv_tgt_bad_f2 = (lv_enc_f2[64*lv_toff_f2+:64] != lv_target_f2);
+  // The taken slot of a flagged jumper carries its substituted target
+  wire lv_tgt_bad_f2 = !lv_rgn_jumper_f2 && (lv_enc_f2[64*lv_toff_f2+:64] != lv_target_f2);
 
   // =========================================================================
   // First problem of the block

@@ -19,6 +19,7 @@ module lv_align_ib (
     input wire [  31:0] lv_wr_br_slot_f2,
     input wire [  31:0] lv_wr_flt_f2,
     input wire [  15:0] lv_wr_ckpt_f2,
+    input wire [ 127:0] lv_wr_rgn_f2,
 
     // Room for one more block, from registered state only
     input  wire [4:0] lv_wr_bound_f2,
@@ -36,11 +37,13 @@ module lv_align_ib (
     output wire [383:0] lv_ib_pred_target,
     output wire [ 11:0] lv_ib_br_slot,
     output wire [ 11:0] lv_ib_flt,
-    output wire [383:0] lv_ib_tval
+    output wire [383:0] lv_ib_tval,
+    output wire [ 47:0] lv_ib_rgn
 );
 
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_pred.vh"
 
   // Buffer size, a multiple of the block width because of the write banks
   localparam IB_N = 48;
@@ -58,7 +61,8 @@ module lv_align_ib (
   localparam E_SLOT = E_TARGET + LV_VA_W;
   localparam E_FLT = E_SLOT + LV_SLOT_W;
   localparam E_CKPT = E_FLT + LV_FLT_W;
-  localparam E_W = E_CKPT + 1;
+  localparam E_RGN = E_CKPT + 1;
+  localparam E_W = E_RGN + LV_PRED_RGN_W;
 
   localparam RANK_W = LV_FB_HW_W + 1;
 
@@ -83,6 +87,7 @@ module lv_align_ib (
   generate
     for (gi = 0; gi < LV_FB_HW; gi = gi + 1) begin : g_pack
       assign lv_wr_entry_f2[gi] = {
+        lv_wr_rgn_f2[gi*LV_PRED_RGN_W+:LV_PRED_RGN_W],
         lv_wr_ckpt_f2[gi],
         lv_wr_flt_f2[gi*LV_FLT_W+:LV_FLT_W],
         lv_wr_br_slot_f2[gi*LV_SLOT_W+:LV_SLOT_W],
@@ -223,6 +228,7 @@ module lv_align_ib (
           lv_slot_fault_ib ? {LV_VA_W{1'b0}} : lv_slot_target_ib;
       assign lv_ib_br_slot[gi*LV_SLOT_W+:LV_SLOT_W] = lv_rd_entry_ib[gi][E_SLOT+:LV_SLOT_W];
       assign lv_ib_flt[gi*LV_FLT_W+:LV_FLT_W] = lv_slot_flt_ib;
+      assign lv_ib_rgn[gi*LV_PRED_RGN_W+:LV_PRED_RGN_W] = lv_rd_entry_ib[gi][E_RGN+:LV_PRED_RGN_W];
       assign lv_ib_tval[gi*LV_VA_W+:LV_VA_W] =
           lv_slot_fault_ib ? lv_slot_target_ib : {LV_VA_W{1'b0}};
     end

@@ -131,13 +131,38 @@ module lv_ftq (
     lv_ret_false_path,
     lv_bred_valid,
     lv_bred_kind,
-    lv_bred_target
+    lv_bred_target,
+    lv_pred_force_p2,
+    lv_pred_force_taken_p2,
+    lv_pred_force_target_p2,
+    lv_pred_jcand_p2,
+    lv_pred_jtarget_p2,
+    lv_pred_meta_p2,
+    lv_blk_live_p1,
+    lv_blk_idx_p1,
+    lv_blk_live_p2,
+    lv_blk_upd_p2,
+    lv_blk_final_p2,
+    lv_blk_idx_p2,
+    lv_blk_pc_p2,
+    lv_blk_slot_p2,
+    lv_blk_tgts_p2,
+    lv_blk_taken_p2,
+    lv_blk_tslot_p2,
+    lv_blk_end_p2,
+    lv_pred_trn_valid,
+    lv_pred_trn_pc,
+    lv_pred_trn_slot,
+    lv_pred_trn_cond,
+    lv_pred_trn_taken,
+    lv_pred_trn_meta
 );
 
   // Shared constants, of which each module uses only some
   /* verilator lint_off UNUSEDPARAM */
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_pred.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
@@ -304,6 +329,32 @@ module lv_ftq (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LV_VA_W-1:0] lv_bred_target;
 
+  // Predication
+  input wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
+  input wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
+  input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  input wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
+  output wire lv_blk_live_p1;
+  output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
+  output wire lv_blk_live_p2;
+  output wire lv_blk_upd_p2;
+  output wire lv_blk_final_p2;
+  output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
+  output wire [LV_VA_W-1:0] lv_blk_pc_p2;
+  output wire [SLOTS_W-1:0] lv_blk_slot_p2;
+  output wire [TGTS_W-1:0] lv_blk_tgts_p2;
+  output wire lv_blk_taken_p2;
+  output wire lv_blk_tslot_p2;
+  output wire [LV_FB_END_W-1:0] lv_blk_end_p2;
+  output wire lv_pred_trn_valid;
+  output wire [LV_VA_W-1:0] lv_pred_trn_pc;
+  output wire [SLOTS_W-1:0] lv_pred_trn_slot;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_trn_cond;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_trn_taken;
+  output wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
+
   // ===========================================================================
   // Redirect arbitration and flush
   // ===========================================================================
@@ -462,8 +513,26 @@ module lv_ftq (
       .lv_l0_wr_pc          (lv_l0_wr_pc),
       .lv_l0_wr_slot        (lv_l0_wr_slot),
       .lv_l0_wr_taken       (lv_l0_wr_taken),
-      .lv_l0_wr_target      (lv_l0_wr_target)
+      .lv_l0_wr_target      (lv_l0_wr_target),
+      .lv_pred_force_p2       (lv_pred_force_p2),
+      .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
+      .lv_pred_force_target_p2(lv_pred_force_target_p2),
+      .lv_pred_jcand_p2       (lv_pred_jcand_p2),
+      .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
+      .lv_blk_upd_p2          (lv_blk_upd_p2),
+      .lv_blk_final_p2        (lv_blk_final_p2),
+      .lv_blk_pc_p2           (lv_blk_pc_p2),
+      .lv_blk_slot_p2         (lv_blk_slot_p2),
+      .lv_blk_tgts_p2         (lv_blk_tgts_p2)
   );
+
+  assign lv_blk_live_p1  = lv_live_p1;
+  assign lv_blk_idx_p1   = lv_idx_p1;
+  assign lv_blk_live_p2  = lv_live_p2;
+  assign lv_blk_idx_p2   = lv_idx_p2;
+  assign lv_blk_taken_p2 = lv_p2_taken;
+  assign lv_blk_tslot_p2 = lv_p2_tslot;
+  assign lv_blk_end_p2   = lv_p2_end;
 
   // ===========================================================================
   // Predecode rewrite
@@ -689,7 +758,7 @@ module lv_ftq (
       .lv_train_hold      (lv_train_hold),
       .lv_meta_wen_p2     (lv_live_p2),
       .lv_meta_idx_p2     (lv_idx_p2),
-      .lv_meta_wdata_p2   ({lv_bpd_meta_p2, lv_meta_p2}),
+      .lv_meta_wdata_p2   ({lv_pred_meta_p2, lv_bpd_meta_p2, lv_meta_p2}),
       .lv_ftq_head        (lv_head),
       .lv_r2_valid        (lv_r2_valid),
       .lv_r2_ftq_idx      (lv_r2_ftq_idx),
@@ -736,7 +805,13 @@ module lv_ftq (
       .lv_ras_cmt_restore (lv_ras_cmt_restore),
       .lv_ras_cmt_valid   (lv_ras_cmt_valid),
       .lv_ras_cmt_push    (lv_ras_cmt_push),
-      .lv_ras_cmt_addr    (lv_ras_cmt_addr)
+      .lv_ras_cmt_addr    (lv_ras_cmt_addr),
+      .lv_pred_trn_valid  (lv_pred_trn_valid),
+      .lv_pred_trn_pc     (lv_pred_trn_pc),
+      .lv_pred_trn_slot   (lv_pred_trn_slot),
+      .lv_pred_trn_cond   (lv_pred_trn_cond),
+      .lv_pred_trn_taken  (lv_pred_trn_taken),
+      .lv_pred_trn_meta   (lv_pred_trn_meta)
   );
 
 endmodule

@@ -62,7 +62,17 @@ module lv_ftq_pred (
     lv_l0_wr_pc,
     lv_l0_wr_slot,
     lv_l0_wr_taken,
-    lv_l0_wr_target
+    lv_l0_wr_target,
+    lv_pred_force_p2,
+    lv_pred_force_taken_p2,
+    lv_pred_force_target_p2,
+    lv_pred_jcand_p2,
+    lv_pred_jtarget_p2,
+    lv_blk_upd_p2,
+    lv_blk_final_p2,
+    lv_blk_pc_p2,
+    lv_blk_slot_p2,
+    lv_blk_tgts_p2
 );
 
   // Shared constants, of which each module uses only some
@@ -149,6 +159,18 @@ module lv_ftq_pred (
   output wire [SLOTS_W-1:0] lv_l0_wr_slot;
   output wire [LV_FB_SLOTS-1:0] lv_l0_wr_taken;
   output wire [LV_VA_W-1:0] lv_l0_wr_target;
+
+  // Predication steering of the p2 block
+  input wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
+  input wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
+  input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire lv_blk_upd_p2;
+  output wire lv_blk_final_p2;
+  output wire [LV_VA_W-1:0] lv_blk_pc_p2;
+  output wire [SLOTS_W-1:0] lv_blk_slot_p2;
+  output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p2;
 
   // ===========================================================================
   // Helpers
@@ -307,8 +329,11 @@ module lv_ftq_pred (
   wire [LV_CFI_W-1:0] lv_cfi0_p2 = lv_first_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
   wire [LV_CFI_W-1:0] lv_cfi1_p2 = lv_second_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
 
-  wire lv_f_end0_p2 = lv_first_p2[LV_SI_VALID] && (is_jump(lv_cfi0_p2) || lv_bpd_taken_p2[0]);
-  wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_bpd_taken_p2[1]);
+  // A predicated guard takes its forced direction
+  wire [LV_FB_SLOTS-1:0] lv_dir_p2 = (lv_bpd_taken_p2 & ~lv_pred_force_p2) |
+      (lv_pred_force_taken_p2 & lv_pred_force_p2);
+  wire lv_f_end0_p2 = lv_first_p2[LV_SI_VALID] && (is_jump(lv_cfi0_p2) || lv_dir_p2[0]);
+  wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_dir_p2[1]);
   wire lv_f_taken_p2 = lv_f_end0_p2 || lv_f_end1_p2;
   wire lv_f_tslot_p2 = !lv_f_end0_p2;
   wire [LV_CFI_W-1:0] lv_f_cfi_p2 = lv_f_tslot_p2 ? lv_cfi1_p2 : lv_cfi0_p2;
@@ -322,6 +347,11 @@ module lv_ftq_pred (
       lv_f_target_p2 = lv_ind_hit_p2 ? lv_ind_target_p2 : lv_f_btb_tgt_p2;
       default: lv_f_target_p2 = lv_f_btb_tgt_p2;
     endcase
+    if (lv_pred_jcand_p2[lv_f_tslot_p2]) begin
+      lv_f_target_p2 = lv_pred_jtarget_p2;
+    end else if (lv_pred_force_taken_p2[lv_f_tslot_p2]) begin
+      lv_f_target_p2 = lv_pred_force_target_p2;
+    end
   end
 
   wire [LV_FB_END_W-1:0] lv_f_end_p2 = !lv_f_taken_p2 ? lv_ft_end_p2 : (lv_f_end0_p2 ? slot_end(
@@ -367,6 +397,12 @@ module lv_ftq_pred (
   ), 1'b0};
 
   assign lv_meta_p2 = {lv_btb_hit_p2, lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
+
+  assign lv_blk_upd_p2   = lv_upd_p2;
+  assign lv_blk_final_p2 = lv_final_p2;
+  assign lv_blk_pc_p2    = lv_pc_p2;
+  assign lv_blk_slot_p2  = lv_q_slot_p2;
+  assign lv_blk_tgts_p2  = lv_tgts_p2;
 
   // ===========================================================================
   // Overrides

@@ -57,19 +57,26 @@ module lv_ftq_tq (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
-    lv_ras_cmt_addr
+    lv_ras_cmt_addr,
+    lv_pred_trn_valid,
+    lv_pred_trn_pc,
+    lv_pred_trn_slot,
+    lv_pred_trn_cond,
+    lv_pred_trn_taken,
+    lv_pred_trn_meta
 );
 
   // Shared constants, of which each module uses only some
   /* verilator lint_off UNUSEDPARAM */
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_pred.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
   localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
-  localparam META_W = PRED_W + LV_BPD_META_W;
+  localparam META_W = PRED_W + LV_BPD_META_W + LV_PRED_META_W;
   localparam TQ_W = 1 + META_W + SLOTS_W + LV_VA_W;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
   localparam CQ_N = 64;
@@ -83,7 +90,8 @@ module lv_ftq_tq (
   localparam W_PATH_LO = W_TGTS_LO + TGTS_W;
   localparam W_HIT = W_PATH_LO + LV_PATH_W;
   localparam W_BPDM_LO = W_HIT + 1;
-  localparam W_FIXED = W_BPDM_LO + LV_BPD_META_W;
+  localparam W_PMETA_LO = W_BPDM_LO + LV_BPD_META_W;
+  localparam W_FIXED = W_PMETA_LO + LV_PRED_META_W;
 
   input wire clk;
   input wire rst_n;
@@ -152,6 +160,14 @@ module lv_ftq_tq (
   output wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   output wire [LV_RET_N-1:0] lv_ras_cmt_push;
   output wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
+
+  // Predication-table training, one pulse for each trained block
+  output reg lv_pred_trn_valid;
+  output reg [LV_VA_W-1:0] lv_pred_trn_pc;
+  output reg [SLOTS_W-1:0] lv_pred_trn_slot;
+  output reg [LV_FB_SLOTS-1:0] lv_pred_trn_cond;
+  output reg [LV_FB_SLOTS-1:0] lv_pred_trn_taken;
+  output reg [LV_PRED_META_W-1:0] lv_pred_trn_meta;
 
   integer slot;
 
@@ -308,6 +324,7 @@ module lv_ftq_tq (
   reg [LV_TQ_N-1:0] lv_drop_q;
   reg [LV_TQ_N-1:0] lv_done_q;
   reg [LV_FB_SLOTS-1:0] lv_cond_q[0:LV_TQ_N-1];
+  reg [LV_FB_SLOTS-1:0] lv_tcond_q[0:LV_TQ_N-1];
   reg [LV_FB_SLOTS-1:0] lv_tk_q[0:LV_TQ_N-1];
   reg [LV_SLOT_W-1:0] lv_end_slot_q[0:LV_TQ_N-1];
   reg [LV_CFI_W-1:0] lv_end_cfi_q[0:LV_TQ_N-1];
@@ -330,6 +347,7 @@ module lv_ftq_tq (
   reg lv_s1_valid_q;
   reg lv_s1_ok_q;
   reg [LV_FB_SLOTS-1:0] lv_s1_cond_q;
+  reg [LV_FB_SLOTS-1:0] lv_s1_tcond_q;
   reg [LV_FB_SLOTS-1:0] lv_s1_tk_q;
   reg [LV_SLOT_W-1:0] lv_s1_end_slot_q;
   reg [LV_CFI_W-1:0] lv_s1_end_cfi_q;
@@ -376,6 +394,7 @@ module lv_ftq_tq (
   always @(posedge clk) begin
     lv_s1_ok_q         <= lv_ok_q[lv_cand];
     lv_s1_cond_q       <= lv_cond_q[lv_cand];
+    lv_s1_tcond_q      <= lv_tcond_q[lv_cand];
     lv_s1_tk_q         <= lv_tk_q[lv_cand];
     lv_s1_end_slot_q   <= lv_end_slot_q[lv_cand];
     lv_s1_end_cfi_q    <= lv_end_cfi_q[lv_cand];
@@ -498,6 +517,25 @@ module lv_ftq_tq (
     end
   end
 
+  // The predication table takes every trained block, with no ready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_pred_trn_valid <= 1'b0;
+    end else begin
+      lv_pred_trn_valid <= lv_load && lv_s1_ok_q && (lv_s1_tcond_q != {LV_FB_SLOTS{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_load) begin
+      lv_pred_trn_pc    <= lv_t_start;
+      lv_pred_trn_slot  <= lv_t_slot;
+      lv_pred_trn_cond  <= lv_s1_tcond_q;
+      lv_pred_trn_taken <= lv_s1_tk_q;
+      lv_pred_trn_meta  <= lv_tq_rdata[W_PMETA_LO+:LV_PRED_META_W];
+    end
+  end
+
   // Updates are held for two cycles from a full flush, so that no table
   // queue fills and steals p0 while the first blocks after it are fetched.
   assign lv_btb_upd_valid  = lv_r_btb_q && !lv_train_hold;
@@ -587,6 +625,7 @@ module lv_ftq_tq (
     for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
       if (lv_r2_valid[slot] && lv_r2_tq_new[slot]) begin
         lv_cond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
+        lv_tcond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
         lv_tk_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]]   <= {LV_FB_SLOTS{1'b0}};
       end
     end
@@ -595,6 +634,7 @@ module lv_ftq_tq (
       if (lv_ret_valid[slot] && lv_ret_tq_valid[slot]) begin
         if (lv_ret_cond_one[slot]) begin
           lv_cond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= 1'b1;
+          lv_tcond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= !lv_ret_false_path[slot];
           lv_tk_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]]   <= lv_ret_taken[slot];
         end
         if (lv_ret_blk_end[slot]) begin

@@ -30,6 +30,14 @@ localparam LV_PRED_SM_ENTRY_HI = 5;
 localparam LV_PRED_SM_DIR      = 6;
 localparam LV_PRED_SM_GUARD    = 7;
 localparam LV_PRED_META_W      = 16;
+
+// Region fields of one instruction in the instruction buffer
+localparam LV_PRED_RGN_W        = 8;
+localparam LV_PRED_RGN_VALID    = 0;
+localparam LV_PRED_RGN_ENTRY_LO = 1;
+localparam LV_PRED_RGN_ENTRY_HI = 5;
+localparam LV_PRED_RGN_GUARD    = 6;
+localparam LV_PRED_RGN_JUMPER   = 7;
 localparam LV_CRIT_IDX_MAX_W = 8;
 
 // Convergence type of a table entry

@@ -26,19 +26,19 @@ module lv_pred (
     lv_pred_trn_taken,
     lv_pred_trn_meta,
     lv_bp_pc_p0,
-    lv_live_p1,
-    lv_idx_p1,
-    lv_live_p2,
-    lv_upd_p2,
-    lv_final_p2,
-    lv_idx_p2,
-    lv_pc_p2,
-    lv_slot_p2,
-    lv_tgts_p2,
+    lv_blk_live_p1,
+    lv_blk_idx_p1,
+    lv_blk_live_p2,
+    lv_blk_upd_p2,
+    lv_blk_final_p2,
+    lv_blk_idx_p2,
+    lv_blk_pc_p2,
+    lv_blk_slot_p2,
+    lv_blk_tgts_p2,
     lv_bpd_taken_p2,
-    lv_p2_taken,
-    lv_p2_tslot,
-    lv_p2_end,
+    lv_blk_taken_p2,
+    lv_blk_tslot_p2,
+    lv_blk_end_p2,
     lv_pred_force_p2,
     lv_pred_force_taken_p2,
     lv_pred_force_target_p2,
@@ -128,19 +128,19 @@ module lv_pred (
 
   // Prediction pipeline
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
-  input wire lv_live_p1;
-  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
-  input wire lv_live_p2;
-  input wire lv_upd_p2;
-  input wire lv_final_p2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
-  input wire [LV_VA_W-1:0] lv_pc_p2;
-  input wire [SLOTS_W-1:0] lv_slot_p2;
-  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
+  input wire lv_blk_live_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
+  input wire lv_blk_live_p2;
+  input wire lv_blk_upd_p2;
+  input wire lv_blk_final_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
+  input wire [LV_VA_W-1:0] lv_blk_pc_p2;
+  input wire [SLOTS_W-1:0] lv_blk_slot_p2;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p2;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
-  input wire lv_p2_taken;
-  input wire lv_p2_tslot;
-  input wire [END_W-1:0] lv_p2_end;
+  input wire lv_blk_taken_p2;
+  input wire lv_blk_tslot_p2;
+  input wire [END_W-1:0] lv_blk_end_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
   output wire [LV_VA_W-1:0] lv_pred_force_target_p2;
@@ -263,7 +263,7 @@ module lv_pred (
       .lv_kill       (lv_kill),
       .lv_thr_allow  (lv_thr_allow),
       .lv_ctl_pred_en(lv_ctl_pred_en),
-      .lv_slot_p2    (lv_slot_p2),
+      .lv_slot_p2    (lv_blk_slot_p2),
       .lv_hit_p2     (lv_hit_p2),
       .lv_sel_p2     (lv_sel_p2),
       .lv_appl_p2    (lv_appl_p2),
@@ -285,23 +285,23 @@ module lv_pred (
       .lv_type                (lv_type),
       .lv_back                (lv_back),
       .lv_ctl_body_max        (lv_ctl_body_max),
-      .lv_live_p1             (lv_live_p1),
-      .lv_idx_p1              (lv_idx_p1),
-      .lv_live_p2             (lv_live_p2),
-      .lv_upd_p2              (lv_upd_p2),
-      .lv_final_p2            (lv_final_p2),
-      .lv_idx_p2              (lv_idx_p2),
-      .lv_pc_p2               (lv_pc_p2),
-      .lv_slot_p2             (lv_slot_p2),
-      .lv_tgts_p2             (lv_tgts_p2),
+      .lv_live_p1             (lv_blk_live_p1),
+      .lv_idx_p1              (lv_blk_idx_p1),
+      .lv_live_p2             (lv_blk_live_p2),
+      .lv_upd_p2              (lv_blk_upd_p2),
+      .lv_final_p2            (lv_blk_final_p2),
+      .lv_idx_p2              (lv_blk_idx_p2),
+      .lv_pc_p2               (lv_blk_pc_p2),
+      .lv_slot_p2             (lv_blk_slot_p2),
+      .lv_tgts_p2             (lv_blk_tgts_p2),
       .lv_bpd_taken_p2        (lv_bpd_taken_p2),
       .lv_hit_p2              (lv_hit_p2),
       .lv_sel_p2              (lv_sel_p2),
       .lv_appl_p2             (lv_appl_p2),
       .lv_tfirst_p2           (lv_tfirst_p2),
-      .lv_p2_taken            (lv_p2_taken),
-      .lv_p2_tslot            (lv_p2_tslot),
-      .lv_p2_end              (lv_p2_end),
+      .lv_p2_taken            (lv_blk_taken_p2),
+      .lv_p2_tslot            (lv_blk_tslot_p2),
+      .lv_p2_end              (lv_blk_end_p2),
       .lv_pred_force_p2       (lv_pred_force_p2),
       .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
       .lv_pred_force_target_p2(lv_pred_force_target_p2),

@@ -1,0 +1,147 @@
+// =============================================================================
+// lv_align_rgn.v : region fields and jumper adoption in f2
+// =============================================================================
+
+module lv_align_rgn (
+    clk,
+    lv_al_take_f1,
+    lv_rgn_valid_f1,
+    lv_rgn_entry_f1,
+    lv_rgn_guard_f1,
+    lv_rgn_goff_f1,
+    lv_rgn_jumper_f1,
+    lv_rgn_joff_f1,
+    lv_rgn_adopt_f1,
+    lv_rgn_adopt_lo_f1,
+    lv_rgn_adopt_hi_f1,
+    lv_rgn_reconv_f1,
+    lv_rgn_other_f1,
+    lv_idx_f2,
+    lv_join_f2,
+    lv_rgn_jumper_f2,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_cfi_f2,
+    lv_pd_raw_target_f2,
+    lv_pd_target_f2,
+    lv_pd_jumper_f2,
+    lv_wr_raw_target_f2,
+    lv_wr_pred_target_f2,
+    lv_wr_rgn_f2
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  `include "lv_pred.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam HW = LV_FB_HW;
+  localparam OFF_W = LV_FB_HW_W;
+  localparam END_W = LV_FB_END_W;
+
+  input wire clk;
+  input wire lv_al_take_f1;
+
+  // Region fields of the block taken in f1
+  input wire lv_rgn_valid_f1;
+  input wire [LV_PRED_IDX_W-1:0] lv_rgn_entry_f1;
+  input wire lv_rgn_guard_f1;
+  input wire [OFF_W-1:0] lv_rgn_goff_f1;
+  input wire lv_rgn_jumper_f1;
+  input wire [OFF_W-1:0] lv_rgn_joff_f1;
+  input wire lv_rgn_adopt_f1;
+  input wire [END_W-1:0] lv_rgn_adopt_lo_f1;
+  input wire [END_W-1:0] lv_rgn_adopt_hi_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_other_f1;
+
+  // f2 block and its predecode report
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_f2;
+  input wire lv_join_f2;
+  output wire lv_rgn_jumper_f2;
+  input wire lv_pd_valid_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [OFF_W-1:0] lv_pd_off_f2;
+  input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
+  input wire [LV_VA_W-1:0] lv_pd_raw_target_f2;
+  output wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_jumper_f2;
+  input wire [HW*LV_VA_W-1:0] lv_wr_raw_target_f2;
+  output wire [HW*LV_VA_W-1:0] lv_wr_pred_target_f2;
+  output wire [HW*LV_PRED_RGN_W-1:0] lv_wr_rgn_f2;
+
+  // ===========================================================================
+  // f2 register
+  // ===========================================================================
+
+  reg lv_valid_q;
+  reg [LV_PRED_IDX_W-1:0] lv_entry_q;
+  reg lv_guard_q;
+  reg [OFF_W-1:0] lv_goff_q;
+  reg lv_jumper_q;
+  reg [OFF_W-1:0] lv_joff_q;
+  reg lv_adopt_q;
+  reg [END_W-1:0] lv_lo_q;
+  reg [END_W-1:0] lv_hi_q;
+  reg [LV_VA_W-1:0] lv_reconv_q;
+  reg [LV_VA_W-1:0] lv_other_q;
+
+  // Read only behind the aligner's own f2 valid
+  always @(posedge clk) begin
+    if (lv_al_take_f1) begin
+      lv_valid_q  <= lv_rgn_valid_f1;
+      lv_entry_q  <= lv_rgn_entry_f1;
+      lv_guard_q  <= lv_rgn_guard_f1;
+      lv_goff_q   <= lv_rgn_goff_f1;
+      lv_jumper_q <= lv_rgn_jumper_f1;
+      lv_joff_q   <= lv_rgn_joff_f1;
+      lv_adopt_q  <= lv_rgn_adopt_f1;
+      lv_lo_q     <= lv_rgn_adopt_lo_f1;
+      lv_hi_q     <= lv_rgn_adopt_hi_f1;
+      lv_reconv_q <= lv_rgn_reconv_f1;
+      lv_other_q  <= lv_rgn_other_f1;
+    end
+  end
+
+  assign lv_rgn_jumper_f2 = lv_valid_q && lv_jumper_q;
+
+  // ===========================================================================
+  // Adoption of a direct jump to the reconvergence point
+  // ===========================================================================
+
+  wire lv_own_pd = lv_pd_valid_f2 && (lv_pd_idx_f2 == lv_idx_f2);
+  wire lv_adopt = lv_own_pd && lv_valid_q && lv_adopt_q && (lv_pd_cfi_f2 == LV_CFI_JAL) &&
+      ({1'b0, lv_pd_off_f2} >= lv_lo_q) && ({1'b0, lv_pd_off_f2} < lv_hi_q) &&
+      (lv_pd_raw_target_f2 == lv_reconv_q);
+
+  assign lv_pd_jumper_f2 = lv_adopt;
+  assign lv_pd_target_f2 = lv_adopt ? lv_other_q : lv_pd_raw_target_f2;
+
+  // ===========================================================================
+  // Fields of each instruction
+  // ===========================================================================
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < HW; gi = gi + 1) begin : g_pos
+      wire lv_here = (lv_pd_off_f2 == gi[OFF_W-1:0]);
+      wire lv_joined = (gi == 0) && lv_join_f2;
+      wire lv_adopt_here = lv_adopt && lv_here;
+      wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !(lv_own_pd && lv_here);
+
+      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_here ? lv_other_q :
+          lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
+
+      // A joined straddler belongs to the older block and carries no flag
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] = lv_valid_q;
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W] = lv_entry_q;
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q && !lv_joined &&
+          lv_guard_q && (lv_goff_q == gi[OFF_W-1:0]);
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_valid_q && !lv_joined &&
+          (lv_flag_jumper || lv_adopt_here);
+    end
+  endgenerate
+
+endmodule
