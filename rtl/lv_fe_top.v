@@ -198,8 +198,6 @@ wire                          lv_btb_steal_p0;
 // Direction predictor
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p1;
 wire [LV_FB_SLOTS-1:0]        lv_bpd_taken_p2;
-// Guard slots kept out of the history, driven by predication when it is built
-wire [LV_FB_SLOTS-1:0]        lv_pred_noshift_p2 = {LV_FB_SLOTS{1'b0}};
 wire [LV_BPD_META_W-1:0]      lv_bpd_meta_p2;
 wire [LV_HIST_W-1:0]          lv_bpd_hist_p2;
 wire                          lv_bpd_steal_p0;
