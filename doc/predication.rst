@@ -131,12 +131,14 @@ orders 3 and 4 the replacement pointer becomes the chosen index plus one, modulo
 to 4 ``lv_pred_new_valid`` is raised for one cycle with the index in ``lv_pred_new_entry``, in the
 cycle after the write, so that ``lv_thr`` returns that entry to neutral. An in-place write (order
 1) raises nothing and keeps the throttle state. The learner writes at most one entry a cycle and
-the write has no ready.
+the write has no ready. The write is registered when it arrives and applied in the next cycle,
+and every rule of this chapter refers to the cycle in which it is applied.
 
 Confidence training
 -------------------
 
-The counter is trained from the training queue in retirement order, one block a cycle. Each block
+The counter is trained from the training queue in retirement order, one block a cycle. A block is
+registered when it arrives on ``lv_pred_trn_valid`` and applied in the next cycle. Each block
 carries, for each of its two slots, the match found in p2 (hit flag and entry index) and the
 direction that the direction predictor gave the slot in p2 (``lv_bpd_taken_p2``). For a guard
 whose direction was forced, this is the direction the predictor would have used. A slot of the
@@ -162,7 +164,7 @@ without an event.
 
 A block whose training-queue entry was dropped because the queue was full trains nothing. When a
 trained block's guard slot retired as a true-path conditional branch, ``lv_pred_inv_valid`` is
-raised in the training cycle with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
+raised in the cycle in which the block is applied with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
 counts the involvement of that entry. A block holds at most one guard.
 
 Decrement probability
@@ -196,7 +198,7 @@ The thresholds are ``LV_PRED_DRAW_K0`` to ``LV_PRED_DRAW_K3`` in ``lv_pred.vh``.
 Order within a cycle
 --------------------
 
-In one cycle the training events are applied first (slot 0, then slot 1) and the learner write
+In the cycle in which both are applied, the training events come first (slot 0, then slot 1) and the learner write
 after them. An in-place learner write therefore keeps the confidence that the training of the same
 cycle produced. A learner write of orders 2 to 4 overwrites an entry trained in the same cycle,
 and its confidence becomes 0. A training event checks the entry's valid bit and guard PC as they
@@ -311,9 +313,14 @@ Entry             5     Its predication-table entry
 Other             1     The jumper has been found and fetch is in the other path
 Guard length      1     The guard is 16 bits long
 Count             7     Halfwords fetched in the region, saturating at 127
-Reconvergence     63    *R* of the entry, copied when the region opens
-Other start       63    *T* for type 2, *F* for type 3, copied when the region opens
+Type              3     Type 2 or 3, type 3, backward flag of the entry
+Guard PC          63    *G*, from the block start and the guard's slot offset
+Target            63    *T* of the entry
+Reconvergence     63    *R* of the entry
+Other start       63    *T* for type 2, *F* for type 3
 ================  ====  =============================================================
+
+The descriptor fields (type to other start) are copied when the region opens.
 
 A block's halfwords are counted from its start, or from the halfword after the guard in the
 guard's own block, up to its predicted end.
@@ -357,13 +364,15 @@ offset.
 Front-end redirects
 ===================
 
-A predecode redirect of the FTQ entry at offset *o* restores the region register to the entry's
-state from before the block and then replays the block's events that lie at or before *o*. A guard
+A predecode redirect of the FTQ entry at offset *o* is registered and replayed in the next cycle.
+The replay restores the region register to the entry's state from before the block and then
+replays the block's events that lie at or before *o*. A guard
 at or before *o* opens the region. A jumper before *o*, or an adopted jumper at *o*, moves it to
 the other path. A close at a halfword offset not above *o* closes it. The count is advanced by the
-halfwords up to the end of the instruction at *o*. The reconvergence and other-start registers are
-reloaded from the table in the next cycle, which is before the first block after the redirect
-reaches p2. The entry's own fields are rewritten to the same replayed values.
+halfwords up to the end of the instruction at *o*. The descriptor fields are reloaded from the
+table in the replay cycle and the other-path start in the cycle after it, which is before the
+first block after the redirect reaches p2 (three cycles after the redirect). The entry's own
+fields are rewritten to the same replayed values.
 
 A p1 or p2 override needs no restore, because the region register is updated only by blocks that
 reach p2, and the overriding block's own update stands.

@@ -317,7 +317,10 @@ wire                          lv_rgn_adopt_f1;
 wire [LV_FB_END_W-1:0]        lv_rgn_adopt_lo_f1;
 wire [LV_FB_END_W-1:0]        lv_rgn_adopt_hi_f1;
 wire [LV_VA_W-1:0]            lv_rgn_reconv_f1;
-wire [LV_VA_W-1:0]            lv_rgn_other_f1;
+wire [LV_VA_W-1:0]            lv_rgn_target_f1;
+wire [LV_VA_W-1:0]            lv_rgn_gpc_f1;
+wire                          lv_rgn_type3_f1;
+wire                          lv_rgn_grvc_f1;
 wire                          lv_pd_jumper_f2;
 
 // Predication units
@@ -768,7 +771,10 @@ lv_align u_align (
     .lv_rgn_adopt_lo_f1     (lv_rgn_adopt_lo_f1),
     .lv_rgn_adopt_hi_f1     (lv_rgn_adopt_hi_f1),
     .lv_rgn_reconv_f1       (lv_rgn_reconv_f1),
-    .lv_rgn_other_f1        (lv_rgn_other_f1),
+    .lv_rgn_target_f1       (lv_rgn_target_f1),
+    .lv_rgn_gpc_f1          (lv_rgn_gpc_f1),
+    .lv_rgn_type3_f1        (lv_rgn_type3_f1),
+    .lv_rgn_grvc_f1         (lv_rgn_grvc_f1),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
@@ -869,7 +875,10 @@ lv_pred u_pred (
     .lv_rgn_adopt_lo_f1     (lv_rgn_adopt_lo_f1),
     .lv_rgn_adopt_hi_f1     (lv_rgn_adopt_hi_f1),
     .lv_rgn_reconv_f1       (lv_rgn_reconv_f1),
-    .lv_rgn_other_f1        (lv_rgn_other_f1),
+    .lv_rgn_target_f1       (lv_rgn_target_f1),
+    .lv_rgn_gpc_f1          (lv_rgn_gpc_f1),
+    .lv_rgn_type3_f1        (lv_rgn_type3_f1),
+    .lv_rgn_grvc_f1         (lv_rgn_grvc_f1),
     .lv_pred_rd_entry_de    (lv_pred_rd_entry_de),
     .lv_pred_rd_type_de     (lv_pred_rd_type_de),
     .lv_pred_rd_back_de     (lv_pred_rd_back_de),

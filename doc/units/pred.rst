@@ -20,8 +20,8 @@ The unit is split into four modules.
 =================  ================================================================
 Module             Contents
 =================  ================================================================
-lv_pred_table      Table flops, learner write and entry choice, confidence training,
-                   LFSR, observation point
+lv_pred_table      Table flops, arrival registers of the learner write and the training
+                   block, entry choice, confidence training, LFSR, observation point
 lv_pred_match      Guard position in the p0 block, p1 and p2 registers, slot compare
 lv_pred_rgn        Guard selection and steering in p2, region register, region fields
                    of the FTQ entries, predecode replay, fields for the aligner
@@ -45,8 +45,8 @@ Predication table         32 x 201 bits                p0 compare, learner compa
                                                        de, training
 In-block vectors          32 x 5 bits in p1, 32 x 7    p2 slot compare
                           bits in p2
-Region register           18 bits and two 63-bit       p2
-                          copies of the descriptor
+Region register           20 bits and four 63-bit      p2
+                          descriptor fields
 FTQ region fields         48 x 31 bits                 f1, predecode replay
 Checkpoint copies         16 x 66 bits                 Resolution slots
 ========================  ===========================  ======================================
@@ -120,7 +120,10 @@ lv_rgn_adopt_f1           out        1      A jump to the reconvergence point ma
 lv_rgn_adopt_lo_f1        out        5      Lowest offset for the adoption
 lv_rgn_adopt_hi_f1        out        5      Offset below which the adoption is allowed
 lv_rgn_reconv_f1          out        64     Reconvergence PC of the region
-lv_rgn_other_f1           out        64     Start of the other path
+lv_rgn_target_f1          out        64     Guard target of the region
+lv_rgn_gpc_f1             out        64     Guard PC of the region
+lv_rgn_type3_f1           out        1      The region is of type 3
+lv_rgn_grvc_f1            out        1      The guard is 16 bits long
 lv_pred_rd_entry_de       in         5      Entry read by region marking
 lv_pred_rd_type_de        out        2      Its type
 lv_pred_rd_back_de        out        1      Its backward flag
@@ -150,14 +153,18 @@ p2     Registered in-block bit, offset, apply bit (confidence, allow, enable sam
        direction override, the jumper candidates and their targets, then updates the region
        register and writes the block's region fields from the FTQ's final prediction
 f1     The region fields of ``lv_al_idx_f1`` are read. A block in p2 or p1 in the same
-       cycle gets the fields being written, or the region register after the p2 block
-f2     ``lv_align_rgn`` adopts a jump, and the replay of a predecode redirect rewrites the
-       region register and the entry's fields
+       cycle gets the region register instead, and no adoption when it is in p1
+f2     ``lv_align_rgn`` computes the other path's start from registered fields and adopts a
+       jump. A predecode redirect is registered
+f2+1   The replay rewrites the region register and the entry's fields, and reloads the
+       descriptor. The other path's start follows a cycle later
 =====  ===================================================================================
 
 The jumper candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the
 reconvergence PC of the entry selected in the same cycle. That compare lies on the p2 override
-path into the PC register.
+path into the PC register. Every carry longer than five bits (block window, guard
+fall-through, slot PCs) is built as a prefix incrementer from registered values, because a
+ripple carry over 59 bits does not fit the cycle.
 
 Connections
 ===========

@@ -36,7 +36,10 @@ module lv_align (
     input wire [ 4:0] lv_rgn_adopt_lo_f1,
     input wire [ 4:0] lv_rgn_adopt_hi_f1,
     input wire [63:0] lv_rgn_reconv_f1,
-    input wire [63:0] lv_rgn_other_f1,
+    input wire [63:0] lv_rgn_target_f1,
+    input wire [63:0] lv_rgn_gpc_f1,
+    input wire        lv_rgn_type3_f1,
+    input wire        lv_rgn_grvc_f1,
 
     // Predecode redirect
     output wire        lv_pd_valid_f2,
@@ -286,7 +289,10 @@ module lv_align (
       .lv_rgn_adopt_lo_f1  (lv_rgn_adopt_lo_f1),
       .lv_rgn_adopt_hi_f1  (lv_rgn_adopt_hi_f1),
       .lv_rgn_reconv_f1    (lv_rgn_reconv_f1),
-      .lv_rgn_other_f1     (lv_rgn_other_f1),
+      .lv_rgn_target_f1    (lv_rgn_target_f1),
+      .lv_rgn_gpc_f1       (lv_rgn_gpc_f1),
+      .lv_rgn_type3_f1     (lv_rgn_type3_f1),
+      .lv_rgn_grvc_f1      (lv_rgn_grvc_f1),
       .lv_idx_f2           (lv_idx_f2),
       .lv_join_f2          (lv_join_f2),
       .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),

@@ -15,7 +15,10 @@ module lv_align_rgn (
     lv_rgn_adopt_lo_f1,
     lv_rgn_adopt_hi_f1,
     lv_rgn_reconv_f1,
-    lv_rgn_other_f1,
+    lv_rgn_target_f1,
+    lv_rgn_gpc_f1,
+    lv_rgn_type3_f1,
+    lv_rgn_grvc_f1,
     lv_idx_f2,
     lv_join_f2,
     lv_rgn_jumper_f2,
@@ -55,7 +58,10 @@ module lv_align_rgn (
   input wire [END_W-1:0] lv_rgn_adopt_lo_f1;
   input wire [END_W-1:0] lv_rgn_adopt_hi_f1;
   input wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
-  input wire [LV_VA_W-1:0] lv_rgn_other_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_target_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_gpc_f1;
+  input wire lv_rgn_type3_f1;
+  input wire lv_rgn_grvc_f1;
 
   // f2 block and its predecode report
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_f2;
@@ -86,7 +92,13 @@ module lv_align_rgn (
   reg [END_W-1:0] lv_lo_q;
   reg [END_W-1:0] lv_hi_q;
   reg [LV_VA_W-1:0] lv_reconv_q;
-  reg [LV_VA_W-1:0] lv_other_q;
+  reg [LV_VA_W-1:0] lv_target_q;
+  // Bit 0 of the guard PC is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LV_VA_W-1:0] lv_gpc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg lv_type3_q;
+  reg lv_grvc_q;
 
   // Read only behind the aligner's own f2 valid
   always @(posedge clk) begin
@@ -101,11 +113,37 @@ module lv_align_rgn (
       lv_lo_q     <= lv_rgn_adopt_lo_f1;
       lv_hi_q     <= lv_rgn_adopt_hi_f1;
       lv_reconv_q <= lv_rgn_reconv_f1;
-      lv_other_q  <= lv_rgn_other_f1;
+      lv_target_q <= lv_rgn_target_f1;
+      lv_gpc_q    <= lv_rgn_gpc_f1;
+      lv_type3_q  <= lv_rgn_type3_f1;
+      lv_grvc_q   <= lv_rgn_grvc_f1;
     end
   end
 
   assign lv_rgn_jumper_f2 = lv_valid_q && lv_jumper_q;
+
+  // Start of the other path, the guard's fall-through for type 3, from flops
+  function [LV_VA_W-2:0] inc_hw;
+    input [LV_VA_W-2:0] x;
+    reg [LV_VA_W-2:0] p;
+    integer st;
+    integer k;
+    begin
+      p = x;
+      for (st = 1; st < LV_VA_W - 1; st = st * 2) begin
+        for (k = LV_VA_W - 2; k >= st; k = k - 1) begin
+          p[k] = p[k] & p[k-st];
+        end
+      end
+      inc_hw = x ^ {p[LV_VA_W-3:0], 1'b1};
+    end
+  endfunction
+
+  wire [LV_VA_W-2:0] lv_gsum = inc_hw(
+      lv_grvc_q ? lv_gpc_q[LV_VA_W-1:1] : {lv_gpc_q[LV_VA_W-1:2], 1'b1}
+  );
+  wire [LV_VA_W-1:0] lv_fall = lv_grvc_q ? {lv_gsum, 1'b0} : {lv_gsum[LV_VA_W-2:1], lv_gpc_q[1], 1'b0};
+  wire [LV_VA_W-1:0] lv_other = lv_type3_q ? lv_fall : lv_target_q;
 
   // ===========================================================================
   // Adoption of a direct jump to the reconvergence point
@@ -117,7 +155,7 @@ module lv_align_rgn (
       (lv_pd_raw_target_f2 == lv_reconv_q);
 
   assign lv_pd_jumper_f2 = lv_adopt;
-  assign lv_pd_target_f2 = lv_adopt ? lv_other_q : lv_pd_raw_target_f2;
+  assign lv_pd_target_f2 = lv_adopt ? lv_other : lv_pd_raw_target_f2;
 
   // ===========================================================================
   // Fields of each instruction
@@ -131,7 +169,7 @@ module lv_align_rgn (
       wire lv_adopt_here = lv_adopt && lv_here;
       wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !(lv_own_pd && lv_here);
 
-      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_here ? lv_other_q :
+      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_here ? lv_other :
           lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
 
       // A joined straddler belongs to the older block and carries no flag

@@ -63,7 +63,10 @@ module lv_pred (
     lv_rgn_adopt_lo_f1,
     lv_rgn_adopt_hi_f1,
     lv_rgn_reconv_f1,
-    lv_rgn_other_f1,
+    lv_rgn_target_f1,
+    lv_rgn_gpc_f1,
+    lv_rgn_type3_f1,
+    lv_rgn_grvc_f1,
     lv_pred_rd_entry_de,
     lv_pred_rd_type_de,
     lv_pred_rd_back_de,
@@ -169,7 +172,10 @@ module lv_pred (
   output wire [END_W-1:0] lv_rgn_adopt_lo_f1;
   output wire [END_W-1:0] lv_rgn_adopt_hi_f1;
   output wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
-  output wire [LV_VA_W-1:0] lv_rgn_other_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_target_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_gpc_f1;
+  output wire lv_rgn_type3_f1;
+  output wire lv_rgn_grvc_f1;
 
   // Region marking
   input wire [IDX_W-1:0] lv_pred_rd_entry_de;
@@ -325,7 +331,10 @@ module lv_pred (
       .lv_rgn_adopt_lo_f1     (lv_rgn_adopt_lo_f1),
       .lv_rgn_adopt_hi_f1     (lv_rgn_adopt_hi_f1),
       .lv_rgn_reconv_f1       (lv_rgn_reconv_f1),
-      .lv_rgn_other_f1        (lv_rgn_other_f1)
+      .lv_rgn_target_f1       (lv_rgn_target_f1),
+      .lv_rgn_gpc_f1          (lv_rgn_gpc_f1),
+      .lv_rgn_type3_f1        (lv_rgn_type3_f1),
+      .lv_rgn_grvc_f1         (lv_rgn_grvc_f1)
   );
 
   // ===========================================================================

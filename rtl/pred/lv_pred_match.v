@@ -52,15 +52,32 @@ module lv_pred_match (
   output wire [LV_FB_SLOTS-1:0] lv_appl_p2;
   output wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
 
+  // Incrementer with a prefix carry
+  function [HI_W-1:0] inc_hi;
+    input [HI_W-1:0] x;
+    reg [HI_W-1:0] p;
+    integer st;
+    integer k;
+    begin
+      p = x;
+      for (st = 1; st < HI_W; st = st * 2) begin
+        for (k = HI_W - 1; k >= st; k = k - 1) begin
+          p[k] = p[k] & p[k-st];
+        end
+      end
+      inc_hi = x ^ {p[HI_W-2:0], 1'b1};
+    end
+  endfunction
+
   // ===========================================================================
-  // p0, position of every guard PC in the block
+  // p0, guard PCs in the block's 32-byte window
   // ===========================================================================
 
   wire [HI_W-1:0] lv_blk_hi_p0 = lv_bp_pc_p0[LV_VA_W-1:LV_FB_HW_W+1];
-  wire [HI_W-1:0] lv_blk_hi1_p0 = lv_blk_hi_p0 + 1'b1;
   wire [LV_FB_HW_W-1:0] lv_blk_lo_p0 = lv_bp_pc_p0[LV_FB_HW_W:1];
 
-  reg [N-1:0] lv_in_p0;
+  reg [N-1:0] lv_same_p0;
+  reg [N-1:0] lv_ge_p0;
   reg [N*LV_FB_HW_W-1:0] lv_off_p0;
   reg [PC_W-1:0] lv_epc;
   integer i;
@@ -68,19 +85,52 @@ module lv_pred_match (
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       lv_epc = lv_pc[i*PC_W+:PC_W];
-      lv_in_p0[i] = lv_valid[i] && (((lv_epc[PC_W-1:LV_FB_HW_W] == lv_blk_hi_p0) &&
-          (lv_epc[LV_FB_HW_W-1:0] >= lv_blk_lo_p0)) || ((lv_epc[PC_W-1:LV_FB_HW_W] == lv_blk_hi1_p0) &&
-          (lv_epc[LV_FB_HW_W-1:0] < lv_blk_lo_p0)));
+      lv_same_p0[i] = lv_valid[i] && (lv_epc[PC_W-1:LV_FB_HW_W] == lv_blk_hi_p0);
+      lv_ge_p0[i] = lv_epc[LV_FB_HW_W-1:0] >= lv_blk_lo_p0;
       lv_off_p0[i*LV_FB_HW_W+:LV_FB_HW_W] = lv_epc[LV_FB_HW_W-1:0] - lv_blk_lo_p0;
     end
   end
 
   // ===========================================================================
-  // p1 and p2 registers, cleared for an entry the learner writes
+  // p1, guard PCs in the next window, cleared for an entry the learner writes
   // ===========================================================================
 
-  reg [N-1:0] lv_in_p1;
+  reg [N-1:0] lv_same_p1;
+  reg [N-1:0] lv_live_p1;
+  reg [N-1:0] lv_ge_p1;
   reg [N*LV_FB_HW_W-1:0] lv_off_p1;
+  reg [HI_W-1:0] lv_blk_hi1_p1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_same_p1 <= {N{1'b0}};
+      lv_live_p1 <= {N{1'b0}};
+    end else begin
+      lv_same_p1 <= lv_same_p0 & ~lv_kill;
+      lv_live_p1 <= lv_valid & ~lv_kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_ge_p1      <= lv_ge_p0;
+    lv_off_p1     <= lv_off_p0;
+    lv_blk_hi1_p1 <= inc_hi(lv_blk_hi_p0);
+  end
+
+  reg [N-1:0] lv_in_p1;
+  integer j;
+
+  always @(*) begin
+    for (j = 0; j < N; j = j + 1) begin
+      lv_in_p1[j] = (lv_same_p1[j] && lv_ge_p1[j]) || (lv_live_p1[j] && !lv_ge_p1[j] &&
+          (lv_pc[j*PC_W+LV_FB_HW_W+:HI_W] == lv_blk_hi1_p1));
+    end
+  end
+
+  // ===========================================================================
+  // p2 registers
+  // ===========================================================================
+
   reg [N-1:0] lv_in_p2;
   reg [N-1:0] lv_ok_p2;
   reg [N-1:0] lv_tf_p2;
@@ -88,18 +138,15 @@ module lv_pred_match (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_in_p1 <= {N{1'b0}};
       lv_in_p2 <= {N{1'b0}};
       lv_ok_p2 <= {N{1'b0}};
     end else begin
-      lv_in_p1 <= lv_in_p0 & ~lv_kill;
       lv_in_p2 <= lv_in_p1 & ~lv_kill;
       lv_ok_p2 <= lv_in_p1 & ~lv_kill & lv_conf_ok & lv_thr_allow & {N{lv_ctl_pred_en}};
     end
   end
 
   always @(posedge clk) begin
-    lv_off_p1 <= lv_off_p0;
     lv_off_p2 <= lv_off_p1;
     lv_tf_p2  <= lv_tfirst;
   end

@@ -53,7 +53,10 @@ module lv_pred_rgn (
     lv_rgn_adopt_lo_f1,
     lv_rgn_adopt_hi_f1,
     lv_rgn_reconv_f1,
-    lv_rgn_other_f1
+    lv_rgn_target_f1,
+    lv_rgn_gpc_f1,
+    lv_rgn_type3_f1,
+    lv_rgn_grvc_f1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +74,7 @@ module lv_pred_rgn (
   localparam END_W = LV_FB_END_W;
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam LIM_W = CNT_W + 1;
+  localparam HI_W = PC_W - OFF_W;
 
   input wire clk;
   input wire rst_n;
@@ -134,7 +138,10 @@ module lv_pred_rgn (
   output wire [END_W-1:0] lv_rgn_adopt_lo_f1;
   output wire [END_W-1:0] lv_rgn_adopt_hi_f1;
   output wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
-  output wire [LV_VA_W-1:0] lv_rgn_other_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_target_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_gpc_f1;
+  output wire lv_rgn_type3_f1;
+  output wire lv_rgn_grvc_f1;
 
   // ===========================================================================
   // Helpers
@@ -172,16 +179,47 @@ module lv_pred_rgn (
     end
   endfunction
 
-  // Start of the other path for a type 3 guard is its fall-through
-  function [PC_W-1:0] other_start;
-    input [LV_CONV_W-1:0] kind;
-    input [PC_W-1:0] guard_pc;
-    input [PC_W-1:0] target;
-    input guard_rvc;
+  // Incrementers with a prefix carry, to keep long carries off a ripple chain
+  function [HI_W-1:0] inc_hi;
+    input [HI_W-1:0] x;
+    reg [HI_W-1:0] p;
+    integer st;
+    integer k;
     begin
-      if (kind == LV_CONV_TYPE3)
-        other_start = guard_pc + {{(PC_W - 2) {1'b0}}, (guard_rvc ? 2'd1 : 2'd2)};
-      else other_start = target;
+      p = x;
+      for (st = 1; st < HI_W; st = st * 2) begin
+        for (k = HI_W - 1; k >= st; k = k - 1) begin
+          p[k] = p[k] & p[k-st];
+        end
+      end
+      inc_hi = x ^ {p[HI_W-2:0], 1'b1};
+    end
+  endfunction
+
+  function [PC_W-1:0] inc_pc;
+    input [PC_W-1:0] x;
+    reg [PC_W-1:0] p;
+    integer st;
+    integer k;
+    begin
+      p = x;
+      for (st = 1; st < PC_W; st = st * 2) begin
+        for (k = PC_W - 1; k >= st; k = k - 1) begin
+          p[k] = p[k] & p[k-st];
+        end
+      end
+      inc_pc = x ^ {p[PC_W-2:0], 1'b1};
+    end
+  endfunction
+
+  // Guard fall-through, the guard PC plus one or two halfwords
+  function [PC_W-1:0] fall_through;
+    input [PC_W-1:0] guard_pc;
+    input guard_rvc;
+    reg [PC_W-1:0] sum;
+    begin
+      sum = inc_pc(guard_rvc ? guard_pc : {guard_pc[PC_W-1:1], 1'b1});
+      fall_through = guard_rvc ? sum : {sum[PC_W-1:1], guard_pc[0]};
     end
   endfunction
 
@@ -195,6 +233,13 @@ module lv_pred_rgn (
     end
   endfunction
 
+  function is_type23;
+    input [LV_CONV_W-1:0] kind;
+    begin
+      is_type23 = (kind == LV_CONV_TYPE2) || (kind == LV_CONV_TYPE3);
+    end
+  endfunction
+
   // ===========================================================================
   // Region register
   // ===========================================================================
@@ -204,8 +249,13 @@ module lv_pred_rgn (
   reg lv_other_q;
   reg lv_glen_q;
   reg [CNT_W-1:0] lv_cnt_q;
+
+  // Descriptor of the open region, copied at the open or reloaded after a replay
   reg lv_type23_q;
+  reg lv_type3_q;
   reg lv_back_q;
+  reg [PC_W-1:0] lv_gpc_q;
+  reg [PC_W-1:0] lv_tgt_q;
   reg [PC_W-1:0] lv_reconv_q;
   reg [PC_W-1:0] lv_ostart_q;
   reg lv_reload_q;
@@ -249,7 +299,7 @@ module lv_pred_rgn (
   assign lv_pred_force_target_p2 = {lv_gtarget, 1'b0};
   assign lv_pred_noshift_p2 = {lv_g1, lv_g0};
 
-  // Jumper candidates, for the block's first path or after a type 2 guard in slot 0
+  // Jumper candidates, in the first path or after a type 2 guard in slot 0
   wire lv_first23 = lv_open_q && lv_type23_q && !lv_back_q && !lv_other_q;
   wire lv_jtype0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 == LV_CFI_JAL) || (lv_cfi0 == LV_CFI_BR));
   wire lv_jtype1 = lv_sd1[LV_SI_VALID] && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
@@ -278,11 +328,46 @@ module lv_pred_rgn (
   };
 
   // ===========================================================================
+  // p2, block window and guard addresses from the block start
+  // ===========================================================================
+
+  wire [HI_W-1:0] lv_hi_p2 = lv_pc_p2[LV_VA_W-1:OFF_W+1];
+  wire [HI_W-1:0] lv_hi1_p2 = inc_hi(lv_hi_p2);
+  // The carry out of the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HI_W-1:0] lv_hi_half_p2 = inc_hi({1'b0, lv_hi_p2[HI_W-1:1]});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HI_W-1:0] lv_hi2_p2 = {lv_hi_half_p2[HI_W-2:0], lv_hi_p2[0]};
+  wire [OFF_W-1:0] lv_lo_p2 = lv_pc_p2[OFF_W:1];
+
+  // Guard PC and fall-through, computed from the block start and the slot offset
+  wire [OFF_W:0] lv_glo = {1'b0, lv_lo_p2} + {1'b0, lv_goff};
+  wire [OFF_W+1:0] lv_flo = {2'b00, lv_lo_p2} + {2'b00, lv_goff} + (lv_grvc ? 6'd1 : 6'd2);
+  wire [PC_W-1:0] lv_gpc_p2 = {(lv_glo[OFF_W] ? lv_hi1_p2 : lv_hi_p2), lv_glo[OFF_W-1:0]};
+  wire [PC_W-1:0] lv_fpc_p2 = {
+    (lv_flo[OFF_W+1] ? lv_hi2_p2 : (lv_flo[OFF_W] ? lv_hi1_p2 : lv_hi_p2)), lv_flo[OFF_W-1:0]
+  };
+
+  // Position of a reconvergence PC in the block's 16 halfwords
+  wire lv_rs_same = lv_reconv_q[PC_W-1:OFF_W] == lv_hi_p2;
+  wire lv_rs_next = lv_reconv_q[PC_W-1:OFF_W] == lv_hi1_p2;
+  wire lv_rs_ge = lv_reconv_q[OFF_W-1:0] >= lv_lo_p2;
+  wire lv_rs_in = (lv_rs_same && lv_rs_ge) || (lv_rs_next && !lv_rs_ge);
+  wire [OFF_W-1:0] lv_rs_off = lv_reconv_q[OFF_W-1:0] - lv_lo_p2;
+
+  wire lv_rn_same = lv_greconv[PC_W-1:OFF_W] == lv_hi_p2;
+  wire lv_rn_next = lv_greconv[PC_W-1:OFF_W] == lv_hi1_p2;
+  wire lv_rn_ge = lv_greconv[OFF_W-1:0] >= lv_lo_p2;
+  wire lv_rn_in = (lv_rn_same && lv_rn_ge) || (lv_rn_next && !lv_rn_ge);
+  wire [OFF_W-1:0] lv_rn_off = lv_greconv[OFF_W-1:0] - lv_lo_p2;
+
+  // ===========================================================================
   // p2, region update
   // ===========================================================================
 
   wire lv_jump = lv_p2_taken && lv_pred_jcand_p2[lv_p2_tslot];
-  wire [OFF_W-1:0] lv_joff = lv_p2_tslot ? lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO] : lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
+  wire [OFF_W-1:0] lv_joff = lv_p2_tslot ? lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO] :
+      lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
 
   wire lv_in_rgn = lv_open_q || lv_opened;
   wire [END_W-1:0] lv_start = lv_opened ? ({1'b0, lv_goff} + (lv_grvc ? 5'd1 : 5'd2)) : {END_W{1'b0}};
@@ -290,10 +375,9 @@ module lv_pred_rgn (
   wire [CNT_W-1:0] lv_cnt_base = lv_opened ? {CNT_W{1'b0}} : lv_cnt_q;
   wire [CNT_W-1:0] lv_cnt_p2 = cnt_add(lv_cnt_base, lv_span);
 
-  wire [PC_W-1:0] lv_r_p2 = lv_opened ? lv_greconv : lv_reconv_q;
-  wire [PC_W-1:0] lv_r_diff = lv_r_p2 - lv_pc_p2[LV_VA_W-1:1];
-  wire lv_cover = (lv_r_diff[PC_W-1:END_W] == {(PC_W - END_W) {1'b0}}) &&
-      (lv_r_diff[END_W-1:0] >= lv_start) && (lv_r_diff[END_W-1:0] < lv_p2_end);
+  wire lv_r_in = lv_opened ? lv_rn_in : lv_rs_in;
+  wire [OFF_W-1:0] lv_coff_p2 = lv_opened ? lv_rn_off : lv_rs_off;
+  wire lv_cover = lv_r_in && ({1'b0, lv_coff_p2} >= lv_start) && ({1'b0, lv_coff_p2} < lv_p2_end);
   wire lv_close_p2 = lv_in_rgn && (lv_cover || ({1'b0, lv_cnt_p2} > lv_limit_hw));
 
   wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
@@ -315,34 +399,38 @@ module lv_pred_rgn (
   reg [OFF_W-1:0] lv_a_joff_q[0:LV_FTQ_N-1];
   reg [OFF_W-1:0] lv_a_coff_q[0:LV_FTQ_N-1];
 
-  wire [OFF_W-1:0] lv_coff_p2 = lv_r_diff[OFF_W-1:0];
-
-  // Fields of the p2 block as they will be written
-  wire lv_p2_hit_pd = lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2);
-
-  wire lv_b_open = lv_p2_hit_pd ? lv_open_q : lv_a_open_q[lv_pd_idx_f2];
-  wire lv_b_other = lv_p2_hit_pd ? lv_other_q : lv_a_other_q[lv_pd_idx_f2];
-  wire lv_b_glen = lv_p2_hit_pd ? (lv_opened ? lv_grvc : lv_glen_q) : lv_a_glen_q[lv_pd_idx_f2];
-  wire lv_b_gv = lv_p2_hit_pd ? lv_opened : lv_a_gv_q[lv_pd_idx_f2];
-  wire lv_b_jv = lv_p2_hit_pd ? lv_jump : lv_a_jv_q[lv_pd_idx_f2];
-  wire lv_b_cv = lv_p2_hit_pd ? lv_cover && lv_in_rgn : lv_a_cv_q[lv_pd_idx_f2];
-  wire [IDX_W-1:0] lv_b_entry = lv_p2_hit_pd ? lv_rgn_entry_p2 : lv_a_entry_q[lv_pd_idx_f2];
-  wire [CNT_W-1:0] lv_b_cnt = lv_p2_hit_pd ? lv_cnt_q : lv_a_cnt_q[lv_pd_idx_f2];
-  wire [OFF_W-1:0] lv_b_goff = lv_p2_hit_pd ? lv_goff : lv_a_goff_q[lv_pd_idx_f2];
-  wire [OFF_W-1:0] lv_b_joff = lv_p2_hit_pd ? lv_joff : lv_a_joff_q[lv_pd_idx_f2];
-  wire [OFF_W-1:0] lv_b_coff = lv_p2_hit_pd ? lv_coff_p2 : lv_a_coff_q[lv_pd_idx_f2];
-
   // ===========================================================================
-  // Predecode replay
+  // Predecode replay, one cycle after the redirect
   // ===========================================================================
 
-  wire lv_pd_act = lv_pd_valid_f2 && !lv_flush_all;
-  wire lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_f2);
-  wire lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_f2)) || lv_pd_jumper_f2;
-  wire [OFF_W-1:0] lv_x_joff = lv_pd_jumper_f2 ? lv_pd_off_f2 : lv_b_joff;
-  wire lv_x_cv = lv_b_cv && (lv_b_coff <= lv_pd_off_f2);
+  // The redirect is registered first, which keeps the replay off the predecode
+  // path. The first block after the redirect reaches p2 two cycles later still.
+  reg lv_pd_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_pd_idx_q;
+  reg [OFF_W-1:0] lv_pd_off_q;
+  reg lv_pd_rvc_q;
+  reg lv_pd_jumper_q;
+
+  wire lv_pd_act = lv_pd_q && !lv_flush_all;
+
+  wire lv_b_open = lv_a_open_q[lv_pd_idx_q];
+  wire lv_b_other = lv_a_other_q[lv_pd_idx_q];
+  wire lv_b_glen = lv_a_glen_q[lv_pd_idx_q];
+  wire lv_b_gv = lv_a_gv_q[lv_pd_idx_q];
+  wire lv_b_jv = lv_a_jv_q[lv_pd_idx_q];
+  wire lv_b_cv = lv_a_cv_q[lv_pd_idx_q];
+  wire [IDX_W-1:0] lv_b_entry = lv_a_entry_q[lv_pd_idx_q];
+  wire [CNT_W-1:0] lv_b_cnt = lv_a_cnt_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_goff = lv_a_goff_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_joff = lv_a_joff_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_coff = lv_a_coff_q[lv_pd_idx_q];
+
+  wire lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_q);
+  wire lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_q)) || lv_pd_jumper_q;
+  wire [OFF_W-1:0] lv_x_joff = lv_pd_jumper_q ? lv_pd_off_q : lv_b_joff;
+  wire lv_x_cv = lv_b_cv && (lv_b_coff <= lv_pd_off_q);
   wire lv_x_rgn = lv_b_open || lv_x_gv;
-  wire [END_W-1:0] lv_x_end = {1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2);
+  wire [END_W-1:0] lv_x_end = {1'b0, lv_pd_off_q} + (lv_pd_rvc_q ? 5'd1 : 5'd2);
   wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
   wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
   wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
@@ -352,53 +440,53 @@ module lv_pred_rgn (
   // Region fields for the aligner
   // ===========================================================================
 
-  // The aligner can take a bypassed block in its p1 or p2 cycle
+  // A block the aligner takes in its p2 cycle gets the region register, and one
+  // taken in its p1 cycle the same without adoption. Neither can hold a guard or
+  // a jumper, because p2 no longer changes the prediction of a block already sent.
   wire lv_f1_p2 = lv_live_p2 && (lv_idx_p2 == lv_al_idx_f1);
   wire lv_f1_p1 = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1) && !lv_f1_p2;
+  wire lv_f1_reg = lv_f1_p2 || lv_f1_p1;
 
-  reg lv_open_n;
-  reg [IDX_W-1:0] lv_entry_n;
-  reg lv_other_n;
-  reg lv_glen_n;
-  reg [CNT_W-1:0] lv_cnt_n;
-
-  wire lv_c_rgn = lv_f1_p2 ? lv_in_rgn : (lv_f1_p1 ? lv_open_n : lv_a_rgn_q[lv_al_idx_f1]);
-  wire lv_c_open = lv_f1_p2 ? lv_open_q : (lv_f1_p1 ? lv_open_n : lv_a_open_q[lv_al_idx_f1]);
-  wire lv_c_other = lv_f1_p2 ? lv_other_q : (lv_f1_p1 ? lv_other_n : lv_a_other_q[lv_al_idx_f1]);
-  wire lv_c_glen = lv_f1_p2 ? (lv_opened ? lv_grvc : lv_glen_q) : (lv_f1_p1 ? lv_glen_q :
-      lv_a_glen_q[lv_al_idx_f1]);
-  wire lv_c_gv = lv_f1_p2 ? lv_opened : (!lv_f1_p1 && lv_a_gv_q[lv_al_idx_f1]);
-  wire lv_c_jv = lv_f1_p2 ? lv_jump : (!lv_f1_p1 && lv_a_jv_q[lv_al_idx_f1]);
-  wire lv_c_cv = lv_f1_p2 ? (lv_cover && lv_in_rgn) : (!lv_f1_p1 && lv_a_cv_q[lv_al_idx_f1]);
-  wire [IDX_W-1:0] lv_c_entry = lv_f1_p2 ? lv_rgn_entry_p2 : (lv_f1_p1 ? lv_entry_n :
-      lv_a_entry_q[lv_al_idx_f1]);
-  wire [OFF_W-1:0] lv_c_goff = lv_f1_p2 ? lv_goff : lv_a_goff_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_joff = lv_f1_p2 ? lv_joff : lv_a_joff_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_coff = lv_f1_p2 ? lv_coff_p2 : lv_a_coff_q[lv_al_idx_f1];
+  wire [IDX_W-1:0] lv_c_entry = lv_f1_reg ? lv_entry_q : lv_a_entry_q[lv_al_idx_f1];
+  wire lv_c_rgn = lv_f1_reg ? lv_open_q : lv_a_rgn_q[lv_al_idx_f1];
+  wire lv_c_open = lv_f1_reg ? lv_open_q : lv_a_open_q[lv_al_idx_f1];
+  wire lv_c_other = lv_f1_reg ? lv_other_q : lv_a_other_q[lv_al_idx_f1];
+  wire lv_c_gv = !lv_f1_reg && lv_a_gv_q[lv_al_idx_f1];
+  wire lv_c_jv = !lv_f1_reg && lv_a_jv_q[lv_al_idx_f1];
+  wire lv_c_cv = lv_f1_reg ? lv_rs_in : lv_a_cv_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_goff = lv_a_goff_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_coff = lv_f1_reg ? lv_rs_off : lv_a_coff_q[lv_al_idx_f1];
 
   wire [LV_CONV_W-1:0] lv_c_type = lv_type[lv_c_entry*LV_CONV_W+:LV_CONV_W];
-  wire lv_c_back = lv_back[lv_c_entry];
-  wire lv_c_t23 = ((lv_c_type == LV_CONV_TYPE2) || (lv_c_type == LV_CONV_TYPE3)) && !lv_c_back;
+  wire lv_c_t23 = lv_f1_reg ? (lv_type23_q && !lv_back_q) : (is_type23(
+      lv_c_type
+  ) && !lv_back[lv_c_entry]);
 
   assign lv_rgn_valid_f1 = lv_c_rgn;
   assign lv_rgn_entry_f1 = lv_c_entry;
   assign lv_rgn_guard_f1 = lv_c_gv;
   assign lv_rgn_goff_f1 = lv_c_goff;
   assign lv_rgn_jumper_f1 = lv_c_jv;
-  assign lv_rgn_joff_f1 = lv_c_joff;
-  assign lv_rgn_adopt_f1 = lv_c_t23 && ((lv_c_open && !lv_c_other) ||
+  assign lv_rgn_joff_f1 = lv_a_joff_q[lv_al_idx_f1];
+  assign lv_rgn_adopt_f1 = !lv_f1_p1 && lv_c_t23 && ((lv_c_open && !lv_c_other) ||
       (!lv_c_open && lv_c_gv && (lv_c_type == LV_CONV_TYPE2)));
   assign lv_rgn_adopt_lo_f1 = lv_c_open ? {END_W{1'b0}} : ({1'b0, lv_c_goff} + 1'b1);
   assign lv_rgn_adopt_hi_f1 = lv_c_cv ? {1'b0, lv_c_coff} : LV_FB_HW[END_W-1:0];
-  assign lv_rgn_reconv_f1 = {pick_pc(lv_reconv, lv_c_entry), 1'b0};
-  assign lv_rgn_other_f1 = {
-    other_start(lv_c_type, pick_pc(lv_pc, lv_c_entry), pick_pc(lv_target, lv_c_entry), lv_c_glen),
-    1'b0
-  };
+  assign lv_rgn_reconv_f1 = {(lv_f1_reg ? lv_reconv_q : pick_pc(lv_reconv, lv_c_entry)), 1'b0};
+  assign lv_rgn_target_f1 = {(lv_f1_reg ? lv_tgt_q : pick_pc(lv_target, lv_c_entry)), 1'b0};
+  assign lv_rgn_gpc_f1 = {(lv_f1_reg ? lv_gpc_q : pick_pc(lv_pc, lv_c_entry)), 1'b0};
+  assign lv_rgn_type3_f1 = lv_f1_reg ? lv_type3_q : (lv_c_type == LV_CONV_TYPE3);
+  assign lv_rgn_grvc_f1 = lv_f1_reg ? lv_glen_q : lv_a_glen_q[lv_al_idx_f1];
 
   // ===========================================================================
   // Next region register
   // ===========================================================================
+
+  reg lv_open_n;
+  reg [IDX_W-1:0] lv_entry_n;
+  reg lv_other_n;
+  reg lv_glen_n;
+  reg [CNT_W-1:0] lv_cnt_n;
 
   always @(*) begin
     lv_open_n  = lv_open_q;
@@ -433,56 +521,68 @@ module lv_pred_rgn (
   wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
   wire lv_p2_kept = !lv_kill[lv_rgn_entry_p2];
   wire lv_pd_kept = !lv_kill[lv_b_entry];
+  wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened;
+  wire [LV_CONV_W-1:0] lv_b_type = lv_type[lv_b_entry*LV_CONV_W+:LV_CONV_W];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_open_q   <= 1'b0;
-      lv_entry_q  <= {IDX_W{1'b0}};
-      lv_other_q  <= 1'b0;
-      lv_glen_q   <= 1'b0;
-      lv_cnt_q    <= {CNT_W{1'b0}};
-      lv_type23_q <= 1'b0;
-      lv_back_q   <= 1'b0;
-      lv_reconv_q <= {PC_W{1'b0}};
-      lv_ostart_q <= {PC_W{1'b0}};
-      lv_reload_q <= 1'b0;
-      lv_a_rgn_q  <= {LV_FTQ_N{1'b0}};
-      lv_a_open_q <= {LV_FTQ_N{1'b0}};
-      lv_a_other_q <= {LV_FTQ_N{1'b0}};
-      lv_a_glen_q <= {LV_FTQ_N{1'b0}};
-      lv_a_gv_q   <= {LV_FTQ_N{1'b0}};
-      lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
-      lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
+      lv_open_q      <= 1'b0;
+      lv_entry_q     <= {IDX_W{1'b0}};
+      lv_other_q     <= 1'b0;
+      lv_glen_q      <= 1'b0;
+      lv_cnt_q       <= {CNT_W{1'b0}};
+      lv_type23_q    <= 1'b0;
+      lv_type3_q     <= 1'b0;
+      lv_back_q      <= 1'b0;
+      lv_gpc_q       <= {PC_W{1'b0}};
+      lv_tgt_q       <= {PC_W{1'b0}};
+      lv_reconv_q    <= {PC_W{1'b0}};
+      lv_ostart_q    <= {PC_W{1'b0}};
+      lv_reload_q    <= 1'b0;
+      lv_pd_q        <= 1'b0;
+      lv_pd_idx_q    <= {LV_FTQ_IDX_W{1'b0}};
+      lv_pd_off_q    <= {OFF_W{1'b0}};
+      lv_pd_rvc_q    <= 1'b0;
+      lv_pd_jumper_q <= 1'b0;
+      lv_a_rgn_q     <= {LV_FTQ_N{1'b0}};
+      lv_a_open_q    <= {LV_FTQ_N{1'b0}};
+      lv_a_other_q   <= {LV_FTQ_N{1'b0}};
+      lv_a_glen_q    <= {LV_FTQ_N{1'b0}};
+      lv_a_gv_q      <= {LV_FTQ_N{1'b0}};
+      lv_a_jv_q      <= {LV_FTQ_N{1'b0}};
+      lv_a_cv_q      <= {LV_FTQ_N{1'b0}};
     end else begin
-      lv_open_q   <= lv_open_n;
-      lv_entry_q  <= lv_entry_n;
-      lv_other_q  <= lv_other_n;
-      lv_glen_q   <= lv_glen_n;
-      lv_cnt_q    <= lv_cnt_n;
-      lv_reload_q <= lv_pd_act;
+      lv_open_q      <= lv_open_n;
+      lv_entry_q     <= lv_entry_n;
+      lv_other_q     <= lv_other_n;
+      lv_glen_q      <= lv_glen_n;
+      lv_cnt_q       <= lv_cnt_n;
+      lv_reload_q    <= lv_pd_act;
+      lv_pd_q        <= lv_pd_valid_f2 && !lv_flush_all;
+      lv_pd_idx_q    <= lv_pd_idx_f2;
+      lv_pd_off_q    <= lv_pd_off_f2;
+      lv_pd_rvc_q    <= lv_pd_rvc_f2;
+      lv_pd_jumper_q <= lv_pd_jumper_f2;
 
-      // Descriptor of the open region, copied at the open or reloaded after a replay
-      if (!lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened) begin
-        lv_type23_q <= (lv_gtype == LV_CONV_TYPE2) || (lv_gtype == LV_CONV_TYPE3);
+      // Descriptor copies. After a replay the other-path start follows a cycle later
+      if (lv_open_now) begin
+        lv_type23_q <= is_type23(lv_gtype);
+        lv_type3_q  <= lv_gtype == LV_CONV_TYPE3;
         lv_back_q   <= lv_gback;
+        lv_gpc_q    <= lv_gpc_p2;
+        lv_tgt_q    <= lv_gtarget;
         lv_reconv_q <= lv_greconv;
-        lv_ostart_q <= other_start(lv_gtype, sel_pc(lv_pc, lv_gsel), lv_gtarget, lv_grvc);
+        lv_ostart_q <= (lv_gtype == LV_CONV_TYPE3) ? lv_fpc_p2 : lv_gtarget;
+      end else if (lv_pd_act) begin
+        lv_type23_q <= is_type23(lv_b_type);
+        lv_type3_q  <= lv_b_type == LV_CONV_TYPE3;
+        lv_back_q   <= lv_back[lv_b_entry];
+        lv_gpc_q    <= pick_pc(lv_pc, lv_b_entry);
+        lv_tgt_q    <= pick_pc(lv_target, lv_b_entry);
+        lv_reconv_q <= pick_pc(lv_reconv, lv_b_entry);
       end else if (lv_reload_q) begin
-        lv_type23_q <= (lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W] == LV_CONV_TYPE2) ||
-            (lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W] == LV_CONV_TYPE3);
-        lv_back_q <= lv_back[lv_entry_q];
-        lv_reconv_q <= pick_pc(lv_reconv, lv_entry_q);
-        lv_ostart_q <= other_start(
-            lv_type[lv_entry_q*LV_CONV_W+:LV_CONV_W],
-            pick_pc(
-                lv_pc, lv_entry_q
-            ),
-            pick_pc(
-                lv_target, lv_entry_q
-            ),
-            lv_glen_q
-        );
+        lv_ostart_q <= lv_type3_q ? fall_through(lv_gpc_q, lv_glen_q) : lv_tgt_q;
       end
 
       // Entry fields, written in p2 and rewritten by a replay
@@ -503,13 +603,11 @@ module lv_pred_rgn (
           lv_a_cv_q[lv_idx_p2]    <= lv_cover && lv_in_rgn && lv_p2_kept;
         end
         if (lv_pd_act) begin
-          lv_a_rgn_q[lv_pd_idx_f2]   <= lv_x_rgn && lv_pd_kept;
-          lv_a_open_q[lv_pd_idx_f2]  <= lv_b_open && lv_pd_kept;
-          lv_a_other_q[lv_pd_idx_f2] <= lv_b_other;
-          lv_a_glen_q[lv_pd_idx_f2]  <= lv_b_glen;
-          lv_a_gv_q[lv_pd_idx_f2]    <= lv_x_gv && lv_pd_kept;
-          lv_a_jv_q[lv_pd_idx_f2]    <= lv_x_jv && lv_pd_kept;
-          lv_a_cv_q[lv_pd_idx_f2]    <= lv_x_cv && lv_pd_kept;
+          lv_a_rgn_q[lv_pd_idx_q]  <= lv_x_rgn && lv_pd_kept;
+          lv_a_open_q[lv_pd_idx_q] <= lv_b_open && lv_pd_kept;
+          lv_a_gv_q[lv_pd_idx_q]   <= lv_x_gv && lv_pd_kept;
+          lv_a_jv_q[lv_pd_idx_q]   <= lv_x_jv && lv_pd_kept;
+          lv_a_cv_q[lv_pd_idx_q]   <= lv_x_cv && lv_pd_kept;
         end
         for (i = 0; i < LV_FTQ_N; i = i + 1) begin
           if (lv_kill[lv_a_entry_q[i]]) begin
@@ -534,7 +632,7 @@ module lv_pred_rgn (
       lv_a_coff_q[lv_idx_p2]  <= lv_coff_p2;
     end
     if (lv_pd_act) begin
-      lv_a_joff_q[lv_pd_idx_f2] <= lv_x_joff;
+      lv_a_joff_q[lv_pd_idx_q] <= lv_x_joff;
     end
   end
 

@@ -44,6 +44,7 @@ module lv_pred_table (
   localparam PC_W = LV_PRED_PC_W;
   localparam CONF_W = LV_PRED_CONF_W;
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+  localparam HI_W = PC_W - LV_FB_HW_W;
 
   input wire clk;
   input wire rst_n;
@@ -63,8 +64,11 @@ module lv_pred_table (
 
   // Training, one retired block a cycle
   input wire lv_pred_trn_valid;
+  // Only the slot offsets locate the slots, and bit 0 of a PC is zero
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LV_VA_W-1:0] lv_pred_trn_pc;
   input wire [SLOTS_W-1:0] lv_pred_trn_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_cond;
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_taken;
   input wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
@@ -120,6 +124,90 @@ module lv_pred_table (
   assign lv_back  = lv_tab_back_q;
 
   // ===========================================================================
+  // Arrival registers
+  // ===========================================================================
+
+  // The learner write and the training block are applied in the cycle after
+  // they arrive, so that the entry search and the slot PCs start from flops.
+  reg lv_wr_valid_q;
+  reg [PC_W-1:0] lv_wr_pc_q;
+  reg [PC_W-1:0] lv_wr_target_q;
+  reg [PC_W-1:0] lv_wr_reconv_q;
+  reg [LV_CONV_W-1:0] lv_wr_type_q;
+  reg lv_wr_back_q;
+  reg [LV_SIZE_W-1:0] lv_wr_size_q;
+  reg lv_trn_valid_q;
+  reg [LV_FB_SLOTS*PC_W-1:0] lv_trn_spc_q;
+  reg [LV_FB_SLOTS-1:0] lv_trn_cond_q;
+  reg [LV_FB_SLOTS-1:0] lv_trn_taken_q;
+  reg [LV_PRED_META_W-1:0] lv_trn_meta_q;
+
+  // Incrementer with a prefix carry, to keep 59-bit carries off a ripple chain
+  function [HI_W-1:0] inc_hi;
+    input [HI_W-1:0] x;
+    reg [HI_W-1:0] p;
+    integer st;
+    integer k;
+    begin
+      p = x;
+      for (st = 1; st < HI_W; st = st * 2) begin
+        for (k = HI_W - 1; k >= st; k = k - 1) begin
+          p[k] = p[k] & p[k-st];
+        end
+      end
+      inc_hi = x ^ {p[HI_W-2:0], 1'b1};
+    end
+  endfunction
+
+  // Slot PC in halfwords, the block start plus the slot offset
+  function [PC_W-1:0] slot_pc;
+    input [PC_W-1:0] start;
+    input [LV_FB_HW_W-1:0] off;
+    reg [LV_FB_HW_W:0] low;
+    begin
+      low = {1'b0, start[LV_FB_HW_W-1:0]} + {1'b0, off};
+      slot_pc = {
+        (low[LV_FB_HW_W] ? inc_hi(start[PC_W-1:LV_FB_HW_W]) : start[PC_W-1:LV_FB_HW_W]),
+        low[LV_FB_HW_W-1:0]
+      };
+    end
+  endfunction
+
+  wire [PC_W-1:0] lv_spc0 = slot_pc(
+      lv_pred_trn_pc[LV_VA_W-1:1], lv_pred_trn_slot[LV_SI_OFF_LO+:LV_FB_HW_W]
+  );
+  wire [PC_W-1:0] lv_spc1 = slot_pc(
+      lv_pred_trn_pc[LV_VA_W-1:1], lv_pred_trn_slot[LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W]
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_wr_valid_q  <= 1'b0;
+      lv_trn_valid_q <= 1'b0;
+    end else begin
+      lv_wr_valid_q  <= lv_conv_wr_valid;
+      lv_trn_valid_q <= lv_pred_trn_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_conv_wr_valid) begin
+      lv_wr_pc_q     <= lv_conv_wr_pc[LV_VA_W-1:1];
+      lv_wr_target_q <= lv_conv_wr_target[LV_VA_W-1:1];
+      lv_wr_reconv_q <= lv_conv_wr_reconv[LV_VA_W-1:1];
+      lv_wr_type_q   <= lv_conv_wr_type;
+      lv_wr_back_q   <= lv_conv_wr_backward;
+      lv_wr_size_q   <= lv_conv_wr_size;
+    end
+    if (lv_pred_trn_valid) begin
+      lv_trn_spc_q   <= {lv_spc1, lv_spc0};
+      lv_trn_cond_q  <= lv_pred_trn_cond;
+      lv_trn_taken_q <= lv_pred_trn_taken;
+      lv_trn_meta_q  <= lv_pred_trn_meta;
+    end
+  end
+
+  // ===========================================================================
   // Learner write, entry choice
   // ===========================================================================
 
@@ -130,7 +218,7 @@ module lv_pred_table (
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      lv_same[i]   = lv_tab_valid_q[i] && (lv_tab_pc_q[i] == lv_conv_wr_pc[LV_VA_W-1:1]);
+      lv_same[i]   = lv_tab_valid_q[i] && (lv_tab_pc_q[i] == lv_wr_pc_q);
       lv_low[i]    = lv_tab_conf_q[i] < LV_PRED_CONF_HALF[CONF_W-1:0];
       lv_low_up[i] = lv_low[i] && (i >= lv_repl_q);
     end
@@ -173,10 +261,10 @@ module lv_pred_table (
     else lv_wr_idx = lv_repl_q;
   end
 
-  wire lv_wr_alloc = lv_conv_wr_valid && !lv_hit_same;
+  wire lv_wr_alloc = lv_wr_valid_q && !lv_hit_same;
   wire lv_wr_replace = lv_wr_alloc && !lv_has_free;
 
-  assign lv_kill = lv_conv_wr_valid ? ({{(N - 1) {1'b0}}, 1'b1} << lv_wr_idx) : {N{1'b0}};
+  assign lv_kill = lv_wr_valid_q ? ({{(N - 1) {1'b0}}, 1'b1} << lv_wr_idx) : {N{1'b0}};
 
   // ===========================================================================
   // Confidence training
@@ -206,28 +294,21 @@ module lv_pred_table (
   reg [LV_FB_SLOTS-1:0] lv_down;
   reg [IDX_W*LV_FB_SLOTS-1:0] lv_ev_idx;
   reg [LV_PRED_LFSR_W-1:0] lv_draw_state;
-  reg [LV_SI_OFF_HI-LV_SI_OFF_LO:0] lv_soff;
   reg [LV_PRED_SM_W-1:0] lv_sm;
   reg [IDX_W-1:0] lv_se;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [LV_VA_W-1:0] lv_spc;
-  /* verilator lint_on UNUSEDSIGNAL */
   integer s;
 
   // Slot 0 draws first, and each event moves the LFSR by one step
   always @(*) begin
     lv_draw_state = lv_lfsr_q;
     for (s = 0; s < LV_FB_SLOTS; s = s + 1) begin
-      lv_soff = lv_pred_trn_slot[s*LV_SI_W+LV_SI_OFF_LO+:LV_SI_OFF_HI-LV_SI_OFF_LO+1];
-      lv_sm = lv_pred_trn_meta[s*LV_PRED_SM_W+:LV_PRED_SM_W];
+      lv_sm = lv_trn_meta_q[s*LV_PRED_SM_W+:LV_PRED_SM_W];
       lv_se = lv_sm[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
-      lv_spc = lv_pred_trn_pc + {{(LV_VA_W - LV_SI_OFF_HI + LV_SI_OFF_LO - 2) {1'b0}},
-                                 lv_soff, 1'b0};
-      lv_ev[s] = lv_pred_trn_valid && lv_pred_trn_cond[s] && lv_sm[LV_PRED_SM_HIT] &&
-          lv_tab_valid_q[lv_se] && (lv_tab_pc_q[lv_se] == lv_spc[LV_VA_W-1:1]);
+      lv_ev[s] = lv_trn_valid_q && lv_trn_cond_q[s] && lv_sm[LV_PRED_SM_HIT] &&
+          lv_tab_valid_q[lv_se] && (lv_tab_pc_q[lv_se] == lv_trn_spc_q[s*PC_W+:PC_W]);
       lv_ev_idx[s*IDX_W+:IDX_W] = lv_se;
-      lv_up[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] != lv_pred_trn_taken[s]);
-      lv_down[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] == lv_pred_trn_taken[s]) &&
+      lv_up[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] != lv_trn_taken_q[s]);
+      lv_down[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] == lv_trn_taken_q[s]) &&
           (lv_draw_state[LV_PRED_DRAW_W-1:0] < draw_limit(lv_tab_size_q[lv_se]));
       if (lv_ev[s]) lv_draw_state = lfsr_next(lv_draw_state);
     end
@@ -257,12 +338,12 @@ module lv_pred_table (
   end
 
   // Involvement of a retired predicated guard
-  wire [LV_PRED_SM_W-1:0] lv_sm0 = lv_pred_trn_meta[0+:LV_PRED_SM_W];
-  wire [LV_PRED_SM_W-1:0] lv_sm1 = lv_pred_trn_meta[LV_PRED_SM_W+:LV_PRED_SM_W];
-  wire lv_inv0 = lv_pred_trn_cond[0] && lv_sm0[LV_PRED_SM_GUARD];
-  wire lv_inv1 = lv_pred_trn_cond[1] && lv_sm1[LV_PRED_SM_GUARD];
+  wire [LV_PRED_SM_W-1:0] lv_sm0 = lv_trn_meta_q[0+:LV_PRED_SM_W];
+  wire [LV_PRED_SM_W-1:0] lv_sm1 = lv_trn_meta_q[LV_PRED_SM_W+:LV_PRED_SM_W];
+  wire lv_inv0 = lv_trn_cond_q[0] && lv_sm0[LV_PRED_SM_GUARD];
+  wire lv_inv1 = lv_trn_cond_q[1] && lv_sm1[LV_PRED_SM_GUARD];
 
-  assign lv_pred_inv_valid = lv_pred_trn_valid && (lv_inv0 || lv_inv1);
+  assign lv_pred_inv_valid = lv_trn_valid_q && (lv_inv0 || lv_inv1);
   assign lv_pred_inv_entry = lv_inv0 ? lv_sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
       lv_sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
 
@@ -297,14 +378,14 @@ module lv_pred_table (
         lv_tab_conf_q[r] <= lv_conf_trained[r];
       end
 
-      if (lv_conv_wr_valid) begin
+      if (lv_wr_valid_q) begin
         lv_tab_valid_q[lv_wr_idx]  <= 1'b1;
-        lv_tab_pc_q[lv_wr_idx]     <= lv_conv_wr_pc[LV_VA_W-1:1];
-        lv_tab_target_q[lv_wr_idx] <= lv_conv_wr_target[LV_VA_W-1:1];
-        lv_tab_reconv_q[lv_wr_idx] <= lv_conv_wr_reconv[LV_VA_W-1:1];
-        lv_tab_type_q[lv_wr_idx]   <= lv_conv_wr_type;
-        lv_tab_back_q[lv_wr_idx]   <= lv_conv_wr_backward;
-        lv_tab_size_q[lv_wr_idx]   <= lv_conv_wr_size;
+        lv_tab_pc_q[lv_wr_idx]     <= lv_wr_pc_q;
+        lv_tab_target_q[lv_wr_idx] <= lv_wr_target_q;
+        lv_tab_reconv_q[lv_wr_idx] <= lv_wr_reconv_q;
+        lv_tab_type_q[lv_wr_idx]   <= lv_wr_type_q;
+        lv_tab_back_q[lv_wr_idx]   <= lv_wr_back_q;
+        lv_tab_size_q[lv_wr_idx]   <= lv_wr_size_q;
         if (lv_wr_alloc) begin
           lv_tab_conf_q[lv_wr_idx] <= {CONF_W{1'b0}};
         end

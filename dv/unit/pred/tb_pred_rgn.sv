@@ -72,7 +72,10 @@ wire                        rgn_adopt;
 wire [LV_FB_END_W-1:0]      rgn_adopt_lo;
 wire [LV_FB_END_W-1:0]      rgn_adopt_hi;
 wire [LV_VA_W-1:0]          rgn_reconv;
-wire [LV_VA_W-1:0]          rgn_other;
+wire [LV_VA_W-1:0]          rgn_target;
+wire [LV_VA_W-1:0]          rgn_gpc;
+wire                        rgn_type3;
+wire                        rgn_grvc;
 wire                        new_valid;
 wire [LV_PRED_IDX_W-1:0]    new_entry;
 wire                        inv_valid;
@@ -146,7 +149,10 @@ lv_pred dut (
     .lv_rgn_adopt_lo_f1     (rgn_adopt_lo),
     .lv_rgn_adopt_hi_f1     (rgn_adopt_hi),
     .lv_rgn_reconv_f1       (rgn_reconv),
-    .lv_rgn_other_f1        (rgn_other),
+    .lv_rgn_target_f1       (rgn_target),
+    .lv_rgn_gpc_f1          (rgn_gpc),
+    .lv_rgn_type3_f1        (rgn_type3),
+    .lv_rgn_grvc_f1         (rgn_grvc),
     .lv_pred_rd_entry_de    (5'd0),
     .lv_pred_rd_type_de     (rd_type),
     .lv_pred_rd_back_de     (rd_back),
@@ -282,6 +288,7 @@ task automatic learn(bit [LV_VA_W-1:0] g, bit [1:0] kind, bit back, bit [LV_VA_W
     wr_valid = 1; wr_pc = g; wr_type = kind; wr_back = back; wr_target = t; wr_reconv = r;
     @(negedge clk);
     wr_valid = 0;
+    @(negedge clk);
     e = -1;
     for (int k = 0; k < N; k++) begin
         if (dut.u_table.lv_tab_valid_q[k] && dut.u_table.lv_tab_pc_q[k] == g[LV_VA_W-1:1]) e = k;
@@ -306,6 +313,7 @@ task automatic learn(bit [LV_VA_W-1:0] g, bit [1:0] kind, bit back, bit [LV_VA_W
         @(negedge clk);
     end
     trn_valid = 0;
+    @(negedge clk);
     if (dut.u_table.lv_tab_conf_q[e] !== 6'((conf_before + ups > 63) ? 63 : conf_before + ups))
         fail($sformatf("confidence %0d after training", dut.u_table.lv_tab_conf_q[e]));
 endtask
@@ -381,6 +389,37 @@ initial begin
     if (r.open_after) fail("type 3 region open after R");
     check_fields(first + 1, 1, 0, 0, 1, 8, "type 3 jumper block");
 
+    // Type 3 replayed by a predecode redirect in its first path, then a jumper
+    b = mk(64'h3000); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h3080; b.bpd = 2'b00;
+    run_block(b, r);
+    first = idx;
+    run_block(mk(64'h3080), r);
+    @(negedge clk);
+    pd_valid = 1; pd_idx = 6'(first); pd_off = 4'd2; pd_rvc = 0;
+    @(negedge clk);
+    pd_valid = 0;
+    @(negedge clk);
+    if (!dut.u_rgn.lv_open_q || dut.u_rgn.lv_other_q) fail("type 3 replay did not keep the first path open");
+    @(negedge clk);
+    b = mk(64'h3084); b.v0 = 1; b.off0 = 0; b.cfi0 = LV_CFI_JAL; b.tgt0 = 64'h3010;
+    run_block(b, r);
+    if (!r.jumper || r.next != 64'h3004) fail("type 3 jumper after a replay not substituted with F");
+    run_block(mk(64'h3004), r);
+
+    // Adoption fields of a type 2 guard block
+    b = mk(64'h1000); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h1040; b.bpd = 2'b01;
+    first = idx;
+    run_block(b, r);
+    al_idx = 6'(first);
+    #0.1;
+    if (!rgn_adopt || rgn_adopt_lo != 5'd1 || rgn_adopt_hi != 5'd16 || rgn_reconv != 64'h1060 ||
+        rgn_target != 64'h1040 || rgn_type3)
+        fail("adoption fields of a type 2 guard block");
+    run_block(mk(64'h1020), r);
+    run_block(mk(64'h1040), r);
+    run_block(mk(64'h1060), r);
+    if (r.open_after) fail("type 2 region without a jumper open after R");
+
     // Backward: forced taken, second instance forced not-taken, close at F
     learn(64'h4040, LV_CONV_TYPE1, 1, 64'h4000, 64'h4044, 33);
     b = mk(64'h4040); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h4000; b.bpd = 2'b00;
@@ -405,6 +444,7 @@ initial begin
     pd_valid = 1; pd_idx = 6'(first); pd_off = 4'd2; pd_rvc = 0;
     @(negedge clk);
     pd_valid = 0;
+    @(negedge clk);
     if (dut.u_rgn.lv_open_q) fail("predecode redirect before the guard left the region open");
     check_fields(first, 0, 0, 0, 0, 0, "block cut before its guard");
 
@@ -417,6 +457,7 @@ initial begin
     wr_target = 64'h1040; wr_reconv = 64'h1070;
     @(negedge clk);
     wr_valid = 0;
+    @(negedge clk);
     if (dut.u_rgn.lv_open_q) fail("learner write left the region open");
 
     // Back-end redirect closes an open region

@@ -103,6 +103,21 @@ int              m_new_entry;
 
 bit [LV_VA_W-1:0] pool[POOL_N];
 
+// Inputs of the previous cycle, which the table applies in this one
+bit                        a_wr_valid;
+bit [LV_VA_W-1:0]          a_wr_pc;
+bit [LV_CONV_W-1:0]        a_wr_type;
+bit                        a_wr_back;
+bit [LV_VA_W-1:0]          a_wr_target;
+bit [LV_VA_W-1:0]          a_wr_reconv;
+bit [LV_SIZE_W-1:0]        a_wr_size;
+bit                        a_trn_valid;
+bit [LV_VA_W-1:0]          a_trn_pc;
+bit [SLOTS_W-1:0]          a_trn_slot;
+bit [LV_FB_SLOTS-1:0]      a_trn_cond;
+bit [LV_FB_SLOTS-1:0]      a_trn_taken;
+bit [LV_PRED_META_W-1:0]   a_trn_meta;
+
 string test_name;
 int    seed;
 int    run_cycles;
@@ -168,14 +183,14 @@ function automatic void model_step();
 
     // Training, slot 0 first
     for (int s = 0; s < LV_FB_SLOTS; s++) begin
-        sm = trn_meta[s*LV_PRED_SM_W+:LV_PRED_SM_W];
+        sm = a_trn_meta[s*LV_PRED_SM_W+:LV_PRED_SM_W];
         e = sm[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
-        spc = trn_pc + 2 * trn_slot[s*LV_SI_W+LV_SI_OFF_LO+:4];
-        ev = trn_valid && trn_cond[s] && sm[LV_PRED_SM_HIT] && valid_before[e] &&
+        spc = a_trn_pc + 2 * a_trn_slot[s*LV_SI_W+LV_SI_OFF_LO+:4];
+        ev = a_trn_valid && a_trn_cond[s] && sm[LV_PRED_SM_HIT] && valid_before[e] &&
              pc_before[e] == spc[LV_VA_W-1:1];
         if (ev) begin
             events++;
-            if (sm[LV_PRED_SM_DIR] != trn_taken[s]) begin
+            if (sm[LV_PRED_SM_DIR] != a_trn_taken[s]) begin
                 if (m_conf[e] < 63) m_conf[e]++;
             end else if (m_lfsr[7:0] < draw_k(m_size[e])) begin
                 if (m_conf[e] > 0) begin
@@ -189,19 +204,19 @@ function automatic void model_step();
 
     // Learner write
     m_new_valid = 0;
-    if (wr_valid) begin
-        w = model_choice(wr_pc, in_place);
+    if (a_wr_valid) begin
+        w = model_choice(a_wr_pc, in_place);
         if (!in_place && valid_before_all()) begin
             m_repl = (w + 1) % N;
             replacements++;
         end
         m_valid[w] = 1;
-        m_pc[w] = wr_pc[LV_VA_W-1:1];
-        m_target[w] = wr_target[LV_VA_W-1:1];
-        m_reconv[w] = wr_reconv[LV_VA_W-1:1];
-        m_type[w] = wr_type;
-        m_back[w] = wr_back;
-        m_size[w] = wr_size;
+        m_pc[w] = a_wr_pc[LV_VA_W-1:1];
+        m_target[w] = a_wr_target[LV_VA_W-1:1];
+        m_reconv[w] = a_wr_reconv[LV_VA_W-1:1];
+        m_type[w] = a_wr_type;
+        m_back[w] = a_wr_back;
+        m_size[w] = a_wr_size;
         if (!in_place) m_conf[w] = 0;
         m_new_valid = !in_place;
         m_new_entry = w;
@@ -328,6 +343,11 @@ initial begin
     wr_target = '0;
     wr_reconv = '0;
     wr_size = '0;
+    a_wr_valid = 0;
+    a_trn_valid = 0;
+    a_trn_meta = '0;
+    a_trn_cond = '0;
+    a_wr_pc = '0;
     rst_n = 0;
     model_reset();
     repeat (3) @(posedge clk);
@@ -335,12 +355,11 @@ initial begin
     rst_n = 1;
     compare();
 
-    for (int c = 0; c < run_cycles; c++) begin
+    for (int c = 0; c <= run_cycles; c++) begin
         @(negedge clk);
         compare();
-        drive();
 
-        // Kill and involvement are combinational from this cycle's inputs
+        // Kill and involvement follow the inputs of the previous cycle
         #0.5;
         begin
             bit in_place;
@@ -349,17 +368,27 @@ initial begin
             bit [LV_PRED_SM_W-1:0] sm1;
             bit inv0;
             bit inv1;
-            sm0 = trn_meta[0+:LV_PRED_SM_W];
-            sm1 = trn_meta[LV_PRED_SM_W+:LV_PRED_SM_W];
-            inv0 = trn_cond[0] && sm0[LV_PRED_SM_GUARD];
-            inv1 = trn_cond[1] && sm1[LV_PRED_SM_GUARD];
-            w = model_choice(wr_pc, in_place);
-            if (kill !== (wr_valid ? (32'd1 << w) : 32'd0)) fail("kill mask");
-            if (inv_valid !== (trn_valid && (inv0 || inv1))) fail("involvement valid");
+            sm0 = a_trn_meta[0+:LV_PRED_SM_W];
+            sm1 = a_trn_meta[LV_PRED_SM_W+:LV_PRED_SM_W];
+            inv0 = a_trn_cond[0] && sm0[LV_PRED_SM_GUARD];
+            inv1 = a_trn_cond[1] && sm1[LV_PRED_SM_GUARD];
+            w = model_choice(a_wr_pc, in_place);
+            if (kill !== (a_wr_valid ? (32'd1 << w) : 32'd0)) fail("kill mask");
+            if (inv_valid !== (a_trn_valid && (inv0 || inv1))) fail("involvement valid");
             if (inv_valid && inv_entry !== (inv0 ? sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
                 sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO])) fail("involvement entry");
         end
         model_step();
+
+        if (c < run_cycles) drive();
+        else begin
+            wr_valid = 0;
+            trn_valid = 0;
+        end
+        a_wr_valid = wr_valid; a_wr_pc = wr_pc; a_wr_type = wr_type; a_wr_back = wr_back;
+        a_wr_target = wr_target; a_wr_reconv = wr_reconv; a_wr_size = wr_size;
+        a_trn_valid = trn_valid; a_trn_pc = trn_pc; a_trn_slot = trn_slot; a_trn_cond = trn_cond;
+        a_trn_taken = trn_taken; a_trn_meta = trn_meta;
     end
     @(negedge clk);
     compare();
