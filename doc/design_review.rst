@@ -24,10 +24,10 @@ DR-1   FTQ entries lived until retirement, so a          Missed        An FTQ en
        mispredict behind a stalled ROB head left the     requirement   renamed. Branch state moves to a 16-entry    redirect with a full FTQ behind a long load),
        FTQ full and the restart block waiting                          snapshot table, training data to a 64-entry  ``unit_ftq_full``
                                                                        training queue that drops blocks when full
-DR-2   A type 2 jumper's substituted target looked like  Data          Jumper flag and substituted target in the    Not built (predication units). Planned in the
-       a wrong direct target to predecode, which         corruption    FTQ entry, BTB-missed jumpers adopted,       test plan
-       skipped the other path                                          region closes only after the other path
-                                                                       starts, failed checks end it as diverged
+DR-2   A type 2 jumper's substituted target looked like  Data          Jumper flag and substituted target in the    Partly: ``unit_pred_rgn`` (substitution,
+       a wrong direct target to predecode, which         corruption    FTQ entry, BTB-missed jumpers adopted,       region close, replay). Predecode acceptance
+       skipped the other path                                          region closes only after the other path      and adoption need the region marking and
+                                                                       starts, failed checks end it as diverged     learner in the build
 DR-3   The guard's checkpoint index was chosen in r2,    Data          Checkpoint indices are allocated in de       ``unit_ren_*`` (lowest free index, one per
        after de had marked the body with it              corruption                                                 group, exhaustion). Region marking not built
 DR-4   Returns and indirect calls took no checkpoint,    Data          Every micro-op that can resolve as           ``call_deep``, ``indirect_calls`` against

@@ -256,6 +256,9 @@ allow bit and the enable are sampled in the block's p1 cycle, the rest in its p2
 * ``lv_thr_allow[e]`` and ``lv_ctl_pred_en`` are high.
 * No region is open before the slot, counting a region opened by slot 0 of the same block.
 * The slot is reached. Slot 0 always is, and slot 1 when slot 0 does not end the block.
+* The slot does not straddle. A 32-bit slot in the last halfword before the block's fall-through
+  end (16 halfwords, or the end of the page) continues in the next block, where the aligner
+  joins it and cannot flag it.
 
 Slot 0 is considered first. A block holds at most one guard.
 
@@ -276,7 +279,8 @@ Jumper selection
 
 While a type 2 or 3 region is open and has no jumper, the ending slot of a live p2 block is the
 jumper when it is a direct jump (``LV_CFI_JAL``) or a conditional branch, it is predicted taken,
-its predicted target equals *R*, and, in the guard's own block, it lies after the guard. Its target
+its predicted target equals *R*, it does not straddle, and, in the guard's own block, it lies
+after the guard. Its target
 is replaced by the start of the other path (*T* for type 2, *F* for type 3), the region enters its
 other path, and the FTQ entry records the jumper and its offset. Calls, returns and JALR forms are
 never jumpers.

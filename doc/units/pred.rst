@@ -180,10 +180,9 @@ instruction buffer.
 Limitations
 ===========
 
-A guard or jumper that straddles two fetch blocks is written without its flag, because the
-joined instruction belongs to the older block. Region marking then sees no guard, and the
-region's instructions are dispatched as ordinary predicted instructions, whose mispredictions
-are resolved as usual.
+A guard or jumper that straddles two fetch blocks would be written without its flag, because
+the aligner joins it into the next block. p2 therefore never chooses a straddling slot, and such
+a guard is predicted as an ordinary branch.
 
 A block that reaches the aligner before its p2 cycle keeps its p1 prediction, so no region opens
 in it and no jumper is substituted in it.

@@ -75,6 +75,7 @@ module lv_pred_rgn (
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam LIM_W = CNT_W + 1;
   localparam HI_W = PC_W - OFF_W;
+  localparam PAGE_HW_W = 11;
 
   input wire clk;
   input wire rst_n;
@@ -277,8 +278,18 @@ module lv_pred_rgn (
 
   wire lv_end0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 != LV_CFI_BR) || lv_bpd_taken_p2[0]);
 
-  wire lv_g0 = lv_final_p2 && !lv_open_q && lv_appl_p2[0];
-  wire lv_g1 = lv_final_p2 && !lv_open_q && lv_appl_p2[1] && !lv_appl_p2[0] && !lv_end0;
+  // A 32-bit slot in the last halfword before the fall-through end straddles
+  // into the next block, where the aligner cannot flag it, so it never becomes
+  // a guard or a jumper.
+  wire [PAGE_HW_W-1:0] lv_page_hw = lv_pc_p2[PAGE_HW_W:1];
+  wire lv_page_tail = (&lv_page_hw[PAGE_HW_W-1:OFF_W]) && (lv_page_hw[OFF_W-1:0] != {OFF_W{1'b0}});
+  wire [END_W-1:0] lv_ft_end = lv_page_tail ? (LV_FB_HW[END_W-1:0] - {1'b0, lv_page_hw[OFF_W-1:0]}) :
+      LV_FB_HW[END_W-1:0];
+  wire lv_whole0 = lv_sd0[LV_SI_RVC] || ({1'b0, lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
+  wire lv_whole1 = lv_sd1[LV_SI_RVC] || ({1'b0, lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
+
+  wire lv_g0 = lv_final_p2 && !lv_open_q && lv_appl_p2[0] && lv_whole0;
+  wire lv_g1 = lv_final_p2 && !lv_open_q && lv_appl_p2[1] && lv_whole1 && !lv_appl_p2[0] && !lv_end0;
   wire lv_opened = lv_g0 || lv_g1;
   wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
   wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);
@@ -301,8 +312,8 @@ module lv_pred_rgn (
 
   // Jumper candidates, in the first path or after a type 2 guard in slot 0
   wire lv_first23 = lv_open_q && lv_type23_q && !lv_back_q && !lv_other_q;
-  wire lv_jtype0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 == LV_CFI_JAL) || (lv_cfi0 == LV_CFI_BR));
-  wire lv_jtype1 = lv_sd1[LV_SI_VALID] && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
+  wire lv_jtype0 = lv_sd0[LV_SI_VALID] && lv_whole0 && ((lv_cfi0 == LV_CFI_JAL) || (lv_cfi0 == LV_CFI_BR));
+  wire lv_jtype1 = lv_sd1[LV_SI_VALID] && lv_whole1 && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
   wire [PC_W-1:0] lv_tgt0 = lv_tgts_p2[1+:PC_W];
   wire [PC_W-1:0] lv_tgt1 = lv_tgts_p2[LV_VA_W+1+:PC_W];
   wire lv_new2 = lv_g0 && (lv_gtype == LV_CONV_TYPE2) && !lv_gback;

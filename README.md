@@ -126,6 +126,9 @@ in CI.
 |---|---|
 | Tagged components and loop predictor of lv_bpd | Not built. p2 returns the bimodal direction, and the folded histories are kept for them |
 | Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
+| Regions in blocks already fetched | p2 may not change the prediction of a block that fetch took before its p2 cycle, so no region opens in such a block and no jumper is substituted in it. While the FTQ holds no unfetched entry, every block is of this kind |
+| Straddling guard | A guard that straddles two fetch blocks is never predicated, because the aligner could not flag it |
+| Predication inputs of lv_pred | The learner write, the throttle's allow bits and the control fields are tied off in lv_fe_top, so no entry is written and no region opens in this build. The steering is tested only by `unit_pred_rgn` |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
