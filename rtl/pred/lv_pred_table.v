@@ -211,18 +211,25 @@ module lv_pred_table (
   // Learner write, entry choice
   // ===========================================================================
 
-  reg [N-1:0] lv_same;
+  // The same-PC search runs in the arrival cycle against the table as it is
+  // before the previous write, which is then folded in.
+  reg [N-1:0] lv_same_in;
+  reg [N-1:0] lv_same_q;
+  reg [N-1:0] lv_prev_q;
+  reg lv_eq_prev_q;
   reg [N-1:0] lv_low;
   reg [N-1:0] lv_low_up;
   integer i;
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      lv_same[i]   = lv_tab_valid_q[i] && (lv_tab_pc_q[i] == lv_wr_pc_q);
-      lv_low[i]    = lv_tab_conf_q[i] < LV_PRED_CONF_HALF[CONF_W-1:0];
-      lv_low_up[i] = lv_low[i] && (i >= lv_repl_q);
+      lv_same_in[i] = lv_tab_valid_q[i] && (lv_tab_pc_q[i] == lv_conv_wr_pc[LV_VA_W-1:1]);
+      lv_low[i]     = lv_tab_conf_q[i] < LV_PRED_CONF_HALF[CONF_W-1:0];
+      lv_low_up[i]  = lv_low[i] && (i >= lv_repl_q);
     end
   end
+
+  wire [N-1:0] lv_same = (lv_same_q & ~lv_prev_q) | (lv_eq_prev_q ? lv_prev_q : {N{1'b0}});
 
   function [IDX_W-1:0] first_set;
     input [N-1:0] vec;
@@ -265,6 +272,18 @@ module lv_pred_table (
   wire lv_wr_replace = lv_wr_alloc && !lv_has_free;
 
   assign lv_kill = lv_wr_valid_q ? ({{(N - 1) {1'b0}}, 1'b1} << lv_wr_idx) : {N{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_same_q    <= {N{1'b0}};
+      lv_prev_q    <= {N{1'b0}};
+      lv_eq_prev_q <= 1'b0;
+    end else begin
+      lv_same_q    <= lv_same_in;
+      lv_prev_q    <= lv_kill;
+      lv_eq_prev_q <= lv_wr_valid_q && (lv_wr_pc_q == lv_conv_wr_pc[LV_VA_W-1:1]);
+    end
+  end
 
   // ===========================================================================
   // Confidence training

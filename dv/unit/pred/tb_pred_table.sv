@@ -121,6 +121,7 @@ bit [LV_PRED_META_W-1:0]   a_trn_meta;
 string test_name;
 int    seed;
 int    run_cycles;
+int    wr_rate;
 int    errors;
 int    events;
 int    decrements;
@@ -277,7 +278,7 @@ task automatic drive();
     bit [LV_PRED_SM_W-1:0] sm1;
     bit mispredicting;
 
-    wr_valid = (pick(100) < 8);
+    wr_valid = (pick(100) < wr_rate);
     wr_pc = pool[pick(POOL_N)];
     wr_type = 2'(1 + pick(3));
     wr_back = pick(4) == 0;
@@ -321,6 +322,7 @@ initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_pred_table";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("wr_rate=%d", wr_rate)) wr_rate = 8;
     void'($urandom(seed));
 
     // PCs 16 or more bytes apart, some of them in one block
