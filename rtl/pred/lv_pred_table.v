@@ -231,14 +231,20 @@ module lv_pred_table (
 
   wire [N-1:0] lv_same = (lv_same_q & ~lv_prev_q) | (lv_eq_prev_q ? lv_prev_q : {N{1'b0}});
 
-  function [IDX_W-1:0] first_set;
+  // Lowest set bit as a one-hot vector
+  function [N-1:0] first_one;
     input [N-1:0] vec;
+    reg [N-1:0] below;
+    integer st;
     integer k;
     begin
-      first_set = {IDX_W{1'b0}};
-      for (k = N - 1; k >= 0; k = k - 1) begin
-        if (vec[k]) first_set = k[IDX_W-1:0];
+      below = vec;
+      for (st = 1; st < N; st = st * 2) begin
+        for (k = N - 1; k >= st; k = k - 1) begin
+          below[k] = below[k] | below[k-st];
+        end
       end
+      first_one = vec & ~{below[N-2:0], 1'b0};
     end
   endfunction
 
@@ -253,25 +259,25 @@ module lv_pred_table (
     end
   endfunction
 
+  // Guard PCs are unique, so the same-PC vector is one-hot. The other
+  // candidates come from flops and are decoded while the search settles.
   wire lv_hit_same = |lv_same;
   wire lv_has_free = !(&lv_tab_valid_q);
   wire lv_has_low_up = |lv_low_up;
   wire lv_has_low = |lv_low;
-
-  // Guard PCs are unique, so the same-PC vector is one-hot
-  reg [IDX_W-1:0] lv_wr_idx;
-  always @(*) begin
-    if (lv_hit_same) lv_wr_idx = one_hot_index(lv_same);
-    else if (lv_has_free) lv_wr_idx = first_set(~lv_tab_valid_q);
-    else if (lv_has_low_up) lv_wr_idx = first_set(lv_low_up);
-    else if (lv_has_low) lv_wr_idx = first_set(lv_low);
-    else lv_wr_idx = lv_repl_q;
-  end
+  wire [N-1:0] lv_free_one = first_one(~lv_tab_valid_q);
+  wire [N-1:0] lv_low_up_one = first_one(lv_low_up);
+  wire [N-1:0] lv_low_one = first_one(lv_low);
+  wire [N-1:0] lv_repl_one = {{(N - 1) {1'b0}}, 1'b1} << lv_repl_q;
+  wire [N-1:0] lv_alloc_one = lv_has_free ? lv_free_one : lv_has_low_up ? lv_low_up_one :
+      lv_has_low ? lv_low_one : lv_repl_one;
+  wire [N-1:0] lv_wr_one = lv_hit_same ? lv_same : lv_alloc_one;
+  wire [IDX_W-1:0] lv_wr_idx = one_hot_index(lv_wr_one);
 
   wire lv_wr_alloc = lv_wr_valid_q && !lv_hit_same;
   wire lv_wr_replace = lv_wr_alloc && !lv_has_free;
 
-  assign lv_kill = lv_wr_valid_q ? ({{(N - 1) {1'b0}}, 1'b1} << lv_wr_idx) : {N{1'b0}};
+  assign lv_kill = lv_wr_valid_q ? lv_wr_one : {N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,16 +403,18 @@ module lv_pred_table (
         lv_tab_conf_q[r] <= lv_conf_trained[r];
       end
 
-      if (lv_wr_valid_q) begin
-        lv_tab_valid_q[lv_wr_idx]  <= 1'b1;
-        lv_tab_pc_q[lv_wr_idx]     <= lv_wr_pc_q;
-        lv_tab_target_q[lv_wr_idx] <= lv_wr_target_q;
-        lv_tab_reconv_q[lv_wr_idx] <= lv_wr_reconv_q;
-        lv_tab_type_q[lv_wr_idx]   <= lv_wr_type_q;
-        lv_tab_back_q[lv_wr_idx]   <= lv_wr_back_q;
-        lv_tab_size_q[lv_wr_idx]   <= lv_wr_size_q;
-        if (lv_wr_alloc) begin
-          lv_tab_conf_q[lv_wr_idx] <= {CONF_W{1'b0}};
+      for (r = 0; r < N; r = r + 1) begin
+        if (lv_kill[r]) begin
+          lv_tab_valid_q[r]  <= 1'b1;
+          lv_tab_pc_q[r]     <= lv_wr_pc_q;
+          lv_tab_target_q[r] <= lv_wr_target_q;
+          lv_tab_reconv_q[r] <= lv_wr_reconv_q;
+          lv_tab_type_q[r]   <= lv_wr_type_q;
+          lv_tab_back_q[r]   <= lv_wr_back_q;
+          lv_tab_size_q[r]   <= lv_wr_size_q;
+          if (!lv_hit_same) begin
+            lv_tab_conf_q[r] <= {CONF_W{1'b0}};
+          end
         end
       end
 
