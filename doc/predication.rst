@@ -392,9 +392,10 @@ The cases below are handled as stated.
 =============================================  ====================================================
 Case                                           Handling
 =============================================  ====================================================
-Learner write to the entry of the open region  The region closes on the fetch side. Every FTQ
-                                               entry whose state names the entry loses its region
-                                               state and adoption. Region marking ends the region
+Learner write to the entry of the open region  The region closes on the fetch side in the cycle
+                                               after the write is applied, and every FTQ entry
+                                               whose state names the entry loses its region state
+                                               and adoption then. Region marking ends the region
                                                as diverged if the new fields no longer fit it
 Learner write to an entry in the match         The entry's in-block bits in p1 and p2 are cleared
 pipeline

@@ -247,6 +247,10 @@ module lv_pred_rgn (
 
   reg lv_open_q;
   reg [IDX_W-1:0] lv_entry_q;
+
+  // A learner write ends the region state that names its entry a cycle after
+  // the write, to keep the entry search off the 48 FTQ entries' fields.
+  reg [N-1:0] lv_kill_q;
   reg lv_other_q;
   reg lv_glen_q;
   reg [CNT_W-1:0] lv_cnt_q;
@@ -520,7 +524,7 @@ module lv_pred_rgn (
       lv_glen_n  = lv_opened ? lv_grvc : lv_glen_q;
       lv_cnt_n   = lv_cnt_p2;
     end
-    if (lv_kill[lv_entry_n]) begin
+    if (lv_kill_q[lv_entry_n]) begin
       lv_open_n = 1'b0;
     end
   end
@@ -530,8 +534,8 @@ module lv_pred_rgn (
   // ===========================================================================
 
   wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
-  wire lv_p2_kept = !lv_kill[lv_rgn_entry_p2];
-  wire lv_pd_kept = !lv_kill[lv_b_entry];
+  wire lv_p2_kept = !lv_kill_q[lv_rgn_entry_p2];
+  wire lv_pd_kept = !lv_kill_q[lv_b_entry];
   wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened;
   wire [LV_CONV_W-1:0] lv_b_type = lv_type[lv_b_entry*LV_CONV_W+:LV_CONV_W];
   integer i;
@@ -551,6 +555,7 @@ module lv_pred_rgn (
       lv_reconv_q    <= {PC_W{1'b0}};
       lv_ostart_q    <= {PC_W{1'b0}};
       lv_reload_q    <= 1'b0;
+      lv_kill_q      <= {N{1'b0}};
       lv_pd_q        <= 1'b0;
       lv_pd_idx_q    <= {LV_FTQ_IDX_W{1'b0}};
       lv_pd_off_q    <= {OFF_W{1'b0}};
@@ -570,6 +575,7 @@ module lv_pred_rgn (
       lv_glen_q      <= lv_glen_n;
       lv_cnt_q       <= lv_cnt_n;
       lv_reload_q    <= lv_pd_act;
+      lv_kill_q      <= lv_kill;
       lv_pd_q        <= lv_pd_valid_f2 && !lv_flush_all;
       lv_pd_idx_q    <= lv_pd_idx_f2;
       lv_pd_off_q    <= lv_pd_off_f2;
@@ -621,7 +627,7 @@ module lv_pred_rgn (
           lv_a_cv_q[lv_pd_idx_q]   <= lv_x_cv && lv_pd_kept;
         end
         for (i = 0; i < LV_FTQ_N; i = i + 1) begin
-          if (lv_kill[lv_a_entry_q[i]]) begin
+          if (lv_kill_q[lv_a_entry_q[i]]) begin
             lv_a_rgn_q[i]  <= 1'b0;
             lv_a_open_q[i] <= 1'b0;
             lv_a_gv_q[i]   <= 1'b0;

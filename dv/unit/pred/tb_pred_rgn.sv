@@ -464,6 +464,8 @@ initial begin
     @(negedge clk);
     wr_valid = 0;
     @(negedge clk);
+    if (!dut.u_rgn.lv_open_q) fail("learner write closed the region in the cycle it was applied");
+    @(negedge clk);
     if (dut.u_rgn.lv_open_q) fail("learner write left the region open");
 
     // Back-end redirect closes an open region
