@@ -138,7 +138,9 @@ Confidence training
 -------------------
 
 The counter is trained from the training queue in retirement order, one block a cycle. A block is
-registered when it arrives on ``lv_pred_trn_valid`` and applied in the next cycle. Each block
+registered when it arrives on ``lv_pred_trn_valid``. Its events are found and drawn in the next
+cycle (the training cycle), and the counters are written at the end of the cycle after that. Each
+block
 carries, for each of its two slots, the match found in p2 (hit flag and entry index) and the
 direction that the direction predictor gave the slot in p2 (``lv_bpd_taken_p2``). For a guard
 whose direction was forced, this is the direction the predictor would have used. A slot of the
@@ -164,7 +166,7 @@ without an event.
 
 A block whose training-queue entry was dropped because the queue was full trains nothing. When a
 trained block's guard slot retired as a true-path conditional branch, ``lv_pred_inv_valid`` is
-raised in the cycle in which the block is applied with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
+raised in the training cycle with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
 counts the involvement of that entry. A block holds at most one guard.
 
 Decrement probability
@@ -198,18 +200,20 @@ The thresholds are ``LV_PRED_DRAW_K0`` to ``LV_PRED_DRAW_K3`` in ``lv_pred.vh``.
 Order within a cycle
 --------------------
 
-In the cycle in which both are applied, the training events come first (slot 0, then slot 1) and the learner write
-after them. An in-place learner write therefore keeps the confidence that the training of the same
-cycle produced. A learner write of orders 2 to 4 overwrites an entry trained in the same cycle,
-and its confidence becomes 0. A training event checks the entry's valid bit and guard PC as they
-were before the cycle's learner write.
+A training cycle and a learner write applied in the same cycle are ordered with the events first
+(slot 0, then slot 1) and the write after them. An in-place learner write therefore keeps the
+confidence that the training of the same cycle produced. A learner write of orders 2 to 4
+overwrites an entry trained in the same cycle, and its confidence becomes 0. A training event
+checks the entry's valid bit, guard PC and size code as they were before the cycle's learner
+write.
 
 Observation point
 -----------------
 
 A checker bound into ``lv_pred`` sees every table write through the signals below. In the cycle
 after a write, ``u_table.lv_obs_mask_q`` has a bit set for every entry written in the previous
-cycle, and the entry flops hold the fields after the write.
+cycle, and the entry flops hold the fields after the write. A counter update is seen there one
+cycle after its training cycle, and a learner write in the cycle after it is applied.
 
 =================================  ======  ===================================================
 Signal                             Width   Content

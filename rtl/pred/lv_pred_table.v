@@ -339,6 +339,31 @@ module lv_pred_table (
     end
   end
 
+  // The events are registered and the counters written a cycle later. An
+  // entry that the learner allocated in between takes no update, as if the
+  // training had come first and the write had overwritten it.
+  reg [LV_FB_SLOTS-1:0] lv_up_q;
+  reg [LV_FB_SLOTS-1:0] lv_down_q;
+  reg [LV_FB_SLOTS-1:0] lv_ev_q;
+  reg [IDX_W*LV_FB_SLOTS-1:0] lv_ev_idx_q;
+  reg [N-1:0] lv_alloc_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_ev_q         <= {LV_FB_SLOTS{1'b0}};
+      lv_alloc_prev_q <= {N{1'b0}};
+    end else begin
+      lv_ev_q         <= lv_ev;
+      lv_alloc_prev_q <= lv_wr_alloc ? lv_kill : {N{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_up_q     <= lv_up;
+    lv_down_q   <= lv_down;
+    lv_ev_idx_q <= lv_ev_idx;
+  end
+
   // Two slots of one block never name the same entry
   reg [CONF_W-1:0] lv_conf_trained[0:N-1];
   reg [N-1:0] lv_trained;
@@ -350,17 +375,18 @@ module lv_pred_table (
       lv_conf_trained[e] = lv_tab_conf_q[e];
       lv_trained[e] = 1'b0;
       for (t = 0; t < LV_FB_SLOTS; t = t + 1) begin
-        if (lv_ev[t] && (lv_ev_idx[t*IDX_W+:IDX_W] == e[IDX_W-1:0])) begin
+        if (lv_ev_q[t] && !lv_alloc_prev_q[e] && (lv_ev_idx_q[t*IDX_W+:IDX_W] == e[IDX_W-1:0])) begin
           lv_trained[e] = 1'b1;
-          if (lv_up[t] && (lv_tab_conf_q[e] != LV_PRED_CONF_MAX[CONF_W-1:0])) begin
+          if (lv_up_q[t] && (lv_tab_conf_q[e] != LV_PRED_CONF_MAX[CONF_W-1:0])) begin
             lv_conf_trained[e] = lv_tab_conf_q[e] + 1'b1;
-          end else if (lv_down[t] && (lv_tab_conf_q[e] != {CONF_W{1'b0}})) begin
+          end else if (lv_down_q[t] && (lv_tab_conf_q[e] != {CONF_W{1'b0}})) begin
             lv_conf_trained[e] = lv_tab_conf_q[e] - 1'b1;
           end
         end
       end
     end
   end
+
 
   // Involvement of a retired predicated guard
   wire [LV_PRED_SM_W-1:0] lv_sm0 = lv_trn_meta_q[0+:LV_PRED_SM_W];

@@ -314,6 +314,7 @@ task automatic learn(bit [LV_VA_W-1:0] g, bit [1:0] kind, bit back, bit [LV_VA_W
     end
     trn_valid = 0;
     @(negedge clk);
+    @(negedge clk);
     if (dut.u_table.lv_tab_conf_q[e] !== 6'((conf_before + ups > 63) ? 63 : conf_before + ups))
         fail($sformatf("confidence %0d after training", dut.u_table.lv_tab_conf_q[e]));
 endtask

@@ -101,6 +101,12 @@ int              m_repl;
 bit              m_new_valid;
 int              m_new_entry;
 
+// Counter updates drawn in one cycle and written in the next
+int              p_n;
+int              p_entry[2];
+int              p_delta[2];
+bit              m_alloc_prev[N];
+
 bit [LV_VA_W-1:0] pool[POOL_N];
 
 // Inputs of the previous cycle, which the table applies in this one
@@ -149,6 +155,8 @@ function automatic void model_reset();
     m_repl = 0;
     m_new_valid = 0;
     m_new_entry = 0;
+    p_n = 0;
+    for (int e = 0; e < N; e++) m_alloc_prev[e] = 0;
 endfunction
 
 // Entry chosen by a learner write
@@ -182,6 +190,20 @@ function automatic void model_step();
         pc_before[k] = m_pc[k];
     end
 
+    // Updates drawn in the previous cycle, except on an entry allocated then
+    for (int k = 0; k < p_n; k++) begin
+        e = p_entry[k];
+        if (!m_alloc_prev[e]) begin
+            if (p_delta[k] > 0 && m_conf[e] < 63) m_conf[e]++;
+            if (p_delta[k] < 0 && m_conf[e] > 0) begin
+                m_conf[e]--;
+                decrements++;
+            end
+        end
+    end
+    p_n = 0;
+    for (int k = 0; k < N; k++) m_alloc_prev[k] = 0;
+
     // Training, slot 0 first
     for (int s = 0; s < LV_FB_SLOTS; s++) begin
         sm = a_trn_meta[s*LV_PRED_SM_W+:LV_PRED_SM_W];
@@ -191,14 +213,11 @@ function automatic void model_step();
              pc_before[e] == spc[LV_VA_W-1:1];
         if (ev) begin
             events++;
-            if (sm[LV_PRED_SM_DIR] != a_trn_taken[s]) begin
-                if (m_conf[e] < 63) m_conf[e]++;
-            end else if (m_lfsr[7:0] < draw_k(m_size[e])) begin
-                if (m_conf[e] > 0) begin
-                    m_conf[e]--;
-                    decrements++;
-                end
-            end
+            p_entry[p_n] = e;
+            if (sm[LV_PRED_SM_DIR] != a_trn_taken[s]) p_delta[p_n] = 1;
+            else if (m_lfsr[7:0] < draw_k(m_size[e])) p_delta[p_n] = -1;
+            else p_delta[p_n] = 0;
+            p_n++;
             m_lfsr = lfsr_step(m_lfsr);
         end
     end
@@ -219,6 +238,7 @@ function automatic void model_step();
         m_back[w] = a_wr_back;
         m_size[w] = a_wr_size;
         if (!in_place) m_conf[w] = 0;
+        m_alloc_prev[w] = !in_place;
         m_new_valid = !in_place;
         m_new_entry = w;
     end
