@@ -212,8 +212,8 @@ Observation point
 
 A checker bound into ``lv_pred`` sees every table write through the signals below. In the cycle
 after a write, ``u_table.lv_obs_mask_q`` has a bit set for every entry written in the previous
-cycle, and the entry flops hold the fields after the write. A counter update is seen there one
-cycle after its training cycle, and a learner write in the cycle after it is applied.
+cycle, and the entry flops hold the fields after the write. A counter update is seen there two
+cycles after its training cycle, and a learner write in the cycle after it is applied.
 
 =================================  ======  ===================================================
 Signal                             Width   Content
