@@ -123,19 +123,24 @@ module lv_align_rgn (
   assign lv_rgn_jumper_f2 = lv_valid_q && lv_jumper_q;
 
   // Start of the other path, the guard's fall-through for type 3, from flops
-  function [LV_VA_W-2:0] inc_hw;
-    input [LV_VA_W-2:0] x;
-    reg [LV_VA_W-2:0] p;
-    integer st;
+  function [LV_VA_W - 1-1:0] inc_hw;
+    input [LV_VA_W - 1-1:0] x;
+    reg run;
+    reg [LV_VA_W - 1-1:0] below;
     integer k;
     begin
-      p = x;
-      for (st = 1; st < LV_VA_W - 1; st = st * 2) begin
-        for (k = LV_VA_W - 2; k >= st; k = k - 1) begin
-          p[k] = p[k] & p[k-st];
-        end
+      run = 1'b1;
+      for (k = 0; k < LV_VA_W - 1; k = k + 1) begin
+        if (k % 8 == 0) run = 1'b1;
+        below[k] = run;
+        run = run & x[k];
       end
-      inc_hw = x ^ {p[LV_VA_W-3:0], 1'b1};
+      inc_hw = x;
+      run = 1'b1;
+      for (k = 0; k < LV_VA_W - 1; k = k + 1) begin
+        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
+        inc_hw[k] = x[k] ^ (run & below[k]);
+      end
     end
   endfunction
 

@@ -52,20 +52,25 @@ module lv_pred_match (
   output wire [LV_FB_SLOTS-1:0] lv_appl_p2;
   output wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
 
-  // Incrementer with a prefix carry
+  // Incrementer with a carry per byte, so that no carry ripples over 59 bits
   function [HI_W-1:0] inc_hi;
     input [HI_W-1:0] x;
-    reg [HI_W-1:0] p;
-    integer st;
+    reg run;
+    reg [HI_W-1:0] below;
     integer k;
     begin
-      p = x;
-      for (st = 1; st < HI_W; st = st * 2) begin
-        for (k = HI_W - 1; k >= st; k = k - 1) begin
-          p[k] = p[k] & p[k-st];
-        end
+      run = 1'b1;
+      for (k = 0; k < HI_W; k = k + 1) begin
+        if (k % 8 == 0) run = 1'b1;
+        below[k] = run;
+        run = run & x[k];
       end
-      inc_hi = x ^ {p[HI_W-2:0], 1'b1};
+      inc_hi = x;
+      run = 1'b1;
+      for (k = 0; k < HI_W; k = k + 1) begin
+        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
+        inc_hi[k] = x[k] ^ (run & below[k]);
+      end
     end
   endfunction
 
