@@ -245,8 +245,8 @@ compares its guard PC with the block's start PC (``lv_bp_pc_p0``). An entry is i
 its PC lies from the start PC up to 15 halfwords above it, and the difference in halfwords is its
 offset. In p1 the entries in the block are registered with their offsets. In p2 an entry matches
 a slot when it is in the block, its offset equals the slot's offset and the slot is a valid
-conditional branch. A learner write to an entry clears that entry's in-block bits in p1 and p2 in
-the same cycle, so a block in flight never matches an entry that changed after its p0 cycle.
+conditional branch. A block never matches an entry that a learner write changed while the block
+was in p0 or p1, so the descriptor read in p2 always belongs to the PC that was matched.
 
 Apply condition
 ---------------
@@ -401,8 +401,8 @@ Learner write to the entry of the open region  The region closes on the fetch si
                                                whose state names the entry loses its region state
                                                and adoption then. Region marking ends the region
                                                as diverged if the new fields no longer fit it
-Learner write to an entry in the match         The entry's in-block bits in p1 and p2 are cleared
-pipeline
+Learner write to an entry in the match         Blocks in p0 and p1 in the cycle the write is
+pipeline                                       applied do not match the entry
 Redirect in the cycle a region opens           A back-end redirect, flushing resolution or
                                                predecode redirect cancels the p2 update, so the
                                                region does not open. A p1 override does not

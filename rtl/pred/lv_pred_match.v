@@ -106,13 +106,20 @@ module lv_pred_match (
   reg [N*LV_FB_HW_W-1:0] lv_off_p1;
   reg [HI_W-1:0] lv_blk_hi1_p1;
 
+  // A learner write changes its entry at the end of its cycle and is masked a
+  // cycle later from a register, which keeps the entry search out of these bits.
+  // A block in p1 or p2 then drops every entry written while it was in p0 or p1.
+  reg [N-1:0] lv_kill_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_same_p1 <= {N{1'b0}};
       lv_live_p1 <= {N{1'b0}};
+      lv_kill_q  <= {N{1'b0}};
     end else begin
-      lv_same_p1 <= lv_same_p0 & ~lv_kill;
-      lv_live_p1 <= lv_valid & ~lv_kill;
+      lv_same_p1 <= lv_same_p0;
+      lv_live_p1 <= lv_valid;
+      lv_kill_q  <= lv_kill;
     end
   end
 
@@ -127,8 +134,8 @@ module lv_pred_match (
 
   always @(*) begin
     for (j = 0; j < N; j = j + 1) begin
-      lv_in_p1[j] = (lv_same_p1[j] && lv_ge_p1[j]) || (lv_live_p1[j] && !lv_ge_p1[j] &&
-          (lv_pc[j*PC_W+LV_FB_HW_W+:HI_W] == lv_blk_hi1_p1));
+      lv_in_p1[j] = !lv_kill_q[j] && ((lv_same_p1[j] && lv_ge_p1[j]) || (lv_live_p1[j] &&
+          !lv_ge_p1[j] && (lv_pc[j*PC_W+LV_FB_HW_W+:HI_W] == lv_blk_hi1_p1)));
     end
   end
 
@@ -146,8 +153,8 @@ module lv_pred_match (
       lv_in_p2 <= {N{1'b0}};
       lv_ok_p2 <= {N{1'b0}};
     end else begin
-      lv_in_p2 <= lv_in_p1 & ~lv_kill;
-      lv_ok_p2 <= lv_in_p1 & ~lv_kill & lv_conf_ok & lv_thr_allow & {N{lv_ctl_pred_en}};
+      lv_in_p2 <= lv_in_p1;
+      lv_ok_p2 <= lv_in_p1 & lv_conf_ok & lv_thr_allow & {N{lv_ctl_pred_en}};
     end
   end
 
@@ -168,7 +175,7 @@ module lv_pred_match (
       wire lv_cond = lv_sd[LV_SI_VALID] && (lv_sd[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
       wire [N-1:0] lv_eq;
       for (e = 0; e < N; e = e + 1) begin : g_entry
-        assign lv_eq[e] = lv_in_p2[e] && (lv_off_p2[e*LV_FB_HW_W+:LV_FB_HW_W] ==
+        assign lv_eq[e] = lv_in_p2[e] && !lv_kill_q[e] && (lv_off_p2[e*LV_FB_HW_W+:LV_FB_HW_W] ==
             lv_sd[LV_SI_OFF_HI:LV_SI_OFF_LO]);
       end
       assign lv_sel_p2[s*N+:N] = lv_cond ? lv_eq : {N{1'b0}};
