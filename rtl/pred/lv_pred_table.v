@@ -236,20 +236,32 @@ module lv_pred_table (
 
   wire [N-1:0] lv_same = (lv_same_q & ~lv_prev_q) | (lv_eq_prev_q ? lv_prev_q : {N{1'b0}});
 
-  // Lowest set bit as a one-hot vector
+  // Lowest set bit as a one-hot vector, found in groups of eight so that no
+  // priority chain runs over all 32 entries
   function [N-1:0] first_one;
     input [N-1:0] vec;
-    reg [N-1:0] below;
-    integer st;
+    reg [N/8-1:0] any;
+    reg [N/8-1:0] lower;
+    reg seen;
+    integer grp;
     integer k;
     begin
-      below = vec;
-      for (st = 1; st < N; st = st * 2) begin
-        for (k = N - 1; k >= st; k = k - 1) begin
-          below[k] = below[k] | below[k-st];
+      for (grp = 0; grp < N / 8; grp = grp + 1) begin
+        any[grp] = |vec[grp*8+:8];
+      end
+      for (grp = 0; grp < N / 8; grp = grp + 1) begin
+        lower[grp] = 1'b0;
+        for (k = 0; k < grp; k = k + 1) begin
+          lower[grp] = lower[grp] | any[k];
         end
       end
-      first_one = vec & ~{below[N-2:0], 1'b0};
+      for (grp = 0; grp < N / 8; grp = grp + 1) begin
+        seen = lower[grp];
+        for (k = 0; k < 8; k = k + 1) begin
+          first_one[grp*8+k] = vec[grp*8+k] && !seen;
+          seen = seen | vec[grp*8+k];
+        end
+      end
     end
   endfunction
 
