@@ -30,7 +30,8 @@ SPIKE_LIMIT ?= 120
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
 FETCH_TESTS    := straddle_m block_edge
-FLOW_TESTS     := branch_loops call_deep indirect_calls
+FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
+FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
 VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault
 DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS)
@@ -41,6 +42,7 @@ SYNC_TESTS     := intr_region
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
                   kern_hammock kern_throttle
+KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops
 
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20

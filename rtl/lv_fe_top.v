@@ -2,7 +2,9 @@
 // lv_fe_top.v : Livingston-FE front end and rename top level
 // =============================================================================
 
-module lv_fe_top (
+module lv_fe_top #(
+    parameter TAGE_NUM = 8
+) (
     input  wire                          clk,
     input  wire                          rst_n,
 
@@ -175,6 +177,7 @@ wire [LV_VA_W-1:0]            lv_ras_fix_addr;
 wire                          lv_ras_cmt_restore;
 wire [LV_RET_N-1:0]           lv_ras_cmt_valid;
 wire [LV_RET_N-1:0]           lv_ras_cmt_push;
+wire [LV_RET_N-1:0]           lv_ras_cmt_pop;
 wire [LV_RET_N*LV_VA_W-1:0]   lv_ras_cmt_addr;
 
 // L0 fill and table training
@@ -456,6 +459,7 @@ lv_ftq u_ftq (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),
@@ -586,7 +590,9 @@ lv_ftq u_ftq (
     .lv_pred_trn_meta       (lv_pred_trn_meta)
 );
 
-lv_bpd u_bpd (
+lv_bpd #(
+    .TAGE_NUM(TAGE_NUM)
+) u_bpd (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_bp_valid_p0         (lv_bp_valid_p0),
@@ -597,6 +603,7 @@ lv_bpd u_bpd (
     .lv_bpd_meta_p2         (lv_bpd_meta_p2),
     .lv_bpd_hist_p2         (lv_bpd_hist_p2),
     .lv_bpd_steal_p0        (lv_bpd_steal_p0),
+    .lv_flush_all           (lv_flush_all),
     .lv_hist_shift_p2       (lv_hist_shift_p2),
     .lv_hist_bits_p2        (lv_hist_bits_p2),
     .lv_hist_path_valid_p2  (lv_hist_path_valid_p2),
@@ -648,6 +655,7 @@ lv_btb u_btb (
     .lv_ras_cmt_restore     (lv_ras_cmt_restore),
     .lv_ras_cmt_valid       (lv_ras_cmt_valid),
     .lv_ras_cmt_push        (lv_ras_cmt_push),
+    .lv_ras_cmt_pop         (lv_ras_cmt_pop),
     .lv_ras_cmt_addr        (lv_ras_cmt_addr),
     .lv_l0_wr_valid         (lv_l0_wr_valid),
     .lv_l0_wr_pc            (lv_l0_wr_pc),

@@ -31,6 +31,7 @@ module lv_ftq (
     lv_ras_cmt_restore,
     lv_ras_cmt_valid,
     lv_ras_cmt_push,
+    lv_ras_cmt_pop,
     lv_ras_cmt_addr,
     lv_l0_wr_valid,
     lv_l0_wr_pc,
@@ -206,6 +207,7 @@ module lv_ftq (
   output wire lv_ras_cmt_restore;
   output wire [LV_RET_N-1:0] lv_ras_cmt_valid;
   output wire [LV_RET_N-1:0] lv_ras_cmt_push;
+  output wire [LV_RET_N-1:0] lv_ras_cmt_pop;
   output wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   // L0 fill and target training
@@ -599,8 +601,7 @@ module lv_ftq (
   wire lv_snap_valid;
   wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
   wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  wire [LV_VA_W-1:0] lv_snap_pc;
-  wire lv_snap_rvc;
+  wire [LV_VA_W-1:0] lv_snap_ret;
   wire [LV_CFI_W-1:0] lv_snap_cfi;
   wire [1:0] lv_snap_older;
   wire lv_snap_guard;
@@ -672,8 +673,7 @@ module lv_ftq (
       .lv_snap_valid    (lv_snap_valid),
       .lv_snap_ftq      (lv_snap_ftq),
       .lv_snap_ckpt     (lv_snap_ckpt),
-      .lv_snap_pc       (lv_snap_pc),
-      .lv_snap_rvc      (lv_snap_rvc),
+      .lv_snap_ret      (lv_snap_ret),
       .lv_snap_cfi      (lv_snap_cfi),
       .lv_snap_older    (lv_snap_older),
       .lv_snap_guard    (lv_snap_guard)
@@ -732,8 +732,7 @@ module lv_ftq (
       .lv_snap_valid_r2      (lv_snap_valid),
       .lv_snap_ftq_r2        (lv_snap_ftq),
       .lv_snap_ckpt_r2       (lv_snap_ckpt),
-      .lv_snap_pc_r2         (lv_snap_pc),
-      .lv_snap_rvc_r2        (lv_snap_rvc),
+      .lv_snap_ret_r2        (lv_snap_ret),
       .lv_snap_cfi_r2        (lv_snap_cfi),
       .lv_snap_older_r2      (lv_snap_older),
       .lv_snap_guard_r2      (lv_snap_guard),
@@ -824,6 +823,7 @@ module lv_ftq (
       .lv_ras_cmt_restore (lv_ras_cmt_restore),
       .lv_ras_cmt_valid   (lv_ras_cmt_valid),
       .lv_ras_cmt_push    (lv_ras_cmt_push),
+      .lv_ras_cmt_pop     (lv_ras_cmt_pop),
       .lv_ras_cmt_addr    (lv_ras_cmt_addr),
       .lv_pred_trn_valid  (lv_pred_trn_valid),
       .lv_pred_trn_pc     (lv_pred_trn_pc),
