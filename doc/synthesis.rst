@@ -126,6 +126,52 @@ lv_align    ``lv_data_f2`` to ``lv_pd_rvc_f2`` and                -56.0    Prede
 lv_align    ``lv_data_f2`` to ``u_ib.lv_mem_ib``                  -16.5    The same, then the buffer write
 ==========  ====================================================  =======  ================================
 
+Predication table
+=================
+
+``make synth-unit UNIT=lv_pred`` synthesizes the predication table and its region steering at high
+effort. The results are given below for the RTL of this document.
+
+=============================  ====================================================
+Figure                         Value
+=============================  ====================================================
+Worst setup slack              -480.5, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
+Worst register-to-register     +91.1, ``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``
+slack
+Slack before buffering         -525.1
+Cells                          63,786
+Registers                      10,249
+Macros                         0
+Area                           9,740.1
+=============================  ====================================================
+
+Every failing path starts or ends at a port, where the 40% budget applies. The latest path of
+each kind is listed in the following table.
+
+==================================================  =======  ===========================================
+Path                                                Slack    Logic
+==================================================  =======  ===========================================
+``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -480.5   Slot compare of 32 entries, guard select,
+(input to output)                                            reconvergence read and compare for a type 2
+                                                             guard in slot 0
+``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -380.4   Slot PC of a trained block
+(input to register)
+``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``  +91.1    Learner entry choice and counter write
+(register to register)
+==================================================  =======  ===========================================
+
+Before buffering, the 200 worst endpoints are the f1 region outputs (from ``lv_al_idx_f1``,
+an FTQ-entry field read followed by a table read) and the jumper outputs.
+
+In the block these inputs leave registers of the FTQ and the cache (the p2 slots, the PC register,
+the training output register and the f1 index), and the f1 outputs end in the aligner's f2
+registers. The steering outputs feed the p2 target select of the FTQ, so the first path is part of
+the p2 override into the PC register and is judged in the run of the whole block.
+
+In these runs synthesis built a long increment as a carry chain, also where the RTL wrote a
+prefix form. The increments of lv_pred are therefore written with a carry for each byte, and the
+priority searches over the 32 entries in groups of eight.
+
 Block results
 =============
 
