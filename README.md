@@ -57,9 +57,10 @@ Spike.
 | lv_align | Predecode, RVC expansion, straddles across blocks, lines and pages, predecode check, 48-entry instruction buffer |
 | lv_dec | Six-wide decode of RV64IMAFDC, Zicsr, Zifencei and the privileged instructions, checkpoint allocation |
 | lv_ren | Six-wide rename over 224 integer and 192 FP registers, free lists, 16 checkpoints, retirement RAT, stall on exhaustion |
+| lv_pred | 32-entry predication table with six-bit confidence trained at retirement, guard match over p0 to p2, direction override, jumper substitution and adoption, region state of every FTQ entry with predecode replay, region fields through the instruction buffer. Its learner, throttle and control inputs are tied off, so it opens no region in this build |
 
-The predication units (lv_crit, lv_conv, lv_pred, lv_thr) and the control registers (lv_csr) are
-not built yet. The region-status port is held idle and every control-register access is answered
+The other predication units (lv_crit, lv_conv, lv_thr and region marking in de) and the control
+registers (lv_csr) are not built yet. The region-status port is held idle and every control-register access is answered
 with an error, as `doc/interface.rst` specifies for this build.
 
 ## Measured results
@@ -127,7 +128,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | p2 direction of lv_bpd mostly unused | The FTQ keeps the p1 (bimodal) direction for a block it has already sent to fetch, which is most blocks when fetch keeps up. The tagged components and the loop predictor therefore rarely decide a direction. The FTQ must redirect fetch from p2 for the p2 direction to take effect |
 | Mispredictions per thousand conditional branches after warm-up | Periodic patterns with periods 2 to 32: 204.4 against 10 (`kern_bp_periodic`). Loops with trip counts 3 to 60: 132.3 against 10 (`kern_bp_loops`). Branch correlated with one 121 conditional branches earlier: 16.4 against 5.6, of which about 4.1 is its random first branch (`kern_bp_corr`). All three equal the bimodal table's figures because of the item above |
 | Tagged lookups after a redirect | The tagged index is hashed from the history before the blocks in p1 and p2, so one branch is looked up with up to three histories depending on the distance from the last redirect |
-| Predication units lv_crit, lv_conv, lv_pred, lv_thr | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
+| Predication units lv_crit, lv_conv, lv_thr and region marking | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Regions in blocks already fetched | p2 may not change the prediction of a block that fetch took before its p2 cycle, so no region opens in such a block and no jumper is substituted in it. While the FTQ holds no unfetched entry, every block is of this kind |
 | Straddling guard | A guard that straddles two fetch blocks is never predicated, because the aligner could not flag it |
 | Predication inputs of lv_pred | The learner write, the throttle's allow bits and the control fields are tied off in lv_fe_top, so no entry is written and no region opens in this build. The steering is tested only by `unit_pred_rgn` |
