@@ -282,8 +282,8 @@ wire [LV_VA_W-1:0]            lv_pd_target_f2;
 
 // Predication in the prediction pipeline
 wire [LV_FB_SLOTS-1:0]        lv_pred_force_p2;
-wire [LV_FB_SLOTS-1:0]        lv_pred_force_taken_p2;
-wire [LV_VA_W-1:0]            lv_pred_force_target_p2;
+wire [LV_FB_SLOTS-1:0]        lv_pred_guard_dir_p2;
+wire [LV_VA_W-1:0]            lv_pred_guard_tgt_p2;
 wire [LV_FB_SLOTS-1:0]        lv_pred_jcand_p2;
 wire [LV_VA_W-1:0]            lv_pred_jtarget_p2;
 wire [LV_FB_SLOTS-1:0]        lv_pred_noshift_p2;
@@ -565,8 +565,8 @@ lv_ftq u_ftq (
     .lv_bred_kind           (lv_bred_kind),
     .lv_bred_target         (lv_bred_target),
     .lv_pred_force_p2       (lv_pred_force_p2),
-    .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
-    .lv_pred_force_target_p2(lv_pred_force_target_p2),
+    .lv_pred_guard_dir_p2   (lv_pred_guard_dir_p2),
+    .lv_pred_guard_tgt_p2   (lv_pred_guard_tgt_p2),
     .lv_pred_jcand_p2       (lv_pred_jcand_p2),
     .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
     .lv_pred_meta_p2        (lv_pred_meta_p2),
@@ -860,8 +860,8 @@ lv_pred u_pred (
     .lv_blk_tslot_p2        (lv_blk_tslot_p2),
     .lv_blk_end_p2          (lv_blk_end_p2),
     .lv_pred_force_p2       (lv_pred_force_p2),
-    .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
-    .lv_pred_force_target_p2(lv_pred_force_target_p2),
+    .lv_pred_guard_dir_p2   (lv_pred_guard_dir_p2),
+    .lv_pred_guard_tgt_p2   (lv_pred_guard_tgt_p2),
     .lv_pred_jcand_p2       (lv_pred_jcand_p2),
     .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
     .lv_pred_noshift_p2     (lv_pred_noshift_p2),

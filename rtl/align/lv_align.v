@@ -73,6 +73,8 @@ module lv_align (
   `include "lv_uop.vh"
   `include "lv_pred.vh"
 
+  localparam WR_RGN_W = LV_FB_HW * LV_PRED_RGN_W;
+
   // =========================================================================
   // f1 to f2 handshake
   // =========================================================================
@@ -217,9 +219,11 @@ module lv_align (
   wire [   LV_FB_HW*LV_SLOT_W-1:0] lv_wr_br_slot_f2;
   wire [    LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
   wire [             LV_FB_HW-1:0] lv_wr_ckpt_f2;
+
+  // Region fields and the adopted jumper
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_raw_target_f2;
-  wire [LV_FB_HW*LV_PRED_RGN_W-1:0] lv_wr_rgn_f2;
-  wire [                  LV_VA_W-1:0] lv_pd_raw_target_f2;
+  wire [             WR_RGN_W-1:0] lv_wr_rgn_f2;
+  wire [              LV_VA_W-1:0] lv_pd_raw_target_f2;
   wire                             lv_rgn_jumper_f2;
 
   lv_align_f2 u_f2 (

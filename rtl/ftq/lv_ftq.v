@@ -137,8 +137,8 @@ module lv_ftq (
     lv_bred_kind,
     lv_bred_target,
     lv_pred_force_p2,
-    lv_pred_force_taken_p2,
-    lv_pred_force_target_p2,
+    lv_pred_guard_dir_p2,
+    lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
     lv_pred_meta_p2,
@@ -339,8 +339,8 @@ module lv_ftq (
 
   // Predication
   input wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
-  input wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
-  input wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_guard_dir_p2;
+  input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
   input wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
@@ -523,16 +523,16 @@ module lv_ftq (
       .lv_l0_wr_slot        (lv_l0_wr_slot),
       .lv_l0_wr_taken       (lv_l0_wr_taken),
       .lv_l0_wr_target      (lv_l0_wr_target),
-      .lv_pred_force_p2       (lv_pred_force_p2),
-      .lv_pred_force_taken_p2 (lv_pred_force_taken_p2),
-      .lv_pred_force_target_p2(lv_pred_force_target_p2),
-      .lv_pred_jcand_p2       (lv_pred_jcand_p2),
-      .lv_pred_jtarget_p2     (lv_pred_jtarget_p2),
-      .lv_blk_upd_p2          (lv_blk_upd_p2),
-      .lv_blk_final_p2        (lv_blk_final_p2),
-      .lv_blk_pc_p2           (lv_blk_pc_p2),
-      .lv_blk_slot_p2         (lv_blk_slot_p2),
-      .lv_blk_tgts_p2         (lv_blk_tgts_p2)
+      .lv_pred_force_p2     (lv_pred_force_p2),
+      .lv_pred_guard_dir_p2 (lv_pred_guard_dir_p2),
+      .lv_pred_guard_tgt_p2 (lv_pred_guard_tgt_p2),
+      .lv_pred_jcand_p2     (lv_pred_jcand_p2),
+      .lv_pred_jtarget_p2   (lv_pred_jtarget_p2),
+      .lv_blk_upd_p2        (lv_blk_upd_p2),
+      .lv_blk_final_p2      (lv_blk_final_p2),
+      .lv_blk_pc_p2         (lv_blk_pc_p2),
+      .lv_blk_slot_p2       (lv_blk_slot_p2),
+      .lv_blk_tgts_p2       (lv_blk_tgts_p2)
   );
 
   assign lv_blk_live_p1  = lv_live_p1;

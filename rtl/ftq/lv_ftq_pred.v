@@ -65,8 +65,8 @@ module lv_ftq_pred (
     lv_l0_wr_taken,
     lv_l0_wr_target,
     lv_pred_force_p2,
-    lv_pred_force_taken_p2,
-    lv_pred_force_target_p2,
+    lv_pred_guard_dir_p2,
+    lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
     lv_blk_upd_p2,
@@ -164,8 +164,8 @@ module lv_ftq_pred (
 
   // Predication steering of the p2 block
   input wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
-  input wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
-  input wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_pred_guard_dir_p2;
+  input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
   output wire lv_blk_upd_p2;
@@ -333,7 +333,7 @@ module lv_ftq_pred (
 
   // A predicated guard takes its forced direction
   wire [LV_FB_SLOTS-1:0] lv_dir_p2 = (lv_bpd_taken_p2 & ~lv_pred_force_p2) |
-      (lv_pred_force_taken_p2 & lv_pred_force_p2);
+      (lv_pred_guard_dir_p2 & lv_pred_force_p2);
   wire lv_f_end0_p2 = lv_first_p2[LV_SI_VALID] && (is_jump(lv_cfi0_p2) || lv_dir_p2[0]);
   wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_dir_p2[1]);
   wire lv_f_taken_p2 = lv_f_end0_p2 || lv_f_end1_p2;
@@ -351,8 +351,8 @@ module lv_ftq_pred (
     endcase
     if (lv_pred_jcand_p2[lv_f_tslot_p2]) begin
       lv_f_target_p2 = lv_pred_jtarget_p2;
-    end else if (lv_pred_force_taken_p2[lv_f_tslot_p2]) begin
-      lv_f_target_p2 = lv_pred_force_target_p2;
+    end else if (lv_pred_guard_dir_p2[lv_f_tslot_p2]) begin
+      lv_f_target_p2 = lv_pred_guard_tgt_p2;
     end
   end
 
@@ -406,11 +406,11 @@ module lv_ftq_pred (
 
   assign lv_meta_p2 = {lv_btb_hit_p2, lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
 
-  assign lv_blk_upd_p2   = lv_upd_p2;
+  assign lv_blk_upd_p2 = lv_upd_p2;
   assign lv_blk_final_p2 = lv_final_p2;
-  assign lv_blk_pc_p2    = lv_pc_p2;
-  assign lv_blk_slot_p2  = lv_q_slot_p2;
-  assign lv_blk_tgts_p2  = lv_tgts_p2;
+  assign lv_blk_pc_p2 = lv_pc_p2;
+  assign lv_blk_slot_p2 = lv_q_slot_p2;
+  assign lv_blk_tgts_p2 = lv_tgts_p2;
 
   // ===========================================================================
   // Overrides

@@ -637,8 +637,9 @@ module lv_ftq_tq (
     for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
       if (lv_r2_valid[slot] && lv_r2_tq_new[slot]) begin
         lv_cond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
-        lv_tcond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
         lv_tk_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]]   <= {LV_FB_SLOTS{1'b0}};
+
+        lv_tcond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
       end
     end
 
@@ -646,8 +647,9 @@ module lv_ftq_tq (
       if (lv_ret_valid[slot] && lv_ret_tq_valid[slot]) begin
         if (lv_ret_cond_one[slot]) begin
           lv_cond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= 1'b1;
-          lv_tcond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= !lv_ret_false_path[slot];
           lv_tk_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]]   <= lv_ret_taken[slot];
+
+          lv_tcond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= !lv_ret_false_path[slot];
         end
         if (lv_ret_blk_end[slot]) begin
           lv_end_slot_q[lv_ret_idx_one[slot]]   <= lv_ret_slot_one[slot];

@@ -31,8 +31,8 @@ module lv_pred_rgn (
     lv_p2_tslot,
     lv_p2_end,
     lv_pred_force_p2,
-    lv_pred_force_taken_p2,
-    lv_pred_force_target_p2,
+    lv_pred_guard_dir_p2,
+    lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
     lv_pred_noshift_p2,
@@ -113,8 +113,8 @@ module lv_pred_rgn (
 
   // Steering of the p2 block
   output wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
-  output wire [LV_FB_SLOTS-1:0] lv_pred_force_taken_p2;
-  output wire [LV_VA_W-1:0] lv_pred_force_target_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_guard_dir_p2;
+  output wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
@@ -320,8 +320,8 @@ module lv_pred_rgn (
   wire lv_own1 = lv_open_q && lv_back_q && lv_hit_p2[1] && lv_sel1[lv_entry_q];
 
   assign lv_pred_force_p2 = {lv_g1 || lv_own1, lv_g0 || lv_own0};
-  assign lv_pred_force_taken_p2 = {lv_g1 && lv_tfirst_p2[1], lv_g0 && lv_tfirst_p2[0]};
-  assign lv_pred_force_target_p2 = {lv_gtarget, 1'b0};
+  assign lv_pred_guard_dir_p2 = {lv_g1 && lv_tfirst_p2[1], lv_g0 && lv_tfirst_p2[0]};
+  assign lv_pred_guard_tgt_p2 = {lv_gtarget, 1'b0};
   assign lv_pred_noshift_p2 = {lv_g1, lv_g0};
 
   // Jumper candidates, in the first path or after a type 2 guard in slot 0

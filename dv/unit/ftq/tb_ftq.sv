@@ -315,8 +315,8 @@ lv_ftq u_dut (
     .lv_bred_kind           (lv_bred_kind),
     .lv_bred_target         (lv_bred_target),
     .lv_pred_force_p2       (2'b00),
-    .lv_pred_force_taken_p2 (2'b00),
-    .lv_pred_force_target_p2(64'd0),
+    .lv_pred_guard_dir_p2 (2'b00),
+    .lv_pred_guard_tgt_p2(64'd0),
     .lv_pred_jcand_p2       (2'b00),
     .lv_pred_jtarget_p2     (64'd0),
     .lv_pred_meta_p2        (16'd0)
