@@ -209,6 +209,7 @@ module lv_align (
   // =========================================================================
 
   wire [             LV_FB_HW-1:0] lv_wr_valid_f2;
+  wire [             LV_FB_HW-1:0] lv_wr_order_f2;
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
   wire [   LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
   wire [             LV_FB_HW-1:0] lv_wr_rvc_f2;
@@ -254,6 +255,7 @@ module lv_align (
       .lv_pd_cfi_f2             (lv_pd_cfi_f2),
       .lv_pd_target_f2          (lv_pd_raw_target_f2),
       .lv_wr_valid_f2           (lv_wr_valid_f2),
+      .lv_wr_order_f2           (lv_wr_order_f2),
       .lv_wr_pc_f2              (lv_wr_pc_f2),
       .lv_wr_insn_f2            (lv_wr_insn_f2),
       .lv_wr_rvc_f2             (lv_wr_rvc_f2),
@@ -321,6 +323,7 @@ module lv_align (
       .rst_n               (rst_n),
       .lv_flush_all        (lv_flush_all),
       .lv_wr_valid_f2      (lv_wr_valid_f2),
+      .lv_wr_order_f2      (lv_wr_order_f2),
       .lv_wr_pc_f2         (lv_wr_pc_f2),
       .lv_wr_insn_f2       (lv_wr_insn_f2),
       .lv_wr_rvc_f2        (lv_wr_rvc_f2),
