@@ -97,8 +97,8 @@ lv_blk_taken_p2           in         1      Final prediction ends taken
 lv_blk_tslot_p2           in         1      Slot that ends it
 lv_blk_end_p2             in         5      Predicted end in halfwords
 lv_pred_force_p2          out        2      Slot direction overridden
-lv_pred_guard_dir_p2    out        2      Overriding direction
-lv_pred_guard_tgt_p2   out        64     Target of a guard forced taken
+lv_pred_guard_dir_p2      out        2      Overriding direction
+lv_pred_guard_tgt_p2      out        64     Target of a guard forced taken
 lv_pred_jcand_p2          out        2      Slot is the jumper if it ends the block
 lv_pred_jtarget_p2        out        64     Substituted target of the jumper
 lv_pred_noshift_p2        out        2      Slot is a predicated guard and shifts no history
