@@ -168,6 +168,11 @@ the training output register and the f1 index), and the f1 outputs end in the al
 registers. The steering outputs feed the p2 target select of the FTQ, so the first path is part of
 the p2 override into the PC register and is judged in the run of the whole block.
 
+A run of ``make synth`` with this lv_pred, made before the latest change to the aligner's buffer
+write, gave a worst setup slack of +4.2 for the whole block, on the aligner's f2 path. In the shipped build the learner write, the throttle's allow bits and the control
+fields of lv_pred are tied off, so that run keeps no table entry and removes the steering logic. It
+does not time the predication paths.
+
 In these runs synthesis built a long increment as a carry chain, also where the RTL wrote a
 prefix form. The increments of lv_pred are therefore written with a carry for each byte, and the
 priority searches over the 32 entries in groups of eight.
