@@ -173,6 +173,14 @@ write, gave a worst setup slack of +4.2 for the whole block, on the aligner's f2
 fields of lv_pred are tied off, so that run keeps no table entry and removes the steering logic. It
 does not time the predication paths.
 
+A variant of the same run with those inputs and the unused predication outputs brought out to
+ports, which is not kept in the repository, gave -2.1. The worst paths were the de read port from
+port to port (-2.1, a 40% budget on both sides) and the f2 block register to the region fields
+that the aligner captures when it takes a block (``u_align.u_rgn.lv_reconv_q``, -0.5). The second
+path is the aligner's take, which enables about 260 more flops with predication. Reading the
+region fields in f2 by the f2 block's FTQ index, instead of capturing them in f1, removes that
+load and has not been done.
+
 In these runs synthesis built a long increment as a carry chain, also where the RTL wrote a
 prefix form. The increments of lv_pred are therefore written with a carry for each byte, and the
 priority searches over the 32 entries in groups of eight.
