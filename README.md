@@ -130,6 +130,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Tagged lookups after a redirect | The tagged index is hashed from the history before the blocks in p1 and p2, so one branch is looked up with up to three histories depending on the distance from the last redirect |
 | Predication units lv_crit, lv_conv, lv_thr and region marking | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
 | Regions in blocks already fetched | p2 may not change the prediction of a block that fetch took before its p2 cycle, so no region opens in such a block and no jumper is substituted in it. While the FTQ holds no unfetched entry, every block is of this kind |
+| Aligner take with predication | With the predication inputs driven, the aligner's take enables about 260 more flops for the region fields, and a whole-block synthesis variant misses by 0.5 ps on that path (`doc/synthesis.rst`). Reading the fields in f2 instead of capturing them in f1 is the planned fix |
 | Straddling guard | A guard that straddles two fetch blocks is never predicated, because the aligner could not flag it |
 | Predication inputs of lv_pred | The learner write, the throttle's allow bits and the control fields are tied off in lv_fe_top, so no entry is written and no region opens in this build. The steering is tested only by `unit_pred_rgn` |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
