@@ -162,6 +162,64 @@ slack of +9.2 ps by the estimate, 697,020 cells and an area of 181,537.5. The in
 ``lv_crit`` and ``lv_thr`` from the FTQ, the learner and the predication table are tied to zero in
 this build, so synthesis removes most of their logic, and the figure says little about them. It
 must be taken again once those units drive the inputs.
+Predication table
+=================
+
+``make synth-unit UNIT=lv_pred`` synthesizes the predication table and its region steering at high
+effort. The results are given below for the RTL of this document.
+
+=============================  ====================================================
+Figure                         Value
+=============================  ====================================================
+Worst setup slack              -480.5, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
+Worst register-to-register     +91.1, ``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``
+slack
+Slack before buffering         -525.1
+Cells                          63,786
+Registers                      10,249
+Macros                         0
+Area                           9,740.1
+=============================  ====================================================
+
+Every failing path starts or ends at a port, where the 40% budget applies. The latest path of
+each kind is listed in the following table.
+
+==================================================  =======  ===========================================
+Path                                                Slack    Logic
+==================================================  =======  ===========================================
+``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -480.5   Slot compare of 32 entries, guard select,
+(input to output)                                            reconvergence read and compare for a type 2
+                                                             guard in slot 0
+``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -380.4   Slot PC of a trained block
+(input to register)
+``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``  +91.1    Learner entry choice and counter write
+(register to register)
+==================================================  =======  ===========================================
+
+Before buffering, the 200 worst endpoints are the f1 region outputs (from ``lv_al_idx_f1``,
+an FTQ-entry field read followed by a table read) and the jumper outputs.
+
+In the block these inputs leave registers of the FTQ and the cache (the p2 slots, the PC register,
+the training output register and the f1 index), and the f1 outputs end in the aligner's f2
+registers. The steering outputs feed the p2 target select of the FTQ, so the first path is part of
+the p2 override into the PC register and is judged in the run of the whole block.
+
+A run of ``make synth`` with this lv_pred, made before the latest change to the aligner's buffer
+write, gave a worst setup slack of +4.2 for the whole block, on the aligner's f2 path. In the shipped build the learner write, the throttle's allow bits and the control
+fields of lv_pred are tied off, so that run keeps no table entry and removes the steering logic. It
+does not time the predication paths.
+
+A variant of the same run with those inputs and the unused predication outputs brought out to
+ports, which is not kept in the repository, gave -2.1. The worst paths were the de read port from
+port to port (-2.1, a 40% budget on both sides) and the f2 block register to the region fields
+that the aligner captures when it takes a block (``u_align.u_rgn.lv_reconv_q``, -0.5). The second
+path is the aligner's take, which enables about 260 more flops with predication. Reading the
+region fields in f2 by the f2 block's FTQ index, instead of capturing them in f1, removes that
+load and has not been done.
+
+In these runs synthesis built a long increment as a carry chain, also where the RTL wrote a
+prefix form. The increments of lv_pred are therefore written with a carry for each byte, and the
+priority searches over the 32 entries in groups of eight.
 
 Block results
 =============

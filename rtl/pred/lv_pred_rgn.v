@@ -1,0 +1,666 @@
+// =============================================================================
+// lv_pred_rgn.v : region steering in p2 and region state of FTQ entries
+// =============================================================================
+
+module lv_pred_rgn (
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_kill,
+    lv_pc,
+    lv_target,
+    lv_reconv,
+    lv_type,
+    lv_back,
+    lv_ctl_body_max,
+    lv_live_p1,
+    lv_idx_p1,
+    lv_live_p2,
+    lv_upd_p2,
+    lv_final_p2,
+    lv_idx_p2,
+    lv_pc_p2,
+    lv_slot_p2,
+    lv_tgts_p2,
+    lv_bpd_taken_p2,
+    lv_hit_p2,
+    lv_sel_p2,
+    lv_appl_p2,
+    lv_tfirst_p2,
+    lv_p2_taken,
+    lv_p2_tslot,
+    lv_p2_end,
+    lv_pred_force_p2,
+    lv_pred_guard_dir_p2,
+    lv_pred_guard_tgt_p2,
+    lv_pred_jcand_p2,
+    lv_pred_jtarget_p2,
+    lv_pred_noshift_p2,
+    lv_pred_meta_p2,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_rvc_f2,
+    lv_pd_jumper_f2,
+    lv_al_idx_f1,
+    lv_rgn_valid_f1,
+    lv_rgn_entry_f1,
+    lv_rgn_guard_f1,
+    lv_rgn_goff_f1,
+    lv_rgn_jumper_f1,
+    lv_rgn_joff_f1,
+    lv_rgn_adopt_f1,
+    lv_rgn_adopt_lo_f1,
+    lv_rgn_adopt_hi_f1,
+    lv_rgn_reconv_f1,
+    lv_rgn_target_f1,
+    lv_rgn_gpc_f1,
+    lv_rgn_type3_f1,
+    lv_rgn_grvc_f1
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  `include "lv_ctl.vh"
+  `include "lv_pred.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LV_PRED_N;
+  localparam IDX_W = LV_PRED_IDX_W;
+  localparam PC_W = LV_PRED_PC_W;
+  localparam CNT_W = LV_PRED_CNT_W;
+  localparam OFF_W = LV_FB_HW_W;
+  localparam END_W = LV_FB_END_W;
+  localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
+  localparam LIM_W = CNT_W + 1;
+  localparam HI_W = PC_W - OFF_W;
+  localparam PAGE_HW_W = 11;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lv_flush_all;
+
+  // Table
+  input wire [N-1:0] lv_kill;
+  input wire [N*PC_W-1:0] lv_pc;
+  input wire [N*PC_W-1:0] lv_target;
+  input wire [N*PC_W-1:0] lv_reconv;
+  input wire [N*LV_CONV_W-1:0] lv_type;
+  input wire [N-1:0] lv_back;
+  input wire [LV_CTL_BODY_MAX_W-1:0] lv_ctl_body_max;
+
+  // Prediction pipeline
+  input wire lv_live_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  input wire lv_live_p2;
+  input wire lv_upd_p2;
+  input wire lv_final_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_VA_W-1:0] lv_pc_p2;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SLOTS_W-1:0] lv_slot_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_hit_p2;
+  input wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_appl_p2;
+  input wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
+  input wire lv_p2_taken;
+  input wire lv_p2_tslot;
+  input wire [END_W-1:0] lv_p2_end;
+
+  // Steering of the p2 block
+  output wire [LV_FB_SLOTS-1:0] lv_pred_force_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_guard_dir_p2;
+  output wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
+  output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
+  output wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
+
+  // Predecode redirect
+  input wire lv_pd_valid_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [OFF_W-1:0] lv_pd_off_f2;
+  input wire lv_pd_rvc_f2;
+  input wire lv_pd_jumper_f2;
+
+  // Region fields of the block the aligner takes
+  input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
+  output wire lv_rgn_valid_f1;
+  output wire [IDX_W-1:0] lv_rgn_entry_f1;
+  output wire lv_rgn_guard_f1;
+  output wire [OFF_W-1:0] lv_rgn_goff_f1;
+  output wire lv_rgn_jumper_f1;
+  output wire [OFF_W-1:0] lv_rgn_joff_f1;
+  output wire lv_rgn_adopt_f1;
+  output wire [END_W-1:0] lv_rgn_adopt_lo_f1;
+  output wire [END_W-1:0] lv_rgn_adopt_hi_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_target_f1;
+  output wire [LV_VA_W-1:0] lv_rgn_gpc_f1;
+  output wire lv_rgn_type3_f1;
+  output wire lv_rgn_grvc_f1;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function [PC_W-1:0] pick_pc;
+    input [N*PC_W-1:0] vec;
+    input [IDX_W-1:0] idx;
+    begin
+      pick_pc = vec[idx*PC_W+:PC_W];
+    end
+  endfunction
+
+  // One-hot select by an entry vector
+  function [PC_W-1:0] sel_pc;
+    input [N*PC_W-1:0] vec;
+    input [N-1:0] sel;
+    integer k;
+    begin
+      sel_pc = {PC_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        sel_pc = sel_pc | ({PC_W{sel[k]}} & vec[k*PC_W+:PC_W]);
+      end
+    end
+  endfunction
+
+  function [IDX_W-1:0] sel_index;
+    input [N-1:0] sel;
+    integer k;
+    begin
+      sel_index = {IDX_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        if (sel[k]) sel_index = sel_index | k[IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  // Incrementers with a carry per byte, so that no carry ripples over the PC
+  function [HI_W-1:0] inc_hi;
+    input [HI_W-1:0] x;
+    reg run;
+    reg [HI_W-1:0] below;
+    integer k;
+    begin
+      run = 1'b1;
+      for (k = 0; k < HI_W; k = k + 1) begin
+        if (k % 8 == 0) run = 1'b1;
+        below[k] = run;
+        run = run & x[k];
+      end
+      inc_hi = x;
+      run = 1'b1;
+      for (k = 0; k < HI_W; k = k + 1) begin
+        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
+        inc_hi[k] = x[k] ^ (run & below[k]);
+      end
+    end
+  endfunction
+
+  function [PC_W-1:0] inc_pc;
+    input [PC_W-1:0] x;
+    reg run;
+    reg [PC_W-1:0] below;
+    integer k;
+    begin
+      run = 1'b1;
+      for (k = 0; k < PC_W; k = k + 1) begin
+        if (k % 8 == 0) run = 1'b1;
+        below[k] = run;
+        run = run & x[k];
+      end
+      inc_pc = x;
+      run = 1'b1;
+      for (k = 0; k < PC_W; k = k + 1) begin
+        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
+        inc_pc[k] = x[k] ^ (run & below[k]);
+      end
+    end
+  endfunction
+
+  // Guard fall-through, the guard PC plus one or two halfwords
+  function [PC_W-1:0] fall_through;
+    input [PC_W-1:0] guard_pc;
+    input guard_rvc;
+    reg [PC_W-1:0] sum;
+    begin
+      sum = inc_pc(guard_rvc ? guard_pc : {guard_pc[PC_W-1:1], 1'b1});
+      fall_through = guard_rvc ? sum : {sum[PC_W-1:1], guard_pc[0]};
+    end
+  endfunction
+
+  function [CNT_W-1:0] cnt_add;
+    input [CNT_W-1:0] count;
+    input [END_W-1:0] hw;
+    reg [CNT_W:0] sum;
+    begin
+      sum = {1'b0, count} + {{(CNT_W + 1 - END_W) {1'b0}}, hw};
+      cnt_add = sum[CNT_W] ? LV_PRED_CNT_MAX[CNT_W-1:0] : sum[CNT_W-1:0];
+    end
+  endfunction
+
+  function is_type23;
+    input [LV_CONV_W-1:0] kind;
+    begin
+      is_type23 = (kind == LV_CONV_TYPE2) || (kind == LV_CONV_TYPE3);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Region register
+  // ===========================================================================
+
+  reg lv_open_q;
+  reg [IDX_W-1:0] lv_entry_q;
+
+  // A learner write ends the region state that names its entry a cycle after
+  // the write, to keep the entry search off the 48 FTQ entries' fields.
+  reg [N-1:0] lv_kill_q;
+  reg lv_other_q;
+  reg lv_glen_q;
+  reg [CNT_W-1:0] lv_cnt_q;
+
+  // Descriptor of the open region, copied at the open or reloaded after a replay
+  reg lv_type23_q;
+  reg lv_type3_q;
+  reg lv_back_q;
+  reg [PC_W-1:0] lv_gpc_q;
+  reg [PC_W-1:0] lv_tgt_q;
+  reg [PC_W-1:0] lv_reconv_q;
+  reg [PC_W-1:0] lv_ostart_q;
+  reg lv_reload_q;
+
+  wire [CNT_W-1:0] lv_limit = {{(CNT_W - LV_CTL_BODY_MAX_W) {1'b0}}, lv_ctl_body_max} +
+      LV_BODY_SLACK[CNT_W-1:0];
+  wire [LIM_W-1:0] lv_limit_hw = {lv_limit, 1'b0};
+
+  // ===========================================================================
+  // p2, guard and steering
+  // ===========================================================================
+
+  wire [LV_SI_W-1:0] lv_sd0 = lv_slot_p2[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_sd1 = lv_slot_p2[LV_SI_W+:LV_SI_W];
+  wire [LV_CFI_W-1:0] lv_cfi0 = lv_sd0[LV_SI_CFI_HI:LV_SI_CFI_LO];
+  wire [LV_CFI_W-1:0] lv_cfi1 = lv_sd1[LV_SI_CFI_HI:LV_SI_CFI_LO];
+  wire [N-1:0] lv_sel0 = lv_sel_p2[0+:N];
+  wire [N-1:0] lv_sel1 = lv_sel_p2[N+:N];
+
+  wire lv_end0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 != LV_CFI_BR) || lv_bpd_taken_p2[0]);
+
+  // A 32-bit slot in the last halfword before the fall-through end straddles
+  // into the next block, where the aligner cannot flag it, so it never becomes
+  // a guard or a jumper.
+  wire [PAGE_HW_W-1:0] lv_page_hw = lv_pc_p2[PAGE_HW_W:1];
+  wire lv_page_tail = (&lv_page_hw[PAGE_HW_W-1:OFF_W]) && (lv_page_hw[OFF_W-1:0] != {OFF_W{1'b0}});
+  wire [END_W-1:0] lv_ft_end = lv_page_tail ? (LV_FB_HW[END_W-1:0] - {1'b0, lv_page_hw[OFF_W-1:0]}) :
+      LV_FB_HW[END_W-1:0];
+  wire lv_whole0 = lv_sd0[LV_SI_RVC] || ({1'b0, lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
+  wire lv_whole1 = lv_sd1[LV_SI_RVC] || ({1'b0, lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
+
+  wire lv_g0 = lv_final_p2 && !lv_open_q && lv_appl_p2[0] && lv_whole0;
+  wire lv_g1 = lv_final_p2 && !lv_open_q && lv_appl_p2[1] && lv_whole1 && !lv_appl_p2[0] && !lv_end0;
+  wire lv_opened = lv_g0 || lv_g1;
+  wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
+  wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);
+  wire [LV_SI_W-1:0] lv_gsd = lv_g0 ? lv_sd0 : lv_sd1;
+  wire [OFF_W-1:0] lv_goff = lv_gsd[LV_SI_OFF_HI:LV_SI_OFF_LO];
+  wire lv_grvc = lv_gsd[LV_SI_RVC];
+  wire [LV_CONV_W-1:0] lv_gtype = lv_type[lv_gidx*LV_CONV_W+:LV_CONV_W];
+  wire lv_gback = lv_back[lv_gidx];
+  wire [PC_W-1:0] lv_gtarget = sel_pc(lv_target, lv_gsel);
+  wire [PC_W-1:0] lv_greconv = sel_pc(lv_reconv, lv_gsel);
+
+  // The second instance of an open backward guard is fetched not-taken
+  wire lv_own0 = lv_open_q && lv_back_q && lv_hit_p2[0] && lv_sel0[lv_entry_q];
+  wire lv_own1 = lv_open_q && lv_back_q && lv_hit_p2[1] && lv_sel1[lv_entry_q];
+
+  assign lv_pred_force_p2 = {lv_g1 || lv_own1, lv_g0 || lv_own0};
+  assign lv_pred_guard_dir_p2 = {lv_g1 && lv_tfirst_p2[1], lv_g0 && lv_tfirst_p2[0]};
+  assign lv_pred_guard_tgt_p2 = {lv_gtarget, 1'b0};
+  assign lv_pred_noshift_p2 = {lv_g1, lv_g0};
+
+  // Jumper candidates, in the first path or after a type 2 guard in slot 0
+  wire lv_first23 = lv_open_q && lv_type23_q && !lv_back_q && !lv_other_q;
+  wire lv_jtype0 = lv_sd0[LV_SI_VALID] && lv_whole0 && ((lv_cfi0 == LV_CFI_JAL) || (lv_cfi0 == LV_CFI_BR));
+  wire lv_jtype1 = lv_sd1[LV_SI_VALID] && lv_whole1 && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
+  wire [PC_W-1:0] lv_tgt0 = lv_tgts_p2[1+:PC_W];
+  wire [PC_W-1:0] lv_tgt1 = lv_tgts_p2[LV_VA_W+1+:PC_W];
+  wire lv_new2 = lv_g0 && (lv_gtype == LV_CONV_TYPE2) && !lv_gback;
+
+  assign lv_pred_jcand_p2[0] = lv_final_p2 && lv_first23 && lv_jtype0 && (lv_tgt0 == lv_reconv_q);
+  assign lv_pred_jcand_p2[1] = lv_final_p2 && lv_jtype1 &&
+      ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
+  assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
+
+  // Training meta-data of each slot
+  wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
+  wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
+
+  assign lv_pred_meta_p2 = {
+    lv_g1,
+    lv_bpd_taken_p2[1],
+    lv_idx1,
+    lv_hit_p2[1],
+    lv_g0,
+    lv_bpd_taken_p2[0],
+    lv_idx0,
+    lv_hit_p2[0]
+  };
+
+  // ===========================================================================
+  // p2, block window and guard addresses from the block start
+  // ===========================================================================
+
+  wire [HI_W-1:0] lv_hi_p2 = lv_pc_p2[LV_VA_W-1:OFF_W+1];
+  wire [HI_W-1:0] lv_hi1_p2 = inc_hi(lv_hi_p2);
+  // The carry out of the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HI_W-1:0] lv_hi_half_p2 = inc_hi({1'b0, lv_hi_p2[HI_W-1:1]});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HI_W-1:0] lv_hi2_p2 = {lv_hi_half_p2[HI_W-2:0], lv_hi_p2[0]};
+  wire [OFF_W-1:0] lv_lo_p2 = lv_pc_p2[OFF_W:1];
+
+  // Guard PC and fall-through, computed from the block start and the slot offset
+  wire [OFF_W:0] lv_glo = {1'b0, lv_lo_p2} + {1'b0, lv_goff};
+  wire [OFF_W+1:0] lv_flo = {2'b00, lv_lo_p2} + {2'b00, lv_goff} + (lv_grvc ? 6'd1 : 6'd2);
+  wire [PC_W-1:0] lv_gpc_p2 = {(lv_glo[OFF_W] ? lv_hi1_p2 : lv_hi_p2), lv_glo[OFF_W-1:0]};
+  wire [PC_W-1:0] lv_fpc_p2 = {
+    (lv_flo[OFF_W+1] ? lv_hi2_p2 : (lv_flo[OFF_W] ? lv_hi1_p2 : lv_hi_p2)), lv_flo[OFF_W-1:0]
+  };
+
+  // Position of a reconvergence PC in the block's 16 halfwords
+  wire lv_rs_same = lv_reconv_q[PC_W-1:OFF_W] == lv_hi_p2;
+  wire lv_rs_next = lv_reconv_q[PC_W-1:OFF_W] == lv_hi1_p2;
+  wire lv_rs_ge = lv_reconv_q[OFF_W-1:0] >= lv_lo_p2;
+  wire lv_rs_in = (lv_rs_same && lv_rs_ge) || (lv_rs_next && !lv_rs_ge);
+  wire [OFF_W-1:0] lv_rs_off = lv_reconv_q[OFF_W-1:0] - lv_lo_p2;
+
+  wire lv_rn_same = lv_greconv[PC_W-1:OFF_W] == lv_hi_p2;
+  wire lv_rn_next = lv_greconv[PC_W-1:OFF_W] == lv_hi1_p2;
+  wire lv_rn_ge = lv_greconv[OFF_W-1:0] >= lv_lo_p2;
+  wire lv_rn_in = (lv_rn_same && lv_rn_ge) || (lv_rn_next && !lv_rn_ge);
+  wire [OFF_W-1:0] lv_rn_off = lv_greconv[OFF_W-1:0] - lv_lo_p2;
+
+  // ===========================================================================
+  // p2, region update
+  // ===========================================================================
+
+  wire lv_jump = lv_p2_taken && lv_pred_jcand_p2[lv_p2_tslot];
+  wire [OFF_W-1:0] lv_joff = lv_p2_tslot ? lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO] :
+      lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
+
+  wire lv_in_rgn = lv_open_q || lv_opened;
+  wire [END_W-1:0] lv_start = lv_opened ? ({1'b0, lv_goff} + (lv_grvc ? 5'd1 : 5'd2)) : {END_W{1'b0}};
+  wire [END_W-1:0] lv_span = (lv_p2_end > lv_start) ? (lv_p2_end - lv_start) : {END_W{1'b0}};
+  wire [CNT_W-1:0] lv_cnt_base = lv_opened ? {CNT_W{1'b0}} : lv_cnt_q;
+  wire [CNT_W-1:0] lv_cnt_p2 = cnt_add(lv_cnt_base, lv_span);
+
+  wire lv_r_in = lv_opened ? lv_rn_in : lv_rs_in;
+  wire [OFF_W-1:0] lv_coff_p2 = lv_opened ? lv_rn_off : lv_rs_off;
+  wire lv_cover = lv_r_in && ({1'b0, lv_coff_p2} >= lv_start) && ({1'b0, lv_coff_p2} < lv_p2_end);
+  wire lv_close_p2 = lv_in_rgn && (lv_cover || ({1'b0, lv_cnt_p2} > lv_limit_hw));
+
+  wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
+
+  // ===========================================================================
+  // Region state of the FTQ entries
+  // ===========================================================================
+
+  reg [LV_FTQ_N-1:0] lv_a_rgn_q;
+  reg [LV_FTQ_N-1:0] lv_a_open_q;
+  reg [LV_FTQ_N-1:0] lv_a_other_q;
+  reg [LV_FTQ_N-1:0] lv_a_glen_q;
+  reg [LV_FTQ_N-1:0] lv_a_gv_q;
+  reg [LV_FTQ_N-1:0] lv_a_jv_q;
+  reg [LV_FTQ_N-1:0] lv_a_cv_q;
+  reg [IDX_W-1:0] lv_a_entry_q[0:LV_FTQ_N-1];
+  reg [CNT_W-1:0] lv_a_cnt_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_goff_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_joff_q[0:LV_FTQ_N-1];
+  reg [OFF_W-1:0] lv_a_coff_q[0:LV_FTQ_N-1];
+
+  // ===========================================================================
+  // Predecode replay, one cycle after the redirect
+  // ===========================================================================
+
+  // The redirect is registered first, which keeps the replay off the predecode
+  // path. The first block after the redirect reaches p2 two cycles later still.
+  reg lv_pd_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_pd_idx_q;
+  reg [OFF_W-1:0] lv_pd_off_q;
+  reg lv_pd_rvc_q;
+  reg lv_pd_jumper_q;
+
+  wire lv_pd_act = lv_pd_q && !lv_flush_all;
+
+  wire lv_b_open = lv_a_open_q[lv_pd_idx_q];
+  wire lv_b_other = lv_a_other_q[lv_pd_idx_q];
+  wire lv_b_glen = lv_a_glen_q[lv_pd_idx_q];
+  wire lv_b_gv = lv_a_gv_q[lv_pd_idx_q];
+  wire lv_b_jv = lv_a_jv_q[lv_pd_idx_q];
+  wire lv_b_cv = lv_a_cv_q[lv_pd_idx_q];
+  wire [IDX_W-1:0] lv_b_entry = lv_a_entry_q[lv_pd_idx_q];
+  wire [CNT_W-1:0] lv_b_cnt = lv_a_cnt_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_goff = lv_a_goff_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_joff = lv_a_joff_q[lv_pd_idx_q];
+  wire [OFF_W-1:0] lv_b_coff = lv_a_coff_q[lv_pd_idx_q];
+
+  wire lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_q);
+  wire lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_q)) || lv_pd_jumper_q;
+  wire [OFF_W-1:0] lv_x_joff = lv_pd_jumper_q ? lv_pd_off_q : lv_b_joff;
+  wire lv_x_cv = lv_b_cv && (lv_b_coff <= lv_pd_off_q);
+  wire lv_x_rgn = lv_b_open || lv_x_gv;
+  wire [END_W-1:0] lv_x_end = {1'b0, lv_pd_off_q} + (lv_pd_rvc_q ? 5'd1 : 5'd2);
+  wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
+  wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
+  wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
+  wire lv_x_open = lv_x_rgn && !lv_x_cv && ({1'b0, lv_x_cnt} <= lv_limit_hw);
+
+  // ===========================================================================
+  // Region fields for the aligner
+  // ===========================================================================
+
+  // A block the aligner takes in its p2 cycle gets the region register, and one
+  // taken in its p1 cycle the same without adoption. Neither can hold a guard or
+  // a jumper, because p2 no longer changes the prediction of a block already sent.
+  wire lv_f1_p2 = lv_live_p2 && (lv_idx_p2 == lv_al_idx_f1);
+  wire lv_f1_p1 = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1) && !lv_f1_p2;
+  wire lv_f1_reg = lv_f1_p2 || lv_f1_p1;
+
+  wire [IDX_W-1:0] lv_c_entry = lv_f1_reg ? lv_entry_q : lv_a_entry_q[lv_al_idx_f1];
+  wire lv_c_rgn = lv_f1_reg ? lv_open_q : lv_a_rgn_q[lv_al_idx_f1];
+  wire lv_c_open = lv_f1_reg ? lv_open_q : lv_a_open_q[lv_al_idx_f1];
+  wire lv_c_other = lv_f1_reg ? lv_other_q : lv_a_other_q[lv_al_idx_f1];
+  wire lv_c_gv = !lv_f1_reg && lv_a_gv_q[lv_al_idx_f1];
+  wire lv_c_jv = !lv_f1_reg && lv_a_jv_q[lv_al_idx_f1];
+  wire lv_c_cv = lv_f1_reg ? lv_rs_in : lv_a_cv_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_goff = lv_a_goff_q[lv_al_idx_f1];
+  wire [OFF_W-1:0] lv_c_coff = lv_f1_reg ? lv_rs_off : lv_a_coff_q[lv_al_idx_f1];
+
+  wire [LV_CONV_W-1:0] lv_c_type = lv_type[lv_c_entry*LV_CONV_W+:LV_CONV_W];
+  wire lv_c_t23 = lv_f1_reg ? (lv_type23_q && !lv_back_q) : (is_type23(
+      lv_c_type
+  ) && !lv_back[lv_c_entry]);
+
+  assign lv_rgn_valid_f1 = lv_c_rgn;
+  assign lv_rgn_entry_f1 = lv_c_entry;
+  assign lv_rgn_guard_f1 = lv_c_gv;
+  assign lv_rgn_goff_f1 = lv_c_goff;
+  assign lv_rgn_jumper_f1 = lv_c_jv;
+  assign lv_rgn_joff_f1 = lv_a_joff_q[lv_al_idx_f1];
+  assign lv_rgn_adopt_f1 = !lv_f1_p1 && lv_c_t23 && ((lv_c_open && !lv_c_other) ||
+      (!lv_c_open && lv_c_gv && (lv_c_type == LV_CONV_TYPE2)));
+  assign lv_rgn_adopt_lo_f1 = lv_c_open ? {END_W{1'b0}} : ({1'b0, lv_c_goff} + 1'b1);
+  assign lv_rgn_adopt_hi_f1 = lv_c_cv ? {1'b0, lv_c_coff} : LV_FB_HW[END_W-1:0];
+  assign lv_rgn_reconv_f1 = {(lv_f1_reg ? lv_reconv_q : pick_pc(lv_reconv, lv_c_entry)), 1'b0};
+  assign lv_rgn_target_f1 = {(lv_f1_reg ? lv_tgt_q : pick_pc(lv_target, lv_c_entry)), 1'b0};
+  assign lv_rgn_gpc_f1 = {(lv_f1_reg ? lv_gpc_q : pick_pc(lv_pc, lv_c_entry)), 1'b0};
+  assign lv_rgn_type3_f1 = lv_f1_reg ? lv_type3_q : (lv_c_type == LV_CONV_TYPE3);
+  assign lv_rgn_grvc_f1 = lv_f1_reg ? lv_glen_q : lv_a_glen_q[lv_al_idx_f1];
+
+  // ===========================================================================
+  // Next region register
+  // ===========================================================================
+
+  reg lv_open_n;
+  reg [IDX_W-1:0] lv_entry_n;
+  reg lv_other_n;
+  reg lv_glen_n;
+  reg [CNT_W-1:0] lv_cnt_n;
+
+  always @(*) begin
+    lv_open_n  = lv_open_q;
+    lv_entry_n = lv_entry_q;
+    lv_other_n = lv_other_q;
+    lv_glen_n  = lv_glen_q;
+    lv_cnt_n   = lv_cnt_q;
+    if (lv_flush_all) begin
+      lv_open_n = 1'b0;
+    end else if (lv_pd_act) begin
+      lv_open_n  = lv_x_open;
+      lv_entry_n = lv_b_entry;
+      lv_other_n = lv_x_gv ? lv_x_jv : (lv_b_other || lv_x_jv);
+      lv_glen_n  = lv_b_glen;
+      lv_cnt_n   = lv_x_cnt;
+    end else if (lv_upd_p2 && lv_in_rgn) begin
+      lv_open_n  = !lv_close_p2;
+      lv_entry_n = lv_rgn_entry_p2;
+      lv_other_n = lv_opened ? lv_jump : (lv_other_q || lv_jump);
+      lv_glen_n  = lv_opened ? lv_grvc : lv_glen_q;
+      lv_cnt_n   = lv_cnt_p2;
+    end
+    if (lv_kill_q[lv_entry_n]) begin
+      lv_open_n = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
+  wire lv_p2_kept = !lv_kill_q[lv_rgn_entry_p2];
+  wire lv_pd_kept = !lv_kill_q[lv_b_entry];
+  wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened;
+  wire [LV_CONV_W-1:0] lv_b_type = lv_type[lv_b_entry*LV_CONV_W+:LV_CONV_W];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_open_q      <= 1'b0;
+      lv_entry_q     <= {IDX_W{1'b0}};
+      lv_other_q     <= 1'b0;
+      lv_glen_q      <= 1'b0;
+      lv_cnt_q       <= {CNT_W{1'b0}};
+      lv_type23_q    <= 1'b0;
+      lv_type3_q     <= 1'b0;
+      lv_back_q      <= 1'b0;
+      lv_gpc_q       <= {PC_W{1'b0}};
+      lv_tgt_q       <= {PC_W{1'b0}};
+      lv_reconv_q    <= {PC_W{1'b0}};
+      lv_ostart_q    <= {PC_W{1'b0}};
+      lv_reload_q    <= 1'b0;
+      lv_kill_q      <= {N{1'b0}};
+      lv_pd_q        <= 1'b0;
+      lv_pd_idx_q    <= {LV_FTQ_IDX_W{1'b0}};
+      lv_pd_off_q    <= {OFF_W{1'b0}};
+      lv_pd_rvc_q    <= 1'b0;
+      lv_pd_jumper_q <= 1'b0;
+      lv_a_rgn_q     <= {LV_FTQ_N{1'b0}};
+      lv_a_open_q    <= {LV_FTQ_N{1'b0}};
+      lv_a_other_q   <= {LV_FTQ_N{1'b0}};
+      lv_a_glen_q    <= {LV_FTQ_N{1'b0}};
+      lv_a_gv_q      <= {LV_FTQ_N{1'b0}};
+      lv_a_jv_q      <= {LV_FTQ_N{1'b0}};
+      lv_a_cv_q      <= {LV_FTQ_N{1'b0}};
+    end else begin
+      lv_open_q      <= lv_open_n;
+      lv_entry_q     <= lv_entry_n;
+      lv_other_q     <= lv_other_n;
+      lv_glen_q      <= lv_glen_n;
+      lv_cnt_q       <= lv_cnt_n;
+      lv_reload_q    <= lv_pd_act;
+      lv_kill_q      <= lv_kill;
+      lv_pd_q        <= lv_pd_valid_f2 && !lv_flush_all;
+      lv_pd_idx_q    <= lv_pd_idx_f2;
+      lv_pd_off_q    <= lv_pd_off_f2;
+      lv_pd_rvc_q    <= lv_pd_rvc_f2;
+      lv_pd_jumper_q <= lv_pd_jumper_f2;
+
+      // Descriptor copies. After a replay the other-path start follows a cycle later
+      if (lv_open_now) begin
+        lv_type23_q <= is_type23(lv_gtype);
+        lv_type3_q  <= lv_gtype == LV_CONV_TYPE3;
+        lv_back_q   <= lv_gback;
+        lv_gpc_q    <= lv_gpc_p2;
+        lv_tgt_q    <= lv_gtarget;
+        lv_reconv_q <= lv_greconv;
+        lv_ostart_q <= (lv_gtype == LV_CONV_TYPE3) ? lv_fpc_p2 : lv_gtarget;
+      end else if (lv_pd_act) begin
+        lv_type23_q <= is_type23(lv_b_type);
+        lv_type3_q  <= lv_b_type == LV_CONV_TYPE3;
+        lv_back_q   <= lv_back[lv_b_entry];
+        lv_gpc_q    <= pick_pc(lv_pc, lv_b_entry);
+        lv_tgt_q    <= pick_pc(lv_target, lv_b_entry);
+        lv_reconv_q <= pick_pc(lv_reconv, lv_b_entry);
+      end else if (lv_reload_q) begin
+        lv_ostart_q <= lv_type3_q ? fall_through(lv_gpc_q, lv_glen_q) : lv_tgt_q;
+      end
+
+      // Entry fields, written in p2 and rewritten by a replay
+      if (lv_flush_all) begin
+        lv_a_rgn_q  <= {LV_FTQ_N{1'b0}};
+        lv_a_open_q <= {LV_FTQ_N{1'b0}};
+        lv_a_gv_q   <= {LV_FTQ_N{1'b0}};
+        lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
+        lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
+      end else begin
+        if (lv_p2_wr) begin
+          lv_a_rgn_q[lv_idx_p2]   <= lv_in_rgn && lv_p2_kept;
+          lv_a_open_q[lv_idx_p2]  <= lv_open_q && lv_p2_kept;
+          lv_a_other_q[lv_idx_p2] <= lv_other_q;
+          lv_a_glen_q[lv_idx_p2]  <= lv_opened ? lv_grvc : lv_glen_q;
+          lv_a_gv_q[lv_idx_p2]    <= lv_opened && lv_p2_kept;
+          lv_a_jv_q[lv_idx_p2]    <= lv_jump && lv_p2_kept;
+          lv_a_cv_q[lv_idx_p2]    <= lv_cover && lv_in_rgn && lv_p2_kept;
+        end
+        if (lv_pd_act) begin
+          lv_a_rgn_q[lv_pd_idx_q]  <= lv_x_rgn && lv_pd_kept;
+          lv_a_open_q[lv_pd_idx_q] <= lv_b_open && lv_pd_kept;
+          lv_a_gv_q[lv_pd_idx_q]   <= lv_x_gv && lv_pd_kept;
+          lv_a_jv_q[lv_pd_idx_q]   <= lv_x_jv && lv_pd_kept;
+          lv_a_cv_q[lv_pd_idx_q]   <= lv_x_cv && lv_pd_kept;
+        end
+        for (i = 0; i < LV_FTQ_N; i = i + 1) begin
+          if (lv_kill_q[lv_a_entry_q[i]]) begin
+            lv_a_rgn_q[i]  <= 1'b0;
+            lv_a_open_q[i] <= 1'b0;
+            lv_a_gv_q[i]   <= 1'b0;
+            lv_a_jv_q[i]   <= 1'b0;
+            lv_a_cv_q[i]   <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Data fields, read only behind the flags above
+  always @(posedge clk) begin
+    if (lv_p2_wr) begin
+      lv_a_entry_q[lv_idx_p2] <= lv_rgn_entry_p2;
+      lv_a_cnt_q[lv_idx_p2]   <= lv_cnt_q;
+      lv_a_goff_q[lv_idx_p2]  <= lv_goff;
+      lv_a_joff_q[lv_idx_p2]  <= lv_joff;
+      lv_a_coff_q[lv_idx_p2]  <= lv_coff_p2;
+    end
+    if (lv_pd_act) begin
+      lv_a_joff_q[lv_pd_idx_q] <= lv_x_joff;
+    end
+  end
+
+endmodule
