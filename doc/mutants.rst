@@ -34,8 +34,8 @@ lv_bpd     2      Drawn (M15, M16), run outside CI for the same reason
 lv_itlb    2      Drawn (M17, M18), run outside CI for the same reason
 lv_align   3      Drawn (M19 to M21), run outside CI for the same reason
 lv_crit    1      Drawn (M24), run in CI
-lv_conv    2      Not drawn, unit not built
-lv_pred    3      Not drawn, unit not built
+lv_conv    2      Drawn (M29, M30), run in CI
+lv_pred    3      Drawn (M26 to M28), run in CI
 lv_thr     2      Drawn (M22, M23), run in CI
 lv_csr     1      Drawn (M25), run in CI
 =========  =====  =============================================================================
