@@ -3,7 +3,10 @@
 // =============================================================================
 
 module lv_fe_top #(
-    parameter TAGE_NUM = 8
+    // Tagged components, 2 to 8
+    parameter TAGE_NUM = 8,
+    // Critical-table entries, a power of two from 32 to 256
+    parameter CRIT_N   = 128
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -1126,9 +1129,6 @@ lv_conv u_conv (
 // =============================================================================
 // Critical-branch table, throttle and control registers
 // =============================================================================
-
-// Critical-table entries, a power of two from 32 to 256
-parameter CRIT_N = 128;
 
 `include "lv_csr.vh"
 
