@@ -25,6 +25,7 @@ longint cycle     = 0;
 int     errors    = 0;
 string  first_error = "";
 bit     trace     = 0;
+longint trace_from = 0;
 
 // =============================================================================
 // Random numbers
@@ -100,6 +101,22 @@ wire [63:0]  rgn_gpc_f1;
 wire         rgn_type3_f1;
 wire         rgn_grvc_f1;
 wire [127:0] res_pc;
+reg  [63:0]  bp_pc_p0;
+reg          blk_live_p1;
+reg  [5:0]   blk_idx_p1;
+reg          blk_live_p2;
+reg          blk_upd_p2;
+reg          blk_final_p2;
+reg  [5:0]   blk_idx_p2;
+reg  [63:0]  blk_pc_p2;
+reg  [17:0]  blk_slot_p2;
+reg  [127:0] blk_tgts_p2;
+reg  [1:0]   bpd_taken_p2;
+reg          blk_taken_p2;
+reg          blk_tslot_p2;
+reg  [4:0]   blk_end_p2;
+reg          flush_all;
+reg  [5:0]   al_idx_f1;
 wire [1:0]   res_cond;
 wire [1:0]   res_guard;
 
@@ -128,20 +145,20 @@ lv_pred dut (
     .lv_pred_trn_cond     (trn_cond),
     .lv_pred_trn_taken    (trn_taken),
     .lv_pred_trn_meta     (trn_meta),
-    .lv_bp_pc_p0          (64'd0),
-    .lv_blk_live_p1       (1'b0),
-    .lv_blk_idx_p1        (6'd0),
-    .lv_blk_live_p2       (1'b0),
-    .lv_blk_upd_p2        (1'b0),
-    .lv_blk_final_p2      (1'b0),
-    .lv_blk_idx_p2        (6'd0),
-    .lv_blk_pc_p2         (64'd0),
-    .lv_blk_slot_p2       (18'd0),
-    .lv_blk_tgts_p2       (128'd0),
-    .lv_bpd_taken_p2      (2'd0),
-    .lv_blk_taken_p2      (1'b0),
-    .lv_blk_tslot_p2      (1'b0),
-    .lv_blk_end_p2        (5'd16),
+    .lv_bp_pc_p0          (bp_pc_p0),
+    .lv_blk_live_p1       (blk_live_p1),
+    .lv_blk_idx_p1        (blk_idx_p1),
+    .lv_blk_live_p2       (blk_live_p2),
+    .lv_blk_upd_p2        (blk_upd_p2),
+    .lv_blk_final_p2      (blk_final_p2),
+    .lv_blk_idx_p2        (blk_idx_p2),
+    .lv_blk_pc_p2         (blk_pc_p2),
+    .lv_blk_slot_p2       (blk_slot_p2),
+    .lv_blk_tgts_p2       (blk_tgts_p2),
+    .lv_bpd_taken_p2      (bpd_taken_p2),
+    .lv_blk_taken_p2      (blk_taken_p2),
+    .lv_blk_tslot_p2      (blk_tslot_p2),
+    .lv_blk_end_p2        (blk_end_p2),
     .lv_pred_force_p2     (force_p2),
     .lv_pred_guard_dir_p2 (guard_dir_p2),
     .lv_pred_guard_tgt_p2 (guard_tgt_p2),
@@ -149,13 +166,13 @@ lv_pred dut (
     .lv_pred_jtarget_p2   (jtarget_p2),
     .lv_pred_noshift_p2   (noshift_p2),
     .lv_pred_meta_p2      (meta_p2),
-    .lv_flush_all         (1'b0),
+    .lv_flush_all         (flush_all),
     .lv_pd_valid_f2       (1'b0),
     .lv_pd_idx_f2         (6'd0),
     .lv_pd_off_f2         (4'd0),
     .lv_pd_rvc_f2         (1'b0),
     .lv_pd_jumper_f2      (1'b0),
-    .lv_al_idx_f1         (6'd0),
+    .lv_al_idx_f1         (al_idx_f1),
     .lv_rgn_valid_f1      (rgn_valid_f1),
     .lv_rgn_entry_f1      (rgn_entry_f1),
     .lv_rgn_guard_f1      (rgn_guard_f1),
@@ -240,6 +257,7 @@ bit     m_inv_valid;
 int     m_inv_entry;
 bit [31:0] m_mask;
 bit [31:0] m_learn;
+int        m_wr_entry;
 
 // Cover counts
 int cov_order[5];
@@ -351,6 +369,7 @@ task automatic model_step(input bit wr_in, input write_t wr_new, input bit trn_i
 
     // learner write applied in this cycle
     m_new_valid = 0;
+    m_wr_entry = -1;
     if (m_wr_q.valid) begin
         chosen = -1;
         order = 0;
@@ -394,6 +413,7 @@ task automatic model_step(input bit wr_in, input write_t wr_new, input bit trn_i
                 cov_wr_on_trained++;
         end
         if (order >= 3) m_repl = (chosen + 1) % ENT_N;
+        m_wr_entry = chosen;
         mask[chosen] = 1;
         learn[chosen] = 1;
     end
@@ -485,8 +505,19 @@ task automatic draw_write(output bit valid, output write_t w);
     w.pc     = hot ? {m_tab[rnd(ENT_N)].pc, 1'b0} : pool[rnd(POOL_N)];
     w.ctype  = 2'(1 + rnd(3));
     w.back   = pct(15);
-    w.target = {rnd64()[63:1], 1'b0};
-    w.reconv = {rnd64()[63:1], 1'b0};
+    // shapes of the convergence types, some with unrelated addresses
+    w.target = w.pc + 64'(8 + 2 * rnd(24));
+    case (w.ctype)
+        LV_CONV_TYPE1: w.reconv = w.target;
+        LV_CONV_TYPE2: w.reconv = w.target + 64'(4 + 2 * rnd(24));
+        default: w.reconv = w.pc + 64'(4 + 2 * rnd(int'(w.target - w.pc) / 2 - 2));
+    endcase
+    if (w.back) begin
+        w.target = w.pc - 64'(4 + 2 * rnd(40));
+        w.reconv = w.pc + (pct(50) ? 64'd2 : 64'd4);
+    end
+    if (pct(5)) w.target = {rnd64()[63:1], 1'b0};
+    if (pct(5)) w.reconv = {rnd64()[63:1], 1'b0};
     w.size   = 2'(rnd(4));
 endtask
 
@@ -533,6 +564,422 @@ task automatic drive(input bit wv, input write_t w, input bit tv, input block_t 
     trn_meta    = b.meta;
 endtask
 
+
+// =============================================================================
+// Prediction pipeline model
+// =============================================================================
+
+typedef struct {
+    bit        live;
+    bit [63:0] pc;
+    int        idx;
+    bit [17:0] slot;
+    bit [127:0] tgts;
+    bit [1:0]  bpd;
+    bit        upd;
+    bit        final_ok;
+    bit        inblk[ENT_N];
+    int        off[ENT_N];
+    bit        apply[ENT_N];
+} pblk_t;
+
+typedef struct {
+    bit        open;
+    int        entry;
+    bit        other;
+    bit        back;
+    bit [1:0]  ctype;
+    bit [63:0] target;
+    bit [63:0] reconv;
+    bit [63:0] ostart;
+    int        count;
+} rgn_t;
+
+typedef struct {
+    bit valid;
+    int entry;
+    bit guard;
+    int goff;
+    bit jumper;
+    int joff;
+} ftqr_t;
+
+pblk_t p0b;
+bit    p2_on;
+int    flush_pct;
+int    p2_hist[64];
+int    p2_hist_w;
+int    p2_hist_n;
+bit    f1_ok[48];
+pblk_t p1b;
+pblk_t p2b;
+rgn_t  m_rg;
+rgn_t  rg_start;
+rgn_t  rg_apply;
+ftqr_t m_ftq[48];
+int    blk_seq;
+int    idx_hist[64];
+
+// Expected p2 outputs of the current cycle
+bit [1:0]  e_force;
+bit [1:0]  e_dir;
+bit [63:0] e_gtgt;
+bit [1:0]  e_noshift;
+bit [1:0]  e_hit;
+int        e_entry[2];
+int        e_guard_slot;
+bit        e_taken;
+int        e_tslot;
+int        e_end;
+
+int cov_open[4];
+int cov_close_r;
+int cov_close_cnt;
+int cov_jumper;
+int cov_back_again;
+int cov_wr_close;
+int cov_flush_open;
+int cov_straddle;
+int cov_blocked_open;
+int cov_no_allow;
+int cov_killed;
+int cov_f1;
+int cov_resync;
+int dir_idx = 40;
+int wr_pending = -1;
+bit resync;
+
+function automatic int fall_len(input bit [63:0] pc);
+    int to_page = (4096 - int'(pc[11:0])) / 2;
+    return to_page < 16 ? to_page : 16;
+endfunction
+
+function automatic bit [8:0] sd(input pblk_t b, input int s);
+    return b.slot[s*9 +: 9];
+endfunction
+
+function automatic int soff(input pblk_t b, input int s);
+    bit [8:0] d = b.slot[s*9 +: 9];
+    return int'(d[LV_SI_OFF_HI:LV_SI_OFF_LO]);
+endfunction
+
+function automatic bit [2:0] scfi(input pblk_t b, input int s);
+    bit [8:0] d = b.slot[s*9 +: 9];
+    return d[LV_SI_CFI_HI:LV_SI_CFI_LO];
+endfunction
+
+function automatic bit straddles(input pblk_t b, input int s);
+    bit [8:0] d = b.slot[s*9 +: 9];
+    return !d[LV_SI_RVC] && soff(b, s) == fall_len(b.pc) - 1;
+endfunction
+
+task automatic p0_match(inout pblk_t b);
+    for (int e = 0; e < ENT_N; e++) begin
+        bit [63:0] gpc = {m_tab[e].pc, 1'b0};
+        bit [63:0] diff = gpc - b.pc;
+        b.inblk[e] = m_tab[e].valid && gpc >= b.pc && diff < 64'd32;
+        b.off[e]   = int'(diff[4:1]);
+        b.apply[e] = 0;
+    end
+endtask
+
+task automatic p1_sample(inout pblk_t b);
+    for (int e = 0; e < ENT_N; e++)
+        b.apply[e] = m_tab[e].conf >= LV_PRED_CONF_HALF && thr_allow[e] && ctl_pred_en;
+endtask
+
+// Guard choice and overrides of the p2 block, against the region state at its start
+task automatic p2_eval();
+    bit open_before;
+    e_force = 0;
+    e_dir = 0;
+    e_gtgt = 0;
+    e_noshift = 0;
+    e_hit = 0;
+    e_guard_slot = -1;
+    open_before = m_rg.open;
+    for (int s = 0; s < 2; s++) begin
+        bit [8:0] d = sd(p2b, s);
+        bit       reached;
+        e_entry[s] = -1;
+        for (int e = 0; e < ENT_N; e++)
+            if (p2b.inblk[e] && p2b.off[e] == soff(p2b, s) && d[LV_SI_VALID] && scfi(p2b, s) == LV_CFI_BR) begin
+                e_hit[s] = 1;
+                e_entry[s] = e;
+            end
+        if (!p2b.live) continue;
+
+        // slot 1 is reached when slot 0 does not end the block
+        reached = 1;
+        if (s == 1) begin
+            bit [8:0] d0 = sd(p2b, 0);
+            if (d0[LV_SI_VALID]) begin
+                if (e_force[0]) reached = !e_dir[0];
+                else reached = scfi(p2b, 0) == LV_CFI_BR && !p2b.bpd[0];
+            end
+        end
+        if (!e_hit[s]) continue;
+
+        // the open backward region's own guard again
+        if (m_rg.open && m_rg.back && m_rg.entry == e_entry[s] && reached) begin
+            e_force[s] = 1;
+            e_dir[s] = 0;
+            cov_back_again++;
+            continue;
+        end
+
+        if (e_guard_slot < 0 && !open_before && reached && p2b.upd && p2b.final_ok &&
+            p2b.apply[e_entry[s]] && !straddles(p2b, s)) begin
+            int e = e_entry[s];
+            e_guard_slot = s;
+            e_force[s] = 1;
+            e_dir[s] = m_tab[e].back || m_tab[e].ctype == LV_CONV_TYPE3;
+            e_noshift[s] = 1;
+            if (e_dir[s]) e_gtgt = {m_tab[e].target, 1'b0};
+            open_before = 1;
+        end else begin
+            if (open_before && !m_rg.open) cov_blocked_open++;
+            if (straddles(p2b, s)) cov_straddle++;
+            if (!p2b.apply[e_entry[s]]) cov_no_allow++;
+        end
+    end
+
+    // final prediction of the FTQ
+    e_taken = 0;
+    e_tslot = 0;
+    e_end = fall_len(p2b.pc);
+    for (int s = 0; s < 2; s++) begin
+        bit [8:0] d = sd(p2b, s);
+        bit       tk;
+        if (!d[LV_SI_VALID] || e_taken) continue;
+        tk = e_force[s] ? e_dir[s] : (scfi(p2b, s) == LV_CFI_BR ? p2b.bpd[s] : 1'b1);
+        if (tk) begin
+            e_taken = 1;
+            e_tslot = s;
+            e_end = soff(p2b, s) + (d[LV_SI_RVC] ? 1 : 2);
+        end
+    end
+endtask
+
+// Region register and FTQ fields after the p2 block
+task automatic p2_update(output bit jc_exp, output bit [63:0] jt_exp);
+    ftqr_t     f;
+    bit [63:0] rstart;
+    bit [63:0] rend;
+    bit        jumper_here;
+    int        limit;
+
+    jc_exp = 0;
+    jt_exp = 0;
+    f = '{default: 0};
+    rstart = p2b.pc;
+    jumper_here = 0;
+
+    if (e_guard_slot >= 0) begin
+        int        e = e_entry[e_guard_slot];
+        bit [8:0]  d = sd(p2b, e_guard_slot);
+        bit [63:0] gpc = p2b.pc + 64'(2 * soff(p2b, e_guard_slot));
+        bit [63:0] ft = gpc + (d[LV_SI_RVC] ? 64'd2 : 64'd4);
+        m_rg.open   = 1;
+        m_rg.entry  = e;
+        m_rg.other  = 0;
+        m_rg.back   = m_tab[e].back;
+        m_rg.ctype  = m_tab[e].ctype;
+        m_rg.target = {m_tab[e].target, 1'b0};
+        m_rg.reconv = {m_tab[e].reconv, 1'b0};
+        m_rg.ostart = m_tab[e].ctype == LV_CONV_TYPE3 ? ft : {m_tab[e].target, 1'b0};
+        m_rg.count  = 0;
+        rstart = ft;
+        f.guard = 1;
+        f.goff = soff(p2b, e_guard_slot);
+        cov_open[m_rg.back ? 0 : m_rg.ctype]++;
+    end
+
+    if (m_rg.open) begin
+        f.valid = 1;
+        f.entry = m_rg.entry;
+
+        // jumper: the ending slot of a type 2 or 3 region without one, in a block still
+        // open to override
+        if (p2b.final_ok && !m_rg.back && (m_rg.ctype == LV_CONV_TYPE2 || m_rg.ctype == LV_CONV_TYPE3) && !m_rg.other && e_taken) begin
+            int s = e_tslot;
+            if (trace && cycle >= trace_from)
+                $display("JDBG %0d slot=%0d cfi=%0d tgt=%h R=%h strad=%b gslot=%0d dutjc=%b type=%0d", cycle, s, scfi(p2b, s),
+                         p2b.tgts[s*64 +: 64], m_rg.reconv, straddles(p2b, s), e_guard_slot, jcand_p2, m_rg.ctype);
+            if ((scfi(p2b, s) == LV_CFI_JAL || scfi(p2b, s) == LV_CFI_BR) &&
+                p2b.tgts[s*64 +: 64] == m_rg.reconv && !straddles(p2b, s) &&
+                (e_guard_slot < 0 || s > e_guard_slot)) begin
+                jc_exp = 1;
+                jt_exp = m_rg.ostart;
+                jumper_here = 1;
+                m_rg.other = 1;
+                f.jumper = 1;
+                f.joff = soff(p2b, s);
+                cov_jumper++;
+            end
+        end
+
+        rend = p2b.pc + 64'(2 * e_end);
+
+        // R before the jumper in the jumper's own block is not settled by the chapter, so
+        // the testbench flushes and skips that block's fields
+        if (jumper_here && m_rg.reconv >= rstart && m_rg.reconv < rend) begin
+            resync = 1;
+            cov_resync++;
+        end
+
+        // likewise R in the second half of a straddling taken slot
+        if (m_rg.reconv >= p2b.pc + 64'(2 * fall_len(p2b.pc)) && m_rg.reconv < rend) begin
+            resync = 1;
+            cov_resync++;
+        end
+        if (rend > rstart) m_rg.count += int'((rend - rstart) / 2);
+        if (m_rg.count > LV_PRED_CNT_MAX) m_rg.count = LV_PRED_CNT_MAX;
+        limit = 2 * (int'(ctl_body_max) + LV_BODY_SLACK);
+        if (m_rg.reconv >= rstart && m_rg.reconv < rend && !jumper_here) begin
+            m_rg.open = 0;
+            cov_close_r++;
+        end else if (m_rg.count > limit) begin
+            m_rg.open = 0;
+            cov_close_cnt++;
+        end
+    end
+    m_ftq[p2b.idx] = f;
+    if (resync) f1_ok[p2b.idx] = 0;
+endtask
+
+// The FTQ drops every p2 output of a block whose update is cancelled
+task automatic check_p2();
+    bit [7:0] m;
+    if (!p2b.live && p2b.upd && force_p2 !== 2'b00)
+        fail($sformatf("p2 block %h is not live and has force %b", p2b.pc, force_p2));
+    if (!p2b.live || !p2b.upd) return;
+    if (force_p2 !== e_force)
+        fail($sformatf("p2 block %h: force %b, model %b", p2b.pc, force_p2, e_force));
+    for (int s = 0; s < 2; s++) begin
+        m = meta_p2[s*8 +: 8];
+        if (e_force[s] && guard_dir_p2[s] !== e_dir[s])
+            fail($sformatf("p2 block %h slot %0d: forced direction %b, model %b", p2b.pc, s, guard_dir_p2[s], e_dir[s]));
+        if (m[LV_PRED_SM_HIT] !== e_hit[s] || e_hit[s] && m[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] !== 5'(e_entry[s]))
+            fail($sformatf("p2 block %h slot %0d: match %b/%0d, model %b/%0d", p2b.pc, s, m[LV_PRED_SM_HIT],
+                           m[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO], e_hit[s], e_entry[s]));
+        if (e_hit[s] && m[LV_PRED_SM_DIR] !== p2b.bpd[s])
+            fail($sformatf("p2 block %h slot %0d: stored direction differs", p2b.pc, s));
+        if (m[LV_PRED_SM_GUARD] !== (e_guard_slot == s))
+            fail($sformatf("p2 block %h slot %0d: guard flag %b", p2b.pc, s, m[LV_PRED_SM_GUARD]));
+    end
+    if (noshift_p2 !== e_noshift)
+        fail($sformatf("p2 block %h: no-shift %b, model %b", p2b.pc, noshift_p2, e_noshift));
+    if (e_guard_slot >= 0 && e_dir[e_guard_slot] && guard_tgt_p2 !== e_gtgt)
+        fail($sformatf("p2 block %h: guard target %h, model %h", p2b.pc, guard_tgt_p2, e_gtgt));
+endtask
+
+task automatic check_f1();
+    ftqr_t f = m_ftq[al_idx_f1];
+    cov_f1++;
+    if (rgn_valid_f1 !== f.valid)
+        fail($sformatf("f1 index %0d: region %b, model %b", al_idx_f1, rgn_valid_f1, f.valid));
+    else if (f.valid) begin
+        if (rgn_entry_f1 !== 5'(f.entry))
+            fail($sformatf("f1 index %0d: entry %0d, model %0d", al_idx_f1, rgn_entry_f1, f.entry));
+        if (rgn_guard_f1 !== f.guard || f.guard && rgn_goff_f1 !== 4'(f.goff))
+            fail($sformatf("f1 index %0d: guard %b/%0d, model %b/%0d", al_idx_f1, rgn_guard_f1, rgn_goff_f1, f.guard, f.goff));
+        if (rgn_jumper_f1 !== f.jumper || f.jumper && rgn_joff_f1 !== 4'(f.joff))
+            fail($sformatf("f1 index %0d: jumper %b/%0d, model %b/%0d", al_idx_f1, rgn_jumper_f1, rgn_joff_f1, f.jumper, f.joff));
+    end
+endtask
+
+task automatic draw_p0(output pblk_t b);
+    int        e;
+    int        o0;
+    int        o1;
+    bit [63:0] start;
+    b = '{default: 0};
+    b.live = pct(85);
+    e = rnd(ENT_N);
+    o0 = rnd(14);
+    case (rnd(10))
+        0, 1, 2, 3, 4, 5: start = {m_tab[e].pc, 1'b0} - 64'(2 * o0);
+        6, 7: start = m_rg.open ? m_rg.reconv - 64'(2 * rnd(16)) : pool[rnd(POOL_N)];
+        default: start = pool[rnd(POOL_N)] - 64'(2 * rnd(16));
+    endcase
+    // a start near the page end shortens the fall-through
+    if (pct(5)) start = {start[63:12], 12'hFE0} + 64'(2 * rnd(16));
+    b.pc = start;
+    if (rnd(10) < 7 && m_tab[e].valid && {m_tab[e].pc, 1'b0} - start < 32) o0 = int'(({m_tab[e].pc, 1'b0} - start) / 2);
+    o1 = o0 + 1 + rnd(16 - o0);
+    if (o1 > 15) o1 = 15;
+    b.slot[8:0] = {pct(90), 4'(o0), pct(85) ? LV_CFI_BR : LV_CFI_JAL, pct(30)};
+    if (o1 > o0)
+        b.slot[17:9] = {pct(80), 4'(o1), LV_CFI_W'(rnd(4) == 0 ? LV_CFI_BR : (rnd(6) == 0 ? LV_CFI_JALR : LV_CFI_JAL)), pct(30)};
+    // no slot lies past the fall-through end of the block
+    if (o0 >= fall_len(start)) b.slot[8] = 0;
+    if (o1 >= fall_len(start)) b.slot[17] = 0;
+    for (int s = 0; s < 2; s++)
+        b.tgts[s*64 +: 64] = pct(50) && m_rg.open ? m_rg.reconv : {rnd64()[63:1], 1'b0};
+    b.bpd = 2'(rnd(4));
+    b.idx = blk_seq % 48;
+    blk_seq++;
+endtask
+
+task automatic drive_p2();
+    bp_pc_p0     = p0b.pc;
+    blk_live_p1  = p1b.live;
+    blk_idx_p1   = 6'(p1b.idx);
+    blk_live_p2  = p2b.live;
+    blk_upd_p2   = p2b.upd;
+    blk_final_p2 = p2b.final_ok;
+    blk_idx_p2   = 6'(p2b.idx);
+    blk_pc_p2    = p2b.pc;
+    blk_slot_p2  = p2b.slot;
+    blk_tgts_p2  = p2b.tgts;
+    bpd_taken_p2 = p2b.bpd;
+endtask
+
+
+// =============================================================================
+// Directed cases
+// =============================================================================
+
+// A type 1 guard far from its reconvergence point, trained confident, then fetched
+// followed by sequential blocks without slots, so only the count can close the region
+localparam [63:0] DIR_GUARD = 64'h0000_0040_0000_1000;
+localparam [63:0] DIR_RECONV = 64'h0000_0040_0009_0000;
+
+task automatic directed(inout bit wv, inout write_t w, inout bit tv, inout block_t b);
+    int step = int'(cycle % 200);
+    wv = 0;
+    tv = 0;
+    thr_allow = '1;
+    ctl_pred_en = 1;
+    if (cycle < 200 && step == 0) begin
+        wv = 1;
+        w = '{valid: 1, pc: DIR_GUARD, ctype: LV_CONV_TYPE1, back: 0, target: DIR_RECONV,
+              reconv: DIR_RECONV, size: 0};
+    end
+    if (cycle < 200 && step >= 2 && step < 60) begin
+        tv = 1;
+        b = '{default: 0};
+        b.valid = 1;
+        b.pc = DIR_GUARD;
+        b.slot[8:0] = {1'b1, 4'd0, LV_CFI_BR, 1'b0};
+        b.cond = 2'b01;
+        b.taken = 2'b01;
+        b.meta[7:0] = {1'b0, 1'b0, 5'd0, 1'b1};
+    end
+    p0b.live = 0;
+    if (step >= 70 && step < 90) begin
+        p0b.live = 1;
+        p0b.slot = 0;
+        p0b.bpd = 0;
+        p0b.pc = step == 70 ? DIR_GUARD : 64'h0000_0040_0000_2000 + 64'(32 * (step - 71));
+        if (step == 70) p0b.slot[8:0] = {1'b1, 4'd0, LV_CFI_BR, 1'b0};
+        p0b.idx = (dir_idx + step - 70) % 48;
+        p0_match(p0b);
+    end
+    flush_pct = 0;
+endtask
+
 // =============================================================================
 // Main loop
 // =============================================================================
@@ -549,6 +996,8 @@ initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("trace=%d", trace));
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("dir_idx=%d", dir_idx));
     rng_state = 64'h9E3779B97F4A7C15 ^ 64'(seed) * 64'hBF58476D1CE4E5B9;
     if (rng_state == 0) rng_state = 1;
 
@@ -564,13 +1013,25 @@ initial begin
     mis_pct = 60;
     wr_pct  = mode == "wr" ? 50 : 10;
     trn_pct = 70;
-    next_reset = mode == "rst" ? 300 + rnd(2000) : -1;
+    next_reset = mode == "rst" ? 1500 + rnd(4000) : -1;
+    p2_on = mode != "tab";
+    flush_pct = mode == "redir" ? 4 : 1;
+    ctl_body_max = 6'(8 + rnd(25));
+    p0b = '{default: 0};
+    p1b = '{default: 0};
+    p2b = '{default: 0};
+    m_rg = '{default: 0};
+    for (int i = 0; i < 48; i++) m_ftq[i] = '{default: 0};
 
     model_reset();
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1;
 
     while (cycle < cycles && errors < 200) begin
+        bit        jc_exp;
+        bit [63:0] jt_exp;
+        bit        flush;
+
         // phases that push the counters up and down
         case ((cycle / 1500) % 4)
             0: begin mis_pct = 65; hot = 0; end
@@ -588,11 +1049,95 @@ initial begin
         drive(wv, w, tv, b);
         rd_entry = 5'(rnd(ENT_N));
 
+        // prediction pipeline
+        thr_allow = pct(90) ? '1 : 32'(rnd64());
+        ctl_pred_en = pct(97);
+        draw_p0(p0b);
+        if (!p2_on) p0b.live = 0;
+        if (mode == "dir") begin
+            directed(wv, w, tv, b);
+            drive(wv, w, tv, b);
+        end
+        p0_match(p0b);
+        p1_sample(p1b);
+        flush = p2_on && (pct(flush_pct) || resync);
+        resync = 0;
+        p2b.upd = !flush && pct(95) && (p2b.live || mode == "dead");
+        p2b.final_ok = pct(92);
+        flush_all = flush;
+        drive_p2();
+        p2_eval();
+        blk_taken_p2 = e_taken;
+        blk_tslot_p2 = 1'(e_tslot);
+        blk_end_p2   = 5'(e_end);
+        if (mode == "dir" && p2_hist_n > 0) al_idx_f1 = 6'(p2_hist[(p2_hist_w - 1 + 64) % 64]);
+        else if (p2_hist_n > 8 && pct(50)) al_idx_f1 = 6'(p2_hist[(p2_hist_w - 1 + 64) % 64]);
+        else if (p2_hist_n > 8 && pct(60)) al_idx_f1 = 6'(p2_hist[(p2_hist_w - 2 - rnd(5) + 64) % 64]);
+        else al_idx_f1 = 6'(rnd(48));
+        if (p2b.live && p2b.upd) f1_ok[p2b.idx] = 0;
+
         #0.5;
+        if (trace && cycle >= trace_from)
+            $display("TRACE %0d p2 idx=%0d live=%b upd=%b fin=%b pc=%h slot=%h bpd=%b hit=%b/%0d/%0d guard=%0d taken=%b/%0d end=%0d | rgn open=%b e=%0d other=%b type=%0d back=%b R=%h cnt=%0d | dut force=%b dir=%b jc=%b flush=%b",
+                     cycle, p2b.idx, p2b.live, p2b.upd, p2b.final_ok, p2b.pc, p2b.slot, p2b.bpd, e_hit, e_entry[0], e_entry[1],
+                     e_guard_slot, e_taken, e_tslot, e_end, m_rg.open, m_rg.entry, m_rg.other, m_rg.ctype, m_rg.back,
+                     m_rg.reconv, m_rg.count, force_p2, guard_dir_p2, jcand_p2, flush);
         check_cycle();
+        if (p2_on) begin
+            check_p2();
+            if (f1_ok[al_idx_f1] && al_idx_f1 != 6'(p1b.idx) && al_idx_f1 != 6'(p2b.idx)) check_f1();
+        end
+        rg_start = m_rg;
+        if (p2b.live && p2b.upd) begin
+            p2_update(jc_exp, jt_exp);
+            if (e_taken && jcand_p2[e_tslot] !== jc_exp)
+                fail($sformatf("p2 block %h slot %0d: jumper candidate %b, model %b", p2b.pc, e_tslot, jcand_p2[e_tslot], jc_exp));
+            if (jc_exp && jtarget_p2 !== jt_exp)
+                fail($sformatf("p2 block %h: jumper target %h, model %h", p2b.pc, jtarget_p2, jt_exp));
+            f1_ok[p2b.idx] = !resync;
+            p2_hist[p2_hist_w] = p2b.idx;
+            p2_hist_w = (p2_hist_w + 1) % 64;
+            p2_hist_n++;
+        end
 
         @(posedge clk);
         model_step(wv, w, tv, b);
+
+        // a learner write hides its entry from blocks in p0 and p1
+        if (m_wr_entry >= 0) begin
+            p0b.inblk[m_wr_entry] = 0;
+            p1b.inblk[m_wr_entry] = 0;
+        end
+
+        // the region of a rewritten entry closes at the end of the next cycle
+        if (wr_pending >= 0) begin
+            if (m_rg.open && m_rg.entry == wr_pending) begin
+                m_rg.open = 0;
+                cov_wr_close++;
+                for (int i = 0; i < 48; i++)
+                    if (m_ftq[i].valid && m_ftq[i].entry == wr_pending) m_ftq[i] = '{default: 0};
+                // the block that wrote its fields at the same edge is not settled
+                if (p2b.live && p2b.upd) f1_ok[p2b.idx] = 0;
+            end else if (rg_start.open && rg_start.entry == wr_pending ||
+                         rg_apply.open && rg_apply.entry == wr_pending) begin
+                // closed by a p2 block since the write, not settled either
+                for (int i = 0; i < 48; i++)
+                    if (m_ftq[i].valid && m_ftq[i].entry == wr_pending) f1_ok[i] = 0;
+            end
+        end
+        wr_pending = m_wr_entry;
+        rg_apply = rg_start;
+        if (flush) begin
+            if (m_rg.open) cov_flush_open++;
+            m_rg.open = 0;
+            for (int i = 0; i < 48; i++) m_ftq[i] = '{default: 0};
+            p0b.live = 0;
+            p1b.live = 0;
+            p2_hist_n = 0;
+        end
+        if (!(p2b.live && p2b.upd)) f1_ok[p2b.idx] = 0;
+        p2b = p1b;
+        p1b = p0b;
         #0.2;
         cycle++;
 
@@ -606,16 +1151,30 @@ initial begin
             repeat (1 + rnd(3)) @(posedge clk);
             #0.2 rst_n = 1;
             model_reset();
+            wr_pending = -1;
+            m_rg.open = 0;
+            for (int i = 0; i < 48; i++) m_ftq[i] = '{default: 0};
+            p1b.live = 0;
+            p2b.live = 0;
+            p2_hist_n = 0;
             cov_reset++;
-            next_reset = cycle + 300 + rnd(2000);
+            next_reset = cycle + 1500 + rnd(4000);
         end
     end
 
+    $display("BODY_MAX %0d", ctl_body_max);
+    $display("COVER open1=%0d open2=%0d open3=%0d openb=%0d close_r=%0d close_cnt=%0d jumper=%0d back_again=%0d wr_close=%0d flush_open=%0d straddle=%0d no_allow=%0d f1=%0d",
+             cov_open[1], cov_open[2], cov_open[3], cov_open[0], cov_close_r, cov_close_cnt, cov_jumper,
+             cov_back_again, cov_wr_close, cov_flush_open, cov_straddle, cov_no_allow, cov_f1);
+    $display("COVER resync=%0d", cov_resync);
     $display("COVER order1=%0d order2=%0d order3=%0d order4=%0d mis=%0d dec=%0d keep=%0d two=%0d sat_hi=%0d sat_lo=%0d wr_on_trained=%0d inv=%0d stale=%0d resets=%0d",
              cov_order[1], cov_order[2], cov_order[3], cov_order[4], cov_event_mis, cov_event_dec,
              cov_event_keep, cov_two_events, cov_sat_hi, cov_sat_lo, cov_wr_on_trained, cov_inv,
              cov_stale, cov_reset);
-    if (errors == 0) begin
+    if (errors == 0 && mode == "dir") begin
+        if (cov_open[1] < 2 || cov_close_cnt < 2)
+            fail("the directed region did not open and close twice");
+    end else if (errors == 0) begin
         if (cov_order[1] == 0 || cov_order[2] == 0 || cov_order[3] == 0 || mode != "rst" && cov_order[4] == 0)
             fail("a replacement order was never reached");
         else if (cov_event_dec == 0 || cov_event_keep == 0 || cov_two_events == 0 || cov_sat_hi == 0 || cov_sat_lo == 0)
@@ -624,6 +1183,12 @@ initial begin
             fail("no involvement pulse or no stale match");
         else if (mode == "rst" && cov_reset == 0)
             fail("no reset");
+        else if (p2_on && (cov_open[0] == 0 || cov_open[1] == 0 || cov_open[2] == 0 || cov_open[3] == 0))
+            fail("a region type never opened");
+        else if (p2_on && (cov_close_r == 0 || cov_close_cnt == 0 || cov_jumper == 0 || cov_back_again == 0))
+            fail("a close, a jumper or a repeated backward guard was never reached");
+        else if (p2_on && (cov_wr_close == 0 || cov_flush_open == 0 || cov_straddle == 0 || cov_f1 == 0))
+            fail("no write or flush into an open region, no straddling guard or no f1 read");
     end
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors, first at %s", test_name, errors, first_error);
