@@ -17,6 +17,11 @@ module tb;
 localparam W     = 6;
 localparam ENT_N = 32;
 
+// Values of the region marking chapter, kept apart from the design's include file
+localparam int SPEC_SLACK  = 8;
+localparam int SPEC_BR_MAX = 8;
+localparam int SPEC_GTAG_N = 16;
+
 string  test_name = "unit_predrgn_de";
 string  mode      = "mix";
 int     seed      = 1;
@@ -540,7 +545,7 @@ task automatic model_uop(inout uop_t u);
             end_region(1, 3);
         else if (m_count >= m_limit)
             end_region(1, 4);
-        else if (takes_ckpt(i) && m_brs >= LV_RGN_BR_MAX)
+        else if (takes_ckpt(i) && m_brs >= SPEC_BR_MAX)
             end_region(1, 5);
     end
 
@@ -574,7 +579,7 @@ task automatic model_uop(inout uop_t u);
         m_entry = i.rentry;
         m_open = 1;
         m_region = next_region++;
-        m_tag = m_tail % LV_GTAG_N;
+        m_tag = m_tail % SPEC_GTAG_N;
         m_tail = (m_tail + 1) % 32;
         m_phase = 0;
         m_count = 0;
@@ -737,7 +742,7 @@ initial begin
     rng_state = 64'h2545F4914F6CDD1D ^ 64'(seed) * 64'hBF58476D1CE4E5B9;
 
     body_max = mode == "bmax" ? 6'(rnd(2) ? 4 : 45) : 6'(8 + rnd(25));
-    m_limit = (body_max < 8 ? 8 : body_max > 32 ? 32 : int'(body_max)) + LV_BODY_SLACK;
+    m_limit = (body_max < 8 ? 8 : body_max > 32 ? 32 : int'(body_max)) + SPEC_SLACK;
     rgn_ready_pct = 70;
     bred_pct = mode == "flush" ? 8 : 2;
     mis_pct = mode == "flush" ? 25 : 8;

@@ -17,6 +17,14 @@ module tb;
 localparam ENT_N  = 32;
 localparam POOL_N = 48;
 
+// Values of the predication chapter, kept apart from the design's include file
+localparam int        SPEC_K[4]      = '{9, 18, 28, 39};
+localparam bit [15:0] SPEC_SEED      = 16'hACE1;
+localparam int        SPEC_CONF_HALF = 32;
+localparam int        SPEC_CONF_MAX  = 63;
+localparam int        SPEC_SLACK     = 8;
+localparam int        SPEC_CNT_MAX   = 127;
+
 string  test_name = "unit_predrgn_tab";
 string  mode      = "mix";
 int     seed      = 1;
@@ -273,12 +281,7 @@ int cov_stale;
 int cov_reset;
 
 function automatic int draw_k(input bit [1:0] size);
-    case (size)
-        2'd0: return LV_PRED_DRAW_K0;
-        2'd1: return LV_PRED_DRAW_K1;
-        2'd2: return LV_PRED_DRAW_K2;
-        default: return LV_PRED_DRAW_K3;
-    endcase
+    return SPEC_K[size];
 endfunction
 
 function automatic bit [15:0] lfsr_next(input bit [15:0] s);
@@ -289,7 +292,7 @@ task automatic model_reset();
     for (int e = 0; e < ENT_N; e++) begin
         m_tab[e] = '{default: 0};
     end
-    m_lfsr = LV_PRED_LFSR_SEED;
+    m_lfsr = SPEC_SEED;
     m_repl = 0;
     m_wr_q = '{default: 0};
     m_trn_q = '{default: 0};
@@ -357,7 +360,7 @@ task automatic model_step(input bit wr_in, input write_t wr_new, input bit trn_i
         if (m_upd_valid[s]) begin
             int e = m_upd_entry[s];
             if (m_upd_inc[s]) begin
-                if (m_tab[e].conf == LV_PRED_CONF_MAX) cov_sat_hi++;
+                if (m_tab[e].conf == SPEC_CONF_MAX) cov_sat_hi++;
                 else m_tab[e].conf++;
             end else if (m_upd_dec[s]) begin
                 if (m_tab[e].conf == 0) cov_sat_lo++;
@@ -387,7 +390,7 @@ task automatic model_step(input bit wr_in, input write_t wr_new, input bit trn_i
         end
         for (int k = 0; k < ENT_N; k++) begin
             int e = (m_repl + k) % ENT_N;
-            if (chosen < 0 && prior[e].conf < LV_PRED_CONF_HALF) begin
+            if (chosen < 0 && prior[e].conf < SPEC_CONF_HALF) begin
                 chosen = e;
                 order = 3;
             end
@@ -685,7 +688,7 @@ endtask
 
 task automatic p1_sample(inout pblk_t b);
     for (int e = 0; e < ENT_N; e++)
-        b.apply[e] = m_tab[e].conf >= LV_PRED_CONF_HALF && thr_allow[e] && ctl_pred_en;
+        b.apply[e] = m_tab[e].conf >= SPEC_CONF_HALF && thr_allow[e] && ctl_pred_en;
 endtask
 
 // Guard choice and overrides of the p2 block, against the region state at its start
@@ -834,8 +837,8 @@ task automatic p2_update(output bit jc_exp, output bit [63:0] jt_exp);
             cov_resync++;
         end
         if (rend > rstart) m_rg.count += int'((rend - rstart) / 2);
-        if (m_rg.count > LV_PRED_CNT_MAX) m_rg.count = LV_PRED_CNT_MAX;
-        limit = 2 * (int'(ctl_body_max) + LV_BODY_SLACK);
+        if (m_rg.count > SPEC_CNT_MAX) m_rg.count = SPEC_CNT_MAX;
+        limit = 2 * (int'(ctl_body_max) + SPEC_SLACK);
         if (m_rg.reconv >= rstart && m_rg.reconv < rend && !jumper_here) begin
             m_rg.open = 0;
             cov_close_r++;
@@ -1145,7 +1148,7 @@ initial begin
             rst_n = 0;
             drive(0, '{default: 0}, 0, '{default: 0});
             #0.3;
-            if (dut.u_table.lv_tab_valid_q !== 0 || dut.u_table.lv_lfsr_q !== LV_PRED_LFSR_SEED ||
+            if (dut.u_table.lv_tab_valid_q !== 0 || dut.u_table.lv_lfsr_q !== SPEC_SEED ||
                 dut.u_table.lv_repl_q !== 0 || new_valid !== 0 || inv_valid !== 0)
                 fail("state not cleared while reset is asserted");
             repeat (1 + rnd(3)) @(posedge clk);
