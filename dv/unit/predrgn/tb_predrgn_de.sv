@@ -858,6 +858,10 @@ initial begin
 
         #0.5;
 
+        // pool tail after the previous edge
+        if (dut.u_tag.lv_tail_q !== 5'(m_tail))
+            fail($sformatf("tag pool tail %0d, model %0d", dut.u_tag.lv_tail_q, m_tail));
+
         // group leaving decode
         de_xfer = de_valid != 0 && de_ready && !flush_all;
         if (de_xfer) begin

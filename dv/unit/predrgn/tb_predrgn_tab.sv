@@ -950,17 +950,17 @@ localparam [63:0] DIR_GUARD = 64'h0000_0040_0000_1000;
 localparam [63:0] DIR_RECONV = 64'h0000_0040_0009_0000;
 
 task automatic directed(inout bit wv, inout write_t w, inout bit tv, inout block_t b);
-    int step = int'(cycle % 200);
+    int step = int'(cycle % 300);
     wv = 0;
     tv = 0;
     thr_allow = '1;
     ctl_pred_en = 1;
-    if (cycle < 200 && step == 0) begin
+    if (cycle < 300 && step == 0) begin
         wv = 1;
         w = '{valid: 1, pc: DIR_GUARD, ctype: LV_CONV_TYPE1, back: 0, target: DIR_RECONV,
               reconv: DIR_RECONV, size: 0};
     end
-    if (cycle < 200 && step >= 2 && step < 60) begin
+    if (cycle < 300 && step >= 2 && step < 60) begin
         tv = 1;
         b = '{default: 0};
         b.valid = 1;
@@ -971,12 +971,14 @@ task automatic directed(inout bit wv, inout write_t w, inout bit tv, inout block
         b.meta[7:0] = {1'b0, 1'b0, 5'd0, 1'b1};
     end
     p0b.live = 0;
-    if (step >= 70 && step < 90) begin
+    // one halfword a block after the guard's block, so the close shows the exact limit
+    if (step >= 70 && step < 200) begin
         p0b.live = 1;
         p0b.slot = 0;
         p0b.bpd = 0;
         p0b.pc = step == 70 ? DIR_GUARD : 64'h0000_0040_0000_2000 + 64'(32 * (step - 71));
         if (step == 70) p0b.slot[8:0] = {1'b1, 4'd0, LV_CFI_BR, 1'b0};
+        else p0b.slot[8:0] = {1'b1, 4'd0, LV_CFI_JAL, 1'b1};
         p0b.idx = (dir_idx + step - 70) % 48;
         p0_match(p0b);
     end

@@ -11,7 +11,7 @@ PREDRGN_RTL_de  = $(wildcard $(abspath $(RTL_ROOT))/dec/*.v)
 
 # Test                   bench  mode   seed  cycles
 PREDRGN_UNIT_CASES := unit_predrgn_tab       tab    tab    1     20000 \
-                      unit_predrgn_dir       tab    dir    1     400 \
+                      unit_predrgn_dir       tab    dir    1     600 \
                       unit_predrgn_mix       tab    mix    1     20000 \
                       unit_predrgn_mix2      tab    mix    2     20000 \
                       unit_predrgn_wr        tab    wr     3     20000 \
