@@ -481,6 +481,187 @@ rand     Random retirement rates, involvement, new entries and control fields
 Both testbenches draw with ``$urandom`` from the simulator seed, run only in the simulator, and
 stop after ten errors.
 
+Independent predication testbench
+=================================
+
+``dv/unit/predrgn`` tests ``lv_pred`` and region marking in ``lv_dec`` against models written
+from the Dynamic Predication chapter, the lv_pred datasheet and the region marking datasheet,
+separately from the testbenches in ``dv/unit/pred`` and ``dv/unit/rgn``. The two units cannot
+be joined without the FTQ and the aligner, so each is driven at its own documented ports and
+the instruction stream of the decode testbench carries the fields that the fetch side would
+write. Both testbenches draw from a xorshift generator seeded by ``+seed`` and stop after 200
+errors.
+
+Predication table and steering
+------------------------------
+
+``tb_predrgn_tab.sv`` plays the learner, the FTQ (p0 to p2 block stream with slot descriptors,
+BTB targets, direction-predictor bits, the final prediction, flushes and the training stream),
+the throttle's allow bits and the aligner's f1 index. The model holds the table, the
+replacement pointer, the LFSR, the match pipeline, the region register and the region fields
+of the 48 FTQ entries. The thresholds, the LFSR seed and the limits are taken from the chapter,
+not from ``lv_pred.vh``.
+
+Learner writes come from a pool of 48 guard PCs clustered four to a block, so two guards can
+share a block. Their shapes follow the convergence types, with one in twenty targets or
+reconvergence points unrelated. Phases of 1,500 cycles alternate training with 65 %, 97 % and
+5 % mispredictions, and the 97 % phases write only in place, so every entry saturates and the
+fourth replacement order is reached. p0 blocks start around a learned guard, around the open
+region's reconvergence point or in the pool, one in twenty near a page end.
+
+The checks are listed below.
+
+=================================================================  =========================
+Check                                                              Rule
+=================================================================  =========================
+Every field of every valid entry, the valid bits, the LFSR, the    Predication table
+replacement pointer and both written masks at the observation
+point, in every cycle
+``lv_pred_new_*`` in the cycle after the write is applied, and     Writes from the learner,
+``lv_pred_inv_*`` in the training cycle                            Confidence training
+The descriptor read ``lv_pred_rd_*_de`` of a random entry          lv_pred datasheet, Ports
+Match, entry, stored direction and guard flag of both slots in     Match, Apply condition
+``lv_pred_meta_p2``
+Forced slots, forced direction, the guard's target and the         Override
+no-shift bits
+The jumper candidate of the ending slot and its substituted        Jumper selection
+target
+Region, entry, guard and jumper fields read on ``lv_al_idx_f1``    State in the FTQ entry,
+for a block that left p2 one to six blocks earlier                 Close
+No slot forced in a p2 block that is not live                      Apply condition
+All state cleared while ``rst_n`` is low                           Special cases
+=================================================================  =========================
+
+The checks of p2 apply to live blocks whose update is not cancelled, because the FTQ uses no p2
+output of another block. A learner write closes the open region of its entry at the end of the
+cycle after it is applied, as the Special cases table words it. Three points that the chapter
+leaves open are skipped rather than modelled. When the reconvergence point lies before the
+jumper in the jumper's own block, or in the second half of a straddling taken slot, the
+testbench flushes in the next cycle and does not read that block's fields. When a learner write
+meets the region fields written by the p2 block of the same edge, or a region that closed in a
+cycle between the write and its effect, those fields are not read either.
+
+Region marking
+--------------
+
+``tb_predrgn_de.sv`` drives ``lv_dec`` alone. It plays the instruction buffer, the predication
+table (answering ``lv_pred_rd_entry_de`` from 32 descriptors written per region), rename and the
+dispatch port, and a back end that resolves, flushes and retires. The stream holds plain code
+(additions, branches and JALR, with a few stray jumper and fetch-region flags and fetch faults)
+and regions of type 1, 2, 3 and backward, laid out at exact addresses with encoded branch and
+jump targets. One region in four (three in four in mode ``err``) carries one fault: a wrong
+descriptor target, reconvergence point or type, a guard predicted the wrong way, a jumper that is
+a JALR or has a wrong encoded or predicted target, a missing or extra jumper flag, a fetch
+fault, a body of 30 to 49 micro-ops, up to ten body branches, a nested guard, a missing
+fetch-region flag, a guard flag on an addition, or no instruction at the reconvergence point.
+
+The back end resolves a guard only after its status has transferred, a body or jumper only
+after its guard has resolved, and flushes on a diverged guard and at random on other micro-ops.
+It retires in order up to six a cycle. Back-end redirects, status backpressure, rename
+backpressure and dispatch backpressure are drawn at random.
+
+The model applies rules E1 to E5, K1 to K6, the descriptor table of the Opening a region
+section and the marking rules to every micro-op in program order, and allocates tags from the
+pool tail, restored by a flushing resolution to the tail after the flushed micro-op. The checks
+are listed below.
+
+=================================================================  =========================
+Check                                                              Rule
+=================================================================  =========================
+PC, role, tag and path of every micro-op leaving decode            Marking, Checks
+``lv_evt_rgn_open`` exactly in the cycles a guard leaves decode    Ports
+The pool tail ``u_tag.lv_tail_q`` in every cycle                   Guard-tag pool
+No tag given to a guard while an older micro-op holds it           Guard-tag pool
+Every offered status is the oldest unreported region in program    Region-status port
+order with its status, after the region ended and after the
+guard's dispatch transfer, and is held until it transfers
+Decode takes a group within 3,000 cycles                           Resource limits
+After the drain every surviving region has been reported and the   Unit testbench
+pool is empty
+Nothing offered while ``rst_n`` is low                             Same-cycle events
+=================================================================  =========================
+
+Tests
+-----
+
+The tests below run from ``dv/unit/predrgn/unit.mk`` (target ``unit-predrgn``).
+
+=====================  =====  ====  ======  ==========================================================
+Test                   Mode   Seed  Cycles  Content
+=====================  =====  ====  ======  ==========================================================
+unit_predrgn_tab       tab    1     20,000  Table writes and training only, no block stream
+unit_predrgn_dir       dir    1     600     A confident type 1 guard followed by one-halfword blocks,
+                                            twice, so the count closes the region at its exact limit
+unit_predrgn_mix       mix    1     20,000  Writes, training, block stream, flushes one cycle in 100
+unit_predrgn_mix2      mix    2     20,000  The same with another seed
+unit_predrgn_wr        wr     3     20,000  Learner writes in half of the cycles
+unit_predrgn_redir     redir  4     20,000  Flushes in four cycles in 100
+unit_predrgn_rst       rst    5     20,000  Resets of 1 to 3 cycles every 1,500 to 5,500 cycles, with a
+                                            learner write in the first cycle after each
+unit_predrgn_dead      dead   6     20,000  Blocks that are not live keep ``lv_blk_upd_p2`` high
+unit_predrgn_de_mix    mix    1     20,000  Regions of every shape, faults, flushes, backpressure
+unit_predrgn_de_mix2   mix    2     20,000  The same with another seed
+unit_predrgn_de_err    err    3     20,000  A fault in three regions in four
+unit_predrgn_de_flush  flush  4     20,000  Frequent mispredictions and back-end redirects
+unit_predrgn_de_bp     bp     5     20,000  Phases without status transfers and without retirement
+unit_predrgn_de_rst    rst    6     20,000  Resets in the middle of regions, a group offered in the
+                                            first cycle after each
+unit_predrgn_de_bmax   bmax   7     20,000  ``lv_ctl_body_max`` of 4 or 45, clamped to 8 or 32
+=====================  =====  ====  ======  ==========================================================
+
+Every decode run ends with a drain of 3,000 cycles and needs 20 closed regions, 10 diverged
+regions and 20 statuses. ``err`` needs every end rule E2 to E5 and every check K1 to K6,
+``bp`` a cycle with a full tag pool, ``flush`` an ended region dropped by a flush and ``rst``
+a reset. The table runs need every replacement order (the fourth except in ``rst``), a
+decrement, a kept count, two events in one block, both saturations, an involvement pulse and a
+stale match. The block-stream runs also need every region type opened, a close at *R* and by
+count, a jumper, a repeated backward guard, a learner write and a flush into an open region, a
+straddling guard and f1 reads.
+
+Results
+-------
+
+``unit_predrgn_tab``, ``unit_predrgn_dir`` and the seven decode runs pass. The six block-stream
+runs of ``lv_pred`` fail and are listed in ``dv/known_issues.txt``. Their failures are of two
+kinds.
+
+* A block in p2 two cycles after a learner write is applied loses its region fields when the
+  previous block at the same FTQ index was written while the region register named the
+  rewritten entry, although the new fields name another entry. In ``unit_predrgn_mix`` a write
+  to entry 27 is applied in cycle 3365, while the open region is of entry 18. In cycle 3367 the
+  block at index 5 (PC 4000008074) is in p2, its slot 0 (offset 11) is forced as a guard and
+  opens a region of entry 15. The block that held index 5 before it was in p2 in cycle 3319,
+  with entry 27 in the region register and no region open. In cycle 3384 ``lv_al_idx_f1`` is 5,
+  the model expects region 1 with entry 15 and the guard at offset 11, and the unit gives
+  region 0. The same pattern explains 6 of the first 12 errors of that run. The other errors of
+  the five runs are also region fields lost on f1 (never an extra one), not yet analysed.
+* In ``unit_predrgn_dead`` a p2 block with ``lv_blk_live_p2`` low and ``lv_blk_upd_p2`` high
+  has a slot forced as a guard (first in cycle 2661) and opens a region, where the Apply
+  condition requires a live block. The FTQ datasheet does not say whether
+  ``lv_blk_upd_p2`` is low whenever the block is not live.
+
+To gauge the checks, faults were applied to copies of the RTL without reading it and the tests
+rerun. Changing ``LV_PRED_DRAW_K2`` or the LFSR seed in ``lv_pred.vh`` was caught by the
+confidence and LFSR checks of ``unit_predrgn_tab``, ``LV_BODY_SLACK`` by ``unit_predrgn_dir``
+(f1 region field) and ``unit_predrgn_de_mix`` (marking), and ``LV_RGN_BR_MAX`` by
+``unit_predrgn_de_err`` (marking). A changed ``LV_PRED_CONF_HALF`` was not caught by the two
+passing table runs. Of eleven one-line operator changes in ``lv_dec_rgn.v`` and ``lv_dec_tag.v``
+that compiled and changed logic, six were caught (marking, status order and content, progress)
+and five survived every decode run. Of five in ``lv_pred_table.v``, three were caught (valid
+bits, LFSR) and two survived. Of four in ``lv_pred_rgn.v`` and ``lv_pred_match.v``, three
+changed the first error of ``unit_predrgn_mix`` (match, jumper candidate and jumper target) and
+one did not. The survivors are not analysed, and these runs are not part of the suite.
+
+Limitations
+-----------
+
+The predecode replay (``lv_pd_*_f2``), the adoption fields, the descriptor outputs of f1
+(``lv_rgn_adopt*``, ``lv_rgn_reconv_f1`` and the others after the jumper offset) and the
+checkpoint copies (``lv_dis_*`` and ``lv_res_*`` of ``lv_pred``) are not driven or not checked.
+In decode, the head and status pointers, the release timing of a tag and the two stall events
+are not compared with the model, the descriptor and ``lv_ctl_body_max`` are held steady while a
+guard is in decode, and every instruction is an addition, a branch, a jump or a JALR.
+
 Results
 =======
 

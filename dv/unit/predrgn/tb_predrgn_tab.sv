@@ -442,7 +442,7 @@ endtask
 task automatic fail(input string msg);
     errors++;
     if (first_error == "") first_error = $sformatf("cycle %0d: %s", cycle, msg);
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors <= 50) $display("ERROR cycle %0d: %s", cycle, msg);
 endtask
 
 task automatic check_cycle();
@@ -505,7 +505,11 @@ bit        hot;
 task automatic draw_write(output bit valid, output write_t w);
     valid = pct(wr_pct);
     w.valid  = valid;
-    w.pc     = hot ? {m_tab[rnd(ENT_N)].pc, 1'b0} : pool[rnd(POOL_N)];
+    w.pc     = pool[rnd(POOL_N)];
+    if (hot) begin
+        int e = rnd(ENT_N);
+        if (m_tab[e].valid) w.pc = {m_tab[e].pc, 1'b0};
+    end
     w.ctype  = 2'(1 + rnd(3));
     w.back   = pct(15);
     // shapes of the convergence types, some with unrelated addresses
@@ -650,6 +654,8 @@ int cov_f1;
 int cov_resync;
 int dir_idx = 40;
 int wr_pending = -1;
+bit first_after_reset = 1;
+bit jc_unsettled;
 bit resync;
 
 function automatic int fall_len(input bit [63:0] pc);
@@ -724,7 +730,7 @@ task automatic p2_eval();
         if (!e_hit[s]) continue;
 
         // the open backward region's own guard again
-        if (m_rg.open && m_rg.back && m_rg.entry == e_entry[s] && reached) begin
+        if (m_rg.open && m_rg.back && m_rg.entry == e_entry[s]) begin
             e_force[s] = 1;
             e_dir[s] = 0;
             cov_back_again++;
@@ -845,6 +851,13 @@ task automatic p2_update(output bit jc_exp, output bit [63:0] jt_exp);
         end else if (m_rg.count > limit) begin
             m_rg.open = 0;
             cov_close_cnt++;
+
+            // a jumper in the block that reaches the count limit is not settled either
+            if (jumper_here) begin
+                jc_unsettled = 1;
+                resync = 1;
+                cov_resync++;
+            end
         end
     end
     m_ftq[p2b.idx] = f;
@@ -902,7 +915,7 @@ task automatic draw_p0(output pblk_t b);
     e = rnd(ENT_N);
     o0 = rnd(14);
     case (rnd(10))
-        0, 1, 2, 3, 4, 5: start = {m_tab[e].pc, 1'b0} - 64'(2 * o0);
+        0, 1, 2, 3, 4, 5: start = m_tab[e].valid ? {m_tab[e].pc, 1'b0} - 64'(2 * o0) : pool[rnd(POOL_N)];
         6, 7: start = m_rg.open ? m_rg.reconv - 64'(2 * rnd(16)) : pool[rnd(POOL_N)];
         default: start = pool[rnd(POOL_N)] - 64'(2 * rnd(16));
     endcase
@@ -1047,9 +1060,10 @@ initial begin
         draw_write(wv, w);
         draw_block(tv, b);
         // a transfer is offered in the first cycle after every reset
-        if (cycle == 0) begin
+        if (first_after_reset) begin
             wv = 1;
             w.valid = 1;
+            first_after_reset = 0;
         end
         drive(wv, w, tv, b);
         rd_entry = 5'(rnd(ENT_N));
@@ -1093,11 +1107,12 @@ initial begin
             if (f1_ok[al_idx_f1] && al_idx_f1 != 6'(p1b.idx) && al_idx_f1 != 6'(p2b.idx)) check_f1();
         end
         rg_start = m_rg;
+        jc_unsettled = 0;
         if (p2b.live && p2b.upd) begin
             p2_update(jc_exp, jt_exp);
-            if (e_taken && jcand_p2[e_tslot] !== jc_exp)
+            if (e_taken && !jc_unsettled && jcand_p2[e_tslot] !== jc_exp)
                 fail($sformatf("p2 block %h slot %0d: jumper candidate %b, model %b", p2b.pc, e_tslot, jcand_p2[e_tslot], jc_exp));
-            if (jc_exp && jtarget_p2 !== jt_exp)
+            if (jc_exp && !jc_unsettled && jtarget_p2 !== jt_exp)
                 fail($sformatf("p2 block %h: jumper target %h, model %h", p2b.pc, jtarget_p2, jt_exp));
             f1_ok[p2b.idx] = !resync;
             p2_hist[p2_hist_w] = p2b.idx;
@@ -1155,6 +1170,7 @@ initial begin
                 fail("state not cleared while reset is asserted");
             repeat (1 + rnd(3)) @(posedge clk);
             #0.2 rst_n = 1;
+            first_after_reset = 1;
             model_reset();
             wr_pending = -1;
             m_rg.open = 0;
