@@ -625,16 +625,26 @@ Results
 runs of ``lv_pred`` fail and are listed in ``dv/known_issues.txt``. Their failures are of two
 kinds.
 
-* A block in p2 two cycles after a learner write is applied loses its region fields when the
+* A block in p2 in the cycle after a learner write is applied loses its region fields when the
   previous block at the same FTQ index was written while the region register named the
   rewritten entry, although the new fields name another entry. In ``unit_predrgn_mix`` a write
-  to entry 27 is applied in cycle 3365, while the open region is of entry 18. In cycle 3367 the
+  to entry 27 is applied in cycle 3366, while the open region is of entry 18. In cycle 3367 the
   block at index 5 (PC 4000008074) is in p2, its slot 0 (offset 11) is forced as a guard and
   opens a region of entry 15. The block that held index 5 before it was in p2 in cycle 3319,
   with entry 27 in the region register and no region open. In cycle 3384 ``lv_al_idx_f1`` is 5,
   the model expects region 1 with entry 15 and the guard at offset 11, and the unit gives
-  region 0. The same pattern explains 6 of the first 12 errors of that run. The other errors of
-  the five runs are also region fields lost on f1 (never an extra one), not yet analysed.
+  region 0.
+* A learner write to an entry whose region has already closed removes the region fields of the
+  blocks still in the FTQ that name it. The Special cases table clears them only for a write to
+  the entry of the open region. In ``unit_predrgn_mix`` the block at index 29 (PC 4000004036) is
+  in p2 in cycle 3439 inside the region of entry 9, which closes by its count in cycle 3442. A
+  write to entry 9 is applied in cycle 3470, and in cycle 3477 ``lv_al_idx_f1`` is 29, the model
+  expects region 1 with entry 9, and the unit gives region 0. Either the RTL or the table must
+  change.
+
+  Over the first 50 errors of seeds 1 to 4, 72 follow the first pattern and 122 the second,
+  and 6 fit neither and are not analysed. Every error of the five runs is a region field lost
+  on f1, never an extra one.
 * In ``unit_predrgn_dead`` a p2 block with ``lv_blk_live_p2`` low and ``lv_blk_upd_p2`` high
   has a slot forced as a guard (first in cycle 2661) and opens a region, where the Apply
   condition requires a live block. The FTQ datasheet does not say whether
