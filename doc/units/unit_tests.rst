@@ -533,13 +533,20 @@ All state cleared while ``rst_n`` is low                           Special cases
 =================================================================  =========================
 
 The checks of p2 apply to live blocks whose update is not cancelled, because the FTQ uses no p2
-output of another block. A learner write closes the open region of its entry at the end of the
-cycle after it is applied, as the Special cases table words it. Three points that the chapter
-leaves open are skipped rather than modelled. When the reconvergence point lies before the
-jumper in the jumper's own block, or in the second half of a straddling taken slot, the
-testbench flushes in the next cycle and does not read that block's fields. When a learner write
-meets the region fields written by the p2 block of the same edge, or a region that closed in a
-cycle between the write and its effect, those fields are not read either.
+output of another block. A jumper needs a block whose information has not gone to the aligner,
+as the datasheet's Limitations give it. The count of a block is added before the limit is
+compared. A learner write closes the open region of its entry at the end of the cycle after it
+is applied, which is how the Special cases table words it. Four points that the chapter leaves
+open are skipped rather than modelled:
+
+* the reconvergence point before the jumper in the jumper's own block;
+* the reconvergence point in the second half of a straddling taken slot;
+* a jumper in the block in which the count passes its limit;
+* a learner write that meets the region fields written by the p2 block of the same edge, or a
+  region that closed between the write and its effect.
+
+In the first three the testbench flushes in the next cycle, and in all four it does not read the
+fields of the blocks concerned.
 
 Region marking
 --------------
