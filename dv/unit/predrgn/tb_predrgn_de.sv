@@ -275,7 +275,7 @@ function automatic bit [63:0] ilen(input ins_t i);
     return i.rvc ? 64'd2 : 64'd4;
 endfunction
 
-// Plain code, some branches, never flagged
+// Plain code with some branches and a few stray region flags
 task automatic gen_plain(input int n);
     for (int k = 0; k < n; k++) begin
         ins_t i;
@@ -664,7 +664,7 @@ task automatic harness_reset();
     next_pc = 64'h0000_0000_8000_0000 + 64'(4096 * rnd(1024));
 endtask
 
-// A flush removes every micro-op younger than the one at keep (all when keep is -1)
+// A flush removes every micro-op younger than keep_seq (all of them when it is -1)
 task automatic flush_younger(input int keep_seq);
     int   k;
     stream.delete();

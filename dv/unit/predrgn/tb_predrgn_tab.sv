@@ -812,9 +812,6 @@ task automatic p2_update(output bit jc_exp, output bit [63:0] jt_exp);
         // open to override
         if (p2b.final_ok && !m_rg.back && (m_rg.ctype == LV_CONV_TYPE2 || m_rg.ctype == LV_CONV_TYPE3) && !m_rg.other && e_taken) begin
             int s = e_tslot;
-            if (trace && cycle >= trace_from)
-                $display("JDBG %0d slot=%0d cfi=%0d tgt=%h R=%h strad=%b gslot=%0d dutjc=%b type=%0d", cycle, s, scfi(p2b, s),
-                         p2b.tgts[s*64 +: 64], m_rg.reconv, straddles(p2b, s), e_guard_slot, jcand_p2, m_rg.ctype);
             if ((scfi(p2b, s) == LV_CFI_JAL || scfi(p2b, s) == LV_CFI_BR) &&
                 p2b.tgts[s*64 +: 64] == m_rg.reconv && !straddles(p2b, s) &&
                 (e_guard_slot < 0 || s > e_guard_slot)) begin
@@ -957,8 +954,8 @@ endtask
 // Directed cases
 // =============================================================================
 
-// A type 1 guard far from its reconvergence point, trained confident, then fetched
-// followed by sequential blocks without slots, so only the count can close the region
+// A type 1 guard far from its reconvergence point, trained confident and fetched, then
+// blocks that end in a jump before reaching it, so only the count can close the region
 localparam [63:0] DIR_GUARD = 64'h0000_0040_0000_1000;
 localparam [63:0] DIR_RECONV = 64'h0000_0040_0009_0000;
 
@@ -1183,7 +1180,7 @@ initial begin
         end
     end
 
-    $display("BODY_MAX %0d", ctl_body_max);
+    $display("body maximum %0d", ctl_body_max);
     $display("COVER open1=%0d open2=%0d open3=%0d openb=%0d close_r=%0d close_cnt=%0d jumper=%0d back_again=%0d wr_close=%0d flush_open=%0d straddle=%0d no_allow=%0d f1=%0d",
              cov_open[1], cov_open[2], cov_open[3], cov_open[0], cov_close_r, cov_close_cnt, cov_jumper,
              cov_back_again, cov_wr_close, cov_flush_open, cov_straddle, cov_no_allow, cov_f1);
