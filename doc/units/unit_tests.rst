@@ -614,10 +614,12 @@ unit_predrgn_de_bp     bp     5     20,000  Phases without status transfers and 
 unit_predrgn_de_rst    rst    6     20,000  Resets in the middle of regions, a group offered in the
                                             first cycle after each
 unit_predrgn_de_bmax   bmax   7     20,000  ``lv_ctl_body_max`` of 4 or 45, clamped to 8 or 32
+unit_predrgn_de_dir    dir    8     8,000   Every fault on every shape in turn, each region followed
+                                            by 60 plain instructions, no random flush
 =====================  =====  ====  ======  ==========================================================
 
 Every decode run ends with a drain of 3,000 cycles and needs 20 closed regions, 10 diverged
-regions and 20 statuses. ``err`` needs every end rule E2 to E5 and every check K1 to K6,
+regions and 20 statuses. ``err`` and ``dir`` need every end rule E2 to E5 and every check K1 to K6,
 ``bp`` a cycle with a full tag pool, ``flush`` an ended region dropped by a flush and ``rst``
 a reset. The table runs need every replacement order (the fourth except in ``rst``), a
 decrement, a kept count, two events in one block, both saturations, an involvement pulse and a
@@ -628,7 +630,7 @@ straddling guard and f1 reads.
 Results
 -------
 
-``unit_predrgn_tab``, ``unit_predrgn_dir`` and the seven decode runs pass. The six block-stream
+``unit_predrgn_tab``, ``unit_predrgn_dir`` and the eight decode runs pass. The six block-stream
 runs of ``lv_pred`` fail and are listed in ``dv/known_issues.txt``. Their failures are of two
 kinds.
 

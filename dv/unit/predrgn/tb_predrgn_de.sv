@@ -311,6 +311,7 @@ endtask
 
 int cov_shape[5];
 int cov_fault[20];
+int dir_n;
 
 // One region of a random shape, with one fault in a share of them
 task automatic gen_region();
@@ -336,6 +337,13 @@ task automatic gen_region();
 
     shape = rnd(4);
     fault = pct(mode == "err" ? 75 : 25) ? 1 + rnd(16) : 0;
+
+    // the directed sweep takes every fault on every shape in turn
+    if (mode == "dir") begin
+        shape = dir_n % 4;
+        fault = (dir_n / 4) % 17;
+        dir_n++;
+    end
     e = next_entry;
     next_entry = (next_entry + 1) % ENT_N;
     brp = mode == "err" ? 15 : 8;
@@ -445,8 +453,13 @@ task automatic gen_region();
 endtask
 
 task automatic refill();
-    while (stream.size() < 80) begin
-        if (draining || pct(mode == "plain" ? 100 : 35)) gen_plain(1 + rnd(12));
+    // the directed sweep keeps the stream short and leaves room for a diverged guard to
+    // resolve before the next region is fetched, so a flush drops no region of the sweep
+    while (stream.size() < (mode == "dir" ? 8 : 80)) begin
+        if (mode == "dir" && !draining) begin
+            gen_region();
+            gen_plain(60);
+        end else if (draining || pct(mode == "plain" ? 100 : 35)) gen_plain(1 + rnd(12));
         else gen_region();
     end
 endtask
@@ -744,8 +757,8 @@ initial begin
     body_max = mode == "bmax" ? 6'(rnd(2) ? 4 : 45) : 6'(8 + rnd(25));
     m_limit = (body_max < 8 ? 8 : body_max > 32 ? 32 : int'(body_max)) + SPEC_SLACK;
     rgn_ready_pct = 70;
-    bred_pct = mode == "flush" ? 8 : 2;
-    mis_pct = mode == "flush" ? 25 : 8;
+    bred_pct = mode == "flush" ? 8 : (mode == "dir" ? 0 : 2);
+    mis_pct = mode == "flush" ? 25 : (mode == "dir" ? 0 : 8);
     next_reset = mode == "rst" ? 500 + rnd(1500) : -1;
     drain_at = cycles - 3000;
     draining = 0;
@@ -1055,7 +1068,7 @@ initial begin
     if (errors == 0 && mode != "plain") begin
         if (cov_closed < 20 || cov_diverged < 10 || cov_status < 20)
             fail("fewer than 20 closed, 10 diverged regions or 20 statuses");
-        else if (mode == "err" && (cov_rule[2] == 0 || cov_rule[3] == 0 || cov_rule[4] == 0 || cov_rule[5] == 0 ||
+        else if ((mode == "err" || mode == "dir") && (cov_rule[2] == 0 || cov_rule[3] == 0 || cov_rule[4] == 0 || cov_rule[5] == 0 ||
                  cov_check[1] == 0 || cov_check[2] == 0 || cov_check[3] == 0 || cov_check[4] == 0 ||
                  cov_check[5] == 0 || cov_check[6] == 0))
             fail("an end rule or a check was never reached");

@@ -24,10 +24,11 @@ PREDRGN_UNIT_CASES := unit_predrgn_tab       tab    tab    1     20000 \
                       unit_predrgn_de_flush  de     flush  4     20000 \
                       unit_predrgn_de_bp     de     bp     5     20000 \
                       unit_predrgn_de_rst    de     rst    6     20000 \
-                      unit_predrgn_de_bmax   de     bmax   7     20000
+                      unit_predrgn_de_bmax   de     bmax   7     20000 \
+                      unit_predrgn_de_dir    de     dir    8     8000
 
 predrgn_field = $(word $(2),$(wordlist $(1),$(words $(PREDRGN_UNIT_CASES)),$(PREDRGN_UNIT_CASES)))
-PREDRGN_ROWS ?= 1 6 11 16 21 26 31 36 41 46 51 56 61 66 71
+PREDRGN_ROWS ?= 1 6 11 16 21 26 31 36 41 46 51 56 61 66 71 76
 PREDRGN_UNIT_TESTS := $(foreach i,$(PREDRGN_ROWS),$(word $(i),$(PREDRGN_UNIT_CASES)))
 $(foreach i,$(PREDRGN_ROWS),$(eval PREDRGN_BENCH_$(word $(i),$(PREDRGN_UNIT_CASES))  := $(call predrgn_field,$(i),2)) \
                             $(eval PREDRGN_MODE_$(word $(i),$(PREDRGN_UNIT_CASES))   := $(call predrgn_field,$(i),3)) \
