@@ -528,8 +528,9 @@ The jumper candidate of the ending slot and its substituted        Jumper select
 target
 Region, entry, guard and jumper fields read on ``lv_al_idx_f1``    State in the FTQ entry,
 for a block that left p2 one to six blocks earlier                 Close
-No slot forced in a p2 block that is not live                      Apply condition
-All state cleared while ``rst_n`` is low                           Special cases
+No slot forced in a p2 block that is not live, mode ``dead``       Apply condition
+Valid bits, LFSR, replacement pointer and both pulses at reset     Special cases
+while ``rst_n`` is low
 =================================================================  =========================
 
 The checks of p2 apply to live blocks whose update is not cancelled, because the FTQ uses no p2
