@@ -34,6 +34,7 @@
 #include <deque>
 #include <fstream>
 #include <iostream>
+#include <map>
 #include <random>
 #include <sstream>
 #include <string>
@@ -146,7 +147,7 @@ public:
     void reset()
     {
         fetching = false;
-        group    = DispatchGroup();
+        drop_group();
         inflight.clear();
         for (unsigned cls = 0; cls < 2; cls++) {
             free_list[cls].clear();
@@ -182,6 +183,11 @@ public:
             flush |= slot.valid && (slot.mispredict || slot.diverged);
         bool status_taken = rgn_valid() && rgn_ready && !flush;
         cycle++;
+        if (status_taken && int(status.tag) == fault_tag) {
+            if (status.diverged)
+                injected = false;
+            fault_tag = -1;
+        }
         if (status_taken) {
             if (inject == "status" && !injected && regions_opened > 20) {
                 injected = true;
@@ -200,7 +206,8 @@ public:
                 }
                 sent_uops++;
             }
-            group = DispatchGroup();
+            group          = DispatchGroup();
+            fault_in_group = false;
         }
         schedule_status();
 
@@ -272,7 +279,7 @@ public:
             for (bool& busy : ckpt_busy)
                 busy = false;
             rebuild();
-            group    = DispatchGroup();
+            drop_group();
             fetching = true;
             fetch_pc = red.target;
             priv     = red.priv;
@@ -291,7 +298,7 @@ public:
                     if (status.valid && !tags[status.tag].guard_live)
                         status = Status();
                     rebuild();
-                    group    = DispatchGroup();
+                    drop_group();
                     fetching = true;
                     fetch_pc = slot.target;
                     break;
@@ -410,6 +417,10 @@ private:
             if (entry.role == ROLE_GUARD) {
                 tag.guard_live = false;
                 tag.fetching   = false;
+                if (int(entry.gtag) == fault_tag) {
+                    injected  = false;
+                    fault_tag = -1;
+                }
             }
         }
         if (entry.dst_valid)
@@ -754,13 +765,15 @@ private:
             bool late  = inject_now("early") && !open.has_jumper && open.uops >= 3 &&
                          slot.pc + (slot.rvc ? 2 : 4) == open.first_hi;
             if (late) {
+                place_fault();
+                fault_tag = int(open.tag);
                 close_region();
             } else if (first || other) {
                 slot.role = slot.pc == open.jumper && open.has_jumper ? ROLE_JUMPER : ROLE_BODY;
                 slot.gtag = uint8_t(open.tag);
                 slot.path = first ? open.first_path : !open.first_path;
                 if (inject_now("mark") && slot.pc != open.first_lo) {
-                    injected  = true;
+                    place_fault();
                     slot.path = !slot.path;
                 }
             }
@@ -817,8 +830,7 @@ private:
     }
 
     // A tag is free when nothing of its last region is in flight. The gtag
-    // fault gives out the tag of an unresolved guard instead, again for each
-    // region until one of them is dispatched.
+    // fault gives out the tag of an unresolved guard instead.
     bool free_tag(unsigned& tag)
     {
         bool     reuse = inject == "gtag" && !injected && regions_opened > 20;
@@ -831,6 +843,7 @@ private:
                             std::find(pending.begin(), pending.end(), index) != pending.end() ||
                             (status.valid && status.tag == index);
                 if (pass == 0 && state.guard_live && !state.resolved) {
+                    place_fault();
                     tag = index;
                     return true;
                 }
@@ -868,7 +881,27 @@ private:
         } else {
             return;
         }
-        injected = true;
+        place_fault();
+    }
+
+    // A fault placed in a dispatch slot counts once its group transfers, and
+    // a region end placed early once its closed status transfers. A flush
+    // that drops the group or the guard first takes the fault back, because
+    // the model never sees it.
+    void place_fault()
+    {
+        injected       = true;
+        fault_in_group = true;
+    }
+
+    void drop_group()
+    {
+        group = DispatchGroup();
+        if (fault_in_group) {
+            injected  = false;
+            fault_tag = -1;
+        }
+        fault_in_group = false;
     }
 
     unsigned busy_other(unsigned own) const
@@ -915,7 +948,9 @@ private:
     std::vector<uint64_t> return_stack;
     std::vector<std::string> failure_list;
     std::string          inject;
-    bool                 injected = false;
+    bool                 injected       = false;
+    bool                 fault_in_group = false;
+    int                  fault_tag      = -1;
     uint64_t             renamed  = 0;
     uint64_t             cycle    = 0;
     OpenRegion           open;
@@ -925,6 +960,27 @@ private:
     uint64_t             sent_uops     = 0;
     uint64_t             retired_dsts  = 0;
 };
+
+// Text of the rule that the model's first error must name for each fault
+std::string fault_rule(const std::string& fault)
+{
+    static const std::map<std::string, std::string> RULES = {
+        {"src",    "src"},
+        {"dst",    "dst_preg"},
+        {"old",    "dst_old"},
+        {"op",     "op expected"},
+        {"pc",     "pc (predicted path)"},
+        {"ckpt",   "ckpt"},
+        {"fetch",  "FU_EXC"},
+        {"gtag",   "guard given a tag"},
+        {"status", "region status"},
+        {"lose",   "dst_preg (head of"},
+        {"mark",   "path (first path"},
+        {"early",  "closed region"},
+    };
+    const auto found = RULES.find(fault);
+    return found == RULES.end() ? fault : found->second;
+}
 
 } // namespace
 
@@ -1084,7 +1140,7 @@ int main(int argc, char** argv)
         std::printf("FAIL: %s fault never injected\n", fault.c_str());
         ok = false;
     } else if (!fault.empty()) {
-        bool reported = be.failed();
+        bool reported = be.failed() && be.errors().front().find(fault_rule(fault)) != std::string::npos;
         std::printf("%s: injected %s fault %s by the model\n", reported ? "PASS" : "FAIL",
                     fault.c_str(), reported ? "reported" : "not reported");
         return reported ? 0 : 1;
