@@ -1244,6 +1244,17 @@ uint64_t BackEnd::csr(unsigned address) const
 unsigned            BackEnd::priv() const  { return impl->priv; }
 const BackEndStats& BackEnd::stats() const { return impl->stat; }
 
+BackEndOccupancy BackEnd::occupancy() const
+{
+    BackEndOccupancy seen;
+    seen.window = unsigned(impl->rob.size());
+    for (bool busy : impl->ckpt_busy)
+        seen.checkpoints += busy;
+    seen.int_free = unsigned(impl->free_list[0].tail - impl->free_list[0].head);
+    seen.fp_free  = unsigned(impl->free_list[1].tail - impl->free_list[1].head);
+    return seen;
+}
+
 // =============================================================================
 // Commit record text
 // =============================================================================

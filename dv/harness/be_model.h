@@ -283,6 +283,14 @@ struct BackEndStats {
     unsigned largest_region_held = 0;
 };
 
+// Window and rename resources as the back end sees them
+struct BackEndOccupancy {
+    unsigned window      = 0;
+    unsigned checkpoints = 0;
+    unsigned int_free    = 0;
+    unsigned fp_free     = 0;
+};
+
 // =============================================================================
 // Back end
 // =============================================================================
@@ -329,6 +337,7 @@ public:
     uint64_t            csr(unsigned address) const;
     unsigned            priv() const;
     const BackEndStats& stats() const;
+    BackEndOccupancy    occupancy() const;
 
     struct Impl;
 

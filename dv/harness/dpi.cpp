@@ -63,6 +63,9 @@ const Option OPTION_TABLE[] = {
     {"be_rgn_mode",          "none"},
     {"be_rgn_percent",       "30"},
     {"be_rgn_hold",          "400"},
+    {"slow_base",            "0x8F000000"},
+    {"slow_size",            "0x01000000"},
+    {"slow_latency",         "100"},
     {"spike_stepped",        "0"},
     {"csr_rate",             "1"},
     {"csr_sweep",            "0"},
@@ -82,6 +85,8 @@ const Option OPTION_TABLE[] = {
     {"min_dispatch_bw",      "-1"},
     {"max_taken_bubbles",    "-1"},
     {"max_cond_mpki",        "-1"},
+    {"trace_start",          "0"},
+    {"trace_end",            "0"},
     {nullptr,                nullptr},
 };
 
@@ -150,6 +155,8 @@ struct Harness {
     uint64_t hang_cycles    = 0;
     uint64_t last_retire    = 0;
     uint64_t retired        = 0;
+    uint64_t trace_start    = 0;
+    uint64_t trace_end      = 0;
 
     Status      status = RUNNING;
     std::string message;
@@ -209,6 +216,68 @@ void print_summary()
                 static_cast<unsigned long long>(be.true_body_retired),
                 static_cast<unsigned long long>(be.region_interrupts), be.largest_region_held,
                 static_cast<unsigned long long>(be.rgn_stall_cycles));
+}
+
+// One line of port activity, printed before the back end takes the cycle
+void print_trace(const PortCycle& port)
+{
+    const Harness&         h    = *harness;
+    const BackEndOccupancy seen = h.backend->occupancy();
+    std::string            text;
+    char                   field[96];
+
+    std::snprintf(field, sizeof field, "TRACE %llu win=%u ckpt=%u free=%u/%u",
+                  static_cast<unsigned long long>(h.cycle), seen.window, seen.checkpoints,
+                  seen.int_free, seen.fp_free);
+    text += field;
+    if (h.group.valid) {
+        unsigned count = 0;
+        for (unsigned index = 0; index < DISP_N; index++)
+            count += h.group.slot[index].valid;
+        std::snprintf(field, sizeof field, " dis=%llx+%u%s",
+                      static_cast<unsigned long long>(h.group.slot[0].pc), count,
+                      port.dis_ready ? "" : "(held)");
+        text += field;
+        for (unsigned index = 0; index < DISP_N; index++) {
+            const DispatchSlot& slot = h.group.slot[index];
+            if (!slot.valid || !slot.ckpt_valid)
+                continue;
+            std::snprintf(field, sizeof field, " c%u@%llx%s", slot.ckpt,
+                          static_cast<unsigned long long>(slot.pc), slot.pred_taken ? "T" : "N");
+            text += field;
+        }
+    } else if (!port.dis_ready) {
+        text += " not-ready";
+    }
+    for (unsigned index = 0; index < RES_N; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        if (!slot.valid)
+            continue;
+        std::snprintf(field, sizeof field, " res%u=c%u%s>%llx", index, slot.ckpt,
+                      slot.mispredict ? "!" : slot.diverged ? "~" : "",
+                      static_cast<unsigned long long>(slot.target));
+        text += field;
+    }
+    if (port.redirect->valid) {
+        std::snprintf(field, sizeof field, " bred%u>%llx", port.redirect->kind,
+                      static_cast<unsigned long long>(port.redirect->target));
+        text += field;
+    }
+    if (port.retired) {
+        std::snprintf(field, sizeof field, " ret=%u", port.retired);
+        text += field;
+    }
+    if (port.ar_fired) {
+        std::snprintf(field, sizeof field, " ar=%llx", static_cast<unsigned long long>(port.ar_addr));
+        text += field;
+    }
+    if (port.r_fired) {
+        std::snprintf(field, sizeof field, " r=%llx", static_cast<unsigned long long>(port.r_addr));
+        text += field;
+    }
+    if (port.ptw_request)
+        text += " walk";
+    std::printf("%s\n", text.c_str());
 }
 
 uint64_t slice(const svBitVecVal* vector, unsigned low, unsigned width)
@@ -373,6 +442,9 @@ extern "C" int lv_dpi_start()
     be_config.spike_stepped        = option_number("spike_stepped") != 0;
     be_config.stall_percent        = unsigned(option_number("be_stall_percent"));
     be_config.issue_jitter_percent = unsigned(option_number("be_issue_jitter"));
+    be_config.long_load_base       = option_number("slow_base");
+    be_config.long_load_size       = option_number("slow_size");
+    be_config.long_load_latency    = unsigned(option_number("slow_latency"));
     be_config.seed                 = seed;
     be_config.tohost               = h.image.symbol("tohost");
     be_config.fromhost             = h.image.symbol("fromhost");
@@ -401,6 +473,8 @@ extern "C" int lv_dpi_start()
     h.reset_length = option_number("reset_length");
     h.max_cycles   = option_number("max_cycles");
     h.hang_cycles  = option_number("hang_cycles");
+    h.trace_start  = option_number("trace_start");
+    h.trace_end    = option_number("trace_end");
     if (h.reset_cycles == 0)
         h.reset_cycles = 1;
     if (h.reset_length == 0)
@@ -585,7 +659,13 @@ extern "C" int lv_dpi_step()
     port.fills       = fills;
     port.ptw_request = h.ptw_request.valid;
     port.retirement  = &h.backend->retirement();
+    const BackEndOccupancy occupancy = h.backend->occupancy();
+    port.free_known  = true;
+    port.int_free    = occupancy.int_free;
+    port.fp_free     = occupancy.fp_free;
     h.perf->cycle(port);
+    if (h.trace_end && h.cycle >= h.trace_start && h.cycle <= h.trace_end)
+        print_trace(port);
 
     CoverCycle seen;
     seen.group      = &h.group;

@@ -41,6 +41,21 @@ void PerfMonitor::reset()
     tracked.clear();
 }
 
+// Cycles from the flush to the first cycle whose free counts cover the
+// group's destinations. Registers counted in cycle t are renamed in t + 1
+// and the group is valid on dispatch in t + 2.
+unsigned PerfMonitor::registers_ready(const DispatchGroup& group) const
+{
+    unsigned need[2] = {0, 0};
+    for (unsigned index = 0; index < DISP_N; index++)
+        if (group.slot[index].valid && group.slot[index].dst_valid)
+            need[group.slot[index].dst_class]++;
+    for (size_t cycle = 0; cycle < pending.free.size(); cycle++)
+        if (pending.free[cycle].first >= need[0] && pending.free[cycle].second >= need[1])
+            return unsigned(cycle + 1);
+    return 0;
+}
+
 bool PerfMonitor::in_window() const
 {
     return retired >= limits.warmup_retired && (limits.end_retired == 0 || retired < limits.end_retired);
@@ -81,11 +96,17 @@ void PerfMonitor::cycle(const PortCycle& port)
             const unsigned latency  = unsigned(now - pending.start);
             const bool     straddle = (pending.target & 0xfff) == 0xffe && !first.rvc;
             const unsigned bound    = straddle ? limits.redirect_bound : limits.redirect_bound_one;
-            samples++;
-            hist[latency < HIST_N ? latency : HIST_N - 1]++;
-            if (latency > latency_max)
-                latency_max = latency;
-            if (limits.redirect_bound && latency > bound) {
+            const unsigned ready    = registers_ready(group);
+            if (ready + 2 > bound && latency <= ready + 2) {
+                register_waits++;
+                register_wait_max = std::max(register_wait_max, latency);
+            } else {
+                samples++;
+                hist[latency < HIST_N ? latency : HIST_N - 1]++;
+                if (latency > latency_max)
+                    latency_max = latency;
+            }
+            if (limits.redirect_bound && latency > std::max(bound, ready + 2)) {
                 over_bound++;
                 if (first_over.empty())
                     first_over = "cycle " + std::to_string(now) + ": " +
@@ -95,7 +116,10 @@ void PerfMonitor::cycle(const PortCycle& port)
                                  " took " + std::to_string(latency) + " cycles, bound " +
                                  std::to_string(bound) + ", with " + std::to_string(pending.fills) +
                                  " fills outstanding at the redirect and " + std::to_string(pending.beats) +
-                                 " beats of other lines before dispatch";
+                                 " beats of other lines before dispatch" +
+                                 (ready + 2 > bound ? ", registers free for the group after " +
+                                                          std::to_string(ready) + " cycles"
+                                                    : std::string());
             }
         }
         pending.active = false;
@@ -111,6 +135,9 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.fills  = port.fills;
         pending.beats  = 0;
         pending.kind   = kind;
+        pending.free.clear();
+    } else if (pending.active && port.free_known) {
+        pending.free.push_back({port.int_free, port.fp_free});
     }
 
     // A walk, or a fill of a line under the target's fetch block, takes the
@@ -262,10 +289,12 @@ std::vector<std::string> PerfMonitor::report() const
                      (index == HIST_N - 1 ? "+" : "") + ":" + std::to_string(hist[index]);
     }
     std::snprintf(text, sizeof text,
-                  "METRIC redirect_latency max=%u samples=%llu excluded=%llu superseded=%llu over_bound=%llu hist=%s",
+                  "METRIC redirect_latency max=%u samples=%llu excluded=%llu superseded=%llu over_bound=%llu "
+                  "register_waits=%llu register_wait_max=%u hist=%s",
                   latency_max, static_cast<unsigned long long>(samples),
                   static_cast<unsigned long long>(excluded), static_cast<unsigned long long>(superseded),
-                  static_cast<unsigned long long>(over_bound), histogram.empty() ? "none" : histogram.c_str());
+                  static_cast<unsigned long long>(over_bound), static_cast<unsigned long long>(register_waits),
+                  register_wait_max, histogram.empty() ? "none" : histogram.c_str());
     lines.push_back(text);
 
     const double bandwidth = window_cycles ? double(window_uops) / double(window_cycles) : 0.0;

@@ -28,6 +28,12 @@ struct PortCycle {
     unsigned             fills       = 0;
     bool                 ptw_request = false;
     const RetireOut*     retirement  = nullptr;
+
+    // Free registers of the back end's free-list model, with this cycle's
+    // retirements pushed and any restore applied
+    bool                 free_known  = false;
+    unsigned             int_free    = 0;
+    unsigned             fp_free     = 0;
 };
 
 struct PerfLimits {
@@ -67,10 +73,14 @@ private:
         unsigned fills   = 0;
         unsigned beats   = 0;
         int      kind    = -1;
+
+        // Free counts of each cycle after the flush
+        std::vector<std::pair<unsigned, unsigned>> free;
     };
 
-    bool in_window() const;
-    void track_branches(const PortCycle& port, bool flush);
+    bool     in_window() const;
+    unsigned registers_ready(const DispatchGroup& group) const;
+    void     track_branches(const PortCycle& port, bool flush);
 
     PerfLimits limits;
     uint64_t   now      = 0;
@@ -83,6 +93,8 @@ private:
     uint64_t   superseded    = 0;
     unsigned   latency_max   = 0;
     uint64_t   over_bound    = 0;
+    uint64_t   register_waits = 0;
+    unsigned   register_wait_max = 0;
     uint64_t   hist[HIST_N]  = {};
     std::string first_over;
     std::string wrong_start;
