@@ -16,6 +16,19 @@ holds the port rules of the interface specification as concurrent assertions. ``
 and ``lv_thr_chk`` are bound into ``lv_crit`` and ``lv_thr`` and hold the learner hand-off and the
 throttle state rules of their chapters.
 
+The parameters of ``tb`` are listed below. They are set on the simulator command line, and the
+sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes them to ``lv_fe_top``, and
+every bound checker and model takes its own copy from the module it is bound into, so it always
+follows the build. A run whose ``CRIT_N`` differs from the table size of the block stops before
+the first clock.
+
+=========  =======  ====================================================
+Parameter  Default  Meaning
+=========  =======  ====================================================
+CRIT_N     128      Entries of the critical-branch table (32 to 256)
+TAGE_NUM   8        Tagged components of the direction predictor (2 to 8)
+=========  =======  ====================================================
+
 The harness in ``dv/harness/`` contains the partners of the block. They share one sparse memory
 into which the ELF program is loaded.
 
@@ -30,7 +43,8 @@ Page-table walker   Sv39 and Sv48 walks from the root in req_satp. Returns the l
                     with D, A or U set, a pointer at level 0 or a non-canonical address.
                     Access fault for a PTE outside RAM
 Back end            Executes the dispatched micro-ops and drives resolutions, retirements and
-                    redirects, and stops the run at the store to ``tohost``
+                    redirects, and stops the run at the store to ``tohost``. A load from
+                    the slow range takes ``slow_latency`` cycles, any other load 3
 CSR requester       Set-up writes, an optional sweep of the register map and random
                     requests on the control-register port, each response checked against
                     a model of the register map
@@ -96,7 +110,11 @@ redirect_latency        Cycles from a back-end redirect or flushing resolution o
                         or a line under the target's fetch block (or, for a target at page offset
                         0xFFE, the first line of the next page) is requested or returned on AXI.
                         Lines are matched by page offset. Bound 8, or 9 for a 32-bit target at
-                        page offset 0xFFE
+                        page offset 0xFFE. The back end's free lists, restored by the flush
+                        and pushed by every retirement up to cycle *t*, first hold the
+                        integer and FP destinations of that group in cycle *t*. When *t* + 2
+                        lies past the bound, rename cannot take the group in time, so the
+                        bound becomes *t* + 2 and the sample is counted as a register wait
 dispatch_bandwidth      Micro-ops transferred per cycle in the window
 taken_bubbles           Window cycles per dispatched predicted-taken control-flow micro-op, minus one
 ======================  ===========================================================================
@@ -172,7 +190,10 @@ forward within it. It sends statuses with a set share diverged and an optional l
 and checks the resolution and retirement fields of every region micro-op. With a fault name it
 breaks one rule once (``gtag`` gives a live tag, ``status`` sends a status twice, ``lose`` keeps
 a freed register, ``mark`` flips a path, ``early`` ends a closed region before its
-reconvergence PC) and passes only when the model reports it. ``make test`` runs it as the tests
+reconvergence PC) and passes only when the first error of the model names that rule. A fault
+placed in a dispatch group counts once the group transfers, and an early end once the closed
+status of its region transfers. When a flush removes the group or the guard first, the model
+cannot see the fault, so the self-test places it again later. ``make test`` runs it as the tests
 ``unit_be_*`` (``dv/unit/be/unit.mk``) on the Spike logs of the programs named there.
 
 Register conservation at the ports
@@ -281,6 +302,8 @@ be_issue_jitter        0           Percent of micro-ops issued late
 be_rgn_mode            none        Region-status backpressure: none, random, bursty or hold
 be_rgn_percent         30          Share of cycles with ``lv_rgn_ready`` low
 be_rgn_hold            400         Cycles low in the hold mode
+slow_base, slow_size   0x8F000000  Slow range (16 MiB) of the memory map
+slow_latency           100         Cycles of a load from the slow range
 spike_stepped          0           The Spike log comes from stepped Spike
 csr_rate               1           Percent of cycles that start a CSR request
 csr_sweep              0           Sweep the register map after the set-up writes
@@ -299,6 +322,8 @@ max_redirect_latency   9           Bound for a straddling target, one less for a
                                    (0 turns the check off)
 min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns it off)
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
+trace_start            0           First cycle of the port trace
+trace_end              0           Last cycle of the port trace (0 turns it off)
 =====================  ==========  ========================================================
 
 Running
@@ -308,3 +333,9 @@ Running
 ``make sim TEST=<program> SEED=<n> PLUSARGS="..." NAME=<name>``, and ``make vl-sim`` runs it
 with the Verilator build of the same testbench. Each run leaves ``build/tests/<name>/`` with the
 simulator log and a ``result`` file holding the verdict line.
+
+With ``trace_end`` set, the log holds a ``TRACE`` line for every cycle of the trace. It gives the
+back end's window, its held checkpoints and its free integer and FP registers, then the
+dispatch group (first PC, size, each checkpoint with its predicted direction, ``(held)`` without
+``lv_dis_ready``), the resolutions (``!`` for a misprediction, ``~`` for a divergence, then the
+next PC), a back-end redirect, the retirement count and the AXI address and data transfers.

@@ -528,9 +528,9 @@ module lv_hist_chk #(
 
 endmodule
 
-// TAGE_NUM must follow the direction predictor of the build
+// Parameters of a bind resolve in lv_fe_top, so the checker follows the build
 bind lv_fe_top lv_hist_chk #(
-    .TAGE_NUM(8)
+    .TAGE_NUM(TAGE_NUM)
 ) u_lv_hist_chk (
     .clk               (clk),
     .rst_n             (rst_n),

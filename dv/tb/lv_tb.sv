@@ -4,7 +4,10 @@
 
 `timescale 1ns / 1ps
 
-module tb;
+module tb #(
+    parameter int CRIT_N   = 128,
+    parameter int TAGE_NUM = 8
+);
 
 // =============================================================================
 // Harness entry points
@@ -319,7 +322,17 @@ end
 // Block under test
 // =============================================================================
 
-lv_fe_top u_dut (
+// lv_fe_top declares CRIT_N among its body items, where it cannot be set, so
+// a run asking for another table size stops before the first clock
+initial begin
+    if (u_dut.CRIT_N != CRIT_N)
+        $fatal(1, "CRIT_N=%0d cannot reach lv_fe_top, whose table holds %0d entries", CRIT_N,
+               u_dut.CRIT_N);
+end
+
+lv_fe_top #(
+    .TAGE_NUM(TAGE_NUM)
+) u_dut (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_axi_arvalid         (lv_axi_arvalid),

@@ -2,10 +2,10 @@
 // lv_tlm_bind_obs.sv : model binding with the predictor observation point
 // =============================================================================
 
-// TAGE_NUM must follow the direction predictor of the build
+// Parameters of a bind resolve in lv_fe_top, so the model follows the build
 bind lv_fe_top lv_tlm_mon #(
     .BPD_MODE(1),
-    .TAGE_NUM(8)
+    .TAGE_NUM(TAGE_NUM)
 ) u_lv_tlm_mon (
     .clk              (clk),
     .rst_n            (rst_n),

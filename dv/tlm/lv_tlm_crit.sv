@@ -77,9 +77,9 @@ module lv_tlm_crit_obs #(
 
 endmodule
 
-// CRIT_N must follow the critical table of the build
+// Parameters of a bind resolve in lv_fe_top, so the model follows the build
 bind lv_fe_top lv_tlm_crit_obs #(
-    .CRIT_N(128)
+    .CRIT_N(CRIT_N)
 ) u_lv_tlm_crit_obs (
     .clk                 (clk),
     .lv_conv_cand_ready  (u_crit.lv_conv_cand_ready),
