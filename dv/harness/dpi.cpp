@@ -245,6 +245,11 @@ void print_trace(const PortCycle& port)
             std::snprintf(field, sizeof field, " c%u@%llx%s", slot.ckpt,
                           static_cast<unsigned long long>(slot.pc), slot.pred_taken ? "T" : "N");
             text += field;
+            if (slot.tq_valid)
+                std::snprintf(field, sizeof field, "q%u", slot.tq_idx);
+            else
+                std::snprintf(field, sizeof field, "q-");
+            text += field;
         }
     } else if (!port.dis_ready) {
         text += " not-ready";
