@@ -106,9 +106,10 @@ Figure                  Definition
 ======================  ===========================================================================
 redirect_latency        Cycles from a back-end redirect or flushing resolution on its port (cycle 0)
                         to the first cycle with a dispatch group valid, which must start at the
-                        target. A sample is left out when, before that cycle, a walk is requested
-                        or a line under the target's fetch block (or, for a target at page offset
-                        0xFFE, the first line of the next page) is requested or returned on AXI.
+                        target. A sample is left out when, before that cycle, a walk is
+                        requested, a walk for the target's page is answered, or a line under
+                        the target's fetch block is requested or returned on AXI. For a target
+                        at page offset 0xFFE the next page and its first line count as well.
                         Lines are matched by page offset. Bound 8, or 9 for a 32-bit target at
                         page offset 0xFFE. The back end's free lists, restored by the flush
                         and pushed by every retirement up to cycle *t*, first hold the
@@ -336,6 +337,7 @@ simulator log and a ``result`` file holding the verdict line.
 
 With ``trace_end`` set, the log holds a ``TRACE`` line for every cycle of the trace. It gives the
 back end's window, its held checkpoints and its free integer and FP registers, then the
-dispatch group (first PC, size, each checkpoint with its predicted direction, ``(held)`` without
-``lv_dis_ready``), the resolutions (``!`` for a misprediction, ``~`` for a divergence, then the
-next PC), a back-end redirect, the retirement count and the AXI address and data transfers.
+dispatch group (first PC, size, each checkpoint with its predicted direction and training-queue
+index, ``(held)`` without ``lv_dis_ready``), the resolutions (``!`` for a misprediction, ``~`` for
+a divergence, then the next PC), a back-end redirect, the retirement count, the AXI address and
+data transfers, and the walk requests and answers.

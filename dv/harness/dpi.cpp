@@ -280,8 +280,13 @@ void print_trace(const PortCycle& port)
         std::snprintf(field, sizeof field, " r=%llx", static_cast<unsigned long long>(port.r_addr));
         text += field;
     }
-    if (port.ptw_request)
-        text += " walk";
+    if (port.ptw_request) {
+        std::snprintf(field, sizeof field, " walk=%llx",
+                      static_cast<unsigned long long>(h.ptw_request.vaddr));
+        text += field;
+    }
+    if (port.walk_done)
+        text += " pte";
     std::printf("%s\n", text.c_str());
 }
 
@@ -663,6 +668,8 @@ extern "C" int lv_dpi_step()
     port.r_addr      = h.l2->r_addr();
     port.fills       = fills;
     port.ptw_request = h.ptw_request.valid;
+    port.ptw_vaddr   = h.ptw_request.vaddr;
+    port.walk_done   = walk.valid;
     port.retirement  = &h.backend->retirement();
     const BackEndOccupancy occupancy = h.backend->occupancy();
     port.free_known  = true;

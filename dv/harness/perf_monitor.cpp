@@ -96,8 +96,9 @@ void PerfMonitor::cycle(const PortCycle& port)
             const unsigned latency  = unsigned(now - pending.start);
             const bool     straddle = (pending.target & 0xfff) == 0xffe && !first.rvc;
             const unsigned bound    = straddle ? limits.redirect_bound : limits.redirect_bound_one;
+            const unsigned nominal  = limits.redirect_bound ? bound : straddle ? 9 : 8;
             const unsigned ready    = registers_ready(group);
-            if (ready + 2 > bound && latency <= ready + 2) {
+            if (ready + 2 > nominal && latency <= ready + 2) {
                 register_waits++;
                 register_wait_max = std::max(register_wait_max, latency);
             } else {
@@ -140,9 +141,10 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.free.push_back({port.int_free, port.fp_free});
     }
 
-    // A walk, or a fill of a line under the target's fetch block, takes the
-    // sample out of the bound. The block ends 32 bytes on or at the page end,
-    // and a target at 0xFFE also needs the first line of the next page.
+    // A walk, the answer to a walk for the target's page, or a fill of a
+    // line under the target's fetch block, takes the sample out of the
+    // bound. The block ends 32 bytes on or at the page end, and a target at
+    // 0xFFE also needs the first line and the translation of the next page.
     if (pending.active) {
         const uint64_t page_end = (pending.target | 0xfff) + 1;
         const uint64_t last     = std::min(pending.target + 32, page_end) - 1;
@@ -150,7 +152,10 @@ void PerfMonitor::cycle(const PortCycle& port)
         const auto     needed   = [&](uint64_t addr) {
             return same_line(addr, pending.target) || same_line(addr, last) || same_line(addr, upper);
         };
+        const auto same_page = [](uint64_t left, uint64_t right) { return (left >> 12) == (right >> 12); };
         if (port.ptw_request)
+            pending.missed = true;
+        if (port.walk_done && (same_page(walk_vaddr, pending.target) || same_page(walk_vaddr, upper)))
             pending.missed = true;
         if (port.ar_fired && needed(port.ar_addr))
             pending.missed = true;
@@ -159,6 +164,9 @@ void PerfMonitor::cycle(const PortCycle& port)
         else if (port.r_fired)
             pending.beats++;
     }
+
+    if (port.ptw_request)
+        walk_vaddr = port.ptw_vaddr;
 
     // Measured window
     if (in_window()) {

@@ -27,6 +27,8 @@ struct PortCycle {
     uint64_t             r_addr      = 0;
     unsigned             fills       = 0;
     bool                 ptw_request = false;
+    uint64_t             ptw_vaddr   = 0;
+    bool                 walk_done   = false;
     const RetireOut*     retirement  = nullptr;
 
     // Free registers of the back end's free-list model, with this cycle's
@@ -84,6 +86,7 @@ private:
 
     PerfLimits limits;
     uint64_t   now      = 0;
+    uint64_t   walk_vaddr = 0;
     uint64_t   retired  = 0;
     Pending    pending;
 
