@@ -158,7 +158,7 @@ not yet in CI.
 | Inputs of lv_crit and lv_thr | `lv_res_pc`, `lv_res_cond` and `lv_res_guard` (FTQ), the learner hand-off and `lv_pred_new_*`, `lv_pred_inv_*` are tied to zero in lv_fe_top until those units drive them |
 | Performance events not connected | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG, CNT_STALL_CKPT, CNT_STALL_GTAG (rename and decode) and CNT_RGN_OPEN, CNT_FLUSH_AVOID (lv_pred) read zero, because their units do not report the events yet (`doc/units/csr.rst`) |
 | Targets for predication benefit and throttle protection | `make measure-pred` fails both, because no region opens. It stays outside `make ci` until it passes |
-| Predication sweep points | The testbench top has no CRIT_N or TAGE_NUM parameter to pass on, and the control-field points open no region, so all 22 fail and are listed in `dv/known_issues.txt` |
+| Predication sweep points | CRIT_N is missing from the parameter list of lv_fe_top, so the points `crit32` and `crit256` stop before the first clock. The other points match Spike but open no region, because lv_pred is not built. All 22 fail and are listed in `dv/known_issues.txt` |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
 The three accuracy kernels of the direction predictor fail and are listed in
 `dv/known_issues.txt`. Every other test in `make test` passes. The items below are features not
@@ -180,7 +180,8 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected |
 | Cover points CP30, CP31 | Adoption of a jumper in f2 has no observation point and is reported as `uncollected`. Throttle transitions (CP31) are collected only in builds that contain the throttle |
-| Slow range of the memory map | The harness never sets the back-end model's long-load range, so loads from 0x8F000000 take the ordinary 3 cycles. kern_throttle, kern_redirect_ftq and the slow-range loads of the predication programs therefore see no long latency, and the throttle-protection figure would not measure what its target names. With the range set to 0x8F000000 and 16 MiB, kern_throttle fails the redirect bound (first at cycle 1,985, a flushing resolution to 0x80000456 took 76 cycles against 8). The cause has not been looked into |
+| Redirect latency with the integer registers exhausted | A flushing resolution of the youngest dispatched micro-op frees no register. Behind the slow pointer chase of `kern_throttle`, 33 such resolutions left the integer free list empty, and the first correct-path group was valid two cycles after the retirement that freed its registers, up to 98 cycles after the resolution. The testbench bounds these samples by that retirement (`doc/testbench.rst`), and the timing table of `doc/interface.rst` does not state the condition yet |
+| Loop back edges behind slow loads | In `kern_throttle` the back edges at 0x80000492 and 0x800004F8 are predicted not taken on their first 81 and 68 instances while they resolve taken, so each pass flushes until the predictor has learned them. Retirement is held back by the slow loads meanwhile. The cause has not been looked into |
 | Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Transaction-level model (`doc/tlm.rst`) | In this build only the direction predictor is checked in the top-level tests, at its ports, so a training write is checked when its set is read again. The other models run in `make tlm-selftest` and are bound into the top-level tests once their units are in the build, lv_crit only together with lv_pred |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
