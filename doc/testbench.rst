@@ -17,10 +17,10 @@ and ``lv_thr_chk`` are bound into ``lv_crit`` and ``lv_thr`` and hold the learne
 throttle state rules of their chapters.
 
 The parameters of ``tb`` are listed below. They are set on the simulator command line, and the
-sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes them to ``lv_fe_top``, and
-every bound checker and model takes its own copy from the module it is bound into, so it always
-follows the build. A run whose ``CRIT_N`` differs from the table size of the block stops before
-the first clock.
+sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes ``TAGE_NUM`` to
+``lv_fe_top`` and compares ``CRIT_N`` with the table size of the block, and a run in which the two
+differ stops before the first clock. Every bound checker and model takes its parameters from the
+module it is bound into, so it follows the build.
 
 =========  =======  ====================================================
 Parameter  Default  Meaning
