@@ -43,6 +43,21 @@ void PerfMonitor::reset()
     tracked.clear();
 }
 
+// Cycles from the flush to the first cycle whose free counts cover the
+// group's destinations. Registers counted in cycle t are renamed in t + 1
+// and the group is valid on dispatch in t + 2.
+unsigned PerfMonitor::registers_ready(const DispatchGroup& group) const
+{
+    unsigned need[2] = {0, 0};
+    for (unsigned index = 0; index < DISP_N; index++)
+        if (group.slot[index].valid && group.slot[index].dst_valid)
+            need[group.slot[index].dst_class]++;
+    for (size_t cycle = 0; cycle < pending.free.size(); cycle++)
+        if (pending.free[cycle].first >= need[0] && pending.free[cycle].second >= need[1])
+            return unsigned(cycle + 1);
+    return 0;
+}
+
 bool PerfMonitor::in_window() const
 {
     return retired >= limits.warmup_retired && (limits.end_retired == 0 || retired < limits.end_retired);
@@ -114,11 +129,18 @@ void PerfMonitor::cycle(const PortCycle& port)
             const unsigned latency  = unsigned(now - pending.start);
             const bool     straddle = (pending.target & 0xfff) == 0xffe && !first.rvc;
             const unsigned bound    = straddle ? limits.redirect_bound : limits.redirect_bound_one;
-            samples++;
-            hist[latency < HIST_N ? latency : HIST_N - 1]++;
-            if (latency > latency_max)
-                latency_max = latency;
-            if (limits.redirect_bound && latency > bound) {
+            const unsigned nominal  = limits.redirect_bound ? bound : straddle ? 9 : 8;
+            const unsigned ready    = registers_ready(group);
+            if (ready + 2 > nominal && latency <= ready + 2) {
+                register_waits++;
+                register_wait_max = std::max(register_wait_max, latency);
+            } else {
+                samples++;
+                hist[latency < HIST_N ? latency : HIST_N - 1]++;
+                if (latency > latency_max)
+                    latency_max = latency;
+            }
+            if (limits.redirect_bound && latency > std::max(bound, ready + 2)) {
                 over_bound++;
                 if (first_over.empty())
                     first_over = "cycle " + std::to_string(now) + ": " +
@@ -128,7 +150,10 @@ void PerfMonitor::cycle(const PortCycle& port)
                                  " took " + std::to_string(latency) + " cycles, bound " +
                                  std::to_string(bound) + ", with " + std::to_string(pending.fills) +
                                  " fills outstanding at the redirect and " + std::to_string(pending.beats) +
-                                 " beats of other lines before dispatch";
+                                 " beats of other lines before dispatch" +
+                                 (ready + 2 > bound ? ", registers free for the group after " +
+                                                          std::to_string(ready) + " cycles"
+                                                    : std::string());
             }
         }
         pending.active = false;
@@ -144,11 +169,15 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.fills  = port.fills;
         pending.beats  = 0;
         pending.kind   = kind;
+        pending.free.clear();
+    } else if (pending.active && port.free_known) {
+        pending.free.push_back({port.int_free, port.fp_free});
     }
 
-    // A walk, or a fill of a line under the target's fetch block, takes the
-    // sample out of the bound. The block ends 32 bytes on or at the page end,
-    // and a target at 0xFFE also needs the first line of the next page.
+    // A walk, the answer to a walk for the target's page, or a fill of a
+    // line under the target's fetch block, takes the sample out of the
+    // bound. The block ends 32 bytes on or at the page end, and a target at
+    // 0xFFE also needs the first line and the translation of the next page.
     if (pending.active) {
         const uint64_t page_end = (pending.target | 0xfff) + 1;
         const uint64_t last     = std::min(pending.target + 32, page_end) - 1;
@@ -156,7 +185,10 @@ void PerfMonitor::cycle(const PortCycle& port)
         const auto     needed   = [&](uint64_t addr) {
             return same_line(addr, pending.target) || same_line(addr, last) || same_line(addr, upper);
         };
+        const auto same_page = [](uint64_t left, uint64_t right) { return (left >> 12) == (right >> 12); };
         if (port.ptw_request)
+            pending.missed = true;
+        if (port.walk_done && (same_page(walk_vaddr, pending.target) || same_page(walk_vaddr, upper)))
             pending.missed = true;
         if (port.ar_fired && needed(port.ar_addr))
             pending.missed = true;
@@ -165,6 +197,9 @@ void PerfMonitor::cycle(const PortCycle& port)
         else if (port.r_fired)
             pending.beats++;
     }
+
+    if (port.ptw_request)
+        walk_vaddr = port.ptw_vaddr;
 
     // Measured window
     if (in_window()) {
@@ -295,10 +330,12 @@ std::vector<std::string> PerfMonitor::report() const
                      (index == HIST_N - 1 ? "+" : "") + ":" + std::to_string(hist[index]);
     }
     std::snprintf(text, sizeof text,
-                  "METRIC redirect_latency max=%u samples=%llu excluded=%llu superseded=%llu over_bound=%llu hist=%s",
+                  "METRIC redirect_latency max=%u samples=%llu excluded=%llu superseded=%llu over_bound=%llu "
+                  "register_waits=%llu register_wait_max=%u hist=%s",
                   latency_max, static_cast<unsigned long long>(samples),
                   static_cast<unsigned long long>(excluded), static_cast<unsigned long long>(superseded),
-                  static_cast<unsigned long long>(over_bound), histogram.empty() ? "none" : histogram.c_str());
+                  static_cast<unsigned long long>(over_bound), static_cast<unsigned long long>(register_waits),
+                  register_wait_max, histogram.empty() ? "none" : histogram.c_str());
     lines.push_back(text);
 
     const double bandwidth = window_cycles ? double(window_uops) / double(window_cycles) : 0.0;

@@ -28,7 +28,15 @@ struct PortCycle {
     uint64_t             r_addr      = 0;
     unsigned             fills       = 0;
     bool                 ptw_request = false;
+    uint64_t             ptw_vaddr   = 0;
+    bool                 walk_done   = false;
     const RetireOut*     retirement  = nullptr;
+
+    // Free registers of the back end's free-list model, with this cycle's
+    // retirements pushed and any restore applied
+    bool                 free_known  = false;
+    unsigned             int_free    = 0;
+    unsigned             fp_free     = 0;
 };
 
 struct PerfLimits {
@@ -73,13 +81,18 @@ private:
         unsigned fills   = 0;
         unsigned beats   = 0;
         int      kind    = -1;
+
+        // Free counts of each cycle after the flush
+        std::vector<std::pair<unsigned, unsigned>> free;
     };
 
-    bool in_window() const;
-    void track_branches(const PortCycle& port, bool flush);
+    bool     in_window() const;
+    unsigned registers_ready(const DispatchGroup& group) const;
+    void     track_branches(const PortCycle& port, bool flush);
 
     PerfLimits limits;
     uint64_t   now      = 0;
+    uint64_t   walk_vaddr = 0;
     uint64_t   retired  = 0;
     Pending    pending;
 
@@ -89,6 +102,8 @@ private:
     uint64_t   superseded    = 0;
     unsigned   latency_max   = 0;
     uint64_t   over_bound    = 0;
+    uint64_t   register_waits = 0;
+    unsigned   register_wait_max = 0;
     uint64_t   hist[HIST_N]  = {};
     std::string first_over;
     std::string wrong_start;

@@ -4,7 +4,10 @@
 
 `timescale 1ns / 1ps
 
-module tb;
+module tb #(
+    parameter int CRIT_N   = 128,
+    parameter int TAGE_NUM = 8
+);
 
 // =============================================================================
 // Harness entry points
@@ -319,7 +322,10 @@ end
 // Block under test
 // =============================================================================
 
-lv_fe_top u_dut (
+lv_fe_top #(
+    .TAGE_NUM(TAGE_NUM),
+    .CRIT_N  (CRIT_N)
+) u_dut (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_axi_arvalid         (lv_axi_arvalid),
