@@ -32,7 +32,8 @@ then passes the group to rename with the guard marked and a tag taken from the p
 micro-ops are marked as body, first on the path fetched first, then, after the jumper, on the
 other path. The first micro-op at the reconvergence PC is not part of the region. It ends the
 region, and the region's status (closed, or diverged when a check failed) is written into the
-status queue one cycle later. The status is offered on the port once the guard has transferred on
+status queue one cycle later. After a region has ended diverged, decode holds every later group
+until the region's guard resolves or is flushed. The status is offered on the port once the guard has transferred on
 the dispatch port. The tag returns to the pool when every micro-op of the region has retired or
 been flushed.
 
@@ -98,11 +99,9 @@ Opening a region
 ================
 
 A micro-op opens a region when it is a conditional branch (``lv_de_cfi`` = BR) with
-``lv_ib_rgn_guard`` set. A guard flag on any other micro-op is ignored and the micro-op is marked
-as role none, because decode cannot give a resolvable guard to a micro-op that takes no
-checkpoint. The fetch side never flags such a micro-op (p2 flags only a conditional slot, and
-predecode redirects on a slot whose type differs), and the region checker reports it as a
-violation. A group holds at most one conditional branch, so at most one region opens in a group.
+``lv_ib_rgn_guard`` set. A group holds at most one conditional branch, so at most one region
+opens in a group. Section 4.1 lists what happens to every guard flag that cannot open its region
+at once.
 
 A group that holds a guard is handled in two cycles:
 
@@ -110,11 +109,55 @@ A group that holds a guard is handled in two cycles:
    ``lv_pred_rd_entry_de`` carries ``lv_ib_rgn_entry`` of the guard slot, and the answer and
    ``lv_ctl_body_max`` are registered as the descriptor.
 2. From the second cycle the group is offered as usual. It leaves de only when a checkpoint is
-   free and the tag pool is not full. The guard takes the checkpoint and the next tag.
+   free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard
+   takes the checkpoint and the next tag.
 
 A flush in the first cycle empties the decode register as usual, and the registered descriptor
 is discarded. The extra cycle costs one decode cycle per predicated instance and nothing on other
 groups or on the redirect path.
+
+Guard flags that wait or open no region
+---------------------------------------
+
+Fetch overrides the guard's direction and may substitute a jumper's target as soon as it flags a
+guard. A jumper that is a direct jump holds no checkpoint, so it must never leave de with role
+NONE while its substituted target is still in force. Decode therefore never drops a guard flag
+on a conditional branch. Each case below either opens the region, possibly diverged, or stalls
+the group in de.
+
+================================  ==============================================================
+Case                              Handling
+================================  ==============================================================
+Tag pool full                     The group waits in de (``lv_evt_stall_gtag``)
+No free checkpoint                The group waits in de (``lv_evt_stall_ckpt``)
+A region is already open          E2 ends the open region diverged and the guard opens its own
+Descriptor fails K1, K2, K3, K4   The region opens and ends diverged
+A diverged region holds decode    The group waits in de until the diverged guard resolves or is
+                                  flushed, which also flushes this group
+Flag on any other micro-op        No region opens and the micro-op is marked NONE. Decode must
+                                  not wait here, because no flush is certain to follow
+================================  ==============================================================
+
+Every wait ends, for the reasons below.
+
+- The pool holds at most one region that has not ended, the one open in de. The other 15
+  regions have ended, and their guards have left de and reach dispatch through rename, which
+  waits only for registers that older micro-ops free. Their statuses are sent in program order,
+  their guards resolve, their micro-ops retire, and the head tag is released.
+- The region open in de holds at most ``LV_RGN_BR_MAX`` + 1 = 9 of the 16 checkpoints. Every other
+  checkpoint belongs to a micro-op older than the region, whose guard, if any, has its status.
+  Those checkpoints resolve and are released.
+- A diverged region that holds decode has ended, so its status needs only its guard's dispatch
+  transfer. The guard then resolves with ``lv_res_diverged``, which is a flush of every younger
+  micro-op, or an older flush removes the guard. Either releases the hold.
+
+A guard flag on a micro-op that is not a conditional branch arises only from a fetch-side fault,
+since p2 flags a conditional slot and predecode redirects at a slot of another type. The fetch
+side must then substitute no jumper until it is redirected. The same holds for a jumper flag
+while no region is open and no diverged region holds decode.
+
+Region shape
+------------
 
 The descriptor gives the region's shape as follows. The guard's fall-through is its PC plus 2 or 4
 (``lv_de_rvc``).
@@ -135,14 +178,14 @@ Marking
 
 Decode marks the micro-ops of a group in slot order, one at a time, by the rules below. Every rule
 that ends a region acts before the micro-op it names, so that micro-op is never part of the ended
-region.
+region. E4 and E5 act before the whole group, as described in section 5.1.
 
 While no region is open, a micro-op that opens a region is marked role GUARD with the new tag and
 path 0. Any other micro-op is marked role NONE, tag 0 and path 0. A jumper flag outside a region
 is ignored. Such a jumper keeps its substituted target and, as a direct jump, holds no checkpoint,
 so nothing would correct it. The fetch side must therefore flag the guard of every region in
 which it substitutes a jumper. After a region has ended diverged this does not matter, because
-the diverged guard flushes every younger micro-op.
+decode holds the jumper's group until the diverged guard flushes it (section 5.1).
 
 While a region is open, the first of the following that applies to micro-op *u* ends it:
 
@@ -157,9 +200,10 @@ E1     PC equals the region's reconvergence PC                                 C
                                                                                passed its jumper
 E2     ``lv_ib_rgn_guard`` set on a conditional branch                         Diverged
 E3     Fetch fault (``lv_de_flt`` = 1 or 2)                                    Diverged
-E4     The body already holds the body limit of micro-ops                      Diverged
-E5     *u* takes a checkpoint and the body already holds ``LV_RGN_BR_MAX``     Diverged
-       micro-ops with a checkpoint
+E4     The body already holds the body limit of micro-ops                      Diverged, before
+                                                                               the group
+E5     *u* takes a checkpoint and the body already holds ``LV_RGN_BR_MAX``     Diverged, before
+       micro-ops with a checkpoint                                             the group
 =====  ======================================================================  ==============
 
 After a region ends, *u* is marked as if no region were open, so it can open the next region
@@ -173,6 +217,30 @@ After a region ends, *u* is marked as if no region were open, so it can open the
 An illegal-instruction micro-op is marked like any other and never ends a region, because a
 false-path micro-op never traps. A region is still open when the group leaves de if no rule ended
 it, and marking continues with the next group.
+
+Limit cut and diverged hold
+---------------------------
+
+The fetch side keeps a region open for up to twice the body limit in halfwords, so a jumper can
+follow the point where E4 or E5 ends the region. When E4 or E5 is the first rule that ends the
+region open before the group, decode cuts the region: for one cycle the group is held, the end
+event is written with the size at the start of the group, and the open region is cleared. Every
+micro-op of the group is then marked as if no region were open. E4 and E5 cannot end a region
+opened in the same group, because the body limit is at least 16 and the guard is the group's only
+checkpoint. E3 needs no cut, because fetch stops after a faulting instruction.
+
+Once a group leaves with a diverged end, or a cut is made, decode records the checkpoint of that
+region's guard and holds every later group (``lv_de_valid`` low, ``lv_ib_ready`` low). The hold
+ends in the cycle after any of the following:
+
+- a resolution slot names the recorded checkpoint;
+- ``lv_flush_ckpt_valid`` names it, or names a checkpoint taken before it;
+- ``lv_flush_be`` is high.
+
+Every micro-op after a diverged end is flushed by its guard, so the hold costs no useful work.
+A flush younger than the guard does not end the hold, because fetch can still be in the region
+after it. A second diverged end cannot occur while the hold is in force, except in the group that
+starts it, where the older guard is recorded.
 
 Checks
 ======
@@ -293,6 +361,10 @@ Status backpressure with every tag held              A group with a guard waits 
                                                      do not depend on de, so the waiting guard
                                                      never holds up the ones that free tags
 Guard flag with the pool full or no checkpoint       The group waits in de
+Body or checkpoint limit in a group                  Cut, then the group waits behind the
+                                                     diverged guard
+Jumper after a diverged end                          Its group waits until the guard's flush
+Flush younger than a diverged guard                  The hold stays in force
 Region end in the same group as the next guard       Two end events are written in one cycle
 Retirement and flush in one cycle                    Retirements are counted first
 Dispatch transfer of a guard and a flush             No transfer, dispatched stays clear
@@ -315,8 +387,8 @@ FP registers          160 free  40 destinations                    Never, by E4
 Guard tags            16        1                                  Never
 ====================  ========  =================================  ==============================
 
-Rename stalls only for registers and decode only for checkpoints and tags. Every stall waits for
-micro-ops older than the waiting group, which can all resolve and retire.
+Rename stalls only for registers and decode only for checkpoints, tags and a diverged guard.
+Every stall waits for micro-ops older than the waiting group, which can all resolve and retire.
 
 Observation points
 ==================
@@ -332,6 +404,7 @@ u_dec.u_rgn.lv_tag_q                           4       Its tag
 u_dec.u_rgn.lv_phase_q                         1       It has passed a jumper
 u_dec.u_rgn.lv_count_q                         6       Body micro-ops so far
 u_dec.u_rgn.lv_div_q                           1       A check has failed so far
+u_dec.lv_shadow_q                              1       A diverged region holds decode
 u_dec.u_tag.lv_end_valid_q                     2       End events written this cycle
 u_dec.u_tag.lv_end_tag_q                       2x4     Their tags
 u_dec.u_tag.lv_end_div_q                       2       Their statuses
@@ -364,7 +437,9 @@ the status of every region. The testbench compares them with the design at every
 de and at every status transfer, and checks that a status is never offered before its guard's
 dispatch transfer, never withdrawn or changed before its transfer except by a flush, that no tag
 leaves the pool while a micro-op still holds it, and that the oldest tag returns within eight
-cycles once its last micro-op has gone. At the end it drains the back end and requires every
+cycles once its last micro-op has gone. The model makes the limit cut in the cycle in which the
+group sits in de, and fails the run when a group leaves de past a region limit or while a
+diverged guard that has not resolved or been flushed holds decode. At the end it drains the back end and requires every
 surviving region to have been reported and the pool to be empty. The checker ``lv_rgn_chk`` is
 bound into ``lv_dec_tag`` in every run.
 
@@ -382,4 +457,7 @@ unit_rgn_rst        6      Resets in the middle of regions
 ==================  =====  ============================================================
 
 Each run fails unless it has seen at least 20 closed regions, 10 diverged regions and
-20 statuses, and the emphasis of its mode (a full pool, a dropped status, a reset).
+20 statuses, and the emphasis of its mode (a full pool, a dropped status, a reset). The mixed and
+fault runs must also make a limit cut and hold a group with a jumper flag behind a diverged guard.
+The log gives the number of cuts, of held cycles and of cycles in which a guard waits for a
+checkpoint.

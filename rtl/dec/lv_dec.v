@@ -119,6 +119,8 @@ module lv_dec (
 
   wire                      lv_go_de;
   wire                      lv_rgn_hold_de;
+  wire                      lv_rgn_wait_de;
+  reg                       lv_shadow_q;
 
   assign lv_ib_ready = !(|lv_valid_de_q) || (lv_go_de && lv_de_ready);
 
@@ -224,8 +226,10 @@ module lv_dec (
   end
 
   // A group that needs a checkpoint waits in de while the pool is empty, and a
-  // group with a guard waits for its descriptor and a guard tag
-  assign lv_go_de         = (!lv_ckpt_need_any_de || (|lv_ckpt_free_q)) && !lv_rgn_hold_de;
+  // group with a guard waits for its descriptor and a guard tag. Every group
+  // waits while a diverged region's guard is unresolved.
+  assign lv_rgn_wait_de   = lv_rgn_hold_de || lv_shadow_q;
+  assign lv_go_de         = (!lv_ckpt_need_any_de || (|lv_ckpt_free_q)) && !lv_rgn_wait_de;
   assign lv_de_valid      = lv_go_de ? lv_valid_de_q : {N{1'b0}};
   assign lv_de_ckpt_valid = lv_de_valid & lv_ckpt_need_de;
   assign lv_de_ckpt       = lv_ckpt_pick_de;
@@ -295,12 +299,44 @@ module lv_dec (
   wire [  LV_RGN_SIZE_W-1:0] lv_ck_pos_de;
   wire                       lv_tag_full;
   wire [      LV_GTAG_W-1:0] lv_tag_next;
+  wire                       lv_cut_de;
+  wire                       lv_div_end_de;
+  wire [  LV_CKPT_IDX_W-1:0] lv_div_ckpt_de;
+  reg  [  LV_CKPT_IDX_W-1:0] lv_shadow_ckpt_q;
+  wire                       lv_shadow_set;
+  wire                       lv_shadow_clr;
 
   assign lv_leave_de = (|lv_valid_de_q) && lv_go_de && lv_de_ready && !lv_flush_all;
 
   // Performance events
   assign lv_evt_stall_ckpt = lv_ckpt_need_any_de && !(|lv_ckpt_free_q);
   assign lv_evt_rgn_open = lv_leave_de && lv_rgn_alloc_de;
+
+  // ===========================================================================
+  // Diverged-region shadow
+  // ===========================================================================
+
+  // Micro-ops after a diverged end are flushed by its guard, but one of them can
+  // be a jumper whose substituted target no checkpoint covers. Decode therefore
+  // holds every later group until that guard resolves or is flushed.
+  assign lv_shadow_set = (lv_leave_de || (lv_cut_de && !lv_flush_all)) && lv_div_end_de;
+  assign lv_shadow_clr = lv_flush_be ||
+      (lv_res_valid[0] && (lv_res_ckpt[0+:LV_CKPT_IDX_W] == lv_shadow_ckpt_q)) ||
+      (lv_res_valid[1] && (lv_res_ckpt[LV_CKPT_IDX_W+:LV_CKPT_IDX_W] == lv_shadow_ckpt_q)) ||
+      (lv_flush_ckpt_valid && ((lv_flush_ckpt == lv_shadow_ckpt_q) ||
+                               lv_ckpt_younger_q[lv_flush_ckpt][lv_shadow_ckpt_q]));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_shadow_q      <= 1'b0;
+      lv_shadow_ckpt_q <= {LV_CKPT_IDX_W{1'b0}};
+    end else if (lv_shadow_q) begin
+      lv_shadow_q <= !lv_shadow_clr;
+    end else if (lv_shadow_set) begin
+      lv_shadow_q      <= 1'b1;
+      lv_shadow_ckpt_q <= lv_div_ckpt_de;
+    end
+  end
 
   lv_dec_rgn u_rgn (
       .clk                 (clk),
@@ -322,6 +358,7 @@ module lv_dec (
       .lv_cfi_de           (lv_de_cfi),
       .lv_flt_de           (lv_de_flt),
       .lv_ckpt_need_de     (lv_ckpt_need_de),
+      .lv_ck_idx_de        (lv_ckpt_pick_de),
       .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
       .lv_pred_rd_type_de  (lv_pred_rd_type_de),
       .lv_pred_rd_back_de  (lv_pred_rd_back_de),
@@ -330,6 +367,7 @@ module lv_dec (
       .lv_tag_full         (lv_tag_full),
       .lv_tag_next         (lv_tag_next),
       .lv_hold_de          (lv_rgn_hold_de),
+      .lv_cut_de           (lv_cut_de),
       .lv_tag_wait_de      (lv_evt_stall_gtag),
       .lv_alloc_de         (lv_rgn_alloc_de),
       .lv_role_de          (lv_de_role),
@@ -340,7 +378,9 @@ module lv_dec (
       .lv_end_div_de       (lv_end_div_de),
       .lv_end_size_de      (lv_end_size_de),
       .lv_ck_in_de         (lv_ck_in_de),
-      .lv_ck_pos_de        (lv_ck_pos_de)
+      .lv_ck_pos_de        (lv_ck_pos_de),
+      .lv_div_end_de       (lv_div_end_de),
+      .lv_div_ckpt_de      (lv_div_ckpt_de)
   );
 
   lv_dec_tag u_tag (
@@ -351,6 +391,7 @@ module lv_dec (
       .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
       .lv_flush_ckpt      (lv_flush_ckpt),
       .lv_leave_de        (lv_leave_de),
+      .lv_cut_de          (lv_cut_de),
       .lv_alloc_de        (lv_rgn_alloc_de),
       .lv_end_valid_de    (lv_end_valid_de),
       .lv_end_tag_de      (lv_end_tag_de),

@@ -22,6 +22,7 @@ module lv_dec_rgn (
     lv_cfi_de,
     lv_flt_de,
     lv_ckpt_need_de,
+    lv_ck_idx_de,
     lv_pred_rd_entry_de,
     lv_pred_rd_type_de,
     lv_pred_rd_back_de,
@@ -30,6 +31,7 @@ module lv_dec_rgn (
     lv_tag_full,
     lv_tag_next,
     lv_hold_de,
+    lv_cut_de,
     lv_tag_wait_de,
     lv_alloc_de,
     lv_role_de,
@@ -40,7 +42,9 @@ module lv_dec_rgn (
     lv_end_div_de,
     lv_end_size_de,
     lv_ck_in_de,
-    lv_ck_pos_de
+    lv_ck_pos_de,
+    lv_div_end_de,
+    lv_div_ckpt_de
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -80,6 +84,7 @@ module lv_dec_rgn (
   input wire [N*LV_CFI_W-1:0] lv_cfi_de;
   input wire [N*LV_FLT_W-1:0] lv_flt_de;
   input wire [N-1:0] lv_ckpt_need_de;
+  input wire [LV_CKPT_IDX_W-1:0] lv_ck_idx_de;
 
   // Descriptor read
   output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_de;
@@ -94,6 +99,7 @@ module lv_dec_rgn (
 
   // Group control and marking
   output wire lv_hold_de;
+  output wire lv_cut_de;
   output wire lv_tag_wait_de;
   output wire lv_alloc_de;
   output reg [N*LV_ROLE_W-1:0] lv_role_de;
@@ -109,6 +115,10 @@ module lv_dec_rgn (
   // Region position of the group's checkpointed micro-op
   output reg lv_ck_in_de;
   output reg [CNT_W-1:0] lv_ck_pos_de;
+
+  // First diverged end of the group and the checkpoint of its guard
+  output reg lv_div_end_de;
+  output reg [LV_CKPT_IDX_W-1:0] lv_div_ckpt_de;
 
   // ===========================================================================
   // Region flags in the decode register
@@ -221,7 +231,7 @@ module lv_dec_rgn (
       (lv_ctl_body_max > LV_CTL_BODY_MAX_MAX[LV_CTL_BODY_MAX_W-1:0]) ? LV_CTL_BODY_MAX_MAX[CNT_W-1:0] :
       lv_ctl_body_max[CNT_W-1:0];
 
-  assign lv_hold_de = lv_guard_any_de && (!lv_desc_valid_q || lv_tag_full);
+  assign lv_hold_de = (lv_guard_any_de && (!lv_desc_valid_q || lv_tag_full)) || lv_cut_de;
   assign lv_tag_wait_de = lv_guard_any_de && lv_desc_valid_q && lv_tag_full;
   assign lv_alloc_de = lv_guard_any_de;
 
@@ -298,6 +308,7 @@ module lv_dec_rgn (
   reg [LV_VA_W-1:0] lv_reconv_q;
   reg [LV_VA_W-1:0] lv_other_q;
   reg [LV_PRED_IDX_W-1:0] lv_entry_q;
+  reg [LV_CKPT_IDX_W-1:0] lv_gckpt_q;
 
   // Compares against the region in force at each slot, the new one after the
   // guard and the open one up to it
@@ -325,18 +336,21 @@ module lv_dec_rgn (
   endgenerate
 
   // Slot-order marking
-  reg                     lv_open_c;
-  reg     [LV_GTAG_W-1:0] lv_tag_c;
-  reg                     lv_phase_c;
-  reg     [    CNT_W-1:0] lv_count_c;
-  reg     [     BR_W-1:0] lv_br_c;
-  reg                     lv_div_c;
-  reg                     lv_first_c;
-  reg                     lv_type23_c;
-  reg     [    CNT_W-1:0] lv_limit_c;
-  reg                     lv_ends_c;
-  integer                 sel;
-  integer                 lv_end_slot;
+  reg                         lv_open_c;
+  reg     [    LV_GTAG_W-1:0] lv_tag_c;
+  reg                         lv_phase_c;
+  reg     [        CNT_W-1:0] lv_count_c;
+  reg     [         BR_W-1:0] lv_br_c;
+  reg                         lv_div_c;
+  reg                         lv_first_c;
+  reg                         lv_type23_c;
+  reg     [        CNT_W-1:0] lv_limit_c;
+  reg     [LV_CKPT_IDX_W-1:0] lv_gckpt_c;
+  reg                         lv_ends_c;
+  reg                         lv_cut_c;
+  reg                         lv_old_end_c;
+  integer                     sel;
+  integer                     lv_end_slot;
 
   always @* begin
     lv_ends_c       = 1'b0;
@@ -350,6 +364,11 @@ module lv_dec_rgn (
     lv_first_c      = lv_first_q;
     lv_type23_c     = lv_type23_q;
     lv_limit_c      = lv_limit_q;
+    lv_gckpt_c      = lv_gckpt_q;
+    lv_cut_c        = 1'b0;
+    lv_old_end_c    = 1'b0;
+    lv_div_end_de   = 1'b0;
+    lv_div_ckpt_de  = lv_gckpt_q;
     lv_role_de      = {(N * LV_ROLE_W) {1'b0}};
     lv_gtag_de      = {(N * LV_GTAG_W) {1'b0}};
     lv_path_de      = {N{1'b0}};
@@ -376,6 +395,16 @@ module lv_dec_rgn (
           lv_end_div_de[lv_end_slot] = lv_div_c ||
               (lv_reconv_hit_de[sel] ? (lv_type23_c && !lv_phase_c) : 1'b1);
           lv_end_size_de[lv_end_slot*CNT_W+:CNT_W] = lv_count_c + 1'b1;
+          if (lv_end_div_de[lv_end_slot] && !lv_div_end_de) begin
+            lv_div_end_de  = 1'b1;
+            lv_div_ckpt_de = lv_gckpt_c;
+          end
+
+          // The body or checkpoint limit of the region open before the group
+          if (!lv_after_de[sel] && !lv_old_end_c) begin
+            lv_cut_c = !lv_reconv_hit_de[sel] && !lv_guard_de[sel] && !lv_fault_de[sel];
+          end
+          lv_old_end_c = lv_old_end_c || !lv_after_de[sel];
           lv_open_c = 1'b0;
         end
 
@@ -413,12 +442,26 @@ module lv_dec_rgn (
           lv_first_c                           = lv_desc_first_q;
           lv_type23_c                          = lv_desc_type23_q;
           lv_limit_c                           = lv_desc_limit_q;
+          lv_gckpt_c                           = lv_ck_idx_de;
           lv_ck_in_de                          = 1'b1;
           lv_ck_pos_de                         = {{(CNT_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
+
+    // A body or checkpoint limit ends the region before the group, which
+    // then waits in de
+    if (lv_cut_c) begin
+      lv_end_valid_de = 2'b01;
+      lv_end_tag_de   = {{LV_GTAG_W{1'b0}}, lv_tag_q};
+      lv_end_div_de   = 2'b01;
+      lv_end_size_de  = {{CNT_W{1'b0}}, lv_count_q + 1'b1};
+      lv_div_end_de   = 1'b1;
+      lv_div_ckpt_de  = lv_gckpt_q;
+    end
   end
+
+  assign lv_cut_de = lv_cut_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,7 +479,8 @@ module lv_dec_rgn (
       lv_reconv_q  <= {LV_VA_W{1'b0}};
       lv_other_q   <= {LV_VA_W{1'b0}};
       lv_entry_q   <= {LV_PRED_IDX_W{1'b0}};
-    end else if (lv_flush_all) begin
+      lv_gckpt_q   <= {LV_CKPT_IDX_W{1'b0}};
+    end else if (lv_flush_all || lv_cut_de) begin
       lv_open_q <= 1'b0;
     end else if (lv_leave_de) begin
       lv_open_q    <= lv_open_c;
@@ -450,6 +494,7 @@ module lv_dec_rgn (
       lv_limit_q   <= lv_limit_c;
       lv_room_q    <= lv_limit_c - lv_count_c;
       lv_br_full_q <= lv_br_c == LV_RGN_BR_MAX[BR_W-1:0];
+      lv_gckpt_q   <= lv_gckpt_c;
       if (lv_guard_any_de) begin
         lv_reconv_q <= lv_desc_reconv_q;
         lv_other_q  <= lv_desc_other;

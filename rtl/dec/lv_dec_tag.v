@@ -10,6 +10,7 @@ module lv_dec_tag (
     lv_flush_ckpt_valid,
     lv_flush_ckpt,
     lv_leave_de,
+    lv_cut_de,
     lv_alloc_de,
     lv_end_valid_de,
     lv_end_tag_de,
@@ -56,6 +57,7 @@ module lv_dec_tag (
 
   // Group leaving de
   input wire lv_leave_de;
+  input wire lv_cut_de;
   input wire lv_alloc_de;
   input wire [1:0] lv_end_valid_de;
   input wire [2*LV_GTAG_W-1:0] lv_end_tag_de;
@@ -103,7 +105,7 @@ module lv_dec_tag (
       (lv_tail_q[LV_GTAG_W-1:0] == lv_head_q[LV_GTAG_W-1:0]);
 
   // ===========================================================================
-  // End events, one cycle after the group leaves de
+  // End events, one cycle after the group leaves de or the region is cut
   // ===========================================================================
 
   reg [            1:0] lv_end_valid_q;
@@ -118,7 +120,7 @@ module lv_dec_tag (
       lv_end_div_q   <= 2'b00;
       lv_end_size_q  <= {(2 * CNT_W) {1'b0}};
     end else begin
-      lv_end_valid_q <= lv_leave_de ? lv_end_valid_de : 2'b00;
+      lv_end_valid_q <= (lv_leave_de || (lv_cut_de && !lv_flush_all)) ? lv_end_valid_de : 2'b00;
       lv_end_tag_q   <= lv_end_tag_de;
       lv_end_div_q   <= lv_end_div_de;
       lv_end_size_q  <= lv_end_size_de;

@@ -318,6 +318,10 @@ logic [63:0] m_other;
 int          m_entry;
 bit          m_alloc;
 
+// Diverged region whose guard holds decode until it resolves or is flushed
+bit          m_shadow;
+int          m_shadow_rgn;
+
 // Model of the pool
 int          m_tail;
 int          m_ck_tail [16];
@@ -340,6 +344,10 @@ int cov_dropped;
 int cov_flush;
 int cov_bred;
 int cov_resets;
+int cov_cut;
+int cov_shadow;
+int cov_shadow_jumper;
+int cov_ckpt_guard;
 int cov_inj [J_COUNT];
 int stuck;
 int idle_head;
@@ -709,19 +717,44 @@ function automatic int clamp_body(input int b);
     return b;
 endfunction
 
+function automatic bit shadow_active();
+    return m_shadow && !rgns[m_shadow_rgn].dead && !rgns[m_shadow_rgn].resolved;
+endfunction
+
 task automatic end_region(input bit div);
     rgns[m_rgn].ended = 1'b1;
     rgns[m_rgn].div = div;
     if (div) cov_diverged++;
     else cov_closed++;
+    if (div && !shadow_active()) begin
+        m_shadow = 1'b1;
+        m_shadow_rgn = m_rgn;
+    end
     m_open = 1'b0;
 endtask
+
+// The open region reaches its body or checkpoint limit in this group before
+// any other rule ends it, so it ends before the group
+function automatic bit cut_due(input grp_t g);
+    if (!m_open) return 1'b0;
+    for (int s = 0; s < g.n; s++) begin
+        ins_t i = g.ins[s];
+        bit   hit = (i.pc == m_reconv);
+        bit   is_guard = i.rg && (i.cls == C_BR) && (i.flt == 2'd0);
+        bit   fault = (i.flt == 2'd1) || (i.flt == 2'd2);
+        bit   limit = (m_count + s == m_limit) || (ckpt_need(i) && m_br == LV_RGN_BR_MAX);
+        if (hit || is_guard || fault) return 1'b0;
+        if (limit) return 1'b1;
+    end
+    return 1'b0;
+endfunction
 
 task automatic model_group(input grp_t g, output dgrp_t d);
     int ends = 0;
     int ck_slot = -1;
     bit ck_in = 1'b0;
     d.n = g.n;
+    if (cut_due(g)) fail("group left decode past its region's body or checkpoint limit");
     for (int s = 0; s < g.n; s++) begin
         ins_t i = g.ins[s];
         bit   is_guard = i.rg && (i.cls == C_BR) && (i.flt == 2'd0);
@@ -862,6 +895,7 @@ task automatic model_reset();
     ib_offered = 1'b0;
     foreach (rgns[k]) rgns[k].dead = 1'b1;
     m_open = 1'b0;
+    m_shadow = 1'b0;
     m_tail = 0;
     foreach (alive[k]) alive[k] = 0;
     rgn_valid_last = 1'b0;
@@ -992,8 +1026,22 @@ task automatic step();
         end
     end
 
+    // A limit cut ends the open region while its group waits in de
+    if (!flushing && de_q.size() > 0 && cut_due(de_q[0])) begin
+        end_region(1'b1);
+        cov_cut++;
+    end
+
     // Decode to rename
     de_take = (|lv_de_valid) && lv_de_ready && !flushing;
+    if (shadow_active() && de_q.size() > 0) begin
+        bit jumper = 1'b0;
+        for (int s = 0; s < de_q[0].n; s++) jumper |= de_q[0].ins[s].rj;
+        cov_shadow++;
+        if (jumper) cov_shadow_jumper++;
+        if (de_take) fail("group left decode while a diverged region's guard was unresolved");
+    end
+    if (u_dec.lv_evt_stall_ckpt && (|u_dec.u_rgn.lv_guard_de)) cov_ckpt_guard++;
     if (de_take) begin
         grp_t  g;
         dgrp_t d;
@@ -1272,8 +1320,14 @@ initial begin
     if (mode == "flush" && (cov_flush == 0 || cov_bred == 0 || cov_dropped == 0)) fail("no dropped status");
     if (mode == "rst" && cov_resets == 0) fail("no reset");
 
+    if ((mode == "mix" || mode == "err") && (cov_cut == 0 || cov_shadow_jumper == 0)) begin
+        fail("no limit cut or no jumper held behind a diverged region");
+    end
+
     $display("regions closed %0d diverged %0d statuses %0d dropped %0d pool full %0d two ends %0d flushes %0d redirects %0d resets %0d",
              cov_closed, cov_diverged, cov_status, cov_dropped, cov_full, cov_two_ends, cov_flush, cov_bred, cov_resets);
+    $display("limit cuts %0d shadow cycles %0d with a jumper %0d guard waits for a checkpoint %0d",
+             cov_cut, cov_shadow, cov_shadow_jumper, cov_ckpt_guard);
     for (int k = 0; k < J_COUNT; k++) $display("injection %0d: %0d", k, cov_inj[k]);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
