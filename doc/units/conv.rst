@@ -139,8 +139,11 @@ A failed watch moves NT1 and T2 to T3, and rejects the candidate in T3, NT3 and 
 Body-size code
 --------------
 
-The body size *S* counts the instructions of both paths. The code written is 0 for *S* up to 8,
-1 up to 16, 2 up to 24 and 3 above.
+The body size *S* is the value in the last column of the success table. It counts the
+instructions of both paths, the jumper included and the guard excluded. The code written is
+(*S* - 1) / 8 saturated at 3, as the predication chapter requires, so bodies of 1 to 8, 9 to 16,
+17 to 24 and 25 or more instructions take codes 0 to 3. An empty body (*S* = 0, a type 1 branch
+to its own fall-through) takes code 0.
 
 Redirects and lifetime
 ----------------------
@@ -194,8 +197,10 @@ rename takes the groups with random backpressure.
 
 A reference model written from this chapter processes the same groups. The testbench compares
 ``lv_conv_cand_ready`` and the stage (``u_conv.lv_stage_q``) every cycle, and every result and
-write field when a candidate finishes. A run fails unless every type has been confirmed at least
-five times, at least 20 candidates have been rejected and at least five watches abandoned.
+write field when a candidate finishes. The model computes the body-size code as (*S* - 1) / 8
+saturated at 3. A run fails unless every type has been confirmed at least five times, at least 20
+candidates have been rejected, at least five watches abandoned, and codes 0 to 2 written (code 3
+as well when the window is 32).
 
 The runs below are registered in the unit test list (``make unit-conv``).
 

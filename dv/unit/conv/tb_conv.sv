@@ -167,6 +167,7 @@ int cov_ok [5];
 int cov_reject;
 int cov_abandon;
 int cov_flush;
+int cov_size [4];
 
 // =============================================================================
 // Helpers
@@ -358,11 +359,10 @@ endtask
 // Reference model of the learner
 // =============================================================================
 
+// (S - 1) / 8 saturated at 3, with an empty body in code 0
 function automatic logic [1:0] size_code(input int s);
-    if (s <= 8) return 2'd0;
-    if (s <= 16) return 2'd1;
-    if (s <= 24) return 2'd2;
-    return 2'd3;
+    int code = (s > 0) ? (s - 1) / 8 : 0;
+    return (code > 3) ? 2'd3 : 2'(code);
 endfunction
 
 task automatic model_finish(input bit ok, input logic [1:0] typ, input int size, input logic [63:0] reconv);
@@ -374,6 +374,7 @@ task automatic model_finish(input bit ok, input logic [1:0] typ, input int size,
     m_exp.target = m_target;
     m_exp.reconv = reconv;
     m_exp.size = size_code(size);
+    if (ok) cov_size[m_exp.size]++;
     m_stage = ST_IDLE;
     m_watch = 1'b0;
 endtask
@@ -593,6 +594,10 @@ initial begin
     if (cov_ok[0] < 5 || cov_ok[1] < 5 || cov_ok[2] < 5 || cov_ok[3] < 5) fail("a convergence type was never confirmed");
     if (cov_reject < 20) fail("too few rejections");
     if (cov_abandon < 5) fail("too few abandoned watches");
+    $display("confirmed size codes 0 %0d, 1 %0d, 2 %0d, 3 %0d", cov_size[0], cov_size[1], cov_size[2],
+             cov_size[3]);
+    if (cov_size[0] == 0 || cov_size[1] == 0 || cov_size[2] == 0 || (win == 32 && cov_size[3] == 0))
+        fail("a body-size code was never written");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
