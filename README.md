@@ -192,7 +192,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Divergence causes (CP29) | Inferred at the ports from the micro-op that ends a region, so a failed check that does not end the region counts under the end rule that applied |
 | Transaction-level model (`doc/tlm.rst`) | In this build only the direction predictor is checked in the top-level tests, at its ports, so a training write is checked when its set is read again. The other models run in `make tlm-selftest` and are bound into the top-level tests once their units are in the build, lv_crit only together with lv_pred |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
-| Jumper of a region that decode never opened | Region marking ignores a jumper flag outside an open region, so a jumper whose guard reached decode without its guard flag would keep its substituted target and no checkpoint, and nothing would correct it. The fetch side must flag the guard of every region in which it substitutes a jumper. It cannot happen while `lv_ctl_pred_en` is held low |
+| Jumper of a region that decode never opened | After a region ends diverged, decode holds every later group until its guard resolves or is flushed, so a jumper there never leaves de unmarked. A jumper whose guard reached decode without its guard flag, or with the flag on an instruction that is not a conditional branch, still leaves as an unmarked jump with its substituted target, and nothing corrects it. The fetch side must then substitute no jumper, including after the predecode redirect at such a flagged instruction. It cannot happen while `lv_ctl_pred_en` is held low |
 | Decode cycle of a guard group | A group that holds a guard spends one extra cycle in de to read its descriptor, which costs up to one decode cycle per predicated instance |
 
 ## Layout
