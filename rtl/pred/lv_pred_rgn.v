@@ -258,8 +258,8 @@ module lv_pred_rgn (
   reg lv_open_q;
   reg [IDX_W-1:0] lv_entry_q;
 
-  // A learner write ends the region state that names its entry a cycle after
-  // the write, to keep the entry search off the 48 FTQ entries' fields.
+  // A learner write ends the open region of its entry a cycle after the write,
+  // to keep the entry search off the 48 FTQ entries' fields.
   reg [N-1:0] lv_kill_q;
   reg lv_other_q;
   reg lv_glen_q;
@@ -302,8 +302,11 @@ module lv_pred_rgn (
   wire lv_whole0 = lv_sd0[LV_SI_RVC] || ({1'b0, lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
   wire lv_whole1 = lv_sd1[LV_SI_RVC] || ({1'b0, lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
 
-  wire lv_g0 = lv_final_p2 && !lv_open_q && lv_appl_p2[0] && lv_whole0;
-  wire lv_g1 = lv_final_p2 && !lv_open_q && lv_appl_p2[1] && lv_whole1 && !lv_appl_p2[0] && !lv_end0;
+  // Only a live block that can still override steers
+  wire lv_steer = lv_live_p2 && lv_final_p2;
+
+  wire lv_g0 = lv_steer && !lv_open_q && lv_appl_p2[0] && lv_whole0;
+  wire lv_g1 = lv_steer && !lv_open_q && lv_appl_p2[1] && lv_whole1 && !lv_appl_p2[0] && !lv_end0;
   wire lv_opened = lv_g0 || lv_g1;
   wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
   wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);
@@ -316,8 +319,8 @@ module lv_pred_rgn (
   wire [PC_W-1:0] lv_greconv = sel_pc(lv_reconv, lv_gsel);
 
   // The second instance of an open backward guard is fetched not-taken
-  wire lv_own0 = lv_open_q && lv_back_q && lv_hit_p2[0] && lv_sel0[lv_entry_q];
-  wire lv_own1 = lv_open_q && lv_back_q && lv_hit_p2[1] && lv_sel1[lv_entry_q];
+  wire lv_own0 = lv_live_p2 && lv_open_q && lv_back_q && lv_hit_p2[0] && lv_sel0[lv_entry_q];
+  wire lv_own1 = lv_live_p2 && lv_open_q && lv_back_q && lv_hit_p2[1] && lv_sel1[lv_entry_q];
 
   assign lv_pred_force_p2 = {lv_g1 || lv_own1, lv_g0 || lv_own0};
   assign lv_pred_guard_dir_p2 = {lv_g1 && lv_tfirst_p2[1], lv_g0 && lv_tfirst_p2[0]};
@@ -332,8 +335,8 @@ module lv_pred_rgn (
   wire [PC_W-1:0] lv_tgt1 = lv_tgts_p2[LV_VA_W+1+:PC_W];
   wire lv_new2 = lv_g0 && (lv_gtype == LV_CONV_TYPE2) && !lv_gback;
 
-  assign lv_pred_jcand_p2[0] = lv_final_p2 && lv_first23 && lv_jtype0 && (lv_tgt0 == lv_reconv_q);
-  assign lv_pred_jcand_p2[1] = lv_final_p2 && lv_jtype1 &&
+  assign lv_pred_jcand_p2[0] = lv_steer && lv_first23 && lv_jtype0 && (lv_tgt0 == lv_reconv_q);
+  assign lv_pred_jcand_p2[1] = lv_steer && lv_jtype1 &&
       ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
   assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
 
@@ -394,6 +397,7 @@ module lv_pred_rgn (
   wire [OFF_W-1:0] lv_joff = lv_p2_tslot ? lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO] :
       lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
 
+  wire lv_upd = lv_live_p2 && lv_upd_p2;
   wire lv_in_rgn = lv_open_q || lv_opened;
   wire [END_W-1:0] lv_start = lv_opened ? ({1'b0, lv_goff} + (lv_grvc ? 5'd1 : 5'd2)) : {END_W{1'b0}};
   wire [END_W-1:0] lv_span = (lv_p2_end > lv_start) ? (lv_p2_end - lv_start) : {END_W{1'b0}};
@@ -402,7 +406,10 @@ module lv_pred_rgn (
 
   wire lv_r_in = lv_opened ? lv_rn_in : lv_rs_in;
   wire [OFF_W-1:0] lv_coff_p2 = lv_opened ? lv_rn_off : lv_rs_off;
-  wire lv_cover = lv_r_in && ({1'b0, lv_coff_p2} >= lv_start) && ({1'b0, lv_coff_p2} < lv_p2_end);
+  // The range stops at the fall-through end, so a reconvergence PC in the
+  // second half of a straddling taken slot never closes the region.
+  wire lv_cover = lv_r_in && ({1'b0, lv_coff_p2} >= lv_start) && ({1'b0, lv_coff_p2} < lv_p2_end) &&
+      ({1'b0, lv_coff_p2} < lv_ft_end);
   wire lv_close_p2 = lv_in_rgn && (lv_cover || ({1'b0, lv_cnt_p2} > lv_limit_hw));
 
   wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
@@ -460,6 +467,18 @@ module lv_pred_rgn (
   wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
   wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
   wire lv_x_open = lv_x_rgn && !lv_x_cv && ({1'b0, lv_x_cnt} <= lv_limit_hw);
+
+  // ===========================================================================
+  // Learner write to the entry of the open region
+  // ===========================================================================
+
+  // A write meets the region register as it stands at the start of the cycle,
+  // or as the replay restores it. The FTQ entries that name the entry are
+  // cleared only when that region is open, because region marking checks a
+  // finished region against the current descriptor anyway.
+  wire lv_open_kill = lv_open_q && lv_kill_q[lv_entry_q];
+  wire lv_pd_kill = lv_x_open && lv_kill_q[lv_b_entry];
+  wire lv_rgn_kill = lv_pd_act ? lv_pd_kill : lv_open_kill;
 
   // ===========================================================================
   // Region fields for the aligner
@@ -527,14 +546,14 @@ module lv_pred_rgn (
       lv_other_n = lv_x_gv ? lv_x_jv : (lv_b_other || lv_x_jv);
       lv_glen_n  = lv_b_glen;
       lv_cnt_n   = lv_x_cnt;
-    end else if (lv_upd_p2 && lv_in_rgn) begin
+    end else if (lv_upd && lv_in_rgn) begin
       lv_open_n  = !lv_close_p2;
       lv_entry_n = lv_rgn_entry_p2;
       lv_other_n = lv_opened ? lv_jump : (lv_other_q || lv_jump);
       lv_glen_n  = lv_opened ? lv_grvc : lv_glen_q;
       lv_cnt_n   = lv_cnt_p2;
     end
-    if (lv_kill_q[lv_entry_n]) begin
+    if (lv_rgn_kill) begin
       lv_open_n = 1'b0;
     end
   end
@@ -544,9 +563,9 @@ module lv_pred_rgn (
   // ===========================================================================
 
   wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
-  wire lv_p2_kept = !lv_kill_q[lv_rgn_entry_p2];
-  wire lv_pd_kept = !lv_kill_q[lv_b_entry];
-  wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd_p2 && lv_opened;
+  wire lv_p2_kept = !lv_open_kill;
+  wire lv_pd_kept = !lv_pd_kill;
+  wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd && lv_opened;
   wire [LV_CONV_W-1:0] lv_b_type = lv_type[lv_b_entry*LV_CONV_W+:LV_CONV_W];
   integer i;
 
@@ -620,6 +639,17 @@ module lv_pred_rgn (
         lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
         lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
       end else begin
+        // Clear first, so that a block written at the same edge keeps the
+        // fields of its own write
+        for (i = 0; i < LV_FTQ_N; i = i + 1) begin
+          if (lv_rgn_kill && lv_kill_q[lv_a_entry_q[i]]) begin
+            lv_a_rgn_q[i]  <= 1'b0;
+            lv_a_open_q[i] <= 1'b0;
+            lv_a_gv_q[i]   <= 1'b0;
+            lv_a_jv_q[i]   <= 1'b0;
+            lv_a_cv_q[i]   <= 1'b0;
+          end
+        end
         if (lv_p2_wr) begin
           lv_a_rgn_q[lv_idx_p2]   <= lv_in_rgn && lv_p2_kept;
           lv_a_open_q[lv_idx_p2]  <= lv_open_q && lv_p2_kept;
@@ -635,15 +665,6 @@ module lv_pred_rgn (
           lv_a_gv_q[lv_pd_idx_q]   <= lv_x_gv && lv_pd_kept;
           lv_a_jv_q[lv_pd_idx_q]   <= lv_x_jv && lv_pd_kept;
           lv_a_cv_q[lv_pd_idx_q]   <= lv_x_cv && lv_pd_kept;
-        end
-        for (i = 0; i < LV_FTQ_N; i = i + 1) begin
-          if (lv_kill_q[lv_a_entry_q[i]]) begin
-            lv_a_rgn_q[i]  <= 1'b0;
-            lv_a_open_q[i] <= 1'b0;
-            lv_a_gv_q[i]   <= 1'b0;
-            lv_a_jv_q[i]   <= 1'b0;
-            lv_a_cv_q[i]   <= 1'b0;
-          end
         end
       end
     end
