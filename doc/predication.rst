@@ -275,19 +275,22 @@ sets ``lv_pred_noshift_p2``, so it shifts no global history bit and the entry's 
 the slot stays clear. When the forced prediction differs from the p1 prediction, p2 overrides as
 for any other change.
 
-Inside an open backward region, a slot that matches the region's own entry is forced not-taken
-and shifts history as an ordinary conditional branch.
+Inside an open backward region, a slot of a live block that matches the region's own entry is
+forced not-taken and shifts history as an ordinary conditional branch.
 
 Jumper selection
 ----------------
 
-While a type 2 or 3 region is open and has no jumper, the ending slot of a live p2 block is the
-jumper when it is a direct jump (``LV_CFI_JAL``) or a conditional branch, it is predicted taken,
-its predicted target equals *R*, it does not straddle, and, in the guard's own block, it lies
-after the guard. Its target
-is replaced by the start of the other path (*T* for type 2, *F* for type 3), the region enters its
-other path, and the FTQ entry records the jumper and its offset. Calls, returns and JALR forms are
-never jumpers.
+While a type 2 or 3 region is open and has no jumper, the ending slot of a live p2 block that can
+still override is the jumper when it is a direct jump (``LV_CFI_JAL``) or a conditional branch,
+it is predicted taken, its predicted target equals *R*, it does not straddle, and, in the guard's
+own block, it lies after the guard. Its target is replaced by the start of the other path (*T*
+for type 2, *F* for type 3), the region enters its other path, and the FTQ entry records the
+jumper and its offset. Calls, returns and JALR forms are never jumpers.
+
+The choice does not depend on where *R* lies in the block or on the region's count. A jumper is
+therefore also chosen in a block whose fetched range contains *R*, and in a block in which the
+count passes its limit. Section 5.2 gives the close in both cases.
 
 Predecode checks a flagged jumper like any taken slot, except that it does not compare the
 predicted target with the encoded one. Region marking in de checks that the jumper is a direct
@@ -337,17 +340,29 @@ Close
 -----
 
 A block's fetched range runs from its start PC (or its guard's fall-through in the guard's own
-block) up to its predicted end, after every override. The region closes in p2 when that range
-contains *R* and one of the following holds.
+block) up to its predicted end, after every override, and stops at the block's fall-through end
+(16 halfwords, or the end of the page). The region closes in p2 at the end of the first block
+whose fetched range contains *R*, whatever the type and whether or not a jumper has been found.
+For type 2 and 3 the usual cases are listed below.
 
-* The type is 1 or backward.
-* The type is 2 or 3 and the jumper was found in an older block (a normal close).
-* The type is 2 or 3 and no jumper has been found (early reconvergence).
+* The jumper was found in an older block (a normal close).
+* No jumper has been found (early reconvergence).
+* *R* lies in the fetched range of the jumper's own block, which ends with the jumper. The jumper
+  is still flagged and its target replaced. Region marking reaches *R* first and ends the region
+  as diverged, so the guard flushes the jumper and the other path when it resolves.
 
-It also closes when the count exceeds twice the sum of ``lv_ctl_body_max`` and
-``LV_BODY_SLACK``, because region marking will have ended the region as diverged by then. The
-fetch side does not report how a region ended. Region marking decides that from the exact PCs.
-A block in which a region closes still carries the region's entry.
+A reconvergence PC in the second half of a straddling taken slot lies past the fall-through end,
+so it does not close the region in that block. The halfword is still counted.
+
+The region also closes at the end of a block after which the count exceeds twice the sum of
+``lv_ctl_body_max`` and ``LV_BODY_SLACK``. A jumper chosen in that block is flagged and its target
+replaced, but the blocks of the other path carry no region fields. Because no instruction is
+longer than two halfwords, the jumper is then at least the (*L* + 1)-th instruction after the
+guard, where *L* is the sum above. With ``lv_ctl_body_max`` from 8 to 32, *L* is also the body
+limit of region marking, which has therefore ended the region as diverged before the jumper.
+
+The fetch side does not report how a region ended. Region marking decides that from the exact
+PCs. A block in which a region closes still carries the region's entry.
 
 State in the FTQ entry
 ----------------------
@@ -368,6 +383,30 @@ The aligner reads the region, entry, guard and jumper fields with the block info
 and writes ``lv_ib_rgn_valid``, ``lv_ib_rgn_entry``, ``lv_ib_rgn_guard`` and ``lv_ib_rgn_jumper``
 for every instruction. The guard and jumper flags are set for the instruction at the recorded
 offset.
+
+Learner write
+-------------
+
+A learner write applied to entry *e* in cycle *W* acts on the region state at the end of cycle
+*W* + 1. It meets the region register as it stands at the start of *W* + 1, or, when a predecode
+redirect is replayed in *W* + 1, the state that the replay restores. When that state is an open
+region of *e*, the following happens at the end of *W* + 1.
+
+* The region register is closed.
+* Every FTQ entry whose region fields name *e* loses its region, guard, jumper and close fields.
+  This includes the entry that the block in p2 writes at the same edge, and any entry written
+  earlier that names *e* from an older region.
+
+When that state is not an open region of *e*, the write changes no region state. This is the case
+for a region of *e* that closed in a block in p2 in cycle *W* or earlier. Its blocks keep their
+fields and reach de with the new descriptor of *e*. Region marking checks every region against
+the descriptor it reads (guard target, jumper target and the reconvergence PC), so such a region
+ends diverged if the descriptor no longer fits it and is kept if it still does. Clearing the
+fields would lose a region that still fits, and a forced guard or a substituted jumper without its
+flag would then be corrected as an ordinary branch.
+
+An f1 read in cycle *W* + 1 sees the fields before the clear. No region of *e* can open in *W* + 1,
+because the blocks in p1 and p2 then do not match *e* (section 4.1).
 
 Front-end redirects
 ===================
@@ -396,11 +435,12 @@ The cases below are handled as stated.
 =============================================  ====================================================
 Case                                           Handling
 =============================================  ====================================================
-Learner write to the entry of the open region  The region closes on the fetch side in the cycle
-                                               after the write is applied, and every FTQ entry
-                                               whose state names the entry loses its region state
-                                               and adoption then. Region marking ends the region
-                                               as diverged if the new fields no longer fit it
+Learner write to the entry of the open region  The region closes on the fetch side, and every
+                                               FTQ entry that names the entry loses its region
+                                               fields (section 5.4)
+Learner write to the entry of a closed region  No region state changes (section 5.4). Region
+                                               marking ends the region as diverged if the new
+                                               descriptor no longer fits it
 Learner write to an entry in the match         Blocks in p0 and p1 in the cycle the write is
 pipeline                                       applied do not match the entry
 Redirect in the cycle a region opens           A back-end redirect, flushing resolution or

@@ -160,6 +160,13 @@ f2+1   The replay rewrites the region register and the entry's fields, and reloa
        descriptor. The other path's start follows a cycle later
 =====  ===================================================================================
 
+A learner write is masked in the match a cycle after it is applied, from a registered copy of
+the written entry. In that cycle the copy is also compared with the entry of the region
+register, or with the entry that a predecode replay restores. When that region is open, it
+closes and the FTQ region fields that name the entry are cleared at the end of the cycle. The
+clear is applied before the p2 and replay writes of that edge, so it never removes the fields
+of another entry's block.
+
 The jumper candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the
 reconvergence PC of the entry selected in the same cycle. That compare lies on the p2 override
 path into the PC register. Every carry longer than five bits (block window, guard
@@ -170,7 +177,9 @@ Connections
 ===========
 
 ``lv_ftq`` drives the ``lv_blk_*`` ports from its prediction pipeline and takes the steering
-outputs into its p2 direction and target. It stores ``lv_pred_meta_p2`` with the block's
+outputs into its p2 direction and target. ``lv_blk_upd_p2`` and ``lv_blk_final_p2`` are used only
+together with ``lv_blk_live_p2``, so a block that is not live forces no slot, flags no jumper and
+leaves the region register unchanged, whatever the other two inputs carry. It stores ``lv_pred_meta_p2`` with the block's
 meta-data, carries it through the training queue, and sends one ``lv_pred_trn_*`` pulse for every
 trained block that retired a true-path conditional slot. ``lv_align`` reads the region fields in
 f1, accepts the substituted target of a flagged jumper in the predecode check, and carries
