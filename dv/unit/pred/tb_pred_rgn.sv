@@ -479,6 +479,86 @@ initial begin
     flush_all = 0;
     if (dut.u_rgn.lv_open_q) fail("flush left the region open");
 
+    // Learner write to the entry of a closed region keeps its fields
+    b = mk(64'h2000); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h2010; b.bpd = 2'b01;
+    first = idx;
+    run_block(b, r);
+    if (r.open_after) fail("type 1 region open after its own block");
+    @(negedge clk);
+    wr_valid = 1; wr_pc = 64'h2000; wr_type = LV_CONV_TYPE1; wr_back = 0;
+    wr_target = 64'h2010; wr_reconv = 64'h2010;
+    @(negedge clk);
+    wr_valid = 0;
+    repeat (3) @(negedge clk);
+    check_fields(first, 1, 1, 0, 0, 0, "closed region after a write to its entry");
+
+    // A block written at the edge where that write acts keeps its own fields
+    idx = first;
+    b = mk(64'h1000); b.v0 = 1; b.off0 = 4; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h1040; b.bpd = 2'b01;
+    fork
+        run_block(b, r);
+        begin
+            @(negedge clk);
+            wr_valid = 1; wr_pc = 64'h2000; wr_type = LV_CONV_TYPE1; wr_back = 0;
+            wr_target = 64'h2010; wr_reconv = 64'h2010;
+            @(negedge clk);
+            wr_valid = 0;
+        end
+    join
+    if (!r.open_after) fail("region did not open at the edge of a write to another entry");
+    check_fields(first, 1, 1, 4, 0, 0, "guard block at the edge of a write to another entry");
+
+    // A write to the open region's entry clears every block that names it
+    @(negedge clk);
+    wr_valid = 1; wr_pc = 64'h1008; wr_type = LV_CONV_TYPE2; wr_back = 0;
+    wr_target = 64'h1040; wr_reconv = 64'h1070;
+    @(negedge clk);
+    wr_valid = 0;
+    repeat (2) @(negedge clk);
+    if (dut.u_rgn.lv_open_q) fail("write to the open region's entry left it open");
+    check_fields(first, 0, 0, 0, 0, 0, "guard block after a write to its open region's entry");
+
+    // Reconvergence PC in the second half of a straddling taken slot at a page end
+    learn(64'h6fc0, LV_CONV_TYPE1, 0, 64'h7000, 64'h7000, 32);
+    b = mk(64'h6fc0); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h7000; b.bpd = 2'b01;
+    run_block(b, r);
+    if (!r.open_after) fail("type 1 region before a page end did not open");
+    b = mk(64'h6ff0); b.v0 = 1; b.off0 = 7; b.cfi0 = LV_CFI_JAL; b.tgt0 = 64'h9000;
+    first = idx;
+    run_block(b, r);
+    if (!r.open_after) fail("reconvergence PC in a straddling slot's second half closed the region");
+    check_fields(first, 1, 0, 0, 0, 0, "block ending in a straddling jump");
+    run_block(mk(64'h7000), r);
+    if (r.open_after) fail("type 1 region open after the block at R");
+
+    // Type 3 with R before the jumper in the jumper's block: jumper kept, region closed
+    learn(64'h7800, LV_CONV_TYPE3, 0, 64'h7880, 64'h7810, 32);
+    b = mk(64'h7800); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h7880; b.bpd = 2'b00;
+    run_block(b, r);
+    if (r.force_dir != 2'b01 || r.next != 64'h7880) fail("type 3 guard at 7800 not forced taken");
+    b = mk(64'h7810); b.v0 = 1; b.off0 = 4; b.cfi0 = LV_CFI_JAL; b.tgt0 = 64'h7810;
+    first = idx;
+    run_block(b, r);
+    if (!r.jumper || r.next != 64'h7804) fail("jumper after R in its own block not substituted");
+    if (r.open_after) fail("region open after a jumper block that holds R");
+    check_fields(first, 1, 0, 0, 1, 4, "jumper block that holds R");
+
+    // Type 3 whose count passes the limit in the jumper's block: jumper kept, region closed
+    b = mk(64'h7800); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h7880; b.bpd = 2'b00;
+    run_block(b, r);
+    for (int k = 0; k < 5; k++) begin
+        run_block(mk(64'h7880 + 64'(32 * k)), r);
+        if (!r.open_after) fail($sformatf("type 3 region closed after %0d halfwords", 16 * (k + 1)));
+    end
+    b = mk(64'h7920); b.v0 = 1; b.off0 = 4; b.cfi0 = LV_CFI_JAL; b.tgt0 = 64'h7810;
+    first = idx;
+    run_block(b, r);
+    if (!r.jumper || r.next != 64'h7804) fail("jumper in the block past the count limit not substituted");
+    if (r.open_after) fail("region open after its count passed the limit");
+    check_fields(first, 1, 0, 0, 1, 4, "jumper block past the count limit");
+    run_block(mk(64'h7804), r);
+    check_fields(first + 1, 0, 0, 0, 0, 0, "other path after the count close");
+
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
