@@ -51,7 +51,6 @@ void ConvModel::reset()
     now_         = ConvState();
     out_         = ConvResult();
     next_        = ConvResult();
-    leaving_     = false;
     group_valid_ = false;
 }
 
@@ -67,7 +66,8 @@ bool ConvModel::watched_direction(bool taken) const
     }
 }
 
-// Ends the candidate, the outputs follow in the next cycle
+// Ends the candidate. The stage is IDLE from the next cycle, which also
+// carries the done and write pulses.
 bool ConvModel::finish(bool ok, unsigned type, bool backward, uint64_t reconv, unsigned size)
 {
     next_.done     = true;
@@ -78,8 +78,8 @@ bool ConvModel::finish(bool ok, unsigned type, bool backward, uint64_t reconv, u
     next_.target   = now_.target;
     next_.reconv   = reconv;
     next_.size     = size_code(size);
+    now_.stage     = STAGE_IDLE;
     now_.watch     = false;
-    leaving_       = true;
     count(ok ? "candidates confirmed" : "candidates rejected");
     count("updates checked");
     return true;
@@ -89,7 +89,7 @@ void ConvModel::process(const DeSlot* group)
 {
     for (unsigned index = 0; index < 6; index++) {
         const DeSlot& slot = group[index];
-        if (!slot.valid || now_.stage == STAGE_IDLE || leaving_)
+        if (!slot.valid || now_.stage == STAGE_IDLE)
             return;
 
         now_.life++;
@@ -104,9 +104,10 @@ void ConvModel::process(const DeSlot* group)
             }
             if (slot.role != ROLE_NONE)
                 continue;
-            now_.target = slot.pc + uint64_t(int64_t(int32_t(slot.imm)));
+            const int64_t offset = int32_t(slot.imm);
+            now_.target = slot.pc + uint64_t(offset);
             length_     = slot.rvc ? 2 : 4;
-            now_.stage  = now_.target > now_.cand ? STAGE_NT1 : STAGE_BK;
+            now_.stage  = offset > 0 ? STAGE_NT1 : STAGE_BK;
             return;
         }
 
@@ -185,29 +186,24 @@ void ConvModel::step(const PortCycle& ports, const ConvCycle& conv)
     out_  = next_;
     next_ = ConvResult();
 
-    // The candidate returns to IDLE in the cycle of its result
-    if (out_.done) {
-        now_.stage = STAGE_IDLE;
-        now_.watch = false;
-        leaving_   = false;
-    } else {
-        if (conv.flush) {
-            group_valid_ = false;
-            now_.watch   = false;
-        } else if (group_valid_) {
-            process(group_);
+    // Only a learner idle at the start of the cycle takes an offer
+    const bool idle = now_.stage == STAGE_IDLE;
+    if (conv.flush) {
+        group_valid_ = false;
+        now_.watch   = false;
+    } else if (group_valid_ && !idle) {
+        process(group_);
 
-            // A candidate still held after the group that reaches the limit is rejected
-            if (now_.stage != STAGE_IDLE && !leaving_ && now_.life >= LIFE_MAX)
-                finish(false, 0, false, 0, 0);
-        }
-        if (now_.stage == STAGE_IDLE && conv.cand_valid) {
-            now_       = ConvState();
-            now_.stage = STAGE_INIT;
-            now_.cand  = conv.cand_pc;
-            now_.win   = std::min(std::max(conv.ctl_win, 8u), 32u);
-            count("candidates taken");
-        }
+        // A candidate still held after the group that reaches the limit is rejected
+        if (now_.stage != STAGE_IDLE && now_.life >= LIFE_MAX)
+            finish(false, 0, false, 0, 0);
+    }
+    if (idle && conv.cand_valid) {
+        now_       = ConvState();
+        now_.stage = STAGE_INIT;
+        now_.cand  = conv.cand_pc;
+        now_.win   = std::min(std::max(conv.ctl_win, 8u), 32u);
+        count("candidates taken");
     }
 
     group_valid_ = false;

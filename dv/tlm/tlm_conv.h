@@ -101,7 +101,6 @@ private:
     unsigned   length_  = 4;
     ConvResult out_;
     ConvResult next_;
-    bool       leaving_ = false;
     bool       group_valid_ = false;
     DeSlot     group_[6];
 };

@@ -139,9 +139,16 @@ void CritModel::compare(uint64_t cycle, const CritCycle& crit)
         const CritEntry&  want = table_[index];
         const CritEntry&  seen = crit.entry[index];
         const std::string name = "entry " + std::to_string(index);
-        if (want.valid != seen.valid)
+        if (want.valid != seen.valid) {
             mismatch(cycle, name, "valid", want.valid, seen.valid);
-        if (want.valid && want.tag != seen.tag)
+            continue;
+        }
+
+        // The chapter leaves the fields of an invalidated entry open, and
+        // allocation rewrites all of them
+        if (!want.valid)
+            continue;
+        if (want.tag != seen.tag)
             mismatch(cycle, name, "tag", want.tag, seen.tag);
         if (want.util != seen.util)
             mismatch(cycle, name, "utility", want.util, seen.util);

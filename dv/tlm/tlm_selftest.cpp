@@ -676,6 +676,7 @@ void test_thr()
         thr.inv_entry = 7;
         thr.new_valid = fresh;
         thr.new_entry = 7;
+        thr.moves     = model.moves();
         model.step(ports, ctl, thr);
     };
 
@@ -703,7 +704,21 @@ void test_thr()
     step(0, false, false);
     expect(model.state().state[7] == THR_LBAD && model.state().inv[7] == 0, "entry 7 moved to LBAD");
     expect(model.state().state[6] == THR_NEUTRAL, "uninvolved entry kept");
+    expect(model.moves() == 1, "one entry moved by the verdict");
     expect(!verdict().failed, "thr directed: " + verdict().first);
+
+    // Second slow pair, with a new-entry write on entry 7 at the compare edge
+    while (model.state().phase == 0 && guard++ < 30000)
+        step(6, false, false);
+    for (unsigned count = 0; count < 20; count++)
+        step(2, true, false);
+    while (model.state().phase == 1 && guard++ < 40000)
+        step(2, false, false);
+    step(0, false, true);
+    expect(model.state().cmp && model.state().bad, "second verdict toward bad");
+    step(0, false, false);
+    expect(model.state().state[7] == THR_NEUTRAL && model.moves() == 0, "renewed entry not counted as moved");
+    expect(!verdict().failed, "thr renewed entry: " + verdict().first);
     verdict().clear();
 }
 
@@ -911,6 +926,30 @@ void test_conv()
         bad.step({});
     expect(bad.results.size() == 1 && !bad.results[0].ok, "call in the body rejects");
     expect(!verdict().failed, "conv directed: " + verdict().first);
+
+    // Backward by the sign of the immediate, even with a target above the guard
+    ConvBench back;
+    back.step({}, true, guard);
+    back.step({insn(guard, CFI_BR, true, guard - 0x10, 0xfffffff0)});
+    back.step({});
+    expect(back.model.state().stage == STAGE_BK && back.model.state().target == guard - 0x10, "negative immediate goes to BK");
+    ConvBench wrap;
+    wrap.step({}, true, 0xfffffffffffffff0ull);
+    wrap.step({insn(0xfffffffffffffff0ull, CFI_BR, true, 0x10, 0x20)});
+    wrap.step({});
+    expect(wrap.model.state().stage == STAGE_NT1, "positive immediate goes to NT1 across the wrap");
+
+    // The deciding group leaves the stage IDLE, and the pulses follow in that cycle
+    back.step({insn(guard, CFI_BR, true, guard - 0x10, 0xfffffff0), insn(guard - 0x10), insn(guard - 0xc),
+               insn(guard - 8), insn(guard - 4), insn(guard)});
+    back.step({});
+    expect(back.model.state().stage == STAGE_IDLE && back.model.pending().done && back.results.empty(),
+           "stage IDLE in the cycle of the done pulse");
+    back.step({});
+    expect(back.results.size() == 1 && back.results[0].ok && back.results[0].backward &&
+               back.results[0].reconv == guard + 4 && back.results[0].size == 0,
+           "backward confirmed with R = G + L");
+    expect(!verdict().failed, "conv backward: " + verdict().first);
 
     // The model flags a learner that stays in its stage
     ConvBench stuck;

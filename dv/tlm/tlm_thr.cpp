@@ -157,11 +157,12 @@ void ThrModel::step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle
         }
         if (inv_q_ && inv_entry_ == entry)
             inv = std::min(inv + 1, INV_MAX);
-        if (new_q_ && new_entry_ == entry) {
+        const bool renewed = new_q_ && new_entry_ == entry;
+        moved += now_.cmp && !now_.reset && !renewed && state != now_.state[entry];
+        if (renewed) {
             state = THR_NEUTRAL;
             inv   = 0;
         }
-        moved += now_.cmp && !now_.reset && state != now_.state[entry];
         next.state[entry] = state;
         next.inv[entry]   = inv;
     }

@@ -63,6 +63,7 @@ public:
     void configure();
     void step(const PortCycle& ports, const CtlFields& ctl, const ThrCycle& thr);
     const ThrState& state() const { return now_; }
+    unsigned        moves() const { return moves_; }
 
 private:
     void reset();
