@@ -126,8 +126,8 @@ Critical-branch table
 The model holds every entry, the hold register, the counted slot of the table stage, the
 registered true-path retirement count and the window counter. A resolution slot counts from the
 resolution port and the model's checkpoint table, so the PC, the branch kind and the guard flag
-come from the dispatch port, not from ``lv_ftq``. Every cycle the model compares each entry, the
-counted slots with their PCs, the hold register, the window counter, ``lv_crit_clear``, the
+come from the dispatch port, not from ``lv_ftq``. Every cycle the model compares the valid bit of
+each entry, the tag and both counters of each valid entry, the counted slots with their PCs, the hold register, the window counter, ``lv_crit_clear``, the
 offer (``lv_crit_cand_valid`` and ``lv_crit_cand_pc``) and the window code. The learner's
 handshake and results are taken from the ports of ``lv_crit``.
 
@@ -137,8 +137,11 @@ Convergence learner
 The model runs the stages of the learner on the decoded groups at the ports of ``lv_conv``
 (``lv_de_*``), with the flush, the window code and the offer from ``lv_crit``. It compares the
 stage and the watch flag in every cycle, and the position, the candidate, the target, the
-reconvergence PC, the body part, the window and the lifetime count while they hold a value, ``lv_conv_cand_ready`` against the idle
-stage, and the done and write pulses with every field in the cycle after the decision.
+reconvergence PC, the body part, the window and the lifetime count while they hold a value.
+``lv_conv_cand_ready`` is compared against the idle stage. The stage returns to IDLE at the end of
+the cycle that processes the deciding group, and the done and write pulses are compared with every
+field in the next cycle, which already reads IDLE. INIT sends a candidate to NT1 when the
+immediate of its instance is positive and to BK otherwise.
 
 Predication table
 =================
@@ -159,7 +162,8 @@ observation point (phase, code, instruction count, prescaler, registered retirem
 count, saved counts, margin, pair pipeline and pair count). It counts true-path retirements from the
 retirement port and takes the allocation and involvement pulses from the ports of ``lv_thr``.
 Every cycle it compares all of these, ``lv_thr_end`` and ``lv_thr_allow``, and
-``lv_thr_moves`` three cycles after each epoch pair ends.
+``lv_thr_moves`` three cycles after each epoch pair ends. The move count leaves out an entry that
+a new-entry write sets to NEUTRAL at the edge of the pair update.
 
 Report
 ======
@@ -203,8 +207,10 @@ dispatch port, so it would count a misprediction that the table cannot see. The 
 each of them, including streams in which the observed state differs from the model's and a
 mismatch must be reported. It is part of ``make test``.
 
-In the shipped build ``make sim TEST=branch_loops`` checks 2,755 predictor updates and 11,489 p2
-predictions, and the other four units are reported as disabled because they are not in the build.
+In the shipped build every unit is attached. ``make sim TEST=branch_loops`` checks 2,755 predictor
+updates, 11,428 p2 predictions, 464 counted slots of ``lv_crit``, 22 learner results and 1,268
+training events of ``lv_pred``, and sees no epoch end of ``lv_thr`` because the program retires
+fewer micro-ops than one epoch.
 
 Limits
 ======
@@ -230,8 +236,8 @@ The model cannot see the items below.
 Specification gaps
 ==================
 
-The rules below were not settled by the chapters when the model was written. The model follows
-the reading given.
+The rules below were not settled by the chapters when the model was written, or are not settled
+now. The model follows the reading given, which for a settled rule is the rule of its chapter.
 
 ====  ==========  ===================================================================================
 No.   Unit        Question and the reading of the model
@@ -245,21 +251,29 @@ No.   Unit        Question and the reading of the model
                   4,096 cycles
 4     lv_crit     Whether the window clear spares an entry held in the same cycle. The model spares
                   only the entry held at the start of the cycle
-5     lv_thr      Whether ``lv_thr_moves`` counts the entries returned to NEUTRAL by a periodic reset.
-                  The model counts none
+5     lv_thr      Whether ``lv_thr_moves`` counts the entries returned to NEUTRAL by a periodic reset,
+                  or an entry that a new-entry write sets at the edge of the pair update. The model
+                  counts neither
 6     lv_pred     Whether a learner write of order 3 compares the confidences before or after the
                   training applied in the same cycle. The model uses them after it
 7     lv_pred     Whether a training event that leaves a saturated counter unchanged sets
                   ``lv_obs_mask_q``. The model compares only ``lv_obs_learn_q``
-8     lv_conv     The cycle in which the stage returns to IDLE. The model keeps the stage through
-                  the cycle of the done pulse and is idle from the next
+8     lv_conv     The cycle in which the stage returns to IDLE. The model is IDLE from the cycle
+                  after the deciding group is processed, which is the cycle of the done pulse
 9     lv_conv     Whether a watch can start and finish in the same group. The model lets it
 10    lv_pred     Which value an entry keeps when a learner write of orders 2 to 4 is applied in the
                   cycle in which a counter trained in the cycle before is written. The model keeps
                   the learner's zero
+11    lv_crit     What an entry invalidated by a confirmed candidate keeps in its tag and counters.
+                  The model compares them only while the entry is valid, because an allocation
+                  rewrites every field
+12    lv_crit     Whether a counted slot whose tag differs from its entry's can fill the hold
+                  register when the entry is left with a miss count of 15 by another branch. The
+                  model holds only a slot whose tag equals, so that the offered PC is the branch
+                  that saturated the entry
 ====  ==========  ===================================================================================
 
-Each rule is now settled in the section of its chapter listed below, or remains open where its
+Each rule is settled in the section of its chapter listed below, or remains open where its
 chapter has not yet been changed.
 
 ====  ========================================================================================
@@ -270,9 +284,15 @@ No.   Status
 3     Open, for the lv_ftq Fetch Target Queue Datasheet (section Training)
 4     Settled in the lv_crit Critical-Branch Table chapter, sections 5 and 6
 5     Settled in the lv_thr Throttle chapter, section 5
-6     Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
+6     Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle),
+      which orders the events of a training cycle before the write but does not say which
+      confidences order 3 compares now that the counters are written a cycle after training
 7     Open, for the Livingston-FE Dynamic Predication chapter (section Observation point)
 8     Settled in the lv_conv Convergence Learner Datasheet, section 3.5
 9     Settled in the lv_conv Convergence Learner Datasheet, section 3.1
 10    Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
+11    Open, for the lv_crit Critical-Branch Table chapter (section Offer to the learner)
+12    Open, for the lv_crit Critical-Branch Table chapter (section Offer to the learner), which
+      says the hold register takes "the slot's full PC" and that ``lv_crit_cand_pc`` is the
+      saturated entry's PC but does not require the tag to match
 ====  ========================================================================================
