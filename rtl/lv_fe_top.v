@@ -264,6 +264,7 @@ wire [LV_FLT_W-1:0]           lv_ic_flt_f1;
 wire [LV_FB_HW_W-1:0]         lv_ic_flt_hw_f1;
 
 // Block information for the aligner
+wire                          lv_drop_f2;
 wire                          lv_al_take_f1;
 wire [LV_FTQ_IDX_W-1:0]       lv_al_idx_f1;
 wire [LV_FB_END_W-1:0]        lv_fbi_end_f1;
@@ -536,6 +537,7 @@ lv_ftq u_ftq (
     .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_drop_f2             (lv_drop_f2),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
@@ -783,6 +785,7 @@ lv_align u_align (
     .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_drop_f2             (lv_drop_f2),
     .lv_rgn_valid_f1        (lv_rgn_valid_f1),
     .lv_rgn_entry_f1        (lv_rgn_entry_f1),
     .lv_rgn_guard_f1        (lv_rgn_guard_f1),

@@ -24,6 +24,7 @@ module lv_align (
     input  wire        lv_fbi_tslot_f1,
     input  wire [63:0] lv_fbi_target_f1,
     input  wire [17:0] lv_fbi_slot_f1,
+    input  wire        lv_drop_f2,
 
     // Region fields from lv_pred
     input wire        lv_rgn_valid_f1,
@@ -161,6 +162,53 @@ module lv_align (
   wire lv_pend_slot_set_f2;
   wire [LV_CFI_W-1:0] lv_pend_slot_cfi_set_f2;
 
+  // =========================================================================
+  // Withdrawn f2 block
+  // =========================================================================
+
+  // The FTQ withdraws the f2 block one cycle later when p2 changed its
+  // prediction. Its buffer entries are dropped and the straddle and stop
+  // state return to their values from before the block.
+  reg lv_drop_q;
+  reg lv_stop_old_q;
+  reg lv_pend_valid_old_q;
+  reg lv_pend_moved_q;
+  reg [LV_VA_W-1:0] lv_pend_pc_old;
+  reg [LV_VA_W-1:0] lv_pend_next_old;
+  reg [LV_FTQ_IDX_W-1:0] lv_pend_idx_old;
+  reg [LV_FB_HW_W-1:0] lv_pend_off_old;
+  reg [15:0] lv_pend_half_old;
+  reg lv_pend_slot_valid_old;
+  reg lv_pend_slot_old;
+  reg [LV_CFI_W-1:0] lv_pend_slot_cfi_old;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_drop_q           <= 1'b0;
+      lv_stop_old_q       <= 1'b0;
+      lv_pend_valid_old_q <= 1'b0;
+      lv_pend_moved_q     <= 1'b0;
+    end else begin
+      lv_drop_q           <= lv_drop_f2 && !lv_flush_all;
+      lv_stop_old_q       <= lv_stop_f2;
+      lv_pend_valid_old_q <= lv_pend_valid_f2;
+      lv_pend_moved_q     <= lv_pend_set_f2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_pend_set_f2) begin
+      lv_pend_pc_old         <= lv_pend_pc_f2;
+      lv_pend_next_old       <= lv_pend_next_f2;
+      lv_pend_idx_old        <= lv_pend_idx_f2;
+      lv_pend_off_old        <= lv_pend_off_f2;
+      lv_pend_half_old       <= lv_pend_half_f2;
+      lv_pend_slot_valid_old <= lv_pend_slot_valid_f2;
+      lv_pend_slot_old       <= lv_pend_slot_f2;
+      lv_pend_slot_cfi_old   <= lv_pend_slot_cfi_f2;
+    end
+  end
+
   // Every processed block consumes or replaces the pending straddler
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,6 +217,9 @@ module lv_align (
     end else if (lv_flush_all) begin
       lv_stop_f2       <= 1'b0;
       lv_pend_valid_f2 <= 1'b0;
+    end else if (lv_drop_q) begin
+      lv_stop_f2       <= lv_stop_old_q;
+      lv_pend_valid_f2 <= lv_pend_valid_old_q;
     end else if (lv_active_f2) begin
       lv_stop_f2       <= lv_stop_set_f2;
       lv_pend_valid_f2 <= lv_pend_set_f2;
@@ -176,7 +227,16 @@ module lv_align (
   end
 
   always @(posedge clk) begin
-    if (lv_pend_set_f2) begin
+    if (lv_drop_q && lv_pend_moved_q) begin
+      lv_pend_pc_f2         <= lv_pend_pc_old;
+      lv_pend_next_f2       <= lv_pend_next_old;
+      lv_pend_idx_f2        <= lv_pend_idx_old;
+      lv_pend_off_f2        <= lv_pend_off_old;
+      lv_pend_half_f2       <= lv_pend_half_old;
+      lv_pend_slot_valid_f2 <= lv_pend_slot_valid_old;
+      lv_pend_slot_f2       <= lv_pend_slot_old;
+      lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_old;
+    end else if (lv_pend_set_f2) begin
       lv_pend_pc_f2         <= lv_pend_pc_set_f2;
       lv_pend_next_f2       <= lv_split_next_f2;
       lv_pend_idx_f2        <= lv_idx_f2;
@@ -322,6 +382,7 @@ module lv_align (
       .clk                 (clk),
       .rst_n               (rst_n),
       .lv_flush_all        (lv_flush_all),
+      .lv_drop_ib          (lv_drop_q),
       .lv_wr_valid_f2      (lv_wr_valid_f2),
       .lv_wr_order_f2      (lv_wr_order_f2),
       .lv_wr_pc_f2         (lv_wr_pc_f2),

@@ -7,6 +7,9 @@ module lv_align_ib (
     input wire rst_n,
     input wire lv_flush_all,
 
+    // Withdraw the block written in the last cycle
+    input wire lv_drop_ib,
+
     // Block write at the end of f2
     input wire [  15:0] lv_wr_valid_f2,
     input wire [  15:0] lv_wr_order_f2,
@@ -74,6 +77,10 @@ module lv_align_ib (
   reg  [IB_CNT_W-1:0] lv_count_ib;
 
   reg  [     E_W-1:0] lv_mem_ib      [    0:IB_N-1];
+
+  // Tail and count as they would be without the last block write
+  reg [IB_PTR_W-1:0] lv_tail_keep_q;
+  reg [IB_CNT_W-1:0] lv_count_keep_q;
 
   // =========================================================================
   // Write side: place the block at the tail, 16 banks of three entries
@@ -199,6 +206,9 @@ module lv_align_ib (
   // Read side: six entries from the head, one checkpointed instruction
   // =========================================================================
 
+  // A withdrawn block is never offered to decode
+  wire [IB_CNT_W-1:0] lv_count_rd_ib = lv_drop_ib ? lv_count_keep_q : lv_count_ib;
+
   reg     [      E_W-1:0] lv_rd_entry_ib  [0:LV_DISP_N-1];
 
   // Head plus slot number, kept in registers to shorten the read path
@@ -213,7 +223,7 @@ module lv_align_ib (
     for (k = 0; k < LV_DISP_N; k = k + 1) begin
       lv_rd_entry_ib[k] = (lv_rd_ptr_ib[k] < IB_N[IB_PTR_W-1:0]) ? lv_mem_ib[lv_rd_ptr_ib[k]] :
           {E_W{1'b0}};
-      lv_rd_avail_ib[k] = (lv_count_ib > k[IB_CNT_W-1:0]);
+      lv_rd_avail_ib[k] = (lv_count_rd_ib > k[IB_CNT_W-1:0]);
     end
   end
 
@@ -278,9 +288,22 @@ module lv_align_ib (
     end else if (lv_flush_all) begin
       lv_tail_ib  <= {IB_PTR_W{1'b0}};
       lv_count_ib <= {IB_CNT_W{1'b0}};
+    end else if (lv_drop_ib) begin
+      lv_tail_ib  <= lv_tail_keep_q;
+      lv_count_ib <= lv_count_keep_q - lv_rd_count_ib;
     end else begin
       lv_tail_ib  <= ptr_add(lv_tail_ib, {{(IB_PTR_W - RANK_W) {1'b0}}, lv_wr_count_f2});
       lv_count_ib <= lv_count_ib + {{(IB_CNT_W - RANK_W) {1'b0}}, lv_wr_count_f2} - lv_rd_count_ib;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_tail_keep_q  <= {IB_PTR_W{1'b0}};
+      lv_count_keep_q <= {IB_CNT_W{1'b0}};
+    end else begin
+      lv_tail_keep_q  <= lv_drop_ib ? lv_tail_keep_q : lv_tail_ib;
+      lv_count_keep_q <= lv_count_rd_ib - lv_rd_count_ib;
     end
   end
 

@@ -94,6 +94,7 @@ module lv_ftq (
     lv_fbi_tslot_f1,
     lv_fbi_target_f1,
     lv_fbi_slot_f1,
+    lv_drop_f2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
     lv_pd_off_f2,
@@ -280,6 +281,7 @@ module lv_ftq (
   output wire lv_fbi_tslot_f1;
   output wire [LV_VA_W-1:0] lv_fbi_target_f1;
   output wire [SLOTS_W-1:0] lv_fbi_slot_f1;
+  output wire lv_drop_f2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
@@ -381,6 +383,7 @@ module lv_ftq (
   wire [PTR_W-1:0] lv_head;
   wire lv_over_p1;
   wire lv_over_p2;
+  wire lv_refetch_p2;
   wire lv_live_p1;
   wire lv_live_p2;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
@@ -393,6 +396,7 @@ module lv_ftq (
   wire [LV_VA_W-1:0] lv_res_win_target;
   wire lv_part_valid;
   wire [PTR_W-1:0] lv_part_tail;
+  wire lv_part_self;
   wire lv_train_hold;
   wire lv_pf_hold;
 
@@ -415,6 +419,7 @@ module lv_ftq (
       .lv_idx_p1          (lv_idx_p1),
       .lv_over_p2         (lv_over_p2),
       .lv_idx_p2          (lv_idx_p2),
+      .lv_refetch_p2      (lv_refetch_p2),
       .lv_ext_valid       (lv_ext_valid),
       .lv_ext_target      (lv_ext_target),
       .lv_pd_win          (lv_pd_win),
@@ -424,6 +429,7 @@ module lv_ftq (
       .lv_part_valid      (lv_part_valid),
       .lv_part_idx        (lv_part_idx),
       .lv_part_tail       (lv_part_tail),
+      .lv_part_self       (lv_part_self),
       .lv_train_hold      (lv_train_hold),
       .lv_pf_hold         (lv_pf_hold),
       .lv_flush_all       (lv_flush_all),
@@ -441,8 +447,8 @@ module lv_ftq (
   wire lv_sent_p2;
   wire lv_rd_info_p2;
 
-  // A block the aligner has taken keeps its p1 prediction in p2
-  wire lv_info_taken_p2 = lv_rd_info_p2 || lv_sent_p2;
+  // A refetched block that the aligner took in the last cycle is in f2 now
+  assign lv_drop_f2 = lv_refetch_p2 && lv_rd_info_p2;
 
   wire [LV_FB_END_W-1:0] lv_p0_end;
   wire lv_p0_taken;
@@ -471,7 +477,8 @@ module lv_ftq (
       .lv_ext_valid         (lv_ext_valid),
       .lv_ext_target        (lv_ext_target),
       .lv_alloc_idx_p0      (lv_tail[LV_FTQ_IDX_W-1:0]),
-      .lv_info_taken_p2     (lv_info_taken_p2),
+      .lv_flush_all         (lv_flush_all),
+      .lv_sent_p2           (lv_sent_p2),
       .lv_bp_valid_p0       (lv_bp_valid_p0),
       .lv_bp_pc_p0          (lv_bp_pc_p0),
       .lv_bp_path_p0        (lv_bp_path_p0),
@@ -510,6 +517,7 @@ module lv_ftq (
       .lv_p2_target         (lv_p2_target),
       .lv_p2_shift          (lv_p2_shift),
       .lv_over_p2           (lv_over_p2),
+      .lv_refetch_p2        (lv_refetch_p2),
       .lv_meta_p2           (lv_meta_p2),
       .lv_hist_shift_p2     (lv_hist_shift_p2),
       .lv_hist_bits_p2      (lv_hist_bits_p2),
@@ -692,6 +700,7 @@ module lv_ftq (
       .lv_flush_all     (lv_flush_all),
       .lv_part_valid    (lv_part_valid),
       .lv_part_tail     (lv_part_tail),
+      .lv_part_self     (lv_part_self),
       .lv_pf_hold       (lv_pf_hold),
       .lv_copy_busy     (lv_copy_busy),
       .lv_copy_ptr      (lv_copy_ptr),

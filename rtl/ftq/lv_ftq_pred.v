@@ -12,7 +12,8 @@ module lv_ftq_pred (
     lv_ext_valid,
     lv_ext_target,
     lv_alloc_idx_p0,
-    lv_info_taken_p2,
+    lv_flush_all,
+    lv_sent_p2,
     lv_bp_valid_p0,
     lv_bp_pc_p0,
     lv_bp_path_p0,
@@ -51,6 +52,7 @@ module lv_ftq_pred (
     lv_p2_target,
     lv_p2_shift,
     lv_over_p2,
+    lv_refetch_p2,
     lv_meta_p2,
     lv_hist_shift_p2,
     lv_hist_bits_p2,
@@ -97,7 +99,8 @@ module lv_ftq_pred (
   input wire lv_ext_valid;
   input wire [LV_VA_W-1:0] lv_ext_target;
   input wire [LV_FTQ_IDX_W-1:0] lv_alloc_idx_p0;
-  input wire lv_info_taken_p2;
+  input wire lv_flush_all;
+  input wire lv_sent_p2;
 
   // Tables
   output wire lv_bp_valid_p0;
@@ -144,6 +147,7 @@ module lv_ftq_pred (
   output wire [LV_VA_W-1:0] lv_p2_target;
   output wire [LV_FB_SLOTS-1:0] lv_p2_shift;
   output wire lv_over_p2;
+  output wire lv_refetch_p2;
   output wire [META_W-1:0] lv_meta_p2;
 
   // History and return stack update
@@ -217,8 +221,11 @@ module lv_ftq_pred (
 
   reg lv_run_q;
   reg [LV_VA_W-1:0] lv_pc_q;
+  reg [1:0] lv_since_q;
 
   wire lv_issue_p0 = lv_run_q && lv_room_p0 && !lv_btb_steal_p0 && !lv_bpd_steal_p0;
+
+  wire lv_fresh_p0 = (lv_since_q != 2'd2);
 
   assign lv_bp_valid_p0 = lv_issue_p0;
   assign lv_bp_pc_p0 = lv_pc_q;
@@ -365,8 +372,12 @@ module lv_ftq_pred (
   wire lv_diff_p2 = (lv_f_taken_p2 != lv_q_taken_p2) ||
       (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || (lv_f_target_p2 != lv_q_target_p2)));
 
-  // Once the aligner holds the block information the p1 prediction stays
-  wire lv_final_p2 = !lv_info_taken_p2;
+  // The first two blocks after a full flush keep their p1 prediction once
+  // sent to fetch. Refetching them would delay the first micro-ops at the
+  // redirect target past the latency bound.
+  reg lv_fresh_p1;
+  reg lv_fresh_p2;
+  wire lv_final_p2 = !(lv_fresh_p2 && lv_sent_p2);
 
   assign lv_p2_taken  = lv_final_p2 ? lv_f_taken_p2 : lv_q_taken_p2;
   assign lv_p2_tslot  = lv_final_p2 ? lv_f_tslot_p2 : lv_q_tslot_p2;
@@ -417,6 +428,7 @@ module lv_ftq_pred (
   // ===========================================================================
 
   assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && lv_final_p2 && lv_diff_p2;
+  assign lv_refetch_p2 = lv_over_p2 && lv_sent_p2;
   assign lv_over_p1 = lv_live_p1 && !lv_ext_valid && !lv_over_p2 && lv_diff_p1;
 
   wire [LV_VA_W-1:0] lv_next_p2 = lv_p2_taken ? lv_p2_target : lv_ft_pc_p2;
@@ -452,6 +464,23 @@ module lv_ftq_pred (
       lv_live_p2 <= lv_live_p1 && !lv_ext_valid && !lv_over_p2;
       lv_idx_p1  <= lv_alloc_idx_p0;
       lv_idx_p2  <= lv_idx_p1;
+    end
+  end
+
+  // Issues since the last full flush, up to two
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_since_q  <= 2'd0;
+      lv_fresh_p1 <= 1'b0;
+      lv_fresh_p2 <= 1'b0;
+    end else begin
+      if (lv_flush_all) begin
+        lv_since_q <= 2'd0;
+      end else if (lv_issue_p0 && lv_fresh_p0) begin
+        lv_since_q <= lv_since_q + 2'd1;
+      end
+      lv_fresh_p1 <= lv_fresh_p0;
+      lv_fresh_p2 <= lv_fresh_p1;
     end
   end
 

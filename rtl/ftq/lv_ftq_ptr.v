@@ -11,6 +11,7 @@ module lv_ftq_ptr (
     lv_flush_all,
     lv_part_valid,
     lv_part_tail,
+    lv_part_self,
     lv_pf_hold,
     lv_copy_busy,
     lv_copy_ptr,
@@ -57,6 +58,7 @@ module lv_ftq_ptr (
   input wire lv_flush_all;
   input wire lv_part_valid;
   input wire [PTR_W-1:0] lv_part_tail;
+  input wire lv_part_self;
   input wire lv_pf_hold;
   input wire lv_copy_busy;
   input wire [PTR_W-1:0] lv_copy_ptr;
@@ -227,7 +229,9 @@ module lv_ftq_ptr (
         lv_head_q <= ptr_add(lv_head_q, lv_release);
 
         // Pointers past the new tail come back to it
-        if (lv_part_valid && lv_fetch_past) begin
+        if (lv_part_self) begin
+          lv_fetch_q <= ptr_of(lv_idx_p2, lv_head_q);
+        end else if (lv_part_valid && lv_fetch_past) begin
           lv_fetch_q <= lv_part_tail;
         end else begin
           lv_fetch_q <= lv_fetch_step;

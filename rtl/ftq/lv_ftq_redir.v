@@ -21,6 +21,7 @@ module lv_ftq_redir (
     lv_idx_p1,
     lv_over_p2,
     lv_idx_p2,
+    lv_refetch_p2,
     lv_ext_valid,
     lv_ext_target,
     lv_pd_win,
@@ -30,6 +31,7 @@ module lv_ftq_redir (
     lv_part_valid,
     lv_part_idx,
     lv_part_tail,
+    lv_part_self,
     lv_train_hold,
     lv_pf_hold,
     lv_flush_all,
@@ -67,6 +69,7 @@ module lv_ftq_redir (
   input wire lv_over_p1;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   input wire lv_over_p2;
+  input wire lv_refetch_p2;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
 
   // Winner
@@ -81,6 +84,7 @@ module lv_ftq_redir (
   output wire lv_part_valid;
   output wire [LV_FTQ_IDX_W-1:0] lv_part_idx;
   output wire [PTR_W-1:0] lv_part_tail;
+  output wire lv_part_self;
   output wire lv_train_hold;
   output wire lv_pf_hold;
 
@@ -120,10 +124,13 @@ module lv_ftq_redir (
   // Squash mask
   // ===========================================================================
 
-  // Partial flush keeps the redirecting entry and drops every younger one
+  // Partial flush keeps the redirecting entry and drops every younger one.
+  // A p2 change of a block already sent to fetch also drops that block's own
+  // fetch, which then restarts from the entry.
   assign lv_part_valid = lv_pd_win || lv_over_p2 || lv_over_p1;
   assign lv_part_idx = lv_pd_win ? lv_pd_idx_f2 : (lv_over_p2 ? lv_idx_p2 : lv_idx_p1);
   assign lv_part_tail = ptr_inc(ptr_of(lv_part_idx, lv_head));
+  assign lv_part_self = lv_refetch_p2;
 
   reg [LV_FTQ_N-1:0] lv_mask;
   always @(*) begin
@@ -132,6 +139,8 @@ module lv_ftq_redir (
         lv_mask[entry] = 1'b1;
       end else if (!lv_part_valid) begin
         lv_mask[entry] = 1'b0;
+      end else if (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_part_idx)) begin
+        lv_mask[entry] = 1'b1;
       end else if (lv_head[LV_FTQ_IDX_W-1:0] <= lv_part_idx) begin
         lv_mask[entry] = !((entry >= lv_head[LV_FTQ_IDX_W-1:0]) && (entry <= lv_part_idx));
       end else begin

@@ -335,7 +335,6 @@ module lv_ftq_tq (
   reg [LV_TQ_N-1:0] lv_drop_q;
   reg [LV_TQ_N-1:0] lv_done_q;
   reg [LV_FB_SLOTS-1:0] lv_cond_q[0:LV_TQ_N-1];
-  reg [LV_FB_SLOTS-1:0] lv_tcond_q[0:LV_TQ_N-1];
   reg [LV_FB_SLOTS-1:0] lv_tk_q[0:LV_TQ_N-1];
   reg [LV_SLOT_W-1:0] lv_end_slot_q[0:LV_TQ_N-1];
   reg [LV_CFI_W-1:0] lv_end_cfi_q[0:LV_TQ_N-1];
@@ -358,7 +357,6 @@ module lv_ftq_tq (
   reg lv_s1_valid_q;
   reg lv_s1_ok_q;
   reg [LV_FB_SLOTS-1:0] lv_s1_cond_q;
-  reg [LV_FB_SLOTS-1:0] lv_s1_tcond_q;
   reg [LV_FB_SLOTS-1:0] lv_s1_tk_q;
   reg [LV_SLOT_W-1:0] lv_s1_end_slot_q;
   reg [LV_CFI_W-1:0] lv_s1_end_cfi_q;
@@ -405,7 +403,6 @@ module lv_ftq_tq (
   always @(posedge clk) begin
     lv_s1_ok_q         <= lv_ok_q[lv_cand];
     lv_s1_cond_q       <= lv_cond_q[lv_cand];
-    lv_s1_tcond_q      <= lv_tcond_q[lv_cand];
     lv_s1_tk_q         <= lv_tk_q[lv_cand];
     lv_s1_end_slot_q   <= lv_end_slot_q[lv_cand];
     lv_s1_end_cfi_q    <= lv_end_cfi_q[lv_cand];
@@ -534,7 +531,7 @@ module lv_ftq_tq (
     if (!rst_n) begin
       lv_pred_trn_valid <= 1'b0;
     end else begin
-      lv_pred_trn_valid <= lv_load && lv_s1_ok_q && (lv_s1_tcond_q != {LV_FB_SLOTS{1'b0}});
+      lv_pred_trn_valid <= lv_load && lv_s1_ok_q && (lv_s1_cond_q != {LV_FB_SLOTS{1'b0}});
     end
   end
 
@@ -542,7 +539,7 @@ module lv_ftq_tq (
     if (lv_load) begin
       lv_pred_trn_pc    <= lv_t_start;
       lv_pred_trn_slot  <= lv_t_slot;
-      lv_pred_trn_cond  <= lv_s1_tcond_q;
+      lv_pred_trn_cond  <= lv_s1_cond_q;
       lv_pred_trn_taken <= lv_s1_tk_q;
       lv_pred_trn_meta  <= lv_tq_rdata[W_PMETA_LO+:LV_PRED_META_W];
     end
@@ -638,18 +635,15 @@ module lv_ftq_tq (
       if (lv_r2_valid[slot] && lv_r2_tq_new[slot]) begin
         lv_cond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
         lv_tk_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]]   <= {LV_FB_SLOTS{1'b0}};
-
-        lv_tcond_q[lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= {LV_FB_SLOTS{1'b0}};
       end
     end
 
     for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
       if (lv_ret_valid[slot] && lv_ret_tq_valid[slot]) begin
-        if (lv_ret_cond_one[slot]) begin
+        // A branch on a false path never trains
+        if (lv_ret_cond_one[slot] && !lv_ret_false_path[slot]) begin
           lv_cond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= 1'b1;
           lv_tk_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]]   <= lv_ret_taken[slot];
-
-          lv_tcond_q[lv_ret_idx_one[slot]][lv_ret_slot_one[slot][0]] <= !lv_ret_false_path[slot];
         end
         if (lv_ret_blk_end[slot]) begin
           lv_end_slot_q[lv_ret_idx_one[slot]]   <= lv_ret_slot_one[slot];

@@ -137,6 +137,7 @@ wire                     lv_fbi_taken_f1;
 wire                     lv_fbi_tslot_f1;
 wire [63:0]              lv_fbi_target_f1;
 wire [2*LV_SI_W-1:0]     lv_fbi_slot_f1;
+wire                     lv_drop_f2;
 reg                      lv_pd_valid_f2;
 reg  [5:0]               lv_pd_idx_f2;
 reg  [3:0]               lv_pd_off_f2;
@@ -272,6 +273,7 @@ lv_ftq u_dut (
     .lv_fbi_tslot_f1        (lv_fbi_tslot_f1),
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
+    .lv_drop_f2             (lv_drop_f2),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
@@ -692,6 +694,9 @@ longint tail_seq;
 longint fetch_seq;
 
 bit          p1_live;
+bit          p1_fresh;
+bit          p2_fresh;
+int          since_issue;
 longint      p1_seq;
 logic [63:0] p1_pc;
 pred_t       p1_from_p0;
@@ -838,6 +843,7 @@ int cv_fix_res_older;
 int cv_full;
 int cv_info_p1;
 int cv_info_p2;
+int cv_refetch;
 int cv_tq_move;
 int cv_bpd_upd;
 int cv_steal;
@@ -904,6 +910,9 @@ task automatic reset_model();
     running   = 0;
     fix_pending = 0;
     full_flush_age = 99;
+    since_issue = 0;
+    p1_fresh  = 0;
+    p2_fresh  = 0;
     for (int i = 0; i < LV_CKPT_N; i++) begin
         snap[i].valid = 0;
         ckpt_busy[i]  = 0;
@@ -1103,6 +1112,8 @@ always @(posedge clk) begin
         bit                  override1;
         bit                  override2;
         bit                  info2;
+        bit                  sent2;
+        bit                  refetch2;
         bit                  p0_valid;
         int                  hist_count;
         logic [2:0]          hist_bits;
@@ -1151,9 +1162,12 @@ always @(posedge clk) begin
 
         override2 = 0;
         info2     = 0;
+        sent2     = 0;
         if (p2_live) begin
             logic [63:0] t[2];
-            info2 = ent[idx_of(p2_seq)].info || (p2_seq < fetch_seq);
+            // The first two blocks after a full flush keep p1 once sent
+            sent2 = p2_seq < fetch_seq;
+            info2 = p2_fresh && sent2;
             for (int k = 0; k < 2; k++) begin
                 logic [8:0] s;
                 s = slot_of(p2_from_p1, k);
@@ -1233,6 +1247,13 @@ always @(posedge clk) begin
         // -------------------------------------------------------------------
         exp_all  = win == WIN_BRED || win == WIN_RES0 || win == WIN_RES1;
         exp_mask = exp_all ? '1 : (win_seq >= 0) ? partial_mask(win_seq) : '0;
+        refetch2 = win == WIN_P2 && sent2;
+        if (refetch2) begin
+            exp_mask[idx_of(p2_seq)] = 1'b1;
+            cv_refetch++;
+        end
+        if (lv_drop_f2 !== (refetch2 && ent[idx_of(p2_seq)].info))
+            fail($sformatf("f2 drop %b, expected %b", lv_drop_f2, refetch2 && ent[idx_of(p2_seq)].info));
         if (lv_flush_all !== exp_all || lv_flush_be !== (win == WIN_BRED) ||
             lv_flush_ckpt_valid !== (win == WIN_RES0 || win == WIN_RES1) ||
             (win == WIN_RES0 && lv_flush_ckpt !== lv_res_ckpt[3:0]) ||
@@ -1582,6 +1603,7 @@ always @(posedge clk) begin
         end else if (win_seq >= 0) begin
             tail_seq = win_seq + 1;
             if (fetch_seq > tail_seq) fetch_seq = tail_seq;
+            if (refetch2) fetch_seq = win_seq;
         end
 
         // New entry and the next stages
@@ -1594,6 +1616,7 @@ always @(posedge clk) begin
                 p2_seq     = p1_seq;
                 p2_pc      = p1_pc;
                 p2_from_p1 = p1_pred;
+                p2_fresh   = p1_fresh;
             end
             if (next_p1) begin
                 entry_t e;
@@ -1610,6 +1633,7 @@ always @(posedge clk) begin
                 p1_seq     = tail_seq;
                 p1_pc      = lv_bp_pc_p0;
                 p1_from_p0 = p0_pred;
+                p1_fresh   = since_issue < 2;
                 tail_seq++;
             end
             p2_live = next_p2;
@@ -1620,6 +1644,8 @@ always @(posedge clk) begin
         else if (p0_valid) pc_expect = p0_pred.next_pc;
         if (win == WIN_BRED) running = 1;
         full_flush_age = exp_all ? 0 : full_flush_age + 1;
+        if (exp_all) since_issue = 0;
+        else if (p0_valid && since_issue < 2) since_issue++;
 
         // Flushes drop fetched, taken and decoded blocks
         if (exp_all) begin
@@ -2256,13 +2282,14 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
-    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d", cv_cancel_fix, cv_slotless,
-             cv_reset, cycle);
+    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
+             cv_slotless, cv_reset, cycle, cv_refetch);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d cmt_guard %0d",
              cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_cmt_guard);
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
+    need("refetch after a p2 override", cv_refetch);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
     need("back-end redirect", cv_bred);
