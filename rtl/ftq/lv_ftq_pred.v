@@ -427,7 +427,12 @@ module lv_ftq_pred (
   // Overrides
   // ===========================================================================
 
-  assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && lv_final_p2 && lv_diff_p2;
+  // The aligner read the region fields of a block already fetched before
+  // predication decided on it in p2, so a guard or jumper there also refetches.
+  wire lv_steer_p2 = (|lv_pred_force_p2) || (|lv_pred_jcand_p2);
+
+  assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && lv_final_p2 &&
+      (lv_diff_p2 || (lv_sent_p2 && lv_steer_p2));
   assign lv_refetch_p2 = lv_over_p2 && lv_sent_p2;
   assign lv_over_p1 = lv_live_p1 && !lv_ext_valid && !lv_over_p2 && lv_diff_p1;
 
