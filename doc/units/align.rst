@@ -48,6 +48,7 @@ lv_fbi_taken_f1         in         1      The block ends in a predicted-taken sl
 lv_fbi_tslot_f1         in         1      Slot that ends the block
 lv_fbi_target_f1        in         64     Predicted target of that slot
 lv_fbi_slot_f1          in         18     Two slot descriptors (LV_SI_*)
+lv_drop_f2              in         1      Withdraw the f2 block of this cycle in the next cycle
 lv_pd_valid_f2          out        1      Predecode redirect
 lv_pd_idx_f2            out        6      FTQ index of the last instruction kept
 lv_pd_off_f2            out        4      Its halfword offset in that block
@@ -273,6 +274,23 @@ The decode group is formed from the six entries at the head. Slot *k* is valid w
 holds more than *k* instructions, slot *k* - 1 is valid, and slot *k* is not a second entry with
 ``ckpt`` set. When ``lv_ib_ready`` is high the whole group is removed. The group never waits for
 more instructions, so a partial group is offered whenever the buffer is not empty.
+
+Withdrawn block
+===============
+
+The FTQ raises ``lv_drop_f2`` in the p2 cycle of a block that is in f2 and whose prediction p2
+has changed. The block writes the buffer as usual at the end of that cycle, and in the next cycle
+the write is taken back from registered state. The buffer count seen by the decode group
+and the tail return to the values they would have had without the write, so none of the
+block's instructions reach decode. The fault stop, the straddle valid bit and, when the block
+replaced it, the straddle payload return to their values from before the block. A straddling
+instruction of the older block that the withdrawn block joined is therefore held again and joins
+the block when it is fetched again. The FTQ squashes the younger fetches in the same p2 cycle, so
+f2 is always empty in the cycle of the withdrawal.
+
+The p2 result is not used in f2 itself. The flag would have to gate the buffer write, whose path
+keeps the least slack of the unit, while the registered form adds only a select of the count
+from flops in front of the decode group.
 
 Flush and reset
 ===============

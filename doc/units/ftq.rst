@@ -11,8 +11,9 @@ The FTQ owns the PC register of the decoupled predictor. Every cycle in which it
 table steals, it starts a block in p0, allocates an entry for it and computes the next PC from the
 L0 BTB. The main BTB and the bimodal table answer in p1 and the final direction, return stack and
 indirect target in p2. Each stage rewrites the entry and, when its next PC differs from the one
-already used, squashes the younger blocks and restarts the PC register. Fetch reads the entries
-in order, or takes the p0 block directly when no entry waits. An entry is released when the last
+already used, squashes the younger blocks and restarts the PC register. A block that fetch has
+already taken is fetched again when p2 changes its prediction. Fetch reads the entries in order,
+or takes the p0 block directly when no entry waits. An entry is released when the last
 micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
 table, and prediction meta-data into the training queue, which trains the tables at retirement.
 
@@ -140,6 +141,7 @@ lv_fbi_taken_f1         out        1      The block ends in a predicted-taken sl
 lv_fbi_tslot_f1         out        1      Slot that ends the block
 lv_fbi_target_f1        out        64     Predicted target of that slot
 lv_fbi_slot_f1          out        2x9    Slot descriptors
+lv_drop_f2              out        1      The aligner drops the buffer write of its f2 block in the next cycle
 lv_pd_valid_f2          in         1      Predecode redirect
 lv_pd_idx_f2            in         6      FTQ index of the last kept instruction
 lv_pd_off_f2            in         4      Its halfword offset
@@ -254,14 +256,28 @@ p0 and p1 for p2), sets the partial flush mask, moves the tail to the entry afte
 its next PC into the PC register. A taken block found in L0 therefore costs no bubble, one found
 only in the main BTB costs one and a p2 change costs two.
 
-A block that was sent to f0 before its p2 cycle keeps its p1 prediction in p2, because the
-aligner can take its information in that cycle. It is not rewritten, does not override, and
-updates history and return stack with the p1 prediction. The rule looks at the fetch pointer
-rather than at ``lv_al_take_f1``, whose path through the cache's flush gating would close a
-combinational loop with the flush mask. Note that a return or swap in such a block is predicted
-with its main BTB target, not with the return stack. When fetch keeps pace with p0, for example
-after every flush, a return whose call sites alternate is therefore mispredicted at every other
-call even though the stack holds the right address.
+A block that fetch has already accepted (the fetch pointer is past its entry at the start of
+its p2 cycle) also overrides. Its fetch was made with the p1 prediction, so the override drops it
+together with the younger fetches. The flush mask then also holds the block's own index, and
+the fetch pointer returns to the entry, which is fetched again in the next cycle with the p2
+prediction. A guard force or jumper candidate from predication in p2 (``lv_pred_force_p2``,
+``lv_pred_jcand_p2``) refetches such a block even when the prediction is unchanged, because the
+aligner read the block's region fields before predication decided on it. When the aligner took
+the block in the cycle before p2, the block is in f2 and writes
+the instruction buffer at the end of the p2 cycle. ``lv_drop_f2`` then asks the aligner to
+withdraw that write in the next cycle, as the lv_align Aligner Datasheet describes. A p2 change
+of a block already fetched therefore costs three cycles instead of two.
+
+The decision is applied from registered state in the cycle after p2 rather than fed into f2,
+because the f2 path keeps only a few picoseconds of slack and the p2 result arrives late. Only the
+index compare and the buffer pointer select are added, both from flops.
+
+The first two blocks issued after a full flush are the exception. They keep their p1
+prediction in p2 once fetch has accepted them, are not rewritten and do not override, and they
+update history and return stack with the p1 prediction. Refetching them would delay the first
+micro-ops at the redirect target by three cycles and break the redirect latency bound. The
+second block is included because a 32-bit instruction at the last halfword of a page is completed
+by it.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
@@ -346,14 +362,15 @@ lv_flush_ckpt_valid  A flushing resolution wins (never with ``lv_bred_valid``)
 lv_flush_ckpt        ``lv_res_ckpt`` of the winning slot
 lv_flush_mask        All ones with ``lv_flush_all``. For a predecode redirect or an
                      override, every index except those from the FTQ head up to and
-                     including the redirecting entry. Zero otherwise
+                     including the redirecting entry. For a p2 override of a block
+                     already fetched, the redirecting entry is also set. Zero otherwise
 ===================  ======================================================================
 
 A full flush sets head, fetch and prefetch pointers to the tail, so no entry is left and the
 first block after it is bypassed into f0 in cycle 1. Rename reports in a full-flush cycle are
 ignored, because no dispatch transfer happens then. A partial flush sets the tail to the entry
 after the redirecting one and pulls the fetch and prefetch pointers back to it when they are
-beyond.
+beyond. A p2 override of a block already fetched sets the fetch pointer to the redirecting entry.
 
 Repair
 ======
@@ -424,8 +441,11 @@ Outcomes
 --------
 
 Retirement records, for each training-queue entry, which slots retired as conditional branches
-with their directions, and the micro-op with ``lv_ret_blk_end``: its slot, type, direction,
-length, low PC bits and target. The entry is then ready.
+on the true path with their directions, and the micro-op with ``lv_ret_blk_end``: its slot,
+type, direction, length, low PC bits and target. The entry is then ready. A conditional slot
+retired with ``lv_ret_false_path`` is not recorded, so a branch on a false path never trains
+the direction predictor or the predication table, while a guard trains with its resolved
+direction.
 
 Updates
 -------
@@ -449,6 +469,12 @@ Direction    Sent when a slot retired as a conditional branch. ``lv_bpd_upd_cond
              ``lv_bpd_upd_taken`` give the slots and their directions
 Indirect     Sent when the block ends in a taken JALR or indirect call, with the path history of p0
 ===========  =========================================================================================
+
+The training update of a retired block is offered within 256 cycles after the retirement of its
+``lv_ret_blk_end`` micro-op. The cycle of each full flush and the three cycles after it are not
+counted. A block whose entry a full flush released, or that a back-end redirect dropped, is
+never offered. The checker ``lv_trn_chk`` enforces the bound in every top-level test, counting a
+block as offered when its entry is loaded into the output register.
 
 A block that hit in the main BTB and was predicted as stored is not sent again, because each
 write into the main BTB takes a cycle without p0. Sending every block would make the BTB steal

@@ -164,24 +164,25 @@ not yet in CI.
 | Targets for predication benefit and throttle protection | `make measure-pred` fails both, because no region opens. It stays outside `make ci` until it passes |
 | Predication sweep points | The testbench top has no CRIT_N or TAGE_NUM parameter to pass on, and the control-field points open no region, so all 22 fail and are listed in `dv/known_issues.txt` |
 | History exactness with more than 384 unresolved history bits | The 1,024-bit history buffer keeps repairs exact up to 384 bits in flight, while the worst case is about 416 (doc/units/bpd.rst). The largest seen in the tests is 117 |
-The three accuracy kernels of the direction predictor fail and are listed in
-`dv/known_issues.txt`. Every other test in `make test` passes. The items below are features not
+Two accuracy kernels of the direction predictor and the history repairs described below fail and
+are listed in `dv/known_issues.txt`. With the learner's model bound, as `make test` runs it, most
+top-level tests also stop at a learner state mismatch (below). The items below are features not
 built yet, weaknesses found by review or by the tests' authors, and checks not yet in CI.
 
 | Item | Reason |
 |---|---|
-| p2 direction of lv_bpd mostly unused | The FTQ keeps the p1 (bimodal) direction for a block it has already sent to fetch, which is most blocks when fetch keeps up. The tagged components and the loop predictor therefore rarely decide a direction. The FTQ must redirect fetch from p2 for the p2 direction to take effect |
-| Mispredictions per thousand conditional branches after warm-up | Periodic patterns with periods 2 to 32: 204.4 against 10 (`kern_bp_periodic`). Loops with trip counts 3 to 60: 132.3 against 10 (`kern_bp_loops`). Branch correlated with one 121 conditional branches earlier: 16.4 against 5.6, of which about 4.1 is its random first branch (`kern_bp_corr`). All three equal the bimodal table's figures because of the item above |
+| First blocks after a full flush | The first two blocks issued after a full flush keep their p1 (bimodal) direction and main BTB target once fetch has taken them, so that the redirect latency holds. With the padding removed from `ras_hints`, 9 returns are mispredicted (run outside the suite, cause not separated from this rule) |
+| Mispredictions per thousand conditional branches after warm-up | Periodic patterns with periods 2 to 32: 80.7 against 10 (`kern_bp_periodic`). Branch correlated with one 121 conditional branches earlier: 7.5 against 5.6, of which about 4.1 is its random first branch (`kern_bp_corr`). Loops with trip counts 3 to 60 meet the target at 5.4 (`kern_bp_loops`). All three were measured with the learner model unbound (`TLM_UNITS=""`) |
 | Tagged lookups after a redirect | The tagged index is hashed from the history before the blocks in p1 and p2, so one branch is looked up with up to three histories depending on the distance from the last redirect |
 | Predication units lv_crit, lv_conv, lv_thr and region marking | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
-| Regions in blocks already fetched | p2 may not change the prediction of a block that fetch took before its p2 cycle, so no region opens in such a block and no jumper is substituted in it. While the FTQ holds no unfetched entry, every block is of this kind |
+| Learner model in top-level tests | With the transaction-level model of lv_conv bound, which is the default once its RTL is present, 128 of the tests in `make test` stop at a mismatch of the learner state (`lv_stage_q` expected in a later state, seen 0). The same mismatch stops these tests on the branch without the FTQ refetch, so it is not caused by it, and it is not yet analysed |
+| History repair with regions in refetched blocks | With the learner model unbound, `kern_redirect`, `pred_vm`, `pred_vm_stress` and `pred_vm_reset` stop at the history checker: the history or path history restored by a flushing resolution differs from the retired branches. It appeared when blocks already in fetch became subject to p2 and predication, and is not yet analysed |
 | Aligner take with predication | With the predication inputs driven, the aligner's take enables about 260 more flops for the region fields, and a whole-block synthesis variant misses by 0.5 ps on that path (`doc/synthesis.rst`). Reading the fields in f2 instead of capturing them in f1 is the planned fix |
 | Straddling guard | A guard that straddles two fetch blocks is never predicated, because the aligner could not flag it |
 | Predication inputs of lv_pred | The learner write, the throttle's allow bits and the control fields are tied off in lv_fe_top, so no entry is written and no region opens in this build. The steering is tested only by `unit_pred_rgn` |
 | Control registers lv_csr and the register header | Not built. Every control-register access is answered with an error |
 | Targets for predication benefit and throttle protection | Not measured, because predication is not built |
 | Whole-block timing margin | +6.1 ps by the synthesis estimate (`make synth`), against a target of 125 ps on every path. The direction predictor's committed-history ports and the aligner's predecode redirect into the FTQ repair register (+6.5) and the cache's replacement state (+7.7) are the limits. The buffer write keeps more than +12.3 |
-| Return-stack use | For the same reason as the p2 direction, a return or swap in a block already sent to fetch takes its main BTB target instead of the return-stack top. When fetch keeps pace with p0, a return whose call sites alternate is mispredicted at every other call (`ras_hints` passes only because straight-line work lets the queue run ahead of fetch) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI, about 7 minutes) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties only to depth 12 at 4 and 6 entries, without a proof. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`), and the other tests take them where Spike run in batches takes them |
 | Predication checks without regions | The back-end region rules, the free-list model at the ports and the region rules of the port and history checkers have run only on the self-test's own regions (`unit_be_*`), because the shipped build opens none. The specification does not say whether a forced-taken guard updates the speculative path history, and the history checker assumes it does |
