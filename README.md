@@ -175,7 +175,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Mispredictions per thousand conditional branches after warm-up | Periodic patterns with periods 2 to 32: 80.7 against 10 (`kern_bp_periodic`). Branch correlated with one 121 conditional branches earlier: 7.5 against 5.6, of which about 4.1 is its random first branch (`kern_bp_corr`). Loops with trip counts 3 to 60 meet the target at 5.4 (`kern_bp_loops`). All three were measured with the learner model unbound (`TLM_UNITS=""`) |
 | Tagged lookups after a redirect | The tagged index is hashed from the history before the blocks in p1 and p2, so one branch is looked up with up to three histories depending on the distance from the last redirect |
 | Predication units lv_crit, lv_conv, lv_thr and region marking | Not built. The region-status port is held idle and the predication fields of the dispatch port are zero |
-| Learner model in top-level tests | With the transaction-level model of lv_conv bound, which is the default once its RTL is present, 128 of the tests in `make test` stop at a mismatch of the learner state (`lv_stage_q` expected in a later state, seen 0). The same mismatch stops these tests on the branch without the FTQ refetch, so it is not caused by it, and it is not yet analysed |
+| Learner model in top-level tests | With the transaction-level model of lv_conv bound, which is the default once its RTL is present, 115 of the tests in `make test` stop at a mismatch of the learner state (`lv_stage_q` expected in a later state, seen 0). Eight of them were rerun without the FTQ refetch and stop at the same mismatch. The cause is not yet analysed |
 | History repair with regions in refetched blocks | With the learner model unbound, `kern_redirect`, `pred_vm`, `pred_vm_stress` and `pred_vm_reset` stop at the history checker: the history or path history restored by a flushing resolution differs from the retired branches. It appeared when blocks already in fetch became subject to p2 and predication, and is not yet analysed |
 | Aligner take with predication | With the predication inputs driven, the aligner's take enables about 260 more flops for the region fields, and a whole-block synthesis variant misses by 0.5 ps on that path (`doc/synthesis.rst`). Reading the fields in f2 instead of capturing them in f1 is the planned fix |
 | Straddling guard | A guard that straddles two fetch blocks is never predicated, because the aligner could not flag it |
