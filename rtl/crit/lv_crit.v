@@ -146,7 +146,8 @@ module lv_crit (
   // Hold register
   // ===========================================================================
 
-  wire lv_crit_sat = lv_crit_do && (lv_crit_miss == MISS_MAX);
+  // Only a tag hit may offer, because a decayed entry keeps the miss count of another branch
+  wire lv_crit_sat = lv_crit_do && lv_crit_hit && (lv_crit_miss == MISS_MAX);
   wire lv_crit_take = !lv_crit_hold_valid_q && lv_crit_sat;
   wire lv_crit_sent = lv_crit_cand_valid && lv_conv_cand_ready;
   wire lv_crit_done = lv_crit_hold_valid_q && lv_crit_hold_sent_q && lv_conv_done_valid;

@@ -26,7 +26,7 @@ class crit_model;
 
     // Cases of the chapter seen in this run
     int      hits, allocs, replaces, decays, slot1_counts, held_drops, offers, sent, oks, not_oks;
-    int      clears, busy_saturations;
+    int      clears, busy_saturations, foreign_saturations;
 
     function new(input int entries);
         n  = entries;
@@ -80,7 +80,9 @@ class crit_model;
             miss[e]  = 1;
         end else begin
             decays++;
+            if (miss[e] == 15) foreign_saturations++;
             util[e]--;
+            return 0;
         end
         return miss[e] == 15;
     endfunction
@@ -429,6 +431,61 @@ task automatic note_transfers();
 endtask
 
 // =============================================================================
+// Directed case: a miss on an entry saturated by another branch
+// =============================================================================
+
+// Branch A saturates its entry while the hold register is busy with branch C, and branch B, which
+// maps to the same entry with another tag, then misses once. B must not be offered; A is offered
+// at its next miss.
+localparam longint FOREIGN_A = 64'h8000_0000;
+localparam longint FOREIGN_B = FOREIGN_A ^ (longint'(1) << 14);
+localparam longint FOREIGN_C = FOREIGN_A | 64'h2;
+
+task automatic drive_foreign();
+    longint pc = 0;
+
+    res_valid      = '0;
+    res_mispredict = '0;
+    res_diverged   = '0;
+    res_oldq       = '0;
+    res_cond       = '0;
+    res_guard      = '0;
+    bred_valid     = 1'b0;
+    ret_valid      = '0;
+    ret_false_path = '0;
+    cand_ready     = '0;
+    done_valid     = '0;
+    done_ok        = '0;
+
+    if (cycle < 30 && cycle % 2 == 0) pc = FOREIGN_C;
+    else if (cycle >= 30 && cycle < 60 && cycle % 2 == 0) pc = FOREIGN_A;
+    else if (cycle == 70) pc = FOREIGN_B;
+    else if (cycle == 80) pc = FOREIGN_A;
+
+    if (pc != 0) begin
+        res_valid[0]      = 1'b1;
+        res_mispredict[0] = 1'b1;
+        res_oldq[0]       = 1'b1;
+        res_cond[0]       = 1'b1;
+    end
+    res_pc = {64'h0, pc};
+
+    if (cycle == 60) cand_ready = '1;
+    if (cycle == 64) done_valid = '1;
+    for (int k = 0; k < SIZES; k++)
+        done_pc[k] = FOREIGN_C;
+endtask
+
+// Expected offers after the edge of each cycle
+task automatic check_foreign(input int size);
+    if (cycle >= 66 && cycle < 81 && cand_valid[size])
+        fail($sformatf("size %0d, offer of %h before branch A misses again", size, cand_pc[size]));
+    if (cycle == 82 && !(cand_valid[size] && cand_pc[size] == FOREIGN_A))
+        fail($sformatf("size %0d, offer %0d %h, expected branch A %h", size, cand_valid[size],
+                       cand_pc[size], FOREIGN_A));
+endtask
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -477,7 +534,8 @@ initial begin
     rst_n = 1'b1;
 
     while (cycle < cycles) begin
-        drive();
+        if (mode == "foreign") drive_foreign();
+        else drive();
         @(posedge clk);
         note_transfers();
         true_path = 0;
@@ -496,8 +554,10 @@ initial begin
             model[k].step(valid_in, mispredict_in, diverged_in, oldq_in, pc_in, cond_in, guard_in,
                           bred_valid, true_path, ctl_crit_win, cand_ready[k], done_valid[k], done_ok[k]);
         #0.1;
-        for (int k = 0; k < SIZES; k++)
+        for (int k = 0; k < SIZES; k++) begin
             compare(k);
+            if (mode == "foreign") check_foreign(k);
+        end
         cycle++;
         @(negedge clk);
     end
@@ -505,11 +565,14 @@ initial begin
     for (int k = 0; k < SIZES; k++) begin
         crit_model m;
         m = model[k];
-        $display("crit %0d: hits %0d allocations %0d replacements %0d decays %0d slot-1 counts %0d held drops %0d offers %0d sent %0d done ok %0d not ok %0d clears %0d busy saturations %0d",
+        $display("crit %0d: hits %0d allocations %0d replacements %0d decays %0d slot-1 counts %0d held drops %0d offers %0d sent %0d done ok %0d not ok %0d clears %0d busy saturations %0d foreign saturations %0d",
                  m.n, m.hits, m.allocs, m.replaces, m.decays, m.slot1_counts, m.held_drops, m.offers, m.sent,
-                 m.oks, m.not_oks, m.clears, m.busy_saturations);
-        if (!m.hits || !m.allocs || !m.replaces || !m.decays || !m.slot1_counts || !m.held_drops ||
-            !m.offers || !m.oks || !m.not_oks || !m.clears || !m.busy_saturations)
+                 m.oks, m.not_oks, m.clears, m.busy_saturations, m.foreign_saturations);
+        if (mode == "foreign") begin
+            if (m.offers != 2 || !m.busy_saturations || !m.foreign_saturations)
+                fail($sformatf("%0d entries: the directed sequence did not run as planned", m.n));
+        end else if (!m.hits || !m.allocs || !m.replaces || !m.decays || !m.slot1_counts || !m.held_drops ||
+            !m.offers || !m.oks || !m.not_oks || !m.clears || !m.busy_saturations || !m.foreign_saturations)
             fail($sformatf("%0d entries: a case of the chapter was not reached", m.n));
     end
     if (errors == 0) $display("PASS %s", test_name);

@@ -10,10 +10,11 @@ CRIT_TIMEOUT  ?= 300
 # Test               mode  seed  cycles
 CRIT_UNIT_CASES := unit_crit_rand1  rand  1     200000 \
                    unit_crit_rand2  rand  2     200000 \
-                   unit_crit_hot    hot   3     200000
+                   unit_crit_hot    hot   3     200000 \
+                   unit_crit_foreign foreign 4  100
 
 crit_field = $(word $(2),$(wordlist $(1),$(words $(CRIT_UNIT_CASES)),$(CRIT_UNIT_CASES)))
-CRIT_ROWS ?= 1 5 9
+CRIT_ROWS ?= 1 5 9 13
 CRIT_UNIT_TESTS := $(foreach i,$(CRIT_ROWS),$(word $(i),$(CRIT_UNIT_CASES)))
 $(foreach i,$(CRIT_ROWS),$(eval CRIT_MODE_$(word $(i),$(CRIT_UNIT_CASES))   := $(call crit_field,$(i),2)) \
                         $(eval CRIT_SEED_$(word $(i),$(CRIT_UNIT_CASES))   := $(call crit_field,$(i),3)) \
