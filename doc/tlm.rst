@@ -291,8 +291,6 @@ No.   Status
 8     Settled in the lv_conv Convergence Learner Datasheet, section 3.5
 9     Settled in the lv_conv Convergence Learner Datasheet, section 3.1
 10    Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
-11    Open, for the lv_crit Critical-Branch Table chapter (section Offer to the learner)
-12    Open, for the lv_crit Critical-Branch Table chapter (section Offer to the learner), which
-      says the hold register takes "the slot's full PC" and that ``lv_crit_cand_pc`` is the
-      saturated entry's PC but does not require the tag to match
+11    Settled in the lv_crit Critical-Branch Table chapter, section 4
+12    Settled in the lv_crit Critical-Branch Table chapter, section 4
 ====  ========================================================================================

@@ -46,8 +46,8 @@ lv_bred_valid           in    1       Back-end redirect
 lv_ret_valid            in    6       Retirement port, slot valid
 lv_ret_false_path       in    6       Retirement port, false-path micro-op
 lv_ctl_crit_win         in    5       Clearing window code
-lv_crit_cand_valid      out   1       A saturated entry offers its PC
-lv_crit_cand_pc         out   64      That PC
+lv_crit_cand_valid      out   1       The held branch is offered
+lv_crit_cand_pc         out   64      Its PC
 lv_conv_cand_ready      in    1       The learner is idle and takes the offer
 lv_conv_done_valid      in    1       The learner finished with the offered candidate
 lv_conv_done_pc         in    64      The candidate's PC
@@ -79,10 +79,13 @@ Invalid                                         Allocated: tag, utility 1, miss 
 Offer to the learner
 ====================
 
-When a counted slot leaves its entry with a miss counter of 15 and the hold register is empty, the
-hold register takes the entry index and the slot's full PC, and the entry is held. An entry that is
-saturated while the hold register is busy stays saturated in the table and is offered at its next
-counted misprediction after the register is free, unless the window clears it first.
+The hold register is filled when a counted slot hits its entry (the entry is valid and its tag
+equals the slot's), the update leaves the miss counter at 15 and the hold register is empty. It
+takes the entry index and the slot's full PC, and the entry is held. A slot whose tag differs
+never fills the hold register, even when its entry's miss counter stands at 15, because that count
+belongs to the branch whose tag the entry holds. An entry that is saturated while the hold register
+is busy stays saturated in the table and is offered at the next counted misprediction of its own
+branch after the register is free, unless the window clears it first.
 
 ``lv_crit_cand_valid`` is high while the hold register is valid and not sent. The offer
 transfers in a cycle with ``lv_crit_cand_valid`` and ``lv_conv_cand_ready`` both high, and the
@@ -94,7 +97,9 @@ asserts.
 =================  ===================================================================
 lv_conv_done_ok    Entry
 =================  ===================================================================
-1                  Invalidated, because the branch now lives in ``lv_pred``
+1                  Invalidated and miss counter cleared, because the branch now lives in
+                   ``lv_pred``. Tag and utility keep their values, which are never read
+                   while the entry is invalid
 0                  Miss counter cleared, tag and utility kept
 =================  ===================================================================
 
