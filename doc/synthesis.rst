@@ -271,6 +271,28 @@ before buffering gave the predecode redirect into the PC register -269 ps, again
 the p0 loop from the PC register through the L0 BTB back to itself. That figure was not taken
 again, and the predecode redirect is the first path to check after placement.
 
+With every predication unit joined
+----------------------------------
+
+``make synth`` was run again once lv_pred, region marking, the learner, the critical table, the
+throttle and the control registers were joined in ``lv_fe_top`` with their inputs driven, on the
+RTL of commit e1290a3. Later changes (the refetch of blocks already in fetch, the fixes of lv_pred,
+lv_crit and region marking) were not synthesized. The table gives the results.
+
+=============================  ====================================================
+Figure                         Value
+=============================  ====================================================
+Worst setup slack              +0.9
+Slack before buffering         -2,571.2
+Cells                          949,942
+Registers                      168,298
+Area                           240,482.9
+=============================  ====================================================
+
+The worst path runs from the f2 block register through predecode into the region fields that the
+aligner captures for the next block (``u_align.u_rgn.lv_reconv_q``). Reading those fields in f2
+instead of capturing them in f1 is the planned fix. The target of 125 ps on every path is not met.
+
 Region marking and learner
 ==========================
 
