@@ -174,6 +174,8 @@ module lv_hist_chk #(
   lv_br_t                 lv_br_q              [$];
   lv_hist_t               lv_cmt_hist_q;
   logic        [    15:0] lv_cmt_path_q;
+  lv_hist_t               lv_base_hist_q;
+  logic        [    15:0] lv_base_path_q;
   longint                 lv_cycle_q;
   int                     lv_exact_q;
   bit                     lv_fold_exact_q;
@@ -235,6 +237,8 @@ module lv_hist_chk #(
       lv_br_q.delete();
       lv_cmt_hist_q        <= '0;
       lv_cmt_path_q        <= '0;
+      lv_base_hist_q       <= '0;
+      lv_base_path_q       <= '0;
       lv_cycle_q           <= 0;
       lv_exact_q           <= HIST_N;
       lv_fold_exact_q      <= 1'b1;
@@ -254,6 +258,8 @@ module lv_hist_chk #(
     end else begin
       lv_hist_t           hist;
       logic        [15:0] path;
+      lv_hist_t           base_hist;
+      logic        [15:0] base_path;
       int                 exact;
       bit                 fold_exact;
       int                 winner;
@@ -269,9 +275,15 @@ module lv_hist_chk #(
       exact      = lv_exact_q;
       fold_exact = lv_fold_exact_q;
 
-      // Retirement into the committed history
+      // Retirement into the committed history and the speculative base.
+      // A repair starts from the base, which keeps every retired micro-op as
+      // the front end shifted it, false-path body branches and a jumper's
+      // substituted target included. The committed copy leaves those out, so
+      // the two differ after a region until the next back-end redirect.
       hist       = lv_cmt_hist_q;
       path       = lv_cmt_path_q;
+      base_hist  = lv_base_hist_q;
+      base_path  = lv_base_path_q;
       for (int slot = 0; slot < LV_RET_N; slot++) begin
         if (lv_ret_valid[slot]) begin
           cfi = lv_ret_cfi[slot*3+:3];
@@ -284,7 +296,9 @@ module lv_hist_chk #(
               );
               lv_br_q.delete();
             end else begin
-              void'(lv_br_q.pop_front());
+              entry = lv_br_q.pop_front();
+              if (entry.shifts) base_hist = {base_hist[HIST_N-2:0], entry.dir};
+              if (entry.path_upd) base_path = path_step(base_path, entry.target[LV_PATH_W:1]);
             end
           end
           // A false-path micro-op and a guard change neither committed copy
@@ -301,6 +315,8 @@ module lv_hist_chk #(
       end
       lv_cmt_hist_q      <= hist;
       lv_cmt_path_q      <= path;
+      lv_base_hist_q     <= base_hist;
+      lv_base_path_q     <= base_path;
 
       // Pending checks move on, a back-end redirect cancels a pending repair
       lv_res_due_q       <= lv_res_pend_q && !lv_bred_valid;
@@ -336,6 +352,8 @@ module lv_hist_chk #(
       if (lv_bred_valid) begin
         // Restore from the committed copy, same-cycle retirements included
         lv_br_q.delete();
+        lv_base_hist_q <= hist;
+        lv_base_path_q <= path;
         exact      = HIST_N;
         fold_exact = 1'b1;
         lv_bred_due_q  <= 1'b1;
@@ -346,6 +364,8 @@ module lv_hist_chk #(
         // Flushing resolution, slot 0 before slot 1
         winner = lv_res_flush[0] ? 0 : 1;
         found  = find_ckpt(lv_res_ckpt[winner*4+:4]);
+        hist   = base_hist;
+        path   = base_path;
         if (found < 0) begin
           lv_track_err_q <= 1'b1;
           lv_track_msg_q <= $sformatf(
@@ -365,9 +385,9 @@ module lv_hist_chk #(
             entry.shifts = 1'b1;
             entry.dir    = lv_res_taken[winner];
           end
-          entry.path_upd = lv_res_taken[winner];
+          entry.path_upd = lv_res_taken[winner] && !entry.guard;
           entry.target   = lv_res_target[winner*64+:64];
-          if (lv_res_taken[winner]) path = path_step(path, entry.target[LV_PATH_W:1]);
+          if (entry.path_upd) path = path_step(path, entry.target[LV_PATH_W:1]);
           entry.ckpt_valid = 1'b0;
           lv_br_q[found]   = entry;
           while (lv_br_q.size() > found + 1) void'(lv_br_q.pop_back());
@@ -398,12 +418,12 @@ module lv_hist_chk #(
           cfi = lv_dis_cfi[slot*3+:3];
           if (lv_dis_slot_valid[slot] && cfi != LV_CFI_NONE) begin
             entry.pc         = lv_dis_pc[slot*64+:64];
-            // A guard never enters the history, like every predicated instance
+            // A guard enters neither the history nor the path, even when forced taken
             entry.cond       = (cfi == LV_CFI_BR) && (lv_dis_role[slot*2+:2] != LV_ROLE_GUARD);
             entry.slot       = lv_dis_br_slot[slot*2+:2];
             entry.shifts     = entry.cond && (entry.slot != 2'd3);
             entry.dir        = lv_dis_pred_taken[slot];
-            entry.path_upd   = lv_dis_pred_taken[slot];
+            entry.path_upd   = lv_dis_pred_taken[slot] && (lv_dis_role[slot*2+:2] != LV_ROLE_GUARD);
             entry.target     = lv_dis_pred_target[slot*64+:64];
             entry.ckpt_valid = lv_dis_ckpt_valid[slot];
             entry.ckpt       = lv_dis_ckpt[slot*4+:4];
