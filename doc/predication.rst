@@ -501,3 +501,29 @@ Traps, interrupts and fences redirect from the back end without naming a checkpo
 snapshots of younger branches may already be released. The front end therefore keeps committed
 copies of the global history, the path history and the return stack, advanced from the
 retirement port, and restores them on every back-end redirect.
+
+Branch history in a region
+--------------------------
+
+The speculative global history, path history and loop state follow the blocks in fetch order,
+and a repair restores them to the history of every older micro-op that stays in the machine. The
+committed copies follow the retired true path. The table below gives the update made by each
+kind of region instance.
+
+=================================  ===========================================  ==========================
+Instance                           Speculative copies                           Committed copies
+=================================  ===========================================  ==========================
+Guard, any type or direction       No bit, no path update, no loop update       None
+Guard copy in its backward body    Shifts its predicted direction (not taken)   As a body branch
+Body branch, either path           Shifts its predicted direction, and a taken  True path: retired
+                                   branch updates the path with its target      outcome. False path: none
+Jumper                             Shifts as a body branch, and updates the     True path: encoded
+                                   path with the substituted target             target. False path: none
+=================================  ===========================================  ==========================
+
+A flushing resolution of a body branch or jumper restores the snapshot of its block, replays the
+older slots that shifted and appends its resolved direction and target. A diverged guard restores
+the same way and appends nothing, and the path history is left as it was before the guard. The
+speculative copies keep false-path body branches and the substituted target of a jumper, which
+the committed copies leave out. The two therefore differ after a region until the next back-end
+redirect loads the committed copies. This costs prediction accuracy only.

@@ -211,10 +211,13 @@ is lost, duplicated or restored wrongly fails the run at the first destination t
 False-path micro-ops free their old mapping like any other. The bound checker ``lv_ren_chk``
 checks the same ownership inside rename every cycle.
 
-The history checker ``lv_hist_chk`` leaves guards out of the global history at dispatch and at
-every repair, and leaves guards and false-path micro-ops out of both committed copies. It checks
-the repair of every flushing resolution, diverged guards included, and counts the repairs at
-diverged guards in its closing lines.
+The history checker ``lv_hist_chk`` leaves guards out of the global and path history at
+dispatch and at every repair, whatever their forced direction, and leaves guards and false-path
+micro-ops out of both committed copies. It checks the repair of every flushing resolution,
+diverged guards included, and counts the repairs at diverged guards in its closing lines. Its
+repair model starts from a speculative base that every retirement advances with the retired
+micro-op as it was dispatched or last repaired, so false-path body branches and a jumper's
+substituted target stay in it. A back-end redirect loads the base from the committed model.
 
 Interrupts at any instruction
 =============================
