@@ -195,6 +195,7 @@ built yet, weaknesses found by review or by the tests' authors, and checks not y
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 | Jumper of a region that decode never opened | After a region ends diverged, decode holds every later group until its guard resolves or is flushed, so a jumper there never leaves de unmarked. A jumper whose guard reached decode without its guard flag, or with the flag on an instruction that is not a conditional branch, still leaves as an unmarked jump with its substituted target, and nothing corrects it. The fetch side must then substitute no jumper, including after the predecode redirect at such a flagged instruction. It cannot happen while `lv_ctl_pred_en` is held low |
 | Decode cycle of a guard group | A group that holds a guard spends one extra cycle in de to read its descriptor, which costs up to one decode cycle per predicated instance |
+| Speculative and committed history after a region | The speculative copies keep false-path body branches and a jumper's substituted target, which the committed copies leave out, so the two differ after a region until the next back-end redirect. Prediction accuracy only (`doc/predication.rst`, Branch history in a region) |
 
 ## Layout
 
