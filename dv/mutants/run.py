@@ -8,7 +8,10 @@ Each mutant is applied to its own copy of rtl/ under build/mutants/<id>/ and
 the test named in its row is run against that copy through make with
 RTL_ROOT pointing at the copy. A test that fails kills the mutant. A build
 error or a wall-clock time-out is reported as such and is never a kill.
-Rows marked as waived in waivers.tsv may survive; at most two may be waived.
+A survivor of its drawn test that has a test added for it in added.tsv is run
+against that test too. A survivor listed in proofs.tsv counts as proved only when its equivalence
+proof passes in the same run. Rows marked as waived in waivers.tsv may survive;
+at most two may be waived.
 """
 
 import pathlib
@@ -16,9 +19,12 @@ import shutil
 import subprocess
 import sys
 
+import prove
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+ADDED = ROOT / "dv" / "mutants" / "added.tsv"
 WALL_LIMIT = 900
 
 
@@ -39,8 +45,18 @@ def waived():
     return names
 
 
+def added():
+    tests = {}
+    if ADDED.exists():
+        for line in ADDED.read_text().splitlines():
+            if line and not line.startswith("#"):
+                ident, test = line.split("\t")[:2]
+                tests[ident] = test
+    return tests
+
+
 def run_one(ident, path, number, old, new, test):
-    work = ROOT / "build" / "mutants" / ident
+    work = ROOT / "build" / "mutants" / ident / test
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / path
@@ -62,6 +78,10 @@ def run_one(ident, path, number, old, new, test):
     if not result.exists():
         return "NOBUILD", "no result (build error), not a kill"
     verdict = result.read_text().split(None, 1)
+
+    # The make rules end a hung simulation with timeout(1), whose status is 124
+    if len(verdict) > 1 and "exit status 124" in verdict[1]:
+        return "TIMEOUT", "wall-clock limit of the test rule, not a kill"
     if verdict and verdict[0] == "FAIL":
         return "KILLED", verdict[1].strip() if len(verdict) > 1 else ""
     return "SURVIVED", ""
@@ -70,14 +90,23 @@ def run_one(ident, path, number, old, new, test):
 def main():
     units = set(sys.argv[1:])
     waivers = waived()
+    proofs = prove.proof_rows()
+    extra = added()
     bad = 0
-    for ident, unit, path, number, kind, old, new, test in rows():
+    for row in rows():
+        ident, unit, path, number, kind, old, new, test = row
         if units and unit not in units:
             continue
         status, detail = run_one(ident, path, number, old, new, test)
-        if status == "SURVIVED" and ident in waivers:
+        if status == "SURVIVED" and ident in extra:
+            status, detail = run_one(ident, path, number, old, new, extra[ident])
+            detail = f"survives {test}, added test {extra[ident]}: {status.lower()} {detail}".strip()
+        if status == "SURVIVED" and ident in proofs:
+            passed, detail = prove.prove(ident, row, proofs[ident])
+            status = "PROVED" if passed else "UNPROVED"
+        elif status == "SURVIVED" and ident in waivers:
             status, detail = "WAIVED", waivers[ident]
-        if status not in ("KILLED", "WAIVED"):
+        if status not in ("KILLED", "PROVED", "WAIVED"):
             bad += 1
         print(f"{ident}  {unit:7s} {kind:7s} {status:8s} {test}  {detail}")
     if len(waivers) > 2:
