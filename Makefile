@@ -13,7 +13,7 @@ MODELS  := $(wildcard $(ROOT)/dv/models/asap7/*.v)
 PYTHON  ?= /usr/bin/python3
 
 # Units whose own tests pass, so their mutants run
-MUTANT_UNITS ?= ftq ren dec icache
+MUTANT_UNITS ?= ftq ren dec icache thr crit csr pred conv
 
 include tools/tools.mk
 include dv/progs.mk

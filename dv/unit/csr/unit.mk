@@ -34,3 +34,21 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(CSR_TOP_TESTS))): $(TEST_OUT)/%/r
     $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
     $(HARNESS_LIB).so $(TB_SV)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
+
+# =============================================================================
+# Event unit testbench
+# =============================================================================
+
+CSR_UNIT_DIR := $(ROOT)/dv/unit/csr
+CSR_TIMEOUT  ?= 120
+
+UNIT_TESTS += unit_csr_evt
+
+$(TEST_OUT)/unit_csr_evt/result: $(CSR_UNIT_DIR)/tb_csr_evt.sv $(abspath $(RTL_ROOT))/csr/lv_csr_evt.v
+	@mkdir -p $(@D)
+	@cd $(@D) && timeout $(CSR_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) \
+	    -I$(abspath $(INC)) $(abspath $(RTL_ROOT))/csr/lv_csr_evt.v $(CSR_UNIT_DIR)/tb_csr_evt.sv \
+	    $(SIM_TOP) tb $(SIM_SEED) 1 +test=unit_csr_evt +seed=1 +cycles=20000 \
+	    > $(@D)/sim.log 2>&1; \
+	sh $(ROOT)/dv/tb/result.sh unit_csr_evt $(@D)/sim.log $$? > $@; \
+	status=$$?; cat $@; exit $$status
