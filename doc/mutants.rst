@@ -43,14 +43,45 @@ lv_csr     1      Drawn (M25), run in CI
 Results
 =======
 
-Every mutant that runs in CI is killed or waived. M02 was first caught by ``unit_ftq_rinit``.
-Once the swap type joined the FTQ testbench's stimulus that run no longer reached the fault, so
-the table now names ``unit_ftq_redir``, which kills it (``unit_ftq_guard`` does too). Line
-numbers in the table follow later edits of the files. Two mutants are waived as equivalent, with
-their reasons in ``dv/mutants/waivers.tsv``: M03 adds a leading zero to an operand that is
-already zero-extended, and M16 replaces ``1'b1`` by ``2'b1``. Of the mutants run outside CI by
-``make mutants MUTANT_UNITS="btb bpd itlb align"``, the three below survive their top-level tests
-and are test gaps.
+``make mutants`` runs the units in ``MUTANT_UNITS`` (ftq ren dec icache thr crit csr pred conv)
+and fails unless every mutant is killed, proved or waived. A mutant that survives its drawn test
+is run against the test added for it in ``dv/mutants/added.tsv``, if there is one, and then
+against its equivalence proof in ``dv/mutants/proofs.tsv``. The drawn test stays in the table.
+The last run gave the results below. It took 33 s for the units other than ``lv_conv``, whose
+run is dominated by the proof of M30 (section 5).
+
+======  =======  ========  ===================  =============================================
+ID      Unit     Result    Test                 Note
+======  =======  ========  ===================  =============================================
+M01     ftq      Killed    unit_ftq_s1
+M02     ftq      Killed    unit_ftq_redir       ``unit_ftq_guard`` kills it too
+M03     ftq      Proved    unit_ftq_s1          Survives its test, proof in section 5
+M04     ren      Killed    unit_ren_s1
+M05     ren      Killed    unit_ren_s1
+M06     ren      Killed    unit_ren_s1
+M07     dec      Killed    isa_ldst
+M08     dec      Killed    unit_ren_s1
+M09     icache   Killed    unit_icache_err
+M10     icache   Killed    unit_icache_s1
+M11     icache   Killed    unit_icache_s1
+M22     thr      Killed    unit_thr_rand1
+M23     thr      Killed    unit_thr_rand1
+M24     crit     Killed    unit_crit_rand1
+M25     csr      Killed    csr_map              Survives its test, killed by ``unit_csr_evt``
+M26     pred     Killed    unit_pred_rgn
+M27     pred     Killed    unit_pred_rgn
+M28     pred     Killed    unit_pred_rgn        Survives its test, killed by ``unit_pred_match``
+M29     conv     Killed    unit_conv_mix
+M30     conv     Proved    unit_conv_mix        Survives its test, proof in section 5
+======  =======  ========  ===================  =============================================
+
+M02 was first caught by ``unit_ftq_rinit``. Once the swap type joined the FTQ testbench's
+stimulus that run no longer reached the fault, so the table names ``unit_ftq_redir``. Line
+numbers in the table follow later edits of the files.
+
+The mutants of ``lv_btb``, ``lv_bpd``, ``lv_itlb`` and ``lv_align`` run outside CI, because
+these units have no testbench of their own, by ``make mutants MUTANT_UNITS="btb bpd itlb
+align"``. Their tests are top-level programs. The three below survive them and are test gaps.
 
 =====  =====================================================================================
 ID     Fault and why it survives
@@ -63,3 +94,63 @@ M15    History write of one bit below the new pointer. The bit lies outside the 
        window and is rewritten by the next shift before it is read, so it is believed to be
        equivalent, but no proof has been run
 =====  =====================================================================================
+
+Added tests
+===========
+
+Each test below was written for a survivor from the unit's chapter, not from the RTL, and is
+registered in the unit's ``unit.mk``.
+
+================  ======  ===================================================================
+Test              Kills   Stimulus and check
+================  ======  ===================================================================
+unit_pred_match   M28     ``lv_pred_match`` alone with a fixed table for each batch of 12
+                          blocks. Guards are placed in the block's window, in the next one
+                          and just outside, and block windows end in runs of ones so that
+                          the next window is reached through carries over whole bytes. Every
+                          slot's entry vector, hit, apply and taken-first bits are compared
+                          with a model in which a guard is in the block when it lies in the
+                          16 halfwords from the block start
+unit_csr_evt      M25     ``lv_csr_evt`` alone under a back end that dispatches groups with
+                          at most one checkpoint, resolves two a cycle, flushes younger
+                          checkpoints and reuses the lowest free index after three cycles.
+                          The three misprediction events are compared every cycle with the
+                          type each checkpoint was dispatched with
+================  ======  ===================================================================
+
+M28 breaks the carry of the next-window compare, which ``unit_pred_rgn`` never reaches because
+its guards lie in the block's own window. M25 makes every slot of a transferred group write the
+type table, and a slot without a checkpoint carries index 0, so the type of checkpoint 0 is
+lost. The top-level tests check the misprediction counters only as lower bounds.
+
+Equivalence proofs
+==================
+
+A survivor in ``dv/mutants/proofs.tsv`` is proved equivalent by eqy (``dv/mutants/prove.py``).
+The gold design is a copy of ``rtl/`` and the gate design the same copy with the mutant's line,
+both under ``build/mutants/<id>/proof``. The row names the top module, the files read in full,
+those read as black boxes, the registers left unmatched and the depth of the induction of the
+sat strategy. A proof passes only when eqy exits 0 with the verdict PASS within 1,200 s, and
+``make mutants`` counts the mutant as proved only when its proof passes in the same run. The
+proofs are listed below with their time on two eqy jobs (``python3 dv/mutants/prove.py ID``).
+
+=====  ==========  ======  ========================================================================
+ID     Top         Time    Reason
+=====  ==========  ======  ========================================================================
+M03    lv_ftq_ptr  14 s    The fault adds a leading zero to an operand that is already
+                           zero-extended, and the sum keeps its width
+M16    lv_bpd      125 s   ``2'b1`` has the value of ``1'b1``, and the sum is truncated to the
+                           pointer width. ``lv_bpd`` is the smallest module that holds the line,
+                           and its sub-modules and RAM wrapper are read as black boxes
+M30    lv_conv     440 s   The fault also loads the group registers in cycles without a transfer.
+                           They are read only while ``lv_in_valid_q`` is nonzero, which takes a
+                           transfer in the cycle before, and both versions load that group. The
+                           group registers and ``lv_in_valid_q`` are left unmatched and only
+                           registers are matched, so the induction covers the cycle of the load
+=====  ==========  ======  ========================================================================
+
+Waivers
+=======
+
+``dv/mutants/waivers.tsv`` may hold at most two mutants that are neither killed nor proved,
+each with its reason. It holds none.

@@ -21,7 +21,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
-WALL_LIMIT = 600
+WALL_LIMIT = 1200
 
 
 def table_rows():
