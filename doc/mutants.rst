@@ -47,8 +47,8 @@ Results
 and fails unless every mutant is killed, proved or waived. A mutant that survives its drawn test
 is run against the test added for it in ``dv/mutants/added.tsv``, if there is one, and then
 against its equivalence proof in ``dv/mutants/proofs.tsv``. The drawn test stays in the table.
-The last run gave the results below. It took 33 s for the units other than ``lv_conv``, whose
-run is dominated by the proof of M30 (section 5).
+The last run gave the results below. It took 33 s for the units other than ``lv_conv`` and
+492 s for ``lv_conv``, nearly all of it the proof of M30 (section 5).
 
 ======  =======  ========  ===================  =============================================
 ID      Unit     Result    Test                 Note
@@ -148,6 +148,10 @@ M30    lv_conv     440 s   The fault also loads the group registers in cycles wi
                            group registers and ``lv_in_valid_q`` are left unmatched and only
                            registers are matched, so the induction covers the cycle of the load
 =====  ==========  ======  ========================================================================
+
+The row of M30 was also applied to M29, which changes the same module and is killed by its
+test, and that proof fails (eqy exit 2, verdict FAIL), so the unmatched registers do not make
+every fault pass.
 
 Waivers
 =======
