@@ -478,6 +478,7 @@ typedef struct {
     bit  sent;
     bit  resolved;
     int  seqno;
+    int  ckpt;
 } region_t;
 
 typedef struct {
@@ -513,6 +514,14 @@ int      m_entry;
 int      m_tail;
 int      m_seq;
 
+// diverged hold, and the one a group starts at this edge
+bit      m_hold;
+int      m_hold_seq;
+int      m_hold_ckpt;
+bit      hold_next;
+int      hold_next_seq;
+int      hold_next_ckpt;
+
 int cov_closed;
 int cov_diverged;
 int cov_status;
@@ -522,6 +531,12 @@ int cov_flush_status;
 int cov_reset;
 int cov_full_wait;
 int cov_drop;
+int cov_cut;
+int cov_hold;
+int cov_hold_jumper;
+int cov_stall_ckpt;
+int cov_hold_end[4];
+int cov_hold_young;
 
 function automatic bit takes_ckpt(input ins_t i);
     return i.flt == 0 && (i.kind == K_BR || i.kind == K_JALR);
@@ -539,7 +554,29 @@ task automatic end_region(input bit div, input int rule);
     else cov_closed++;
     cov_rule[rule]++;
     m_open = 0;
+
+    // the first diverged end of a group names the guard that holds decode
+    if (div && !hold_next) begin
+        hold_next = 1;
+        hold_next_seq = regions[m_region].seqno;
+        hold_next_ckpt = regions[m_region].ckpt;
+    end
 endtask
+
+// E4 or E5 as the first rule to end the region open before the group in de
+function automatic int cut_rule(input ins_t grp[$]);
+    int count = m_count;
+    int brs = m_brs;
+    foreach (grp[k]) begin
+        ins_t i = grp[k];
+        if (i.pc == m_desc.reconv || i.guard && is_br(i) || i.flt == 1 || i.flt == 2) return 0;
+        if (count >= m_limit) return 4;
+        if (takes_ckpt(i) && brs >= SPEC_BR_MAX) return 5;
+        count++;
+        if (takes_ckpt(i)) brs++;
+    end
+    return 0;
+endfunction
 
 // Role, tag and path of the next micro-op leaving decode
 task automatic model_uop(inout uop_t u);
@@ -556,10 +593,10 @@ task automatic model_uop(inout uop_t u);
             end_region(1, 2);
         else if (i.flt == 1 || i.flt == 2)
             end_region(1, 3);
-        else if (m_count >= m_limit)
-            end_region(1, 4);
-        else if (takes_ckpt(i) && m_brs >= SPEC_BR_MAX)
-            end_region(1, 5);
+        else if (m_count >= m_limit || takes_ckpt(i) && m_brs >= SPEC_BR_MAX) begin
+            fail($sformatf("PC %h leaves decode past the limit of the open region", i.pc));
+            end_region(1, m_count >= m_limit ? 4 : 5);
+        end
     end
 
     if (m_open) begin
@@ -601,7 +638,7 @@ task automatic model_uop(inout uop_t u);
         m_first = d.back || d.ctype == LV_CONV_TYPE3;
         m_ostart = d.ctype == LV_CONV_TYPE3 ? ft : d.target;
         regions[m_region] = '{tag: m_tag, div: 0, ended: 0, end_cycle: 0, dispatched: 0, dis_cycle: 0,
-                              sent: 0, resolved: 0, seqno: u.seqno};
+                              sent: 0, resolved: 0, seqno: u.seqno, ckpt: 0};
         region_order.push_back(m_region);
         u.role = LV_ROLE_GUARD;
         u.tag = m_tag;
@@ -673,6 +710,8 @@ task automatic harness_reset();
     region_order.delete();
     m_open = 0;
     m_tail = 0;
+    m_hold = 0;
+    hold_next = 0;
     offer_valid_q = 0;
     next_pc = 64'h0000_0000_8000_0000 + 64'(4096 * rnd(1024));
 endtask
@@ -875,6 +914,35 @@ initial begin
         if (dut.u_tag.lv_tail_q !== 5'(m_tail))
             fail($sformatf("tag pool tail %0d, model %0d", dut.u_tag.lv_tail_q, m_tail));
 
+        // limit cut of the group in decode
+        if (!flush_all && !m_hold && m_open && dec_q.size() > 0) begin
+            int rule;
+            rule = cut_rule(dec_q);
+            if (rule != 0) begin
+                if (trace) $display("CUT %0d tag %0d E%0d", cycle, m_tag, rule);
+                if (de_valid !== 0 || ib_ready !== 1'b0)
+                    fail($sformatf("lv_de_valid %b lv_ib_ready %b in the cycle of a limit cut (E%0d)", de_valid, ib_ready, rule));
+                end_region(1, rule);
+                cov_cut++;
+            end
+        end
+
+        // diverged hold
+        if (dut.lv_shadow_q !== m_hold)
+            fail($sformatf("diverged hold %b, model %b (guard checkpoint %0d)", dut.lv_shadow_q, m_hold, m_hold_ckpt));
+        if (m_hold) begin
+            // an empty decode register still takes a group, which then waits
+            if (de_valid !== 0 || ib_ready !== (dec_q.size() == 0))
+                fail($sformatf("lv_de_valid %b lv_ib_ready %b while the guard of checkpoint %0d holds decode",
+                               de_valid, ib_ready, m_hold_ckpt));
+            cov_hold++;
+            foreach (dec_q[k]) if (dec_q[k].jumper) begin
+                cov_hold_jumper++;
+                break;
+            end
+        end
+        if (evt_stall_ckpt === 1'b1) cov_stall_ckpt++;
+
         // group leaving decode
         de_xfer = de_valid != 0 && de_ready && !flush_all;
         if (de_xfer) begin
@@ -891,6 +959,7 @@ initial begin
                 u.i = dec_q.pop_front();
                 u.seqno = m_seq++;
                 model_uop(u);
+                if (u.role == LV_ROLE_GUARD) regions[u.region].ckpt = de_ckpt;
                 if (trace)
                     $display("UOP %0d pc=%h kind=%0d flt=%0d g=%b j=%b rv=%b e=%0d | dut role=%0d tag=%0d path=%b ck=%b | model %0d %0d %b open=%b cnt=%0d div=%b",
                              cycle, u.i.pc, u.i.kind, u.i.flt, u.i.guard, u.i.jumper, u.i.rvalid, u.i.rentry,
@@ -898,6 +967,8 @@ initial begin
                              m_open, m_count, m_div);
                 u.ckpt_valid = de_ckpt_valid[s];
                 u.ckpt = de_ckpt;
+                if (de_ckpt_valid[s] !== takes_ckpt(u.i))
+                    fail($sformatf("PC %h: checkpoint flag %b, expected %b", u.i.pc, de_ckpt_valid[s], takes_ckpt(u.i)));
                 if (de_pc[s*64 +: 64] !== u.i.pc)
                     fail($sformatf("slot %0d PC %h, expected %h", s, de_pc[s*64 +: 64], u.i.pc));
                 if (de_role[s*2 +: 2] !== 2'(u.role) || de_gtag[s*4 +: 4] !== 4'(u.tag) ||
@@ -1018,6 +1089,29 @@ initial begin
             if (trace) for (int k = be_head; k < be_tail; k++) $display("  BE %0d seq %0d ck %0d", k, be[k % RING].seqno, be[k % RING].ckpt);
         end
 
+        // the hold ends on the guard's resolution, an older or equal flush or a redirect
+        if (m_hold) begin
+            int ends;
+            ends = 0;
+            for (int k = 0; k < nres; k++) if (res_ckpt[k*4 +: 4] == 4'(m_hold_ckpt)) ends = 1;
+            if (fres && !bred && flush_ckpt == 4'(m_hold_ckpt)) ends = 1;
+            if (fres && !bred && fres_seq < m_hold_seq) ends = 2;
+            if (bred) ends = 3;
+            if (fres && !bred && fres_seq > m_hold_seq) cov_hold_young++;
+            cov_hold_end[ends]++;
+            if (ends != 0) begin
+                if (trace) $display("HOLD END %0d ckpt %0d", cycle, m_hold_ckpt);
+                m_hold = 0;
+            end
+        end
+        if (hold_next) begin
+            if (trace) $display("HOLD %0d ckpt %0d seq %0d", cycle, hold_next_ckpt, hold_next_seq);
+            m_hold = 1;
+            m_hold_seq = hold_next_seq;
+            m_hold_ckpt = hold_next_ckpt;
+            hold_next = 0;
+        end
+
         // instruction buffer
         if (flush_all) begin
             dec_q.delete();
@@ -1061,10 +1155,12 @@ initial begin
             fail("tag pool not empty after the drain");
     end
 
-    $display("COVER shapes=%0d/%0d/%0d/%0d closed=%0d diverged=%0d status=%0d E1=%0d E2=%0d E3=%0d E4=%0d E5=%0d K1=%0d K2=%0d K3=%0d K4=%0d K5=%0d K6=%0d resets=%0d full=%0d dropped=%0d",
+    $display("COVER shapes=%0d/%0d/%0d/%0d closed=%0d diverged=%0d status=%0d E1=%0d E2=%0d E3=%0d E4=%0d E5=%0d K1=%0d K2=%0d K3=%0d K4=%0d K5=%0d K6=%0d resets=%0d full=%0d dropped=%0d cuts=%0d held=%0d held_jumper=%0d ckpt_wait=%0d hold_ends=%0d/%0d/%0d young_flush=%0d",
              cov_shape[0], cov_shape[1], cov_shape[2], cov_shape[3], cov_closed, cov_diverged, cov_status,
              cov_rule[1], cov_rule[2], cov_rule[3], cov_rule[4], cov_rule[5], cov_check[1], cov_check[2],
-             cov_check[3], cov_check[4], cov_check[5], cov_check[6], cov_reset, cov_full_wait, cov_drop);
+             cov_check[3], cov_check[4], cov_check[5], cov_check[6], cov_reset, cov_full_wait, cov_drop,
+             cov_cut, cov_hold, cov_hold_jumper, cov_stall_ckpt, cov_hold_end[1], cov_hold_end[2], cov_hold_end[3],
+             cov_hold_young);
     if (errors == 0 && mode != "plain") begin
         if (cov_closed < 20 || cov_diverged < 10 || cov_status < 20)
             fail("fewer than 20 closed, 10 diverged regions or 20 statuses");
@@ -1072,6 +1168,10 @@ initial begin
                  cov_check[1] == 0 || cov_check[2] == 0 || cov_check[3] == 0 || cov_check[4] == 0 ||
                  cov_check[5] == 0 || cov_check[6] == 0))
             fail("an end rule or a check was never reached");
+        else if (cov_cut == 0 || cov_hold_jumper == 0)
+            fail("no limit cut, or no jumper flag held behind a diverged guard");
+        else if (mode == "flush" && (cov_hold_end[2] == 0 || cov_hold_end[3] == 0 || cov_hold_young == 0))
+            fail("no hold ended by an older flush or a redirect, or kept through a younger flush");
         else if (mode == "rst" && cov_reset == 0)
             fail("no reset");
         else if (mode == "bp" && cov_full_wait == 0)
