@@ -570,14 +570,30 @@ backpressure and dispatch backpressure are drawn at random.
 
 The model applies rules E1 to E5, K1 to K6, the descriptor table of the Opening a region
 section and the marking rules to every micro-op in program order, and allocates tags from the
-pool tail, restored by a flushing resolution to the tail after the flushed micro-op. The checks
-are listed below.
+pool tail, restored by a flushing resolution to the tail after the flushed micro-op. In the
+first cycle in which a group sits in decode without a flush, the model runs the end rules over
+the whole group against the region open before it. When E4 or E5 is the first rule to apply,
+the region ends diverged before the group (the limit cut). The first diverged end of a group
+that leaves, or a cut, records the guard's checkpoint, and the model holds decode from the next
+cycle. The hold ends at the edge of a cycle with a resolution slot or ``lv_flush_ckpt_valid``
+naming that checkpoint, a flushing resolution of an older micro-op, or ``lv_flush_be``. The
+checks are listed below.
 
 =================================================================  =========================
 Check                                                              Rule
 =================================================================  =========================
 PC, role, tag and path of every micro-op leaving decode            Marking, Checks
+``lv_de_ckpt_valid`` on exactly the conditional branches and      Checkpoint pool
+JALRs without a fetch fault
 ``lv_evt_rgn_open`` exactly in the cycles a guard leaves decode    Ports
+``lv_de_valid`` and ``lv_ib_ready`` low in the cycle of a limit    Limit cut and diverged
+cut                                                                hold
+``u_dec.lv_shadow_q`` equal to the model's hold in every cycle     Limit cut and diverged
+                                                                   hold, Observation points
+``lv_de_valid`` low during the hold, and ``lv_ib_ready`` high      Limit cut and diverged
+only while the decode register is empty                            hold, Handshake and timing
+No micro-op leaves decode past the body or checkpoint limit        Limit cut and diverged
+                                                                   hold
 The pool tail ``u_tag.lv_tail_q`` in every cycle                   Guard-tag pool
 No tag given to a guard while an older micro-op holds it           Guard-tag pool
 Every offered status is the oldest unreported region in program    Region-status port
@@ -620,45 +636,39 @@ unit_predrgn_de_dir    dir    8     8,000   Every fault on every shape in turn, 
 =====================  =====  ====  ======  ==========================================================
 
 Every decode run ends with a drain of 3,000 cycles and needs 20 closed regions, 10 diverged
-regions and 20 statuses. ``err`` and ``dir`` need every end rule E2 to E5 and every check K1 to K6,
-``bp`` a cycle with a full tag pool, ``flush`` an ended region dropped by a flush and ``rst``
-a reset. The table runs need every replacement order (the fourth except in ``rst``), a
-decrement, a kept count, two events in one block, both saturations, an involvement pulse and a
-stale match. The block-stream runs also need every region type opened, a close at *R* and by
+regions, 20 statuses, a limit cut and a cycle in which a group with a jumper flag is held.
+``err`` and ``dir`` need every end rule E2 to E5 and every check K1 to K6, ``bp`` a cycle with a
+full tag pool, ``flush`` an ended region dropped by a flush, a hold ended by an older flush, a
+hold ended by a redirect and a hold kept through a younger flush, and ``rst`` a reset. The table
+runs need every replacement order (the fourth except in ``rst``), a decrement, a kept count, two
+events in one block, both saturations, an involvement pulse and a stale match. The block-stream runs also need every region type opened, a close at *R* and by
 count, a jumper, a repeated backward guard, a learner write and a flush into an open region, a
 straddling guard and f1 reads.
 
 Results
 -------
 
-``unit_predrgn_tab``, ``unit_predrgn_dir`` and the eight decode runs pass. The six block-stream
-runs of ``lv_pred`` fail and are listed in ``dv/known_issues.txt``. Their failures are of two
-kinds.
+Every run of ``make unit-predrgn`` passes, the six block-stream runs of ``lv_pred`` and the
+eight decode runs included. The decode runs make 18 to 99 limit cuts each and hold decode for
+900 to 6,000 cycles. The model's cut and the model's hold end on an older flush were each
+removed in a copy of the testbench, and ``unit_predrgn_de_mix`` then failed on the hold
+comparison within 300 cycles.
 
-* A block in p2 in the cycle after a learner write is applied loses its region fields when the
-  previous block at the same FTQ index was written while the region register named the
-  rewritten entry, although the new fields name another entry. In ``unit_predrgn_mix`` a write
-  to entry 27 is applied in cycle 3366, while the open region is of entry 18. In cycle 3367 the
-  block at index 5 (PC 4000008074) is in p2, its slot 0 (offset 11) is forced as a guard and
-  opens a region of entry 15. The block that held index 5 before it was in p2 in cycle 3319,
-  with entry 27 in the region register and no region open. In cycle 3384 ``lv_al_idx_f1`` is 5,
-  the model expects region 1 with entry 15 and the guard at offset 11, and the unit gives
-  region 0.
-* A learner write to an entry whose region has already closed removes the region fields of the
-  blocks still in the FTQ that name it. The Special cases table clears them only for a write to
-  the entry of the open region. In ``unit_predrgn_mix`` the block at index 29 (PC 4000004036) is
-  in p2 in cycle 3439 inside the region of entry 9, which closes by its count in cycle 3442. A
-  write to entry 9 is applied in cycle 3470, and in cycle 3477 ``lv_al_idx_f1`` is 29, the model
-  expects region 1 with entry 9, and the unit gives region 0. Either the RTL or the table must
-  change.
+The region marking chapter leaves the points below open, and the testbench takes the reading
+given for each.
 
-  Over the first 50 errors of seeds 1 to 4, 72 follow the first pattern and 122 the second,
-  and 6 fit neither and are not analysed. Every error of the five runs is a region field lost
-  on f1, never an extra one.
-* In ``unit_predrgn_dead`` a p2 block with ``lv_blk_live_p2`` low and ``lv_blk_upd_p2`` high
-  has a slot forced as a guard (first in cycle 2661) and opens a region, where the Apply
-  condition requires a live block. The FTQ datasheet does not say whether
-  ``lv_blk_upd_p2`` is low whenever the block is not live.
+* The Limit cut and diverged hold section gives ``lv_ib_ready`` low during the hold, while the
+  decode chapter raises it whenever the decode register is empty. After a flush younger than the
+  diverged guard the unit takes the next group into the empty register and holds it there (first
+  in ``unit_predrgn_de_mix`` in cycle 937). The testbench follows the decode chapter.
+* The chapter does not say in which cycle the cut is made when the group also waits for its
+  descriptor read or for a checkpoint. The model cuts in the group's first cycle in decode, and
+  the unit agrees in every run.
+* A flush in the cycle of a cut is not described. The model makes no cut in a flush cycle,
+  because every flush while a region is open removes its guard.
+
+A resolution slot that names the held guard's checkpoint without a flush is never driven,
+because a diverged guard always resolves with ``lv_res_diverged``.
 
 To gauge the checks, faults were applied to copies of the RTL without reading it and the tests
 rerun. Changing ``LV_PRED_DRAW_K2`` or the LFSR seed in ``lv_pred.vh`` was caught by the
@@ -678,8 +688,8 @@ Limitations
 The predecode replay (``lv_pd_*_f2``), the adoption fields, the descriptor outputs of f1
 (``lv_rgn_adopt*``, ``lv_rgn_reconv_f1`` and the others after the jumper offset) and the
 checkpoint copies (``lv_dis_*`` and ``lv_res_*`` of ``lv_pred``) are not driven or not checked.
-In decode, the head and status pointers, the release timing of a tag and the two stall events
-are not compared with the model, the descriptor and ``lv_ctl_body_max`` are held steady while a
+In decode, the head and status pointers, the release timing of a tag, the size written at a cut
+and the two stall events are not compared with the model, the descriptor and ``lv_ctl_body_max`` are held steady while a
 guard is in decode, and every instruction is an addition, a branch, a jump or a JALR.
 
 Results
