@@ -71,7 +71,7 @@ mutants:
 # Predication sweeps and measurements
 # =============================================================================
 
-.PHONY: sweep measure-pred
+.PHONY: sweep measure-pred mutant-proofs
 
 # The sweep points also run in the regression
 sweep:
@@ -86,3 +86,7 @@ measure-pred:
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/elab $(BUILD)/progs
+
+# Equivalence proofs of every mutant in dv/mutants/proofs.tsv, outside CI
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove.py

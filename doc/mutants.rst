@@ -46,9 +46,10 @@ Results
 ``make mutants`` runs the units in ``MUTANT_UNITS`` (ftq ren dec icache thr crit csr pred conv)
 and fails unless every mutant is killed, proved or waived. A mutant that survives its drawn test
 is run against the test added for it in ``dv/mutants/added.tsv``, if there is one, and then
-against its equivalence proof in ``dv/mutants/proofs.tsv``. The drawn test stays in the table.
-The last run gave the results below. It took 33 s for the units other than ``lv_conv`` and
-492 s for ``lv_conv``, nearly all of it the proof of M30 (section 5).
+against its equivalence proof in ``dv/mutants/proofs.tsv``, unless it is waived. The drawn test
+stays in the table. The run below took 33 s for the units other than ``lv_conv`` and 492 s for
+``lv_conv``, nearly all of it the proof of M30 (section 5). M30 is therefore waived in the CI run,
+and ``make mutant-proofs`` runs every proof of the list outside CI.
 
 ======  =======  ========  ===================  =============================================
 ID      Unit     Result    Test                 Note
@@ -156,5 +157,6 @@ every fault pass.
 Waivers
 =======
 
-``dv/mutants/waivers.tsv`` may hold at most two mutants that are neither killed nor proved,
-each with its reason. It holds none.
+``dv/mutants/waivers.tsv`` may hold at most two mutants that are neither killed nor proved in the
+run, each with its reason. It holds M30, whose proof passed in 440 s and runs in
+``make mutant-proofs`` rather than in every CI run.

@@ -101,11 +101,11 @@ def main():
         if status == "SURVIVED" and ident in extra:
             status, detail = run_one(ident, path, number, old, new, extra[ident])
             detail = f"survives {test}, added test {extra[ident]}: {status.lower()} {detail}".strip()
-        if status == "SURVIVED" and ident in proofs:
+        if status == "SURVIVED" and ident in waivers:
+            status, detail = "WAIVED", waivers[ident]
+        elif status == "SURVIVED" and ident in proofs:
             passed, detail = prove.prove(ident, row, proofs[ident])
             status = "PROVED" if passed else "UNPROVED"
-        elif status == "SURVIVED" and ident in waivers:
-            status, detail = "WAIVED", waivers[ident]
         if status not in ("KILLED", "PROVED", "WAIVED"):
             bad += 1
         print(f"{ident}  {unit:7s} {kind:7s} {status:8s} {test}  {detail}")
