@@ -247,8 +247,10 @@ No.   Unit        Question and the reading of the model
 2     lv_bpd      Loop allocation names "the lower conditional slot that did not hit and whose tagged
                   direction differs". The model takes the lowest slot that meets all three conditions,
                   and chooses the victim after the update's own training
-3     lv_ftq      How long a retired block may wait for its training update. The model allows
-                  4,096 cycles
+3     lv_ftq      How long a retired block may wait for its training update. The FTQ chapter now
+                  bounds the offer at 256 counted cycles, which the training checker enforces. The
+                  model bounds the acceptance at 4,096 cycles, because an offered update can wait
+                  for ``lv_bpd_upd_ready``
 4     lv_crit     Whether the window clear spares an entry held in the same cycle. The model spares
                   only the entry held at the start of the cycle
 5     lv_thr      Whether ``lv_thr_moves`` counts the entries returned to NEUTRAL by a periodic reset,
