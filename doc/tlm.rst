@@ -74,13 +74,16 @@ Retirement stream
 
 For every training-queue entry the model collects, from the retirement port, the slots that
 retired as true-path conditional branches with a branch slot, their directions and the PC of the
-first micro-op. The block is complete at the micro-op with ``lv_ret_blk_end``. Each accepted
-update (``lv_bpd_upd_valid`` and ``lv_bpd_upd_ready``) must match the oldest complete block in
-its conditional slots, their directions and its start PC, which is the first micro-op's PC or
-two bytes below it. A block may be skipped only when a full flush came after its first dispatch,
-because a flush releases entries whose copy is still pending, or when a back-end redirect came
-after its retirement. Skipped blocks are counted in the summary. Any other block that is still
-untrained 4,096 cycles after its retirement is reported as a mismatch.
+first micro-op. The block is complete at the micro-op with ``lv_ret_blk_end``, and a complete
+block without such a slot expects no update. Each accepted update (``lv_bpd_upd_valid`` and
+``lv_bpd_upd_ready``) must match the oldest complete block in its conditional slots, their
+directions and its start PC, which is the first micro-op's PC or two bytes below it.
+
+A block may be skipped only when a full flush came in the 66 cycles from its first dispatch, or
+when a back-end redirect came after its retirement. A full flush releases the entries whose copy
+is still pending, and a copy pushed in r2 lands within 66 cycles because the copy queue holds 64
+pairs and pops one a cycle. Skipped blocks are counted in the summary. Any other block that is
+still untrained 4,096 cycles after its retirement is reported as a mismatch.
 
 Checks
 ------
@@ -228,8 +231,8 @@ The model cannot see the items below.
   100,000 cycles.
 * The history that indexes the tagged components. It is taken from ``lv_bpd_hist_p2``, which the
   history checker covers.
-* Training-queue entries that a flush releases untrained. Any block dispatched before a full flush
-  may be skipped.
+* Training-queue entries that a flush releases untrained. The model does not follow the copy
+  queue, so any block with a full flush in the 66 cycles from its first dispatch may be skipped.
 * The learner's input stream. It is taken from the ports of ``lv_conv``, not derived from the
   dispatch port.
 

@@ -38,6 +38,13 @@ constexpr uint64_t PRODUCED_CYCLES = 100000;
 // Longest wait of a retired block for its update that the model accepts
 constexpr uint64_t TRAIN_CYCLES = 4096;
 
+// A copy pushed in r2 lands within this many cycles, because the copy queue
+// holds 64 pairs and pops one a cycle, and the write follows its read
+constexpr uint64_t COPY_CYCLES = 64 + 2;
+
+// Flushes kept for that rule, past the longest wait of a block
+constexpr uint64_t FLUSH_KEEP = 100000;
+
 uint64_t meta_field(const Meta& meta, unsigned low, unsigned width)
 {
     return field(meta.data(), low, width);
@@ -129,7 +136,7 @@ void BpdModel::reset()
     flush_q_[0] = flush_q_[1] = false;
     dispatch_cycle_.clear();
     last_dis_tq_ = false;
-    flushed_     = false;
+    flushes_.clear();
     open_.clear();
     blocks_.clear();
 }
@@ -192,7 +199,7 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     // A retired block that no flush released must be trained
     while (!blocks_.empty() && cycle - blocks_.front().retired > TRAIN_CYCLES) {
         const Block& block = blocks_.front();
-        if (!block.dropped_ok && !(flushed_ && block.dispatched <= last_flush_))
+        if (!block.dropped_ok && !copy_flushed(block))
             mismatch(cycle, "retired block " + hex(block.first_pc), "update", 1, 0,
                      "retired in cycle " + std::to_string(block.retired) + ", never trained");
         else
@@ -295,15 +302,25 @@ void BpdModel::retire(const PortCycle& ports)
     // A full flush can release waiting entries untrained, and a back-end
     // redirect drops every retired block not yet in the output register
     if (ports.full_flush()) {
-        last_flush_  = cycle;
-        flushed_     = true;
+        flushes_.push_back(cycle);
         last_dis_tq_ = false;
     }
+    while (!flushes_.empty() && flushes_.front() + FLUSH_KEEP < cycle)
+        flushes_.pop_front();
     if (ports.bred_valid) {
         open_.clear();
         for (Block& block : blocks_)
             block.dropped_ok = true;
     }
+}
+
+// A full flush releases the entries whose copy is still pending
+bool BpdModel::copy_flushed(const Block& block) const
+{
+    for (uint64_t flush : flushes_)
+        if (flush >= block.dispatched && flush < block.dispatched + COPY_CYCLES)
+            return true;
+    return false;
 }
 
 // =============================================================================
@@ -614,7 +631,7 @@ void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
         const Block& block  = blocks_.front();
         const uint64_t gap  = block.first_pc - bpd.upd_pc;
         const bool same     = block.cond == bpd.upd_cond && block.taken == bpd.upd_taken && (gap == 0 || gap == 2);
-        const bool droppable = block.dropped_ok || (flushed_ && block.dispatched <= last_flush_);
+        const bool droppable = block.dropped_ok || copy_flushed(block);
         if (same) {
             matched = true;
             blocks_.pop_front();

@@ -153,6 +153,7 @@ private:
     void update(uint64_t cycle, const BpdCycle& bpd);
     void train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken);
     int  loop_hit(uint64_t pc, unsigned slot) const;
+    bool copy_flushed(const Block& block) const;
     unsigned queue_max() const;
 
     BpdConfig config_;
@@ -178,8 +179,7 @@ private:
     std::map<unsigned, uint64_t> dispatch_cycle_;
     bool     last_dis_tq_ = false;
     unsigned last_dis_idx_ = 0;
-    uint64_t last_flush_ = 0;
-    bool     flushed_    = false;
+    std::deque<uint64_t> flushes_;
     std::map<unsigned, Open> open_;
     std::deque<Block> blocks_;
 

@@ -252,6 +252,40 @@ void test_update_stream()
            "an untrained block is caught");
     verdict().clear();
 
+    // A flush releases only a block whose copy can still be pending
+    for (const unsigned wait : {10u, 100u}) {
+        Bench flushed(0, false);
+        flushed.step([&] {
+            flushed.ports.dis_valid = flushed.ports.dis_ready = true;
+            flushed.ports.dis[0].valid    = true;
+            flushed.ports.dis[0].pc       = pc;
+            flushed.ports.dis[0].tq_valid = true;
+            flushed.ports.dis[0].tq_idx   = 3;
+        });
+        for (unsigned count = 1; count < wait; count++)
+            flushed.step();
+        flushed.step([&] {
+            flushed.ports.res[0].valid      = true;
+            flushed.ports.res[0].mispredict = true;
+        });
+        flushed.step([&] {
+            RetSlot& ret = flushed.ports.ret[0];
+            ret.valid = ret.tq_valid = ret.blk_end = true;
+            ret.tq_idx  = 3;
+            ret.pc      = pc;
+            ret.cfi     = CFI_BR;
+            ret.br_slot = 0;
+        });
+        for (unsigned count = 0; count < 4200; count++)
+            flushed.step();
+        const bool caught = verdict().failed && verdict().first.find("never trained") != std::string::npos;
+        if (wait < 66)
+            expect(!verdict().failed, "a block whose copy a flush dropped is skipped: " + verdict().first);
+        else
+            expect(caught, "a block whose copy had landed before the flush is caught: " + verdict().first);
+        verdict().clear();
+    }
+
     // Ready must follow the queue, which fills while p0 reads every cycle
     Bench full(0, false);
     for (unsigned block = 0; block < 5; block++) {
