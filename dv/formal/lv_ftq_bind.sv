@@ -29,6 +29,7 @@ bind lv_ftq lv_ftq_formal #(
     .r2_idx     (lv_r2_ftq_idx),
     .flush_all  (lv_flush_all),
     .part_valid (lv_part_valid),
+    .part_self  (lv_part_self),
     .pd_valid   (lv_pd_valid_f2),
     .pd_idx     (lv_pd_idx_f2)
 );

@@ -33,6 +33,7 @@ module lv_ftq_formal #(
     input logic [6*IDX_W-1:0] r2_idx,
     input logic               flush_all,
     input logic               part_valid,
+    input logic               part_self,
     input logic               pd_valid,
     input logic [  IDX_W-1:0] pd_idx
 );
@@ -108,7 +109,8 @@ module lv_ftq_formal #(
     end
   end
 
-  // A partial flush keeps the fetched entries up to the redirecting one
+  // A partial flush keeps the fetched entries up to the redirecting one, and a
+  // refetch from p2 gives back the redirecting entry's own fetch too
   assign kept = ord_dist(head_pos, ord_of(part_tail));
   assign fetched_step = fetched_q + ord_t'(handshake);
 
@@ -124,6 +126,8 @@ module lv_ftq_formal #(
     end else begin
       if (flush_all) begin
         fetched_q <= '0;
+      end else if (part_valid && part_self) begin
+        fetched_q <= kept - ord_t'(1) - ord_t'(release_cnt);
       end else if (part_valid && fetched_step > kept) begin
         fetched_q <= kept - ord_t'(release_cnt);
       end else begin
