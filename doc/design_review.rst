@@ -10,7 +10,7 @@ Method
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan, and a second review of the plan followed. Each finding below was shown with a concrete
 failing case. The table gives the case, its severity, the fix that is now in the specification
-and the test or run that covers it. Rows whose unit is not built yet say so.
+and the test or run that covers it.
 
 First review
 ============
@@ -24,12 +24,14 @@ DR-1   FTQ entries lived until retirement, so a          Missed        An FTQ en
        mispredict behind a stalled ROB head left the     requirement   renamed. Branch state moves to a 16-entry    redirect with a full FTQ behind a long load),
        FTQ full and the restart block waiting                          snapshot table, training data to a 64-entry  ``unit_ftq_full``
                                                                        training queue that drops blocks when full
-DR-2   A type 2 jumper's substituted target looked like  Data          Jumper flag and substituted target in the    Partly: ``unit_pred_rgn`` (substitution,
-       a wrong direct target to predecode, which         corruption    FTQ entry, BTB-missed jumpers adopted,       region close, replay). Predecode acceptance
-       skipped the other path                                          region closes only after the other path      and adoption need the region marking and
-                                                                       starts, failed checks end it as diverged     learner in the build
-DR-3   The guard's checkpoint index was chosen in r2,    Data          Checkpoint indices are allocated in de       ``unit_ren_*`` (lowest free index, one per
-       after de had marked the body with it              corruption                                                 group, exhaustion). Region marking not built
+DR-2   A type 2 jumper's substituted target looked like  Data          Jumper flag and substituted target in the    ``pred_btb`` (type 2 and 3 regions with the
+       a wrong direct target to predecode, which         corruption    FTQ entry, BTB-missed jumpers adopted,       jumper resident and missed in the BTB),
+       skipped the other path                                          region closes only after the other path      ``pred_types``, ``unit_pred_rgn``,
+                                                                       starts, failed checks end it as diverged     ``unit_predrgn_*``
+DR-3   The guard's checkpoint index was chosen in r2,    Data          Checkpoint indices are allocated in de       ``pred_edges`` (guard and body in one group,
+       after de had marked the body with it              corruption                                                 body over several groups, checkpoint
+                                                                                                                    exhaustion at the guard), ``unit_ren_*``,
+                                                                                                                    ``unit_rgn_*``
 DR-4   Returns and indirect calls took no checkpoint,    Data          Every micro-op that can resolve as           ``call_deep``, ``indirect_calls`` against
        so their mispredicts left wrong-path mappings     corruption    mispredicted, every JALR form included,      Spike, with the rename conservation checker
                                                                        takes a checkpoint
@@ -38,15 +40,16 @@ DR-5   Repair from the block checkpoint plus the         Invariant     Each FTQ 
        slots in the same block                                                                                      checker bound at the top level
 DR-6   A resolution for a squashed micro-op named a      Data          Stale resolutions are forbidden at the       Port checker (``lv_port_chk``) and the back-end
        reused checkpoint index                           corruption    port, same-cycle pairs are ordered by age    model's own check, in every top-level test
-DR-7   An interrupt after a guard that resolved taken    Data          False-path micro-ops never form a trap or    Partly: ``intr_soft``, ``intr_region``. The
-       saved a PC inside the false body                  corruption    interrupt boundary                           predicated case needs the predication units
+DR-7   An interrupt after a guard that resolved taken    Data          False-path micro-ops never form a trap or    ``pred_intr``, ``pred_intr_pos``,
+       saved a PC inside the false body                  corruption    interrupt boundary                           ``intr_step_stepped`` (interrupts inside
+                                                                                                                    regions of each type against Spike)
 DR-8   Reset with a fill outstanding let the old burst   Data          The AXI slave and the walker share rst_n     ``*_reset`` top-level tests, ``unit_icache_rst``
        fill a reused buffer                              corruption    with the block
 DR-9   A target at page offset 0xFFE needed two blocks   Missed        The block in p0 goes straight to f0 when     Latency check of every top-level test (bound
        and reached dispatch in cycle 10                  requirement   the FTQ holds no unfetched entry             9 for such a target), ``kern_redirect``
-DR-10  The 18-bit epoch counter saturated at low IPC,    Missed        Prescaled counter, saturated on-epoch        Not built (throttle)
-       and a threshold shift of 3 hid a 6% loss          requirement   counts as a loss, reset shift keeps the
-                                                                       hidden loss below 3%
+DR-10  The 18-bit epoch counter saturated at low IPC,    Missed        Prescaled counter, saturated on-epoch        ``unit_thr_lowipc`` (loss rule at low IPC),
+       and a threshold shift of 3 hid a 6% loss          requirement   counts as a loss, reset shift keeps the      ``unit_thr_*``, the throttle model in every
+                                                                       hidden loss below 3%                         top-level test
 DR-11  More than 16 taken blocks thrashed an LRU L0 BTB  Performance   L0 replacement that does not thrash, and     ``kern_bw16`` (target), ``kern_bw17``
                                                                        the bandwidth loop fits the L0               (measured and reported)
 =====  ================================================  ============  ===========================================  =============================================
@@ -59,15 +62,16 @@ The findings of the second review are listed below.
 =====  ================================================  ============  ===========================================  =============================================
 ID     Failing case                                      Severity      Fix                                          Covered by
 =====  ================================================  ============  ===========================================  =============================================
-R2-1   A predication entry trained in one address space  Data          de compares the guard's decoded target with  Not built (predication units). Rule in the
-       matched another branch at the same PC after a     corruption    the reconvergence PC or the other path's     predication rules, case in the test plan
+R2-1   A predication entry trained in one address space  Data          de compares the guard's decoded target with  ``pred_vm`` (a satp switch to another branch
+       matched another branch at the same PC after a     corruption    the reconvergence PC or the other path's     at a trained PC), ``unit_rgn_err``
        satp write, and the region closed at a wrong                    start and ends the region as diverged on a
        reconvergence point                                             mismatch
-R2-2   A guard tag was reused while body micro-ops of    Hang or data  Guard tags are a pool of their own, freed    Not built (predication units). Rule in the
-       the old region still named it                     corruption    when the region's last micro-op retires or   predication rules, case in the test plan
-                                                                       is flushed
-R2-3   An indirect jump became the jumper, and its       Data          Only direct jumps and conditional branches   Not built (predication units). Rule in the
-       wrong target was never detected                   corruption    can be jumpers                               predication rules, case in the test plan
+R2-2   A guard tag was reused while body micro-ops of    Hang or data  Guard tags are a pool of their own, freed    ``pred_flush`` (tag reuse while a body
+       the old region still named it                     corruption    when the region's last micro-op retires or   micro-op waits on a missing load),
+                                                                       is flushed                                   ``unit_rgn_*``, guard-tag checks of the port
+                                                                                                                    checker
+R2-3   An indirect jump became the jumper, and its       Data          Only direct jumps and conditional branches   ``pred_indirect`` (an indirect jump as
+       wrong target was never detected                   corruption    can be jumpers                               would-be jumper), ``unit_conv_*``
 R2-4   A trap redirect names no checkpoint, and the      Invariant     Committed copies of global history, path     ``unit_ftq_*`` (committed copies and restore),
        snapshots of younger branches may be released,    violation     history and return stack, advanced at        the history checker on back-end redirects,
        so history and return stack could not be                        retirement and restored on every back-end    trap and interrupt programs against Spike
