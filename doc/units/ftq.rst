@@ -298,8 +298,7 @@ A slot whose bit of ``lv_pred_noshift_p2`` is set is a guard that predication ha
 predicate, and it must leave no trace in the history. Its bit is removed from the shift and from
 the entry's shifted flags, and the path history is not updated when the block ends at that slot.
 The input is stored with the entry as its guard flags, so that a later repair replays only the
-slots that shifted. In the shipped build the input is tied to zero in ``lv_fe_top``, and the
-predication unit will drive it.
+slots that shifted. The predication unit drives the input.
 
 Fetch and prefetch
 ==================
@@ -383,7 +382,9 @@ the address being read (a p2 checkpoint, or a snapshot) is caught and its write 
 For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
 each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
 ``lv_pd_cfi_f2`` is a conditional branch. A predecode redirect in the p2 cycle of its own block
-takes the guard flags from p2. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
+finds no guard flags, because the redirect takes the cycle and predication then applies no guard
+to the block. The guard that p2 flagged in that cycle is fetched with its own direction and
+shifts. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
 return stack pushes the address after the instruction for a call, pops for a return and does
 both, pop first, for a swap.
 

@@ -392,8 +392,11 @@ module lv_ftq_entry (
     end
   end
 
-  // A predecode redirect in the p2 cycle of its own block sees the p2 flags
-  assign lv_rd_pd_noshift = (lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2)) ? lv_p2_noshift : lv_rd_pd_flags;
+  // A predecode redirect in the p2 cycle of its own block wins over p2, so
+  // predication applies no guard there and the block keeps the flags cleared
+  // in p0. The p2 flags of that cycle must not be taken.
+  assign lv_rd_pd_noshift = (lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2)) ? {LV_FB_SLOTS{1'b0}} :
+      lv_rd_pd_flags;
 
   // ===========================================================================
   // Block information, with the p1 rewrite forwarded
