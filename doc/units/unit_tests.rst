@@ -290,8 +290,9 @@ resolution repair that replays an older slot. ``full`` needs cycles with 48 live
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.
 ``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution
-repair of a guard, resolution and predecode repairs past a guard slot, and a retiring guard
-removed from the committed history.
+repair of a guard, resolution and predecode repairs past a guard slot, a predecode redirect in
+the p2 cycle of a block with a flagged guard (whose repair then shifts the guard slot), and a
+retiring guard removed from the committed history.
 
 Decode and rename testbench
 ===========================

@@ -856,6 +856,7 @@ int cv_noshift_path;
 int cv_fix_guard;
 int cv_fix_skip;
 int cv_pd_skip;
+int cv_pd_own_guard;
 int cv_cmt_guard;
 
 // =============================================================================
@@ -1518,8 +1519,14 @@ always @(posedge clk) begin
             ent[idx_of(p2_seq)].ras_id  = p2_ras_id;
             if (p2_hist_id < 0) fail("testbench: p2 history token not decodable");
         end
-        // The entry keeps the p2 guard flags whatever wins, as the queue does
-        if (p2_live) ent[idx_of(p2_seq)].noshift = lv_pred_noshift_p2;
+        // The entry keeps the p2 guard flags unless a predecode redirect of
+        // the same block takes the cycle, when predication applies no guard
+        if (p2_live) begin
+            if (win == WIN_PD && win_seq == p2_seq) begin
+                ent[idx_of(p2_seq)].noshift = 2'b00;
+                if (|lv_pred_noshift_p2) cv_pd_own_guard++;
+            end else ent[idx_of(p2_seq)].noshift = lv_pred_noshift_p2;
+        end
         if (p2_live && !exp_all && win != WIN_PD) begin
             entry_t e;
             e = ent[idx_of(p2_seq)];
@@ -2284,8 +2291,9 @@ initial begin
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
              cv_slotless, cv_reset, cycle, cv_refetch);
-    $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d cmt_guard %0d",
-             cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_cmt_guard);
+    $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
+             cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_pd_own_guard,
+             cv_cmt_guard);
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
@@ -2307,6 +2315,7 @@ initial begin
         need("resolution repair of a guard", cv_fix_guard);
         need("resolution repair past a guard slot", cv_fix_skip);
         need("predecode repair past a guard slot", cv_pd_skip);
+        need("predecode redirect in the p2 cycle of a flagged guard", cv_pd_own_guard);
         need("retiring guard kept out of the committed history", cv_cmt_guard);
     end
     if (mode == "redir") begin
