@@ -167,13 +167,12 @@ authors.
 
 | Item | Reason |
 |---|---|
-| History repair with regions open | The history checker finds the history restored by a flushing resolution different from the retained branches, at age 1, in `kern_hammock`, `pred_types_stress` and ten `kern_hammock` sweep points (`dv/known_issues.txt`). Not yet traced to the design or the checker |
-| Predication benefit | Not measured: `make measure-pred` stops on the enabled `kern_hammock` run at the history checker (item above) |
-| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
+BENEFIT_ROW| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner model mismatch in `prand_7` | The learner model expects stage T3 where the design is idle. Not traced to the design or the model |
 | Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
+| Involvement of an unpredicated guard | When a predecode redirect wins the p2 cycle of its own block, the guard bits of that block's prediction meta-data are still written, so its retirement can report `lv_pred_inv_valid` for a guard that was never predicated. History is not affected, the throttle's involvement counts are |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
 | Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG (rename) and CNT_FLUSH_AVOID (lv_pred) are not connected to their units yet (`doc/units/csr.rst`) |
