@@ -85,11 +85,11 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 80.7 (missed) | `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.5 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | not measured, the enabled run fails the history checker | `make measure-pred` (`kern_hammock`) |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 39.2% fewer flushes (1,092 against 1,796, missed) and 20.5% fewer cycles (26,167 against 32,916) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
 | Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
-Across the 147 top-level runs of `make test` that report regions, 68,092 predicated regions were
-opened, 1,471 ended diverged, 166,745 false-path micro-ops retired as moves or invalidated
+In the regression before the last FTQ fix, the 147 top-level runs that report regions opened
+68,092 predicated regions, 1,471 of which ended diverged, and 166,745 false-path micro-ops retired as moves or invalidated
 accesses, and 154 interrupts were taken inside a region, every run compared with Spike.
 
 ## Verification
@@ -167,7 +167,8 @@ authors.
 
 | Item | Reason |
 |---|---|
-BENEFIT_ROW| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
+| Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
+| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner model mismatch in `prand_7` | The learner model expects stage T3 where the design is idle. Not traced to the design or the model |
 | Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
