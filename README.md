@@ -89,8 +89,9 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
 In the regression before the last FTQ fix, the 147 top-level runs that report regions opened
-68,092 predicated regions, 1,471 of which ended diverged, and 166,745 false-path micro-ops retired as moves or invalidated
-accesses, and 154 interrupts were taken inside a region, every run compared with Spike.
+68,092 predicated regions, of which 1,471 ended diverged. 166,745 false-path micro-ops retired as
+moves or invalidated accesses, and 154 interrupts were taken inside a region, every run compared
+with Spike.
 
 ## Verification
 
