@@ -140,11 +140,13 @@ Confidence training
 The counter is trained from the training queue in retirement order, one block a cycle. A block is
 registered when it arrives on ``lv_pred_trn_valid``. Its events are found and drawn in the next
 cycle (the training cycle), and the counters are written at the end of the cycle after that. Each
-block
-carries, for each of its two slots, the match found in p2 (hit flag and entry index) and the
-direction that the direction predictor gave the slot in p2 (``lv_bpd_taken_p2``). For a guard
-whose direction was forced, this is the direction the predictor would have used. A slot of the
-trained block is a training event when all of the following hold.
+block carries, for each of its two slots, the match stored in p2: the hit flag and entry index, the
+direction that the direction predictor gave the slot (``lv_bpd_taken_p2``) and the guard flag. For
+a guard whose direction was forced, the direction is the one the predictor would have used. The
+guard flag is set only for the slot that opened a region, which needs a block whose p2 update is
+not cancelled (section 4.2). A block whose p2 cycle is taken by a predecode redirect, a flushing
+resolution or a back-end redirect therefore records no guard. A slot of the trained block is a
+training event when all of the following hold.
 
 * The slot retired as a conditional branch that was not on a false path.
 * The slot's p2 hit flag is set.
@@ -164,10 +166,19 @@ draw. When both slots of a block are events, slot 0 draws first with the current
 draws with the next one, and the LFSR ends two steps further. The LFSR does not advance in a cycle
 without an event.
 
-A block whose training-queue entry was dropped because the queue was full trains nothing. When a
-trained block's guard slot retired as a true-path conditional branch, ``lv_pred_inv_valid`` is
-raised in the training cycle with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
-counts the involvement of that entry. A block holds at most one guard.
+A block whose training-queue entry was dropped because the queue was full trains nothing. A block
+holds at most one guard. When the slot with the guard flag retired as a true-path conditional
+branch, the pulses below are raised in the training cycle. Neither needs a training event, so they
+do not depend on the entry still holding the guard.
+
+* ``lv_pred_inv_valid``, with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
+  counts the involvement of that entry.
+* ``lv_pred_flush_avoid``, when the slot's retired direction also differs from its recorded
+  direction. The predictor would have mispredicted the guard, so predication avoided a flush.
+  CNT_FLUSH_AVOID counts these pulses.
+
+The training block does not carry how the region ended, so a diverged instance raises both pulses
+like a closed one, although its guard flushed.
 
 Decrement probability
 ---------------------
@@ -197,15 +208,48 @@ Size code  Body *S*     Required *m*     *K*    *M* = 256 / *K*
 
 The thresholds are ``LV_PRED_DRAW_K0`` to ``LV_PRED_DRAW_K3`` in ``lv_pred.vh``.
 
+Divergence
+----------
+
+A region that ends diverged has cost the allocation of both paths and still ends in the flush
+that predication was meant to avoid. The entry's confidence is therefore cleared to 0 when the
+guard of a diverged instance resolves, so the guard is predicated again only after its counter
+has climbed back to 32.
+
+The event is a resolution with ``lv_res_diverged`` that takes effect. ``lv_res_valid`` must be
+set, no back-end redirect (``lv_bred_valid``) may be in the same cycle, and for slot 1, slot 0
+must not hold a resolution with ``lv_res_mispredict`` or ``lv_res_diverged``. At most one
+divergence takes effect in a cycle. The guard's PC is the PC that the resolved checkpoint
+received on its dispatch transfer. A guard that a later flush removes still counts once its
+resolution has taken effect.
+
+The resolution is registered in the cycle in which it arrives. In the next cycle (the divergence
+cycle) the valid entry whose guard PC equals bits 63 to 1 of the guard's PC is found, and its
+counter is written to 0 at the end of the cycle after that, at the same edge as the counters of a
+training cycle that coincides with the divergence cycle. When no valid entry holds the PC, nothing
+changes. A divergence makes no draw, leaves the LFSR and the throttle pulses alone, and does not
+change the training of the guard's own block, which retires later and is trained by section 3.3
+like any other.
+
 Order within a cycle
 --------------------
 
-A training cycle and a learner write applied in the same cycle are ordered with the events first
-(slot 0, then slot 1) and the write after them. An in-place learner write therefore keeps the
-confidence that the training of the same cycle produced. A learner write of orders 2 to 4
-overwrites an entry trained in the same cycle, and its confidence becomes 0. A training event
-checks the entry's valid bit, guard PC and size code as they were before the cycle's learner
-write.
+The table takes the training events of one block, one divergence and one learner write in a
+cycle. They are applied in that order: slot 0, slot 1, the divergence, then the learner write.
+Because a counter is written a cycle after its training or divergence cycle, the order gives the
+rules below, where the write is applied in cycle *W*.
+
+* A training event and a divergence check the entry's valid bit, guard PC and size code as they
+  stand at the start of their cycle, before that cycle's learner write.
+* A divergence leaves the counter at 0 even when a training event of the same cycle named the
+  entry.
+* An in-place write (order 1) keeps the counter. The updates of cycles *W* - 1 and *W* still
+  reach it, at the ends of *W* and *W* + 1.
+* A write of orders 2 to 4 leaves the counter at 0. The updates of cycle *W* - 1, which would be
+  written at the end of *W*, and of cycle *W*, which would be written at the end of *W* + 1, are
+  discarded for that entry. Their draws still advance the LFSR.
+* Order 3 compares the counters held at the start of *W*. These include every update of the
+  training and divergence cycles up to *W* - 2 and none of *W* - 1 or *W*.
 
 Observation point
 -----------------
@@ -213,7 +257,11 @@ Observation point
 A checker bound into ``lv_pred`` sees every table write through the signals below. In the cycle
 after a write, ``u_table.lv_obs_mask_q`` has a bit set for every entry written in the previous
 cycle, and the entry flops hold the fields after the write. A counter update is seen there two
-cycles after its training cycle, and a learner write in the cycle after it is applied.
+cycles after its training or divergence cycle, and a learner write in the cycle after it is
+applied. Every training event and every divergence that finds its entry sets the entry's bit,
+whether or not the counter changed (a failed draw, a saturated counter or a cleared counter
+already at 0). An update of cycle *W* that an allocation applied in *W* discards (section 3.6)
+sets no bit.
 
 =================================  ======  ===================================================
 Signal                             Width   Content

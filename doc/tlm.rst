@@ -289,13 +289,14 @@ No.   Status
 3     Open, for the lv_ftq Fetch Target Queue Datasheet (section Training)
 4     Settled in the lv_crit Critical-Branch Table chapter, sections 5 and 6
 5     Settled in the lv_thr Throttle chapter, section 5
-6     Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle),
-      which orders the events of a training cycle before the write but does not say which
-      confidences order 3 compares now that the counters are written a cycle after training
-7     Open, for the Livingston-FE Dynamic Predication chapter (section Observation point)
+6     Settled in the Livingston-FE Dynamic Predication chapter, section 3.6. Order 3 compares
+      the counters held at the start of the write's cycle, so the model's reading differs
+7     Settled in the Livingston-FE Dynamic Predication chapter, section 3.7. Every event sets
+      the bit, whether or not the counter changed
 8     Settled in the lv_conv Convergence Learner Datasheet, section 3.5
 9     Settled in the lv_conv Convergence Learner Datasheet, section 3.1
-10    Open, for the Livingston-FE Dynamic Predication chapter (section Order within a cycle)
+10    Settled in the Livingston-FE Dynamic Predication chapter, section 3.6. The learner's zero
+      is kept, as the model reads it
 11    Settled in the lv_crit Critical-Branch Table chapter, section 4
 12    Settled in the lv_crit Critical-Branch Table chapter, section 4
 ====  ========================================================================================

@@ -20,8 +20,9 @@ The unit is split into four modules.
 =================  ================================================================
 Module             Contents
 =================  ================================================================
-lv_pred_table      Table flops, arrival registers of the learner write and the training
-                   block, entry choice, confidence training, LFSR, observation point
+lv_pred_table      Table flops, arrival registers of the learner write, the training
+                   block and the divergence, entry choice, confidence training, LFSR,
+                   observation point
 lv_pred_match      Guard position in the p0 block, p1 and p2 registers, slot compare
 lv_pred_rgn        Guard selection and steering in p2, region register, region fields
                    of the FTQ entries, predecode replay, fields for the aligner
@@ -76,6 +77,7 @@ lv_pred_new_valid         out        1      An entry was allocated, one cycle af
 lv_pred_new_entry         out        5      Its index
 lv_pred_inv_valid         out        1      A predicated guard was trained
 lv_pred_inv_entry         out        5      Its entry
+lv_pred_flush_avoid       out        1      That guard retired against its recorded direction
 lv_pred_trn_valid         in         1      Trained block, one pulse
 lv_pred_trn_pc            in         64     Block start PC
 lv_pred_trn_slot          in         2x9    Slot descriptors stored with the block
@@ -131,7 +133,11 @@ lv_pred_rd_target_de      out        64     Its target
 lv_pred_rd_reconv_de      out        64     Its reconvergence PC
 lv_dis_*                  in         6 x    Dispatch transfer (valid, ready, slot valid, PC, type,
                                             checkpoint valid and index, role)
+lv_bred_valid             in         1      Back-end redirect
+lv_res_valid              in         2      Resolution slot valid
 lv_res_ckpt               in         2x4    Checkpoint of each resolution slot
+lv_res_mispredict         in         2      Resolution flushes as a misprediction
+lv_res_diverged           in         2      Resolution of a diverged guard
 lv_res_pc                 out        2x64   PC of the resolved micro-op
 lv_res_cond               out        2      It is a conditional branch
 lv_res_guard              out        2      It is a guard
@@ -159,6 +165,11 @@ f2     ``lv_align_rgn`` computes the other path's start from registered fields a
 f2+1   The replay rewrites the region register and the entry's fields, and reloads the
        descriptor. The other path's start follows a cycle later
 =====  ===================================================================================
+
+A diverged guard's resolution is selected in ``lv_pred`` from the two resolution slots by the
+rule of the predication chapter, and its PC is read from the checkpoint copies in the same cycle.
+The table registers both, searches its guard PCs in the next cycle and clears the counter with
+the training write of the cycle after.
 
 A learner write is masked in the match a cycle after it is applied, from a registered copy of
 the written entry. In that cycle the copy is also compared with the entry of the region
