@@ -416,7 +416,9 @@ State in the FTQ entry
 ----------------------
 
 Every FTQ entry holds the region state from before its block (open, entry, other, guard length,
-count) and what its block did, in the fields below. They are written in the block's p2 cycle.
+count) and what its block did, in the fields below. They are written in the block's p2 cycle. A
+block whose p2 update is cancelled records neither a guard nor a jumper, so a predecode replay of
+that block does not open the region.
 
 ===============  ====  ============================================================
 Field            Bits  Content

@@ -340,16 +340,17 @@ module lv_pred_rgn (
       ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
   assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
 
-  // Training meta-data of each slot
+  // Training meta-data of each slot. A guard counts only when its region
+  // opens, which a redirect that takes the p2 cycle prevents.
   wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
   wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
 
   assign lv_pred_meta_p2 = {
-    lv_g1,
+    lv_g1 && lv_upd_p2,
     lv_bpd_taken_p2[1],
     lv_idx1,
     lv_hit_p2[1],
-    lv_g0,
+    lv_g0 && lv_upd_p2,
     lv_bpd_taken_p2[0],
     lv_idx0,
     lv_hit_p2[0]
@@ -655,8 +656,8 @@ module lv_pred_rgn (
           lv_a_open_q[lv_idx_p2]  <= lv_open_q && lv_p2_kept;
           lv_a_other_q[lv_idx_p2] <= lv_other_q;
           lv_a_glen_q[lv_idx_p2]  <= lv_opened ? lv_grvc : lv_glen_q;
-          lv_a_gv_q[lv_idx_p2]    <= lv_opened && lv_p2_kept;
-          lv_a_jv_q[lv_idx_p2]    <= lv_jump && lv_p2_kept;
+          lv_a_gv_q[lv_idx_p2]    <= lv_opened && lv_upd && lv_p2_kept;
+          lv_a_jv_q[lv_idx_p2]    <= lv_jump && lv_upd && lv_p2_kept;
           lv_a_cv_q[lv_idx_p2]    <= lv_cover && lv_in_rgn && lv_p2_kept;
         end
         if (lv_pd_act) begin

@@ -559,6 +559,38 @@ initial begin
     run_block(mk(64'h7804), r);
     check_fields(first + 1, 0, 0, 0, 0, 0, "other path after the count close");
 
+    // Predecode redirect after the guard in the p2 cycle of the guard's own block
+    b = mk(64'h2000); b.v0 = 1; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h2010; b.bpd = 2'b01;
+    first = idx;
+    @(negedge clk);
+    pc_p0 = b.pc;
+    @(negedge clk);
+    live_p1 = 1;
+    idx_p1 = 6'(first);
+    @(negedge clk);
+    live_p1 = 0;
+    live_p2 = 1;
+    idx_p2 = 6'(first);
+    pc_p2 = b.pc;
+    slot_p2 = slots_of(b);
+    tgts_p2 = {b.tgt1, b.tgt0};
+    bpd_p2 = b.bpd;
+    taken_p2 = 0;
+    tslot_p2 = 0;
+    end_p2 = 5'd16;
+    pd_valid = 1; pd_idx = 6'(first); pd_off = 4'd4; pd_rvc = 0;
+    #0.1;
+    if (!meta_p2[LV_PRED_SM_HIT]) fail("guard slot lost its hit flag under a predecode redirect");
+    if (meta_p2[LV_PRED_SM_GUARD] || meta_p2[LV_PRED_SM_W+LV_PRED_SM_GUARD])
+        fail("guard flag recorded for a block whose p2 update a predecode redirect cancelled");
+    @(negedge clk);
+    live_p2 = 0;
+    pd_valid = 0;
+    idx = (first + 1) % LV_FTQ_N;
+    repeat (2) @(negedge clk);
+    if (dut.u_rgn.lv_open_q) fail("predecode replay opened the region of a guard that was not applied");
+    check_fields(first, 0, 0, 0, 0, 0, "block cut after a guard that was not applied");
+
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
