@@ -340,8 +340,7 @@ module lv_pred_rgn (
       ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
   assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
 
-  // Training meta-data of each slot. A guard counts only when its region
-  // opens, which a redirect that takes the p2 cycle prevents.
+  // Training meta-data of each slot, with no guard when the p2 update is cancelled
   wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
   wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
 
