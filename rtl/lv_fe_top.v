@@ -345,6 +345,7 @@ wire                          lv_pred_new_valid;
 wire [LV_PRED_IDX_W-1:0]      lv_pred_new_entry;
 wire                          lv_pred_inv_valid;
 wire [LV_PRED_IDX_W-1:0]      lv_pred_inv_entry;
+wire                          lv_pred_flush_avoid;
 wire [LV_PRED_IDX_W-1:0]      lv_pred_rd_entry_de;
 wire [LV_CONV_W-1:0]          lv_pred_rd_type_de;
 wire                          lv_pred_rd_back_de;
@@ -845,6 +846,7 @@ lv_pred u_pred (
     .lv_pred_new_entry      (lv_pred_new_entry),
     .lv_pred_inv_valid      (lv_pred_inv_valid),
     .lv_pred_inv_entry      (lv_pred_inv_entry),
+    .lv_pred_flush_avoid    (lv_pred_flush_avoid),
     .lv_pred_trn_valid      (lv_pred_trn_valid),
     .lv_pred_trn_pc         (lv_pred_trn_pc),
     .lv_pred_trn_slot       (lv_pred_trn_slot),
@@ -906,7 +908,11 @@ lv_pred u_pred (
     .lv_dis_ckpt_valid      (lv_dis_ckpt_valid),
     .lv_dis_ckpt            (lv_dis_ckpt),
     .lv_dis_role            (lv_dis_role),
+    .lv_bred_valid          (lv_bred_valid),
+    .lv_res_valid           (lv_res_valid),
     .lv_res_ckpt            (lv_res_ckpt),
+    .lv_res_mispredict      (lv_res_mispredict),
+    .lv_res_diverged        (lv_res_diverged),
     .lv_res_pc              (lv_res_pc),
     .lv_res_cond            (lv_res_cond),
     .lv_res_guard           (lv_res_guard)
@@ -1147,7 +1153,7 @@ wire [LV_CSR_CNT_INC_W-1:0]        lv_thr_moves;
 wire                               lv_evt_rdr_p2      = 1'b0;
 wire                               lv_evt_rdr_p1      = 1'b0;
 wire                               lv_evt_stall_preg  = 1'b0;
-wire                               lv_evt_flush_avoid = 1'b0;
+wire                               lv_evt_flush_avoid = lv_pred_flush_avoid;
 
 wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_dispatch;
 wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_retire;

@@ -19,6 +19,7 @@ module lv_pred (
     lv_pred_new_entry,
     lv_pred_inv_valid,
     lv_pred_inv_entry,
+    lv_pred_flush_avoid,
     lv_pred_trn_valid,
     lv_pred_trn_pc,
     lv_pred_trn_slot,
@@ -80,7 +81,11 @@ module lv_pred (
     lv_dis_ckpt_valid,
     lv_dis_ckpt,
     lv_dis_role,
+    lv_bred_valid,
+    lv_res_valid,
     lv_res_ckpt,
+    lv_res_mispredict,
+    lv_res_diverged,
     lv_res_pc,
     lv_res_cond,
     lv_res_guard
@@ -120,6 +125,7 @@ module lv_pred (
   output wire [IDX_W-1:0] lv_pred_new_entry;
   output wire lv_pred_inv_valid;
   output wire [IDX_W-1:0] lv_pred_inv_entry;
+  output wire lv_pred_flush_avoid;
 
   // Training from the FTQ
   input wire lv_pred_trn_valid;
@@ -193,10 +199,29 @@ module lv_pred (
   input wire [LV_DISP_N-1:0] lv_dis_ckpt_valid;
   input wire [LV_DISP_N*LV_CKPT_IDX_W-1:0] lv_dis_ckpt;
   input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_dis_role;
+  input wire lv_bred_valid;
+  input wire [LV_RES_N-1:0] lv_res_valid;
   input wire [LV_RES_N*LV_CKPT_IDX_W-1:0] lv_res_ckpt;
+  // Only slot 0 can flush ahead of a divergence in slot 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_RES_N-1:0] lv_res_mispredict;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LV_RES_N-1:0] lv_res_diverged;
   output wire [LV_RES_N*LV_VA_W-1:0] lv_res_pc;
   output wire [LV_RES_N-1:0] lv_res_cond;
   output wire [LV_RES_N-1:0] lv_res_guard;
+
+  // ===========================================================================
+  // Diverged guard resolution
+  // ===========================================================================
+
+  // Slot 1 takes effect only when slot 0 does not flush, and neither does in
+  // the cycle of a back-end redirect
+  wire lv_flush0 = lv_res_valid[0] && (lv_res_mispredict[0] || lv_res_diverged[0]);
+  wire lv_div0 = !lv_bred_valid && lv_res_valid[0] && lv_res_diverged[0];
+  wire lv_div1 = !lv_bred_valid && !lv_flush0 && lv_res_valid[1] && lv_res_diverged[1];
+  wire lv_div_valid = lv_div0 || lv_div1;
+  wire [PC_W-1:0] lv_div_pc = lv_div0 ? lv_res_pc[1+:PC_W] : lv_res_pc[LV_VA_W+1+:PC_W];
 
   // ===========================================================================
   // Table
@@ -232,6 +257,9 @@ module lv_pred (
       .lv_pred_trn_meta   (lv_pred_trn_meta),
       .lv_pred_inv_valid  (lv_pred_inv_valid),
       .lv_pred_inv_entry  (lv_pred_inv_entry),
+      .lv_pred_flush_avoid(lv_pred_flush_avoid),
+      .lv_div_valid       (lv_div_valid),
+      .lv_div_pc          (lv_div_pc),
       .lv_kill            (lv_kill),
       .lv_valid           (lv_valid),
       .lv_conf_ok         (lv_conf_ok),

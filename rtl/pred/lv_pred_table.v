@@ -22,6 +22,9 @@ module lv_pred_table (
     lv_pred_trn_meta,
     lv_pred_inv_valid,
     lv_pred_inv_entry,
+    lv_pred_flush_avoid,
+    lv_div_valid,
+    lv_div_pc,
     lv_kill,
     lv_valid,
     lv_conf_ok,
@@ -74,6 +77,11 @@ module lv_pred_table (
   input wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
   output wire lv_pred_inv_valid;
   output wire [IDX_W-1:0] lv_pred_inv_entry;
+  output wire lv_pred_flush_avoid;
+
+  // Diverged guard resolution
+  input wire lv_div_valid;
+  input wire [PC_W-1:0] lv_div_pc;
 
   // Table contents for the match, the region and the read ports
   output wire [N-1:0] lv_kill;
@@ -127,8 +135,8 @@ module lv_pred_table (
   // Arrival registers
   // ===========================================================================
 
-  // The learner write and the training block are applied in the cycle after
-  // they arrive, so that the entry search and the slot PCs start from flops.
+  // The learner write, the training block and the divergence are applied in
+  // the cycle after they arrive, so that the searches start from flops.
   reg lv_wr_valid_q;
   reg [PC_W-1:0] lv_wr_pc_q;
   reg [PC_W-1:0] lv_wr_target_q;
@@ -141,6 +149,8 @@ module lv_pred_table (
   reg [LV_FB_SLOTS-1:0] lv_trn_cond_q;
   reg [LV_FB_SLOTS-1:0] lv_trn_taken_q;
   reg [LV_PRED_META_W-1:0] lv_trn_meta_q;
+  reg lv_div_valid_q;
+  reg [PC_W-1:0] lv_div_pc_q;
 
   // Incrementer with a carry per byte, so that no carry ripples over 59 bits
   function [HI_W-1:0] inc_hi;
@@ -189,9 +199,11 @@ module lv_pred_table (
     if (!rst_n) begin
       lv_wr_valid_q  <= 1'b0;
       lv_trn_valid_q <= 1'b0;
+      lv_div_valid_q <= 1'b0;
     end else begin
       lv_wr_valid_q  <= lv_conv_wr_valid;
       lv_trn_valid_q <= lv_pred_trn_valid;
+      lv_div_valid_q <= lv_div_valid;
     end
   end
 
@@ -209,6 +221,9 @@ module lv_pred_table (
       lv_trn_cond_q  <= lv_pred_trn_cond;
       lv_trn_taken_q <= lv_pred_trn_taken;
       lv_trn_meta_q  <= lv_pred_trn_meta;
+    end
+    if (lv_div_valid) begin
+      lv_div_pc_q <= lv_div_pc;
     end
   end
 
@@ -356,6 +371,16 @@ module lv_pred_table (
     end
   end
 
+  // Divergence search, at most one entry holds the guard's PC
+  reg [N-1:0] lv_div_hit;
+  integer d;
+
+  always @(*) begin
+    for (d = 0; d < N; d = d + 1) begin
+      lv_div_hit[d] = lv_div_valid_q && lv_tab_valid_q[d] && (lv_tab_pc_q[d] == lv_div_pc_q);
+    end
+  end
+
   // The events are registered and the counters written a cycle later. An
   // entry that the learner allocated in between takes no update, as if the
   // training had come first and the write had overwritten it.
@@ -363,14 +388,17 @@ module lv_pred_table (
   reg [LV_FB_SLOTS-1:0] lv_down_q;
   reg [LV_FB_SLOTS-1:0] lv_ev_q;
   reg [IDX_W*LV_FB_SLOTS-1:0] lv_ev_idx_q;
+  reg [N-1:0] lv_div_q;
   reg [N-1:0] lv_alloc_prev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_ev_q         <= {LV_FB_SLOTS{1'b0}};
+      lv_div_q        <= {N{1'b0}};
       lv_alloc_prev_q <= {N{1'b0}};
     end else begin
       lv_ev_q         <= lv_ev;
+      lv_div_q        <= lv_div_hit;
       lv_alloc_prev_q <= lv_wr_alloc ? lv_kill : {N{1'b0}};
     end
   end
@@ -381,7 +409,8 @@ module lv_pred_table (
     lv_ev_idx_q <= lv_ev_idx;
   end
 
-  // Two slots of one block never name the same entry
+  // Two slots of one block never name the same entry. A divergence comes
+  // after the events of its cycle and clears the counter.
   reg [CONF_W-1:0] lv_conf_trained[0:N-1];
   reg [N-1:0] lv_trained;
   integer e;
@@ -401,19 +430,26 @@ module lv_pred_table (
           end
         end
       end
+      if (lv_div_q[e] && !lv_alloc_prev_q[e]) begin
+        lv_trained[e] = 1'b1;
+        lv_conf_trained[e] = {CONF_W{1'b0}};
+      end
     end
   end
 
 
-  // Involvement of a retired predicated guard
+  // Involvement and avoided flush of a retired predicated guard
   wire [LV_PRED_SM_W-1:0] lv_sm0 = lv_trn_meta_q[0+:LV_PRED_SM_W];
   wire [LV_PRED_SM_W-1:0] lv_sm1 = lv_trn_meta_q[LV_PRED_SM_W+:LV_PRED_SM_W];
   wire lv_inv0 = lv_trn_cond_q[0] && lv_sm0[LV_PRED_SM_GUARD];
   wire lv_inv1 = lv_trn_cond_q[1] && lv_sm1[LV_PRED_SM_GUARD];
+  wire lv_avoid0 = lv_inv0 && (lv_sm0[LV_PRED_SM_DIR] != lv_trn_taken_q[0]);
+  wire lv_avoid1 = lv_inv1 && (lv_sm1[LV_PRED_SM_DIR] != lv_trn_taken_q[1]);
 
   assign lv_pred_inv_valid = lv_trn_valid_q && (lv_inv0 || lv_inv1);
   assign lv_pred_inv_entry = lv_inv0 ? lv_sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
       lv_sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
+  assign lv_pred_flush_avoid = lv_trn_valid_q && (lv_avoid0 || lv_avoid1);
 
   // ===========================================================================
   // Registers

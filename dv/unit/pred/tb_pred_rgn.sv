@@ -54,6 +54,14 @@ reg  [LV_FB_HW_W-1:0]       pd_off;
 reg                         pd_rvc;
 reg                         pd_jumper;
 reg  [LV_FTQ_IDX_W-1:0]     al_idx;
+reg                         dis_valid;
+reg  [LV_VA_W-1:0]          dis_pc;
+reg  [3:0]                  dis_ckpt;
+reg                         bred_valid;
+reg  [1:0]                  res_valid;
+reg  [7:0]                  res_ckpt;
+reg  [1:0]                  res_mispredict;
+reg  [1:0]                  res_diverged;
 
 wire [LV_FB_SLOTS-1:0]      force_p2;
 wire [LV_FB_SLOTS-1:0]      force_taken_p2;
@@ -80,6 +88,7 @@ wire                        new_valid;
 wire [LV_PRED_IDX_W-1:0]    new_entry;
 wire                        inv_valid;
 wire [LV_PRED_IDX_W-1:0]    inv_entry;
+wire                        flush_avoid;
 wire [LV_CONV_W-1:0]        rd_type;
 wire                        rd_back;
 wire [LV_VA_W-1:0]          rd_target;
@@ -105,6 +114,7 @@ lv_pred dut (
     .lv_pred_new_entry      (new_entry),
     .lv_pred_inv_valid      (inv_valid),
     .lv_pred_inv_entry      (inv_entry),
+    .lv_pred_flush_avoid    (flush_avoid),
     .lv_pred_trn_valid      (trn_valid),
     .lv_pred_trn_pc         (trn_pc),
     .lv_pred_trn_slot       (trn_slot),
@@ -158,15 +168,19 @@ lv_pred dut (
     .lv_pred_rd_back_de     (rd_back),
     .lv_pred_rd_target_de   (rd_target),
     .lv_pred_rd_reconv_de   (rd_reconv),
-    .lv_dis_valid           (1'b0),
-    .lv_dis_ready           (1'b0),
-    .lv_dis_slot_valid      (6'd0),
-    .lv_dis_pc              ({6 * LV_VA_W{1'b0}}),
-    .lv_dis_cfi             (18'd0),
-    .lv_dis_ckpt_valid      (6'd0),
-    .lv_dis_ckpt            (24'd0),
-    .lv_dis_role            (12'd0),
-    .lv_res_ckpt            (8'd0),
+    .lv_dis_valid           (dis_valid),
+    .lv_dis_ready           (1'b1),
+    .lv_dis_slot_valid      (6'd1),
+    .lv_dis_pc              ({{5 * LV_VA_W{1'b0}}, dis_pc}),
+    .lv_dis_cfi             ({15'd0, LV_CFI_BR[2:0]}),
+    .lv_dis_ckpt_valid      (6'd1),
+    .lv_dis_ckpt            ({20'd0, dis_ckpt}),
+    .lv_dis_role            ({10'd0, LV_ROLE_GUARD[1:0]}),
+    .lv_bred_valid          (bred_valid),
+    .lv_res_valid           (res_valid),
+    .lv_res_ckpt            (res_ckpt),
+    .lv_res_mispredict      (res_mispredict),
+    .lv_res_diverged        (res_diverged),
     .lv_res_pc              (res_pc),
     .lv_res_cond            (res_cond),
     .lv_res_guard           (res_guard)
@@ -319,6 +333,33 @@ task automatic learn(bit [LV_VA_W-1:0] g, bit [1:0] kind, bit back, bit [LV_VA_W
         fail($sformatf("confidence %0d after training", dut.u_table.lv_tab_conf_q[e]));
 endtask
 
+// Guard PC on a checkpoint, as a dispatch transfer writes it
+task automatic dispatch_guard(bit [LV_VA_W-1:0] pc, int ck);
+    @(negedge clk);
+    dis_valid = 1; dis_pc = pc; dis_ckpt = 4'(ck);
+    @(negedge clk);
+    dis_valid = 0;
+endtask
+
+// One cycle of resolutions, and the confidence of the entry three cycles later
+task automatic resolve(bit [1:0] valid, int ck0, int ck1, bit [1:0] mis, bit [1:0] div, bit bred,
+                       bit [LV_VA_W-1:0] g, int want, string what);
+    int e;
+    @(negedge clk);
+    res_valid = valid; res_ckpt = {4'(ck1), 4'(ck0)}; res_mispredict = mis; res_diverged = div;
+    bred_valid = bred;
+    @(negedge clk);
+    res_valid = 0; res_mispredict = 0; res_diverged = 0; bred_valid = 0;
+    repeat (2) @(negedge clk);
+    e = -1;
+    for (int k = 0; k < N; k++) begin
+        if (dut.u_table.lv_tab_valid_q[k] && dut.u_table.lv_tab_pc_q[k] == g[LV_VA_W-1:1]) e = k;
+    end
+    if (e < 0) fail($sformatf("%s: no entry for the guard", what));
+    else if (dut.u_table.lv_tab_conf_q[e] !== 6'(want))
+        fail($sformatf("%s: confidence %0d, expected %0d", what, dut.u_table.lv_tab_conf_q[e], want));
+endtask
+
 // =============================================================================
 // Cases
 // =============================================================================
@@ -337,6 +378,8 @@ initial begin
     pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; idx_p2 = 0; pc_p2 = 0; slot_p2 = 0;
     tgts_p2 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
     flush_all = 0; pd_valid = 0; pd_idx = 0; pd_off = 0; pd_rvc = 0; pd_jumper = 0; al_idx = 0;
+    dis_valid = 0; dis_pc = 0; dis_ckpt = 0; bred_valid = 0;
+    res_valid = 0; res_ckpt = 0; res_mispredict = 0; res_diverged = 0;
     rst_n = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -590,6 +633,34 @@ initial begin
     repeat (2) @(negedge clk);
     if (dut.u_rgn.lv_open_q) fail("predecode replay opened the region of a guard that was not applied");
     check_fields(first, 0, 0, 0, 0, 0, "block cut after a guard that was not applied");
+
+    // Diverged guard resolutions that take effect clear the confidence
+    learn(64'h9000, LV_CONV_TYPE1, 0, 64'h9010, 64'h9010, 40);
+    learn(64'h9100, LV_CONV_TYPE1, 0, 64'h9110, 64'h9110, 40);
+    dispatch_guard(64'h9000, 3);
+    dispatch_guard(64'h9100, 7);
+    resolve(2'b01, 3, 7, 2'b00, 2'b00, 0, 64'h9000, 40, "closed guard resolution");
+    resolve(2'b01, 3, 7, 2'b00, 2'b01, 1, 64'h9000, 40, "divergence under a back-end redirect");
+    resolve(2'b11, 3, 7, 2'b01, 2'b10, 0, 64'h9100, 40, "slot 1 divergence behind a slot 0 flush");
+    resolve(2'b11, 3, 7, 2'b00, 2'b10, 0, 64'h9100, 0, "slot 1 divergence");
+    resolve(2'b01, 3, 7, 2'b00, 2'b01, 0, 64'h9000, 0, "slot 0 divergence");
+
+    // A trained guard that retires against its recorded direction avoided a flush
+    @(negedge clk);
+    trn_valid = 1; trn_pc = 64'h9000; trn_slot = '0;
+    trn_slot[LV_SI_VALID] = 1; trn_slot[LV_SI_CFI_LO+:3] = LV_CFI_BR;
+    trn_cond = 2'b01; trn_taken = 2'b01; trn_meta = '0;
+    trn_meta[LV_PRED_SM_HIT] = 1; trn_meta[LV_PRED_SM_GUARD] = 1; trn_meta[LV_PRED_SM_DIR] = 0;
+    @(negedge clk);
+    trn_valid = 0;
+    #0.1;
+    if (!flush_avoid || !inv_valid) fail("guard retired against its recorded direction raised no pulse");
+    @(negedge clk);
+    trn_valid = 1; trn_meta[LV_PRED_SM_DIR] = 1;
+    @(negedge clk);
+    trn_valid = 0;
+    #0.1;
+    if (flush_avoid || !inv_valid) fail("guard retired in its recorded direction counted as an avoided flush");
 
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);

@@ -35,11 +35,14 @@ reg  [SLOTS_W-1:0]          trn_slot;
 reg  [LV_FB_SLOTS-1:0]      trn_cond;
 reg  [LV_FB_SLOTS-1:0]      trn_taken;
 reg  [LV_PRED_META_W-1:0]   trn_meta;
+reg                         div_valid;
+reg  [PC_W-1:0]             div_pc;
 
 wire                        new_valid;
 wire [LV_PRED_IDX_W-1:0]    new_entry;
 wire                        inv_valid;
 wire [LV_PRED_IDX_W-1:0]    inv_entry;
+wire                        flush_avoid;
 wire [N-1:0]                kill;
 wire [N-1:0]                tab_valid;
 wire [N-1:0]                conf_ok;
@@ -70,6 +73,9 @@ lv_pred_table dut (
     .lv_pred_trn_meta   (trn_meta),
     .lv_pred_inv_valid  (inv_valid),
     .lv_pred_inv_entry  (inv_entry),
+    .lv_pred_flush_avoid(flush_avoid),
+    .lv_div_valid       (div_valid),
+    .lv_div_pc          (div_pc),
     .lv_kill            (kill),
     .lv_valid           (tab_valid),
     .lv_conf_ok         (conf_ok),
@@ -101,10 +107,12 @@ int              m_repl;
 bit              m_new_valid;
 int              m_new_entry;
 
-// Counter updates drawn in one cycle and written in the next
+// Counter updates drawn in one cycle and written in the next, a divergence
+// clear after the training updates
 int              p_n;
-int              p_entry[2];
-int              p_delta[2];
+int              p_entry[3];
+int              p_delta[3];
+bit              p_clear[3];
 bit              m_alloc_prev[N];
 
 bit [LV_VA_W-1:0] pool[POOL_N];
@@ -123,6 +131,8 @@ bit [SLOTS_W-1:0]          a_trn_slot;
 bit [LV_FB_SLOTS-1:0]      a_trn_cond;
 bit [LV_FB_SLOTS-1:0]      a_trn_taken;
 bit [LV_PRED_META_W-1:0]   a_trn_meta;
+bit                        a_div_valid;
+bit [PC_W-1:0]             a_div_pc;
 
 string test_name;
 int    seed;
@@ -132,6 +142,8 @@ int    errors;
 int    events;
 int    decrements;
 int    replacements;
+int    clears;
+int    avoided;
 
 function automatic bit [15:0] lfsr_step(bit [15:0] s);
     return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
@@ -156,11 +168,13 @@ function automatic void model_reset();
     m_new_valid = 0;
     m_new_entry = 0;
     p_n = 0;
+    clears = 0;
     for (int e = 0; e < N; e++) m_alloc_prev[e] = 0;
 endfunction
 
-// Entry chosen by a learner write
-function automatic int model_choice(bit [LV_VA_W-1:0] pc, output bit in_place);
+// Entry chosen by a learner write. Order 3 compares the counters held at the
+// start of the cycle, before the updates written at its end.
+function automatic int model_choice(bit [LV_VA_W-1:0] pc, int conf[N], output bit in_place);
     in_place = 0;
     for (int e = 0; e < N; e++) if (m_valid[e] && m_pc[e] == pc[LV_VA_W-1:1]) begin
         in_place = 1;
@@ -169,9 +183,9 @@ function automatic int model_choice(bit [LV_VA_W-1:0] pc, output bit in_place);
     for (int e = 0; e < N; e++) if (!m_valid[e]) return e;
     for (int k = 0; k < N; k++) begin
         int e = (m_repl + k) % N;
-        if (e >= m_repl && m_conf[e] < 32) return e;
+        if (e >= m_repl && conf[e] < 32) return e;
     end
-    for (int e = 0; e < N; e++) if (m_conf[e] < 32) return e;
+    for (int e = 0; e < N; e++) if (conf[e] < 32) return e;
     return m_repl;
 endfunction
 
@@ -184,18 +198,23 @@ function automatic void model_step();
     int w;
     bit valid_before[N];
     bit [PC_W-1:0] pc_before[N];
+    int conf_start[N];
 
     for (int k = 0; k < N; k++) begin
         valid_before[k] = m_valid[k];
         pc_before[k] = m_pc[k];
+        conf_start[k] = m_conf[k];
     end
 
     // Updates drawn in the previous cycle, except on an entry allocated then
     for (int k = 0; k < p_n; k++) begin
         e = p_entry[k];
         if (!m_alloc_prev[e]) begin
-            if (p_delta[k] > 0 && m_conf[e] < 63) m_conf[e]++;
-            if (p_delta[k] < 0 && m_conf[e] > 0) begin
+            if (p_clear[k]) begin
+                m_conf[e] = 0;
+                clears++;
+            end else if (p_delta[k] > 0 && m_conf[e] < 63) m_conf[e]++;
+            else if (p_delta[k] < 0 && m_conf[e] > 0) begin
                 m_conf[e]--;
                 decrements++;
             end
@@ -214,6 +233,7 @@ function automatic void model_step();
         if (ev) begin
             events++;
             p_entry[p_n] = e;
+            p_clear[p_n] = 0;
             if (sm[LV_PRED_SM_DIR] != a_trn_taken[s]) p_delta[p_n] = 1;
             else if (m_lfsr[7:0] < draw_k(m_size[e])) p_delta[p_n] = -1;
             else p_delta[p_n] = 0;
@@ -222,10 +242,20 @@ function automatic void model_step();
         end
     end
 
+    // Divergence, after the training events of the cycle
+    if (a_div_valid) begin
+        for (int k = 0; k < N; k++) if (valid_before[k] && pc_before[k] == a_div_pc) begin
+            p_entry[p_n] = k;
+            p_delta[p_n] = 0;
+            p_clear[p_n] = 1;
+            p_n++;
+        end
+    end
+
     // Learner write
     m_new_valid = 0;
     if (a_wr_valid) begin
-        w = model_choice(a_wr_pc, in_place);
+        w = model_choice(a_wr_pc, conf_start, in_place);
         if (!in_place && valid_before_all()) begin
             m_repl = (w + 1) % N;
             replacements++;
@@ -336,6 +366,10 @@ task automatic drive();
     sm1[LV_PRED_SM_DIR] = (pick(100) < 30) ? !trn_taken[1] : trn_taken[1];
     sm1[LV_PRED_SM_GUARD] = 1'b0;
     trn_meta = {sm1, sm0};
+
+    // Diverged guards, mostly of learned PCs and sometimes of a replaced one
+    div_valid = (pick(100) < 3);
+    div_pc = pool[pick(POOL_N)][LV_VA_W-1:1];
 endtask
 
 initial begin
@@ -352,8 +386,13 @@ initial begin
     events = 0;
     decrements = 0;
     replacements = 0;
+    avoided = 0;
     wr_valid = 0;
     trn_valid = 0;
+    div_valid = 0;
+    div_pc = '0;
+    a_div_valid = 0;
+    a_div_pc = '0;
     trn_meta = '0;
     trn_slot = '0;
     trn_cond = '0;
@@ -390,13 +429,18 @@ initial begin
             bit [LV_PRED_SM_W-1:0] sm1;
             bit inv0;
             bit inv1;
+            bit avoid;
             sm0 = a_trn_meta[0+:LV_PRED_SM_W];
             sm1 = a_trn_meta[LV_PRED_SM_W+:LV_PRED_SM_W];
             inv0 = a_trn_cond[0] && sm0[LV_PRED_SM_GUARD];
             inv1 = a_trn_cond[1] && sm1[LV_PRED_SM_GUARD];
-            w = model_choice(a_wr_pc, in_place);
+            avoid = (inv0 && sm0[LV_PRED_SM_DIR] != a_trn_taken[0]) ||
+                (inv1 && sm1[LV_PRED_SM_DIR] != a_trn_taken[1]);
+            w = model_choice(a_wr_pc, m_conf, in_place);
             if (kill !== (a_wr_valid ? (32'd1 << w) : 32'd0)) fail("kill mask");
             if (inv_valid !== (a_trn_valid && (inv0 || inv1))) fail("involvement valid");
+            if (flush_avoid !== (a_trn_valid && avoid)) fail("flush-avoided pulse");
+            if (a_trn_valid && avoid) avoided++;
             if (inv_valid && inv_entry !== (inv0 ? sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
                 sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO])) fail("involvement entry");
         end
@@ -406,19 +450,21 @@ initial begin
         else begin
             wr_valid = 0;
             trn_valid = 0;
+            div_valid = 0;
         end
         a_wr_valid = wr_valid; a_wr_pc = wr_pc; a_wr_type = wr_type; a_wr_back = wr_back;
         a_wr_target = wr_target; a_wr_reconv = wr_reconv; a_wr_size = wr_size;
         a_trn_valid = trn_valid; a_trn_pc = trn_pc; a_trn_slot = trn_slot; a_trn_cond = trn_cond;
         a_trn_taken = trn_taken; a_trn_meta = trn_meta;
+        a_div_valid = div_valid; a_div_pc = div_pc;
     end
     @(negedge clk);
     compare();
 
-    $display("INFO %s: %0d training events, %0d decrements, %0d replacements", test_name, events,
-             decrements, replacements);
-    if (events == 0 || decrements == 0 || replacements == 0)
-        fail("stimulus reached no training event, decrement or replacement");
+    $display("INFO %s: %0d training events, %0d decrements, %0d replacements, %0d clears, %0d avoided flushes",
+             test_name, events, decrements, replacements, clears, avoided);
+    if (events == 0 || decrements == 0 || replacements == 0 || clears == 0 || avoided == 0)
+        fail("stimulus reached no training event, decrement, replacement, clear or avoided flush");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
