@@ -102,7 +102,9 @@ Watch
 -----
 
 Each micro-op after the instance raises the position count by one, and the first rule below that
-applies to it is taken. *M* is *T* in NT1, *R* in T2 and NT3, and *G* in BK.
+applies to it is taken. *M* is *T* in NT1, *R* in T2 and NT3, and *G* in BK. T3 has no *M*, so
+W1 never applies in T3, even when a micro-op reaches the *R* that T2 or an earlier candidate
+recorded.
 
 ====  ==================================================================  ===========================
 Rule  Micro-op                                                            Result
@@ -211,4 +213,7 @@ unit_conv_mix      1      All shapes, window 32 with some out-of-range window co
 unit_conv_mix2     2      The same with another seed
 unit_conv_flush    3      Frequent flushes
 unit_conv_win      4      A window drawn from 8 to 32
+unit_conv_stale    5      Half the candidates record *R* in T2, fail it and then reach that
+                          *R* in a T3 watch, which must confirm nothing. At least five such
+                          T3 watches are required
 =================  =====  ==============================================================

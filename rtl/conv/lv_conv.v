@@ -178,7 +178,7 @@ module lv_conv (
   reg [POS_W-1:0] lv_win_q;
   reg [LIFE_W-1:0] lv_life_q;
 
-  // Match PC of the stage
+  // Match PC of the stage. T3 has none, and its lv_reconv_q is stale
   wire [  LV_VA_W-1:0] lv_match_pc = (lv_stage_q == ST_NT1) ? lv_target_q :
       (lv_stage_q == ST_BK) ? lv_cand_pc_q : lv_reconv_q;
 
@@ -193,7 +193,7 @@ module lv_conv (
       wire [LV_VA_W-1:0] lv_tgt = lv_in_target_q[slot*LV_VA_W+:LV_VA_W];
 
       assign lv_hit_cand[slot]  = lv_pc == lv_cand_pc_q;
-      assign lv_hit_match[slot] = lv_pc == lv_match_pc;
+      assign lv_hit_match[slot] = (lv_stage_q != ST_T3) && (lv_pc == lv_match_pc);
       assign lv_above[slot]     = lv_tgt > lv_target_q;
       assign lv_between[slot]   = (lv_tgt > lv_cand_pc_q) && (lv_tgt < lv_target_q);
     end

@@ -28,6 +28,7 @@ localparam SH_TYPE2 = 1;
 localparam SH_TYPE3 = 2;
 localparam SH_BACK  = 3;
 localparam SH_NONE  = 4;
+localparam SH_STALE = 5;
 
 localparam LIFE_MAX = 16384;
 
@@ -168,6 +169,7 @@ int cov_reject;
 int cov_abandon;
 int cov_flush;
 int cov_size [4];
+int cov_stale;
 
 // =============================================================================
 // Helpers
@@ -276,7 +278,7 @@ endtask
 // =============================================================================
 
 task automatic new_program();
-    shape = urand(5);
+    shape = (mode == "stale" && chance(500)) ? SH_STALE : urand(5);
     n1 = urand(12);
     n2 = urand(12);
     if (chance(100)) n1 = 30 + urand(10);
@@ -345,6 +347,27 @@ task automatic gen_instance();
             pc = dir ? t : f;
             if (dir) run_body(pc, n1 + 1, poison);
         end
+        SH_STALE: begin
+            // The not-taken path jumps past T and records R. A taken path that
+            // runs past the window sends the candidate to T3, and one that jumps
+            // to R in T3 must confirm nothing.
+            logic [63:0] pj = f + 64'd4 * n1;
+            t = pj + 64'd4;
+            r = t + 64'h400;
+            stream.push_back(br_at(g, t, dir));
+            pc = dir ? t : f;
+            if (!dir) begin
+                run_body(pc, n1, poison);
+                stream.push_back(jal_at(pj, r));
+                pc = r;
+            end else if (chance(500)) begin
+                run_body(pc, 40, poison);
+            end else begin
+                run_body(pc, n2, poison);
+                stream.push_back(jal_at(pc, r));
+                pc = r;
+            end
+        end
         default: begin
             t = g + 64'h400;
             stream.push_back(br_at(g, t, dir));
@@ -411,7 +434,9 @@ task automatic model_group(input grp_t g);
                       ((u.fu == LV_FU_SYS) && (u.op != LV_OP_WFI)) || (u.role == LV_ROLE_GUARD);
             bit jkind = (u.cfi == LV_CFI_BR) || (u.cfi == LV_CFI_JAL);
             m_pos++;
-            if (u.pc == match) begin
+            // T3 has no stage PC, so a recorded R left from T2 confirms nothing there
+            if (m_stage == ST_T3 && u.pc == m_reconv) cov_stale++;
+            if (m_stage != ST_T3 && u.pc == match) begin
                 case (m_stage)
                     ST_NT1: model_finish(1'b1, LV_CONV_TYPE1, m_pos - 1, m_target);
                     ST_BK:  model_finish(1'b1, LV_CONV_TYPE1, m_pos, m_cand + (m_len4 ? 64'd4 : 64'd2));
@@ -593,6 +618,8 @@ initial begin
              cov_ok[0], cov_ok[1], cov_ok[2], cov_ok[3], cov_reject, cov_abandon, cov_flush);
     if (cov_ok[0] < 5 || cov_ok[1] < 5 || cov_ok[2] < 5 || cov_ok[3] < 5) fail("a convergence type was never confirmed");
     if (cov_reject < 20) fail("too few rejections");
+    $display("T3 watches that reached a recorded reconvergence PC %0d", cov_stale);
+    if (mode == "stale" && cov_stale < 5) fail("too few T3 watches reached a recorded reconvergence PC");
     if (cov_abandon < 5) fail("too few abandoned watches");
     $display("confirmed size codes 0 %0d, 1 %0d, 2 %0d, 3 %0d", cov_size[0], cov_size[1], cov_size[2],
              cov_size[3]);

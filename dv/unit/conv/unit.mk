@@ -12,10 +12,11 @@ CONV_PLUSARGS ?=
 CONV_UNIT_CASES := unit_conv_mix     mix    1     40000 \
                    unit_conv_mix2    mix    2     40000 \
                    unit_conv_flush   flush  3     40000 \
-                   unit_conv_win     win    4     40000
+                   unit_conv_win     win    4     40000 \
+                   unit_conv_stale   stale  5     40000
 
 conv_field = $(word $(2),$(wordlist $(1),$(words $(CONV_UNIT_CASES)),$(CONV_UNIT_CASES)))
-CONV_ROWS ?= 1 5 9 13
+CONV_ROWS ?= 1 5 9 13 17
 CONV_UNIT_TESTS := $(foreach i,$(CONV_ROWS),$(word $(i),$(CONV_UNIT_CASES)))
 $(foreach i,$(CONV_ROWS),$(eval CONV_MODE_$(word $(i),$(CONV_UNIT_CASES))   := $(call conv_field,$(i),2)) \
                         $(eval CONV_SEED_$(word $(i),$(CONV_UNIT_CASES))   := $(call conv_field,$(i),3)) \
