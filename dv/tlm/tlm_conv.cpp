@@ -125,13 +125,14 @@ void ConvModel::process(const DeSlot* group)
             continue;
         }
 
-        // W1 to W6 in order
+        // W1 to W6 in order. T3 has no stage PC, so W1 never applies in it even
+        // when a micro-op reaches the R left by an earlier candidate.
         now_.pos++;
         const uint64_t goal = now_.stage == STAGE_NT1 ? now_.target
                               : now_.stage == STAGE_BK ? now_.cand
                                                        : now_.reconv;
         const bool     jump = slot.pred_taken && (slot.cfi == CFI_BR || slot.cfi == CFI_JAL);
-        if (slot.pc == goal) {
+        if (now_.stage != STAGE_T3 && slot.pc == goal) {
             switch (now_.stage) {
             case STAGE_NT1: finish(true, 1, false, now_.target, now_.pos - 1); break;
             case STAGE_T2:  finish(true, 2, false, now_.reconv, now_.part + now_.pos - 1); break;

@@ -951,6 +951,31 @@ void test_conv()
                two.results[0].reconv == guard + 0x20,
            "type 2 confirmed");
 
+    // In T3 neither a jump past T nor the R of the previous candidate decides
+    const uint64_t next = guard + 0x100;
+    two.step({}, true, next);
+    two.step({insn(next, CFI_BR, true, next + 0x40, 0x40)});
+    two.step({});
+    std::vector<DeSlot> away = {insn(next, CFI_BR, false, 0, 0x40)};
+    for (unsigned count = 0; count < 32; count++) {
+        away.push_back(insn(0x80005000 + 4 * count));
+        if (away.size() == 6) {
+            two.step(away);
+            away.clear();
+        }
+    }
+    two.step(away);
+    two.step({});
+    expect(two.model.state().stage == STAGE_T3, "NT1 window failure goes to T3");
+    two.step({insn(next, CFI_BR, true, next + 0x40, 0x40), insn(next + 0x40),
+              insn(next + 0x44, CFI_JAL, true, next + 0x80), insn(next + 0x80),
+              insn(next + 0x84, CFI_JAL, true, guard + 0x20), insn(guard + 0x20)});
+    for (unsigned count = 0; count < 3; count++)
+        two.step({});
+    expect(two.model.state().stage == STAGE_T3 && two.model.state().watch && two.model.state().pos == 5 &&
+               two.results.size() == 1,
+           "T3 goes on past a jump above T and the old R");
+
     // A call inside the watch rejects the candidate
     ConvBench bad;
     bad.step({}, true, guard);
