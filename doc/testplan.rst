@@ -495,6 +495,12 @@ and prand_1 with ``+ctl_pred_en=1``, and a point passes when both match Spike an
 one region. Sizes are parameters of the testbench top, and control fields are plusargs that
 write the raw register value after reset.
 
+The first epoch after reset is an off epoch, so a point with epochs of 65,536 instructions needs
+programs that retire more than two epochs. The epoch64k point therefore runs kern_hammock_long
+(kern_hammock built with ten passes) and prand_1_x4 (seed 1 with four times its outer passes,
+written by ``lv_rvgen.py --pass-scale 4``). Both retire about 150,000 instructions, which covers the
+first on epoch and the pair update at its end.
+
 ==========  =========================  =========================================
 Points      Setting                    Tests
 ==========  =========================  =========================================

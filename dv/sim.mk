@@ -130,6 +130,23 @@ $(foreach p,$(SWEEP_ARG_POINTS),$(foreach t,$(SWEEP_PROGS),\
     $(eval TEST_SEED_sweep_$(call sweep_name,$(p))_$(t) := $(call test_seed,$(t))) \
     $(eval TEST_ARGS_sweep_$(call sweep_name,$(p))_$(t) := $(SWEEP_ENABLE) $(call sweep_value,$(p)))))
 
+# The first epoch after reset is an off epoch, so the 64K point runs programs
+# that retire more than two epochs (about 160,000 instructions) and reach the
+# first pair update
+EPOCH_LONG_PASSES := 10
+EPOCH_LONG_SCALE  := 4
+TEST_PROG_sweep_epoch64k_kern_hammock := kern_hammock_long
+TEST_PROG_sweep_epoch64k_prand_1      := prand_1_x$(EPOCH_LONG_SCALE)
+
+$(PROGS_DIR)/kern_hammock_long.elf: $(CASES_DIR)/kern_hammock.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DPASSES=$(EPOCH_LONG_PASSES) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+$(PROGS_DIR)/gen/prand_1_x$(EPOCH_LONG_SCALE).S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed 1 --profile pred --pass-scale $(EPOCH_LONG_SCALE) --output $@
+
 # Benefit and throttle protection, each kernel with predication on and off.
 # The throttle window covers the hammock walk of kern_throttle_long alone.
 PRED_MEASURE := kern_hammock_pred_on kern_hammock_pred_off kern_throttle_pred_on \

@@ -658,7 +658,7 @@ def pred_segment(prog, functions):
         straddle(prog)
 
 
-def pred_generate(seed):
+def pred_generate(seed, scale=1):
     rng = random.Random(seed)
     prog = Program(rng)
     prog.scratch = PRED_SCRATCH
@@ -667,7 +667,8 @@ def pred_generate(seed):
 
     head = [
         "# " + "=" * 77,
-        "# prand_%d.S : random predication candidates, seed %d" % (seed, seed),
+        "# prand_%d%s.S : random predication candidates, seed %d"
+        % (seed, "" if scale == 1 else "_x%d" % scale, seed),
         "# " + "=" * 77,
         "",
         "        .option norvc",
@@ -702,7 +703,7 @@ def pred_generate(seed):
 
     prog.comment("Main body")
     segments = rng.randint(6, 10)
-    prog.emit("li s2, %d" % rng.randint(120, 200))
+    prog.emit("li s2, %d" % (rng.randint(120, 200) * scale))
     top = prog.label("outer")
     prog.put_label(top)
     for _ in range(segments):
@@ -829,8 +830,13 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--output", default="-")
     parser.add_argument("--profile", choices=["base", "pred"], default="base")
+    parser.add_argument("--pass-scale", type=int, default=1,
+                        help="multiply the outer passes of the pred profile")
     args = parser.parse_args()
-    text = pred_generate(args.seed) if args.profile == "pred" else generate(args.seed)
+    if args.profile == "pred":
+        text = pred_generate(args.seed, args.pass_scale)
+    else:
+        text = generate(args.seed)
     if args.output == "-":
         sys.stdout.write(text)
     else:

@@ -11,7 +11,9 @@
 # branching. Bodies are 4 to 12 instructions.
 
 #define ELEMENTS  256
+#ifndef PASSES
 #define PASSES    4
+#endif
 
         .text
         .globl  test_main

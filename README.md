@@ -153,7 +153,8 @@ region.
 | `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
 | `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
 | `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
-| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 0, 4 (epochs of 4,096 and 65,536 instructions) | `kern_hammock`, `prand_1` |
+| `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
+| `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
 
 Synthesis of the whole block (`make synth`, outside CI) met 2.5 ns at the slow corner by the
 synthesis layout estimate with +0.9 ps of slack, on the RTL before the last fixes of the
@@ -172,7 +173,6 @@ authors.
 | Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner confirmation from T3 in `prand_7` | The learner confirms a type 3 entry from stage T3 when its watch reaches the reconvergence PC left by an earlier candidate, which no rule of the learner chapter allows. The entry written has a reconvergence PC above the guard's target |
-| Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Involvement of an unpredicated guard | When a predecode redirect wins the p2 cycle of its own block, the guard bits of that block's prediction meta-data are still written, so its retirement can report `lv_pred_inv_valid` for a guard that was never predicated. History is not affected, the throttle's involvement counts are |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
