@@ -411,7 +411,7 @@ CP27   Jumper micro-op dispatched                                  pred_types, p
 CP28   False-path micro-op retired                                 every pred program
 CP29   Divergence, per cause                                       pred_flush, pred_vm,
                                                                    pred_fencei, pred_indirect
-CP30   Jumper adopted in f2 after a BTB miss                       pred_btb
+CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock
 CP31   Throttle state transition                                   kern_throttle, prand
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
@@ -429,10 +429,12 @@ the jumper (E1), another guard (E2), a fetch fault (E3), nine body checkpoints b
 that takes one (E5), and the body limit (E4) when none of these applies. A failed check that
 does not end the region cannot be told apart at the ports and counts under E1 or E4.
 
-CP31 is taken from ``lv_thr_state_q`` of the throttle by ``dv/harness/cover_monitor.sv``, which
-is bound into the block in builds that contain ``rtl/thr/lv_thr.v``. In other builds it reads
-``uncollected``. The chapters give no observation point for adoption of a jumper in f2, so CP30
-is reported as ``uncollected``.
+CP30 and CP31 are taken inside the block by ``dv/harness/cover_monitor.sv``, which is bound into
+the block in builds that contain ``rtl/thr/lv_thr.v``. In other builds they read ``uncollected``.
+CP30 counts the predecode redirects at the ports of ``lv_pred`` that adopt the jump as the jumper
+(``lv_pd_valid_f2`` with ``lv_pd_jumper_f2``), in cycles without ``lv_flush_all``, because a
+redirect in a flush cycle is dropped. CP31 is taken from ``lv_thr_state_q`` of the throttle. No
+region opens in pred_btb, so its BTB-missed jumpers are never adopted there.
 
 Control-register runs
 =====================

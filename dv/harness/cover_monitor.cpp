@@ -30,6 +30,7 @@ const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
 const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
 const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
 
+constexpr unsigned POINT_ADOPT     = 30;
 constexpr unsigned POINT_THROTTLE  = 31;
 constexpr unsigned THROTTLE_STATES = 5;
 constexpr unsigned PROBE_PRESENT   = 0xffff;
@@ -228,6 +229,11 @@ void CoverMonitor::reset()
 
 void CoverMonitor::observe(unsigned point, unsigned value)
 {
+    if (point == POINT_ADOPT) {
+        adopt_probed = true;
+        if (value != PROBE_PRESENT)
+            adoptions++;
+    }
     if (point != POINT_THROTTLE)
         return;
     throttle_probed = true;
@@ -421,8 +427,7 @@ std::string CoverMonitor::report() const
         ends += std::string(cause ? "," : "") + CAUSE_NAME[cause] + ":" + std::to_string(causes_seen[cause]);
     text += " CP29=" + ends;
 
-    // The chapters give no observation point for adoption in f2
-    text += " CP30=uncollected";
+    text += " CP30=" + (adopt_probed ? std::to_string(adoptions) : std::string("uncollected"));
 
     std::string moves;
     for (const auto& move : throttle_moves) {

@@ -123,6 +123,8 @@ private:
     uint64_t                   causes_seen[END_N]  = {};
 
     // Observation-point events, present only in builds that have the unit
+    bool                           adopt_probed    = false;
+    uint64_t                       adoptions       = 0;
     bool                           throttle_probed = false;
     std::map<unsigned, uint64_t>   throttle_moves;
 };

@@ -14,6 +14,7 @@ import "DPI-C" function void lv_dpi_cover_obs(
     input int value);
 
 localparam ENTRIES        = 32;
+localparam POINT_ADOPT    = 30;
 localparam POINT_THROTTLE = 31;
 localparam PROBE_PRESENT  = 32'hffff;
 
@@ -34,11 +35,20 @@ always @(posedge clk) begin
                                      int'(u_thr.lv_thr_state_q[entry*LV_THR_W+:LV_THR_W]));
             end
         end
-        if (!primed)
+        if (!primed) begin
             lv_dpi_cover_obs(POINT_THROTTLE, PROBE_PRESENT);
+            lv_dpi_cover_obs(POINT_ADOPT, PROBE_PRESENT);
+        end
         state_seen <= u_thr.lv_thr_state_q;
         primed     <= 1'b1;
     end
+end
+
+// Jumper adoption in f2, from the predecode redirect at the lv_pred ports.
+// A redirect in a flush cycle is dropped, so it is not counted.
+always @(posedge clk) begin
+    if (rst_n && u_pred.lv_pd_valid_f2 && u_pred.lv_pd_jumper_f2 && !u_pred.lv_flush_all)
+        lv_dpi_cover_obs(POINT_ADOPT, 0);
 end
 
 endmodule

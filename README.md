@@ -185,7 +185,7 @@ authors.
 | CI run time | `make ci` took 8.5 minutes with eight jobs on this eight-core machine (55 CPU-minutes), and a dry run of `.ci/run` on a clean clone took 15 minutes while other work shared the machine. Both meet the ten-minute aim only on an idle eight-core machine, and on two cores a run takes about half an hour |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
-| Cover points CP7, CP10, CP18, CP21, CP30 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
+| Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model still finds loose, and `doc/units/unit_tests.rst` the open points of the independent predication testbench |
 | Unit testbenches in Verilator | The throttle and critical-table unit testbenches draw with `$urandom` and run only in the simulator, so they give no coverage figures |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
