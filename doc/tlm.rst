@@ -152,10 +152,12 @@ Predication table
 The model holds the 32 entries, the LFSR and the replacement pointer. A training block
 (``lv_pred_trn_*``) and a learner write (``lv_conv_wr_*``) are applied in the cycle after they
 arrive, the training events first, by the rules of the predication chapter. The model compares
-every field of every entry, the learner-write mask, the LFSR and the pointer in the cycle after
-they are applied, except that a trained confidence is compared a cycle later, when its counter
-is written. ``lv_pred_new_valid`` and its entry are checked in the cycle after an
-allocation, and ``lv_pred_inv_valid`` and its entry in the cycle in which the block is applied.
+every field of every entry, the written mask (``lv_obs_mask_q``), the learner-write mask, the LFSR
+and the pointer in the cycle after they are applied, except that a trained confidence is
+compared a cycle later, when its counter is written. Order 3 of a learner write compares the
+counters as their flops hold them at the start of the write's cycle. ``lv_pred_new_valid`` and
+its entry are checked in the cycle after an allocation, and ``lv_pred_inv_valid`` and its entry
+in the cycle in which the block is applied.
 
 Throttle
 ========

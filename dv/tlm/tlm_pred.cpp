@@ -46,6 +46,7 @@ void PredModel::reset()
     lfsr_       = 0xace1;
     repl_       = 0;
     learn_mask_ = 0;
+    write_mask_ = 0;
     new_valid_  = false;
     arrived_    = PredCycle();
     for (unsigned index = 0; index < TABLE_N; index++) {
@@ -70,15 +71,22 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     else if (new_valid_ && pred.new_entry != new_entry_)
         mismatch(cycle, "learner write", "lv_pred_new_entry", new_entry_, pred.new_entry);
 
-    // Counters trained in the previous cycle are written now
-    for (unsigned index = 0; index < TABLE_N; index++)
+    // Counters trained in the previous cycle are written now. Order 3 of a
+    // learner write compares the flops as they stand before this write.
+    unsigned held[TABLE_N];
+    write_mask_ = 0;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        held[index] = shown_[index];
         if (due_[index]) {
             shown_[index] = table_[index].conf;
             due_[index]   = false;
+            write_mask_ |= 1u << index;
         }
+    }
 
     train(cycle, pred, arrived_);
-    learn(arrived_);
+    learn(arrived_, held);
+    write_mask_ |= learn_mask_;
 
     arrived_ = PredCycle();
     arrived_.wr_valid    = pred.wr_valid;
@@ -137,7 +145,7 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
         mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
 }
 
-void PredModel::learn(const PredCycle& pred)
+void PredModel::learn(const PredCycle& pred, const unsigned* held)
 {
     learn_mask_ = 0;
     new_valid_  = false;
@@ -158,7 +166,7 @@ void PredModel::learn(const PredCycle& pred)
     bool moves_pointer = false;
     for (unsigned step = 0; step < TABLE_N && chosen < 0; step++) {
         const unsigned index = (repl_ + step) % TABLE_N;
-        if (table_[index].conf < CONF_HALF) {
+        if (held[index] < CONF_HALF) {
             chosen        = int(index);
             moves_pointer = true;
         }
@@ -213,6 +221,8 @@ void PredModel::compare(uint64_t cycle, const PredCycle& pred)
             if (item.want != item.seen)
                 mismatch(cycle, name, item.field, item.want, item.seen);
     }
+    if (pred.write_mask != write_mask_)
+        mismatch(cycle, "table", "lv_obs_mask_q", write_mask_, pred.write_mask);
     if (pred.learn_mask != learn_mask_)
         mismatch(cycle, "table", "lv_obs_learn_q", learn_mask_, pred.learn_mask);
     if (pred.lfsr != lfsr_)

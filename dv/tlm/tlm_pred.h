@@ -48,6 +48,7 @@ struct PredCycle {
     unsigned inv_entry = 0;
 
     PredEntry entry[TABLE_N];
+    uint32_t  write_mask = 0;
     uint32_t  learn_mask = 0;
     unsigned  lfsr       = 0;
     unsigned  repl       = 0;
@@ -65,6 +66,7 @@ public:
     unsigned         lfsr() const { return lfsr_; }
     unsigned         repl() const { return repl_; }
     uint32_t         learn_mask() const { return learn_mask_; }
+    uint32_t         write_mask() const { return write_mask_; }
     bool             new_pending() const { return new_valid_; }
     unsigned         new_index() const { return new_entry_; }
 
@@ -72,12 +74,13 @@ private:
     void reset();
     void compare(uint64_t cycle, const PredCycle& pred);
     void train(uint64_t cycle, const PredCycle& pred, const PredCycle& applied);
-    void learn(const PredCycle& applied);
+    void learn(const PredCycle& applied, const unsigned* held);
 
     PredEntry table_[TABLE_N];
     unsigned  lfsr_       = 0xace1;
     unsigned  repl_       = 0;
     uint32_t  learn_mask_ = 0;
+    uint32_t  write_mask_ = 0;
     bool      new_valid_  = false;
     unsigned  new_entry_  = 0;
 

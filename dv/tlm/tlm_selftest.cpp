@@ -773,6 +773,7 @@ void test_pred()
             pred.entry[index]      = model.entry(index);
             pred.entry[index].conf = model.shown_conf(index);
         }
+        pred.write_mask = model.write_mask();
         pred.learn_mask = model.learn_mask();
         pred.lfsr       = model.lfsr();
         pred.repl       = model.repl();
@@ -850,6 +851,7 @@ void test_pred()
         wrong.entry[index].conf = model.shown_conf(index);
     }
     wrong.entry[5].conf = 0;
+    wrong.write_mask    = model.write_mask();
     wrong.learn_mask    = model.learn_mask();
     wrong.lfsr          = model.lfsr();
     wrong.repl          = model.repl();
@@ -858,6 +860,132 @@ void test_pred()
     ports.cycle = ++cycle;
     model.step(ports, wrong);
     expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
+    verdict().clear();
+}
+
+// Predication table driven with an observed side that follows the model
+struct PredBench {
+    PredModel model;
+    uint64_t  cycle = 0;
+    bool      inv   = false;
+    unsigned  inv_entry = 0;
+
+    PredBench() { model.configure(); }
+
+    void step(PredCycle pred)
+    {
+        for (unsigned index = 0; index < TABLE_N; index++) {
+            pred.entry[index]      = model.entry(index);
+            pred.entry[index].conf = model.shown_conf(index);
+        }
+        pred.write_mask = model.write_mask();
+        pred.learn_mask = model.learn_mask();
+        pred.lfsr       = model.lfsr();
+        pred.repl       = model.repl();
+        pred.new_valid  = model.new_pending();
+        pred.new_entry  = model.new_index();
+        pred.inv_valid  = inv;
+        pred.inv_entry  = inv_entry;
+        const unsigned match = pred.trn_meta & 0xff;
+        inv       = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
+        inv_entry = (match >> 1) & 31;
+        PortCycle ports;
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, pred);
+    }
+
+    void idle() { step(PredCycle()); }
+
+    PredCycle write(uint64_t pc) const
+    {
+        PredCycle pred;
+        pred.wr_valid  = true;
+        pred.wr_pc     = pc;
+        pred.wr_type   = 1;
+        pred.wr_target = pc + 0x20;
+        pred.wr_reconv = pc + 0x20;
+        return pred;
+    }
+
+    // Slot 0 of a block starting at the guard PC
+    PredCycle train(uint64_t pc, unsigned index, bool predicted, bool taken) const
+    {
+        PredCycle pred;
+        pred.trn_valid   = true;
+        pred.trn_pc      = pc;
+        pred.trn_slot[0] = (1u << 8) | (1u << 1);
+        pred.trn_cond    = 1;
+        pred.trn_taken   = taken;
+        pred.trn_meta    = 1u | (index << 1) | (unsigned(predicted) << 6);
+        return pred;
+    }
+};
+
+uint64_t guard_pc(unsigned index)
+{
+    return 0x80004000 + 0x40 * index;
+}
+
+// Order 3 reads the flops at the start of the write's cycle, and every
+// event sets its entry's bit in the write mask
+void test_pred_order()
+{
+    verdict().clear();
+    PredBench bench;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        bench.step(bench.write(guard_pc(index)));
+        bench.idle();
+    }
+    for (unsigned index = 0; index < TABLE_N; index++)
+        for (unsigned count = 0; count < (index == 9 ? 31u : 40u); count++)
+            bench.step(bench.train(guard_pc(index), index, false, true));
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(9) == 31 && bench.model.shown_conf(8) == 40, "entry 9 alone below half");
+    expect(bench.model.write_mask() == 0, "no write in an idle cycle");
+
+    // Entry 9 reaches 32 by a training of cycle W - 1, which order 3 does not see
+    bench.step(bench.train(guard_pc(9), 9, false, true));
+    bench.step(bench.write(0x80009000));
+    bench.idle();
+    expect(bench.model.entry(9).pc == 0x80009000 && bench.model.entry(9).conf == 0 && bench.model.repl() == 10,
+           "order 3 compares the counters held at the start of W");
+    bench.idle();
+    bench.idle();
+    expect(bench.model.shown_conf(9) == 0, "discarded update leaves the learner's zero");
+
+    // A saturated counter still counts as written
+    for (unsigned count = 0; count < 30; count++)
+        bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.write_mask() == (1u << 4), "training write sets the mask");
+    bench.idle();
+    expect(bench.model.shown_conf(4) == 63 && bench.model.write_mask() == 0, "counter saturated");
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.write_mask() == (1u << 4), "unchanged counter sets the mask");
+    expect(!verdict().failed, "pred order: " + verdict().first);
+
+    // A mask that misses the write is reported
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    PredCycle wrong;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        wrong.entry[index]      = bench.model.entry(index);
+        wrong.entry[index].conf = bench.model.shown_conf(index);
+    }
+    wrong.learn_mask = bench.model.learn_mask();
+    wrong.lfsr       = bench.model.lfsr();
+    wrong.repl       = bench.model.repl();
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = ++bench.cycle;
+    bench.model.step(ports, wrong);
+    expect(verdict().failed && verdict().first.find("lv_obs_mask_q") != std::string::npos, "mask mismatch caught");
     verdict().clear();
 }
 
@@ -1041,6 +1169,7 @@ int main()
     test_ctl();
     test_thr();
     test_pred();
+    test_pred_order();
     test_conv();
 
     for (const auto& text : failures)
