@@ -247,6 +247,10 @@ wire                          lv_flush_be;
 wire                          lv_flush_ckpt_valid;
 wire [LV_CKPT_IDX_W-1:0]      lv_flush_ckpt;
 
+// Override events for the performance counters
+wire                          lv_evt_rdr_p2;
+wire                          lv_evt_rdr_p1;
+
 // ITLB lookup for the cache
 wire                          lv_tlb_req_valid_f0;
 wire [LV_VA_W-1:0]            lv_tlb_req_vaddr_f0;
@@ -393,6 +397,7 @@ wire [LV_DISP_N*LV_SLOT_W-1:0] lv_r2_br_slot;
 wire [LV_DISP_N-1:0]          lv_r2_pred_taken;
 wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
 wire [LV_TQ_IDX_W:0]          lv_tq_head;
+wire                          lv_evt_stall_preg;
 
 // Decode to rename
 wire [LV_DISP_N-1:0]          lv_de_valid;
@@ -533,6 +538,8 @@ lv_ftq u_ftq (
     .lv_flush_be            (lv_flush_be),
     .lv_flush_ckpt_valid    (lv_flush_ckpt_valid),
     .lv_flush_ckpt          (lv_flush_ckpt),
+    .lv_evt_rdr_p2          (lv_evt_rdr_p2),
+    .lv_evt_rdr_p1          (lv_evt_rdr_p1),
     .lv_al_take_f1          (lv_al_take_f1),
     .lv_al_idx_f1           (lv_al_idx_f1),
     .lv_fbi_end_f1          (lv_fbi_end_f1),
@@ -1054,6 +1061,7 @@ lv_ren u_ren (
     .lv_ret_dst_lreg     (lv_ret_dst_lreg),
     .lv_ret_dst_preg     (lv_ret_dst_preg),
     .lv_ret_dst_old      (lv_ret_dst_old),
+    .lv_evt_stall_preg   (lv_evt_stall_preg),
     .lv_dis_valid        (lv_dis_valid),
     .lv_dis_ready        (lv_dis_ready),
     .lv_dis_slot_valid   (lv_dis_slot_valid),
@@ -1144,9 +1152,6 @@ wire [LV_CTL_THR_PERIOD_W-1:0]     lv_ctl_thr_period;
 wire [LV_CSR_CNT_INC_W-1:0]        lv_thr_moves;
 
 // Events of units that do not report them yet
-wire                               lv_evt_rdr_p2      = 1'b0;
-wire                               lv_evt_rdr_p1      = 1'b0;
-wire                               lv_evt_stall_preg  = 1'b0;
 wire                               lv_evt_flush_avoid = 1'b0;
 
 wire [LV_CSR_EVT_UOP_W-1:0]        lv_evt_dispatch;

@@ -31,7 +31,8 @@ Events
 ======
 
 Every event input is registered in ``lv_csr`` before its counter adds it. The inputs that no unit
-drives yet are tied to zero in ``lv_fe_top``, and their counters read zero.
+drives yet are tied to zero in ``lv_fe_top``, and their counters read zero. ``lv_ftq`` presents
+its two override events one cycle after the override, from a flop of its own.
 
 ==================  =====  ===========  =====================================================
 Input               Width  Counter      Source
@@ -48,8 +49,8 @@ lv_evt_rdr_be       1      RDR_BE       ``lv_csr_evt``, ``lv_bred_valid``
 lv_evt_rdr_res      1      RDR_RES      ``lv_csr_evt``, a flushing resolution without a
                                         back-end redirect
 lv_evt_rdr_pd       1      RDR_PD       ``lv_csr_evt``, ``lv_pd_valid_f2`` without either
-lv_evt_rdr_p2       1      RDR_P2       ``lv_ftq``, p2 override taken (not connected yet)
-lv_evt_rdr_p1       1      RDR_P1       ``lv_ftq``, p1 override taken (not connected yet)
+lv_evt_rdr_p2       1      RDR_P2       ``lv_ftq``, p2 override wins (below)
+lv_evt_rdr_p1       1      RDR_P1       ``lv_ftq``, p1 override wins (below)
 lv_evt_flush        1      FLUSH        ``lv_csr_evt``, ``lv_flush_all``
 lv_evt_ic_miss      1      IC_MISS      ``lv_csr_evt``, ``lv_axi_arvalid`` and
                                         ``lv_axi_arready``
@@ -58,8 +59,8 @@ lv_evt_itlb_miss    1      ITLB_MISS    ``lv_csr_evt``, ``lv_ptw_req_valid`` and
                                         ``lv_ptw_req_ready``
 lv_evt_stall_be     1      STALL_BE     ``lv_csr_evt``, ``lv_dis_valid`` without
                                         ``lv_dis_ready``
-lv_evt_stall_preg   1      STALL_PREG   ``lv_ren``, group held for free registers (not
-                                        connected yet)
+lv_evt_stall_preg   1      STALL_PREG   ``lv_ren``, group held in r2 for free registers
+                                        (below)
 lv_evt_stall_ckpt   1      STALL_CKPT   ``lv_dec``, group held for a checkpoint (not
                                         connected yet)
 lv_evt_stall_gtag   1      STALL_GTAG   ``lv_dec``, group held for a guard tag (not
@@ -74,6 +75,30 @@ lv_evt_flush_avoid  1      FLUSH_AVOID  ``lv_pred``, retired guard of a predicat
                                         yet)
 lv_evt_thr_move     6      THR_MOVE     ``lv_thr``, ``lv_thr_moves``
 ==================  =====  ===========  =====================================================
+
+Overrides and register stalls
+-----------------------------
+
+RDR_P2 adds one for every cycle in which a p2 override wins the redirect arbitration of
+``lv_ftq``. This covers a p2 direction, taken slot or target that differs from p1, and also
+the refetch of a block already fetched that predication forces or gives a jumper candidate with
+an unchanged prediction. A p2 difference is not counted when a back-end redirect, a flushing
+resolution or a predecode redirect takes the same cycle, nor for the first two blocks after a full
+flush, which keep their p1 prediction and do not override.
+
+RDR_P1 adds one for every cycle in which a p1 override wins. A p1 difference in a cycle that a p2
+override or a higher redirect takes is not counted, because the p1 block is squashed in that
+cycle. An override that has won is counted once and stays counted when a later redirect squashes
+its block, so a p1 override followed by a p2 override of the same block adds one to each counter.
+
+STALL_PREG adds one for every cycle in which r2 of ``lv_ren`` holds a group, the skid entry of
+the dispatch output is free, ``lv_flush_all`` is low and the integer or the FP free list holds
+fewer registers than the group has destinations of that class. A cycle in which the skid entry is
+full is not counted, even when registers are short too, because the group would wait for the
+back end in any case.
+
+Resolution classes
+------------------
 
 ``lv_csr_evt`` classes a mispredicted resolution with a table of 16 control-flow types, one for
 each checkpoint, written from ``lv_dis_cfi`` of every dispatched slot with

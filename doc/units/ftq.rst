@@ -134,6 +134,8 @@ lv_flush_mask           out        48     Fetches to drop, by FTQ index
 lv_flush_be             out        1      Back-end redirect
 lv_flush_ckpt_valid     out        1      Flushing resolution
 lv_flush_ckpt           out        4      Its checkpoint index
+lv_evt_rdr_p2           out        1      A p2 override won the previous cycle (flop)
+lv_evt_rdr_p1           out        1      A p1 override won the previous cycle (flop)
 lv_al_take_f1           in         1      The aligner takes the f1 block
 lv_al_idx_f1            in         6      FTQ index whose information is read
 lv_fbi_end_f1           out        5      Predicted end, halfwords from the block start

@@ -80,6 +80,7 @@ lv_ret_dst_class       in         6      Destination class
 lv_ret_dst_lreg        in         6x5    Logical destination
 lv_ret_dst_preg        in         6x8    Its physical register, written to the retirement RAT
 lv_ret_dst_old         in         6x8    Previous mapping, pushed onto the free list
+lv_evt_stall_preg      out        1      r2 holds its group for free registers alone
 lv_dis_valid           out        1      Dispatch group valid
 lv_dis_ready           in         1      Back end takes the group
 lv_dis_*               out        6x     Dispatch fields as in the interface specification
@@ -232,7 +233,8 @@ The table lists every reason the unit holds a group and which stage holds it.
 Condition                                  Stage   Released by
 =========================================  ======  ============================================
 Skid entry full                            r2      A dispatch transfer
-Too few integer or FP registers            r2      Retirement pushes (visible a cycle later)
+Too few integer or FP registers            r2      Retirement pushes (visible a cycle later),
+                                                   counted by ``lv_evt_stall_preg``
 r2 held                                    r1      r2 renaming
 r1 held                                    de      r1 moving
 Checkpoint pool empty                      de      Any checkpoint release (decode unit)

@@ -87,6 +87,8 @@ module lv_ftq (
     lv_flush_be,
     lv_flush_ckpt_valid,
     lv_flush_ckpt,
+    lv_evt_rdr_p2,
+    lv_evt_rdr_p1,
     lv_al_take_f1,
     lv_al_idx_f1,
     lv_fbi_end_f1,
@@ -273,6 +275,10 @@ module lv_ftq (
   output wire lv_flush_ckpt_valid;
   output wire [LV_CKPT_IDX_W-1:0] lv_flush_ckpt;
 
+  // Counter events
+  output wire lv_evt_rdr_p2;
+  output wire lv_evt_rdr_p1;
+
   // Aligner
   input wire lv_al_take_f1;
   input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
@@ -438,6 +444,24 @@ module lv_ftq (
       .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
       .lv_flush_ckpt      (lv_flush_ckpt)
   );
+
+  // The override decision arrives late in p2, so the events leave through a
+  // flop here rather than travel to the counters in the same cycle.
+  reg lv_evt_rdr_p2_q;
+  reg lv_evt_rdr_p1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_evt_rdr_p2_q <= 1'b0;
+      lv_evt_rdr_p1_q <= 1'b0;
+    end else begin
+      lv_evt_rdr_p2_q <= lv_over_p2;
+      lv_evt_rdr_p1_q <= lv_over_p1;
+    end
+  end
+
+  assign lv_evt_rdr_p2 = lv_evt_rdr_p2_q;
+  assign lv_evt_rdr_p1 = lv_evt_rdr_p1_q;
 
   // ===========================================================================
   // Prediction pipeline

@@ -63,6 +63,7 @@ module lv_ren (
     lv_ret_dst_lreg,
     lv_ret_dst_preg,
     lv_ret_dst_old,
+    lv_evt_stall_preg,
     lv_dis_valid,
     lv_dis_ready,
     lv_dis_slot_valid,
@@ -199,6 +200,9 @@ module lv_ren (
   input wire [N*LV_PREG_W-1:0] lv_ret_dst_preg;
   input wire [N*LV_PREG_W-1:0] lv_ret_dst_old;
 
+  // Counter event
+  output wire lv_evt_stall_preg;
+
   // Dispatch
   output wire lv_dis_valid;
   input wire lv_dis_ready;
@@ -264,6 +268,9 @@ module lv_ren (
   assign lv_fire_r2 = lv_go_r2 && !lv_flush_all;
   assign lv_take_r2 = !(|lv_valid_r2) || lv_go_r2;
   assign lv_de_ready = !(|lv_valid_r1) || lv_take_r2;
+
+  // Held for registers alone, with the skid entry free
+  assign lv_evt_stall_preg = (|lv_valid_r2) && lv_space_r2 && !lv_go_r2 && !lv_flush_all;
 
   // ===========================================================================
   // r1, map read and dependency check

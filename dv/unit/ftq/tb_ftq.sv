@@ -130,6 +130,8 @@ wire [LV_FTQ_N-1:0]      lv_flush_mask;
 wire                     lv_flush_be;
 wire                     lv_flush_ckpt_valid;
 wire [3:0]               lv_flush_ckpt;
+wire                     lv_evt_rdr_p2;
+wire                     lv_evt_rdr_p1;
 reg                      lv_al_take_f1;
 reg  [5:0]               lv_al_idx_f1;
 wire [4:0]               lv_fbi_end_f1;
@@ -266,6 +268,8 @@ lv_ftq u_dut (
     .lv_flush_be            (lv_flush_be),
     .lv_flush_ckpt_valid    (lv_flush_ckpt_valid),
     .lv_flush_ckpt          (lv_flush_ckpt),
+    .lv_evt_rdr_p2          (lv_evt_rdr_p2),
+    .lv_evt_rdr_p1          (lv_evt_rdr_p1),
     .lv_al_take_f1          (lv_al_take_f1),
     .lv_al_idx_f1           (lv_al_idx_f1),
     .lv_fbi_end_f1          (lv_fbi_end_f1),
@@ -827,6 +831,12 @@ trained_t trained_q[$];
 bit        pd_planned;
 longint    pd_seq;
 
+// Override winners of the previous cycle and the event pulses seen
+bit     evt_exp_p2;
+bit     evt_exp_p1;
+longint evt_seen_p2;
+longint evt_seen_p1;
+
 // Cover counters
 int cv_p1_override;
 int cv_p2_override;
@@ -1100,6 +1110,10 @@ always @(posedge clk) begin
         trained_q.delete();
         quiet_inputs();
         started = !release_next;
+        if (lv_evt_rdr_p2 !== 1'b0 || lv_evt_rdr_p1 !== 1'b0)
+            fail($sformatf("override events p2 %b p1 %b while rst_n is low", lv_evt_rdr_p2, lv_evt_rdr_p1));
+        evt_exp_p2 = 0;
+        evt_exp_p1 = 0;
     end else begin
         int                  win;
         logic [63:0]         win_target;
@@ -1225,6 +1239,15 @@ always @(posedge clk) begin
         if (lv_pd_valid_f2 && (win == WIN_RES0 || win == WIN_RES1)) cv_pd_under_res++;
         if (win == WIN_P1) cv_p1_override++;
         if (win == WIN_P2) cv_p2_override++;
+
+        // Override events follow the winner by one cycle
+        if (lv_evt_rdr_p2 !== evt_exp_p2 || lv_evt_rdr_p1 !== evt_exp_p1)
+            fail($sformatf("override events p2 %b p1 %b, expected %b %b from the previous winner",
+                           lv_evt_rdr_p2, lv_evt_rdr_p1, evt_exp_p2, evt_exp_p1));
+        evt_seen_p2 += lv_evt_rdr_p2 === 1'b1;
+        evt_seen_p1 += lv_evt_rdr_p1 === 1'b1;
+        evt_exp_p2 = win == WIN_P2;
+        evt_exp_p1 = win == WIN_P1;
         if (win == WIN_PD) cv_pd++;
         if (win == WIN_RES0 || win == WIN_RES1) cv_res_flush++;
         if (win == WIN_BRED) cv_bred++;
@@ -2283,6 +2306,7 @@ initial begin
         repeat (run_cycles) @(posedge clk);
     end
 
+    $display("override events p1 %0d p2 %0d", evt_seen_p1, evt_seen_p2);
     $display("cover p1_override %0d p2_override %0d predecode %0d res_flush %0d res_both %0d res_slot1 %0d",
              cv_p1_override, cv_p2_override, cv_pd, cv_res_flush, cv_res_both, cv_res_slot1);
     $display("cover bred %0d bred_with_res %0d pd_under_res %0d fix_pd %0d fix_res %0d fix_res_older %0d",
@@ -2297,6 +2321,8 @@ initial begin
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
+    need("p1 override event", int'(evt_seen_p1));
+    need("p2 override event", int'(evt_seen_p2));
     need("refetch after a p2 override", cv_refetch);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);

@@ -237,6 +237,7 @@ wire [383:0] lv_dis_tval;
 wire [11:0]  lv_dis_role;
 wire [23:0]  lv_dis_gtag;
 wire [5:0]   lv_dis_path;
+wire         lv_evt_stall_preg;
 
 lv_dec u_dec (
     .clk                (clk),
@@ -380,6 +381,7 @@ lv_ren u_ren (
     .lv_ret_dst_lreg    (lv_ret_dst_lreg),
     .lv_ret_dst_preg    (lv_ret_dst_preg),
     .lv_ret_dst_old     (lv_ret_dst_old),
+    .lv_evt_stall_preg  (lv_evt_stall_preg),
     .lv_dis_valid       (lv_dis_valid),
     .lv_dis_ready       (lv_dis_ready),
     .lv_dis_slot_valid  (lv_dis_slot_valid),
@@ -488,7 +490,18 @@ typedef struct {
     int              head;
 } report_t;
 
+// A group between decode and dispatch, with the registers it takes
+typedef struct {
+    longint group;
+    longint r1_cycle;
+    int     need[2];
+} stage_t;
+
 report_t reports[$];
+stage_t  ren_wait[$];
+stage_t  ren_out[$];
+longint  stall_exp_n;
+longint  stall_seen_n;
 item_t stream[$];
 item_t pend[$];
 rob_t  rob[$];
@@ -1097,6 +1110,8 @@ task automatic model_reset();
     blk_start = 1'b1;
     rob.delete();
     pend.delete();
+    ren_wait.delete();
+    ren_out.delete();
     stream.delete();
     reports.delete();
     offered_n = 0;
@@ -1160,6 +1175,8 @@ endtask
 task automatic flush_front();
     reports.delete();
     pend.delete();
+    ren_wait.delete();
+    ren_out.delete();
     stream.delete();
     offered_n = 0;
     blk_start = 1'b1;
@@ -1581,6 +1598,37 @@ task automatic drive_back_end();
 endtask
 
 // =============================================================================
+// Free-register stall event
+// =============================================================================
+
+// The oldest group past decode sits in r2 from the cycle after its r1 cycle,
+// since the group ahead of it has been renamed by then. The design counts free
+// registers from its registered pointers, so the model takes the list as it
+// stood after the last cycle, less the registers of groups renamed but not yet
+// dispatched, which the model pops only at their transfer.
+task automatic check_stall_preg(input bit flush);
+    bit in_r2;
+    bit space;
+    bit expect_stall;
+    longint free_regs[2];
+    in_r2 = ren_wait.size() > 0 && ren_wait[0].r1_cycle < cycle;
+    space = ren_out.size() <= 1;
+    for (int c = 0; c < 2; c++) begin
+        free_regs[c] = list_tail[c] - list_head[c];
+        foreach (ren_out[i]) free_regs[c] -= ren_out[i].need[c];
+    end
+    expect_stall = !flush && in_r2 && space &&
+                   (free_regs[0] < ren_wait[0].need[0] || free_regs[1] < ren_wait[0].need[1]);
+    if (lv_evt_stall_preg !== expect_stall) begin
+        fail($sformatf("lv_evt_stall_preg %b, expected %b (r2 %0d, out %0d, free %0d/%0d)", lv_evt_stall_preg,
+                       expect_stall, in_r2, ren_out.size(), free_regs[0], free_regs[1]));
+    end
+    if (in_r2 && ren_out.size() > 2) fail($sformatf("model: %0d groups past r2", ren_out.size()));
+    stall_exp_n += expect_stall;
+    stall_seen_n += lv_evt_stall_preg === 1'b1;
+endtask
+
+// =============================================================================
 // Model update at the end of a cycle
 // =============================================================================
 
@@ -1602,8 +1650,11 @@ task automatic end_of_cycle();
     if (!rst_n) begin
         if (lv_dis_valid) fail("lv_dis_valid high in reset");
         if (lv_r2_valid != 0) fail("lv_r2_valid high in reset");
+        if (lv_evt_stall_preg) fail("lv_evt_stall_preg high in reset");
         return;
     end
+
+    check_stall_preg(flush);
 
     // Dispatch port rules
     if (lv_dis_valid && (lv_dis_slot_valid == 0 || (lv_dis_slot_valid & (lv_dis_slot_valid + 6'd1)) != 0)) begin
@@ -1660,6 +1711,17 @@ task automatic end_of_cycle();
     if (transfer) begin
         check_dispatch(pend.size() > 0 ? pend[0].group : -1);
         stall_count = 0;
+        if (ren_out.size() == 0) fail("model: dispatch transfer with no renamed group");
+        else void'(ren_out.pop_front());
+    end
+
+    // A report moves the oldest group past r2
+    if (lv_r2_valid != 0 && !flush) begin
+        if (ren_wait.size() == 0) begin
+            fail("model: rename report with no group in r1 or r2");
+        end else begin
+            ren_out.push_back(ren_wait.pop_front());
+        end
     end
 
     // Group leaving decode: the oldest group still in decode, slot for slot
@@ -1696,6 +1758,17 @@ task automatic end_of_cycle();
                     pend[i].de_ckpt = lv_de_ckpt;
                 end
                 count++;
+            end
+            begin
+                stage_t st;
+                st.group = pend[first].group;
+                st.r1_cycle = cycle + 1;
+                st.need[0] = 0;
+                st.need[1] = 0;
+                for (int i = first; i < pend.size() && pend[i].group == st.group; i++) begin
+                    if (pend[i].dst) st.need[pend[i].dst_cls]++;
+                end
+                ren_wait.push_back(st);
             end
             if (lv_de_valid != (6'd1 << count) - 6'd1) begin
                 fail($sformatf("decode group valid %b for a group of %0d", lv_de_valid, count));
@@ -1898,6 +1971,8 @@ initial begin
     phase = 0;
     next_reset = reset_gap > 0 ? reset_gap / 2 + urand(reset_gap) : -1;
     model_reset();
+    stall_exp_n = 0;
+    stall_seen_n = 0;
     drive_idle();
     lv_dis_ready = 1'b0;
     lv_tq_head = 0;
@@ -1986,6 +2061,8 @@ initial begin
     if (cov_same_group_dep == 0 || cov_prev_group_dep == 0) fail("no dependency inside or across groups");
     if (cov_res_flush == 0 || cov_bred == 0 || cov_res_two_flush == 0) fail("no flush, or no two flushing resolutions in a cycle");
     if (cov_same_group_waw == 0 || cov_ret_same_lreg == 0 || cov_jalr_dst_flush == 0) fail("a register-reuse case was not reached");
+    $display("free-register stalls: %0d expected, %0d reported", stall_exp_n, stall_seen_n);
+    if (mode == "s2" && stall_exp_n == 0) fail("no free-register stall");
     if (mode == "s2" && (cov_int_short == 0 || cov_fp_short == 0 || cov_ckpt_short == 0 || cov_tq_full == 0)) begin
         fail("an exhaustion case was not reached");
     end
