@@ -510,3 +510,18 @@ Only the tracked loop entry is repaired exactly. The committed loop count advanc
 training update arrives, which can be some cycles after retirement, so an entry reloaded from it
 by a repair or by a committed restore lags by the updates still waiting in the FTQ training
 queue.
+
+A branch behind slow loads can take many instances to learn, because each step of its training
+waits for the retirement of an instance that was fetched after the previous step. A taken branch
+without a slot is first only inserted into the main BTB, and its direction is trained from the
+next retired instance that had the slot. The bimodal counter is written from the value read at
+prediction, so all instances fetched before a write carry the same count and together move it by
+one step. The start of the block that holds a branch depends on the redirect before it, so the
+same branch is learned separately in each such block.
+
+In ``kern_throttle`` the loop back edge at 0x80000492 is mispredicted on 82 of its 1,500
+instances, 81 of them between cycles 2,771 and 4,323, and the back edge at 0x800004F8 on 36
+instances between cycles 222,944 and 225,984. The counts are taken from the resolutions that
+``make sim TEST=kern_throttle PLUSARGS="+trace_start=1 +trace_end=500000"`` prints. Both loops
+run once, so this is a cost of warm-up only. Each back edge resolves a few cycles after dispatch
+and flushes, while the pointer chase retires about one iteration every 100 cycles.

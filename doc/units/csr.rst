@@ -61,11 +61,9 @@ lv_evt_stall_be     1      STALL_BE     ``lv_csr_evt``, ``lv_dis_valid`` without
                                         ``lv_dis_ready``
 lv_evt_stall_preg   1      STALL_PREG   ``lv_ren``, group held in r2 for free registers
                                         (below)
-lv_evt_stall_ckpt   1      STALL_CKPT   ``lv_dec``, group held for a checkpoint (not
-                                        connected yet)
-lv_evt_stall_gtag   1      STALL_GTAG   ``lv_dec``, group held for a guard tag (not
-                                        connected yet)
-lv_evt_rgn_open     1      RGN_OPEN     ``lv_pred``, region opened in p2 (not connected yet)
+lv_evt_stall_ckpt   1      STALL_CKPT   ``lv_dec``, group held in de for a checkpoint
+lv_evt_stall_gtag   1      STALL_GTAG   ``lv_dec``, group held in de for a guard tag
+lv_evt_rgn_open     1      RGN_OPEN     ``lv_dec``, group with a guard leaves de
 lv_evt_rgn_close    1      RGN_CLOSE    ``lv_csr_evt``, region-status transfer, closed
 lv_evt_rgn_div      1      RGN_DIV      ``lv_csr_evt``, region-status transfer, diverged
 lv_evt_false_path   3      FALSE_PATH   ``lv_csr_evt``, valid retirement slots with
