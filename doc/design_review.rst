@@ -114,8 +114,9 @@ CR-4   The p2 override path into the 48-entry squash     Missed        None need
 CR-5   The committed history and path advanced on        Invariant     ``lv_ret_role`` reaches the committed        ``unit_ftq_guard`` against its model
        retiring guards, because ``lv_ret_role`` did      violation     copies, and guards are skipped
        not reach the FTQ
-CR-6   A block sent to fetch before its p2 cycle keeps   Performance   Not fixed. The FTQ must redirect fetch       ``ras_hints`` (return-stack mispredicts after
-       its p1 prediction, so a return or swap in it                    from p2 for a block already sent, as for     warm-up), the direction predictor's accuracy
-       takes its main BTB target and the p2 direction                  the p2 direction (``README``, known          kernels (known issues)
-       of the tagged predictor is rarely used                          issues)
+CR-6   A block sent to fetch before its p2 cycle keeps   Performance   A p2 change refetches a block already sent.  ``ras_hints`` (return-stack mispredicts after
+       its p1 prediction, so a return or swap in it                    Only the first block after a full flush      warm-up), the direction predictor's accuracy
+       takes its main BTB target and the p2 direction                  keeps its p1 prediction, and the second too  kernels (known issues)
+       of the tagged predictor is rarely used                          after a redirect to the last halfword of a
+                                                                       page, to hold the redirect-latency bound
 =====  ================================================  ============  ===========================================  =============================================

@@ -81,8 +81,8 @@ RDR_P2 adds one for every cycle in which a p2 override wins the redirect arbitra
 ``lv_ftq``. This covers a p2 direction, taken slot or target that differs from p1, and also
 the refetch of a block already fetched that predication forces or gives a jumper candidate with
 an unchanged prediction. A p2 difference is not counted when a back-end redirect, a flushing
-resolution or a predecode redirect takes the same cycle, nor for the first two blocks after a full
-flush, which keep their p1 prediction and do not override.
+resolution or a predecode redirect takes the same cycle, nor for a block that keeps its p1
+prediction after a full flush (the FTQ datasheet, section Overrides).
 
 RDR_P1 adds one for every cycle in which a p1 override wins. A p1 difference in a cycle that a p2
 override or a higher redirect takes is not counted, because the p1 block is squashed in that

@@ -274,12 +274,13 @@ The decision is applied from registered state in the cycle after p2 rather than 
 because the f2 path keeps only a few picoseconds of slack and the p2 result arrives late. Only the
 index compare and the buffer pointer select are added, both from flops.
 
-The first two blocks issued after a full flush are the exception. They keep their p1
-prediction in p2 once fetch has accepted them, are not rewritten and do not override, and they
-update history and return stack with the p1 prediction. Refetching them would delay the first
-micro-ops at the redirect target by three cycles and break the redirect latency bound. The
-second block is included because a 32-bit instruction at the last halfword of a page is completed
-by it.
+The first block issued after a full flush is the exception. It keeps its p1 prediction in p2
+once fetch has accepted it, is not rewritten and does not override, and it updates history and
+return stack with the p1 prediction. Refetching it would delay the first micro-ops at the
+redirect target by three cycles and break the redirect latency bound. The second block is
+treated the same way when the first starts at the last halfword of a page (offset 0xFFE),
+because a 32-bit instruction there is completed by the second block. Otherwise the second block
+is refetched like any other, which delays only the micro-ops after the first block.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and

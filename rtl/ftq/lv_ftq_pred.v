@@ -222,10 +222,14 @@ module lv_ftq_pred (
   reg lv_run_q;
   reg [LV_VA_W-1:0] lv_pc_q;
   reg [1:0] lv_since_q;
+  reg lv_edge_q;
 
   wire lv_issue_p0 = lv_run_q && lv_room_p0 && !lv_btb_steal_p0 && !lv_bpd_steal_p0;
 
-  wire lv_fresh_p0 = (lv_since_q != 2'd2);
+  // The first block after a full flush keeps its p1 prediction once sent. The
+  // second keeps it only when the first starts at the last halfword of a page,
+  // because a 32-bit instruction there is completed by the second block.
+  wire lv_fresh_p0 = (lv_since_q == 2'd0) || ((lv_since_q == 2'd1) && lv_edge_q);
 
   assign lv_bp_valid_p0 = lv_issue_p0;
   assign lv_bp_pc_p0 = lv_pc_q;
@@ -476,13 +480,17 @@ module lv_ftq_pred (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_since_q  <= 2'd0;
+      lv_edge_q   <= 1'b0;
       lv_fresh_p1 <= 1'b0;
       lv_fresh_p2 <= 1'b0;
     end else begin
       if (lv_flush_all) begin
         lv_since_q <= 2'd0;
-      end else if (lv_issue_p0 && lv_fresh_p0) begin
+      end else if (lv_issue_p0 && (lv_since_q != 2'd2)) begin
         lv_since_q <= lv_since_q + 2'd1;
+      end
+      if (lv_issue_p0 && (lv_since_q == 2'd0)) begin
+        lv_edge_q <= &lv_page_hw_p0;
       end
       lv_fresh_p1 <= lv_fresh_p0;
       lv_fresh_p2 <= lv_fresh_p1;

@@ -701,6 +701,7 @@ bit          p1_live;
 bit          p1_fresh;
 bit          p2_fresh;
 int          since_issue;
+bit          first_at_page_end;
 longint      p1_seq;
 logic [63:0] p1_pc;
 pred_t       p1_from_p0;
@@ -853,6 +854,9 @@ int cv_fix_res_older;
 int cv_full;
 int cv_info_p1;
 int cv_info_p2;
+int cv_edge_first;
+int cv_edge_kept;
+int cv_second_refetch;
 int cv_refetch;
 int cv_tq_move;
 int cv_bpd_upd;
@@ -922,6 +926,7 @@ task automatic reset_model();
     fix_pending = 0;
     full_flush_age = 99;
     since_issue = 0;
+    first_at_page_end = 0;
     p1_fresh  = 0;
     p2_fresh  = 0;
     for (int i = 0; i < LV_CKPT_N; i++) begin
@@ -1192,8 +1197,11 @@ always @(posedge clk) begin
                     t[k] = lv_ind_target_p2;
             end
             if (info2) begin
+                pred_t unused;
                 p2_pred = p2_from_p1;
                 cv_info_p2++;
+                unused = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2, t[0], t[1]);
+                if (full_flush_age == 3 && differs_p2(unused, p2_from_p1)) cv_edge_kept++;
             end else begin
                 p2_pred = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2,
                                   t[0], t[1]);
@@ -1275,6 +1283,7 @@ always @(posedge clk) begin
         if (refetch2) begin
             exp_mask[idx_of(p2_seq)] = 1'b1;
             cv_refetch++;
+            if (full_flush_age == 3) cv_second_refetch++;
         end
         if (lv_drop_f2 !== (refetch2 && ent[idx_of(p2_seq)].info))
             fail($sformatf("f2 drop %b, expected %b", lv_drop_f2, refetch2 && ent[idx_of(p2_seq)].info));
@@ -1663,7 +1672,9 @@ always @(posedge clk) begin
                 p1_seq     = tail_seq;
                 p1_pc      = lv_bp_pc_p0;
                 p1_from_p0 = p0_pred;
-                p1_fresh   = since_issue < 2;
+                // The first block after a full flush keeps p1 once sent, and
+                // the second too when the first holds only the page's last halfword
+                p1_fresh   = since_issue == 0 || (since_issue == 1 && first_at_page_end);
                 tail_seq++;
             end
             p2_live = next_p2;
@@ -1674,6 +1685,10 @@ always @(posedge clk) begin
         else if (p0_valid) pc_expect = p0_pred.next_pc;
         if (win == WIN_BRED) running = 1;
         full_flush_age = exp_all ? 0 : full_flush_age + 1;
+        if (p0_valid && since_issue == 0) begin
+            first_at_page_end = lv_bp_pc_p0[11:1] == 11'h7ff;
+            if (first_at_page_end && !exp_all) cv_edge_first++;
+        end
         if (exp_all) since_issue = 0;
         else if (p0_valid && since_issue < 2) since_issue++;
 
@@ -2263,6 +2278,7 @@ initial begin
     for (int i = 0; i < POOL; i++) begin
         pool_pc[i] = {rand32(), rand32()} & ~64'd1;
         if (i % 8 == 0) pool_pc[i][11:0] = 12'(4064 + 2 * below(16));
+        if (i % 16 == 4) pool_pc[i][11:0] = 12'hffe;
     end
 
     empty.bits   = 0;
@@ -2313,6 +2329,8 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
+    $display("cover edge_first %0d edge_kept %0d second_refetch %0d", cv_edge_first, cv_edge_kept,
+             cv_second_refetch);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
              cv_slotless, cv_reset, cycle, cv_refetch);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
@@ -2324,6 +2342,9 @@ initial begin
     need("p1 override event", int'(evt_seen_p1));
     need("p2 override event", int'(evt_seen_p2));
     need("refetch after a p2 override", cv_refetch);
+    need("second block after a full flush refetched", cv_second_refetch);
+    if (mode == "full" || mode == "redir")
+        need("second block kept after a redirect to a page's last halfword", cv_edge_kept);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
     need("back-end redirect", cv_bred);

@@ -81,9 +81,9 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 5.4 | `kern_bp_loops` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 80.7 (missed) | `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.5 (missed) | `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 3.9 | `kern_bp_loops` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 76.2 (missed) | `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 6.9 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 39.2% fewer flushes (1,092 against 1,796, missed) and 20.5% fewer cycles (26,167 against 32,916) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
 | Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
@@ -169,7 +169,7 @@ authors.
 | Item | Reason |
 |---|---|
 | Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
-| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
+| Direction accuracy | `kern_bp_periodic` 76.2 and `kern_bp_corr` 6.9 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner model mismatch in `prand_7` | The learner model expects stage T3 where the design is idle. Not traced to the design or the model |
 | Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
@@ -179,7 +179,7 @@ authors.
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
 | Performance counters reading zero | CNT_FLUSH_AVOID (lv_pred) is not connected to its unit yet (`doc/units/csr.rst`) |
 | Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
-| Return stack after a flush | With its padding removed, `ras_hints` sees 9 return mispredictions, from the blocks that keep their p1 prediction after a full flush |
+| Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, from the first blocks after a full flush, which keep their p1 prediction |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 82 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | CI run time | `make ci` took 8.5 minutes with eight jobs on this eight-core machine (55 CPU-minutes), and a dry run of `.ci/run` on a clean clone took 15 minutes while other work shared the machine. Both meet the ten-minute aim only on an idle eight-core machine, and on two cores a run takes about half an hour |
