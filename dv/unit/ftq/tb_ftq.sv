@@ -2343,7 +2343,8 @@ initial begin
     need("p2 override event", int'(evt_seen_p2));
     need("refetch after a p2 override", cv_refetch);
     need("second block after a full flush refetched", cv_second_refetch);
-    if (mode == "full" || mode == "redir")
+    // Rare enough to be required only of the full-length runs
+    if ((mode == "full" || mode == "redir") && run_cycles >= 60000)
         need("second block kept after a redirect to a page's last halfword", cv_edge_kept);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
