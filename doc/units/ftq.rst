@@ -134,6 +134,8 @@ lv_flush_mask           out        48     Fetches to drop, by FTQ index
 lv_flush_be             out        1      Back-end redirect
 lv_flush_ckpt_valid     out        1      Flushing resolution
 lv_flush_ckpt           out        4      Its checkpoint index
+lv_evt_rdr_p2           out        1      A p2 override won the previous cycle (flop)
+lv_evt_rdr_p1           out        1      A p1 override won the previous cycle (flop)
 lv_al_take_f1           in         1      The aligner takes the f1 block
 lv_al_idx_f1            in         6      FTQ index whose information is read
 lv_fbi_end_f1           out        5      Predicted end, halfwords from the block start
@@ -272,12 +274,13 @@ The decision is applied from registered state in the cycle after p2 rather than 
 because the f2 path keeps only a few picoseconds of slack and the p2 result arrives late. Only the
 index compare and the buffer pointer select are added, both from flops.
 
-The first two blocks issued after a full flush are the exception. They keep their p1
-prediction in p2 once fetch has accepted them, are not rewritten and do not override, and they
-update history and return stack with the p1 prediction. Refetching them would delay the first
-micro-ops at the redirect target by three cycles and break the redirect latency bound. The
-second block is included because a 32-bit instruction at the last halfword of a page is completed
-by it.
+The first block issued after a full flush is the exception. It keeps its p1 prediction in p2
+once fetch has accepted it, is not rewritten and does not override, and it updates history and
+return stack with the p1 prediction. Refetching it would delay the first micro-ops at the
+redirect target by three cycles and break the redirect latency bound. The second block is
+treated the same way when the first starts at the last halfword of a page (offset 0xFFE),
+because a 32-bit instruction there is completed by the second block. Otherwise the second block
+is refetched like any other, which delays only the micro-ops after the first block.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and

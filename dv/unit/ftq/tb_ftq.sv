@@ -130,6 +130,8 @@ wire [LV_FTQ_N-1:0]      lv_flush_mask;
 wire                     lv_flush_be;
 wire                     lv_flush_ckpt_valid;
 wire [3:0]               lv_flush_ckpt;
+wire                     lv_evt_rdr_p2;
+wire                     lv_evt_rdr_p1;
 reg                      lv_al_take_f1;
 reg  [5:0]               lv_al_idx_f1;
 wire [4:0]               lv_fbi_end_f1;
@@ -266,6 +268,8 @@ lv_ftq u_dut (
     .lv_flush_be            (lv_flush_be),
     .lv_flush_ckpt_valid    (lv_flush_ckpt_valid),
     .lv_flush_ckpt          (lv_flush_ckpt),
+    .lv_evt_rdr_p2          (lv_evt_rdr_p2),
+    .lv_evt_rdr_p1          (lv_evt_rdr_p1),
     .lv_al_take_f1          (lv_al_take_f1),
     .lv_al_idx_f1           (lv_al_idx_f1),
     .lv_fbi_end_f1          (lv_fbi_end_f1),
@@ -697,6 +701,7 @@ bit          p1_live;
 bit          p1_fresh;
 bit          p2_fresh;
 int          since_issue;
+bit          first_at_page_end;
 longint      p1_seq;
 logic [63:0] p1_pc;
 pred_t       p1_from_p0;
@@ -827,6 +832,12 @@ trained_t trained_q[$];
 bit        pd_planned;
 longint    pd_seq;
 
+// Override winners of the previous cycle and the event pulses seen
+bit     evt_exp_p2;
+bit     evt_exp_p1;
+longint evt_seen_p2;
+longint evt_seen_p1;
+
 // Cover counters
 int cv_p1_override;
 int cv_p2_override;
@@ -843,6 +854,9 @@ int cv_fix_res_older;
 int cv_full;
 int cv_info_p1;
 int cv_info_p2;
+int cv_edge_first;
+int cv_edge_kept;
+int cv_second_refetch;
 int cv_refetch;
 int cv_tq_move;
 int cv_bpd_upd;
@@ -912,6 +926,7 @@ task automatic reset_model();
     fix_pending = 0;
     full_flush_age = 99;
     since_issue = 0;
+    first_at_page_end = 0;
     p1_fresh  = 0;
     p2_fresh  = 0;
     for (int i = 0; i < LV_CKPT_N; i++) begin
@@ -1100,6 +1115,10 @@ always @(posedge clk) begin
         trained_q.delete();
         quiet_inputs();
         started = !release_next;
+        if (lv_evt_rdr_p2 !== 1'b0 || lv_evt_rdr_p1 !== 1'b0)
+            fail($sformatf("override events p2 %b p1 %b while rst_n is low", lv_evt_rdr_p2, lv_evt_rdr_p1));
+        evt_exp_p2 = 0;
+        evt_exp_p1 = 0;
     end else begin
         int                  win;
         logic [63:0]         win_target;
@@ -1178,8 +1197,11 @@ always @(posedge clk) begin
                     t[k] = lv_ind_target_p2;
             end
             if (info2) begin
+                pred_t unused;
                 p2_pred = p2_from_p1;
                 cv_info_p2++;
+                unused = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2, t[0], t[1]);
+                if (full_flush_age == 3 && differs_p2(unused, p2_from_p1)) cv_edge_kept++;
             end else begin
                 p2_pred = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2,
                                   t[0], t[1]);
@@ -1225,6 +1247,15 @@ always @(posedge clk) begin
         if (lv_pd_valid_f2 && (win == WIN_RES0 || win == WIN_RES1)) cv_pd_under_res++;
         if (win == WIN_P1) cv_p1_override++;
         if (win == WIN_P2) cv_p2_override++;
+
+        // Override events follow the winner by one cycle
+        if (lv_evt_rdr_p2 !== evt_exp_p2 || lv_evt_rdr_p1 !== evt_exp_p1)
+            fail($sformatf("override events p2 %b p1 %b, expected %b %b from the previous winner",
+                           lv_evt_rdr_p2, lv_evt_rdr_p1, evt_exp_p2, evt_exp_p1));
+        evt_seen_p2 += lv_evt_rdr_p2 === 1'b1;
+        evt_seen_p1 += lv_evt_rdr_p1 === 1'b1;
+        evt_exp_p2 = win == WIN_P2;
+        evt_exp_p1 = win == WIN_P1;
         if (win == WIN_PD) cv_pd++;
         if (win == WIN_RES0 || win == WIN_RES1) cv_res_flush++;
         if (win == WIN_BRED) cv_bred++;
@@ -1252,6 +1283,7 @@ always @(posedge clk) begin
         if (refetch2) begin
             exp_mask[idx_of(p2_seq)] = 1'b1;
             cv_refetch++;
+            if (full_flush_age == 3) cv_second_refetch++;
         end
         if (lv_drop_f2 !== (refetch2 && ent[idx_of(p2_seq)].info))
             fail($sformatf("f2 drop %b, expected %b", lv_drop_f2, refetch2 && ent[idx_of(p2_seq)].info));
@@ -1640,7 +1672,9 @@ always @(posedge clk) begin
                 p1_seq     = tail_seq;
                 p1_pc      = lv_bp_pc_p0;
                 p1_from_p0 = p0_pred;
-                p1_fresh   = since_issue < 2;
+                // The first block after a full flush keeps p1 once sent, and
+                // the second too when the first holds only the page's last halfword
+                p1_fresh   = since_issue == 0 || (since_issue == 1 && first_at_page_end);
                 tail_seq++;
             end
             p2_live = next_p2;
@@ -1651,6 +1685,10 @@ always @(posedge clk) begin
         else if (p0_valid) pc_expect = p0_pred.next_pc;
         if (win == WIN_BRED) running = 1;
         full_flush_age = exp_all ? 0 : full_flush_age + 1;
+        if (p0_valid && since_issue == 0) begin
+            first_at_page_end = lv_bp_pc_p0[11:1] == 11'h7ff;
+            if (first_at_page_end && !exp_all) cv_edge_first++;
+        end
         if (exp_all) since_issue = 0;
         else if (p0_valid && since_issue < 2) since_issue++;
 
@@ -2240,6 +2278,7 @@ initial begin
     for (int i = 0; i < POOL; i++) begin
         pool_pc[i] = {rand32(), rand32()} & ~64'd1;
         if (i % 8 == 0) pool_pc[i][11:0] = 12'(4064 + 2 * below(16));
+        if (i % 16 == 4) pool_pc[i][11:0] = 12'hffe;
     end
 
     empty.bits   = 0;
@@ -2283,12 +2322,15 @@ initial begin
         repeat (run_cycles) @(posedge clk);
     end
 
+    $display("override events p1 %0d p2 %0d", evt_seen_p1, evt_seen_p2);
     $display("cover p1_override %0d p2_override %0d predecode %0d res_flush %0d res_both %0d res_slot1 %0d",
              cv_p1_override, cv_p2_override, cv_pd, cv_res_flush, cv_res_both, cv_res_slot1);
     $display("cover bred %0d bred_with_res %0d pd_under_res %0d fix_pd %0d fix_res %0d fix_res_older %0d",
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
+    $display("cover edge_first %0d edge_kept %0d second_refetch %0d", cv_edge_first, cv_edge_kept,
+             cv_second_refetch);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
              cv_slotless, cv_reset, cycle, cv_refetch);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
@@ -2297,7 +2339,13 @@ initial begin
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
+    need("p1 override event", int'(evt_seen_p1));
+    need("p2 override event", int'(evt_seen_p2));
     need("refetch after a p2 override", cv_refetch);
+    need("second block after a full flush refetched", cv_second_refetch);
+    // Rare enough to be required only of the full-length runs
+    if ((mode == "full" || mode == "redir") && run_cycles >= 60000)
+        need("second block kept after a redirect to a page's last halfword", cv_edge_kept);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
     need("back-end redirect", cv_bred);

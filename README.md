@@ -81,9 +81,9 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 5.4 | `kern_bp_loops` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 80.7 (missed) | `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.5 (missed) | `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 3.9 | `kern_bp_loops` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 76.2 (missed) | `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 6.9 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 39.2% fewer flushes (1,092 against 1,796, missed) and 20.5% fewer cycles (26,167 against 32,916) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
 | Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
@@ -170,16 +170,15 @@ authors.
 | Item | Reason |
 |---|---|
 | Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
-| Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
+| Direction accuracy | `kern_bp_periodic` 76.2 and `kern_bp_corr` 6.9 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner confirmation from T3 in `prand_7` | The learner confirms a type 3 entry from stage T3 when its watch reaches the reconvergence PC left by an earlier candidate, which no rule of the learner chapter allows. The entry written has a reconvergence PC above the guard's target |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
-| Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides) and CNT_STALL_PREG (rename) are not connected to their units yet (`doc/units/csr.rst`) |
 | Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
-| Return stack after a flush | With its padding removed, `ras_hints` sees 9 return mispredictions, from the blocks that keep their p1 prediction after a full flush |
-| `kern_throttle` back edges | Two loop back edges are predicted not taken on their first instances and flush on every pass of the kernel. The cause has not been looked into |
+| Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, from the first blocks after a full flush, which keep their p1 prediction |
+| `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 82 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
 | CI run time | `make ci` took 8.5 minutes with eight jobs on this eight-core machine (55 CPU-minutes), and a dry run of `.ci/run` on a clean clone took 15 minutes while other work shared the machine. Both meet the ten-minute aim only on an idle eight-core machine, and on two cores a run takes about half an hour |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
