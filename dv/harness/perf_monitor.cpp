@@ -41,6 +41,7 @@ void PerfMonitor::reset()
     pending = Pending();
     retired = 0;
     tracked.clear();
+    std::fill(std::begin(ckpt_cond), std::end(ckpt_cond), false);
 }
 
 // Cycles from the flush to the first cycle whose free counts cover the
@@ -85,6 +86,26 @@ void PerfMonitor::cycle(const PortCycle& port)
         }
     }
 
+    // Conditional branches from dispatch to resolution
+    for (unsigned index = 0; index < RES_N; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        const unsigned        held = slot.ckpt & 15;
+        if (!slot.valid || !ckpt_cond[held])
+            continue;
+        ckpt_cond[held] = false;
+        const unsigned latency = unsigned(now - ckpt_dispatch[held]);
+        if (!in_window())
+            continue;
+        resolve_hist[latency < HIST_N ? latency : HIST_N - 1]++;
+        resolve_sum += latency;
+        resolve_samples++;
+        resolve_max = std::max(resolve_max, latency);
+        if (slot.mispredict) {
+            missed_sum += latency;
+            missed_samples++;
+        }
+    }
+
     // Returns and swaps take their target from the return stack
     for (unsigned index = 0; index < RES_N; index++) {
         const ResolutionSlot& slot = port.resolution->slot[index];
@@ -110,8 +131,10 @@ void PerfMonitor::cycle(const PortCycle& port)
         for (unsigned index = 0; index < DISP_N; index++) {
             const DispatchSlot& slot = group.slot[index];
             if (slot.valid && slot.ckpt_valid) {
-                ckpt_cfi[slot.ckpt & 15] = slot.cfi;
-                ckpt_pc[slot.ckpt & 15]  = slot.pc;
+                ckpt_cfi[slot.ckpt & 15]      = slot.cfi;
+                ckpt_pc[slot.ckpt & 15]       = slot.pc;
+                ckpt_dispatch[slot.ckpt & 15] = now;
+                ckpt_cond[slot.ckpt & 15]     = slot.cfi == CFI_BR && slot.role != ROLE_GUARD;
             }
         }
     }
@@ -139,6 +162,11 @@ void PerfMonitor::cycle(const PortCycle& port)
                 hist[latency < HIST_N ? latency : HIST_N - 1]++;
                 if (latency > latency_max)
                     latency_max = latency;
+                if (pending.cond && in_window()) {
+                    penalty_sum += now - pending.dispatch;
+                    penalty_resolve += pending.start - pending.dispatch;
+                    penalty_samples++;
+                }
             }
             if (limits.redirect_bound && latency > std::max(bound, ready + 2)) {
                 over_bound++;
@@ -169,7 +197,16 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.fills  = port.fills;
         pending.beats  = 0;
         pending.kind   = kind;
+        pending.cond   = false;
         pending.free.clear();
+        for (unsigned index = 0; index < RES_N && kind < 0; index++) {
+            const ResolutionSlot& slot = port.resolution->slot[index];
+            if (slot.valid && (slot.mispredict || slot.diverged)) {
+                pending.cond     = slot.mispredict && ckpt_cfi[slot.ckpt & 15] == CFI_BR;
+                pending.dispatch = ckpt_dispatch[slot.ckpt & 15];
+                break;
+            }
+        }
     } else if (pending.active && port.free_known) {
         pending.free.push_back({port.int_free, port.fp_free});
     }
@@ -225,7 +262,14 @@ void PerfMonitor::cycle(const PortCycle& port)
         track_branches(port, flush);
     }
 
-    retired += port.retired;
+    // The window counts true-path instructions, as Spike's log does
+    unsigned true_path = port.retired;
+    if (port.retirement) {
+        true_path = 0;
+        for (unsigned index = 0; index < RET_N; index++)
+            true_path += port.retirement->slot[index].valid && !port.retirement->slot[index].false_path;
+    }
+    retired += true_path;
     now++;
 }
 
@@ -354,6 +398,28 @@ std::vector<std::string> PerfMonitor::report() const
     std::snprintf(text, sizeof text, "METRIC return_stack resolved=%llu mispredicts=%llu cold=%llu",
                   static_cast<unsigned long long>(ras_resolved), static_cast<unsigned long long>(ras_mispredicts),
                   static_cast<unsigned long long>(ras_cold));
+    lines.push_back(text);
+
+    std::string resolution;
+    for (unsigned index = 0; index < HIST_N; index++) {
+        if (!resolve_hist[index])
+            continue;
+        resolution += (resolution.empty() ? "" : ",") + std::to_string(index) +
+                      (index == HIST_N - 1 ? "+" : "") + ":" + std::to_string(resolve_hist[index]);
+    }
+    const auto mean = [](uint64_t sum, uint64_t count) { return count ? double(sum) / double(count) : 0.0; };
+    std::snprintf(text, sizeof text,
+                  "METRIC branch_resolution samples=%llu mean=%.2f max=%u mispredicted=%llu mispredicted_mean=%.2f "
+                  "hist=%s",
+                  static_cast<unsigned long long>(resolve_samples), mean(resolve_sum, resolve_samples), resolve_max,
+                  static_cast<unsigned long long>(missed_samples), mean(missed_sum, missed_samples),
+                  resolution.empty() ? "none" : resolution.c_str());
+    lines.push_back(text);
+
+    std::snprintf(text, sizeof text, "METRIC flush_penalty samples=%llu mean=%.2f back_end=%.2f front_end=%.2f",
+                  static_cast<unsigned long long>(penalty_samples), mean(penalty_sum, penalty_samples),
+                  mean(penalty_resolve, penalty_samples),
+                  mean(penalty_sum - penalty_resolve, penalty_samples));
     lines.push_back(text);
 
     const double mpki = window_cond ? 1000.0 * double(window_cond_missed) / double(window_cond) : 0.0;

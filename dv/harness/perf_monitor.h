@@ -81,6 +81,8 @@ private:
         unsigned fills   = 0;
         unsigned beats   = 0;
         int      kind    = -1;
+        bool     cond    = false;
+        uint64_t dispatch = 0;
 
         // Free counts of each cycle after the flush
         std::vector<std::pair<unsigned, unsigned>> free;
@@ -89,6 +91,7 @@ private:
     bool     in_window() const;
     unsigned registers_ready(const DispatchGroup& group) const;
     void     track_branches(const PortCycle& port, bool flush);
+    void     time_branches(const PortCycle& port, bool flush);
 
     PerfLimits limits;
     uint64_t   now      = 0;
@@ -137,6 +140,20 @@ private:
     uint64_t   track_errors       = 0;
     bool       port_tracked       = false;
     std::string first_track_error;
+
+    // Conditional branches from dispatch to resolution, by checkpoint, and
+    // the cycles from a flushing branch's dispatch to the first group after it
+    uint64_t   ckpt_dispatch[16] = {};
+    bool       ckpt_cond[16]     = {};
+    uint64_t   resolve_hist[HIST_N] = {};
+    uint64_t   resolve_sum       = 0;
+    uint64_t   resolve_samples   = 0;
+    unsigned   resolve_max       = 0;
+    uint64_t   missed_sum        = 0;
+    uint64_t   missed_samples    = 0;
+    uint64_t   penalty_sum       = 0;
+    uint64_t   penalty_resolve   = 0;
+    uint64_t   penalty_samples   = 0;
 };
 
 } // namespace lv
