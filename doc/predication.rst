@@ -176,23 +176,29 @@ Predicating an instance costs the allocation of the path that would not have bee
 saves the redirect penalty when the guard would have mispredicted. With a six-wide allocation, a
 body of *S* instructions on both paths and taken and not-taken equally likely, predication pays
 when the misprediction rate *m* is at least *S* / (2 x 6 x *P*), where *P* is the misprediction
-penalty in cycles. *P* is taken as 20 cycles: 9 in the front end, which is the worst redirect
-latency measured by the top-level tests (``make test``), plus 11 assumed for the back end from
-dispatch to the resolution of a hard-to-predict branch. The back end's figure is an assumption of
-this table, not a measured value.
+penalty in cycles. *P* is taken as 12.6 cycles, the mean penalty per flush of ``kern_hammock``
+with predication disabled. It is counted from the dispatch of the mispredicted branch to the
+first group of its correct path on dispatch, and splits into 4.6 cycles from dispatch to
+resolution in the back-end model and 8.0 cycles of redirect latency. The figure is the
+``flush_penalty`` line of ``kern_hammock_pred_off`` in ``make measure-pred``, and its
+``branch_resolution`` line gives the distribution of the back-end part. A back end that resolves
+branches later raises *P*, and the thresholds must then be derived again from its figure.
 
 The counter drifts upwards when mispredictions outnumber the successful draws, that is when *m*
 exceeds (1 - *m*) x *K* / 256. Each size code sets *K* so that the break-even rate equals the
-required rate of the code's largest body. The learner encodes the body size *S* (instructions of
-both paths, jumper included, guard excluded) as (*S* - 1) / 8, saturated at 3.
+required rate of the code's largest body, rounded to the nearest integer. The learner encodes the
+body size *S* (instructions of both paths, jumper included, guard excluded) as (*S* - 1) / 8,
+saturated at 3.
+
+The table below gives the thresholds for each size code.
 
 =========  ===========  ===============  =====  ==============
 Size code  Body *S*     Required *m*     *K*    *M* = 256 / *K*
 =========  ===========  ===============  =====  ==============
-0          1 to 8       3.3 %            9      28.4
-1          9 to 16      6.7 %            18     14.2
-2          17 to 24     10.0 %           28     9.1
-3          25 to 32     13.3 %           39     6.6
+0          1 to 8       5.3 %            14     18.3
+1          9 to 16      10.6 %           30     8.5
+2          17 to 24     15.9 %           48     5.3
+3          25 to 32     21.2 %           69     3.7
 =========  ===========  ===============  =====  ==============
 
 The thresholds are ``LV_PRED_DRAW_K0`` to ``LV_PRED_DRAW_K3`` in ``lv_pred.vh``.

@@ -14,7 +14,7 @@ namespace tlm {
 namespace {
 
 // Decrement thresholds of the four body-size codes
-constexpr unsigned DRAW_K[4] = {9, 18, 28, 39};
+constexpr unsigned DRAW_K[4] = {14, 30, 48, 69};
 
 constexpr unsigned CONF_MAX  = 63;
 constexpr unsigned CONF_HALF = 32;

@@ -13,10 +13,10 @@ localparam LV_PRED_CONF_HALF = 32;
 localparam LV_PRED_LFSR_W    = 16;
 localparam [LV_PRED_LFSR_W-1:0] LV_PRED_LFSR_SEED = 16'hACE1;
 localparam LV_PRED_DRAW_W    = 8;
-localparam LV_PRED_DRAW_K0   = 9;
-localparam LV_PRED_DRAW_K1   = 18;
-localparam LV_PRED_DRAW_K2   = 28;
-localparam LV_PRED_DRAW_K3   = 39;
+localparam LV_PRED_DRAW_K0   = 14;
+localparam LV_PRED_DRAW_K1   = 30;
+localparam LV_PRED_DRAW_K2   = 48;
+localparam LV_PRED_DRAW_K3   = 69;
 
 // Region register
 localparam LV_PRED_CNT_W     = 7;

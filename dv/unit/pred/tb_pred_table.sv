@@ -139,10 +139,10 @@ endfunction
 
 function automatic int draw_k(bit [1:0] size);
     case (size)
-        2'd0: return 9;
-        2'd1: return 18;
-        2'd2: return 28;
-        default: return 39;
+        2'd0: return 14;
+        2'd1: return 30;
+        2'd2: return 48;
+        default: return 69;
     endcase
 endfunction
 

@@ -18,7 +18,7 @@ localparam ENT_N  = 32;
 localparam POOL_N = 48;
 
 // Values of the predication chapter, kept apart from the design's include file
-localparam int        SPEC_K[4]      = '{9, 18, 28, 39};
+localparam int        SPEC_K[4]      = '{14, 30, 48, 69};
 localparam bit [15:0] SPEC_SEED      = 16'hACE1;
 localparam int        SPEC_CONF_HALF = 32;
 localparam int        SPEC_CONF_MAX  = 63;
