@@ -99,7 +99,7 @@ runs it as the test ``regs_check``.
 Measurements
 ============
 
-The harness measures three figures at the ports and prints each in a ``METRIC`` line.
+The harness measures the figures below at the ports and prints each in a ``METRIC`` line.
 
 ======================  ===========================================================================
 Figure                  Definition
@@ -118,10 +118,16 @@ redirect_latency        Cycles from a back-end redirect or flushing resolution o
                         bound becomes *t* + 2 and the sample is counted as a register wait
 dispatch_bandwidth      Micro-ops transferred per cycle in the window
 taken_bubbles           Window cycles per dispatched predicted-taken control-flow micro-op, minus one
+branch_resolution       Cycles from the dispatch of a conditional branch that is not a guard to its
+                        resolution, resolved in the window, with the mean of the mispredicted ones
+flush_penalty           Cycles from the dispatch of a mispredicted conditional branch to the first
+                        group of its correct path, for every flush that gives a redirect_latency
+                        sample in the window, split at the resolution into back end and front end
 ======================  ===========================================================================
 
-The window starts when ``perf_warmup`` instructions have retired and ends when ``perf_end``
-have, by default at the ``tohost`` store. When a limit is set on either window figure, a back
+The window starts when ``perf_warmup`` true-path instructions have retired and ends when
+``perf_end`` have, by default at the ``tohost`` store. False-path micro-ops that retire as moves
+are not counted, so a run with predication enabled covers the same instructions as one without. When a limit is set on either window figure, a back
 end that stalls dispatch inside the window fails the run, because both figures assume it never
 does. Micro-ops that a flush later removes are counted, which matters only for loops that
 mispredict.
