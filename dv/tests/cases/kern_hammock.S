@@ -8,7 +8,8 @@
 # an if-then, an if-else with a jumper, a taken path placed out of line
 # that jumps back, and a backward branch that repeats its body once. s3
 # counts the bodies through the branches and s6 the same bits without
-# branching. Bodies are 4 to 12 instructions.
+# branching. Each hammock holds at most 12 instructions on its two paths
+# together, jumps included.
 
 #define ELEMENTS  256
 #define PASSES    4
@@ -65,7 +66,7 @@ element:
         andi    a4, a3, 0xff
 join_one:
 
-# If-else, twelve and four instructions
+# If-else, seven instructions and the jump, then four
         andi    t0, s7, 2
         beqz    t0, else_two
         addi    s3, s3, 1
@@ -75,11 +76,6 @@ join_one:
         srli    a3, a2, 5
         or      a4, a4, a3
         addi    a5, a5, 3
-        sub     a0, a0, a5
-        and     a1, a1, a4
-        ori     a2, a2, 1
-        add     a3, a3, a0
-        xori    a4, a4, 0x55
         j       join_two
 else_two:
         addi    a0, a0, -3
