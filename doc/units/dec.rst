@@ -92,8 +92,9 @@ Handshake and timing
 ====================
 
 ``lv_ib_ready`` is high when the decode register is empty or its group leaves at this edge. It does
-not depend on ``lv_ib_valid`` or on any flush. The region-marking ports are listed in the region
-marking chapter. In a cycle with ``lv_flush_all`` the decode register
+not depend on ``lv_ib_valid`` or on any flush. The rule holds through every wait of region marking,
+so an empty register also takes a group while a diverged region holds decode, and that group then
+waits. The region-marking ports are listed in the region marking chapter. In a cycle with ``lv_flush_all`` the decode register
 is emptied and the group on the ib port is not taken, whatever ``lv_ib_ready`` shows. A group is
 taken whole, and a register holding a group of fewer than six micro-ops takes a new group only
 when the old one leaves.

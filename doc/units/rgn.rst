@@ -223,15 +223,22 @@ Limit cut and diverged hold
 
 The fetch side keeps a region open for up to twice the body limit in halfwords, so a jumper can
 follow the point where E4 or E5 ends the region. When E4 or E5 is the first rule that ends the
-region open before the group, decode cuts the region: for one cycle the group is held, the end
-event is written with the size at the start of the group, and the open region is cleared. Every
-micro-op of the group is then marked as if no region were open. E4 and E5 cannot end a region
-opened in the same group, because the body limit is at least 16 and the guard is the group's only
-checkpoint. E3 needs no cut, because fetch stops after a faulting instruction.
+region open before the group, decode cuts the region in the group's first cycle in de, whatever
+else the group waits for (a checkpoint, a guard tag or rename). In that cycle the group is held,
+the end event is written with the size at the start of the group, and the open region is cleared.
+Every micro-op of the group is then marked as if no region were open. E4 and E5 cannot end a
+region opened in the same group, because the body limit is at least 16 and the guard is the
+group's only checkpoint. E3 needs no cut, because fetch stops after a faulting instruction.
+
+A flush in the cycle of the cut takes precedence. The open region is cleared as by any flush, no
+end event is written and no hold starts, because every flush while a region is open removes its
+guard (section 7).
 
 Once a group leaves with a diverged end, or a cut is made, decode records the checkpoint of that
-region's guard and holds every later group (``lv_de_valid`` low, ``lv_ib_ready`` low). The hold
-ends in the cycle after any of the following:
+region's guard and holds every later group in de with ``lv_de_valid`` low. ``lv_ib_ready`` keeps
+the rule of the decode handshake, so an empty decode register, which a flush younger than the
+guard leaves behind, still takes the next group, and that group waits. The hold ends in the cycle
+after any of the following:
 
 - a resolution slot names the recorded checkpoint;
 - ``lv_flush_ckpt_valid`` names it, or names a checkpoint taken before it;
@@ -363,6 +370,8 @@ Status backpressure with every tag held              A group with a guard waits 
 Guard flag with the pool full or no checkpoint       The group waits in de
 Body or checkpoint limit in a group                  Cut, then the group waits behind the
                                                      diverged guard
+Flush in the cycle of a cut                          No end event and no hold. The region is
+                                                     cleared with the flush
 Jumper after a diverged end                          Its group waits until the guard's flush
 Flush younger than a diverged guard                  The hold stays in force
 Region end in the same group as the next guard       Two end events are written in one cycle

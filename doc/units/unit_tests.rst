@@ -655,18 +655,11 @@ eight decode runs included. The decode runs make 18 to 99 limit cuts each and ho
 removed in a copy of the testbench, and ``unit_predrgn_de_mix`` then failed on the hold
 comparison within 300 cycles.
 
-The region marking chapter leaves the points below open, and the testbench takes the reading
-given for each.
-
-* The Limit cut and diverged hold section gives ``lv_ib_ready`` low during the hold, while the
-  decode chapter raises it whenever the decode register is empty. After a flush younger than the
-  diverged guard the unit takes the next group into the empty register and holds it there (first
-  in ``unit_predrgn_de_mix`` in cycle 937). The testbench follows the decode chapter.
-* The chapter does not say in which cycle the cut is made when the group also waits for its
-  descriptor read or for a checkpoint. The model cuts in the group's first cycle in decode, and
-  the unit agrees in every run.
-* A flush in the cycle of a cut is not described. The model makes no cut in a flush cycle,
-  because every flush while a region is open removes its guard.
+The model follows the Limit cut and diverged hold section of the region marking chapter. During
+the hold ``lv_ib_ready`` keeps the rule of the decode handshake, so an empty decode register takes
+the next group and holds it. The cut is made in the group's first cycle in decode, whatever else
+the group waits for, and no cut is made in a flush cycle. The model took these readings before the
+chapter stated them, so it did not change.
 
 A resolution slot that names the held guard's checkpoint without a flush is never driven,
 because a diverged guard always resolves with ``lv_res_diverged``.
