@@ -100,24 +100,34 @@ module lv_align (
   // f2 block register
   // =========================================================================
 
-  reg                           lv_valid_f2;
-  reg                           lv_join_f2;
-  reg                           lv_stop_f2;
-  reg [            LV_VA_W-1:0] lv_pc_f2;
-  reg [       LV_FTQ_IDX_W-1:0] lv_idx_f2;
-  reg [      8*LV_FB_BYTES-1:0] lv_data_f2;
-  reg [           LV_FLT_W-1:0] lv_flt_f2;
-  reg [         LV_FB_HW_W-1:0] lv_flt_hw_f2;
-  reg [        LV_FB_END_W-1:0] lv_end_f2;
-  reg                           lv_taken_f2;
-  reg                           lv_tslot_f2;
-  reg [            LV_VA_W-1:0] lv_target_f2;
-  reg [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
+  reg                            lv_valid_f2;
+  reg                            lv_join_f2;
+  reg                            lv_stop_f2;
+  reg  [            LV_VA_W-1:0] lv_pc_f2;
+  reg  [       LV_FTQ_IDX_W-1:0] lv_idx_f2;
+  reg  [      8*LV_FB_BYTES-1:0] lv_data_f2;
+  reg  [           LV_FLT_W-1:0] lv_flt_f2;
+  reg  [         LV_FB_HW_W-1:0] lv_flt_hw_f2;
+  reg  [        LV_FB_END_W-1:0] lv_end_f2;
+  reg                            lv_taken_f2;
+  reg                            lv_tslot_f2;
+  reg  [            LV_VA_W-1:0] lv_target_f2;
+  reg  [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
+
+  // Load the payload whenever f2 has room. A take waits for the squash by the
+  // f2 redirect, too late for some 700 enables, and a payload loaded without a
+  // take is never read.
+  wire                           lv_load_f1 = lv_ic_ready_f1;
 
   always @(posedge clk) begin
     if (lv_al_take_f1) begin
+      lv_idx_f2 <= lv_ic_idx_f1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_load_f1) begin
       lv_pc_f2     <= lv_ic_pc_f1;
-      lv_idx_f2    <= lv_ic_idx_f1;
       lv_data_f2   <= lv_ic_data_f1;
       lv_flt_f2    <= lv_ic_flt_f1;
       lv_flt_hw_f2 <= lv_ic_flt_hw_f1;
@@ -286,6 +296,9 @@ module lv_align (
   wire [             WR_RGN_W-1:0] lv_wr_rgn_f2;
   wire [              LV_VA_W-1:0] lv_pd_raw_target_f2;
   wire                             lv_rgn_jumper_f2;
+  wire [             LV_FB_HW-1:0] lv_pos_cause_f2;
+  wire [             LV_FB_HW-1:0] lv_pos_jal_f2;
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
 
   lv_align_f2 u_f2 (
       .lv_active_f2             (lv_active_f2),
@@ -326,6 +339,9 @@ module lv_align (
       .lv_wr_br_slot_f2         (lv_wr_br_slot_f2),
       .lv_wr_flt_f2             (lv_wr_flt_f2),
       .lv_wr_ckpt_f2            (lv_wr_ckpt_f2),
+      .lv_pos_cause_f2          (lv_pos_cause_f2),
+      .lv_pos_jal_f2            (lv_pos_jal_f2),
+      .lv_pos_target_f2         (lv_pos_target_f2),
       .lv_stop_set_f2           (lv_stop_set_f2),
       .lv_pend_set_f2           (lv_pend_set_f2),
       .lv_pend_pc_set_f2        (lv_pend_pc_set_f2),
@@ -344,7 +360,7 @@ module lv_align (
 
   lv_align_rgn u_rgn (
       .clk                 (clk),
-      .lv_al_take_f1       (lv_al_take_f1),
+      .lv_load_f1          (lv_load_f1),
       .lv_rgn_valid_f1     (lv_rgn_valid_f1),
       .lv_rgn_entry_f1     (lv_rgn_entry_f1),
       .lv_rgn_guard_f1     (lv_rgn_guard_f1),
@@ -359,13 +375,11 @@ module lv_align (
       .lv_rgn_gpc_f1       (lv_rgn_gpc_f1),
       .lv_rgn_type3_f1     (lv_rgn_type3_f1),
       .lv_rgn_grvc_f1      (lv_rgn_grvc_f1),
-      .lv_idx_f2           (lv_idx_f2),
       .lv_join_f2          (lv_join_f2),
       .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),
-      .lv_pd_valid_f2      (lv_pd_valid_f2),
-      .lv_pd_idx_f2        (lv_pd_idx_f2),
-      .lv_pd_off_f2        (lv_pd_off_f2),
-      .lv_pd_cfi_f2        (lv_pd_cfi_f2),
+      .lv_pos_cause_f2     (lv_pos_cause_f2),
+      .lv_pos_jal_f2       (lv_pos_jal_f2),
+      .lv_pos_target_f2    (lv_pos_target_f2),
       .lv_pd_raw_target_f2 (lv_pd_raw_target_f2),
       .lv_pd_target_f2     (lv_pd_target_f2),
       .lv_pd_jumper_f2     (lv_pd_jumper_f2),

@@ -49,6 +49,11 @@ module lv_align_f2 (
     output wire [  31:0] lv_wr_flt_f2,
     output wire [  15:0] lv_wr_ckpt_f2,
 
+    // Redirect cause, direct jumps and encoded targets by position
+    output wire [  15:0] lv_pos_cause_f2,
+    output wire [  15:0] lv_pos_jal_f2,
+    output wire [1023:0] lv_pos_target_f2,
+
     // State for the next block
     output wire        lv_stop_set_f2,
     output wire        lv_pend_set_f2,
@@ -384,13 +389,24 @@ module lv_align_f2 (
     end
   end
 
-  wire [HW-1:0] lv_cause_f2 = lv_prob_f2 & lv_upto_f2;
+  // Reported fields are zero without a live block, whose payload may be stale
+  wire [HW-1:0] lv_cause_f2 = lv_active_f2 ? (lv_prob_f2 & lv_upto_f2) : {HW{1'b0}};
   wire          lv_any_prob_f2 = |lv_prob_f2;
   wire [HW-1:0] lv_final_f2 = lv_cut_f2 & lv_upto_f2;
   wire [HW-1:0] lv_hold_f2 = lv_final_f2 & lv_split_f2 & ~lv_fault_f2;
   wire [HW-1:0] lv_emit_f2 = lv_active_f2 ? (lv_final_f2 & ~lv_hold_f2) : {HW{1'b0}};
 
-  assign lv_pd_valid_f2 = lv_active_f2 && lv_any_prob_f2;
+  assign lv_pd_valid_f2   = lv_active_f2 && lv_any_prob_f2;
+
+  // Jumper adoption is decided by position, next to the predecode
+  assign lv_pos_cause_f2  = lv_cause_f2;
+  assign lv_pos_target_f2 = lv_enc_f2;
+  generate
+    for (gi = 0; gi < HW; gi = gi + 1) begin : g_jal
+      assign lv_pos_jal_f2[gi] = lv_own_f2[gi] && !lv_split_f2[gi] &&
+          (lv_cfi_f2[3*gi+:3] == LV_CFI_JAL);
+    end
+  endgenerate
 
   // The emitted instructions are the first ones of the cut vector, because
   // the first problem and a held straddler only ever remove its tail

@@ -4,7 +4,7 @@
 
 module lv_align_rgn (
     clk,
-    lv_al_take_f1,
+    lv_load_f1,
     lv_rgn_valid_f1,
     lv_rgn_entry_f1,
     lv_rgn_guard_f1,
@@ -19,13 +19,11 @@ module lv_align_rgn (
     lv_rgn_gpc_f1,
     lv_rgn_type3_f1,
     lv_rgn_grvc_f1,
-    lv_idx_f2,
     lv_join_f2,
     lv_rgn_jumper_f2,
-    lv_pd_valid_f2,
-    lv_pd_idx_f2,
-    lv_pd_off_f2,
-    lv_pd_cfi_f2,
+    lv_pos_cause_f2,
+    lv_pos_jal_f2,
+    lv_pos_target_f2,
     lv_pd_raw_target_f2,
     lv_pd_target_f2,
     lv_pd_jumper_f2,
@@ -45,7 +43,7 @@ module lv_align_rgn (
   localparam END_W = LV_FB_END_W;
 
   input wire clk;
-  input wire lv_al_take_f1;
+  input wire lv_load_f1;
 
   // Region fields of the block taken in f1
   input wire lv_rgn_valid_f1;
@@ -64,13 +62,11 @@ module lv_align_rgn (
   input wire lv_rgn_grvc_f1;
 
   // f2 block and its predecode report
-  input wire [LV_FTQ_IDX_W-1:0] lv_idx_f2;
   input wire lv_join_f2;
   output wire lv_rgn_jumper_f2;
-  input wire lv_pd_valid_f2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
-  input wire [OFF_W-1:0] lv_pd_off_f2;
-  input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
+  input wire [HW-1:0] lv_pos_cause_f2;
+  input wire [HW-1:0] lv_pos_jal_f2;
+  input wire [HW*LV_VA_W-1:0] lv_pos_target_f2;
   input wire [LV_VA_W-1:0] lv_pd_raw_target_f2;
   output wire [LV_VA_W-1:0] lv_pd_target_f2;
   output wire lv_pd_jumper_f2;
@@ -100,9 +96,9 @@ module lv_align_rgn (
   reg lv_type3_q;
   reg lv_grvc_q;
 
-  // Read only behind the aligner's own f2 valid
+  // Loaded with the f2 payload and read only behind the f2 valid
   always @(posedge clk) begin
-    if (lv_al_take_f1) begin
+    if (lv_load_f1) begin
       lv_valid_q  <= lv_rgn_valid_f1;
       lv_entry_q  <= lv_rgn_entry_f1;
       lv_guard_q  <= lv_rgn_guard_f1;
@@ -154,10 +150,11 @@ module lv_align_rgn (
   // Adoption of a direct jump to the reconvergence point
   // ===========================================================================
 
-  wire lv_own_pd = lv_pd_valid_f2 && (lv_pd_idx_f2 == lv_idx_f2);
-  wire lv_adopt = lv_own_pd && lv_valid_q && lv_adopt_q && (lv_pd_cfi_f2 == LV_CFI_JAL) &&
-      ({1'b0, lv_pd_off_f2} >= lv_lo_q) && ({1'b0, lv_pd_off_f2} < lv_hi_q) &&
-      (lv_pd_raw_target_f2 == lv_reconv_q);
+  // Each position compares its own encoded target with the reconvergence
+  // point, so only the redirect cause remains behind the predecode.
+  wire [HW-1:0] lv_fit;
+  wire [HW-1:0] lv_adopt_at = lv_fit & lv_pos_cause_f2;
+  wire lv_adopt = |lv_adopt_at;
 
   assign lv_pd_jumper_f2 = lv_adopt;
   assign lv_pd_target_f2 = lv_adopt ? lv_other : lv_pd_raw_target_f2;
@@ -169,12 +166,15 @@ module lv_align_rgn (
   genvar gi;
   generate
     for (gi = 0; gi < HW; gi = gi + 1) begin : g_pos
-      wire lv_here = (lv_pd_off_f2 == gi[OFF_W-1:0]);
       wire lv_joined = (gi == 0) && lv_join_f2;
-      wire lv_adopt_here = lv_adopt && lv_here;
-      wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !(lv_own_pd && lv_here);
+      wire lv_redirect = lv_pos_cause_f2[gi] && !lv_joined;
+      wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !lv_redirect;
 
-      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_here ? lv_other :
+      assign lv_fit[gi] = lv_valid_q && lv_adopt_q && lv_pos_jal_f2[gi] &&
+          ({1'b0, gi[OFF_W-1:0]} >= lv_lo_q) && ({1'b0, gi[OFF_W-1:0]} < lv_hi_q) &&
+          (lv_pos_target_f2[gi*LV_VA_W+:LV_VA_W] == lv_reconv_q);
+
+      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_at[gi] ? lv_other :
           lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
 
       // A joined straddler belongs to the older block and carries no flag
@@ -183,7 +183,7 @@ module lv_align_rgn (
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q && !lv_joined &&
           lv_guard_q && (lv_goff_q == gi[OFF_W-1:0]);
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_valid_q && !lv_joined &&
-          (lv_flag_jumper || lv_adopt_here);
+          (lv_flag_jumper || lv_adopt_at[gi]);
     end
   endgenerate
 
