@@ -13,7 +13,7 @@ writes up to 16 instructions into the instruction buffer. Decode reads up to six
 cycle from the buffer. The block information that the FTQ presents for the cache's f1 block is
 registered together with the bytes, so f2 works only from registered state.
 
-The unit is split into five modules.
+The unit is split into six modules.
 
 =============  ==================================================================
 Module         Contents
@@ -23,6 +23,7 @@ lv_align_f2    Instruction starts, kept range, faults, predecode check, write da
 lv_align_rvc   RV64C expansion of one halfword
 lv_align_pd    Control-flow type and direct offset of one instruction
 lv_align_ib    Instruction buffer, banked write and decode group select
+lv_align_rgn   Region fields of each instruction and jumper adoption
 =============  ==================================================================
 
 Ports
@@ -49,12 +50,27 @@ lv_fbi_tslot_f1         in         1      Slot that ends the block
 lv_fbi_target_f1        in         64     Predicted target of that slot
 lv_fbi_slot_f1          in         18     Two slot descriptors (LV_SI_*)
 lv_drop_f2              in         1      Withdraw the f2 block of this cycle in the next cycle
+lv_rgn_valid_f1         in         1      The f1 block lies in a predicated region or opens one
+lv_rgn_entry_f1         in         5      Predication-table entry of the region
+lv_rgn_guard_f1         in         1      The block holds the guard
+lv_rgn_goff_f1          in         4      Halfword offset of the guard
+lv_rgn_jumper_f1        in         1      The block holds a jumper chosen in p2
+lv_rgn_joff_f1          in         4      Halfword offset of the jumper
+lv_rgn_adopt_f1         in         1      A jump to the reconvergence point may be adopted
+lv_rgn_adopt_lo_f1      in         5      Lowest halfword offset of an adopted jump
+lv_rgn_adopt_hi_f1      in         5      Halfword offset below which a jump can be adopted
+lv_rgn_reconv_f1        in         64     Reconvergence PC of the region
+lv_rgn_target_f1        in         64     Taken target of the guard
+lv_rgn_gpc_f1           in         64     Guard PC
+lv_rgn_type3_f1         in         1      The region is of type 3
+lv_rgn_grvc_f1          in         1      The guard is 16 bits long
 lv_pd_valid_f2          out        1      Predecode redirect
 lv_pd_idx_f2            out        6      FTQ index of the last instruction kept
 lv_pd_off_f2            out        4      Its halfword offset in that block
 lv_pd_rvc_f2            out        1      Its length is one halfword
 lv_pd_cfi_f2            out        3      Its control-flow type, NONE when fetch continues after it
 lv_pd_target_f2         out        64     Next fetch PC
+lv_pd_jumper_f2         out        1      The reported jump is adopted as the jumper
 lv_ib_valid             out        6      Slot holds an instruction, contiguous from slot 0
 lv_ib_ready             in         1      Decode takes the whole group
 lv_ib_pc                out        6x64   PC of the instruction
@@ -67,6 +83,10 @@ lv_ib_pred_target       out        6x64   Next PC used by fetch, zero when not t
 lv_ib_br_slot           out        6x2    Slot that predicted it, LV_SLOT_NONE when none
 lv_ib_flt               out        6x2    Fetch fault of the instruction
 lv_ib_tval              out        6x64   Faulting address, zero without a fault
+lv_ib_rgn_valid         out        6      The instruction's block lies in a region
+lv_ib_rgn_entry         out        6x5    Predication-table entry of the region
+lv_ib_rgn_guard         out        6      The instruction is the guard
+lv_ib_rgn_jumper        out        6      The instruction is the jumper
 ======================  =========  =====  ===========================================================
 
 Timing
@@ -74,7 +94,14 @@ Timing
 
 A block moves from f1 into f2 when ``lv_al_take_f1`` is high, which is
 ``lv_ic_valid_f1 && lv_ic_ready_f1 && !lv_flush_all``. In f2 the block is predecoded, checked and
-written into the buffer at the end of the cycle. In the next cycle (ib) its first instructions can
+written into the buffer at the end of the cycle.
+
+Only the f2 valid bit, the FTQ index and the join flag wait for ``lv_al_take_f1``. The bytes, the
+block information and the region fields are loaded in every cycle in which ``lv_ic_ready_f1`` is
+high. The take depends on the squash of the f1 block by the redirect of the f2 block, which
+arrives late in the cycle, while the ready is registered state. A block loaded without a take
+is never used, because f2 is then not valid, and the redirect fields are zero while f2 is not
+valid. In the next cycle (ib) its first instructions can
 already be in the decode group, because the group is a multiplexer of registered buffer entries.
 The redirect budget therefore sees f2 in cycle 3 and ib in cycle 4, with no bypass around the
 buffer.
@@ -96,7 +123,7 @@ Instruction boundaries
 
 Halfword positions 0 to 15 of the block are predecoded in parallel. The first instruction starts
 at halfword 0, or at halfword 1 when a straddling instruction of the previous block is joined
-(section 6). Each later start follows from the length of the instruction before it, given by its
+(section 5). Each later start follows from the length of the instruction before it, given by its
 low two bits. To keep this chain short, each group of four positions computes its starts for
 both states of its first position (a start or the second half of an instruction), and the group
 entries then select among them, one select per group.
@@ -195,7 +222,7 @@ Checked slot that matches no instruction          The one starting at or coverin
 32-bit instruction ending past the predicted end  That instruction
 Joined instruction, held slot of another type     The joined instruction
 Joined instruction, new block keeps none          The joined instruction
-Straddling instruction cut (section 6)            The straddling instruction
+Straddling instruction cut (section 5)            The straddling instruction
 ================================================  =========================================
 
 The 32-bit case applies only when both halves lie in the block.
@@ -291,6 +318,28 @@ f2 is always empty in the cycle of the withdrawal.
 The p2 result is not used in f2 itself. The flag would have to gate the buffer write, whose path
 keeps the least slack of the unit, while the registered form adds only a select of the count
 from flops in front of the decode group.
+
+Region fields
+=============
+
+The region fields of the f1 block are read from ``lv_pred`` by ``lv_al_idx_f1`` and loaded with
+the block. Every instruction written from the block gets its region valid bit and entry. The guard
+and jumper flags are set for the instruction at the recorded offset. A joined straddling
+instruction belongs to the older block and gets neither flag.
+
+A direct jump that the predecode check reports is adopted as the jumper when all of the
+following hold.
+
+* ``lv_rgn_adopt_f1`` was set for the block.
+* The jump is a JAL that does not link and lies in the block, not joined.
+* Its halfword offset is at least ``lv_rgn_adopt_lo_f1`` and below ``lv_rgn_adopt_hi_f1``.
+* Its encoded target equals the reconvergence PC.
+
+The redirect then raises ``lv_pd_jumper_f2`` and carries the start of the other path as its
+target, which is the guard's taken target for type 2 and its fall-through for type 3. The jump
+is written with that target and the jumper flag. Every position compares its own encoded target
+with the reconvergence PC in parallel with the predecode check, so the redirect cause alone
+selects the adoption.
 
 Flush and reset
 ===============
