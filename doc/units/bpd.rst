@@ -519,9 +519,9 @@ prediction, so all instances fetched before a write carry the same count and tog
 one step. The start of the block that holds a branch depends on the redirect before it, so the
 same branch is learned separately in each such block.
 
-In ``kern_throttle`` the loop back edge at 0x80000492 is mispredicted on 82 of its 1,500
+In ``kern_throttle`` the loop back edge at 0x80000492 is mispredicted on 83 of its 1,500
 instances, 81 of them between cycles 2,771 and 4,323, and the back edge at 0x800004F8 on 36
-instances between cycles 222,944 and 225,984. The counts are taken from the resolutions that
+instances between cycles 224,301 and 227,341. The counts are taken from the resolutions that
 ``make sim TEST=kern_throttle PLUSARGS="+trace_start=1 +trace_end=500000"`` prints. Both loops
 run once, so this is a cost of warm-up only. Each back edge resolves a few cycles after dispatch
 and flushes, while the pointer chase retires about one iteration every 100 cycles.
