@@ -197,6 +197,7 @@ Model            Behaviour
 Main BTB         Slots, types, lengths and targets are a hash of the block PC. Some descriptors
                  need cleaning (type NONE, slot 1 not above slot 0, offset past the end). Targets
                  come from a pool of 64 block starts, one in eight in the last 32 bytes of a page
+                 and one in sixteen at its last halfword
 L0 BTB           Combinational on ``lv_bp_pc_p0``. Hits on three quarters of BTB hits with its
                  own taken flags, and one time in sixteen with a wrong target
 Direction        ``lv_bpd_taken_p1`` follows the L0 flags 70 % of the time. ``lv_bpd_taken_p2``
@@ -260,6 +261,9 @@ and is not stuck on a ready entry for 600 cycles
 Each direction update equals the retired conditional slots  Training, Updates
 of the trained block with that start PC
 Every valid output low while ``rst_n`` is low               Reset
+``lv_evt_rdr_p2`` and ``lv_evt_rdr_p1`` high exactly in     Ports, csr datasheet (Events)
+the cycle after the model's winner is a p2 or a p1
+override, and low while ``rst_n`` is low
 ==========================================================  ======================================
 
 Tests
@@ -285,8 +289,11 @@ Cover points
 
 Every mode needs p1 and p2 overrides, predecode redirects, flushing resolutions, back-end
 redirects, repairs from an entry checkpoint and from a snapshot, block information with a p1
-rewrite, training-queue head moves and direction updates. Modes other than ``full`` need a
-resolution repair that replays an older slot. ``full`` needs cycles with 48 live entries.
+rewrite, training-queue head moves, direction updates, events of both overrides and a second
+block after a full flush refetched with its p2 prediction. Modes other than ``full`` need a
+resolution repair that replays an older slot. ``full`` and ``redir`` need, in their runs of
+60,000 cycles, a second block that keeps its p1 prediction after a redirect to the last
+halfword of a page. ``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.
 ``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution
@@ -383,6 +390,11 @@ Rename, Stall summary                    The oldest waiting group leaves rename 
                                          and a free checkpoint for it
 Rename, Renaming rules                   After every flush each physical register is free, mapped
                                          or the old mapping of an in-flight micro-op, exactly once
+Rename, Stall summary                    ``lv_evt_stall_preg`` is high exactly in the cycles in
+                                         which the model places a group in r2 with the skid entry
+                                         free, no flush, and fewer free registers of a class than
+                                         the group needs. Free counts are the model's lists less
+                                         the groups renamed and not yet dispatched
 =======================================  ==========================================================
 
 A lost register shows as a stall that the progress check catches once the lists run low, and a
@@ -418,7 +430,7 @@ Cover points
 Every mode needs dependencies inside a group and on the previous group, two writers of one
 register in a group, two retirements of one register in a cycle, a flushing resolution of a JALR
 with a destination, two flushing resolutions in a cycle and back-end redirects. ``s2`` needs
-integer, FP and checkpoint shortage and a full training queue. ``rst`` needs a reset under
+integer, FP and checkpoint shortage, a full training queue and a free-register stall. ``rst`` needs a reset under
 traffic and a group taken in the first cycle after it. The counts of a run also show six-wide
 groups, six retirements in a cycle, dispatch backpressure, redirects with retirements and with
 resolutions, and block starts that fill the queue after an earlier start of the same group.
