@@ -88,8 +88,13 @@ a write, and for a control register its reset value or its last write after clam
 counters whose events the ports show are predicted exactly from the events that the harness sees
 in each cycle, with the timing of the specification. These are CYCLES, DISPATCHED, RETIRED,
 RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH. Every
-other counter must never read below its last read or its last write. A ``CSR`` line at the end
-of the run gives the number of reads, writes, unmapped requests and exact checks.
+other counter must never read below its last read or its last write. STALL_PREG must also never
+read above its last write plus the cycles since then in which the back end's own count of free
+registers (``dv/harness/be_model.cpp``) is below 24 in either class. A stall needs fewer free
+registers in r2 than the group has destinations, at most six, and r2's count can trail the back
+end's by three groups of six: the group in the dispatch register, a group in transfer and one
+cycle of retirement pushes. A ``CSR`` line at the end of the run gives the number of reads,
+writes, unmapped requests and exact checks.
 
 ``make regs-check`` regenerates the register header from the tables of the interface
 specification and compares it with ``sw/lv_fe_regs.h``, and compares the addresses, reset values

@@ -454,6 +454,29 @@ regs_check                  No program. The register header and the RTL include 
                             the register map
 ================  ========  ===================================================================
 
+Performance counters
+--------------------
+
+Every top-level run reads the counters at random through the requester, and the table gives the
+check that each counter gets. A counter whose events are not visible at the ports or at a
+documented observation point is only required never to go backwards. RDR_P2 and RDR_P1 are of
+this kind, because an override and its place in the redirect arbitration stay inside ``lv_ftq``.
+Their pulses are compared with a model in the FTQ unit testbench.
+
+==========================================  =====================================================
+Counters                                    Check at the top level
+==========================================  =====================================================
+CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports
+RDR_RES, FLUSH, IC_MISS, ITLB_MISS,
+STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH
+STALL_PREG                                  At most the cycles in which the back end's free
+                                            registers allow a stall (``doc/testbench.rst``)
+FLUSH_AVOID                                 Never below its last read or write
+FETCH, MIS_COND, MIS_IND, MIS_RET, RDR_PD,  Never below its last read or write
+RDR_P2, RDR_P1, IC_PREFETCH, STALL_CKPT,
+STALL_GTAG, RGN_OPEN, THR_MOVE
+==========================================  =====================================================
+
 Predication cases
 =================
 

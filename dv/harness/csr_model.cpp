@@ -63,6 +63,7 @@ void CsrRequester::reset(bool first_access)
     for (unsigned index = 0; index < CNT_N; index++) {
         counter[index]   = 0;
         floor[index]     = 0;
+        ceiling[index]   = 0;
         write_now[index] = false;
         written[index]   = 0;
     }
@@ -199,6 +200,7 @@ void CsrRequester::accept(const Request& request)
     expect.err   = !is_control(request.addr) && !is_counter(request.addr);
     expect.exact = true;
     expect.value = 0;
+    expect.ceiling = 0;
     expect.stamp = 0;
     expect.setup = setup_accepts != 0;
     if (setup_accepts)
@@ -214,6 +216,7 @@ void CsrRequester::accept(const Request& request)
             const unsigned index = request.addr - CNT_BASE;
             counter[index]   = request.wdata;
             floor[index]     = request.wdata;
+            ceiling[index]   = request.wdata;
             write_now[index] = true;
             written[index]++;
         }
@@ -225,6 +228,7 @@ void CsrRequester::accept(const Request& request)
             const unsigned index = request.addr - CNT_BASE;
             expect.exact = exact_counter(index);
             expect.value = expect.exact ? counter[index] : floor[index];
+            expect.ceiling = ceiling[index];
             expect.stamp = written[index];
         }
     }
@@ -254,6 +258,9 @@ void CsrRequester::check(const Expect& expect, const CsrPort& port)
     const unsigned index = expect.addr - CNT_BASE;
     if (port.resp_rdata < expect.value)
         fail(what + ": " + hex(port.resp_rdata) + " below the earlier " + hex(expect.value));
+    else if (index == STALL_PREG && port.resp_rdata > expect.ceiling)
+        fail(what + ": " + hex(port.resp_rdata) + " above " + hex(expect.ceiling) +
+             ", the cycles in which the back end's free registers allow a stall");
     else if (written[index] == expect.stamp && port.resp_rdata > floor[index])
         floor[index] = port.resp_rdata;
 }
@@ -287,8 +294,10 @@ void CsrRequester::add_events(const CsrEvents& events)
     count[RGN_DIV]    = events.rgn_div;
     count[FALSE_PATH] = events.false_path;
     for (unsigned index = 0; index < CNT_N; index++) {
-        if (!write_now[index])
+        if (!write_now[index]) {
             counter[index] += count[index];
+            ceiling[index] += index == STALL_PREG ? events.stall_preg_possible : count[index];
+        }
         write_now[index] = false;
     }
 }

@@ -32,6 +32,9 @@ struct CsrEvents {
     unsigned rgn_close  = 0;
     unsigned rgn_div    = 0;
     unsigned false_path = 0;
+
+    // The back end's free-register counts allow a rename stall
+    unsigned stall_preg_possible = 0;
 };
 
 // Register map as the interface specification gives it
@@ -117,6 +120,7 @@ private:
         bool     err;
         bool     exact;
         uint64_t value;
+        uint64_t ceiling;
         uint64_t stamp;
         bool     setup;
     };
@@ -143,6 +147,7 @@ private:
     uint64_t control[csr_map::CTL_N] = {};
     uint64_t counter[csr_map::CNT_N] = {};
     uint64_t floor[csr_map::CNT_N]   = {};
+    uint64_t ceiling[csr_map::CNT_N] = {};
     bool     write_now[csr_map::CNT_N] = {};
     uint64_t written[csr_map::CNT_N]   = {};
 

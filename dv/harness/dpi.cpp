@@ -318,6 +318,8 @@ CsrPort csr_port()
     return port;
 }
 
+constexpr unsigned STALL_PREG_FREE = 24;
+
 // Counted events that the ports show in this cycle
 CsrEvents csr_events(const PortCycle& port, bool walk_request)
 {
@@ -342,6 +344,13 @@ CsrEvents csr_events(const PortCycle& port, bool walk_request)
     seen.stall_be  = h.group.valid && !port.dis_ready;
     seen.rgn_close = h.rgn_valid && h.backend->rgn_ready() && !h.rgn_diverged;
     seen.rgn_div   = h.rgn_valid && h.backend->rgn_ready() && h.rgn_diverged;
+
+    // r2 stalls on registers only with fewer free than its group's
+    // destinations (six), and its count can trail the back end's by the group
+    // in the dispatch register, a group in transfer and a cycle of
+    // retirement pushes, six each
+    const BackEndOccupancy occupancy = h.backend->occupancy();
+    seen.stall_preg_possible = occupancy.int_free < STALL_PREG_FREE || occupancy.fp_free < STALL_PREG_FREE;
     return seen;
 }
 
