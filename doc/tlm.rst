@@ -155,7 +155,10 @@ arrive, the training events first, by the rules of the predication chapter. The 
 every field of every entry, the written mask (``lv_obs_mask_q``), the learner-write mask, the LFSR
 and the pointer in the cycle after they are applied, except that a trained confidence is
 compared a cycle later, when its counter is written. Order 3 of a learner write compares the
-counters as their flops hold them at the start of the write's cycle. ``lv_pred_new_valid`` and
+counters as their flops hold them at the start of the write's cycle. A resolution with
+``lv_res_diverged`` that takes effect is registered with its guard's PC from the model's
+checkpoint table and clears the counter of the entry that holds the PC in the next cycle, after
+that cycle's training events and before its learner write. ``lv_pred_new_valid`` and
 its entry are checked in the cycle after an allocation, and ``lv_pred_inv_valid`` and its entry
 in the cycle in which the block is applied.
 

@@ -501,7 +501,7 @@ extern "C" void lv_tlm_step()
     model.conv_model.step(model.ports, model.conv);
     model.crit_model.step(model.ports, model.ckpt, model.ctl.fields(), model.crit);
     model.thr_model.step(model.ports, model.ctl.fields(), model.thr);
-    model.pred_model.step(model.ports, model.pred);
+    model.pred_model.step(model.ports, model.ckpt, model.pred);
 
     // Checkpoint kinds and control fields are seen from the next cycle on
     model.ckpt.dispatch(model.ports);

@@ -49,13 +49,14 @@ void PredModel::reset()
     write_mask_ = 0;
     new_valid_  = false;
     arrived_    = PredCycle();
+    diverged_   = false;
     for (unsigned index = 0; index < TABLE_N; index++) {
         shown_[index] = 0;
         due_[index]   = false;
     }
 }
 
-void PredModel::step(const PortCycle& ports, const PredCycle& pred)
+void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCycle& pred)
 {
     if (!enabled())
         return;
@@ -85,8 +86,21 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     }
 
     train(cycle, pred, arrived_);
+    diverge();
     learn(arrived_, held);
     write_mask_ |= learn_mask_;
+
+    // A diverged guard whose resolution takes effect, at most one a cycle
+    diverged_ = false;
+    for (unsigned slot = 0; slot < RES_N && !ports.bred_valid; slot++) {
+        const ResSlot& res = ports.res[slot];
+        if (res.valid && res.diverged) {
+            diverged_    = true;
+            diverged_pc_ = ckpt.pc[res.ckpt];
+        }
+        if (res.valid && (res.mispredict || res.diverged))
+            break;
+    }
 
     arrived_ = PredCycle();
     arrived_.wr_valid    = pred.wr_valid;
@@ -143,6 +157,22 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
         mismatch(cycle, "training", "lv_pred_inv_valid", inv, seen.inv_valid, "block " + hex(pred.trn_pc));
     else if (inv && seen.inv_entry != inv_entry)
         mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
+}
+
+// The entry of a diverged guard restarts from zero, after the training
+// events of the same cycle and before its learner write
+void PredModel::diverge()
+{
+    if (!diverged_)
+        return;
+    for (unsigned index = 0; index < TABLE_N; index++)
+        if (table_[index].valid && halfwords(table_[index].pc) == halfwords(diverged_pc_)) {
+            table_[index].conf = 0;
+            due_[index]        = true;
+            count("divergences applied");
+            return;
+        }
+    count("divergences without an entry");
 }
 
 void PredModel::learn(const PredCycle& pred, const unsigned* held)

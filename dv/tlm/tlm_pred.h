@@ -8,6 +8,7 @@
 #include <cstdint>
 
 #include "tlm_core.h"
+#include "tlm_crit.h"
 
 namespace lv {
 namespace tlm {
@@ -59,7 +60,7 @@ public:
     PredModel() : Unit("pred") {}
 
     void configure();
-    void step(const PortCycle& ports, const PredCycle& pred);
+    void step(const PortCycle& ports, const CkptTable& ckpt, const PredCycle& pred);
 
     const PredEntry& entry(unsigned index) const { return table_[index]; }
     unsigned         shown_conf(unsigned index) const { return shown_[index]; }
@@ -75,6 +76,7 @@ private:
     void compare(uint64_t cycle, const PredCycle& pred);
     void train(uint64_t cycle, const PredCycle& pred, const PredCycle& applied);
     void learn(const PredCycle& applied, const unsigned* held);
+    void diverge();
 
     PredEntry table_[TABLE_N];
     unsigned  lfsr_       = 0xace1;
@@ -87,6 +89,8 @@ private:
     // Learner writes and training blocks are applied in the cycle after they
     // arrive, and a trained counter reaches its flops a cycle after that
     PredCycle arrived_;
+    bool      diverged_    = false;
+    uint64_t  diverged_pc_ = 0;
     unsigned  shown_[TABLE_N] = {};
     bool      due_[TABLE_N]   = {};
 };

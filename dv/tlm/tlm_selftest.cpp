@@ -787,7 +787,7 @@ void test_pred()
         PortCycle ports;
         ports.rst_n = true;
         ports.cycle = ++cycle;
-        model.step(ports, pred);
+        model.step(ports, CkptTable(), pred);
     };
     auto idle = [&] { step(PredCycle()); };
     auto write = [&](uint64_t pc, unsigned size) {
@@ -858,7 +858,7 @@ void test_pred()
     PortCycle ports;
     ports.rst_n = true;
     ports.cycle = ++cycle;
-    model.step(ports, wrong);
+    model.step(ports, CkptTable(), wrong);
     expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
     verdict().clear();
 }
@@ -866,6 +866,8 @@ void test_pred()
 // Predication table driven with an observed side that follows the model
 struct PredBench {
     PredModel model;
+    CkptTable ckpt;
+    PortCycle ports;
     uint64_t  cycle = 0;
     bool      inv   = false;
     unsigned  inv_entry = 0;
@@ -889,13 +891,23 @@ struct PredBench {
         const unsigned match = pred.trn_meta & 0xff;
         inv       = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
         inv_entry = (match >> 1) & 31;
-        PortCycle ports;
         ports.rst_n = true;
         ports.cycle = ++cycle;
-        model.step(ports, pred);
+        model.step(ports, ckpt, pred);
+        ports = PortCycle();
     }
 
     void idle() { step(PredCycle()); }
+
+    // A diverged resolution of checkpoint 3 holding the PC, in the next step
+    void resolve(unsigned slot, uint64_t pc, bool diverged = true, bool mispredict = false)
+    {
+        ckpt.pc[3]                 = pc;
+        ports.res[slot].valid      = true;
+        ports.res[slot].ckpt       = 3;
+        ports.res[slot].diverged   = diverged;
+        ports.res[slot].mispredict = mispredict;
+    }
 
     PredCycle write(uint64_t pc) const
     {
@@ -969,6 +981,35 @@ void test_pred_order()
     expect(bench.model.write_mask() == (1u << 4), "unchanged counter sets the mask");
     expect(!verdict().failed, "pred order: " + verdict().first);
 
+    // A divergence clears the counter after the same cycle's training event
+    bench.resolve(0, guard_pc(4) + 1);
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    expect(bench.model.entry(4).conf == 0 && bench.model.shown_conf(4) == 63, "divergence cycle clears the entry");
+    bench.idle();
+    expect(bench.model.shown_conf(4) == 0 && bench.model.write_mask() == (1u << 4), "cleared counter written");
+
+    // Slot 1 counts only behind a slot 0 that does not flush, and never with a back-end redirect
+    for (unsigned count = 0; count < 10; count++)
+        bench.step(bench.train(guard_pc(4), 4, false, true));
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    bench.resolve(0, guard_pc(5), false, true);
+    bench.resolve(1, guard_pc(4));
+    bench.idle();
+    bench.ports.bred_valid = true;
+    bench.resolve(0, guard_pc(4));
+    bench.idle();
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(4) == 10 && bench.model.shown_conf(5) == 40, "suppressed divergences change nothing");
+    bench.resolve(0, guard_pc(5), false, false);
+    bench.resolve(1, guard_pc(4));
+    for (unsigned count = 0; count < 4; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(4) == 0, "slot 1 behind a correct slot 0 clears");
+    expect(!verdict().failed, "pred divergence: " + verdict().first);
+
     // A mask that misses the write is reported
     bench.step(bench.train(guard_pc(4), 4, false, true));
     bench.idle();
@@ -984,7 +1025,7 @@ void test_pred_order()
     PortCycle ports;
     ports.rst_n = true;
     ports.cycle = ++bench.cycle;
-    bench.model.step(ports, wrong);
+    bench.model.step(ports, bench.ckpt, wrong);
     expect(verdict().failed && verdict().first.find("lv_obs_mask_q") != std::string::npos, "mask mismatch caught");
     verdict().clear();
 }
