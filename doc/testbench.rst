@@ -87,8 +87,11 @@ high in every later one, an error with read data zero for an unmapped address, z
 a write, and for a control register its reset value or its last write after clamping. The
 counters whose events the ports show are predicted exactly from the events that the harness sees
 in each cycle, with the timing of the specification. These are CYCLES, DISPATCHED, RETIRED,
-RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH. Every
-other counter must never read below its last read or its last write. STALL_PREG must also never
+RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH.
+FLUSH_AVOID is predicted exactly from the flush-avoided pulses of the transaction-level model
+(``doc/tlm.rst``). The model steps at the falling edge, so the harness adds the pulse of a cycle
+in the next one, ahead of that cycle's requests. Every other counter must never read below its
+last read or its last write. STALL_PREG must also never
 read above its last write plus the cycles since then in which the back end's own count of free
 registers (``dv/harness/be_model.cpp``) is below 24 in either class. A stall needs fewer free
 registers in r2 than the group has destinations, at most six, and r2's count can trail the back

@@ -471,7 +471,8 @@ RDR_RES, FLUSH, IC_MISS, ITLB_MISS,
 STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH
 STALL_PREG                                  At most the cycles in which the back end's free
                                             registers allow a stall (``doc/testbench.rst``)
-FLUSH_AVOID                                 Never below its last read or write
+FLUSH_AVOID                                 Exact, from the flush-avoided pulses of the
+                                            predication-table model
 FETCH, MIS_COND, MIS_IND, MIS_RET, RDR_PD,  Never below its last read or write
 RDR_P2, RDR_P1, IC_PREFETCH, STALL_CKPT,
 STALL_GTAG, RGN_OPEN, THR_MOVE

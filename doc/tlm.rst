@@ -159,8 +159,11 @@ counters as their flops hold them at the start of the write's cycle. A resolutio
 ``lv_res_diverged`` that takes effect is registered with its guard's PC from the model's
 checkpoint table and clears the counter of the entry that holds the PC in the next cycle, after
 that cycle's training events and before its learner write. ``lv_pred_new_valid`` and
-its entry are checked in the cycle after an allocation, and ``lv_pred_inv_valid`` and its entry
-in the cycle in which the block is applied.
+its entry are checked in the cycle after an allocation, and ``lv_pred_inv_valid`` with its entry
+and ``lv_pred_flush_avoid`` in the cycle in which the block is applied. The model raises the
+flush-avoided pulse for the slot with the guard flag when it retired as a true-path conditional
+branch against the direction recorded in its match, and the harness counts these pulses for the
+exact check of CNT_FLUSH_AVOID.
 
 Throttle
 ========

@@ -65,6 +65,7 @@ void CsrRequester::reset(bool first_access)
         floor[index]     = 0;
         ceiling[index]   = 0;
         write_now[index] = false;
+        write_last[index] = false;
         written[index]   = 0;
     }
 
@@ -172,6 +173,7 @@ void CsrRequester::clock(const CsrPort& port, const CsrEvents& events)
         fail(std::string("lv_csr_req_ready ") + (port.req_ready ? "high" : "low") + " in cycle " +
              std::to_string(cycle) + " after reset");
 
+    add_late(events);
     if (drive.valid && port.req_ready) {
         accept(drive);
         drive.valid = false;
@@ -271,6 +273,8 @@ bool CsrRequester::exact_counter(unsigned index) const
     case CYCLES: case DISPATCHED: case RETIRED: case RDR_BE: case RDR_RES: case FLUSH:
     case IC_MISS: case ITLB_MISS: case STALL_BE: case RGN_CLOSE: case RGN_DIV: case FALSE_PATH:
         return true;
+    case FLUSH_AVOID:
+        return flush_avoid_known;
     default:
         return false;
     }
@@ -298,8 +302,20 @@ void CsrRequester::add_events(const CsrEvents& events)
             counter[index] += count[index];
             ceiling[index] += index == STALL_PREG ? events.stall_preg_possible : count[index];
         }
-        write_now[index] = false;
+        write_last[index] = write_now[index];
+        write_now[index]  = false;
     }
+}
+
+// Events of the previous cycle that the harness learns only now. They go in
+// before this cycle's requests, unless a write was accepted in their cycle.
+void CsrRequester::add_late(const CsrEvents& events)
+{
+    flush_avoid_known = events.flush_avoid_known;
+    if (!write_last[FLUSH_AVOID])
+        counter[FLUSH_AVOID] += events.flush_avoid_late;
+    for (bool& last : write_last)
+        last = false;
 }
 
 // =============================================================================

@@ -35,6 +35,11 @@ struct CsrEvents {
 
     // The back end's free-register counts allow a rename stall
     unsigned stall_preg_possible = 0;
+
+    // Flush-avoided pulse of the previous cycle, known a cycle late from the
+    // predication-table model
+    bool     flush_avoid_known = false;
+    unsigned flush_avoid_late  = 0;
 };
 
 // Register map as the interface specification gives it
@@ -130,6 +135,7 @@ private:
     void     accept(const Request& request);
     void     check(const Expect& expect, const CsrPort& port);
     void     add_events(const CsrEvents& events);
+    void     add_late(const CsrEvents& events);
     bool     exact_counter(unsigned index) const;
     void     fail(const std::string& text);
 
@@ -149,6 +155,8 @@ private:
     uint64_t floor[csr_map::CNT_N]   = {};
     uint64_t ceiling[csr_map::CNT_N] = {};
     bool     write_now[csr_map::CNT_N] = {};
+    bool     write_last[csr_map::CNT_N] = {};
+    bool     flush_avoid_known = false;
     uint64_t written[csr_map::CNT_N]   = {};
 
     // Statistics

@@ -351,6 +351,11 @@ CsrEvents csr_events(const PortCycle& port, bool walk_request)
     // retirement pushes, six each
     const BackEndOccupancy occupancy = h.backend->occupancy();
     seen.stall_preg_possible = occupancy.int_free < STALL_PREG_FREE || occupancy.fp_free < STALL_PREG_FREE;
+
+    // The model stepped the previous cycle at its falling edge
+    const int avoided      = tlm::flush_avoid_last();
+    seen.flush_avoid_known = avoided >= 0;
+    seen.flush_avoid_late  = avoided > 0;
     return seen;
 }
 

@@ -27,6 +27,7 @@ module lv_tlm_pred_obs (
     input int     new_entry,
     input bit     inv_valid,
     input int     inv_entry,
+    input bit     flush_avoid,
     input int     write_mask,
     input int     learn_mask,
     input int     lfsr,
@@ -54,7 +55,8 @@ module lv_tlm_pred_obs (
                 int'(u_pred.lv_pred_trn_slot), int'(u_pred.lv_pred_trn_cond),
                 int'(u_pred.lv_pred_trn_taken), int'(u_pred.lv_pred_trn_meta),
                 u_pred.lv_pred_new_valid, int'(u_pred.lv_pred_new_entry), u_pred.lv_pred_inv_valid,
-                int'(u_pred.lv_pred_inv_entry), int'(u_pred.u_table.lv_obs_mask_q),
+                int'(u_pred.lv_pred_inv_entry), u_pred.lv_pred_flush_avoid,
+                int'(u_pred.u_table.lv_obs_mask_q),
                 int'(u_pred.u_table.lv_obs_learn_q),
                 int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q));
     for (int index = 0; index < 32; index++)

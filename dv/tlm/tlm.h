@@ -15,6 +15,10 @@ bool                     failed();
 std::string              message();
 std::vector<std::string> report();
 
+// Flush-avoided pulse the predication-table model expects in the cycle it
+// stepped last, -1 while that model is not attached
+int flush_avoid_last();
+
 // False with a reason when the model was never attached or found a mismatch
 bool check_end(std::string& reason);
 

@@ -107,6 +107,12 @@ std::vector<std::string> report()
     return lines;
 }
 
+int flush_avoid_last()
+{
+    const PredModel& model = state().pred_model;
+    return model.enabled() ? int(model.flush_avoid()) : -1;
+}
+
 bool check_end(std::string& reason)
 {
     if (!state().attached) {
@@ -388,7 +394,8 @@ extern "C" void lv_tlm_pred_attach()
 extern "C" void lv_tlm_pred(svBit wr_valid, long long wr_pc, int wr_type, svBit wr_backward, long long wr_target,
                             long long wr_reconv, int wr_size, svBit trn_valid, long long trn_pc, int trn_slot,
                             int trn_cond, int trn_taken, int trn_meta, svBit new_valid, int new_entry,
-                            svBit inv_valid, int inv_entry, int write_mask, int learn_mask, int lfsr, int repl)
+                            svBit inv_valid, int inv_entry, svBit flush_avoid, int write_mask, int learn_mask,
+                            int lfsr, int repl)
 {
     PredCycle& pred  = state().pred;
     pred.wr_valid    = wr_valid;
@@ -409,6 +416,7 @@ extern "C" void lv_tlm_pred(svBit wr_valid, long long wr_pc, int wr_type, svBit 
     pred.new_entry   = unsigned(new_entry);
     pred.inv_valid   = inv_valid;
     pred.inv_entry   = unsigned(inv_entry);
+    pred.flush_avoid = flush_avoid;
     pred.write_mask  = uint32_t(write_mask);
     pred.learn_mask  = uint32_t(learn_mask);
     pred.lfsr        = unsigned(lfsr);

@@ -50,6 +50,7 @@ void PredModel::reset()
     new_valid_  = false;
     arrived_    = PredCycle();
     diverged_   = false;
+    flush_avoid_ = false;
     for (unsigned index = 0; index < TABLE_N; index++) {
         shown_[index] = 0;
         due_[index]   = false;
@@ -66,6 +67,7 @@ void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCy
     }
     const uint64_t cycle = ports.cycle;
     compare(cycle, pred);
+    flush_avoid_ = false;
 
     if (pred.new_valid != new_valid_)
         mismatch(cycle, "learner write", "lv_pred_new_valid", new_valid_, pred.new_valid);
@@ -130,8 +132,9 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
             if (!((pred.trn_cond >> slot) & 1))
                 continue;
             if ((match >> SM_GUARD) & 1) {
-                inv       = true;
-                inv_entry = index;
+                inv          = true;
+                inv_entry    = index;
+                flush_avoid_ = ((match >> SM_DIR) & 1) != ((pred.trn_taken >> slot) & 1);
             }
             if (!((match >> SM_HIT) & 1))
                 continue;
@@ -157,6 +160,10 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
         mismatch(cycle, "training", "lv_pred_inv_valid", inv, seen.inv_valid, "block " + hex(pred.trn_pc));
     else if (inv && seen.inv_entry != inv_entry)
         mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
+    if (seen.flush_avoid != flush_avoid_)
+        mismatch(cycle, "training", "lv_pred_flush_avoid", flush_avoid_, seen.flush_avoid, "block " + hex(pred.trn_pc));
+    if (flush_avoid_)
+        count("flushes avoided");
 }
 
 // The entry of a diverged guard restarts from zero, after the training

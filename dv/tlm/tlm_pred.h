@@ -47,6 +47,7 @@ struct PredCycle {
     unsigned new_entry = 0;
     bool     inv_valid = false;
     unsigned inv_entry = 0;
+    bool     flush_avoid = false;
 
     PredEntry entry[TABLE_N];
     uint32_t  write_mask = 0;
@@ -69,6 +70,7 @@ public:
     uint32_t         learn_mask() const { return learn_mask_; }
     uint32_t         write_mask() const { return write_mask_; }
     bool             new_pending() const { return new_valid_; }
+    bool             flush_avoid() const { return flush_avoid_; }
     unsigned         new_index() const { return new_entry_; }
 
 private:
@@ -85,6 +87,7 @@ private:
     uint32_t  write_mask_ = 0;
     bool      new_valid_  = false;
     unsigned  new_entry_  = 0;
+    bool      flush_avoid_ = false;
 
     // Learner writes and training blocks are applied in the cycle after they
     // arrive, and a trained counter reaches its flops a cycle after that

@@ -870,6 +870,7 @@ struct PredBench {
     PortCycle ports;
     uint64_t  cycle = 0;
     bool      inv   = false;
+    bool      avoid = false;
     unsigned  inv_entry = 0;
 
     PredBench() { model.configure(); }
@@ -886,11 +887,13 @@ struct PredBench {
         pred.repl       = model.repl();
         pred.new_valid  = model.new_pending();
         pred.new_entry  = model.new_index();
-        pred.inv_valid  = inv;
-        pred.inv_entry  = inv_entry;
+        pred.inv_valid   = inv;
+        pred.inv_entry   = inv_entry;
+        pred.flush_avoid = avoid;
         const unsigned match = pred.trn_meta & 0xff;
         inv       = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
         inv_entry = (match >> 1) & 31;
+        avoid     = inv && ((match >> 6) & 1) != (pred.trn_taken & 1);
         ports.rst_n = true;
         ports.cycle = ++cycle;
         model.step(ports, ckpt, pred);
@@ -921,7 +924,7 @@ struct PredBench {
     }
 
     // Slot 0 of a block starting at the guard PC
-    PredCycle train(uint64_t pc, unsigned index, bool predicted, bool taken) const
+    PredCycle train(uint64_t pc, unsigned index, bool predicted, bool taken, bool guard = false) const
     {
         PredCycle pred;
         pred.trn_valid   = true;
@@ -929,7 +932,7 @@ struct PredBench {
         pred.trn_slot[0] = (1u << 8) | (1u << 1);
         pred.trn_cond    = 1;
         pred.trn_taken   = taken;
-        pred.trn_meta    = 1u | (index << 1) | (unsigned(predicted) << 6);
+        pred.trn_meta    = 1u | (index << 1) | (unsigned(predicted) << 6) | (unsigned(guard) << 7);
         return pred;
     }
 };
@@ -1009,6 +1012,17 @@ void test_pred_order()
         bench.idle();
     expect(bench.model.shown_conf(4) == 0, "slot 1 behind a correct slot 0 clears");
     expect(!verdict().failed, "pred divergence: " + verdict().first);
+
+    // A guard against its recorded direction avoided a flush, even on a replaced entry
+    const uint64_t avoided = bench.model.counted("flushes avoided");
+    bench.step(bench.train(guard_pc(4), 4, true, false, true));
+    bench.step(bench.train(guard_pc(4), 4, true, true, true));
+    bench.step(bench.train(0x8000a000, 4, false, true, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.counted("flushes avoided") == avoided + 2 && !bench.model.flush_avoid(),
+           "flush avoided on a guard with the other direction");
+    expect(!verdict().failed, "pred flush avoided: " + verdict().first);
 
     // A mask that misses the write is reported
     bench.step(bench.train(guard_pc(4), 4, false, true));
