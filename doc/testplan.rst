@@ -411,7 +411,7 @@ CP27   Jumper micro-op dispatched                                  pred_types, p
 CP28   False-path micro-op retired                                 every pred program
 CP29   Divergence, per cause                                       pred_flush, pred_vm,
                                                                    pred_fencei, pred_indirect
-CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock
+CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock, pred_intr
 CP31   Throttle state transition                                   kern_throttle, prand
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits

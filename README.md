@@ -172,7 +172,6 @@ authors.
 | Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
 | Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
-| Learner confirmation from T3 in `prand_7` | The learner confirms a type 3 entry from stage T3 when its watch reaches the reconvergence PC left by an earlier candidate, which no rule of the learner chapter allows. The entry written has a reconvergence PC above the guard's target |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Involvement of an unpredicated guard | When a predecode redirect wins the p2 cycle of its own block, the guard bits of that block's prediction meta-data are still written, so its retirement can report `lv_pred_inv_valid` for a guard that was never predicated. History is not affected, the throttle's involvement counts are |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
