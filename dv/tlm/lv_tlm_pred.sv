@@ -56,8 +56,7 @@ module lv_tlm_pred_obs (
                 int'(u_pred.lv_pred_trn_taken), int'(u_pred.lv_pred_trn_meta),
                 u_pred.lv_pred_new_valid, int'(u_pred.lv_pred_new_entry), u_pred.lv_pred_inv_valid,
                 int'(u_pred.lv_pred_inv_entry), u_pred.lv_pred_flush_avoid,
-                int'(u_pred.u_table.lv_obs_mask_q),
-                int'(u_pred.u_table.lv_obs_learn_q),
+                int'(u_pred.u_table.lv_obs_mask_q), int'(u_pred.u_table.lv_obs_learn_q),
                 int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q));
     for (int index = 0; index < 32; index++)
     lv_tlm_pred_entry(
