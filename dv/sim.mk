@@ -131,7 +131,7 @@ $(foreach p,$(SWEEP_ARG_POINTS),$(foreach t,$(SWEEP_PROGS),\
     $(eval TEST_ARGS_sweep_$(call sweep_name,$(p))_$(t) := $(SWEEP_ENABLE) $(call sweep_value,$(p)))))
 
 # The first epoch after reset is an off epoch, so the 64K point runs programs
-# that retire more than two epochs (about 160,000 instructions) and reach the
+# that retire more than two epochs (about 150,000 instructions) and reach the
 # first pair update
 EPOCH_LONG_PASSES := 10
 EPOCH_LONG_SCALE  := 4
