@@ -49,13 +49,15 @@ void PredModel::reset()
     write_mask_ = 0;
     new_valid_  = false;
     arrived_    = PredCycle();
+    diverged_   = false;
+    flush_avoid_ = false;
     for (unsigned index = 0; index < TABLE_N; index++) {
         shown_[index] = 0;
         due_[index]   = false;
     }
 }
 
-void PredModel::step(const PortCycle& ports, const PredCycle& pred)
+void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCycle& pred)
 {
     if (!enabled())
         return;
@@ -65,6 +67,7 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     }
     const uint64_t cycle = ports.cycle;
     compare(cycle, pred);
+    flush_avoid_ = false;
 
     if (pred.new_valid != new_valid_)
         mismatch(cycle, "learner write", "lv_pred_new_valid", new_valid_, pred.new_valid);
@@ -85,8 +88,21 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     }
 
     train(cycle, pred, arrived_);
+    diverge();
     learn(arrived_, held);
     write_mask_ |= learn_mask_;
+
+    // A diverged guard whose resolution takes effect, at most one a cycle
+    diverged_ = false;
+    for (unsigned slot = 0; slot < RES_N && !ports.bred_valid; slot++) {
+        const ResSlot& res = ports.res[slot];
+        if (res.valid && res.diverged) {
+            diverged_    = true;
+            diverged_pc_ = ckpt.pc[res.ckpt];
+        }
+        if (res.valid && (res.mispredict || res.diverged))
+            break;
+    }
 
     arrived_ = PredCycle();
     arrived_.wr_valid    = pred.wr_valid;
@@ -116,8 +132,9 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
             if (!((pred.trn_cond >> slot) & 1))
                 continue;
             if ((match >> SM_GUARD) & 1) {
-                inv       = true;
-                inv_entry = index;
+                inv          = true;
+                inv_entry    = index;
+                flush_avoid_ = ((match >> SM_DIR) & 1) != ((pred.trn_taken >> slot) & 1);
             }
             if (!((match >> SM_HIT) & 1))
                 continue;
@@ -143,6 +160,26 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
         mismatch(cycle, "training", "lv_pred_inv_valid", inv, seen.inv_valid, "block " + hex(pred.trn_pc));
     else if (inv && seen.inv_entry != inv_entry)
         mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
+    if (seen.flush_avoid != flush_avoid_)
+        mismatch(cycle, "training", "lv_pred_flush_avoid", flush_avoid_, seen.flush_avoid, "block " + hex(pred.trn_pc));
+    if (flush_avoid_)
+        count("flushes avoided");
+}
+
+// The entry of a diverged guard restarts from zero, after the training
+// events of the same cycle and before its learner write
+void PredModel::diverge()
+{
+    if (!diverged_)
+        return;
+    for (unsigned index = 0; index < TABLE_N; index++)
+        if (table_[index].valid && halfwords(table_[index].pc) == halfwords(diverged_pc_)) {
+            table_[index].conf = 0;
+            due_[index]        = true;
+            count("divergences applied");
+            return;
+        }
+    count("divergences without an entry");
 }
 
 void PredModel::learn(const PredCycle& pred, const unsigned* held)

@@ -8,6 +8,7 @@
 #include <cstdint>
 
 #include "tlm_core.h"
+#include "tlm_crit.h"
 
 namespace lv {
 namespace tlm {
@@ -46,6 +47,7 @@ struct PredCycle {
     unsigned new_entry = 0;
     bool     inv_valid = false;
     unsigned inv_entry = 0;
+    bool     flush_avoid = false;
 
     PredEntry entry[TABLE_N];
     uint32_t  write_mask = 0;
@@ -59,7 +61,7 @@ public:
     PredModel() : Unit("pred") {}
 
     void configure();
-    void step(const PortCycle& ports, const PredCycle& pred);
+    void step(const PortCycle& ports, const CkptTable& ckpt, const PredCycle& pred);
 
     const PredEntry& entry(unsigned index) const { return table_[index]; }
     unsigned         shown_conf(unsigned index) const { return shown_[index]; }
@@ -68,6 +70,7 @@ public:
     uint32_t         learn_mask() const { return learn_mask_; }
     uint32_t         write_mask() const { return write_mask_; }
     bool             new_pending() const { return new_valid_; }
+    bool             flush_avoid() const { return flush_avoid_; }
     unsigned         new_index() const { return new_entry_; }
 
 private:
@@ -75,6 +78,7 @@ private:
     void compare(uint64_t cycle, const PredCycle& pred);
     void train(uint64_t cycle, const PredCycle& pred, const PredCycle& applied);
     void learn(const PredCycle& applied, const unsigned* held);
+    void diverge();
 
     PredEntry table_[TABLE_N];
     unsigned  lfsr_       = 0xace1;
@@ -83,10 +87,13 @@ private:
     uint32_t  write_mask_ = 0;
     bool      new_valid_  = false;
     unsigned  new_entry_  = 0;
+    bool      flush_avoid_ = false;
 
     // Learner writes and training blocks are applied in the cycle after they
     // arrive, and a trained counter reaches its flops a cycle after that
     PredCycle arrived_;
+    bool      diverged_    = false;
+    uint64_t  diverged_pc_ = 0;
     unsigned  shown_[TABLE_N] = {};
     bool      due_[TABLE_N]   = {};
 };
