@@ -287,8 +287,9 @@ Application
 
 ``lv_pred`` matches the p2 block, overrides the guard direction, selects and substitutes the
 jumper, and keeps the region state of every FTQ entry. The aligner carries the fields below with
-every instruction from the FTQ entry of its block through the instruction buffer into de, where
-region marking reads the entry's descriptor for the guard of the group.
+every instruction from the FTQ entry of its block through the instruction buffer into de. Region
+marking reads the entry's descriptor for the guard of a group in the ib cycle in which decode
+takes the group.
 
 =====================  ================  =====  ============================================
 Signal                 Driver            Width  Meaning
@@ -298,11 +299,11 @@ lv_ib_rgn_valid        lv_align          6      The block was fetched under an o
 lv_ib_rgn_entry        lv_align          6x5    Predication-table entry of that region
 lv_ib_rgn_guard        lv_align          6      The instruction is the region's guard
 lv_ib_rgn_jumper       lv_align          6      The instruction is the region's jumper
-lv_pred_rd_entry_de    lv_dec            5      Entry of the guard in the de group
-lv_pred_rd_type_de     lv_pred           2      Its convergence type
-lv_pred_rd_back_de     lv_pred           1      Its backward flag
-lv_pred_rd_target_de   lv_pred           64     Its guard target
-lv_pred_rd_reconv_de   lv_pred           64     Its reconvergence PC
+lv_pred_rd_entry_ib    lv_dec            5      Entry of the guard in the group on the ib port
+lv_pred_rd_type_ib     lv_pred           2      Its convergence type
+lv_pred_rd_back_ib     lv_pred           1      Its backward flag
+lv_pred_rd_target_ib   lv_pred           64     Its guard target
+lv_pred_rd_reconv_ib   lv_pred           64     Its reconvergence PC
 =====================  ================  =====  ============================================
 
 Region marking trusts none of these fields for correctness. It checks the guard, the jumper and

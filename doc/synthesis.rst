@@ -303,15 +303,20 @@ convergence learner (``lv_conv``) were synthesized alone by ``make synth-unit UN
 ==========  =======  =========  ======  =======  =======================================================
 Unit        Cells    Registers  Macros  Area     Worst slack and path
 ==========  =======  =========  ======  =======  =======================================================
-lv_dec      15,884   2,626      0       2,392.8  +2.3, decode register to ``u_tag.lv_end_div_q``
+lv_dec      16,126   2,577      0       2,413.9  +7.0, ``lv_ib_insn`` to ``lv_pred_rd_entry_ib``
 lv_conv     8,263    1,437      0       1,245.0  +6.2, ``lv_cand_pc_q`` to ``lv_target_q``
 ==========  =======  =========  ======  =======  =======================================================
 
-The slowest path of ``lv_dec`` runs from the decode register through the slot decoders, the jumper
-target adders and the 64-bit jumper and reconvergence compares into the status of a region end. The
-marking outputs to rename (``lv_de_role``, ``lv_de_gtag`` and ``lv_de_path``) meet the 40% output
-budget with +17.8, because the reconvergence compares run in parallel against the open region and
-the new descriptor and both body limits are decided from registered room counts. In ``lv_conv`` the
+The slowest path of ``lv_dec`` selects the guard's entry from the instruction words on the ib port
+for the descriptor read. It runs from port to port under the 40% budget on both sides and is
+judged in the run of the whole block, where it continues through the table read of ``lv_pred``
+into the descriptor registers. The slowest path between registers (+13.4) runs from the decode
+register through the slot decoders, the jumper target adders and the 64-bit jumper and
+reconvergence compares into the checkpoint recorded for a diverged hold. Every path from a
+register to an output meets the 40% output budget with at least +8.3 (``lv_evt_rgn_open``), the
+marking outputs to rename (``lv_de_role``, ``lv_de_gtag`` and ``lv_de_path``) included, because
+the reconvergence compares run in parallel against the open region and the new descriptor and
+both body limits are decided from registered room counts. In ``lv_conv`` the
 slowest path is the first instance of a candidate, whose slot is picked by a 64-bit PC compare
 before its target is added. The learner's slack before buffering is -55.7 on the fan-out of the
 candidate PC, a high-fanout net left for placement to buffer. The whole block was not synthesized

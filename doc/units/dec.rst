@@ -16,10 +16,10 @@ is split, so the micro-op in slot *i* is the instruction in slot *i*.
 A group enters the decode register at the end of the ib cycle in which ``lv_ib_ready`` is high and
 leaves at the end of the de cycle in which rename takes it (``lv_de_ready``). A group that holds a
 checkpointed micro-op waits in the register while the checkpoint pool is empty. A group that holds
-a predication guard spends one extra cycle in the register and waits while the guard-tag pool is
-full. Every group waits while a region that ended diverged holds decode, and a group that takes
-its open region past a limit waits one cycle while the region is cut. Region marking, the
-guard-tag pool and the region-status port are described in the region marking chapter.
+a predication guard waits while the guard-tag pool is full. Every group waits while a region that
+ended diverged holds decode, and a group that takes its open region past a limit waits one cycle
+while the region is cut. Region marking, the guard-tag pool and the region-status port are
+described in the region marking chapter.
 
 Ports
 =====
@@ -209,9 +209,8 @@ The pool holds the 16 checkpoint indices as a free mask and an age matrix. The i
 puts at most one conditional branch or JALR in a group, so a group needs at most one index.
 
 A group that needs an index leaves de only while the mask shows a free index (and, for a guard,
-once its descriptor has been read and a guard tag is free). No group leaves de while a diverged
-region holds decode. It then takes the
-lowest-numbered free index, which appears on ``lv_de_ckpt`` with ``lv_de_ckpt_valid`` set on its
+while a guard tag is free). No group leaves de while a diverged region holds decode. It then takes
+the lowest-numbered free index, which appears on ``lv_de_ckpt`` with ``lv_de_ckpt_valid`` set on its
 slot. While the mask is empty ``lv_de_valid`` is all low and ``lv_ib_ready`` is low. No index is
 taken in a cycle with ``lv_flush_all``.
 
@@ -233,7 +232,8 @@ Predication marking
 ===================
 
 Every micro-op leaves decode with a role, a guard tag and a path set by region marking
-(``lv_dec_rgn``), and rename carries these fields unchanged to the dispatch port. Without a guard
-flag from the instruction buffer no region opens, and every micro-op has role ``LV_ROLE_NONE``,
-guard tag 0 and path 0. The checkpoint record of every taken index also feeds the guard-tag pool
+(``lv_dec_rgn``), and rename carries these fields unchanged to the dispatch port. Region marking
+reads the guard's descriptor from the group on the ib port and registers it with the group.
+Without a guard flag from the instruction buffer no region opens, and every micro-op has role
+``LV_ROLE_NONE``, guard tag 0 and path 0. The checkpoint record of every taken index also feeds the guard-tag pool
 (``lv_dec_tag``), so that a flushing resolution restores the pool with the checkpoint.

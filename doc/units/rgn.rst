@@ -26,9 +26,9 @@ lv_dec_tag     Guard-tag pool, region sizes, checkpoint records, status queue an
                region-status port
 =============  ===========================================================================
 
-In normal operation a group holding a guard reaches the decode register. Decode spends one extra
-cycle on that group to read the guard's predication-table entry (the descriptor) into flops, and
-then passes the group to rename with the guard marked and a tag taken from the pool. The next
+In normal operation the guard's predication-table entry (the descriptor) is read in the ib cycle
+in which decode takes the guard's group, and it is registered with the group. The group then
+passes to rename like any other, with the guard marked and a tag taken from the pool. The next
 micro-ops are marked as body, first on the path fetched first, then, after the jumper, on the
 other path. The first micro-op at the reconvergence PC is not part of the region. It ends the
 region, and the region's status (closed, or diverged when a check failed) is written into the
@@ -46,17 +46,17 @@ chapter. Multi-slot fields are flattened with slot *i* in bits ``[(i+1)*W-1 : i*
 =====================  =========  =====  ==========================================================
 Port                   Direction  Width  Description
 =====================  =========  =====  ==========================================================
-lv_ctl_body_max        in         6      Largest body, 8 to 32 micro-ops, sampled when a region
-                                         opens
+lv_ctl_body_max        in         6      Largest body, 8 to 32 micro-ops, sampled with the
+                                         descriptor
 lv_ib_rgn_valid        in         6      Instruction was fetched under an open region
 lv_ib_rgn_entry        in         6x5    Predication-table entry of that region
 lv_ib_rgn_guard        in         6      Instruction is flagged as the guard
 lv_ib_rgn_jumper       in         6      Instruction is flagged as the jumper
-lv_pred_rd_entry_de    out        5      Entry of the guard in the decode register
-lv_pred_rd_type_de     in         2      Its convergence type (LV_CONV_*)
-lv_pred_rd_back_de     in         1      Its backward flag
-lv_pred_rd_target_de   in         64     Its guard target
-lv_pred_rd_reconv_de   in         64     Its reconvergence PC
+lv_pred_rd_entry_ib    out        5      Entry of the guard in the group on the ib port
+lv_pred_rd_type_ib     in         2      Its convergence type (LV_CONV_*)
+lv_pred_rd_back_ib     in         1      Its backward flag
+lv_pred_rd_target_ib   in         64     Its guard target
+lv_pred_rd_reconv_ib   in         64     Its reconvergence PC
 lv_dis_valid           in         1      Dispatch group valid (top-level output)
 lv_dis_ready           in         1      Dispatch ready (top-level input)
 lv_dis_role            in         6x2    Role of each dispatched micro-op
@@ -68,14 +68,14 @@ lv_rgn_ready           in         1      Back end takes it
 lv_rgn_gtag            out        4      Guard tag of the region
 lv_rgn_diverged        out        1      The region ended diverged
 lv_evt_stall_ckpt      out        1      A group waits in de for a checkpoint
-lv_evt_stall_gtag      out        1      A group with its descriptor read waits for a guard tag
+lv_evt_stall_gtag      out        1      A group with a guard waits for a guard tag
 lv_evt_rgn_open        out        1      A group with a guard leaves de, so a region opens
 =====================  =========  =====  ==========================================================
 
 ``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. The three event
 outputs are combinational, high for one cycle per event, and feed the performance counters of
 ``lv_csr``. ``lv_pred`` answers
-``lv_pred_rd_entry_de`` combinationally in the same cycle, and decode registers the answer.
+``lv_pred_rd_entry_ib`` combinationally in the same cycle, and decode registers the answer.
 
 Constants
 =========
@@ -103,18 +103,17 @@ A micro-op opens a region when it is a conditional branch (``lv_de_cfi`` = BR) w
 opens in a group. Section 4.1 lists what happens to every guard flag that cannot open its region
 at once.
 
-A group that holds a guard is handled in two cycles:
+The descriptor is read from the group on the ib port. ``lv_pred_rd_entry_ib`` carries
+``lv_ib_rgn_entry`` of the lowest slot that holds a conditional branch with ``lv_ib_rgn_guard``
+set. A slot holds a conditional branch when its word has opcode BRANCH with a funct3 other than
+010 and 011 and the slot has no fetch fault, which is the rule by which the slot decoder sets BR.
+The answer and the clamped ``lv_ctl_body_max`` are registered at the edge at which decode takes
+the group, so the guard found in de always has its own descriptor, and it is kept while the group
+waits.
 
-1. In the first cycle ``lv_de_valid`` is all low and ``lv_ib_ready`` is low.
-   ``lv_pred_rd_entry_de`` carries ``lv_ib_rgn_entry`` of the guard slot, and the answer and
-   ``lv_ctl_body_max`` are registered as the descriptor.
-2. From the second cycle the group is offered as usual. It leaves de only when a checkpoint is
-   free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard
-   takes the checkpoint and the next tag.
-
-A flush in the first cycle empties the decode register as usual, and the registered descriptor
-is discarded. The extra cycle costs one decode cycle per predicated instance and nothing on other
-groups or on the redirect path.
+The group is offered to rename in its first cycle in de. It leaves de only when a checkpoint is
+free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard takes
+the checkpoint and the next tag.
 
 Guard flags that wait or open no region
 ---------------------------------------
@@ -433,7 +432,7 @@ Unit testbench
 
 The testbench in ``dv/unit/rgn`` drives ``lv_dec`` alone. It generates a fetched stream of plain
 code and of predicated regions of every shape, writes each region's descriptor into a table that
-answers ``lv_pred_rd_entry_de``, and injects one fault into a share of the regions (a wrong
+answers ``lv_pred_rd_entry_ib``, and injects one fault into a share of the regions (a wrong
 descriptor target, reconvergence PC or type, a guard predicted the wrong way, a jumper of the
 wrong kind, target or predicted target, a missing or extra jumper flag, a fetch fault, a body over
 the limit, too many body branches, a nested guard, a missing fetch-region flag, a guard flag on a

@@ -627,7 +627,7 @@ unit_predrgn_dead      dead   6     20,000  Blocks that are not live keep ``lv_b
 unit_predrgn_de_mix    mix    1     20,000  Regions of every shape, faults, flushes, backpressure
 unit_predrgn_de_mix2   mix    2     20,000  The same with another seed
 unit_predrgn_de_err    err    3     20,000  A fault in three regions in four
-unit_predrgn_de_flush  flush  4     20,000  Frequent mispredictions and back-end redirects
+unit_predrgn_de_flush  flush  4     40,000  Frequent mispredictions and back-end redirects
 unit_predrgn_de_bp     bp     5     20,000  Phases without status transfers and without retirement
 unit_predrgn_de_rst    rst    6     20,000  Resets in the middle of regions, a group offered in the
                                             first cycle after each
@@ -650,8 +650,8 @@ Results
 -------
 
 Every run of ``make unit-predrgn`` passes, the six block-stream runs of ``lv_pred`` and the
-eight decode runs included. The decode runs make 18 to 99 limit cuts each and hold decode for
-900 to 6,000 cycles. The model's cut and the model's hold end on an older flush were each
+eight decode runs included. The decode runs make 17 to 98 limit cuts each and hold decode for
+900 to 6,500 cycles. The model's cut and the model's hold end on an older flush were each
 removed in a copy of the testbench, and ``unit_predrgn_de_mix`` then failed on the hold
 comparison within 300 cycles.
 
@@ -661,12 +661,19 @@ the next group and holds it. The cut is made in the group's first cycle in decod
 the group waits for, and no cut is made in a flush cycle. The model took these readings before the
 chapter stated them, so it did not change.
 
+The descriptor is read in ib, in the cycle before the guard's group enters decode. The model still
+reads the descriptor table when the guard leaves decode. It did not change, because the stimulus
+never rewrites a descriptor between the cycle its guard is offered to decode and the cycle the
+guard leaves. ``unit_predrgn_de_flush`` runs 40,000 cycles, because at 20,000 cycles its seed
+no longer reaches a hold kept through a younger flush once guard groups leave decode a cycle
+earlier.
+
 A resolution slot that names the held guard's checkpoint without a flush is never driven,
 because a diverged guard always resolves with ``lv_res_diverged``.
 
 To gauge the checks, faults were applied to copies of the RTL without reading it and the tests
-rerun. Changing ``LV_PRED_DRAW_K2`` or the LFSR seed in ``lv_pred.vh`` was caught by the
-confidence and LFSR checks of ``unit_predrgn_tab``, ``LV_BODY_SLACK`` by ``unit_predrgn_dir``
+rerun, on the RTL before the descriptor read moved to ib. Changing ``LV_PRED_DRAW_K2`` or the
+LFSR seed in ``lv_pred.vh`` was caught by the confidence and LFSR checks of ``unit_predrgn_tab``, ``LV_BODY_SLACK`` by ``unit_predrgn_dir``
 (f1 region field) and ``unit_predrgn_de_mix`` (marking), and ``LV_RGN_BR_MAX`` by
 ``unit_predrgn_de_err`` (marking). A changed ``LV_PRED_CONF_HALF`` was not caught by the two
 passing table runs. Of eleven one-line operator changes in ``lv_dec_rgn.v`` and ``lv_dec_tag.v``
@@ -683,8 +690,9 @@ The predecode replay (``lv_pd_*_f2``), the adoption fields, the descriptor outpu
 (``lv_rgn_adopt*``, ``lv_rgn_reconv_f1`` and the others after the jumper offset) and the
 checkpoint copies (``lv_dis_*`` and ``lv_res_*`` of ``lv_pred``) are not driven or not checked.
 In decode, the head and status pointers, the release timing of a tag, the size written at a cut
-and the two stall events are not compared with the model, the descriptor and ``lv_ctl_body_max`` are held steady while a
-guard is in decode, and every instruction is an addition, a branch, a jump or a JALR.
+and the two stall events are not compared with the model, the descriptor and ``lv_ctl_body_max``
+are held steady from the cycle a guard is offered to decode until it leaves, and every instruction
+is an addition, a branch, a jump or a JALR.
 
 Results
 =======

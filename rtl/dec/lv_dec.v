@@ -36,11 +36,11 @@ module lv_dec (
     input  wire [29:0] lv_ib_rgn_entry,
     input  wire [ 5:0] lv_ib_rgn_guard,
     input  wire [ 5:0] lv_ib_rgn_jumper,
-    output wire [ 4:0] lv_pred_rd_entry_de,
-    input  wire [ 1:0] lv_pred_rd_type_de,
-    input  wire        lv_pred_rd_back_de,
-    input  wire [63:0] lv_pred_rd_target_de,
-    input  wire [63:0] lv_pred_rd_reconv_de,
+    output wire [ 4:0] lv_pred_rd_entry_ib,
+    input  wire [ 1:0] lv_pred_rd_type_ib,
+    input  wire        lv_pred_rd_back_ib,
+    input  wire [63:0] lv_pred_rd_target_ib,
+    input  wire [63:0] lv_pred_rd_reconv_ib,
     input  wire        lv_dis_valid,
     input  wire        lv_dis_ready,
     input  wire [ 5:0] lv_dis_slot_valid,
@@ -226,8 +226,8 @@ module lv_dec (
   end
 
   // A group that needs a checkpoint waits in de while the pool is empty, and a
-  // group with a guard waits for its descriptor and a guard tag. Every group
-  // waits while a diverged region's guard is unresolved.
+  // group with a guard waits for a guard tag. Every group waits while a
+  // diverged region's guard is unresolved.
   assign lv_rgn_wait_de   = lv_rgn_hold_de || lv_shadow_q;
   assign lv_go_de         = (!lv_ckpt_need_any_de || (|lv_ckpt_free_q)) && !lv_rgn_wait_de;
   assign lv_de_valid      = lv_go_de ? lv_valid_de_q : {N{1'b0}};
@@ -344,6 +344,12 @@ module lv_dec (
       .lv_flush_all        (lv_flush_all),
       .lv_ctl_body_max     (lv_ctl_body_max),
       .lv_load_de          (lv_ib_ready),
+      .lv_ib_pc            (lv_ib_pc),
+      .lv_ib_insn          (lv_ib_insn),
+      .lv_ib_rvc           (lv_ib_rvc),
+      .lv_ib_pred_taken    (lv_ib_pred_taken),
+      .lv_ib_pred_target   (lv_ib_pred_target),
+      .lv_ib_flt           (lv_ib_flt),
       .lv_ib_rgn_valid     (lv_ib_rgn_valid),
       .lv_ib_rgn_entry     (lv_ib_rgn_entry),
       .lv_ib_rgn_guard     (lv_ib_rgn_guard),
@@ -352,18 +358,17 @@ module lv_dec (
       .lv_leave_de         (lv_leave_de),
       .lv_pc_de            (lv_pc_de_q),
       .lv_insn_de          (lv_insn_de_q),
-      .lv_rvc_de           (lv_rvc_de_q),
       .lv_pred_taken_de    (lv_pred_taken_de_q),
       .lv_pred_target_de   (lv_pred_target_de_q),
       .lv_cfi_de           (lv_de_cfi),
       .lv_flt_de           (lv_de_flt),
       .lv_ckpt_need_de     (lv_ckpt_need_de),
       .lv_ck_idx_de        (lv_ckpt_pick_de),
-      .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
-      .lv_pred_rd_type_de  (lv_pred_rd_type_de),
-      .lv_pred_rd_back_de  (lv_pred_rd_back_de),
-      .lv_pred_rd_target_de(lv_pred_rd_target_de),
-      .lv_pred_rd_reconv_de(lv_pred_rd_reconv_de),
+      .lv_pred_rd_entry_ib (lv_pred_rd_entry_ib),
+      .lv_pred_rd_type_ib  (lv_pred_rd_type_ib),
+      .lv_pred_rd_back_ib  (lv_pred_rd_back_ib),
+      .lv_pred_rd_target_ib(lv_pred_rd_target_ib),
+      .lv_pred_rd_reconv_ib(lv_pred_rd_reconv_ib),
       .lv_tag_full         (lv_tag_full),
       .lv_tag_next         (lv_tag_next),
       .lv_hold_de          (lv_rgn_hold_de),

@@ -8,6 +8,12 @@ module lv_dec_rgn (
     lv_flush_all,
     lv_ctl_body_max,
     lv_load_de,
+    lv_ib_pc,
+    lv_ib_insn,
+    lv_ib_rvc,
+    lv_ib_pred_taken,
+    lv_ib_pred_target,
+    lv_ib_flt,
     lv_ib_rgn_valid,
     lv_ib_rgn_entry,
     lv_ib_rgn_guard,
@@ -16,18 +22,17 @@ module lv_dec_rgn (
     lv_leave_de,
     lv_pc_de,
     lv_insn_de,
-    lv_rvc_de,
     lv_pred_taken_de,
     lv_pred_target_de,
     lv_cfi_de,
     lv_flt_de,
     lv_ckpt_need_de,
     lv_ck_idx_de,
-    lv_pred_rd_entry_de,
-    lv_pred_rd_type_de,
-    lv_pred_rd_back_de,
-    lv_pred_rd_target_de,
-    lv_pred_rd_reconv_de,
+    lv_pred_rd_entry_ib,
+    lv_pred_rd_type_ib,
+    lv_pred_rd_back_ib,
+    lv_pred_rd_target_ib,
+    lv_pred_rd_reconv_ib,
     lv_tag_full,
     lv_tag_next,
     lv_hold_de,
@@ -57,14 +62,25 @@ module lv_dec_rgn (
   localparam N = LV_DISP_N;
   localparam CNT_W = LV_RGN_SIZE_W;
   localparam BR_W = 4;
+  localparam SLOT_W = 3;
+  localparam [6:0] OPC_BRANCH = 7'b1100011;
 
   input wire clk;
   input wire rst_n;
   input wire lv_flush_all;
   input wire [LV_CTL_BODY_MAX_W-1:0] lv_ctl_body_max;
 
-  // Region flags from the instruction buffer, loaded with the decode register
+  // Group offered by the instruction buffer, loaded with the decode register
   input wire lv_load_de;
+  input wire [N*LV_VA_W-1:0] lv_ib_pc;
+  // Only the opcode and funct3 fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [N*32-1:0] lv_ib_insn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [N-1:0] lv_ib_rvc;
+  input wire [N-1:0] lv_ib_pred_taken;
+  input wire [N*LV_VA_W-1:0] lv_ib_pred_target;
+  input wire [N*LV_FLT_W-1:0] lv_ib_flt;
   input wire [N-1:0] lv_ib_rgn_valid;
   input wire [N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
   input wire [N-1:0] lv_ib_rgn_guard;
@@ -78,7 +94,6 @@ module lv_dec_rgn (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [N*32-1:0] lv_insn_de;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [N-1:0] lv_rvc_de;
   input wire [N-1:0] lv_pred_taken_de;
   input wire [N*LV_VA_W-1:0] lv_pred_target_de;
   input wire [N*LV_CFI_W-1:0] lv_cfi_de;
@@ -87,11 +102,11 @@ module lv_dec_rgn (
   input wire [LV_CKPT_IDX_W-1:0] lv_ck_idx_de;
 
   // Descriptor read
-  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_de;
-  input wire [LV_CONV_W-1:0] lv_pred_rd_type_de;
-  input wire lv_pred_rd_back_de;
-  input wire [LV_VA_W-1:0] lv_pred_rd_target_de;
-  input wire [LV_VA_W-1:0] lv_pred_rd_reconv_de;
+  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
+  input wire [LV_CONV_W-1:0] lv_pred_rd_type_ib;
+  input wire lv_pred_rd_back_ib;
+  input wire [LV_VA_W-1:0] lv_pred_rd_target_ib;
+  input wire [LV_VA_W-1:0] lv_pred_rd_reconv_ib;
 
   // Guard-tag pool
   input wire lv_tag_full;
@@ -185,65 +200,64 @@ module lv_dec_rgn (
 
   wire lv_guard_any_de = |lv_guard_de;
 
-  // Lowest guard slot, a group holds at most one
-  reg [2:0] lv_gslot_de;
+  // ===========================================================================
+  // Descriptor, read in ib for the group that decode takes
+  // ===========================================================================
+
+  // ib picks the guard by the slot decoder's rule for BR (opcode BRANCH, a
+  // defined funct3, no fetch fault), so the entry read here is the one of the
+  // guard that de finds
+  wire [N-1:0] lv_gflag_ib;
+
+  generate
+    for (slot = 0; slot < N; slot = slot + 1) begin : g_ib
+      wire [6:0] lv_opc = lv_ib_insn[slot*32+:7];
+      wire [1:0] lv_f3_hi = lv_ib_insn[slot*32+13+:2];
+      wire lv_br = (lv_opc == OPC_BRANCH) && (lv_f3_hi != 2'b01) &&
+          (lv_ib_flt[slot*LV_FLT_W+:LV_FLT_W] == LV_FLT_NONE);
+
+      assign lv_gflag_ib[slot] = lv_br && lv_ib_rgn_guard[slot];
+    end
+  endgenerate
+
+  reg [SLOT_W-1:0] lv_gslot_ib;
   integer idx;
 
   always @* begin
-    lv_gslot_de = 3'd0;
+    lv_gslot_ib = {SLOT_W{1'b0}};
     for (idx = N - 1; idx >= 0; idx = idx - 1) begin
-      if (lv_guard_de[idx]) begin
-        lv_gslot_de = idx[2:0];
+      if (lv_gflag_ib[idx]) begin
+        lv_gslot_ib = idx[SLOT_W-1:0];
       end
     end
   end
 
-  // ===========================================================================
-  // Descriptor, read in the first de cycle of a guard group
-  // ===========================================================================
+  wire [LV_VA_W-1:0] lv_gpc_ib = lv_ib_pc[lv_gslot_ib*LV_VA_W+:LV_VA_W];
+  wire [LV_VA_W-1:0] lv_gfall_ib = lv_gpc_ib + (lv_ib_rvc[lv_gslot_ib] ? 64'd2 : 64'd4);
+  wire lv_rd_type3_ib = (lv_pred_rd_type_ib == LV_CONV_TYPE3);
+  wire [CNT_W-1:0] lv_body_max_ib;
 
-  reg                      lv_desc_valid_q;
-  reg                      lv_desc_first_q;
-  reg                      lv_desc_type23_q;
-  reg                      lv_desc_type1_q;
-  reg                      lv_desc_back_q;
-  reg                      lv_desc_none_q;
-  reg  [      LV_VA_W-1:0] lv_desc_target_q;
-  reg  [      LV_VA_W-1:0] lv_desc_reconv_q;
-  reg                      lv_desc_type3_q;
-  reg  [LV_PRED_IDX_W-1:0] lv_desc_entry_q;
-  reg  [        CNT_W-1:0] lv_desc_limit_q;
-  reg  [      LV_VA_W-1:0] lv_gfall_q;
-  reg  [      LV_VA_W-1:0] lv_gtarget_q;
-  reg                      lv_gtaken_q;
-  reg  [      LV_VA_W-1:0] lv_gpred_q;
-
-  wire [      LV_VA_W-1:0] lv_gpc_de = lv_pc_de[lv_gslot_de*LV_VA_W+:LV_VA_W];
-  wire [      LV_VA_W-1:0] lv_gfall_de = lv_gpc_de + (lv_rvc_de[lv_gslot_de] ? 64'd2 : 64'd4);
-  wire                     lv_rd_type3_de = (lv_pred_rd_type_de == LV_CONV_TYPE3);
-  wire [        CNT_W-1:0] lv_body_max_de;
-
-  assign lv_pred_rd_entry_de = lv_rentry_de_q[lv_gslot_de*LV_PRED_IDX_W+:LV_PRED_IDX_W];
+  assign lv_pred_rd_entry_ib = lv_ib_rgn_entry[lv_gslot_ib*LV_PRED_IDX_W+:LV_PRED_IDX_W];
 
   // Clamp the programmed body to its legal range
-  assign lv_body_max_de =
+  assign lv_body_max_ib =
       (lv_ctl_body_max < LV_CTL_BODY_MAX_MIN[LV_CTL_BODY_MAX_W-1:0]) ? LV_CTL_BODY_MAX_MIN[CNT_W-1:0] :
       (lv_ctl_body_max > LV_CTL_BODY_MAX_MAX[LV_CTL_BODY_MAX_W-1:0]) ? LV_CTL_BODY_MAX_MAX[CNT_W-1:0] :
       lv_ctl_body_max[CNT_W-1:0];
 
-  assign lv_hold_de = (lv_guard_any_de && (!lv_desc_valid_q || lv_tag_full)) || lv_cut_de;
-  assign lv_tag_wait_de = lv_guard_any_de && lv_desc_valid_q && lv_tag_full;
-  assign lv_alloc_de = lv_guard_any_de;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_desc_valid_q <= 1'b0;
-    end else if (lv_flush_all || lv_leave_de) begin
-      lv_desc_valid_q <= 1'b0;
-    end else if (lv_guard_any_de) begin
-      lv_desc_valid_q <= 1'b1;
-    end
-  end
+  reg                     lv_desc_first_q;
+  reg                     lv_desc_type23_q;
+  reg                     lv_desc_type1_q;
+  reg                     lv_desc_back_q;
+  reg                     lv_desc_none_q;
+  reg [      LV_VA_W-1:0] lv_desc_target_q;
+  reg [      LV_VA_W-1:0] lv_desc_reconv_q;
+  reg                     lv_desc_type3_q;
+  reg [LV_PRED_IDX_W-1:0] lv_desc_entry_q;
+  reg [        CNT_W-1:0] lv_desc_limit_q;
+  reg [      LV_VA_W-1:0] lv_gfall_q;
+  reg                     lv_gtaken_q;
+  reg [      LV_VA_W-1:0] lv_gpred_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,37 +272,52 @@ module lv_dec_rgn (
       lv_desc_entry_q  <= {LV_PRED_IDX_W{1'b0}};
       lv_desc_limit_q  <= {CNT_W{1'b0}};
       lv_gfall_q       <= {LV_VA_W{1'b0}};
-      lv_gtarget_q     <= {LV_VA_W{1'b0}};
       lv_gtaken_q      <= 1'b0;
       lv_gpred_q       <= {LV_VA_W{1'b0}};
-    end else if (lv_guard_any_de && !lv_desc_valid_q) begin
-      lv_desc_first_q <= lv_pred_rd_back_de || lv_rd_type3_de;
-      lv_desc_type23_q <= !lv_pred_rd_back_de &&
-          ((lv_pred_rd_type_de == LV_CONV_TYPE2) || lv_rd_type3_de);
-      lv_desc_type1_q <= !lv_pred_rd_back_de && (lv_pred_rd_type_de == LV_CONV_TYPE1);
-      lv_desc_back_q <= lv_pred_rd_back_de;
-      lv_desc_none_q <= (lv_pred_rd_type_de == LV_CONV_NONE);
-      lv_desc_target_q <= lv_pred_rd_target_de;
-      lv_desc_reconv_q <= lv_pred_rd_reconv_de;
-      lv_desc_type3_q <= lv_rd_type3_de && !lv_pred_rd_back_de;
-      lv_desc_entry_q <= lv_pred_rd_entry_de;
-      lv_desc_limit_q <= lv_body_max_de + LV_BODY_SLACK[CNT_W-1:0];
-      lv_gfall_q <= lv_gfall_de;
-      lv_gtarget_q <= lv_enc_target_de[lv_gslot_de*LV_VA_W+:LV_VA_W];
-      lv_gtaken_q <= lv_pred_taken_de[lv_gslot_de];
-      lv_gpred_q <= lv_pred_target_de[lv_gslot_de*LV_VA_W+:LV_VA_W];
+    end else if (lv_load_de && !lv_flush_all && (|lv_gflag_ib)) begin
+      lv_desc_first_q <= lv_pred_rd_back_ib || lv_rd_type3_ib;
+      lv_desc_type23_q <= !lv_pred_rd_back_ib &&
+          ((lv_pred_rd_type_ib == LV_CONV_TYPE2) || lv_rd_type3_ib);
+      lv_desc_type1_q <= !lv_pred_rd_back_ib && (lv_pred_rd_type_ib == LV_CONV_TYPE1);
+      lv_desc_back_q <= lv_pred_rd_back_ib;
+      lv_desc_none_q <= (lv_pred_rd_type_ib == LV_CONV_NONE);
+      lv_desc_target_q <= lv_pred_rd_target_ib;
+      lv_desc_reconv_q <= lv_pred_rd_reconv_ib;
+      lv_desc_type3_q <= lv_rd_type3_ib && !lv_pred_rd_back_ib;
+      lv_desc_entry_q <= lv_pred_rd_entry_ib;
+      lv_desc_limit_q <= lv_body_max_ib + LV_BODY_SLACK[CNT_W-1:0];
+      lv_gfall_q <= lv_gfall_ib;
+      lv_gtaken_q <= lv_ib_pred_taken[lv_gslot_ib];
+      lv_gpred_q <= lv_ib_pred_target[lv_gslot_ib*LV_VA_W+:LV_VA_W];
     end
   end
+
+  // ===========================================================================
+  // Guard checks
+  // ===========================================================================
+
+  assign lv_hold_de = (lv_guard_any_de && lv_tag_full) || lv_cut_de;
+  assign lv_tag_wait_de = lv_guard_any_de && lv_tag_full;
+  assign lv_alloc_de = lv_guard_any_de;
 
   // The other path of a type 3 region starts at the guard's fall-through
   wire [LV_VA_W-1:0] lv_desc_other = lv_desc_type3_q ? lv_gfall_q : lv_desc_target_q;
 
-  // Guard checks on registered values
-  wire lv_k1_de = lv_gtarget_q == (lv_desc_type1_q ? lv_desc_reconv_q : lv_desc_target_q);
-  wire lv_k2_de = lv_desc_first_q ? (lv_gtaken_q && (lv_gpred_q == lv_gtarget_q)) : !lv_gtaken_q;
+  // K1 is compared in every slot and picked at the guard's slot, which keeps
+  // a 64-bit select off the adder. K2 compares the predicted target with the
+  // descriptor's target, which equals the decoded one whenever K1 holds.
+  wire [LV_VA_W-1:0] lv_k1_ref = lv_desc_type1_q ? lv_desc_reconv_q : lv_desc_target_q;
+  wire lv_k2_de = lv_desc_first_q ? (lv_gtaken_q && (lv_gpred_q == lv_desc_target_q)) : !lv_gtaken_q;
   wire lv_k3_de = !lv_desc_back_q || (lv_desc_reconv_q == lv_gfall_q);
   wire lv_k4_de = !lv_desc_none_q;
-  wire lv_gfail_de = !(lv_k1_de && lv_k2_de && lv_k3_de && lv_k4_de);
+  wire [N-1:0] lv_gfail_de;
+
+  generate
+    for (slot = 0; slot < N; slot = slot + 1) begin : g_check
+      wire lv_k1 = lv_enc_target_de[slot*LV_VA_W+:LV_VA_W] == lv_k1_ref;
+      assign lv_gfail_de[slot] = !(lv_k1 && lv_k2_de && lv_k3_de && lv_k4_de);
+    end
+  endgenerate
 
   // ===========================================================================
   // Open region
@@ -438,7 +467,7 @@ module lv_dec_rgn (
           lv_phase_c                           = 1'b0;
           lv_count_c                           = {CNT_W{1'b0}};
           lv_br_c                              = {BR_W{1'b0}};
-          lv_div_c                             = lv_gfail_de;
+          lv_div_c                             = lv_gfail_de[sel];
           lv_first_c                           = lv_desc_first_q;
           lv_type23_c                          = lv_desc_type23_q;
           lv_limit_c                           = lv_desc_limit_q;

@@ -21,7 +21,7 @@ PREDRGN_UNIT_CASES := unit_predrgn_tab       tab    tab    1     20000 \
                       unit_predrgn_de_mix    de     mix    1     20000 \
                       unit_predrgn_de_mix2   de     mix    2     20000 \
                       unit_predrgn_de_err    de     err    3     20000 \
-                      unit_predrgn_de_flush  de     flush  4     20000 \
+                      unit_predrgn_de_flush  de     flush  4     40000 \
                       unit_predrgn_de_bp     de     bp     5     20000 \
                       unit_predrgn_de_rst    de     rst    6     20000 \
                       unit_predrgn_de_bmax   de     bmax   7     20000 \

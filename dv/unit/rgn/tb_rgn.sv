@@ -85,11 +85,11 @@ logic [N-1:0]               lv_ib_rgn_valid;
 logic [N*5-1:0]             lv_ib_rgn_entry;
 logic [N-1:0]               lv_ib_rgn_guard;
 logic [N-1:0]               lv_ib_rgn_jumper;
-wire  [4:0]                 lv_pred_rd_entry_de;
-wire  [1:0]                 lv_pred_rd_type_de;
-wire                        lv_pred_rd_back_de;
-wire  [63:0]                lv_pred_rd_target_de;
-wire  [63:0]                lv_pred_rd_reconv_de;
+wire  [4:0]                 lv_pred_rd_entry_ib;
+wire  [1:0]                 lv_pred_rd_type_ib;
+wire                        lv_pred_rd_back_ib;
+wire  [63:0]                lv_pred_rd_target_ib;
+wire  [63:0]                lv_pred_rd_reconv_ib;
 logic                       lv_dis_valid;
 logic                       lv_dis_ready;
 logic [N-1:0]               lv_dis_slot_valid;
@@ -119,10 +119,10 @@ logic        tab_back   [32];
 logic [63:0] tab_target [32];
 logic [63:0] tab_reconv [32];
 
-assign lv_pred_rd_type_de   = tab_type[lv_pred_rd_entry_de];
-assign lv_pred_rd_back_de   = tab_back[lv_pred_rd_entry_de];
-assign lv_pred_rd_target_de = tab_target[lv_pred_rd_entry_de];
-assign lv_pred_rd_reconv_de = tab_reconv[lv_pred_rd_entry_de];
+assign lv_pred_rd_type_ib   = tab_type[lv_pred_rd_entry_ib];
+assign lv_pred_rd_back_ib   = tab_back[lv_pred_rd_entry_ib];
+assign lv_pred_rd_target_ib = tab_target[lv_pred_rd_entry_ib];
+assign lv_pred_rd_reconv_ib = tab_reconv[lv_pred_rd_entry_ib];
 
 lv_dec u_dec (
     .clk                 (clk),
@@ -150,11 +150,11 @@ lv_dec u_dec (
     .lv_ib_rgn_entry     (lv_ib_rgn_entry),
     .lv_ib_rgn_guard     (lv_ib_rgn_guard),
     .lv_ib_rgn_jumper    (lv_ib_rgn_jumper),
-    .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
-    .lv_pred_rd_type_de  (lv_pred_rd_type_de),
-    .lv_pred_rd_back_de  (lv_pred_rd_back_de),
-    .lv_pred_rd_target_de(lv_pred_rd_target_de),
-    .lv_pred_rd_reconv_de(lv_pred_rd_reconv_de),
+    .lv_pred_rd_entry_ib (lv_pred_rd_entry_ib),
+    .lv_pred_rd_type_ib  (lv_pred_rd_type_ib),
+    .lv_pred_rd_back_ib  (lv_pred_rd_back_ib),
+    .lv_pred_rd_target_ib(lv_pred_rd_target_ib),
+    .lv_pred_rd_reconv_ib(lv_pred_rd_reconv_ib),
     .lv_dis_valid        (lv_dis_valid),
     .lv_dis_ready        (lv_dis_ready),
     .lv_dis_slot_valid   (lv_dis_slot_valid),
