@@ -150,10 +150,11 @@ Every wait ends, for the reasons below.
   transfer. The guard then resolves with ``lv_res_diverged``, which is a flush of every younger
   micro-op, or an older flush removes the guard. Either releases the hold.
 
-A guard flag on a micro-op that is not a conditional branch arises only from a fetch-side fault,
-since p2 flags a conditional slot and predecode redirects at a slot of another type. The fetch
-side must then substitute no jumper until it is redirected. The same holds for a jumper flag
-while no region is open and no diverged region holds decode.
+The fetch side must set the guard flag on conditional branches only, since p2 flags a conditional
+slot and predecode redirects at a slot of another type. Should it flag another micro-op, it must
+substitute no jumper until it is redirected. The same holds for a jumper flag while no region is
+open and no diverged region holds decode. A bound checker asserts in every top-level test that no
+guard flag reaches de on a micro-op other than a conditional branch (section 11).
 
 Region shape
 ------------
@@ -401,8 +402,8 @@ Every stall waits for micro-ops older than the waiting group, which can all reso
 Observation points
 ==================
 
-A bound checker observes the signals below, by hierarchical name under ``lv_fe_top``. End events
-are the statuses as they are written into the queue.
+The signals below can be observed by hierarchical name under ``lv_fe_top``. End events are the
+statuses as they are written into the queue.
 
 =============================================  ======  ===============================================
 Signal                                         Width   Meaning
@@ -422,10 +423,20 @@ u_dec.u_tag.lv_tail_q                          5       Pool tail
 u_dec.u_tag.lv_stat_q                          5       Status pointer
 =============================================  ======  ===============================================
 
-The checker holds these properties: every transferred status names a tag whose guard has
-transferred and whose region has ended, no tag is offered twice between its allocation and its
-release, the pool never holds more than 16 positions, and the head never passes the status
-pointer.
+Two bound checkers hold the properties below. ``lv_rgn_chk`` is bound into ``lv_dec_tag`` in the
+unit testbench, and ``lv_flag_chk`` into ``lv_dec_rgn`` in every top-level test.
+
+===========  =====================================================================================
+Checker      Property
+===========  =====================================================================================
+lv_rgn_chk   The pool never holds more than 16 positions, and the status pointer never leaves the
+             held positions
+lv_rgn_chk   A status is offered only when its region has ended and its guard has transferred, it
+             stays unchanged until it transfers or a flush meets it, and nothing is offered in reset
+lv_flag_chk  A guard flag reaches de only on a conditional branch. A slot with a fetch fault is
+             exempt, because its trap or an older flush always follows
+lv_flag_chk  The descriptor registered in ib is that of the lowest guard found in de
+===========  =====================================================================================
 
 Unit testbench
 ==============
@@ -449,7 +460,8 @@ cycles once its last micro-op has gone. The model makes the limit cut in the cyc
 group sits in de, and fails the run when a group leaves de past a region limit or while a
 diverged guard that has not resolved or been flushed holds decode. At the end it drains the back end and requires every
 surviving region to have been reported and the pool to be empty. The checker ``lv_rgn_chk`` is
-bound into ``lv_dec_tag`` in every run.
+bound into ``lv_dec_tag`` in every run. ``lv_flag_chk`` is not bound, because the testbench
+injects guard flags on non-branches.
 
 The runs below are registered in the unit test list (``make unit-rgn``).
 

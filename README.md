@@ -175,7 +175,7 @@ authors.
 | Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Involvement of an unpredicated guard | When a predecode redirect wins the p2 cycle of its own block, the guard bits of that block's prediction meta-data are still written, so its retirement can report `lv_pred_inv_valid` for a guard that was never predicated. History is not affected, the throttle's involvement counts are |
-| Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
+| Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only while the fetch side never flags one. A bound assertion checks this in every top-level test and fails `pred_fencei`, in which a guard that FENCE.I has rewritten into a jump still arrives flagged |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
 | Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG (rename) and CNT_FLUSH_AVOID (lv_pred) are not connected to their units yet (`doc/units/csr.rst`) |
 | Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
