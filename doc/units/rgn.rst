@@ -458,7 +458,10 @@ dispatch transfer, never withdrawn or changed before its transfer except by a fl
 leaves the pool while a micro-op still holds it, and that the oldest tag returns within eight
 cycles once its last micro-op has gone. The model makes the limit cut in the cycle in which the
 group sits in de, and fails the run when a group leaves de past a region limit or while a
-diverged guard that has not resolved or been flushed holds decode. At the end it drains the back end and requires every
+diverged guard that has not resolved or been flushed holds decode. During that hold it also
+requires ``lv_de_valid`` low and ``lv_ib_ready`` high exactly when the decode register is empty.
+A copy of the RTL that kept ``lv_ib_ready`` low during the hold failed this check with seed 1 in
+mode ``mix`` (cycle 27,418) and in mode ``flush`` (cycle 213). At the end it drains the back end and requires every
 surviving region to have been reported and the pool to be empty. The checker ``lv_rgn_chk`` is
 bound into ``lv_dec_tag`` in every run. ``lv_flag_chk`` is not bound, because the testbench
 injects guard flags on non-branches.

@@ -1034,6 +1034,13 @@ task automatic step();
 
     // Decode to rename
     de_take = (|lv_de_valid) && lv_de_ready && !flushing;
+    // The hold keeps the decode handshake, so an empty register still takes a group
+    if (shadow_active()) begin
+        if (lv_de_valid !== '0) fail("group offered while a diverged region holds decode");
+        if (lv_ib_ready !== (de_q.size() == 0)) begin
+            fail($sformatf("lv_ib_ready %0b with %0d groups in decode during the hold", lv_ib_ready, de_q.size()));
+        end
+    end
     if (shadow_active() && de_q.size() > 0) begin
         bit jumper = 1'b0;
         for (int s = 0; s < de_q[0].n; s++) jumper |= de_q[0].ins[s].rj;
