@@ -449,7 +449,11 @@ wrong kind, target or predicted target, a missing or extra jumper flag, a fetch 
 the limit, too many body branches, a nested guard, a missing fetch-region flag, a guard flag on a
 non-branch, and a stream that never reaches the reconvergence PC). A back-end model dispatches,
 resolves and retires the micro-ops by the rules of the interface, with random mispredictions,
-diverged guards, back-end redirects, status backpressure and resets.
+diverged guards, back-end redirects, status backpressure and resets. For half of the groups with a
+guard, the testbench rewrites the guard's descriptor at the edge at which decode takes the group,
+so a design that read the descriptor later would check the guard against other values. The RTL
+that read the descriptor in the group's first de cycle failed on the marking of seed 1 in mode
+``mix`` in cycle 43.
 
 A reference model written from this chapter computes the role, tag and path of every micro-op and
 the status of every region. The testbench compares them with the design at every transfer out of

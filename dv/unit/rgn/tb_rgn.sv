@@ -348,6 +348,7 @@ int cov_cut;
 int cov_shadow;
 int cov_shadow_jumper;
 int cov_ckpt_guard;
+int cov_desc_rewrite;
 int cov_inj [J_COUNT];
 int stuck;
 int idle_head;
@@ -1081,6 +1082,19 @@ task automatic step();
     ib_take = ib_offered && lv_ib_ready && !flushing;
     if (ib_take) begin
         de_q.push_back(ib_grp);
+
+        // The descriptor was read as decode took the group, so a later write to
+        // the entry must not reach the guard's checks
+        for (int s = 0; s < ib_grp.n; s++) begin
+            ins_t i = ib_grp.ins[s];
+            if (i.rg && i.cls == C_BR && i.flt == 2'd0 && chance(500)) begin
+                tab_type[i.re]   <= 2'(urand(4));
+                tab_back[i.re]   <= chance(500);
+                tab_target[i.re] <= i.pc + 64'd8;
+                tab_reconv[i.re] <= i.pc + 64'd12;
+                cov_desc_rewrite++;
+            end
+        end
         ib_offered = 1'b0;
     end
 
@@ -1333,8 +1347,8 @@ initial begin
 
     $display("regions closed %0d diverged %0d statuses %0d dropped %0d pool full %0d two ends %0d flushes %0d redirects %0d resets %0d",
              cov_closed, cov_diverged, cov_status, cov_dropped, cov_full, cov_two_ends, cov_flush, cov_bred, cov_resets);
-    $display("limit cuts %0d shadow cycles %0d with a jumper %0d guard waits for a checkpoint %0d",
-             cov_cut, cov_shadow, cov_shadow_jumper, cov_ckpt_guard);
+    $display("limit cuts %0d shadow cycles %0d with a jumper %0d guard waits for a checkpoint %0d descriptors rewritten %0d",
+             cov_cut, cov_shadow, cov_shadow_jumper, cov_ckpt_guard, cov_desc_rewrite);
     for (int k = 0; k < J_COUNT; k++) $display("injection %0d: %0d", k, cov_inj[k]);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
