@@ -26,9 +26,9 @@ lv_dec_tag     Guard-tag pool, region sizes, checkpoint records, status queue an
                region-status port
 =============  ===========================================================================
 
-In normal operation a group holding a guard reaches the decode register. Decode spends one extra
-cycle on that group to read the guard's predication-table entry (the descriptor) into flops, and
-then passes the group to rename with the guard marked and a tag taken from the pool. The next
+In normal operation the guard's predication-table entry (the descriptor) is read in the ib cycle
+in which decode takes the guard's group, and it is registered with the group. The group then
+passes to rename like any other, with the guard marked and a tag taken from the pool. The next
 micro-ops are marked as body, first on the path fetched first, then, after the jumper, on the
 other path. The first micro-op at the reconvergence PC is not part of the region. It ends the
 region, and the region's status (closed, or diverged when a check failed) is written into the
@@ -46,17 +46,17 @@ chapter. Multi-slot fields are flattened with slot *i* in bits ``[(i+1)*W-1 : i*
 =====================  =========  =====  ==========================================================
 Port                   Direction  Width  Description
 =====================  =========  =====  ==========================================================
-lv_ctl_body_max        in         6      Largest body, 8 to 32 micro-ops, sampled when a region
-                                         opens
+lv_ctl_body_max        in         6      Largest body, 8 to 32 micro-ops, sampled with the
+                                         descriptor
 lv_ib_rgn_valid        in         6      Instruction was fetched under an open region
 lv_ib_rgn_entry        in         6x5    Predication-table entry of that region
 lv_ib_rgn_guard        in         6      Instruction is flagged as the guard
 lv_ib_rgn_jumper       in         6      Instruction is flagged as the jumper
-lv_pred_rd_entry_de    out        5      Entry of the guard in the decode register
-lv_pred_rd_type_de     in         2      Its convergence type (LV_CONV_*)
-lv_pred_rd_back_de     in         1      Its backward flag
-lv_pred_rd_target_de   in         64     Its guard target
-lv_pred_rd_reconv_de   in         64     Its reconvergence PC
+lv_pred_rd_entry_ib    out        5      Entry of the guard in the group on the ib port
+lv_pred_rd_type_ib     in         2      Its convergence type (LV_CONV_*)
+lv_pred_rd_back_ib     in         1      Its backward flag
+lv_pred_rd_target_ib   in         64     Its guard target
+lv_pred_rd_reconv_ib   in         64     Its reconvergence PC
 lv_dis_valid           in         1      Dispatch group valid (top-level output)
 lv_dis_ready           in         1      Dispatch ready (top-level input)
 lv_dis_role            in         6x2    Role of each dispatched micro-op
@@ -68,14 +68,14 @@ lv_rgn_ready           in         1      Back end takes it
 lv_rgn_gtag            out        4      Guard tag of the region
 lv_rgn_diverged        out        1      The region ended diverged
 lv_evt_stall_ckpt      out        1      A group waits in de for a checkpoint
-lv_evt_stall_gtag      out        1      A group with its descriptor read waits for a guard tag
+lv_evt_stall_gtag      out        1      A group with a guard waits for a guard tag
 lv_evt_rgn_open        out        1      A group with a guard leaves de, so a region opens
 =====================  =========  =====  ==========================================================
 
 ``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. The three event
 outputs are combinational, high for one cycle per event, and feed the performance counters of
 ``lv_csr``. ``lv_pred`` answers
-``lv_pred_rd_entry_de`` combinationally in the same cycle, and decode registers the answer.
+``lv_pred_rd_entry_ib`` combinationally in the same cycle, and decode registers the answer.
 
 Constants
 =========
@@ -103,18 +103,17 @@ A micro-op opens a region when it is a conditional branch (``lv_de_cfi`` = BR) w
 opens in a group. Section 4.1 lists what happens to every guard flag that cannot open its region
 at once.
 
-A group that holds a guard is handled in two cycles:
+The descriptor is read from the group on the ib port. ``lv_pred_rd_entry_ib`` carries
+``lv_ib_rgn_entry`` of the lowest slot that holds a conditional branch with ``lv_ib_rgn_guard``
+set. A slot holds a conditional branch when its word has opcode BRANCH with a funct3 other than
+010 and 011 and the slot has no fetch fault, which is the rule by which the slot decoder sets BR.
+The answer and the clamped ``lv_ctl_body_max`` are registered at the edge at which decode takes
+the group, so the guard found in de always has its own descriptor, and it is kept while the group
+waits.
 
-1. In the first cycle ``lv_de_valid`` is all low and ``lv_ib_ready`` is low.
-   ``lv_pred_rd_entry_de`` carries ``lv_ib_rgn_entry`` of the guard slot, and the answer and
-   ``lv_ctl_body_max`` are registered as the descriptor.
-2. From the second cycle the group is offered as usual. It leaves de only when a checkpoint is
-   free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard
-   takes the checkpoint and the next tag.
-
-A flush in the first cycle empties the decode register as usual, and the registered descriptor
-is discarded. The extra cycle costs one decode cycle per predicated instance and nothing on other
-groups or on the redirect path.
+The group is offered to rename in its first cycle in de. It leaves de only when a checkpoint is
+free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard takes
+the checkpoint and the next tag.
 
 Guard flags that wait or open no region
 ---------------------------------------
@@ -151,10 +150,11 @@ Every wait ends, for the reasons below.
   transfer. The guard then resolves with ``lv_res_diverged``, which is a flush of every younger
   micro-op, or an older flush removes the guard. Either releases the hold.
 
-A guard flag on a micro-op that is not a conditional branch arises only from a fetch-side fault,
-since p2 flags a conditional slot and predecode redirects at a slot of another type. The fetch
-side must then substitute no jumper until it is redirected. The same holds for a jumper flag
-while no region is open and no diverged region holds decode.
+The fetch side must set the guard flag on conditional branches only, since p2 flags a conditional
+slot and predecode redirects at a slot of another type. Should it flag another micro-op, it must
+substitute no jumper until it is redirected. The same holds for a jumper flag while no region is
+open and no diverged region holds decode. A bound checker asserts in every top-level test that no
+guard flag reaches de on a micro-op other than a conditional branch (section 11).
 
 Region shape
 ------------
@@ -402,8 +402,8 @@ Every stall waits for micro-ops older than the waiting group, which can all reso
 Observation points
 ==================
 
-A bound checker observes the signals below, by hierarchical name under ``lv_fe_top``. End events
-are the statuses as they are written into the queue.
+The signals below can be observed by hierarchical name under ``lv_fe_top``. End events are the
+statuses as they are written into the queue.
 
 =============================================  ======  ===============================================
 Signal                                         Width   Meaning
@@ -423,23 +423,37 @@ u_dec.u_tag.lv_tail_q                          5       Pool tail
 u_dec.u_tag.lv_stat_q                          5       Status pointer
 =============================================  ======  ===============================================
 
-The checker holds these properties: every transferred status names a tag whose guard has
-transferred and whose region has ended, no tag is offered twice between its allocation and its
-release, the pool never holds more than 16 positions, and the head never passes the status
-pointer.
+Two bound checkers hold the properties below. ``lv_rgn_chk`` is bound into ``lv_dec_tag`` in the
+unit testbench, and ``lv_flag_chk`` into ``lv_dec_rgn`` in every top-level test.
+
+===========  =====================================================================================
+Checker      Property
+===========  =====================================================================================
+lv_rgn_chk   The pool never holds more than 16 positions, and the status pointer never leaves the
+             held positions
+lv_rgn_chk   A status is offered only when its region has ended and its guard has transferred, it
+             stays unchanged until it transfers or a flush meets it, and nothing is offered in reset
+lv_flag_chk  A guard flag reaches de only on a conditional branch. A slot with a fetch fault is
+             exempt, because its trap or an older flush always follows
+lv_flag_chk  The descriptor registered in ib is that of the lowest guard found in de
+===========  =====================================================================================
 
 Unit testbench
 ==============
 
 The testbench in ``dv/unit/rgn`` drives ``lv_dec`` alone. It generates a fetched stream of plain
 code and of predicated regions of every shape, writes each region's descriptor into a table that
-answers ``lv_pred_rd_entry_de``, and injects one fault into a share of the regions (a wrong
+answers ``lv_pred_rd_entry_ib``, and injects one fault into a share of the regions (a wrong
 descriptor target, reconvergence PC or type, a guard predicted the wrong way, a jumper of the
 wrong kind, target or predicted target, a missing or extra jumper flag, a fetch fault, a body over
 the limit, too many body branches, a nested guard, a missing fetch-region flag, a guard flag on a
 non-branch, and a stream that never reaches the reconvergence PC). A back-end model dispatches,
 resolves and retires the micro-ops by the rules of the interface, with random mispredictions,
-diverged guards, back-end redirects, status backpressure and resets.
+diverged guards, back-end redirects, status backpressure and resets. For half of the groups with a
+guard, the testbench rewrites the guard's descriptor at the edge at which decode takes the group,
+so a design that read the descriptor later would check the guard against other values. The RTL
+that read the descriptor in the group's first de cycle failed on the marking of seed 1 in mode
+``mix`` in cycle 43.
 
 A reference model written from this chapter computes the role, tag and path of every micro-op and
 the status of every region. The testbench compares them with the design at every transfer out of
@@ -448,9 +462,13 @@ dispatch transfer, never withdrawn or changed before its transfer except by a fl
 leaves the pool while a micro-op still holds it, and that the oldest tag returns within eight
 cycles once its last micro-op has gone. The model makes the limit cut in the cycle in which the
 group sits in de, and fails the run when a group leaves de past a region limit or while a
-diverged guard that has not resolved or been flushed holds decode. At the end it drains the back end and requires every
+diverged guard that has not resolved or been flushed holds decode. During that hold it also
+requires ``lv_de_valid`` low and ``lv_ib_ready`` high exactly when the decode register is empty.
+A copy of the RTL that kept ``lv_ib_ready`` low during the hold failed this check with seed 1 in
+mode ``mix`` (cycle 27,418) and in mode ``flush`` (cycle 213). At the end it drains the back end and requires every
 surviving region to have been reported and the pool to be empty. The checker ``lv_rgn_chk`` is
-bound into ``lv_dec_tag`` in every run.
+bound into ``lv_dec_tag`` in every run. ``lv_flag_chk`` is not bound, because the testbench
+injects guard flags on non-branches.
 
 The runs below are registered in the unit test list (``make unit-rgn``).
 

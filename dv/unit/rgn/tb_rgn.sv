@@ -85,11 +85,11 @@ logic [N-1:0]               lv_ib_rgn_valid;
 logic [N*5-1:0]             lv_ib_rgn_entry;
 logic [N-1:0]               lv_ib_rgn_guard;
 logic [N-1:0]               lv_ib_rgn_jumper;
-wire  [4:0]                 lv_pred_rd_entry_de;
-wire  [1:0]                 lv_pred_rd_type_de;
-wire                        lv_pred_rd_back_de;
-wire  [63:0]                lv_pred_rd_target_de;
-wire  [63:0]                lv_pred_rd_reconv_de;
+wire  [4:0]                 lv_pred_rd_entry_ib;
+wire  [1:0]                 lv_pred_rd_type_ib;
+wire                        lv_pred_rd_back_ib;
+wire  [63:0]                lv_pred_rd_target_ib;
+wire  [63:0]                lv_pred_rd_reconv_ib;
 logic                       lv_dis_valid;
 logic                       lv_dis_ready;
 logic [N-1:0]               lv_dis_slot_valid;
@@ -119,10 +119,10 @@ logic        tab_back   [32];
 logic [63:0] tab_target [32];
 logic [63:0] tab_reconv [32];
 
-assign lv_pred_rd_type_de   = tab_type[lv_pred_rd_entry_de];
-assign lv_pred_rd_back_de   = tab_back[lv_pred_rd_entry_de];
-assign lv_pred_rd_target_de = tab_target[lv_pred_rd_entry_de];
-assign lv_pred_rd_reconv_de = tab_reconv[lv_pred_rd_entry_de];
+assign lv_pred_rd_type_ib   = tab_type[lv_pred_rd_entry_ib];
+assign lv_pred_rd_back_ib   = tab_back[lv_pred_rd_entry_ib];
+assign lv_pred_rd_target_ib = tab_target[lv_pred_rd_entry_ib];
+assign lv_pred_rd_reconv_ib = tab_reconv[lv_pred_rd_entry_ib];
 
 lv_dec u_dec (
     .clk                 (clk),
@@ -150,11 +150,11 @@ lv_dec u_dec (
     .lv_ib_rgn_entry     (lv_ib_rgn_entry),
     .lv_ib_rgn_guard     (lv_ib_rgn_guard),
     .lv_ib_rgn_jumper    (lv_ib_rgn_jumper),
-    .lv_pred_rd_entry_de (lv_pred_rd_entry_de),
-    .lv_pred_rd_type_de  (lv_pred_rd_type_de),
-    .lv_pred_rd_back_de  (lv_pred_rd_back_de),
-    .lv_pred_rd_target_de(lv_pred_rd_target_de),
-    .lv_pred_rd_reconv_de(lv_pred_rd_reconv_de),
+    .lv_pred_rd_entry_ib (lv_pred_rd_entry_ib),
+    .lv_pred_rd_type_ib  (lv_pred_rd_type_ib),
+    .lv_pred_rd_back_ib  (lv_pred_rd_back_ib),
+    .lv_pred_rd_target_ib(lv_pred_rd_target_ib),
+    .lv_pred_rd_reconv_ib(lv_pred_rd_reconv_ib),
     .lv_dis_valid        (lv_dis_valid),
     .lv_dis_ready        (lv_dis_ready),
     .lv_dis_slot_valid   (lv_dis_slot_valid),
@@ -348,6 +348,7 @@ int cov_cut;
 int cov_shadow;
 int cov_shadow_jumper;
 int cov_ckpt_guard;
+int cov_desc_rewrite;
 int cov_inj [J_COUNT];
 int stuck;
 int idle_head;
@@ -1034,6 +1035,13 @@ task automatic step();
 
     // Decode to rename
     de_take = (|lv_de_valid) && lv_de_ready && !flushing;
+    // The hold keeps the decode handshake, so an empty register still takes a group
+    if (shadow_active()) begin
+        if (lv_de_valid !== '0) fail("group offered while a diverged region holds decode");
+        if (lv_ib_ready !== (de_q.size() == 0)) begin
+            fail($sformatf("lv_ib_ready %0b with %0d groups in decode during the hold", lv_ib_ready, de_q.size()));
+        end
+    end
     if (shadow_active() && de_q.size() > 0) begin
         bit jumper = 1'b0;
         for (int s = 0; s < de_q[0].n; s++) jumper |= de_q[0].ins[s].rj;
@@ -1074,6 +1082,19 @@ task automatic step();
     ib_take = ib_offered && lv_ib_ready && !flushing;
     if (ib_take) begin
         de_q.push_back(ib_grp);
+
+        // The descriptor was read as decode took the group, so a later write to
+        // the entry must not reach the guard's checks
+        for (int s = 0; s < ib_grp.n; s++) begin
+            ins_t i = ib_grp.ins[s];
+            if (i.rg && i.cls == C_BR && i.flt == 2'd0 && chance(500)) begin
+                tab_type[i.re]   <= 2'(urand(4));
+                tab_back[i.re]   <= chance(500);
+                tab_target[i.re] <= i.pc + 64'd8;
+                tab_reconv[i.re] <= i.pc + 64'd12;
+                cov_desc_rewrite++;
+            end
+        end
         ib_offered = 1'b0;
     end
 
@@ -1326,8 +1347,8 @@ initial begin
 
     $display("regions closed %0d diverged %0d statuses %0d dropped %0d pool full %0d two ends %0d flushes %0d redirects %0d resets %0d",
              cov_closed, cov_diverged, cov_status, cov_dropped, cov_full, cov_two_ends, cov_flush, cov_bred, cov_resets);
-    $display("limit cuts %0d shadow cycles %0d with a jumper %0d guard waits for a checkpoint %0d",
-             cov_cut, cov_shadow, cov_shadow_jumper, cov_ckpt_guard);
+    $display("limit cuts %0d shadow cycles %0d with a jumper %0d guard waits for a checkpoint %0d descriptors rewritten %0d",
+             cov_cut, cov_shadow, cov_shadow_jumper, cov_ckpt_guard, cov_desc_rewrite);
     for (int k = 0; k < J_COUNT; k++) $display("injection %0d: %0d", k, cov_inj[k]);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
