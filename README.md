@@ -171,7 +171,6 @@ authors.
 | Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
 | Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
-| Learner model mismatch in `prand_7` | The learner model expects stage T3 where the design is idle. Not traced to the design or the model |
 | Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
