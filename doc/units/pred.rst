@@ -50,6 +50,7 @@ Region register           20 bits and four 63-bit      p2
                           descriptor fields
 FTQ region fields         48 x 31 bits                 f1, predecode replay
 Checkpoint copies         16 x 66 bits                 Resolution slots
+Divergence registers      64 + 32 bits                 Table search, counter write
 ========================  ===========================  ======================================
 
 Ports
