@@ -464,8 +464,9 @@ Front-end redirects
 A predecode redirect of the FTQ entry at offset *o* is registered and replayed in the next cycle.
 The replay restores the region register to the entry's state from before the block and then
 replays the block's events that lie at or before *o*. A guard
-at or before *o* opens the region. A jumper before *o*, or an adopted jumper at *o*, moves it to
-the other path. A close at a halfword offset not above *o* closes it. The count is advanced by the
+before *o* opens the region. A guard at *o* does not, because the redirect replaces the prediction
+of the instruction at *o*, which predecode found to differ from the guard the block was predicted
+with. A jumper before *o*, or an adopted jumper at *o*, moves it to the other path. A close at a halfword offset not above *o* closes it. The count is advanced by the
 halfwords up to the end of the instruction at *o*. The descriptor fields are reloaded from the
 table in the replay cycle and the other-path start in the cycle after it, which is before the
 first block after the redirect reaches p2 (three cycles after the redirect). The entry's own
