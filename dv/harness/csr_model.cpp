@@ -63,7 +63,9 @@ void CsrRequester::reset(bool first_access)
     for (unsigned index = 0; index < CNT_N; index++) {
         counter[index]   = 0;
         floor[index]     = 0;
+        ceiling[index]   = 0;
         write_now[index] = false;
+        write_last[index] = false;
         written[index]   = 0;
     }
 
@@ -171,6 +173,7 @@ void CsrRequester::clock(const CsrPort& port, const CsrEvents& events)
         fail(std::string("lv_csr_req_ready ") + (port.req_ready ? "high" : "low") + " in cycle " +
              std::to_string(cycle) + " after reset");
 
+    add_late(events);
     if (drive.valid && port.req_ready) {
         accept(drive);
         drive.valid = false;
@@ -199,6 +202,7 @@ void CsrRequester::accept(const Request& request)
     expect.err   = !is_control(request.addr) && !is_counter(request.addr);
     expect.exact = true;
     expect.value = 0;
+    expect.ceiling = 0;
     expect.stamp = 0;
     expect.setup = setup_accepts != 0;
     if (setup_accepts)
@@ -214,6 +218,7 @@ void CsrRequester::accept(const Request& request)
             const unsigned index = request.addr - CNT_BASE;
             counter[index]   = request.wdata;
             floor[index]     = request.wdata;
+            ceiling[index]   = request.wdata;
             write_now[index] = true;
             written[index]++;
         }
@@ -225,6 +230,7 @@ void CsrRequester::accept(const Request& request)
             const unsigned index = request.addr - CNT_BASE;
             expect.exact = exact_counter(index);
             expect.value = expect.exact ? counter[index] : floor[index];
+            expect.ceiling = ceiling[index];
             expect.stamp = written[index];
         }
     }
@@ -254,6 +260,9 @@ void CsrRequester::check(const Expect& expect, const CsrPort& port)
     const unsigned index = expect.addr - CNT_BASE;
     if (port.resp_rdata < expect.value)
         fail(what + ": " + hex(port.resp_rdata) + " below the earlier " + hex(expect.value));
+    else if (index == STALL_PREG && port.resp_rdata > expect.ceiling)
+        fail(what + ": " + hex(port.resp_rdata) + " above " + hex(expect.ceiling) +
+             ", the cycles in which the back end's free registers allow a stall");
     else if (written[index] == expect.stamp && port.resp_rdata > floor[index])
         floor[index] = port.resp_rdata;
 }
@@ -264,6 +273,8 @@ bool CsrRequester::exact_counter(unsigned index) const
     case CYCLES: case DISPATCHED: case RETIRED: case RDR_BE: case RDR_RES: case FLUSH:
     case IC_MISS: case ITLB_MISS: case STALL_BE: case RGN_CLOSE: case RGN_DIV: case FALSE_PATH:
         return true;
+    case FLUSH_AVOID:
+        return flush_avoid_known;
     default:
         return false;
     }
@@ -287,10 +298,24 @@ void CsrRequester::add_events(const CsrEvents& events)
     count[RGN_DIV]    = events.rgn_div;
     count[FALSE_PATH] = events.false_path;
     for (unsigned index = 0; index < CNT_N; index++) {
-        if (!write_now[index])
+        if (!write_now[index]) {
             counter[index] += count[index];
-        write_now[index] = false;
+            ceiling[index] += index == STALL_PREG ? events.stall_preg_possible : count[index];
+        }
+        write_last[index] = write_now[index];
+        write_now[index]  = false;
     }
+}
+
+// Events of the previous cycle that the harness learns only now. They go in
+// before this cycle's requests, unless a write was accepted in their cycle.
+void CsrRequester::add_late(const CsrEvents& events)
+{
+    flush_avoid_known = events.flush_avoid_known;
+    if (!write_last[FLUSH_AVOID])
+        counter[FLUSH_AVOID] += events.flush_avoid_late;
+    for (bool& last : write_last)
+        last = false;
 }
 
 // =============================================================================

@@ -46,15 +46,18 @@ void PredModel::reset()
     lfsr_       = 0xace1;
     repl_       = 0;
     learn_mask_ = 0;
+    write_mask_ = 0;
     new_valid_  = false;
     arrived_    = PredCycle();
+    diverged_   = false;
+    flush_avoid_ = false;
     for (unsigned index = 0; index < TABLE_N; index++) {
         shown_[index] = 0;
         due_[index]   = false;
     }
 }
 
-void PredModel::step(const PortCycle& ports, const PredCycle& pred)
+void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCycle& pred)
 {
     if (!enabled())
         return;
@@ -64,21 +67,42 @@ void PredModel::step(const PortCycle& ports, const PredCycle& pred)
     }
     const uint64_t cycle = ports.cycle;
     compare(cycle, pred);
+    flush_avoid_ = false;
 
     if (pred.new_valid != new_valid_)
         mismatch(cycle, "learner write", "lv_pred_new_valid", new_valid_, pred.new_valid);
     else if (new_valid_ && pred.new_entry != new_entry_)
         mismatch(cycle, "learner write", "lv_pred_new_entry", new_entry_, pred.new_entry);
 
-    // Counters trained in the previous cycle are written now
-    for (unsigned index = 0; index < TABLE_N; index++)
+    // Counters trained in the previous cycle are written now. Order 3 of a
+    // learner write compares the flops as they stand before this write.
+    unsigned held[TABLE_N];
+    write_mask_ = 0;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        held[index] = shown_[index];
         if (due_[index]) {
             shown_[index] = table_[index].conf;
             due_[index]   = false;
+            write_mask_ |= 1u << index;
         }
+    }
 
     train(cycle, pred, arrived_);
-    learn(arrived_);
+    diverge();
+    learn(arrived_, held);
+    write_mask_ |= learn_mask_;
+
+    // A diverged guard whose resolution takes effect, at most one a cycle
+    diverged_ = false;
+    for (unsigned slot = 0; slot < RES_N && !ports.bred_valid; slot++) {
+        const ResSlot& res = ports.res[slot];
+        if (res.valid && res.diverged) {
+            diverged_    = true;
+            diverged_pc_ = ckpt.pc[res.ckpt];
+        }
+        if (res.valid && (res.mispredict || res.diverged))
+            break;
+    }
 
     arrived_ = PredCycle();
     arrived_.wr_valid    = pred.wr_valid;
@@ -108,8 +132,9 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
             if (!((pred.trn_cond >> slot) & 1))
                 continue;
             if ((match >> SM_GUARD) & 1) {
-                inv       = true;
-                inv_entry = index;
+                inv          = true;
+                inv_entry    = index;
+                flush_avoid_ = ((match >> SM_DIR) & 1) != ((pred.trn_taken >> slot) & 1);
             }
             if (!((match >> SM_HIT) & 1))
                 continue;
@@ -135,9 +160,29 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
         mismatch(cycle, "training", "lv_pred_inv_valid", inv, seen.inv_valid, "block " + hex(pred.trn_pc));
     else if (inv && seen.inv_entry != inv_entry)
         mismatch(cycle, "training", "lv_pred_inv_entry", inv_entry, seen.inv_entry);
+    if (seen.flush_avoid != flush_avoid_)
+        mismatch(cycle, "training", "lv_pred_flush_avoid", flush_avoid_, seen.flush_avoid, "block " + hex(pred.trn_pc));
+    if (flush_avoid_)
+        count("flushes avoided");
 }
 
-void PredModel::learn(const PredCycle& pred)
+// The entry of a diverged guard restarts from zero, after the training
+// events of the same cycle and before its learner write
+void PredModel::diverge()
+{
+    if (!diverged_)
+        return;
+    for (unsigned index = 0; index < TABLE_N; index++)
+        if (table_[index].valid && halfwords(table_[index].pc) == halfwords(diverged_pc_)) {
+            table_[index].conf = 0;
+            due_[index]        = true;
+            count("divergences applied");
+            return;
+        }
+    count("divergences without an entry");
+}
+
+void PredModel::learn(const PredCycle& pred, const unsigned* held)
 {
     learn_mask_ = 0;
     new_valid_  = false;
@@ -158,7 +203,7 @@ void PredModel::learn(const PredCycle& pred)
     bool moves_pointer = false;
     for (unsigned step = 0; step < TABLE_N && chosen < 0; step++) {
         const unsigned index = (repl_ + step) % TABLE_N;
-        if (table_[index].conf < CONF_HALF) {
+        if (held[index] < CONF_HALF) {
             chosen        = int(index);
             moves_pointer = true;
         }
@@ -213,6 +258,8 @@ void PredModel::compare(uint64_t cycle, const PredCycle& pred)
             if (item.want != item.seen)
                 mismatch(cycle, name, item.field, item.want, item.seen);
     }
+    if (pred.write_mask != write_mask_)
+        mismatch(cycle, "table", "lv_obs_mask_q", write_mask_, pred.write_mask);
     if (pred.learn_mask != learn_mask_)
         mismatch(cycle, "table", "lv_obs_learn_q", learn_mask_, pred.learn_mask);
     if (pred.lfsr != lfsr_)

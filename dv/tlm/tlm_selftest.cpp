@@ -773,6 +773,7 @@ void test_pred()
             pred.entry[index]      = model.entry(index);
             pred.entry[index].conf = model.shown_conf(index);
         }
+        pred.write_mask = model.write_mask();
         pred.learn_mask = model.learn_mask();
         pred.lfsr       = model.lfsr();
         pred.repl       = model.repl();
@@ -786,7 +787,7 @@ void test_pred()
         PortCycle ports;
         ports.rst_n = true;
         ports.cycle = ++cycle;
-        model.step(ports, pred);
+        model.step(ports, CkptTable(), pred);
     };
     auto idle = [&] { step(PredCycle()); };
     auto write = [&](uint64_t pc, unsigned size) {
@@ -850,14 +851,196 @@ void test_pred()
         wrong.entry[index].conf = model.shown_conf(index);
     }
     wrong.entry[5].conf = 0;
+    wrong.write_mask    = model.write_mask();
     wrong.learn_mask    = model.learn_mask();
     wrong.lfsr          = model.lfsr();
     wrong.repl          = model.repl();
     PortCycle ports;
     ports.rst_n = true;
     ports.cycle = ++cycle;
-    model.step(ports, wrong);
+    model.step(ports, CkptTable(), wrong);
     expect(verdict().failed && verdict().first.find("confidence") != std::string::npos, "confidence mismatch caught");
+    verdict().clear();
+}
+
+// Predication table driven with an observed side that follows the model
+struct PredBench {
+    PredModel model;
+    CkptTable ckpt;
+    PortCycle ports;
+    uint64_t  cycle = 0;
+    bool      inv   = false;
+    bool      avoid = false;
+    unsigned  inv_entry = 0;
+
+    PredBench() { model.configure(); }
+
+    void step(PredCycle pred)
+    {
+        for (unsigned index = 0; index < TABLE_N; index++) {
+            pred.entry[index]      = model.entry(index);
+            pred.entry[index].conf = model.shown_conf(index);
+        }
+        pred.write_mask = model.write_mask();
+        pred.learn_mask = model.learn_mask();
+        pred.lfsr       = model.lfsr();
+        pred.repl       = model.repl();
+        pred.new_valid  = model.new_pending();
+        pred.new_entry  = model.new_index();
+        pred.inv_valid   = inv;
+        pred.inv_entry   = inv_entry;
+        pred.flush_avoid = avoid;
+        const unsigned match = pred.trn_meta & 0xff;
+        inv       = pred.trn_valid && (pred.trn_cond & 1) && (match >> 7);
+        inv_entry = (match >> 1) & 31;
+        avoid     = inv && ((match >> 6) & 1) != (pred.trn_taken & 1);
+        ports.rst_n = true;
+        ports.cycle = ++cycle;
+        model.step(ports, ckpt, pred);
+        ports = PortCycle();
+    }
+
+    void idle() { step(PredCycle()); }
+
+    // A diverged resolution of checkpoint 3 holding the PC, in the next step
+    void resolve(unsigned slot, uint64_t pc, bool diverged = true, bool mispredict = false)
+    {
+        ckpt.pc[3]                 = pc;
+        ports.res[slot].valid      = true;
+        ports.res[slot].ckpt       = 3;
+        ports.res[slot].diverged   = diverged;
+        ports.res[slot].mispredict = mispredict;
+    }
+
+    PredCycle write(uint64_t pc) const
+    {
+        PredCycle pred;
+        pred.wr_valid  = true;
+        pred.wr_pc     = pc;
+        pred.wr_type   = 1;
+        pred.wr_target = pc + 0x20;
+        pred.wr_reconv = pc + 0x20;
+        return pred;
+    }
+
+    // Slot 0 of a block starting at the guard PC
+    PredCycle train(uint64_t pc, unsigned index, bool predicted, bool taken, bool guard = false) const
+    {
+        PredCycle pred;
+        pred.trn_valid   = true;
+        pred.trn_pc      = pc;
+        pred.trn_slot[0] = (1u << 8) | (1u << 1);
+        pred.trn_cond    = 1;
+        pred.trn_taken   = taken;
+        pred.trn_meta    = 1u | (index << 1) | (unsigned(predicted) << 6) | (unsigned(guard) << 7);
+        return pred;
+    }
+};
+
+uint64_t guard_pc(unsigned index)
+{
+    return 0x80004000 + 0x40 * index;
+}
+
+// Order 3 reads the flops at the start of the write's cycle, and every
+// event sets its entry's bit in the write mask
+void test_pred_order()
+{
+    verdict().clear();
+    PredBench bench;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        bench.step(bench.write(guard_pc(index)));
+        bench.idle();
+    }
+    for (unsigned index = 0; index < TABLE_N; index++)
+        for (unsigned count = 0; count < (index == 9 ? 31u : 40u); count++)
+            bench.step(bench.train(guard_pc(index), index, false, true));
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(9) == 31 && bench.model.shown_conf(8) == 40, "entry 9 alone below half");
+    expect(bench.model.write_mask() == 0, "no write in an idle cycle");
+
+    // Entry 9 reaches 32 by a training of cycle W - 1, which order 3 does not see
+    bench.step(bench.train(guard_pc(9), 9, false, true));
+    bench.step(bench.write(0x80009000));
+    bench.idle();
+    expect(bench.model.entry(9).pc == 0x80009000 && bench.model.entry(9).conf == 0 && bench.model.repl() == 10,
+           "order 3 compares the counters held at the start of W");
+    bench.idle();
+    bench.idle();
+    expect(bench.model.shown_conf(9) == 0, "discarded update leaves the learner's zero");
+
+    // A saturated counter still counts as written
+    for (unsigned count = 0; count < 30; count++)
+        bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.write_mask() == (1u << 4), "training write sets the mask");
+    bench.idle();
+    expect(bench.model.shown_conf(4) == 63 && bench.model.write_mask() == 0, "counter saturated");
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.write_mask() == (1u << 4), "unchanged counter sets the mask");
+    expect(!verdict().failed, "pred order: " + verdict().first);
+
+    // A divergence clears the counter after the same cycle's training event
+    bench.resolve(0, guard_pc(4) + 1);
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    expect(bench.model.entry(4).conf == 0 && bench.model.shown_conf(4) == 63, "divergence cycle clears the entry");
+    bench.idle();
+    expect(bench.model.shown_conf(4) == 0 && bench.model.write_mask() == (1u << 4), "cleared counter written");
+
+    // Slot 1 counts only behind a slot 0 that does not flush, and never with a back-end redirect
+    for (unsigned count = 0; count < 10; count++)
+        bench.step(bench.train(guard_pc(4), 4, false, true));
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    bench.resolve(0, guard_pc(5), false, true);
+    bench.resolve(1, guard_pc(4));
+    bench.idle();
+    bench.ports.bred_valid = true;
+    bench.resolve(0, guard_pc(4));
+    bench.idle();
+    for (unsigned count = 0; count < 3; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(4) == 10 && bench.model.shown_conf(5) == 40, "suppressed divergences change nothing");
+    bench.resolve(0, guard_pc(5), false, false);
+    bench.resolve(1, guard_pc(4));
+    for (unsigned count = 0; count < 4; count++)
+        bench.idle();
+    expect(bench.model.shown_conf(4) == 0, "slot 1 behind a correct slot 0 clears");
+    expect(!verdict().failed, "pred divergence: " + verdict().first);
+
+    // A guard against its recorded direction avoided a flush, even on a replaced entry
+    const uint64_t avoided = bench.model.counted("flushes avoided");
+    bench.step(bench.train(guard_pc(4), 4, true, false, true));
+    bench.step(bench.train(guard_pc(4), 4, true, true, true));
+    bench.step(bench.train(0x8000a000, 4, false, true, true));
+    bench.idle();
+    bench.idle();
+    expect(bench.model.counted("flushes avoided") == avoided + 2 && !bench.model.flush_avoid(),
+           "flush avoided on a guard with the other direction");
+    expect(!verdict().failed, "pred flush avoided: " + verdict().first);
+
+    // A mask that misses the write is reported
+    bench.step(bench.train(guard_pc(4), 4, false, true));
+    bench.idle();
+    bench.idle();
+    PredCycle wrong;
+    for (unsigned index = 0; index < TABLE_N; index++) {
+        wrong.entry[index]      = bench.model.entry(index);
+        wrong.entry[index].conf = bench.model.shown_conf(index);
+    }
+    wrong.learn_mask = bench.model.learn_mask();
+    wrong.lfsr       = bench.model.lfsr();
+    wrong.repl       = bench.model.repl();
+    PortCycle ports;
+    ports.rst_n = true;
+    ports.cycle = ++bench.cycle;
+    bench.model.step(ports, bench.ckpt, wrong);
+    expect(verdict().failed && verdict().first.find("lv_obs_mask_q") != std::string::npos, "mask mismatch caught");
     verdict().clear();
 }
 
@@ -951,6 +1134,31 @@ void test_conv()
                two.results[0].reconv == guard + 0x20,
            "type 2 confirmed");
 
+    // In T3 neither a jump past T nor the R of the previous candidate decides
+    const uint64_t next = guard + 0x100;
+    two.step({}, true, next);
+    two.step({insn(next, CFI_BR, true, next + 0x40, 0x40)});
+    two.step({});
+    std::vector<DeSlot> away = {insn(next, CFI_BR, false, 0, 0x40)};
+    for (unsigned count = 0; count < 32; count++) {
+        away.push_back(insn(0x80005000 + 4 * count));
+        if (away.size() == 6) {
+            two.step(away);
+            away.clear();
+        }
+    }
+    two.step(away);
+    two.step({});
+    expect(two.model.state().stage == STAGE_T3, "NT1 window failure goes to T3");
+    two.step({insn(next, CFI_BR, true, next + 0x40, 0x40), insn(next + 0x40),
+              insn(next + 0x44, CFI_JAL, true, next + 0x80), insn(next + 0x80),
+              insn(next + 0x84, CFI_JAL, true, guard + 0x20), insn(guard + 0x20)});
+    for (unsigned count = 0; count < 3; count++)
+        two.step({});
+    expect(two.model.state().stage == STAGE_T3 && two.model.state().watch && two.model.state().pos == 5 &&
+               two.results.size() == 1,
+           "T3 goes on past a jump above T and the old R");
+
     // A call inside the watch rejects the candidate
     ConvBench bad;
     bad.step({}, true, guard);
@@ -1016,6 +1224,7 @@ int main()
     test_ctl();
     test_thr();
     test_pred();
+    test_pred_order();
     test_conv();
 
     for (const auto& text : failures)

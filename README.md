@@ -153,7 +153,8 @@ region.
 | `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
 | `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
 | `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
-| `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 0, 4 (epochs of 4,096 and 65,536 instructions) | `kern_hammock`, `prand_1` |
+| `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
+| `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
 
 Synthesis of the whole block (`make synth`, outside CI) met 2.5 ns at the slow corner by the
 synthesis layout estimate with +0.9 ps of slack, on the RTL before the last fixes of the
@@ -171,7 +172,6 @@ authors.
 | Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
 | Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
-| Epoch sweep point of 65,536 instructions | Its two programs retire fewer instructions than one epoch, so the run ends in the first epoch, an off epoch, and no region opens. The point needs a longer program |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
@@ -183,7 +183,7 @@ authors.
 | CI run time | `make ci` took 8.5 minutes with eight jobs on this eight-core machine (55 CPU-minutes), and a dry run of `.ci/run` on a clean clone took 15 minutes while other work shared the machine. Both meet the ten-minute aim only on an idle eight-core machine, and on two cores a run takes about half an hour |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
-| Cover points CP7, CP10, CP18, CP21, CP30 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
+| Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model still finds loose, and `doc/units/unit_tests.rst` the open points of the independent predication testbench |
 | Unit testbenches in Verilator | The throttle and critical-table unit testbenches draw with `$urandom` and run only in the simulator, so they give no coverage figures |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
