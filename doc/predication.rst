@@ -174,11 +174,27 @@ do not depend on the entry still holding the guard.
 * ``lv_pred_inv_valid``, with the guard's entry in ``lv_pred_inv_entry``, so that ``lv_thr``
   counts the involvement of that entry.
 * ``lv_pred_flush_avoid``, when the slot's retired direction also differs from its recorded
-  direction. The predictor would have mispredicted the guard, so predication avoided a flush.
-  CNT_FLUSH_AVOID counts these pulses.
+  direction and the block is not marked diverged (below). The predictor would have mispredicted
+  the guard, so predication avoided a flush. CNT_FLUSH_AVOID counts these pulses.
 
-The training block does not carry how the region ended, so a diverged instance raises both pulses
-like a closed one, although its guard flushed.
+A diverged instance still raises ``lv_pred_inv_valid``. It was predicated and cost the allocation
+of both paths, and the throttle weighs that cost against the cycles of its epochs. It raises no
+``lv_pred_flush_avoid``, because its guard flushed.
+
+``lv_pred`` marks diverged blocks with one bit for each of the 64 training-queue entries. The
+bits are reset to 0 by ``rst_n`` and written at the end of each cycle by the rules below.
+
+* Every ``lv_r2_tq_new`` clears the bit of its ``lv_r2_tq_idx``.
+* A divergence that takes effect (section 3.5) sets the bit of the ``lv_res_tq_idx`` of its
+  resolution slot, in the cycle of the resolution. It sets nothing when the guard's block has no
+  training-queue entry, that is when ``lv_dis_tq_valid`` was clear on the dispatch transfer that
+  wrote the resolved checkpoint.
+
+A set never meets a clear of the same entry, because rename allocates only free entries and a
+guard resolves after its block was allocated. The trained block's entry is the one below the
+training-queue head (``lv_tq_head`` minus 1, modulo 64) in the cycle of ``lv_pred_trn_valid``,
+because the head advances when the block is sent. Its bit is read in that cycle and registered
+with the block, so the training cycle sees it. A block is marked diverged when that bit is set.
 
 Decrement probability
 ---------------------
@@ -227,9 +243,8 @@ The resolution is registered in the cycle in which it arrives. In the next cycle
 cycle) the valid entry whose guard PC equals bits 63 to 1 of the guard's PC is found, and its
 counter is written to 0 at the end of the cycle after that, at the same edge as the counters of a
 training cycle that coincides with the divergence cycle. When no valid entry holds the PC, nothing
-changes. A divergence makes no draw, leaves the LFSR and the throttle pulses alone, and does not
-change the training of the guard's own block, which retires later and is trained by section 3.3
-like any other.
+changes. A divergence makes no draw and leaves the LFSR alone. The guard's own block retires later and is
+trained by section 3.3 like any other, except that its mark suppresses ``lv_pred_flush_avoid``.
 
 Order within a cycle
 --------------------

@@ -70,8 +70,9 @@ lv_evt_rgn_div      1      RGN_DIV      ``lv_csr_evt``, region-status transfer, 
 lv_evt_false_path   3      FALSE_PATH   ``lv_csr_evt``, valid retirement slots with
                                         ``lv_ret_false_path``
 lv_evt_flush_avoid  1      FLUSH_AVOID  ``lv_pred_flush_avoid``, trained guard of a
-                                        predicated instance that retired on the true path
-                                        against the direction the predictor gave it in p2
+                                        predicated instance that did not diverge and
+                                        retired on the true path against the direction the
+                                        predictor gave it in p2
 lv_evt_thr_move     6      THR_MOVE     ``lv_thr``, ``lv_thr_moves``
 ==================  =====  ===========  =====================================================
 
@@ -85,9 +86,10 @@ CNT_FLUSH_AVOID counts the guards of predicated instances whose outcome the dire
 would have mispredicted. ``lv_pred`` raises the event in the training cycle of the guard's block,
 when the guard flag is set in the block's stored match and the slot retired as a true-path
 conditional branch in the direction opposite to its recorded one (Livingston-FE Dynamic
-Predication chapter, section Confidence training). A diverged instance counts as well, because
-the training block does not carry how its region ended. The event comes with the training of the
-guard's block, which follows its retirement by the delay of the training queue.
+Predication chapter, section Confidence training). A diverged instance is not counted. Its guard's
+divergence marks the block's training-queue entry when the resolution takes effect, and the mark
+suppresses the event. The event comes with the training of the guard's block, which follows its
+retirement by the delay of the training queue.
 
 Ports
 =====

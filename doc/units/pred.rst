@@ -26,7 +26,8 @@ lv_pred_table      Table flops, arrival registers of the learner write, the trai
 lv_pred_match      Guard position in the p0 block, p1 and p2 registers, slot compare
 lv_pred_rgn        Guard selection and steering in p2, region register, region fields
                    of the FTQ entries, predecode replay, fields for the aligner
-lv_pred_snap       PC, type and guard role of the 16 checkpointed micro-ops
+lv_pred_snap       PC, type, guard role and training-queue flag of the 16 checkpointed
+                   micro-ops
 =================  ================================================================
 
 The aligner side is ``lv_align_rgn`` in the aligner folder. It registers a block's region fields
@@ -49,8 +50,10 @@ In-block vectors          32 x 5 bits in p1, 32 x 7    p2 slot compare
 Region register           20 bits and four 63-bit      p2
                           descriptor fields
 FTQ region fields         48 x 31 bits                 f1, predecode replay
-Checkpoint copies         16 x 66 bits                 Resolution slots
+Checkpoint copies         16 x 67 bits                 Resolution slots
 Divergence registers      64 + 32 bits                 Table search, counter write
+Diverged-block marks      64 bits, one per training-   Training
+                          queue entry
 ========================  ===========================  ======================================
 
 Ports
@@ -78,13 +81,17 @@ lv_pred_new_valid         out        1      An entry was allocated, one cycle af
 lv_pred_new_entry         out        5      Its index
 lv_pred_inv_valid         out        1      A predicated guard was trained
 lv_pred_inv_entry         out        5      Its entry
-lv_pred_flush_avoid       out        1      That guard retired against its recorded direction
+lv_pred_flush_avoid       out        1      That guard retired against its recorded direction and
+                                            its block is not marked diverged
 lv_pred_trn_valid         in         1      Trained block, one pulse
 lv_pred_trn_pc            in         64     Block start PC
 lv_pred_trn_slot          in         2x9    Slot descriptors stored with the block
 lv_pred_trn_cond          in         2      Slot retired as a true-path conditional branch
 lv_pred_trn_taken         in         2      Its direction
 lv_pred_trn_meta          in         16     Match of each slot in p2 (``LV_PRED_SM_*``)
+lv_tq_head                in         7      Training-queue head with wrap bit
+lv_r2_tq_new              in         6      Rename allocates a training-queue entry
+lv_r2_tq_idx              in         6x6    Index of each allocated entry
 lv_bp_pc_p0               in         64     Start PC of the p0 block
 lv_blk_live_p1            in         1      A live block is in p1
 lv_blk_idx_p1             in         6      Its FTQ index
@@ -133,10 +140,12 @@ lv_pred_rd_back_de        out        1      Its backward flag
 lv_pred_rd_target_de      out        64     Its target
 lv_pred_rd_reconv_de      out        64     Its reconvergence PC
 lv_dis_*                  in         6 x    Dispatch transfer (valid, ready, slot valid, PC, type,
-                                            checkpoint valid and index, role)
+                                            checkpoint valid and index, role, training-queue
+                                            flag)
 lv_bred_valid             in         1      Back-end redirect
 lv_res_valid              in         2      Resolution slot valid
 lv_res_ckpt               in         2x4    Checkpoint of each resolution slot
+lv_res_tq_idx             in         2x6    Training-queue index of its block
 lv_res_mispredict         in         2      Resolution flushes as a misprediction
 lv_res_diverged           in         2      Resolution of a diverged guard
 lv_res_pc                 out        2x64   PC of the resolved micro-op
@@ -170,7 +179,10 @@ f2+1   The replay rewrites the region register and the entry's fields, and reloa
 A diverged guard's resolution is selected in ``lv_pred`` from the two resolution slots by the
 rule of the predication chapter, and its PC is read from the checkpoint copies in the same cycle.
 The table registers both, searches its guard PCs in the next cycle and clears the counter with
-the training write of the cycle after.
+the training write of the cycle after. In the resolution cycle the same selection also marks the
+block's training-queue entry, when the checkpoint copy shows that the block had one. The mark of
+the trained block is read from the entry below ``lv_tq_head`` when ``lv_pred_trn_valid`` arrives
+and is registered with the block.
 
 A learner write is masked in the match a cycle after it is applied, from a registered copy of
 the written entry. In that cycle the copy is also compared with the entry of the region
@@ -193,7 +205,8 @@ outputs into its p2 direction and target. ``lv_blk_upd_p2`` and ``lv_blk_final_p
 together with ``lv_blk_live_p2``, so a block that is not live forces no slot, flags no jumper and
 leaves the region register unchanged, whatever the other two inputs carry. It stores ``lv_pred_meta_p2`` with the block's
 meta-data, carries it through the training queue, and sends one ``lv_pred_trn_*`` pulse for every
-trained block that retired a true-path conditional slot. ``lv_align`` reads the region fields in
+trained block that retired a true-path conditional slot. ``lv_ftq`` also gives ``lv_tq_head`` and ``lv_ren`` gives ``lv_r2_tq_new`` and
+``lv_r2_tq_idx``, which keep the diverged-block marks. ``lv_align`` reads the region fields in
 f1, accepts the substituted target of a flagged jumper in the predecode check, and carries
 ``lv_ib_rgn_valid``, ``lv_ib_rgn_entry``, ``lv_ib_rgn_guard`` and ``lv_ib_rgn_jumper`` through the
 instruction buffer.
