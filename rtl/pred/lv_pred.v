@@ -26,6 +26,9 @@ module lv_pred (
     lv_pred_trn_cond,
     lv_pred_trn_taken,
     lv_pred_trn_meta,
+    lv_tq_head,
+    lv_r2_tq_new,
+    lv_r2_tq_idx,
     lv_bp_pc_p0,
     lv_blk_live_p1,
     lv_blk_idx_p1,
@@ -81,9 +84,11 @@ module lv_pred (
     lv_dis_ckpt_valid,
     lv_dis_ckpt,
     lv_dis_role,
+    lv_dis_tq_valid,
     lv_bred_valid,
     lv_res_valid,
     lv_res_ckpt,
+    lv_res_tq_idx,
     lv_res_mispredict,
     lv_res_diverged,
     lv_res_pc,
@@ -134,6 +139,12 @@ module lv_pred (
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_cond;
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_taken;
   input wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
+  // The wrap bit of the head is not needed to find the entry below it
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LV_TQ_IDX_W:0] lv_tq_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LV_DISP_N-1:0] lv_r2_tq_new;
+  input wire [LV_DISP_N*LV_TQ_IDX_W-1:0] lv_r2_tq_idx;
 
   // Prediction pipeline
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
@@ -199,9 +210,11 @@ module lv_pred (
   input wire [LV_DISP_N-1:0] lv_dis_ckpt_valid;
   input wire [LV_DISP_N*LV_CKPT_IDX_W-1:0] lv_dis_ckpt;
   input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_dis_role;
+  input wire [LV_DISP_N-1:0] lv_dis_tq_valid;
   input wire lv_bred_valid;
   input wire [LV_RES_N-1:0] lv_res_valid;
   input wire [LV_RES_N*LV_CKPT_IDX_W-1:0] lv_res_ckpt;
+  input wire [LV_RES_N*LV_TQ_IDX_W-1:0] lv_res_tq_idx;
   // Only slot 0 can flush ahead of a divergence in slot 1
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LV_RES_N-1:0] lv_res_mispredict;
@@ -222,6 +235,40 @@ module lv_pred (
   wire lv_div1 = !lv_bred_valid && !lv_flush0 && lv_res_valid[1] && lv_res_diverged[1];
   wire lv_div_valid = lv_div0 || lv_div1;
   wire [PC_W-1:0] lv_div_pc = lv_div0 ? lv_res_pc[1+:PC_W] : lv_res_pc[LV_VA_W+1+:PC_W];
+
+  // ===========================================================================
+  // Diverged blocks by training-queue entry
+  // ===========================================================================
+
+  wire [LV_RES_N-1:0] lv_res_tq_valid;
+  wire [LV_TQ_IDX_W-1:0] lv_div_tq = lv_div0 ? lv_res_tq_idx[0+:LV_TQ_IDX_W] :
+      lv_res_tq_idx[LV_TQ_IDX_W+:LV_TQ_IDX_W];
+  wire lv_div_tq_set = lv_div0 ? lv_res_tq_valid[0] : lv_div1 && lv_res_tq_valid[1];
+
+  reg [LV_TQ_N-1:0] lv_div_tq_q;
+  integer a;
+
+  // An entry is cleared when rename allocates it, and a diverged guard sets
+  // its block's entry later, so the set never meets a clear of the same entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_div_tq_q <= {LV_TQ_N{1'b0}};
+    end else begin
+      for (a = 0; a < LV_DISP_N; a = a + 1) begin
+        if (lv_r2_tq_new[a]) begin
+          lv_div_tq_q[lv_r2_tq_idx[a*LV_TQ_IDX_W+:LV_TQ_IDX_W]] <= 1'b0;
+        end
+      end
+      if (lv_div_tq_set) begin
+        lv_div_tq_q[lv_div_tq] <= 1'b1;
+      end
+    end
+  end
+
+  // The training-queue head advances as the trained block is sent, so the
+  // block's own entry is the one below the head
+  wire [LV_TQ_IDX_W-1:0] lv_trn_tq = lv_tq_head[LV_TQ_IDX_W-1:0] - 1'b1;
+  wire lv_trn_div = lv_div_tq_q[lv_trn_tq];
 
   // ===========================================================================
   // Table
@@ -255,6 +302,7 @@ module lv_pred (
       .lv_pred_trn_cond   (lv_pred_trn_cond),
       .lv_pred_trn_taken  (lv_pred_trn_taken),
       .lv_pred_trn_meta   (lv_pred_trn_meta),
+      .lv_pred_trn_div    (lv_trn_div),
       .lv_pred_inv_valid  (lv_pred_inv_valid),
       .lv_pred_inv_entry  (lv_pred_inv_entry),
       .lv_pred_flush_avoid(lv_pred_flush_avoid),
@@ -381,7 +429,9 @@ module lv_pred (
       .lv_dis_ckpt_valid(lv_dis_ckpt_valid),
       .lv_dis_ckpt      (lv_dis_ckpt),
       .lv_dis_role      (lv_dis_role),
+      .lv_dis_tq_valid  (lv_dis_tq_valid),
       .lv_res_ckpt      (lv_res_ckpt),
+      .lv_res_tq_valid  (lv_res_tq_valid),
       .lv_res_pc        (lv_res_pc),
       .lv_res_cond      (lv_res_cond),
       .lv_res_guard     (lv_res_guard)

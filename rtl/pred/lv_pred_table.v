@@ -20,6 +20,7 @@ module lv_pred_table (
     lv_pred_trn_cond,
     lv_pred_trn_taken,
     lv_pred_trn_meta,
+    lv_pred_trn_div,
     lv_pred_inv_valid,
     lv_pred_inv_entry,
     lv_pred_flush_avoid,
@@ -75,6 +76,7 @@ module lv_pred_table (
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_cond;
   input wire [LV_FB_SLOTS-1:0] lv_pred_trn_taken;
   input wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
+  input wire lv_pred_trn_div;
   output wire lv_pred_inv_valid;
   output wire [IDX_W-1:0] lv_pred_inv_entry;
   output wire lv_pred_flush_avoid;
@@ -149,6 +151,7 @@ module lv_pred_table (
   reg [LV_FB_SLOTS-1:0] lv_trn_cond_q;
   reg [LV_FB_SLOTS-1:0] lv_trn_taken_q;
   reg [LV_PRED_META_W-1:0] lv_trn_meta_q;
+  reg lv_trn_div_q;
   reg lv_div_valid_q;
   reg [PC_W-1:0] lv_div_pc_q;
 
@@ -221,6 +224,7 @@ module lv_pred_table (
       lv_trn_cond_q  <= lv_pred_trn_cond;
       lv_trn_taken_q <= lv_pred_trn_taken;
       lv_trn_meta_q  <= lv_pred_trn_meta;
+      lv_trn_div_q   <= lv_pred_trn_div;
     end
     if (lv_div_valid) begin
       lv_div_pc_q <= lv_div_pc;
@@ -449,7 +453,8 @@ module lv_pred_table (
   assign lv_pred_inv_valid = lv_trn_valid_q && (lv_inv0 || lv_inv1);
   assign lv_pred_inv_entry = lv_inv0 ? lv_sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
       lv_sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
-  assign lv_pred_flush_avoid = lv_trn_valid_q && (lv_avoid0 || lv_avoid1);
+  // A diverged instance still counts its involvement, but its guard flushed
+  assign lv_pred_flush_avoid = lv_trn_valid_q && !lv_trn_div_q && (lv_avoid0 || lv_avoid1);
 
   // ===========================================================================
   // Registers

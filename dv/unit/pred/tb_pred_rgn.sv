@@ -58,6 +58,11 @@ reg                         dis_valid;
 reg  [LV_VA_W-1:0]          dis_pc;
 reg  [3:0]                  dis_ckpt;
 reg                         bred_valid;
+reg                         dis_tq_valid;
+reg  [11:0]                 res_tq_idx;
+reg  [LV_TQ_IDX_W:0]        tq_head;
+reg  [5:0]                  r2_tq_new;
+reg  [6*LV_TQ_IDX_W-1:0]    r2_tq_idx;
 reg  [1:0]                  res_valid;
 reg  [7:0]                  res_ckpt;
 reg  [1:0]                  res_mispredict;
@@ -121,6 +126,9 @@ lv_pred dut (
     .lv_pred_trn_cond       (trn_cond),
     .lv_pred_trn_taken      (trn_taken),
     .lv_pred_trn_meta       (trn_meta),
+    .lv_tq_head             (tq_head),
+    .lv_r2_tq_new           (r2_tq_new),
+    .lv_r2_tq_idx           (r2_tq_idx),
     .lv_bp_pc_p0            (pc_p0),
     .lv_blk_live_p1         (live_p1),
     .lv_blk_idx_p1          (idx_p1),
@@ -176,9 +184,11 @@ lv_pred dut (
     .lv_dis_ckpt_valid      (6'd1),
     .lv_dis_ckpt            ({20'd0, dis_ckpt}),
     .lv_dis_role            ({10'd0, LV_ROLE_GUARD[1:0]}),
+    .lv_dis_tq_valid        ({5'd0, dis_tq_valid}),
     .lv_bred_valid          (bred_valid),
     .lv_res_valid           (res_valid),
     .lv_res_ckpt            (res_ckpt),
+    .lv_res_tq_idx          (res_tq_idx),
     .lv_res_mispredict      (res_mispredict),
     .lv_res_diverged        (res_diverged),
     .lv_res_pc              (res_pc),
@@ -360,6 +370,33 @@ task automatic resolve(bit [1:0] valid, int ck0, int ck1, bit [1:0] mis, bit [1:
         fail($sformatf("%s: confidence %0d, expected %0d", what, dut.u_table.lv_tab_conf_q[e], want));
 endtask
 
+// Training of a block whose guard slot 0 retired against its recorded
+// direction, with the training-queue head already past the block's entry
+task automatic train_guard(int head, bit want_avoid, string what);
+    @(negedge clk);
+    tq_head = 7'(head);
+    trn_valid = 1; trn_pc = 64'h9000; trn_slot = '0;
+    trn_slot[LV_SI_VALID] = 1; trn_slot[LV_SI_CFI_LO+:3] = LV_CFI_BR;
+    trn_cond = 2'b01; trn_taken = 2'b01; trn_meta = '0;
+    trn_meta[LV_PRED_SM_HIT] = 1; trn_meta[LV_PRED_SM_GUARD] = 1; trn_meta[LV_PRED_SM_DIR] = 0;
+    @(negedge clk);
+    trn_valid = 0;
+    #0.1;
+    if (!inv_valid) fail($sformatf("%s: no involvement pulse", what));
+    if (flush_avoid !== want_avoid)
+        fail($sformatf("%s: flush-avoided pulse %0b, expected %0b", what, flush_avoid, want_avoid));
+endtask
+
+// One cycle of resolutions naming training-queue entries
+task automatic diverge(bit [1:0] valid, int ck0, int ck1, bit [1:0] mis, bit [1:0] div, bit bred,
+                       int tq0, int tq1);
+    @(negedge clk);
+    res_valid = valid; res_ckpt = {4'(ck1), 4'(ck0)}; res_mispredict = mis; res_diverged = div;
+    res_tq_idx = {6'(tq1), 6'(tq0)}; bred_valid = bred;
+    @(negedge clk);
+    res_valid = 0; res_mispredict = 0; res_diverged = 0; bred_valid = 0;
+endtask
+
 // =============================================================================
 // Cases
 // =============================================================================
@@ -379,6 +416,7 @@ initial begin
     tgts_p2 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
     flush_all = 0; pd_valid = 0; pd_idx = 0; pd_off = 0; pd_rvc = 0; pd_jumper = 0; al_idx = 0;
     dis_valid = 0; dis_pc = 0; dis_ckpt = 0; bred_valid = 0;
+    dis_tq_valid = 1; res_tq_idx = 0; tq_head = 0; r2_tq_new = 0; r2_tq_idx = 0;
     res_valid = 0; res_ckpt = 0; res_mispredict = 0; res_diverged = 0;
     rst_n = 0;
     repeat (3) @(posedge clk);
@@ -661,6 +699,35 @@ initial begin
     trn_valid = 0;
     #0.1;
     if (flush_avoid || !inv_valid) fail("guard retired in its recorded direction counted as an avoided flush");
+
+    // A diverged instance counts its involvement but no avoided flush
+    diverge(2'b01, 3, 7, 2'b00, 2'b01, 0, 10, 0);
+    train_guard(11, 0, "diverged guard");
+    train_guard(12, 1, "guard of the next training-queue entry");
+    @(negedge clk);
+    r2_tq_new = 6'b000100; r2_tq_idx = '0; r2_tq_idx[2*LV_TQ_IDX_W+:LV_TQ_IDX_W] = 6'd10;
+    @(negedge clk);
+    r2_tq_new = 0;
+    train_guard(11, 1, "guard of a reallocated training-queue entry");
+
+    // Only a divergence that takes effect on a block with a queue entry counts
+    dispatch_guard(64'h9100, 5);
+    dis_tq_valid = 0;
+    dispatch_guard(64'h9200, 6);
+    dis_tq_valid = 1;
+    diverge(2'b01, 6, 7, 2'b00, 2'b01, 0, 20, 0);
+    train_guard(21, 1, "diverged guard of a block without a queue entry");
+    diverge(2'b01, 5, 7, 2'b00, 2'b01, 1, 30, 0);
+    train_guard(31, 1, "divergence under a back-end redirect");
+    diverge(2'b11, 3, 5, 2'b01, 2'b10, 0, 33, 34);
+    train_guard(35, 1, "slot 1 divergence behind a slot 0 flush");
+    diverge(2'b11, 3, 5, 2'b00, 2'b10, 0, 40, 41);
+    train_guard(41, 1, "slot 0 entry of a slot 1 divergence");
+    train_guard(42, 0, "slot 1 divergence");
+
+    // The entry below a head that wrapped is the last one
+    diverge(2'b01, 3, 7, 2'b00, 2'b01, 0, 63, 0);
+    train_guard(64, 0, "diverged guard in the last queue entry");
 
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);

@@ -35,6 +35,7 @@ reg  [SLOTS_W-1:0]          trn_slot;
 reg  [LV_FB_SLOTS-1:0]      trn_cond;
 reg  [LV_FB_SLOTS-1:0]      trn_taken;
 reg  [LV_PRED_META_W-1:0]   trn_meta;
+reg                         trn_div;
 reg                         div_valid;
 reg  [PC_W-1:0]             div_pc;
 
@@ -71,6 +72,7 @@ lv_pred_table dut (
     .lv_pred_trn_cond   (trn_cond),
     .lv_pred_trn_taken  (trn_taken),
     .lv_pred_trn_meta   (trn_meta),
+    .lv_pred_trn_div    (trn_div),
     .lv_pred_inv_valid  (inv_valid),
     .lv_pred_inv_entry  (inv_entry),
     .lv_pred_flush_avoid(flush_avoid),
@@ -131,6 +133,7 @@ bit [SLOTS_W-1:0]          a_trn_slot;
 bit [LV_FB_SLOTS-1:0]      a_trn_cond;
 bit [LV_FB_SLOTS-1:0]      a_trn_taken;
 bit [LV_PRED_META_W-1:0]   a_trn_meta;
+bit                        a_trn_div;
 bit                        a_div_valid;
 bit [PC_W-1:0]             a_div_pc;
 
@@ -144,6 +147,7 @@ int    decrements;
 int    replacements;
 int    clears;
 int    avoided;
+int    div_guards;
 
 function automatic bit [15:0] lfsr_step(bit [15:0] s);
     return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
@@ -366,6 +370,7 @@ task automatic drive();
     sm1[LV_PRED_SM_DIR] = (pick(100) < 30) ? !trn_taken[1] : trn_taken[1];
     sm1[LV_PRED_SM_GUARD] = 1'b0;
     trn_meta = {sm1, sm0};
+    trn_div = pick(4) == 0;
 
     // Diverged guards, mostly of learned PCs and sometimes of a replaced one
     div_valid = (pick(100) < 3);
@@ -387,6 +392,7 @@ initial begin
     decrements = 0;
     replacements = 0;
     avoided = 0;
+    div_guards = 0;
     wr_valid = 0;
     trn_valid = 0;
     div_valid = 0;
@@ -394,6 +400,8 @@ initial begin
     a_div_valid = 0;
     a_div_pc = '0;
     trn_meta = '0;
+    trn_div = 0;
+    a_trn_div = 0;
     trn_slot = '0;
     trn_cond = '0;
     trn_taken = '0;
@@ -439,8 +447,9 @@ initial begin
             w = model_choice(a_wr_pc, m_conf, in_place);
             if (kill !== (a_wr_valid ? (32'd1 << w) : 32'd0)) fail("kill mask");
             if (inv_valid !== (a_trn_valid && (inv0 || inv1))) fail("involvement valid");
-            if (flush_avoid !== (a_trn_valid && avoid)) fail("flush-avoided pulse");
-            if (a_trn_valid && avoid) avoided++;
+            if (flush_avoid !== (a_trn_valid && avoid && !a_trn_div)) fail("flush-avoided pulse");
+            if (a_trn_valid && avoid && !a_trn_div) avoided++;
+            if (a_trn_valid && avoid && a_trn_div) div_guards++;
             if (inv_valid && inv_entry !== (inv0 ? sm0[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO] :
                 sm1[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO])) fail("involvement entry");
         end
@@ -455,16 +464,16 @@ initial begin
         a_wr_valid = wr_valid; a_wr_pc = wr_pc; a_wr_type = wr_type; a_wr_back = wr_back;
         a_wr_target = wr_target; a_wr_reconv = wr_reconv; a_wr_size = wr_size;
         a_trn_valid = trn_valid; a_trn_pc = trn_pc; a_trn_slot = trn_slot; a_trn_cond = trn_cond;
-        a_trn_taken = trn_taken; a_trn_meta = trn_meta;
+        a_trn_taken = trn_taken; a_trn_meta = trn_meta; a_trn_div = trn_div;
         a_div_valid = div_valid; a_div_pc = div_pc;
     end
     @(negedge clk);
     compare();
 
-    $display("INFO %s: %0d training events, %0d decrements, %0d replacements, %0d clears, %0d avoided flushes",
-             test_name, events, decrements, replacements, clears, avoided);
-    if (events == 0 || decrements == 0 || replacements == 0 || clears == 0 || avoided == 0)
-        fail("stimulus reached no training event, decrement, replacement, clear or avoided flush");
+    $display("INFO %s: %0d training events, %0d decrements, %0d replacements, %0d clears, %0d avoided flushes, %0d diverged guards",
+             test_name, events, decrements, replacements, clears, avoided, div_guards);
+    if (events == 0 || decrements == 0 || replacements == 0 || clears == 0 || avoided == 0 || div_guards == 0)
+        fail("stimulus reached no training event, decrement, replacement, clear, avoided flush or diverged guard");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
