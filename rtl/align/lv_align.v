@@ -115,7 +115,7 @@ module lv_align (
   reg  [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
 
   // Load the payload whenever f2 has room. A take waits for the squash by the
-  // f2 redirect, too late for some 700 enables, and a payload loaded without a
+  // f2 redirect, too late for about 640 enables, and a payload loaded without a
   // take is never read.
   wire                           lv_load_f1 = lv_ic_ready_f1;
 
