@@ -79,9 +79,8 @@ Unit results
 Each unit was synthesized alone at high effort by ``make synth-unit UNIT=<module>``. The table
 gives the worst setup slack and the path that sets it. These runs were made before the latest changes to the
 cache (fill-buffer forwarding), the FTQ (training filter and prefetch bound) and the ITLB, and
-have not been repeated. The direction predictor row is for its current RTL, described in its own
-section below. The block results below are for the current
-RTL.
+have not been repeated. The direction predictor and aligner rows are for their current RTL, and
+the block results below are for the current RTL.
 
 ==========  =======  =========  ======  =======  =======================================================
 Unit        Cells    Registers  Macros  Area     Worst slack and path
@@ -91,7 +90,7 @@ lv_bpd      176,048  24,870     66      52,044   +1.3, ``lv_hist_fix_valid`` to 
 lv_btb      81,484   14,989     56      31,115   -85.5, ``lv_bp_pc_p0`` to ``lv_l0_target_p0``
 lv_icache   235,671  61,241     32      83,101   +4.5, ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1``
 lv_itlb     31,223   6,909      0       4,462    +2.1, ``lv_tlb_req_valid_f0`` to the response register
-lv_align    92,190   8,975      0       12,781   -56.0, f2 block register to ``lv_pd_rvc_f2``
+lv_align    99,228   9,754      0       13,662   -43.1, f2 block register to ``lv_pd_target_f2``
 lv_dec      7,277    1,684      0       1,142    +18.2, decode register to ``lv_de_ckpt_valid``
 lv_ren      82,500   12,773     12      13,366   +0.5, integer free-list head to ``lv_de_ready``
 ==========  =======  =========  ======  =======  =======================================================
@@ -121,9 +120,9 @@ lv_ftq      ``lv_head_q`` to ``lv_pf_q``                          -124.7   Prefe
 lv_btb      ``lv_bp_pc_p0`` to ``lv_l0_target_p0``                -85.5    L0 compare of 16 entries and
                                                                            target select, part of the
                                                                            p0 next-PC loop
-lv_align    ``lv_data_f2`` to ``lv_pd_rvc_f2`` and                -56.0    Predecode, instruction starts
-            ``lv_pd_target_f2``                                            and slot check of the f2 block
-lv_align    ``lv_data_f2`` to ``u_ib.lv_mem_ib``                  -16.5    The same, then the buffer write
+lv_align    ``lv_data_f2`` to ``lv_pd_target_f2``                 -43.1    Predecode, instruction starts,
+                                                                           slot check and first-problem
+                                                                           select of the f2 block
 ==========  ====================================================  =======  ================================
 
 Critical table, throttle and control registers
@@ -213,9 +212,8 @@ A variant of the same run with those inputs and the unused predication outputs b
 ports, which is not kept in the repository, gave -2.1. The worst paths were the de read port from
 port to port (-2.1, a 40% budget on both sides) and the f2 block register to the region fields
 that the aligner captures when it takes a block (``u_align.u_rgn.lv_reconv_q``, -0.5). The second
-path is the aligner's take, which enables about 260 more flops with predication. Reading the
-region fields in f2 by the f2 block's FTQ index, instead of capturing them in f1, removes that
-load and has not been done.
+path is the aligner's take, which enables about 260 more flops with predication. Those flops no
+longer load on the take (section 6).
 
 In these runs synthesis built a long increment as a carry chain, also where the RTL wrote a
 prefix form. The increments of lv_pred are therefore written with a carry for each byte, and the
@@ -224,8 +222,81 @@ priority searches over the 32 entries in groups of eight.
 Block results
 =============
 
-``make synth`` gives the results in the table below for ``lv_fe_top``, with the tagged direction
-predictor and the restructured f2 path.
+``make synth`` was run twice on the RTL with every predication unit joined and its inputs driven,
+once before and once after the two aligner changes described below. The figures are given in the
+following table.
+
+=============================  ==============  ==============
+Figure                         Before          After
+=============================  ==============  ==============
+Worst setup slack              +4.2            +0.3
+Slack before buffering         -2,759.7        -2,537.3
+Cells                          946,968         929,131
+Registers                      168,358         168,362
+Area                           239,949.3       238,822.7
+=============================  ==============  ==============
+
+The paths with the least slack after the changes are given in the following table.
+
+==============================================  ====================================================  =======
+Start                                           End                                                   Slack
+==============================================  ====================================================  =======
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_ptr.lv_pf_q``                               +0.3
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_ptr.lv_fetch_q``                            +1.0
+``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``                       +1.0
+``u_conv.lv_cand_pc_q``                         ``u_conv.lv_conv_wr_reconv``                          +5.2
+``u_ftq.u_tq.lv_cq_rd_q``                       ``u_bpd.g_tage[5].g_used.u_tage.u_useful`` read       +6.1
+                                                register
+``lv_ret_valid`` (port)                         ``u_btb.u_ras.lv_spec_q``                             +7.0
+==============================================  ====================================================  =======
+
+Before the changes the paths with the least slack were the training-queue read of the FTQ into
+the useful-bit read register of a tagged component (+4.2), ``lv_ret_cfi`` into
+``u_bpd.u_hist.lv_spec_ghr_q`` (+12.7), the aligner's buffer write (+17.7) and ``lv_bred_valid``
+into the ITLB's response register (+18.9).
+
+The worst path is now the predecode redirect of the f2 block into the fetch and prefetch pointers
+of the FTQ, through predecode, the predecode check and the partial flush, which recomputes both
+pointers from the redirect's FTQ index. In the run before the changes it kept more than +21.5, the
+fourth register path listed. Paths whose RTL did not change moved by as much between the two runs
+(``lv_bred_valid`` into the folded histories, from +23.0 to +1.0), so the estimate does not resolve
+differences of that size. Whether the zeroed redirect fields (below) add to the path was not
+determined. The target of 125 ps (5% of the cycle) on every path is not met.
+
+The changes are these.
+
+* The f2 payload (bytes, block information and region fields, about 640 flops) is loaded whenever
+  ``lv_ic_ready_f1`` is high. Before, it was loaded on ``lv_al_take_f1``, which depends on the
+  squash of the f1 block by the redirect of the f2 block, so the late squash steered every enable.
+  Only the f2 valid bit, the FTQ index and the join flag still wait for the take.
+* A jump is adopted as the jumper by position. Every position compares its own encoded target
+  with the reconvergence PC during predecode, and the redirect cause selects the result. Before,
+  the 64-bit compare followed the redirect target, and the buffer write and ``lv_pd_target_f2``
+  waited for it.
+
+In the run before the changes the region path of the earlier run (``u_align.u_rgn.lv_reconv_q``)
+was no longer among the paths listed, and the buffer write was the aligner's worst path at +17.7.
+``make synth-unit UNIT=lv_align`` gave the figures of the following table for the two versions.
+
+============================================================  ==========  ==========
+Path                                                          Before      After
+============================================================  ==========  ==========
+Worst, ``lv_data_f2`` to ``lv_pd_target_f2`` (port)           -395.0      -43.1
+Register to register, ``lv_data_f2`` to ``u_ib.lv_mem_ib``    -332.0      +7.7
+``lv_flush_all`` to ``lv_al_take_f1`` (port to port)          -65.7       Not listed
+============================================================  ==========  ==========
+
+While f2 is not live the redirect fields are now zero, and they were stale before, because the
+payload may then hold a block that was never taken. The new ``lv_align_f2`` and ``lv_align_rgn``
+were proved equal to the versions before the changes by a SAT proof in Yosys over two cycles,
+with a live f2 block and a held straddler that belongs to another FTQ entry. No top-level test adopts a jumper (the ``CP30`` cover point), so
+the simulation does not exercise that logic.
+
+Earlier runs
+------------
+
+An earlier ``make synth`` gave the results in the table below for ``lv_fe_top``, with the tagged
+direction predictor and the restructured f2 path, before the predication units were joined.
 
 =============================  ====================================================
 Figure                         Value
@@ -271,8 +342,8 @@ before buffering gave the predecode redirect into the PC register -269 ps, again
 the p0 loop from the PC register through the L0 BTB back to itself. That figure was not taken
 again, and the predecode redirect is the first path to check after placement.
 
-With every predication unit joined
-----------------------------------
+With every predication unit joined, first run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run again once lv_pred, region marking, the learner, the critical table, the
 throttle and the control registers were joined in ``lv_fe_top`` with their inputs driven, on the
@@ -290,8 +361,7 @@ Area                           240,482.9
 =============================  ====================================================
 
 The worst path runs from the f2 block register through predecode into the region fields that the
-aligner captures for the next block (``u_align.u_rgn.lv_reconv_q``). Reading those fields in f2
-instead of capturing them in f1 is the planned fix. The target of 125 ps on every path is not met.
+aligner captures for the next block (``u_align.u_rgn.lv_reconv_q``).
 
 Region marking and learner
 ==========================
@@ -359,6 +429,4 @@ of the useful-bit flop arrays behind the p0 address select, from ``lv_bp_valid_p
 Not run
 =======
 
-The block has not been synthesized with the tagged components and the loop predictor, so the
-block results above are for the RTL before them. Placement, routing, the fast corner and hold
-timing were not run.
+Placement, routing, the fast corner and hold timing were not run.

@@ -156,9 +156,8 @@ region.
 | `epoch4k`, `epoch64k` | `+ctl_epoch_len` = 0, 4 (epochs of 4,096 and 65,536 instructions) | `kern_hammock`, `prand_1` |
 
 Synthesis of the whole block (`make synth`, outside CI) met 2.5 ns at the slow corner by the
-synthesis layout estimate with +0.9 ps of slack, on the RTL before the last fixes of the
-predication units (`doc/synthesis.rst`). Place and route, equivalence of the netlists and hold
-timing have not been run.
+synthesis layout estimate with +0.3 ps of slack on the current RTL (`doc/synthesis.rst`). Place
+and route, equivalence of the netlists and hold timing have not been run.
 
 ## Known issues
 
@@ -178,7 +177,7 @@ authors.
 | Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
 | Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG (rename) and CNT_FLUSH_AVOID (lv_pred) are not connected to their units yet (`doc/units/csr.rst`) |
-| Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
+| Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 9 return mispredictions, from the blocks that keep their p1 prediction after a full flush |
 | `kern_throttle` back edges | Two loop back edges are predicted not taken on their first instances and flush on every pass of the kernel. The cause has not been looked into |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
