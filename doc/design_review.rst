@@ -91,13 +91,15 @@ block. The findings are listed in the following table.
 =====  ================================================  ============  ===========================================  =============================================
 ID     Failing case                                      Severity      Fix                                          Covered by
 =====  ================================================  ============  ===========================================  =============================================
-CR-1   The f2 path had no margin. The instruction        Missed        The starts are computed per group of four    ``make synth``: the buffer write keeps more
-       starts were a chain over the 16 halfwords,        requirement   halfwords for both states of the group's     than +12.3, but the predecode redirect leaves
-       followed by the slot check, the predecode                       first position. Clean, kept-up-to and        +6.5 and the 125 ps target is not met (open).
-       redirect and the buffer write. The block                        later vectors are ORs, the redirect fields   An equivalence proof of the old and new
-       estimate left +1.3 ps, and the predecode                        an OR of the causing position. Buffer ranks  ``lv_align_f2``, every top-level test against
-       redirect into the PC register read -269 ps                      and bank selects come from the cut vector,   Spike with the redirect latency check
-       before buffering                                                and only the write count from the valids
+CR-1   The f2 path had no margin. The instruction        Missed        The starts are computed per group of four    ``make synth``: the buffer write and the
+       starts were a chain over the 16 halfwords,        requirement   halfwords for both states of the group's     region fields are off the worst paths, but
+       followed by the slot check, the predecode                       first position. Clean, kept-up-to and        the predecode redirect into the FTQ pointers
+       redirect and the buffer write. The block                        later vectors are ORs, the redirect fields   leaves +0.3 and the 125 ps target is not met
+       estimate left +1.3 ps, and the predecode                        an OR of the causing position. Buffer ranks  (open). An equivalence proof of the old and
+       redirect into the PC register read -269 ps                      and bank selects come from the cut vector,   new ``lv_align_f2``, every top-level test
+       before buffering                                                and only the write count from the valids.    against Spike with the redirect latency check
+                                                                       The f2 payload loads on the ready, not the
+                                                                       take, and jumpers are adopted by position
 CR-2   ``lv_ftq`` (1,012 lines) and ``lv_ren`` (798      Rule          Split along their functions:                 ``unit_ftq_*``, ``unit_ren_*``, ``formal-sim``,
        lines) were over the module-size rule                           ``lv_ftq_redir``, ``lv_ftq_entry``,          the FTQ and rename mutants, top-level tests
                                                                        ``lv_ftq_ptr``, ``lv_ren_r1``,
