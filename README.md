@@ -157,9 +157,8 @@ region.
 | `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
 
 Synthesis of the whole block (`make synth`, outside CI) met 2.5 ns at the slow corner by the
-synthesis layout estimate with +0.9 ps of slack, on the RTL before the last fixes of the
-predication units (`doc/synthesis.rst`). Place and route, equivalence of the netlists and hold
-timing have not been run.
+synthesis layout estimate with +0.3 ps of slack on the current RTL (`doc/synthesis.rst`). Place
+and route, equivalence of the netlists and hold timing have not been run.
 
 ## Known issues
 
@@ -175,7 +174,7 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only while the fetch side never flags one. A bound assertion checks this in every top-level test and fails `pred_fencei`, in which a guard that FENCE.I has rewritten into a jump still arrives flagged |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
-| Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
+| Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, against 9 when the second block after a full flush also kept its p1 prediction. The first block after a full flush still keeps it, so a return there takes its main-BTB target |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 83 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
