@@ -84,6 +84,14 @@ measure-pred:
 	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(PRED_MEASURE)))
 	$(PYTHON) dv/scripts/pred_measure.py $(TEST_OUT) $(PRED_MEASURE)
 
+# Causes of the flushes that predication leaves on kern_hammock, outside CI
+.PHONY: flush-causes
+flush-causes:
+	rm -rf $(addprefix $(TEST_OUT)/,$(CAUSE_TESTS))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(CAUSE_TESTS)))
+	$(PYTHON) dv/scripts/flush_causes.py $(addprefix $(TEST_OUT)/,$(addsuffix /sim.log,$(CAUSE_TESTS))) \
+	    $(HAMMOCK_WARMUP) $(CAUSE_EPOCH)
+
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/elab $(BUILD)/progs
 

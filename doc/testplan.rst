@@ -490,6 +490,12 @@ Throttle          kern_throttle_long, 40,000 to    Cycles at most 3% above the d
 protection        196,000 (the hammock walk)
 ================  ===============================  ==========================================
 
+``make flush-causes`` runs the kern_hammock pair again with the port trace and a probe of the p2
+guard conditions bound into the block. It traces every flush of the benefit window back to the
+p2 cycle of its branch and prints the reason why that branch was not predicated, with the
+flushes of each throttle epoch. It checks no target, and fails when a run failed, a log lacks
+the probe or the trace, or the traced flushes differ from the count of the window.
+
 The sweep points below run in ``make test`` and alone in ``make sweep``. Each runs kern_hammock
 and prand_1 with ``+ctl_pred_en=1``, and a point passes when both match Spike and open at least
 one region. Sizes are parameters of the testbench top, and control fields are plusargs that

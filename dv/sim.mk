@@ -134,7 +134,8 @@ $(foreach p,$(SWEEP_ARG_POINTS),$(foreach t,$(SWEEP_PROGS),\
 # The throttle window covers the hammock walk of kern_throttle_long alone.
 PRED_MEASURE := kern_hammock_pred_on kern_hammock_pred_off kern_throttle_pred_on \
                 kern_throttle_pred_off
-HAMMOCK_WINDOW  := +perf_warmup=15000
+HAMMOCK_WARMUP  := 15000
+HAMMOCK_WINDOW  := +perf_warmup=$(HAMMOCK_WARMUP)
 THROTTLE_WINDOW := +perf_warmup=40000 +perf_end=196000
 
 TEST_PROG_kern_hammock_pred_on   := kern_hammock
@@ -145,6 +146,19 @@ TEST_PROG_kern_throttle_pred_on  := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_on  := +ctl_pred_en=1 $(THROTTLE_WINDOW) +max_cycles=4000000
 TEST_PROG_kern_throttle_pred_off := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_off := +ctl_pred_en=0 $(THROTTLE_WINDOW) +max_cycles=4000000
+
+# Causes of the flushes left on kern_hammock, from the port trace and a probe
+# of the p2 guard conditions. The epoch is the reset epoch length.
+CAUSE_TESTS  := kern_hammock_causes_on kern_hammock_causes_off
+CAUSE_EPOCH  := 16384
+CAUSE_TRACE  := +trace_start=1 +trace_end=100000000
+FLUSH_PROBE  := $(ROOT)/dv/scripts/flush_probe.sv
+TEST_PROG_kern_hammock_causes_on  := kern_hammock
+TEST_ARGS_kern_hammock_causes_on  := +ctl_pred_en=1 $(HAMMOCK_WINDOW) $(CAUSE_TRACE)
+TEST_SIM_kern_hammock_causes_on   := $(FLUSH_PROBE)
+TEST_PROG_kern_hammock_causes_off := kern_hammock
+TEST_ARGS_kern_hammock_causes_off := +ctl_pred_en=0 $(HAMMOCK_WINDOW) $(CAUSE_TRACE)
+TEST_SIM_kern_hammock_causes_off  := $(FLUSH_PROBE)
 # Every return and swap after its first four resolutions must take its target
 # from the return stack without a mispredict
 TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
@@ -158,7 +172,7 @@ TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
-RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE)
+RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
 test_seed = $(or $(TEST_SEED_$(1)),1)
