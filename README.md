@@ -85,8 +85,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 80.7 (missed) | `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.5 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 39.2% fewer flushes (1,092 against 1,796, missed) and 20.5% fewer cycles (26,167 against 32,916) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
-| Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 33.2% fewer flushes (1,164 against 1,743, missed) and 14.5% fewer cycles (27,324 against 31,965) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
+| Throttle protection, cycles against predication disabled | within 3% | +2.2% (1,334,448 against 1,305,151 cycles, 4,403 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
 In the regression before the last FTQ fix, the 147 top-level runs that report regions opened
 68,092 predicated regions, of which 1,471 ended diverged. 166,745 false-path micro-ops retired as
@@ -168,7 +168,7 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
+| Predication benefit | On `kern_hammock` predication removes 33.2% of the flushes, against the target of 40%, and 14.5% of the cycles. The window now counts true-path instructions only, because the moves of false paths had ended the window of the enabled run early and given the earlier 39.2%. The if-else hammock of the kernel was cut from 17 instructions to the 12 of the target. `make flush-causes` traces the 1,164 flushes left. 142 come from loop branches. Of the 1,022 at the four guards, 415 lie in the first two blocks after a flush, which have passed p2 before a region can open, 377 fall in the off epoch from 32,768 to 49,152 instructions, in which no entry has reached the good state yet, 214 are the type 3 guard in the block where the type 2 region closes, and 16 could not be matched to their p2 cycle. None was refused for its confidence, a straddle, divergence or the body limit. In the two on epochs of the window, 55.6% and 62.4% of the flushes are removed |
 | Direction accuracy | `kern_bp_periodic` 80.7 and `kern_bp_corr` 7.5 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first two blocks after a full flush keep their p1 (bimodal) direction, because refetching them would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Learner model mismatch in `prand_7` | The learner model expects stage T3 where the design is idle. Not traced to the design or the model |
@@ -176,7 +176,7 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Involvement of an unpredicated guard | When a predecode redirect wins the p2 cycle of its own block, the guard bits of that block's prediction meta-data are still written, so its retirement can report `lv_pred_inv_valid` for a guard that was never predicated. History is not affected, the throttle's involvement counts are |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. Divergence does not lower an entry's confidence. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
-| Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
+| Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides), CNT_STALL_PREG (rename) and CNT_FLUSH_AVOID (lv_pred) are not connected to their units yet (`doc/units/csr.rst`) |
 | Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 9 return mispredictions, from the blocks that keep their p1 prediction after a full flush |
