@@ -85,8 +85,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 76.2 (missed) | `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 6.9 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 39.2% fewer flushes (1,092 against 1,796, missed) and 20.5% fewer cycles (26,167 against 32,916) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
-| Throttle protection, cycles against predication disabled | within 3% | +0.99% (1,318,027 against 1,305,151 cycles, 4,333 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 33.2% fewer flushes (1,164 against 1,743, missed) and 14.5% fewer cycles (27,324 against 31,965) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
+| Throttle protection, cycles against predication disabled | within 3% | +2.2% (1,334,448 against 1,305,151 cycles, 4,403 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
 In the regression before the last FTQ fix, the 147 top-level runs that report regions opened
 68,092 predicated regions, of which 1,471 ended diverged. 166,745 false-path micro-ops retired as
@@ -168,12 +168,12 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Predication benefit | On `kern_hammock` predication removes 39.2% of the flushes, against the target of 40%, and 20.5% of the cycles. Not tuned further |
+| Predication benefit | On `kern_hammock` predication removes 33.2% of the flushes, against the target of 40%, and 14.5% of the cycles. The window now counts true-path instructions only, because the moves of false paths had ended the window of the enabled run early and given the earlier 39.2%. The if-else hammock of the kernel was cut from 17 instructions to the 12 of the target. `make flush-causes` traces the 1,164 flushes left. 142 come from loop branches. Of the 1,022 at the four guards, 415 lie in the first two blocks after a flush, which have passed p2 before a region can open, 377 fall in the off epoch from 32,768 to 49,152 instructions, in which no entry has reached the good state yet, 214 are the type 3 guard in the block where the type 2 region closes, and 16 could not be matched to their p2 cycle. None was refused for its confidence, a straddle, divergence or the body limit. In the two on epochs of the window, 55.6% and 62.4% of the flushes are removed |
 | Direction accuracy | `kern_bp_periodic` 76.2 and `kern_bp_corr` 6.9 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only while the fetch side never flags one. A bound assertion checks this in every top-level test and fails `pred_fencei`, in which a guard that FENCE.I has rewritten into a jump still arrives flagged |
-| Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
+| Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, against 9 when the second block after a full flush also kept its p1 prediction. The first block after a full flush still keeps it, so a return there takes its main-BTB target |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 83 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
