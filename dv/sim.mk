@@ -39,13 +39,23 @@ PROGS_PATH   = $(if $(filter /%,$(PROGS_DIR)),$(PROGS_DIR),$(ROOT)/$(PROGS_DIR))
 CXX         ?= g++
 DPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 HARNESS_CXXFLAGS ?= -std=c++17 -O2 -g -fPIC -Wall -frounding-math
+HARNESS_INC      := -I$(DPI_INCLUDE) -I$(ROOT)/dv/harness -I$(ROOT)/dv/tlm
+
+# Harness and model sources are compiled once, into objects that the harness
+# library and the self-tests all link
+OBJ_DIR     ?= $(BUILD)/obj
+cxx_objects  = $(patsubst $(ROOT)/%.cpp,$(OBJ_DIR)/%.o,$(1))
 
 include $(ROOT)/dv/tlm/tlm.mk
 
+$(OBJ_DIR)/%.o: $(ROOT)/%.cpp $(HARNESS_H)
+	@mkdir -p $(@D)
+	$(CXX) $(HARNESS_CXXFLAGS) $(HARNESS_INC) -c -o $@ $<
+
 # The harness is built once as a shared library that every run loads
-$(HARNESS_LIB).so: $(HARNESS_CPP) $(HARNESS_H)
+$(HARNESS_LIB).so: $(call cxx_objects,$(HARNESS_CPP))
 	@mkdir -p $(dir $@)
-	$(CXX) $(HARNESS_CXXFLAGS) -shared -I$(DPI_INCLUDE) -I$(ROOT)/dv/harness -o $@ $(HARNESS_CPP)
+	$(CXX) $(HARNESS_CXXFLAGS) -shared -o $@ $^
 
 # =============================================================================
 # Top-level tests
@@ -165,14 +175,19 @@ test_seed = $(or $(TEST_SEED_$(1)),1)
 test_elf  = $(PROGS_PATH)/$(call test_prog,$(1)).elf
 test_log  = $(PROGS_PATH)/$(call test_prog,$(1)).spike.log
 
-# One run: name, ELF file, Spike log, seed, plusargs, extra simulator options
+# One run: name, ELF file, Spike log, seed, plusargs, extra simulator options.
+# The time file holds the start and end in seconds, then the shell's own CPU
+# time and that of the simulator, as times(1) prints them.
 define run_test
 	@mkdir -p $(TEST_OUT)/$(1)
-	@cd $(ROOT) && $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(6) -I$(INC) $(TB_RTL) $(TB_SV) \
+	@cd $(ROOT) && start=$$(date +%s) && \
+	$(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(6) -I$(INC) $(TB_RTL) $(TB_SV) \
 	    $(SIM_DPI_LIB) $(HARNESS_LIB) $(SIM_TOP) tb $(SIM_SEED) $(4) +test=$(1) \
 	    +elf=$(2) +spike_log=$(3) +seed=$(4) $(5) \
 	    > $(TEST_OUT)/$(1)/sim.log 2>&1; \
-	$(RESULT) $(1) $(TEST_OUT)/$(1)/sim.log $$? > $(TEST_OUT)/$(1)/result; \
+	status=$$?; \
+	{ echo "$$start $$(date +%s)"; times; } > $(TEST_OUT)/$(1)/time; \
+	$(RESULT) $(1) $(TEST_OUT)/$(1)/sim.log $$status > $(TEST_OUT)/$(1)/result; \
 	status=$$?; cat $(TEST_OUT)/$(1)/result; exit $$status
 endef
 

@@ -31,9 +31,9 @@ UNIT_TESTS   += tlm_selftest
 
 .PHONY: tlm-selftest
 
-$(TLM_SELFTEST): $(TLM_CPP) $(TLM_DIR)/tlm_selftest.cpp $(TLM_H)
+$(TLM_SELFTEST): $(call cxx_objects,$(TLM_CPP) $(TLM_DIR)/tlm_selftest.cpp)
 	@mkdir -p $(dir $@)
-	$(CXX) -std=c++17 -O2 -g -Wall -I$(TLM_DIR) -o $@ $(TLM_CPP) $(TLM_DIR)/tlm_selftest.cpp
+	$(CXX) -o $@ $^
 
 $(TEST_OUT)/tlm_selftest/result: $(TLM_SELFTEST)
 	@mkdir -p $(@D)

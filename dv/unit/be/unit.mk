@@ -40,9 +40,9 @@ UNIT_TESTS += $(BE_UNIT_TESTS)
 
 unit-be: $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BE_UNIT_TESTS)))
 
-$(BE_SELFTEST): $(BE_SELFTEST_SRC) $(HARNESS_H)
+$(BE_SELFTEST): $(call cxx_objects,$(BE_SELFTEST_SRC))
 	@mkdir -p $(@D)
-	$(CXX) -std=c++17 -O2 -Wall -frounding-math -I$(ROOT)/dv/harness -o $@ $(BE_SELFTEST_SRC)
+	$(CXX) -o $@ $^
 
 # The verdict is the last line the self-test prints
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BE_UNIT_TESTS))): $(TEST_OUT)/%/result: \
