@@ -14,6 +14,8 @@ list can be trimmed.
 import pathlib
 import sys
 
+from test_times import read_time
+
 
 def load_known(path):
     known = {}
@@ -31,6 +33,8 @@ def main():
     known = load_known(sys.argv[2])
     names = sys.argv[3:]
     passed = failed = expected = 0
+    timed = 0
+    cpu = 0.0
 
     for name in names:
         result = build / name / "result"
@@ -44,6 +48,11 @@ def main():
             verdict, detail = "FAIL", "no result file"
         if verdict not in ("PASS", "FAIL"):
             verdict, detail = "FAIL", "unparsed result: " + verdict
+        try:
+            cpu += read_time(build / name / "time")[1]
+            timed += 1
+        except (OSError, ValueError, IndexError):
+            pass
 
         if verdict == "PASS":
             passed += 1
@@ -56,6 +65,7 @@ def main():
             failed += 1
             print(f"FAIL   {name}: {detail}")
 
+    print(f"CPU time of the {timed} timed runs: {cpu:.0f} s")
     print(f"known issues failing: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not names else 0
