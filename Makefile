@@ -24,10 +24,33 @@ include dv/formal/formal.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
 
-# The regression runs last, so its closing count is the last line printed
+# The checks and the regression share one pool of jobs, and the regression's
+# closing count is the last line printed
+CI_CHECKS := mutants lint-verilator lint-slang elab formal-sim
+CI_DONE   := $(BUILD)/ci
+
 ci:
-	$(MAKE) --no-print-directory lint elab mutants formal-sim
-	$(MAKE) --no-print-directory test
+	rm -rf $(CI_DONE) $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
+	-$(MAKE) --no-print-directory -k $(addprefix ci-,$(CI_CHECKS)) $(call test_results,$(TEST_ORDER))
+	@failed=0; \
+	for check in $(CI_CHECKS); do \
+	    test -f $(CI_DONE)/$$check || { echo "FAIL   $$check"; failed=1; }; \
+	done; \
+	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS) && exit $$failed
+
+.PHONY: $(addprefix ci-,$(CI_CHECKS))
+
+$(addprefix ci-,$(CI_CHECKS)): ci-%:
+	@mkdir -p $(CI_DONE)
+	$(MAKE) --no-print-directory $* && touch $(CI_DONE)/$*
+
+# The mutant runs share the harness library and programs with the regression,
+# so these are built before the first mutant starts
+MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$8 }' dv/mutants/mutants.tsv; \
+                        awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/added.tsv)
+MUTANT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(MUTANT_TESTS),$(call test_prog,$(t)))))
+
+ci-mutants: $(HARNESS_LIB).so $(foreach p,$(MUTANT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
 
 # =============================================================================
 # Lint
@@ -59,9 +82,15 @@ elab:
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
+# Runs start longest first by the CPU times in dv/scripts/test_cost.txt, so
+# that a run on few cores does not end on one long test
+TEST_COST    := $(ROOT)/dv/scripts/test_cost.txt
+TEST_ORDER    = $(shell $(PYTHON) dv/scripts/test_times.py order $(TEST_COST) $(ALL_TESTS))
+test_results  = $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(1)))
+
 test:
 	rm -rf $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
-	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(ALL_TESTS)))
+	-$(MAKE) -k $(call test_results,$(TEST_ORDER))
 	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS)
 
 mutants:
