@@ -338,7 +338,13 @@ Running
 ``make test`` runs every top-level test in the list of ``dv/sim.mk``. A single program runs with
 ``make sim TEST=<program> SEED=<n> PLUSARGS="..." NAME=<name>``, and ``make vl-sim`` runs it
 with the Verilator build of the same testbench. Each run leaves ``build/tests/<name>/`` with the
-simulator log and a ``result`` file holding the verdict line.
+simulator log, a ``result`` file holding the verdict line and a ``time`` file with the start and
+end of the run and its CPU time.
+
+The tests start in the order of their CPU times in ``dv/scripts/test_cost.txt``, longest first,
+so that a run on two cores does not end on one long test. A test missing from that file starts
+before all others. ``dv/scripts/test_times.py table build/tests dv/scripts/test_cost.txt`` lists
+the times of the last run and brings the file up to date.
 
 With ``trace_end`` set, the log holds a ``TRACE`` line for every cycle of the trace. It gives the
 back end's window, its held checkpoints and its free integer and FP registers, then the
