@@ -31,6 +31,7 @@ CI_DONE   := $(BUILD)/ci
 
 ci:
 	rm -rf $(CI_DONE) $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
+	-$(MAKE) --no-print-directory -k $(TEST_BUILD)
 	-$(MAKE) --no-print-directory -k $(addprefix ci-,$(CI_CHECKS)) $(call test_results,$(TEST_ORDER))
 	@failed=0; \
 	for check in $(CI_CHECKS); do \
@@ -83,13 +84,17 @@ elab:
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
 # Runs start longest first by the CPU times in dv/scripts/test_cost.txt, so
-# that a run on few cores does not end on one long test
+# that a run on few cores does not end on one long test. The programs, Spike
+# logs and harness are built first, because make starts a run whose inputs are
+# ready ahead of one still waiting for its program.
 TEST_COST    := $(ROOT)/dv/scripts/test_cost.txt
 TEST_ORDER    = $(shell $(PYTHON) dv/scripts/test_times.py order $(TEST_COST) $(ALL_TESTS))
+TEST_BUILD   := $(PROG_LOGS) $(HARNESS_LIB).so $(BE_SELFTEST) $(TLM_SELFTEST)
 test_results  = $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(1)))
 
 test:
 	rm -rf $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
+	-$(MAKE) -k $(TEST_BUILD)
 	-$(MAKE) -k $(call test_results,$(TEST_ORDER))
 	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS)
 
