@@ -140,7 +140,8 @@ It runs `lint` (Verilator -Wall and slang on the shipped build), `elab` (the syn
 reads the whole design and refuses latches, combinational loops, undriven and multiply driven
 nets), `mutants`, `formal-sim` (the proof properties as assertions in simulation) and `test`
 (unit and top-level tests in the simulator, with the closing line `N passed, N failed`).
-`.ci/run` installs what these need and calls it. One top-level test runs with
+These share one pool of jobs, the longest tests first, and a check that fails is listed above the
+closing count. `.ci/run` installs what these need and calls it. One top-level test runs with
 `make sim TEST=<program>`, `make synth` synthesizes the whole block, `make measure-pred` measures
 the two predication targets, and `make mutant-proofs` runs the equivalence proofs of the mutants.
 
@@ -182,7 +183,7 @@ authors.
 | Return stack after a flush | With its padding removed, `ras_hints` sees 9 return mispredictions, from the blocks that keep their p1 prediction after a full flush |
 | `kern_throttle` back edges | Two loop back edges are predicted not taken on their first instances and flush on every pass of the kernel. The cause has not been looked into |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
-| CI run time | `make ci` took 8.5 minutes with eight jobs on this eight-core machine (55 CPU-minutes), and a dry run of `.ci/run` on a clean clone took 15 minutes while other work shared the machine. Both meet the ten-minute aim only on an idle eight-core machine, and on two cores a run takes about half an hour |
+| CI run time | `make -j2 ci` took 55 minutes on this eight-core machine while other work kept its load average near 60, and used 69 CPU-minutes. The 160 top-level simulations take 62 of them, because the simulator runs the block at 1,500 to 4,500 cycles a second, and the programs, Spike logs, harness build, lint, elab, mutants, formal-sim and unit tests take the other 7. On an idle two-core machine this gives about half an hour against the ten-minute aim. The aim needs shorter programs, and `dv/scripts/test_times.py` lists the runs by CPU time |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21, CP30 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
