@@ -31,7 +31,7 @@ CI_DONE   := $(BUILD)/ci
 
 ci:
 	rm -rf $(CI_DONE) $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
-	-$(MAKE) --no-print-directory -k $(TEST_BUILD)
+	-$(MAKE) --no-print-directory -k test-build
 	-$(MAKE) --no-print-directory -k $(addprefix ci-,$(CI_CHECKS)) $(call test_results,$(TEST_ORDER))
 	@failed=0; \
 	for check in $(CI_CHECKS); do \
@@ -92,9 +92,13 @@ TEST_ORDER    = $(shell $(PYTHON) dv/scripts/test_times.py order $(TEST_COST) $(
 TEST_BUILD   := $(PROG_LOGS) $(HARNESS_LIB).so $(BE_SELFTEST) $(TLM_SELFTEST)
 test_results  = $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(1)))
 
+.PHONY: test-build
+
+test-build: $(TEST_BUILD)
+
 test:
 	rm -rf $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
-	-$(MAKE) -k $(TEST_BUILD)
+	-$(MAKE) -k test-build
 	-$(MAKE) -k $(call test_results,$(TEST_ORDER))
 	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS)
 
