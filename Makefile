@@ -89,7 +89,7 @@ ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 # ready ahead of one still waiting for its program.
 TEST_COST    := $(ROOT)/dv/scripts/test_cost.txt
 TEST_ORDER    = $(shell $(PYTHON) dv/scripts/test_times.py order $(TEST_COST) $(ALL_TESTS))
-TEST_BUILD   := $(PROG_LOGS) $(HARNESS_LIB).so $(BE_SELFTEST) $(TLM_SELFTEST)
+TEST_BUILD   := $(PROG_ELFS) $(PROG_LOGS) $(HARNESS_LIB).so $(BE_SELFTEST) $(TLM_SELFTEST)
 test_results  = $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(1)))
 
 .PHONY: test-build
