@@ -455,6 +455,13 @@ and writes ``lv_ib_rgn_valid``, ``lv_ib_rgn_entry``, ``lv_ib_rgn_guard`` and ``l
 for every instruction. The guard and jumper flags are set for the instruction at the recorded
 offset.
 
+The guard flag is set only when predecode finds a conditional branch at the guard's offset and
+raises no predecode redirect there. A guard slot that fails either test (for example a stale BTB
+slot on a branch that FENCE.I has rewritten into a jump) is written with its guard flag and
+region valid bit clear. Predecode redirects at that offset in this case, and the replay opens no
+region for a guard at the redirect offset (section 6), so the fetch side keeps no region that
+de never sees.
+
 Learner write
 -------------
 

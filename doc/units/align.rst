@@ -327,6 +327,13 @@ the block. Every instruction written from the block gets its region valid bit an
 and jumper flags are set for the instruction at the recorded offset. A joined straddling
 instruction belongs to the older block and gets neither flag.
 
+The guard flag needs a conditional branch at the guard offset on which the block raises no
+predecode redirect. Otherwise the instruction at that offset is written with its guard flag and
+region valid bit clear. This happens when code has been rewritten under FENCE.I and a stale BTB
+slot still matches the predication-table entry. The predecode check then reports the instruction
+as a slot mismatch, and the replay of that redirect opens no region (lv_pred Predication Table
+Datasheet, Front-end redirects), so neither side keeps a region for it.
+
 A direct jump that the predecode check reports is adopted as the jumper when all of the
 following hold.
 

@@ -298,6 +298,7 @@ module lv_align (
   wire                             lv_rgn_jumper_f2;
   wire [             LV_FB_HW-1:0] lv_pos_cause_f2;
   wire [             LV_FB_HW-1:0] lv_pos_jal_f2;
+  wire [             LV_FB_HW-1:0] lv_pos_br_f2;
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
 
   lv_align_f2 u_f2 (
@@ -341,6 +342,7 @@ module lv_align (
       .lv_wr_ckpt_f2            (lv_wr_ckpt_f2),
       .lv_pos_cause_f2          (lv_pos_cause_f2),
       .lv_pos_jal_f2            (lv_pos_jal_f2),
+      .lv_pos_br_f2             (lv_pos_br_f2),
       .lv_pos_target_f2         (lv_pos_target_f2),
       .lv_stop_set_f2           (lv_stop_set_f2),
       .lv_pend_set_f2           (lv_pend_set_f2),
@@ -379,6 +381,7 @@ module lv_align (
       .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),
       .lv_pos_cause_f2     (lv_pos_cause_f2),
       .lv_pos_jal_f2       (lv_pos_jal_f2),
+      .lv_pos_br_f2        (lv_pos_br_f2),
       .lv_pos_target_f2    (lv_pos_target_f2),
       .lv_pd_raw_target_f2 (lv_pd_raw_target_f2),
       .lv_pd_target_f2     (lv_pd_target_f2),

@@ -52,6 +52,7 @@ module lv_align_f2 (
     // Redirect cause, direct jumps and encoded targets by position
     output wire [  15:0] lv_pos_cause_f2,
     output wire [  15:0] lv_pos_jal_f2,
+    output wire [  15:0] lv_pos_br_f2,
     output wire [1023:0] lv_pos_target_f2,
 
     // State for the next block
@@ -405,6 +406,7 @@ module lv_align_f2 (
     for (gi = 0; gi < HW; gi = gi + 1) begin : g_jal
       assign lv_pos_jal_f2[gi] = lv_own_f2[gi] && !lv_split_f2[gi] &&
           (lv_cfi_f2[3*gi+:3] == LV_CFI_JAL);
+      assign lv_pos_br_f2[gi] = lv_own_f2[gi] && !lv_split_f2[gi] && lv_branch_f2[gi];
     end
   endgenerate
 

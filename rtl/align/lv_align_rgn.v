@@ -23,6 +23,7 @@ module lv_align_rgn (
     lv_rgn_jumper_f2,
     lv_pos_cause_f2,
     lv_pos_jal_f2,
+    lv_pos_br_f2,
     lv_pos_target_f2,
     lv_pd_raw_target_f2,
     lv_pd_target_f2,
@@ -66,6 +67,7 @@ module lv_align_rgn (
   output wire lv_rgn_jumper_f2;
   input wire [HW-1:0] lv_pos_cause_f2;
   input wire [HW-1:0] lv_pos_jal_f2;
+  input wire [HW-1:0] lv_pos_br_f2;
   input wire [HW*LV_VA_W-1:0] lv_pos_target_f2;
   input wire [LV_VA_W-1:0] lv_pd_raw_target_f2;
   output wire [LV_VA_W-1:0] lv_pd_target_f2;
@@ -170,6 +172,13 @@ module lv_align_rgn (
       wire lv_redirect = lv_pos_cause_f2[gi] && !lv_joined;
       wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !lv_redirect;
 
+      // The guard slot is dropped when predecode finds no conditional branch
+      // there (code rewritten under FENCE.I), or redirects at it, because the
+      // replay of that redirect opens no region either.
+      wire lv_at_guard = lv_guard_q && (lv_goff_q == gi[OFF_W-1:0]);
+      wire lv_flag_guard = lv_at_guard && lv_pos_br_f2[gi] && !lv_redirect;
+      wire lv_drop_guard = lv_at_guard && !lv_joined && !lv_flag_guard;
+
       assign lv_fit[gi] = lv_valid_q && lv_adopt_q && lv_pos_jal_f2[gi] &&
           ({1'b0, gi[OFF_W-1:0]} >= lv_lo_q) && ({1'b0, gi[OFF_W-1:0]} < lv_hi_q) &&
           (lv_pos_target_f2[gi*LV_VA_W+:LV_VA_W] == lv_reconv_q);
@@ -178,10 +187,10 @@ module lv_align_rgn (
           lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
 
       // A joined straddler belongs to the older block and carries no flag
-      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] = lv_valid_q;
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] = lv_valid_q && !lv_drop_guard;
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W] = lv_entry_q;
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q && !lv_joined &&
-          lv_guard_q && (lv_goff_q == gi[OFF_W-1:0]);
+          lv_flag_guard;
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_valid_q && !lv_joined &&
           (lv_flag_jumper || lv_adopt_at[gi]);
     end

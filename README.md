@@ -173,7 +173,7 @@ authors.
 | Direction accuracy | `kern_bp_periodic` 76.2 and `kern_bp_corr` 6.9 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
-| Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only while the fetch side never flags one. A bound assertion checks this in every top-level test and fails `pred_fencei`, in which a guard that FENCE.I has rewritten into a jump still arrives flagged |
+| Predication limits | A guard that straddles two fetch blocks is never predicated. CNT_FLUSH_AVOID also counts a diverged instance whose guard the predictor would have mispredicted, because the training path does not carry how a region ended. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only while the fetch side never flags one. A bound assertion checks this in every top-level test |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, against 9 when the second block after a full flush also kept its p1 prediction. The first block after a full flush still keeps it, so a return there takes its main-BTB target |
