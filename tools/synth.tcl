@@ -121,6 +121,23 @@ report_cell_usage -flat                    > $out/cells.rpt
 report_memories                            > $out/memories.rpt
 write_netlist -flat $out/$top.v
 
+# Latest path into each named group of registers or ports, before buffering
+set focus [setting SYN_FOCUS]
+if {$focus ne ""} {
+  file delete $out/focus.rpt
+  foreach pattern $focus {
+    report_checks -to $pattern -path_count 1 > $out/focus_part.rpt
+    set handle [open $out/focus_part.rpt r]
+    set text [read $handle]
+    close $handle
+    set handle [open $out/focus.rpt a]
+    puts $handle "Paths to $pattern"
+    puts $handle $text
+    close $handle
+  }
+  file delete $out/focus_part.rpt
+}
+
 # Worst slack by the layout estimate, and by plain timing before buffering
 set handle [open $out/estimate.rpt r]
 set estimate 1e30
