@@ -162,8 +162,12 @@ that cycle's training events and before its learner write. ``lv_pred_new_valid``
 its entry are checked in the cycle after an allocation, and ``lv_pred_inv_valid`` with its entry
 and ``lv_pred_flush_avoid`` in the cycle in which the block is applied. The model raises the
 flush-avoided pulse for the slot with the guard flag when it retired as a true-path conditional
-branch against the direction recorded in its match, and the harness counts these pulses for the
-exact check of CNT_FLUSH_AVOID.
+branch against the direction recorded in its match and the block is not marked diverged. The
+marks follow the ports of ``lv_pred`` as the predication chapter gives them (section Confidence
+training). Each ``lv_r2_tq_new`` clears its entry, a divergence that takes effect marks the
+``lv_res_tq_idx`` of its slot when its checkpoint was dispatched with ``lv_dis_tq_valid``, and the
+arriving block reads the entry below ``lv_tq_head``. The harness counts the pulses for the exact
+check of CNT_FLUSH_AVOID.
 
 Throttle
 ========

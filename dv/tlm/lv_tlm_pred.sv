@@ -31,7 +31,10 @@ module lv_tlm_pred_obs (
     input int     write_mask,
     input int     learn_mask,
     input int     lfsr,
-    input int     repl
+    input int     repl,
+    input int     tq_head,
+    input int     r2_tq_new,
+    input longint r2_tq_idx
   );
 
   import "DPI-C" function void lv_tlm_pred_entry(
@@ -57,7 +60,8 @@ module lv_tlm_pred_obs (
                 u_pred.lv_pred_new_valid, int'(u_pred.lv_pred_new_entry), u_pred.lv_pred_inv_valid,
                 int'(u_pred.lv_pred_inv_entry), u_pred.lv_pred_flush_avoid,
                 int'(u_pred.u_table.lv_obs_mask_q), int'(u_pred.u_table.lv_obs_learn_q),
-                int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q));
+                int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q),
+                int'(u_pred.lv_tq_head), int'(u_pred.lv_r2_tq_new), longint'(u_pred.lv_r2_tq_idx));
     for (int index = 0; index < 32; index++)
     lv_tlm_pred_entry(
         index, u_pred.u_table.lv_tab_valid_q[index], longint'({

@@ -395,7 +395,7 @@ extern "C" void lv_tlm_pred(svBit wr_valid, long long wr_pc, int wr_type, svBit 
                             long long wr_reconv, int wr_size, svBit trn_valid, long long trn_pc, int trn_slot,
                             int trn_cond, int trn_taken, int trn_meta, svBit new_valid, int new_entry,
                             svBit inv_valid, int inv_entry, svBit flush_avoid, int write_mask, int learn_mask,
-                            int lfsr, int repl)
+                            int lfsr, int repl, int tq_head, int r2_tq_new, long long r2_tq_idx)
 {
     PredCycle& pred  = state().pred;
     pred.wr_valid    = wr_valid;
@@ -421,6 +421,10 @@ extern "C" void lv_tlm_pred(svBit wr_valid, long long wr_pc, int wr_type, svBit 
     pred.learn_mask  = uint32_t(learn_mask);
     pred.lfsr        = unsigned(lfsr);
     pred.repl        = unsigned(repl);
+    pred.tq_head     = unsigned(tq_head);
+    pred.r2_tq_new   = unsigned(r2_tq_new);
+    for (unsigned slot = 0; slot < DIS_N; slot++)
+        pred.r2_tq_idx[slot] = unsigned(uint64_t(r2_tq_idx) >> (6 * slot)) & 63;
 }
 
 extern "C" void lv_tlm_pred_entry(int index, svBit valid, long long pc, long long target, long long reconv,

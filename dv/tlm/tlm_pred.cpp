@@ -51,6 +51,10 @@ void PredModel::reset()
     arrived_    = PredCycle();
     diverged_   = false;
     flush_avoid_ = false;
+    for (auto& mark : tq_div_)
+        mark = false;
+    for (auto& mark : ckpt_tq_)
+        mark = false;
     for (unsigned index = 0; index < TABLE_N; index++) {
         shown_[index] = 0;
         due_[index]   = false;
@@ -92,6 +96,14 @@ void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCy
     learn(arrived_, held);
     write_mask_ |= learn_mask_;
 
+    // The arriving block's mark is read before this cycle's marks change. Its
+    // entry is the one below the training-queue head.
+    const bool trn_div = tq_div_[(pred.tq_head + TQ_N - 1) % TQ_N];
+
+    for (unsigned slot = 0; slot < DIS_N; slot++)
+        if ((pred.r2_tq_new >> slot) & 1)
+            tq_div_[pred.r2_tq_idx[slot] % TQ_N] = false;
+
     // A diverged guard whose resolution takes effect, at most one a cycle
     diverged_ = false;
     for (unsigned slot = 0; slot < RES_N && !ports.bred_valid; slot++) {
@@ -99,10 +111,19 @@ void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCy
         if (res.valid && res.diverged) {
             diverged_    = true;
             diverged_pc_ = ckpt.pc[res.ckpt];
+            if (ckpt_tq_[res.ckpt % CKPT_N]) {
+                tq_div_[res.tq_idx % TQ_N] = true;
+                count("diverged blocks marked");
+            }
         }
         if (res.valid && (res.mispredict || res.diverged))
             break;
     }
+
+    if (ports.dis_fire())
+        for (const DisSlot& dis : ports.dis)
+            if (dis.valid && dis.ckpt_valid)
+                ckpt_tq_[dis.ckpt % CKPT_N] = dis.tq_valid;
 
     arrived_ = PredCycle();
     arrived_.wr_valid    = pred.wr_valid;
@@ -119,6 +140,7 @@ void PredModel::step(const PortCycle& ports, const CkptTable& ckpt, const PredCy
     arrived_.trn_cond    = pred.trn_cond;
     arrived_.trn_taken   = pred.trn_taken;
     arrived_.trn_meta    = pred.trn_meta;
+    arrived_.trn_div     = trn_div;
 }
 
 void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pred)
@@ -134,7 +156,10 @@ void PredModel::train(uint64_t cycle, const PredCycle& seen, const PredCycle& pr
             if ((match >> SM_GUARD) & 1) {
                 inv          = true;
                 inv_entry    = index;
-                flush_avoid_ = ((match >> SM_DIR) & 1) != ((pred.trn_taken >> slot) & 1);
+                const bool against = ((match >> SM_DIR) & 1) != ((pred.trn_taken >> slot) & 1);
+                flush_avoid_       = against && !pred.trn_div;
+                if (against && pred.trn_div)
+                    count("diverged guards withheld");
             }
             if (!((match >> SM_HIT) & 1))
                 continue;

@@ -14,6 +14,8 @@ namespace lv {
 namespace tlm {
 
 constexpr unsigned TABLE_N = 32;
+constexpr unsigned TQ_N    = 64;
+constexpr unsigned CKPT_N  = 16;
 
 struct PredEntry {
     bool     valid    = false;
@@ -42,6 +44,12 @@ struct PredCycle {
     unsigned trn_cond    = 0;
     unsigned trn_taken   = 0;
     unsigned trn_meta    = 0;
+    bool     trn_div     = false;
+
+    // Training-queue head and rename's allocations
+    unsigned tq_head   = 0;
+    unsigned r2_tq_new = 0;
+    unsigned r2_tq_idx[DIS_N] = {};
 
     bool     new_valid = false;
     unsigned new_entry = 0;
@@ -93,6 +101,10 @@ private:
     // arrive, and a trained counter reaches its flops a cycle after that
     PredCycle arrived_;
     bool      diverged_    = false;
+    // Diverged blocks by training-queue entry, and whether each checkpoint's
+    // block had an entry when it was dispatched
+    bool      tq_div_[TQ_N]    = {};
+    bool      ckpt_tq_[CKPT_N] = {};
     uint64_t  diverged_pc_ = 0;
     unsigned  shown_[TABLE_N] = {};
     bool      due_[TABLE_N]   = {};
