@@ -30,6 +30,8 @@ Command                                Result
 ``make synth``                         Whole block (``lv_fe_top``), reports in ``build/syn/lv_fe_top``
 ``make synth-unit UNIT=<module>``      One unit, reports in ``build/syn/<module>``
 ``SYN_EFFORT=medium``                  Faster and weaker optimisation than the default (``high``)
+``SYN_FOCUS='<pattern> ...'``          Also write ``focus.rpt``, the latest path into each named group
+                                       of endpoints, timed before buffering
 =====================================  ==============================================================
 
 A unit is read from ``rtl/common`` and the folder named by its prefix (``lv_btb`` from
@@ -166,35 +168,67 @@ Predication table
 =================
 
 ``make synth-unit UNIT=lv_pred`` synthesizes the predication table and its region steering at high
-effort. The results are given below for the RTL of this document.
+effort. The results are given below for the current RTL, with the divergence clear and the
+diverged-block marks.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              -480.5, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
-Worst register-to-register     +91.1, ``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``
+Worst setup slack              -492.8, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
+Worst register-to-register     -187.2, ``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``
 slack
-Slack before buffering         -525.1
-Cells                          63,786
-Registers                      10,249
+Slack before buffering         -551.2
+Cells                          66,392
+Registers                      10,426
 Macros                         0
-Area                           9,740.1
+Area                           10,158.0
 =============================  ====================================================
 
-Every failing path starts or ends at a port, where the 40% budget applies. The latest path of
-each kind is listed in the following table.
+The latest path of each kind is listed in the following table.
 
 ==================================================  =======  ===========================================
 Path                                                Slack    Logic
 ==================================================  =======  ===========================================
-``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -480.5   Slot compare of 32 entries, guard select,
+``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -492.8   Slot compare of 32 entries, guard select,
 (input to output)                                            reconvergence read and compare for a type 2
                                                              guard in slot 0
-``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -380.4   Slot PC of a trained block
+``lv_blk_slot_p2`` to ``u_rgn.lv_open_q``           -404.3   The same guard select, then the region
+(input to register)                                          register update
+``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -379.4   Slot PC of a trained block
 (input to register)
-``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``  +91.1    Learner entry choice and counter write
-(register to register)
+``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``       -187.2   Predecode replay: entry read of 48, guard
+(register to register)                                       offset compare, count add, limit compare,
+                                                             learner-write check, entry write
 ==================================================  =======  ===========================================
+
+The register-to-register path of the predecode replay fails the cycle in the unit run. The same
+target on the RTL just before the diverged-block marks gave -126.6 on this path (to
+``u_rgn.lv_a_cv_q``), so the marks do not cause it. Which change since the run of +91.1 made it
+fail has not been isolated. Reading the replayed entry in the redirect cycle, with a bypass of the
+writes of that edge, would take the 48-entry read off the path and has not been done.
+
+The divergence logic was timed with ``SYN_FOCUS``, which names groups of endpoints for
+``focus.rpt``. That report times the netlist before buffering, which reads worse than the
+estimate. The paths meet the cycle with the margins below.
+
+==================================================  =======  ===========================================
+Endpoint                                            Slack    Logic
+==================================================  =======  ===========================================
+``u_table.lv_div_q``                                +1611.5  Guard-PC search, 32 compares of 63 bits
+                                                             from ``u_table.lv_div_pc_q``
+``u_table.lv_div_pc_q``                             +742.1   Resolution-slot select and the 16-to-1
+                                                             checkpoint PC read, from ``lv_bred_valid``
+``lv_div_tq_q``                                     +630.3   Checkpoint flag read and the mark decode
+                                                             of 64 entries, from ``lv_res_ckpt``
+``u_table.lv_trn_div_q``                            +1077.8  Read of the mark below ``lv_tq_head``
+==================================================  =======  ===========================================
+
+The command was the one below.
+
+::
+
+    SYN_FOCUS='u_table.lv_div_q* u_table.lv_div_pc_q* lv_div_tq_q* u_table.lv_trn_div_q*' \
+        make synth-unit UNIT=lv_pred
 
 Before buffering, the 200 worst endpoints are the f1 region outputs (from ``lv_al_idx_f1``,
 an FTQ-entry field read followed by a table read) and the jumper outputs.
