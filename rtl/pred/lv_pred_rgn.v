@@ -466,7 +466,18 @@ module lv_pred_rgn (
   wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
   wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
   wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
-  wire lv_x_open = lv_x_rgn && !lv_x_cv && ({1'b0, lv_x_cnt} <= lv_limit_hw);
+
+  // The limit check is rearranged against the registered end, so that only
+  // short compares follow the entry read. A saturated count of 127 passes
+  // every limit of 127 or more.
+  wire lv_x_sat_ok = lv_limit_hw >= LV_PRED_CNT_MAX[LIM_W-1:0];
+  wire lv_x_end_in = {{(LIM_W - END_W) {1'b0}}, lv_x_end} <= lv_limit_hw;
+  wire [LIM_W-1:0] lv_x_room = lv_limit_hw - {{(LIM_W - END_W) {1'b0}}, lv_x_end};
+  wire [END_W-1:0] lv_x_over = lv_x_end - lv_limit_hw[END_W-1:0];
+  wire [END_W-1:0] lv_x_gstart = {1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2);
+  wire lv_x_fit_g = lv_x_end_in || (lv_x_over <= lv_x_gstart);
+  wire lv_x_fit_b = lv_x_sat_ok || (lv_x_end_in && ({1'b0, lv_b_cnt} <= lv_x_room));
+  wire lv_x_open = lv_x_rgn && !lv_x_cv && (lv_x_gv ? lv_x_fit_g : lv_x_fit_b);
 
   // ===========================================================================
   // Learner write to the entry of the open region
