@@ -74,6 +74,7 @@ module lv_pred_rgn (
   localparam END_W = LV_FB_END_W;
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam LIM_W = CNT_W + 1;
+  localparam LOW_W = 32;
   localparam HI_W = PC_W - OFF_W;
   localparam PAGE_HW_W = 11;
 
@@ -202,35 +203,18 @@ module lv_pred_rgn (
     end
   endfunction
 
-  function [PC_W-1:0] inc_pc;
-    input [PC_W-1:0] x;
-    reg run;
-    reg [PC_W-1:0] below;
-    integer k;
-    begin
-      run = 1'b1;
-      for (k = 0; k < PC_W; k = k + 1) begin
-        if (k % 8 == 0) run = 1'b1;
-        below[k] = run;
-        run = run & x[k];
-      end
-      inc_pc = x;
-      run = 1'b1;
-      for (k = 0; k < PC_W; k = k + 1) begin
-        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
-        inc_pc[k] = x[k] ^ (run & below[k]);
-      end
-    end
-  endfunction
-
-  // Guard fall-through, the guard PC plus one or two halfwords
+  // Guard fall-through, the guard PC plus one or two halfwords. The upper
+  // half is incremented beside the lower half and chosen by its carry, because
+  // synthesis builds a single increment as one long carry chain.
   function [PC_W-1:0] fall_through;
     input [PC_W-1:0] guard_pc;
     input guard_rvc;
-    reg [PC_W-1:0] sum;
+    reg [LOW_W:0] low;
+    reg [PC_W-LOW_W-1:0] high;
     begin
-      sum = inc_pc(guard_rvc ? guard_pc : {guard_pc[PC_W-1:1], 1'b1});
-      fall_through = guard_rvc ? sum : {sum[PC_W-1:1], guard_pc[0]};
+      low = {1'b0, guard_pc[LOW_W-1:0]} + {{(LOW_W - 1) {1'b0}}, (guard_rvc ? 2'd1 : 2'd2)};
+      high = guard_pc[PC_W-1:LOW_W] + 1'b1;
+      fall_through = {(low[LOW_W] ? high : guard_pc[PC_W-1:LOW_W]), low[LOW_W-1:0]};
     end
   endfunction
 
