@@ -168,67 +168,74 @@ Predication table
 =================
 
 ``make synth-unit UNIT=lv_pred`` synthesizes the predication table and its region steering at high
-effort. The results are given below for the current RTL, with the divergence clear and the
-diverged-block marks.
+effort. The results are given below for the current RTL, with the divergence clear, the
+diverged-block marks and the two timing changes of the region module described after the tables.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              -492.8, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
-Worst register-to-register     -187.2, ``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``
+Worst setup slack              -496.2, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
+Worst register-to-register     +58.3, ``u_table.lv_tab_valid_q`` to ``u_table.lv_tab_conf_q``
 slack
-Slack before buffering         -551.2
-Cells                          66,392
+Slack before buffering         -518.7
+Cells                          66,068
 Registers                      10,426
 Macros                         0
-Area                           10,158.0
+Area                           10,149.0
 =============================  ====================================================
 
-The latest path of each kind is listed in the following table.
+Every failing path starts at a port, where the 40% budget applies. The latest path of each kind
+is listed in the following table.
 
 ==================================================  =======  ===========================================
 Path                                                Slack    Logic
 ==================================================  =======  ===========================================
-``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -492.8   Slot compare of 32 entries, guard select,
+``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -496.2   Slot compare of 32 entries, guard select,
 (input to output)                                            reconvergence read and compare for a type 2
                                                              guard in slot 0
-``lv_blk_slot_p2`` to ``u_rgn.lv_open_q``           -404.3   The same guard select, then the region
-(input to register)                                          register update
-``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -379.4   Slot PC of a trained block
+``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -379.7   Slot PC of a trained block
 (input to register)
-``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``       -187.2   Predecode replay: entry read of 48, guard
-(register to register)                                       offset compare, count add, limit compare,
-                                                             learner-write check, entry write
+``u_table.lv_tab_valid_q`` to                       +58.3    Training event check and counter write
+``u_table.lv_tab_conf_q`` (register to register)
 ==================================================  =======  ===========================================
 
-The register-to-register path of the predecode replay fails the cycle in the unit run. The same
-target on the RTL just before the diverged-block marks gave -126.6 on this path (to
-``u_rgn.lv_a_cv_q``), so the marks do not cause it. Which change since the run of +91.1 made it
-fail has not been isolated. Reading the replayed entry in the redirect cycle, with a bypass of the
-writes of that edge, would take the 48-entry read off the path and has not been done.
+Two register-to-register paths of the region module failed the cycle before. The predecode
+replay (``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``) gave -187.2. It read one of 48 FTQ entries,
+added the count and compared it with the limit before the learner-write check and the entry
+write. The limit is now compared as the room left after the redirect's end, which is computed
+from registers while the entry is read. The reload of the other-path start (``u_rgn.lv_glen_q``
+to ``u_rgn.lv_ostart_q``) gave -117.1, because synthesis built the fall-through increment as one
+carry chain over the whole PC. The two halves are now incremented apart. Both changes keep the
+function. The netlists of the region module before and after each change were proved equivalent
+with registers left free after four cycles from power-up. The replay now meets the cycle by
++71.1 before buffering.
 
-The divergence logic was timed with ``SYN_FOCUS``, which names groups of endpoints for
-``focus.rpt``. That report times the netlist before buffering, which reads worse than the
-estimate. The paths meet the cycle with the margins below.
+The divergence logic and the replay were timed with ``SYN_FOCUS``, which names groups of endpoints
+for ``focus.rpt``. That report times the netlist before buffering, which reads worse than the
+estimate. The latest path into each group is given below.
 
 ==================================================  =======  ===========================================
 Endpoint                                            Slack    Logic
 ==================================================  =======  ===========================================
-``u_table.lv_div_q``                                +1611.5  Guard-PC search, 32 compares of 63 bits
+``u_table.lv_div_q``                                +1580.4  Guard-PC search, 32 compares of 63 bits
                                                              from ``u_table.lv_div_pc_q``
-``u_table.lv_div_pc_q``                             +742.1   Resolution-slot select and the 16-to-1
-                                                             checkpoint PC read, from ``lv_bred_valid``
-``lv_div_tq_q``                                     +630.3   Checkpoint flag read and the mark decode
-                                                             of 64 entries, from ``lv_res_ckpt``
-``u_table.lv_trn_div_q``                            +1077.8  Read of the mark below ``lv_tq_head``
+``u_table.lv_div_pc_q``                             +847.3   Resolution-slot select and the 16-to-1
+                                                             checkpoint PC read, from ``lv_res_ckpt``
+``lv_div_tq_q``                                     +589.1   Resolution-slot select, checkpoint flag
+                                                             read and the mark decode of 64 entries,
+                                                             from ``lv_bred_valid``
+``u_table.lv_trn_div_q``                            +1078.6  Read of the mark below ``lv_tq_head``
+``u_rgn.lv_a_rgn_q``                                +71.1    Predecode replay from ``u_rgn.lv_pd_idx_q``
+``u_rgn.lv_ostart_q``                               -281.7   Guard select and region open in p2, from
+                                                             ``lv_blk_slot_p2`` (40% input budget)
 ==================================================  =======  ===========================================
 
 The command was the one below.
 
 ::
 
-    SYN_FOCUS='u_table.lv_div_q* u_table.lv_div_pc_q* lv_div_tq_q* u_table.lv_trn_div_q*' \
-        make synth-unit UNIT=lv_pred
+    SYN_FOCUS='u_table.lv_div_q* u_table.lv_div_pc_q* lv_div_tq_q* u_table.lv_trn_div_q*
+               u_rgn.lv_a_rgn_q* u_rgn.lv_ostart_q*' make synth-unit UNIT=lv_pred
 
 Before buffering, the 200 worst endpoints are the f1 region outputs (from ``lv_al_idx_f1``,
 an FTQ-entry field read followed by a table read) and the jumper outputs.
