@@ -174,7 +174,6 @@ authors.
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. A group that holds a guard spends one extra cycle in de to read its descriptor. A guard flag on an instruction that is not a conditional branch is marked as no region, which is safe only because the fetch side never flags one |
-| Predecode replay timing | The predecode replay in lv_pred misses the cycle by 187.2 ps, register to register, in the unit synthesis (`make synth-unit UNIT=lv_pred`). It reads one of 48 FTQ entries, adds the count and writes the entry back in one cycle. Not restructured yet (`doc/synthesis.rst`) |
 | Confidence thresholds | The allocation-versus-flush table assumes a misprediction penalty of 20 cycles, 9 measured front-end cycles and 11 assumed for the back end, not measured |
 | Performance counters reading zero | CNT_RDR_P2, CNT_RDR_P1 (FTQ overrides) and CNT_STALL_PREG (rename) are not connected to their units yet (`doc/units/csr.rst`) |
 | Whole-block timing margin | +0.9 ps by the synthesis estimate (`make synth`) on the RTL before the last predication fixes, against a target of 125 ps on every path, missed after two restructurings of the f2 path. The worst path runs from the f2 block register into the region fields that the aligner captures. The latest fixes were not synthesized |
