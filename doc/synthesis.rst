@@ -30,6 +30,8 @@ Command                                Result
 ``make synth``                         Whole block (``lv_fe_top``), reports in ``build/syn/lv_fe_top``
 ``make synth-unit UNIT=<module>``      One unit, reports in ``build/syn/<module>``
 ``SYN_EFFORT=medium``                  Faster and weaker optimisation than the default (``high``)
+``SYN_FOCUS='<pattern> ...'``          Also write ``focus.rpt``, the latest path into each named group
+                                       of endpoints, timed before buffering
 =====================================  ==============================================================
 
 A unit is read from ``rtl/common`` and the folder named by its prefix (``lv_btb`` from
@@ -165,35 +167,74 @@ Predication table
 =================
 
 ``make synth-unit UNIT=lv_pred`` synthesizes the predication table and its region steering at high
-effort. The results are given below for the RTL of this document.
+effort. The results are given below for the current RTL, with the divergence clear, the
+diverged-block marks and the two timing changes of the region module described after the tables.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              -480.5, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
-Worst register-to-register     +91.1, ``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``
+Worst setup slack              -496.2, ``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``
+Worst register-to-register     +58.3, ``u_table.lv_tab_valid_q`` to ``u_table.lv_tab_conf_q``
 slack
-Slack before buffering         -525.1
-Cells                          63,786
-Registers                      10,249
+Slack before buffering         -518.7
+Cells                          66,068
+Registers                      10,426
 Macros                         0
-Area                           9,740.1
+Area                           10,149.0
 =============================  ====================================================
 
-Every failing path starts or ends at a port, where the 40% budget applies. The latest path of
-each kind is listed in the following table.
+Every failing path starts at a port, where the 40% budget applies. The latest path of each kind
+is listed in the following table.
 
 ==================================================  =======  ===========================================
 Path                                                Slack    Logic
 ==================================================  =======  ===========================================
-``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -480.5   Slot compare of 32 entries, guard select,
+``lv_blk_slot_p2`` to ``lv_pred_jcand_p2``          -496.2   Slot compare of 32 entries, guard select,
 (input to output)                                            reconvergence read and compare for a type 2
                                                              guard in slot 0
-``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -380.4   Slot PC of a trained block
+``lv_pred_trn_pc`` to ``u_table.lv_trn_spc_q``      -379.7   Slot PC of a trained block
 (input to register)
-``u_table.lv_prev_q`` to ``u_table.lv_tab_conf_q``  +91.1    Learner entry choice and counter write
-(register to register)
+``u_table.lv_tab_valid_q`` to                       +58.3    Training event check and counter write
+``u_table.lv_tab_conf_q`` (register to register)
 ==================================================  =======  ===========================================
+
+Two register-to-register paths of the region module failed the cycle before. The predecode
+replay (``u_rgn.lv_pd_idx_q`` to ``u_rgn.lv_a_rgn_q``) gave -187.2. It read one of 48 FTQ entries,
+added the count and compared it with the limit before the learner-write check and the entry
+write. The limit is now compared as the room left after the redirect's end, which is computed
+from registers while the entry is read. The reload of the other-path start (``u_rgn.lv_glen_q``
+to ``u_rgn.lv_ostart_q``) gave -117.1, because synthesis built the fall-through increment as one
+carry chain over the whole PC. The two halves are now incremented apart. Both changes keep the
+function. The netlists of the region module before and after each change were proved equivalent
+with registers left free after four cycles from power-up. The replay now meets the cycle by
++71.1 before buffering.
+
+The divergence logic and the replay were timed with ``SYN_FOCUS``, which names groups of endpoints
+for ``focus.rpt``. That report times the netlist before buffering, which reads worse than the
+estimate. The latest path into each group is given below.
+
+==================================================  =======  ===========================================
+Endpoint                                            Slack    Logic
+==================================================  =======  ===========================================
+``u_table.lv_div_q``                                +1580.4  Guard-PC search, 32 compares of 63 bits
+                                                             from ``u_table.lv_div_pc_q``
+``u_table.lv_div_pc_q``                             +847.3   Resolution-slot select and the 16-to-1
+                                                             checkpoint PC read, from ``lv_res_ckpt``
+``lv_div_tq_q``                                     +589.1   Resolution-slot select, checkpoint flag
+                                                             read and the mark decode of 64 entries,
+                                                             from ``lv_bred_valid``
+``u_table.lv_trn_div_q``                            +1078.6  Read of the mark below ``lv_tq_head``
+``u_rgn.lv_a_rgn_q``                                +71.1    Predecode replay from ``u_rgn.lv_pd_idx_q``
+``u_rgn.lv_ostart_q``                               -281.7   Guard select and region open in p2, from
+                                                             ``lv_blk_slot_p2`` (40% input budget)
+==================================================  =======  ===========================================
+
+The command was the one below.
+
+::
+
+    SYN_FOCUS='u_table.lv_div_q* u_table.lv_div_pc_q* lv_div_tq_q* u_table.lv_trn_div_q*
+               u_rgn.lv_a_rgn_q* u_rgn.lv_ostart_q*' make synth-unit UNIT=lv_pred
 
 Before buffering, the 200 worst endpoints are the f1 region outputs (from ``lv_al_idx_f1``,
 an FTQ-entry field read followed by a table read) and the jumper outputs.

@@ -74,6 +74,7 @@ module lv_pred_rgn (
   localparam END_W = LV_FB_END_W;
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
   localparam LIM_W = CNT_W + 1;
+  localparam LOW_W = 32;
   localparam HI_W = PC_W - OFF_W;
   localparam PAGE_HW_W = 11;
 
@@ -202,35 +203,18 @@ module lv_pred_rgn (
     end
   endfunction
 
-  function [PC_W-1:0] inc_pc;
-    input [PC_W-1:0] x;
-    reg run;
-    reg [PC_W-1:0] below;
-    integer k;
-    begin
-      run = 1'b1;
-      for (k = 0; k < PC_W; k = k + 1) begin
-        if (k % 8 == 0) run = 1'b1;
-        below[k] = run;
-        run = run & x[k];
-      end
-      inc_pc = x;
-      run = 1'b1;
-      for (k = 0; k < PC_W; k = k + 1) begin
-        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
-        inc_pc[k] = x[k] ^ (run & below[k]);
-      end
-    end
-  endfunction
-
-  // Guard fall-through, the guard PC plus one or two halfwords
+  // Guard fall-through, the guard PC plus one or two halfwords. The upper
+  // half is incremented beside the lower half and chosen by its carry, because
+  // synthesis builds a single increment as one long carry chain.
   function [PC_W-1:0] fall_through;
     input [PC_W-1:0] guard_pc;
     input guard_rvc;
-    reg [PC_W-1:0] sum;
+    reg [LOW_W:0] low;
+    reg [PC_W-LOW_W-1:0] high;
     begin
-      sum = inc_pc(guard_rvc ? guard_pc : {guard_pc[PC_W-1:1], 1'b1});
-      fall_through = guard_rvc ? sum : {sum[PC_W-1:1], guard_pc[0]};
+      low = {1'b0, guard_pc[LOW_W-1:0]} + {{(LOW_W - 1) {1'b0}}, (guard_rvc ? 2'd1 : 2'd2)};
+      high = guard_pc[PC_W-1:LOW_W] + 1'b1;
+      fall_through = {(low[LOW_W] ? high : guard_pc[PC_W-1:LOW_W]), low[LOW_W-1:0]};
     end
   endfunction
 
@@ -466,7 +450,18 @@ module lv_pred_rgn (
   wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
   wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
   wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
-  wire lv_x_open = lv_x_rgn && !lv_x_cv && ({1'b0, lv_x_cnt} <= lv_limit_hw);
+
+  // The limit check is rearranged against the registered end, so that only
+  // short compares follow the entry read. A saturated count of 127 passes
+  // every limit of 127 or more.
+  wire lv_x_sat_ok = lv_limit_hw >= LV_PRED_CNT_MAX[LIM_W-1:0];
+  wire lv_x_end_in = {{(LIM_W - END_W) {1'b0}}, lv_x_end} <= lv_limit_hw;
+  wire [LIM_W-1:0] lv_x_room = lv_limit_hw - {{(LIM_W - END_W) {1'b0}}, lv_x_end};
+  wire [END_W-1:0] lv_x_over = lv_x_end - lv_limit_hw[END_W-1:0];
+  wire [END_W-1:0] lv_x_gstart = {1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2);
+  wire lv_x_fit_g = lv_x_end_in || (lv_x_over <= lv_x_gstart);
+  wire lv_x_fit_b = lv_x_sat_ok || (lv_x_end_in && ({1'b0, lv_b_cnt} <= lv_x_room));
+  wire lv_x_open = lv_x_rgn && !lv_x_cv && (lv_x_gv ? lv_x_fit_g : lv_x_fit_b);
 
   // ===========================================================================
   // Learner write to the entry of the open region
