@@ -350,11 +350,11 @@ wire [LV_PRED_IDX_W-1:0]      lv_pred_new_entry;
 wire                          lv_pred_inv_valid;
 wire [LV_PRED_IDX_W-1:0]      lv_pred_inv_entry;
 wire                          lv_pred_flush_avoid;
-wire [LV_PRED_IDX_W-1:0]      lv_pred_rd_entry_de;
-wire [LV_CONV_W-1:0]          lv_pred_rd_type_de;
-wire                          lv_pred_rd_back_de;
-wire [LV_VA_W-1:0]            lv_pred_rd_target_de;
-wire [LV_VA_W-1:0]            lv_pred_rd_reconv_de;
+wire [LV_PRED_IDX_W-1:0]      lv_pred_rd_entry_ib;
+wire [LV_CONV_W-1:0]          lv_pred_rd_type_ib;
+wire                          lv_pred_rd_back_ib;
+wire [LV_VA_W-1:0]            lv_pred_rd_target_ib;
+wire [LV_VA_W-1:0]            lv_pred_rd_reconv_ib;
 wire [LV_RES_N*LV_VA_W-1:0]   lv_res_pc;
 wire [LV_RES_N-1:0]           lv_res_cond;
 wire [LV_RES_N-1:0]           lv_res_guard;
@@ -905,11 +905,11 @@ lv_pred u_pred (
     .lv_rgn_gpc_f1          (lv_rgn_gpc_f1),
     .lv_rgn_type3_f1        (lv_rgn_type3_f1),
     .lv_rgn_grvc_f1         (lv_rgn_grvc_f1),
-    .lv_pred_rd_entry_de    (lv_pred_rd_entry_de),
-    .lv_pred_rd_type_de     (lv_pred_rd_type_de),
-    .lv_pred_rd_back_de     (lv_pred_rd_back_de),
-    .lv_pred_rd_target_de   (lv_pred_rd_target_de),
-    .lv_pred_rd_reconv_de   (lv_pred_rd_reconv_de),
+    .lv_pred_rd_entry_ib    (lv_pred_rd_entry_ib),
+    .lv_pred_rd_type_ib     (lv_pred_rd_type_ib),
+    .lv_pred_rd_back_ib     (lv_pred_rd_back_ib),
+    .lv_pred_rd_target_ib   (lv_pred_rd_target_ib),
+    .lv_pred_rd_reconv_ib   (lv_pred_rd_reconv_ib),
     .lv_dis_valid           (lv_dis_valid),
     .lv_dis_ready           (lv_dis_ready),
     .lv_dis_slot_valid      (lv_dis_slot_valid),
@@ -956,11 +956,11 @@ lv_dec u_dec (
     .lv_ib_rgn_entry     (lv_ib_rgn_entry),
     .lv_ib_rgn_guard     (lv_ib_rgn_guard),
     .lv_ib_rgn_jumper    (lv_ib_rgn_jumper),
-    .lv_pred_rd_entry_ib (lv_pred_rd_entry_de),
-    .lv_pred_rd_type_ib  (lv_pred_rd_type_de),
-    .lv_pred_rd_back_ib  (lv_pred_rd_back_de),
-    .lv_pred_rd_target_ib(lv_pred_rd_target_de),
-    .lv_pred_rd_reconv_ib(lv_pred_rd_reconv_de),
+    .lv_pred_rd_entry_ib (lv_pred_rd_entry_ib),
+    .lv_pred_rd_type_ib  (lv_pred_rd_type_ib),
+    .lv_pred_rd_back_ib  (lv_pred_rd_back_ib),
+    .lv_pred_rd_target_ib(lv_pred_rd_target_ib),
+    .lv_pred_rd_reconv_ib(lv_pred_rd_reconv_ib),
     .lv_dis_valid        (lv_dis_valid),
     .lv_dis_ready        (lv_dis_ready),
     .lv_dis_slot_valid   (lv_dis_slot_valid),

@@ -134,11 +134,11 @@ lv_rgn_target_f1          out        64     Guard target of the region
 lv_rgn_gpc_f1             out        64     Guard PC of the region
 lv_rgn_type3_f1           out        1      The region is of type 3
 lv_rgn_grvc_f1            out        1      The guard is 16 bits long
-lv_pred_rd_entry_de       in         5      Entry read by region marking
-lv_pred_rd_type_de        out        2      Its type
-lv_pred_rd_back_de        out        1      Its backward flag
-lv_pred_rd_target_de      out        64     Its target
-lv_pred_rd_reconv_de      out        64     Its reconvergence PC
+lv_pred_rd_entry_ib       in         5      Entry read by region marking
+lv_pred_rd_type_ib        out        2      Its type
+lv_pred_rd_back_ib        out        1      Its backward flag
+lv_pred_rd_target_ib      out        64     Its target
+lv_pred_rd_reconv_ib      out        64     Its reconvergence PC
 lv_dis_*                  in         6 x    Dispatch transfer (valid, ready, slot valid, PC, type,
                                             checkpoint valid and index, role, training-queue
                                             flag)

@@ -566,7 +566,7 @@ Region marking
 --------------
 
 ``tb_predrgn_de.sv`` drives ``lv_dec`` alone. It plays the instruction buffer, the predication
-table (answering ``lv_pred_rd_entry_de`` from 32 descriptors written per region), rename and the
+table (answering ``lv_pred_rd_entry_ib`` from 32 descriptors written per region), rename and the
 dispatch port, and a back end that resolves, flushes and retires. The stream holds plain code
 (additions, branches and JALR, with a few stray jumper and fetch-region flags and fetch faults)
 and regions of type 1, 2, 3 and backward, laid out at exact addresses with encoded branch and

@@ -71,11 +71,11 @@ module lv_pred (
     lv_rgn_gpc_f1,
     lv_rgn_type3_f1,
     lv_rgn_grvc_f1,
-    lv_pred_rd_entry_de,
-    lv_pred_rd_type_de,
-    lv_pred_rd_back_de,
-    lv_pred_rd_target_de,
-    lv_pred_rd_reconv_de,
+    lv_pred_rd_entry_ib,
+    lv_pred_rd_type_ib,
+    lv_pred_rd_back_ib,
+    lv_pred_rd_target_ib,
+    lv_pred_rd_reconv_ib,
     lv_dis_valid,
     lv_dis_ready,
     lv_dis_slot_valid,
@@ -195,11 +195,11 @@ module lv_pred (
   output wire lv_rgn_grvc_f1;
 
   // Region marking
-  input wire [IDX_W-1:0] lv_pred_rd_entry_de;
-  output wire [LV_CONV_W-1:0] lv_pred_rd_type_de;
-  output wire lv_pred_rd_back_de;
-  output wire [LV_VA_W-1:0] lv_pred_rd_target_de;
-  output wire [LV_VA_W-1:0] lv_pred_rd_reconv_de;
+  input wire [IDX_W-1:0] lv_pred_rd_entry_ib;
+  output wire [LV_CONV_W-1:0] lv_pred_rd_type_ib;
+  output wire lv_pred_rd_back_ib;
+  output wire [LV_VA_W-1:0] lv_pred_rd_target_ib;
+  output wire [LV_VA_W-1:0] lv_pred_rd_reconv_ib;
 
   // Dispatch and resolution
   input wire lv_dis_valid;
@@ -320,10 +320,10 @@ module lv_pred (
   );
 
   // de read port
-  assign lv_pred_rd_type_de   = lv_type[lv_pred_rd_entry_de*LV_CONV_W+:LV_CONV_W];
-  assign lv_pred_rd_back_de   = lv_back[lv_pred_rd_entry_de];
-  assign lv_pred_rd_target_de = {lv_target[lv_pred_rd_entry_de*PC_W+:PC_W], 1'b0};
-  assign lv_pred_rd_reconv_de = {lv_reconv[lv_pred_rd_entry_de*PC_W+:PC_W], 1'b0};
+  assign lv_pred_rd_type_ib   = lv_type[lv_pred_rd_entry_ib*LV_CONV_W+:LV_CONV_W];
+  assign lv_pred_rd_back_ib   = lv_back[lv_pred_rd_entry_ib];
+  assign lv_pred_rd_target_ib = {lv_target[lv_pred_rd_entry_ib*PC_W+:PC_W], 1'b0};
+  assign lv_pred_rd_reconv_ib = {lv_reconv[lv_pred_rd_entry_ib*PC_W+:PC_W], 1'b0};
 
   // ===========================================================================
   // Match
