@@ -82,16 +82,16 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 3.9 | `kern_bp_loops` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 76.2 (missed) | `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 6.9 (missed) | `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 72.0 (missed) | `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.0 (missed) | `kern_bp_corr` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 33.2% fewer flushes (1,164 against 1,743, missed) and 14.5% fewer cycles (27,324 against 31,965) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
-| Throttle protection, cycles against predication disabled | within 3% | +2.2% (1,334,448 against 1,305,151 cycles, 4,403 against 4,884 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 45.9% fewer flushes (973 against 1,798) and 21.2% fewer cycles (26,186 against 33,229) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
+| Throttle protection, cycles against predication disabled | within 3% | +2.4% (1,334,448 against 1,303,049 cycles, 4,403 against 4,888 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
-In the regression before the last FTQ fix, the 147 top-level runs that report regions opened
-68,092 predicated regions, of which 1,471 ended diverged. 166,745 false-path micro-ops retired as
-moves or invalidated accesses, and 154 interrupts were taken inside a region, every run compared
-with Spike.
+In the last `make ci` run, 87 top-level runs opened 99,119 predicated regions, of which 55 ended
+diverged. 272,594 false-path micro-ops retired as moves or invalidated accesses, and 63 interrupts
+were taken inside a region, every run compared with Spike. A diverged instance clears its entry's
+confidence, which keeps divergences rare.
 
 ## Verification
 
@@ -169,21 +169,20 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Predication benefit | On `kern_hammock` predication removes 33.2% of the flushes, against the target of 40%, and 14.5% of the cycles. The window now counts true-path instructions only, because the moves of false paths had ended the window of the enabled run early and given the earlier 39.2%. The if-else hammock of the kernel was cut from 17 instructions to the 12 of the target. `make flush-causes` traces the 1,164 flushes left. 142 come from loop branches. Of the 1,022 at the four guards, 415 lie in the first two blocks after a flush, which have passed p2 before a region can open, 377 fall in the off epoch from 32,768 to 49,152 instructions, in which no entry has reached the good state yet, 214 are the type 3 guard in the block where the type 2 region closes, and 16 could not be matched to their p2 cycle. None was refused for its confidence, a straddle, divergence or the body limit. In the two on epochs of the window, 55.6% and 62.4% of the flushes are removed |
-| Direction accuracy | `kern_bp_periodic` 76.2 and `kern_bp_corr` 6.9 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
+| Direction accuracy | `kern_bp_periodic` 72.0 and `kern_bp_corr` 7.0 mispredictions per thousand conditional branches after warm-up, against 10 and 5.6. The first block after a full flush keeps its p1 (bimodal) direction, because refetching it would break the redirect-latency bound |
 | Cost of a p2 change | A p2 change of direction or target for a block already in fetch refetches the block and costs three cycles, two for a block not yet fetched |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
-| Predication limits | A guard that straddles two fetch blocks is never predicated. A 32-bit conditional branch that straddles two blocks and is predicted taken is cut by predecode at the straddle on every instance and keeps no slot in its FTQ entry, so its not-taken outcomes never train it and it costs a predecode redirect each time. A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region (214 of the flushes left on `kern_hammock`). In off epochs only good entries predicate, and no entry reaches good within the first 65,536 instructions at the default epoch length |
+| Predication limits | A guard that straddles two fetch blocks is never predicated. A 32-bit conditional branch that straddles two blocks and is predicted taken is cut by predecode at the straddle on every instance and keeps no slot in its FTQ entry, so its not-taken outcomes never train it and it costs a predecode redirect each time. A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions, so `kern_hammock` keeps most of its flushes in its first off epoch |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, against 9 when the second block after a full flush also kept its p1 prediction. The first block after a full flush still keeps it, so a return there takes its main-BTB target |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 83 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
-| CI run time | `make -j2 ci` took 55 minutes on this eight-core machine while other work kept its load average near 60, and used 69 CPU-minutes. The 160 top-level simulations take 62 of them, because the simulator runs the block at 1,500 to 4,500 cycles a second, and the programs, Spike logs, harness build, lint, elab, mutants, formal-sim and unit tests take the other 7. On an idle two-core machine this gives about half an hour against the ten-minute aim. The aim needs shorter programs, and `dv/scripts/test_times.py` lists the runs by CPU time |
+| CI run time | `make -j6 ci` took 7.8 minutes on this eight-core machine while a synthesis run shared it, and used 54 CPU-minutes, of which the 160 top-level simulations took 53.5 (3,210 s by the summary line). The simulator runs the block at 1,500 to 4,500 cycles a second. On a two-core machine a run would take about half an hour, against the ten-minute aim, which needs shorter programs. `dv/scripts/test_times.py` lists the runs by CPU time |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Cover points CP7, CP10, CP18, CP21 | Not visible at the ports and not collected. Divergence causes (CP29) are inferred at the ports from the micro-op that ends a region |
-| Open specification points | `doc/tlm.rst` lists the rules the transaction-level model still finds loose, and `doc/units/unit_tests.rst` the open points of the independent predication testbench |
+| Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
 | Unit testbenches in Verilator | The throttle and critical-table unit testbenches draw with `$urandom` and run only in the simulator, so they give no coverage figures |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
 
