@@ -263,6 +263,39 @@ priority searches over the 32 entries in groups of eight.
 Block results
 =============
 
+The shipped RTL gave the figures in the following table in ``make synth``. A run made just before
+the last changes to lv_pred (the divergence marks, the predecode replay limit and the split
+fall-through increment) and to the aligner (the guard flag dropped where predecode finds no
+conditional branch) is given beside it.
+
+=============================  ==============  ==============
+Figure                         Before          Shipped
+=============================  ==============  ==============
+Worst setup slack              +19.2           +0.1
+Slack before buffering         -2,454.7        -2,648.6
+Cells                          938,701         939,848
+Registers                      168,485         168,481
+Area                           239,267.5       239,495.9
+=============================  ==============  ==============
+
+The paths with the least slack in the shipped RTL are given in the following table. Both port
+paths start at the 40% input budget, which the back end's real timing may improve or worsen.
+
+==============================================  ====================================================  =======
+Start                                           End                                                   Slack
+==============================================  ====================================================  =======
+``lv_ret_valid`` (port)                         ``u_btb.u_ras.lv_spec_q``                             +0.1
+``lv_bred_valid`` (port)                        ``u_bpd.u_hist.lv_spec_fold_q``                       +1.8
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_fix.lv_fix_bits_q``                         +5.6
+==============================================  ====================================================  =======
+
+The worst path of the run before was ``lv_bred_valid`` into the folded histories, at +19.2. Its
+RTL did not change between the two runs, which confirms that the estimate does not resolve
+differences of about 20 ps. The target of 125 ps (5% of the cycle) on every path is not met.
+
+Aligner restructuring
+---------------------
+
 ``make synth`` was run twice on the RTL with every predication unit joined and its inputs driven,
 once before and once after the two aligner changes described below. The figures are given in the
 following table.
@@ -330,8 +363,8 @@ Register to register, ``lv_data_f2`` to ``u_ib.lv_mem_ib``    -332.0      +7.7
 While f2 is not live the redirect fields are now zero, and they were stale before, because the
 payload may then hold a block that was never taken. The new ``lv_align_f2`` and ``lv_align_rgn``
 were proved equal to the versions before the changes by a SAT proof in Yosys over two cycles,
-with a live f2 block and a held straddler that belongs to another FTQ entry. No top-level test adopts a jumper (the ``CP30`` cover point), so
-the simulation does not exercise that logic.
+with a live f2 block and a held straddler that belongs to another FTQ entry. Jumper adoption is
+also exercised at the top level, where the ``CP30`` cover point counts it.
 
 Earlier runs
 ------------

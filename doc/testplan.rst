@@ -311,8 +311,9 @@ kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a sh
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block
 kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
-                    if-then (6), an if-else (7, the jump and 4), an out-of-line taken path
-                    (6 and 4) and a backward branch repeating a 4-instruction body
+                    if-then (6), an if-else (7, the jump and 4), an out-of-line
+                    taken path (6 and 4) and a backward branch repeating a
+                    4-instruction body
 kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer on the node's flag mixed with a fresh
                     random word

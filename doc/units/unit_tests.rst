@@ -596,7 +596,7 @@ checks are listed below.
 Check                                                              Rule
 =================================================================  =========================
 PC, role, tag and path of every micro-op leaving decode            Marking, Checks
-``lv_de_ckpt_valid`` on exactly the conditional branches and      Checkpoint pool
+``lv_de_ckpt_valid`` on exactly the conditional branches and       Checkpoint pool
 JALRs without a fetch fault
 ``lv_evt_rgn_open`` exactly in the cycles a guard leaves decode    Ports
 ``lv_de_valid`` and ``lv_ib_ready`` low in the cycle of a limit    Limit cut and diverged

@@ -158,7 +158,7 @@ region.
 | `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
 
 Synthesis of the whole block (`make synth`, outside CI) met 2.5 ns at the slow corner by the
-synthesis layout estimate with +0.3 ps of slack on the current RTL (`doc/synthesis.rst`). Place
+synthesis layout estimate with +0.1 ps of slack on the current RTL (`doc/synthesis.rst`). Place
 and route, equivalence of the netlists and hold timing have not been run.
 
 ## Known issues
@@ -174,7 +174,7 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard that straddles two fetch blocks is never predicated. A 32-bit conditional branch that straddles two blocks and is predicted taken is cut by predecode at the straddle on every instance and keeps no slot in its FTQ entry, so its not-taken outcomes never train it and it costs a predecode redirect each time. A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions, so `kern_hammock` keeps most of its flushes in its first off epoch |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Whole-block timing margin | +0.3 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst path is the predecode redirect of the f2 block into the FTQ's fetch and prefetch pointers. The aligner's region fields and buffer write are no longer among the worst paths, and paths of unchanged RTL moved by about 20 ps between two runs |
+| Whole-block timing margin | +0.1 ps by the synthesis estimate (`make synth`) on the current RTL, against a target of 125 ps on every path. The worst paths run from the retirement and back-end redirect ports, at their 40% input budget, into the speculative return stack and the folded histories, and the worst register path (+5.6) from the f2 block register into the FTQ. Paths of unchanged RTL moved by about 20 ps between two runs |
 | Return stack after a flush | With its padding removed, `ras_hints` sees 8 return mispredictions, against 9 when the second block after a full flush also kept its p1 prediction. The first block after a full flush still keeps it, so a return there takes its main-BTB target |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted on 83 and 36 of their 1,500 instances, almost all in the first iterations of their loops. This follows from the specified training at retirement. Behind the slow pointer chase a training step lands only after the older iterations retire, at about 100 cycles each, a slotless taken branch first only gets its BTB slot, and the bimodal counter is written from its value at prediction (lv_bpd datasheet, Limitations) |
 | Coverage and proofs in CI | Line and branch coverage is not measured by `make ci` yet. `make formal` (outside CI) proves the free-list properties at 6, 8 and 12 entries and checks the FTQ properties to depth 12 only. `make ci` runs the same properties as concurrent assertions (`formal-sim`) |
