@@ -233,6 +233,10 @@ repair model starts from a speculative base that every retirement advances with 
 micro-op as it was dispatched or last repaired, so false-path body branches and a jumper's
 substituted target stay in it. A back-end redirect loads the base from the committed model.
 
+The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run when a guard flag
+reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or
+when the registered descriptor is not the guard's own entry.
+
 Interrupts at any instruction
 =============================
 
