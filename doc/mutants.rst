@@ -73,7 +73,7 @@ M26     pred     Killed    unit_pred_rgn
 M27     pred     Killed    unit_pred_rgn
 M28     pred     Killed    unit_pred_rgn        Survives its test, killed by ``unit_pred_match``
 M29     conv     Killed    unit_conv_mix
-M30     conv     Proved    unit_conv_mix        Survives its test, proof in section 5
+M30     conv     Waived    unit_conv_mix        Survives its test, proof in section 5 open
 ======  =======  ========  ===================  =============================================
 
 M02 was first caught by ``unit_ftq_rinit``. Once the swap type joined the FTQ testbench's
@@ -158,5 +158,6 @@ Waivers
 =======
 
 ``dv/mutants/waivers.tsv`` may hold at most two mutants that are neither killed nor proved in the
-run, each with its reason. It holds M30, whose proof passed in 440 s and runs in
-``make mutant-proofs`` rather than in every CI run.
+run, each with its reason. It holds M30, whose proof passed in 440 s on the learner before the
+fix of its T3 stage. On the current learner the same proof reached the 20-minute limit of ``make
+mutant-proofs`` without an answer, twice, so M30 is at present waived without a proof.

@@ -185,6 +185,7 @@ authors.
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
 | Unit testbenches in Verilator | The throttle and critical-table unit testbenches draw with `$urandom` and run only in the simulator, so they give no coverage figures |
 | Mutants M12, M13, M15 | Survive their top-level tests (run outside CI, see `doc/mutants.rst`). M12 and M13 change only BTB replacement, and M15 is believed equivalent without a proof |
+| Mutant M30 | Waived in `make mutants`. Its equivalence proof passed on the learner before the fix of its T3 stage, and on the current learner `make mutant-proofs` reached its 20-minute limit without an answer (`doc/mutants.rst`) |
 
 ## Layout
 
