@@ -4,7 +4,7 @@
 
 # Simulation
 SIM             ?= poppy sim
-SIM_FLAGS       ?= --threads 1
+SIM_FLAGS       ?= --threads 1 --build-threads 1
 SIM_SEED         = --seed
 SIM_TOP          = --top
 SIM_TB_FLAGS    ?= --timescale 1ns/1ps --stop-after-errors 1
