@@ -6,17 +6,24 @@ common/lv_ram_1r1w_macro.v
 common/lv_ram_sp.v
 common/lv_ram_sp_macro.v
 ftq/lv_ftq.v
+ftq/lv_ftq_cmt.v
+ftq/lv_ftq_core.v
+ftq/lv_ftq_cq.v
 ftq/lv_ftq_entry.v
 ftq/lv_ftq_fix.v
+ftq/lv_ftq_front.v
 ftq/lv_ftq_pd.v
 ftq/lv_ftq_pred.v
 ftq/lv_ftq_ptr.v
 ftq/lv_ftq_redir.v
+ftq/lv_ftq_store.v
 ftq/lv_ftq_tq.v
 bpd/lv_bpd.v
+bpd/lv_bpd_bim.v
 bpd/lv_bpd_fold.v
 bpd/lv_bpd_hist.v
 bpd/lv_bpd_loop.v
+bpd/lv_bpd_sel.v
 bpd/lv_bpd_tage.v
 btb/lv_btb.v
 btb/lv_btb_ind.v

@@ -20,7 +20,10 @@ folded copies of the global history that the tagged components hash with.
 =============  ==================================================================
 Module         Contents
 =============  ==================================================================
-lv_bpd         Bimodal table, selection in p2, meta-data, training, write queues
+lv_bpd         Training decode, use-alternate counter, allocation LFSR, periodic
+               useful-bit reset, tagged-component hashes, meta-data
+lv_bpd_bim     Bimodal table and its write queue
+lv_bpd_sel     Provider and alternate selection in p1, final direction register
 lv_bpd_tage    One tagged component, its RAMs and write queue
 lv_bpd_loop    Loop predictor
 lv_bpd_hist    Speculative and committed global history, path history, folded

@@ -17,13 +17,17 @@ or takes the p0 block directly when no entry waits. An entry is released when th
 micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
 table, and prediction meta-data into the training queue, which trains the tables at retirement.
 
-The unit is split into eight modules, which are listed in the following table. The top module
-holds only the ports and the connections between the others.
+The unit is split into the modules below. ``lv_ftq``, ``lv_ftq_core``, ``lv_ftq_front`` and
+``lv_ftq_store`` hold only ports and connections, so that no file carries more than about 600
+lines.
 
 =============  =====================================================================
 Module         Contents
 =============  =====================================================================
-lv_ftq         Ports and connections
+lv_ftq         Ports, the core and the training side
+lv_ftq_core    Prediction side and entry side
+lv_ftq_front   Redirect arbitration, prediction pipeline, override event flops
+lv_ftq_store   Entries, pointers, predecode rewrite, checkpoints and repair
 lv_ftq_redir   Redirect arbitration, squash mask, flush outputs, holds after a
                full flush
 lv_ftq_entry   Entry flops, information-taken and rewritten flags, read ports,
@@ -34,8 +38,9 @@ lv_ftq_pred    PC register and the p0, p1 and p2 stages, overrides, history and
                return-stack update, L0 fill
 lv_ftq_pd      Entry rewrite and repair values for a predecode redirect
 lv_ftq_fix     Entry checkpoint tables, branch snapshot table, repair outputs
-lv_ftq_tq      Copy queue, meta-data table, training queue, training, committed
-               copies
+lv_ftq_tq      Training queue and training
+lv_ftq_cq      Copy queue, meta-data table and the copy into the training queue
+lv_ftq_cmt     Committed history and return-stack updates from retirement
 =============  =====================================================================
 
 The pointer arithmetic (increment, add, distance and the pointer of a live index) is shared

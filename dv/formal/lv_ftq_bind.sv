@@ -2,7 +2,7 @@
 // lv_ftq_bind.sv : FTQ proof checker binding
 // =============================================================================
 
-bind lv_ftq lv_ftq_formal #(
+bind lv_ftq_core lv_ftq_formal #(
     .ENTRIES(LV_FTQ_N),
     .IDX_W  (LV_FTQ_IDX_W)
 ) u_ftq_formal (

@@ -46,9 +46,6 @@ module lv_bpd (
 
   localparam CTR_W = 2;
   localparam SET_W = LV_FB_SLOTS * CTR_W;
-  localparam WQ_N = 4;
-  localparam WQ_PTR_W = 2;
-  localparam WQ_CNT_W = 3;
   localparam TCTR_W = LV_TAGE_CTR_W;
   localparam ENTRY_W = LV_TAGE_ENTRY_W;
   localparam LOOP_TAG_W = 14;
@@ -71,9 +68,6 @@ module lv_bpd (
   localparam SF_ALT = SF_CTR_LO + TCTR_W;
   localparam SF_U_LO = SF_ALT + 1;
   localparam SF_TAGE = SF_U_LO + LV_TAGE_MAX;
-  localparam SF_LOOP_USE = SF_TAGE + 1;
-  localparam SF_LOOP_DIR = SF_LOOP_USE + 1;
-  localparam SF_USED_W = SF_LOOP_DIR + 1;
 
   // Counter values
   localparam [TCTR_W-1:0] TCTR_MAX = 3'b011;
@@ -125,18 +119,6 @@ module lv_bpd (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LV_FB_SLOTS-1:0] lv_bpd_upd_cond;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_upd_taken;
-
-  function [CTR_W-1:0] ctr_step;
-    input [CTR_W-1:0] ctr;
-    input taken;
-    begin
-      if (taken) begin
-        ctr_step = (ctr == {CTR_W{1'b1}}) ? ctr : ctr + 1'b1;
-      end else begin
-        ctr_step = (ctr == {CTR_W{1'b0}}) ? ctr : ctr - 1'b1;
-      end
-    end
-  endfunction
 
   function [TCTR_W-1:0] tctr_step;
     input [TCTR_W-1:0] ctr;
@@ -359,87 +341,41 @@ module lv_bpd (
   end
 
   // ===========================================================================
-  // Bimodal write queue
+  // Bimodal table
   // ===========================================================================
 
-  reg [LV_BIM_IDX_W-1:0] lv_wq_idx_q[0:WQ_N-1];
-  reg [SET_W-1:0] lv_wq_ctr_q[0:WQ_N-1];
-  reg [WQ_PTR_W-1:0] lv_wq_head_q;
-  reg [WQ_PTR_W-1:0] lv_wq_tail_q;
-  reg [WQ_CNT_W-1:0] lv_wq_count_q;
-
-  wire lv_bim_full = (lv_wq_count_q == WQ_N[WQ_CNT_W-1:0]);
-  wire lv_bim_empty = (lv_wq_count_q == {WQ_CNT_W{1'b0}});
-  wire [LV_BIM_IDX_W-1:0] lv_upd_idx = lv_bpd_upd_meta[META_IDX_LO+:LV_BIM_IDX_W];
-  wire [SET_W-1:0] lv_upd_old = lv_bpd_upd_meta[META_CTR_LO+:SET_W];
-  reg [SET_W-1:0] lv_upd_new;
-
-  always @(*) begin
-    lv_upd_new = lv_upd_old;
-    for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      if (lv_bpd_upd_cond[slot]) begin
-        lv_upd_new[slot*CTR_W+:CTR_W] =
-            ctr_step(lv_upd_old[slot*CTR_W+:CTR_W], lv_bpd_upd_taken[slot]);
-      end
-    end
-  end
-
-  wire lv_wq_push = lv_upd_acc && (lv_upd_new != lv_upd_old);
-  wire lv_wq_pop = !lv_bp_valid_p0 && !lv_bim_empty;
-
-  always @(posedge clk) begin
-    if (lv_wq_push) begin
-      lv_wq_idx_q[lv_wq_tail_q] <= lv_upd_idx;
-      lv_wq_ctr_q[lv_wq_tail_q] <= lv_upd_new;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_wq_head_q  <= {WQ_PTR_W{1'b0}};
-      lv_wq_tail_q  <= {WQ_PTR_W{1'b0}};
-      lv_wq_count_q <= {WQ_CNT_W{1'b0}};
-    end else begin
-      if (lv_wq_push) begin
-        lv_wq_tail_q <= lv_wq_tail_q + 1'b1;
-      end
-      if (lv_wq_pop) begin
-        lv_wq_head_q <= lv_wq_head_q + 1'b1;
-      end
-      lv_wq_count_q <= lv_wq_count_q + {{(WQ_CNT_W - 1) {1'b0}}, lv_wq_push} -
-          {{(WQ_CNT_W - 1) {1'b0}}, lv_wq_pop};
-    end
-  end
-
-  // ===========================================================================
-  // Bimodal table, read in p0 and out in p1
-  // ===========================================================================
-
-  wire [LV_BIM_IDX_W-1:0] lv_bim_idx_p0 = lv_bp_pc_p0[LV_BIM_IDX_W:1] ^
-      lv_bp_pc_p0[2*LV_BIM_IDX_W:LV_BIM_IDX_W+1];
   wire [SET_W-1:0] lv_bim_ctr_p1;
+  wire [LV_BIM_IDX_W-1:0] lv_bim_idx_p2;
+  wire [SET_W-1:0] lv_bim_ctr_p2;
+  wire lv_bim_full;
+  wire lv_bim_empty;
 
-  lv_ram_sp #(
-      .DEPTH(LV_BIM_SETS),
-      .WIDTH(SET_W)
-  ) u_bim (
-      .clk     (clk),
-      .lv_en   (lv_bp_valid_p0 || lv_wq_pop),
-      .lv_we   (lv_wq_pop),
-      .lv_addr (lv_bp_valid_p0 ? lv_bim_idx_p0 : lv_wq_idx_q[lv_wq_head_q]),
-      .lv_wdata(lv_wq_ctr_q[lv_wq_head_q]),
-      .lv_rdata(lv_bim_ctr_p1)
+  // Read only by bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lv_obs_bim_we;
+  wire [LV_BIM_IDX_W-1:0] lv_obs_bim_set;
+  wire [SET_W-1:0] lv_obs_bim_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lv_bpd_bim u_bim (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lv_bp_valid_p0 (lv_bp_valid_p0),
+      .lv_bp_pc_p0    (lv_bp_pc_p0),
+      .lv_bim_ctr_p1  (lv_bim_ctr_p1),
+      .lv_bim_idx_p2  (lv_bim_idx_p2),
+      .lv_bim_ctr_p2  (lv_bim_ctr_p2),
+      .lv_upd_acc     (lv_upd_acc),
+      .lv_upd_idx     (lv_bpd_upd_meta[META_IDX_LO+:LV_BIM_IDX_W]),
+      .lv_upd_old     (lv_bpd_upd_meta[META_CTR_LO+:SET_W]),
+      .lv_upd_cond    (lv_bpd_upd_cond),
+      .lv_upd_taken   (lv_bpd_upd_taken),
+      .lv_bim_full    (lv_bim_full),
+      .lv_bim_empty   (lv_bim_empty),
+      .lv_obs_bim_we  (lv_obs_bim_we),
+      .lv_obs_bim_set (lv_obs_bim_set),
+      .lv_obs_bim_data(lv_obs_bim_data)
   );
-
-  reg [LV_BIM_IDX_W-1:0] lv_bim_idx_p1;
-  reg [LV_BIM_IDX_W-1:0] lv_bim_idx_p2;
-  reg [SET_W-1:0] lv_bim_ctr_p2;
-
-  always @(posedge clk) begin
-    lv_bim_idx_p1 <= lv_bim_idx_p0;
-    lv_bim_idx_p2 <= lv_bim_idx_p1;
-    lv_bim_ctr_p2 <= lv_bim_ctr_p1;
-  end
 
   genvar taken_slot;
   generate
@@ -476,9 +412,6 @@ module lv_bpd (
   wire [LV_TAGE_MAX-1:0] lv_obs_u_we;
   wire [LV_TAGE_MAX*LV_FB_SLOTS-1:0] lv_obs_u_data;
   wire lv_obs_sweep = lv_sweep_go;
-  wire lv_obs_bim_we = lv_wq_pop;
-  wire [LV_BIM_IDX_W-1:0] lv_obs_bim_set = lv_wq_idx_q[lv_wq_head_q];
-  wire [SET_W-1:0] lv_obs_bim_data = lv_wq_ctr_q[lv_wq_head_q];
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar tc;
@@ -599,93 +532,21 @@ module lv_bpd (
   // Direction, formed at the end of p1
   // ===========================================================================
 
-  // The whole selection is done behind the tag compares in p1, so that the
-  // p2 direction leaves from a register and the FTQ's p2 override path
-  // starts at a flop.
-  wire [LV_FB_SLOTS-1:0] lv_bim_taken_p1 = lv_bpd_taken_p1;
+  wire [LV_FB_SLOTS-1:0] lv_final_p2;
+  wire [SLOT_META_W*LV_FB_SLOTS-1:0] lv_slot_meta_p2;
 
-  reg [LV_TAGE_MAX-1:0] lv_hit_s;
-  reg [LV_TAGE_MAX-1:0] lv_dir_s;
-  reg [LV_TAGE_MAX-1:0] lv_new_s;
-  reg [LV_TAGE_MAX-1:0] lv_prov_oh;
-  reg [LV_TAGE_MAX-1:0] lv_alt_oh;
-  reg [LV_TAGE_MAX-1:0] lv_seen;
-  reg [TCTR_W-1:0] lv_ctr_s[0:LV_TAGE_MAX-1];
-  reg [PROV_W-1:0] lv_prov_p1[0:LV_FB_SLOTS-1];
-  reg [TCTR_W-1:0] lv_pctr_p1[0:LV_FB_SLOTS-1];
-  reg [LV_TAGE_MAX-1:0] lv_u_p1[0:LV_FB_SLOTS-1];
-  reg [LV_FB_SLOTS-1:0] lv_alt_p1;
-  reg [LV_FB_SLOTS-1:0] lv_tage_p1;
-  reg lv_pdir;
-  reg lv_pnew;
-
-  always @(*) begin
-    for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-      for (comp = 0; comp < LV_TAGE_MAX; comp = comp + 1) begin
-        lv_hit_s[comp] = lv_thit_p1[comp*LV_FB_SLOTS+slot];
-        lv_ctr_s[comp] = lv_tctr_p1[(comp*LV_FB_SLOTS+slot)*TCTR_W+:TCTR_W];
-        lv_u_p1[slot][comp] = lv_tu_p1[comp*LV_FB_SLOTS+slot];
-        lv_dir_s[comp] = !lv_ctr_s[comp][TCTR_W-1];
-        lv_new_s[comp] = ((lv_ctr_s[comp] == TCTR_WEAK_T) || (lv_ctr_s[comp] == TCTR_WEAK_N)) &&
-            !lv_u_p1[slot][comp];
-      end
-
-      // Provider and alternate, highest hits first
-      lv_seen = {LV_TAGE_MAX{1'b0}};
-      lv_prov_oh = {LV_TAGE_MAX{1'b0}};
-      lv_alt_oh = {LV_TAGE_MAX{1'b0}};
-      lv_prov_p1[slot] = {PROV_W{1'b0}};
-      lv_pctr_p1[slot] = {TCTR_W{1'b0}};
-      for (comp = LV_TAGE_MAX - 1; comp >= 0; comp = comp - 1) begin
-        if (lv_hit_s[comp]) begin
-          if (lv_seen == {LV_TAGE_MAX{1'b0}}) begin
-            lv_prov_oh[comp] = 1'b1;
-            lv_prov_p1[slot] = comp[PROV_W-1:0] + 1'b1;
-            lv_pctr_p1[slot] = lv_ctr_s[comp];
-          end else if (lv_alt_oh == {LV_TAGE_MAX{1'b0}}) begin
-            lv_alt_oh[comp] = 1'b1;
-          end
-          lv_seen[comp] = 1'b1;
-        end
-      end
-
-      lv_pdir = |(lv_prov_oh & lv_dir_s);
-      lv_pnew = |(lv_prov_oh & lv_new_s);
-      lv_alt_p1[slot] = (lv_alt_oh == {LV_TAGE_MAX{1'b0}}) ? lv_bim_taken_p1[slot] :
-          |(lv_alt_oh & lv_dir_s);
-      if (lv_prov_oh == {LV_TAGE_MAX{1'b0}}) begin
-        lv_tage_p1[slot] = lv_bim_taken_p1[slot];
-      end else if (lv_pnew && lv_use_alt_q[UA_W-1]) begin
-        lv_tage_p1[slot] = lv_alt_p1[slot];
-      end else begin
-        lv_tage_p1[slot] = lv_pdir;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // p2 outputs and meta-data, from registers
-  // ===========================================================================
-
-  reg [LV_FB_SLOTS-1:0] lv_final_p2;
-  reg [SLOT_META_W*LV_FB_SLOTS-1:0] lv_slot_meta_p2;
-  integer meta_slot;
-
-  always @(posedge clk) begin
-    lv_final_p2 <= (lv_loop_use_p1 & lv_loop_dir_p1) | (~lv_loop_use_p1 & lv_tage_p1);
-    for (meta_slot = 0; meta_slot < LV_FB_SLOTS; meta_slot = meta_slot + 1) begin
-      lv_slot_meta_p2[meta_slot*SLOT_META_W+:SLOT_META_W] <= {
-        {(SLOT_META_W - SF_USED_W) {1'b0}},
-        lv_loop_dir_p1[meta_slot],
-        lv_loop_use_p1[meta_slot],
-        lv_tage_p1[meta_slot],
-        lv_u_p1[meta_slot],
-        lv_alt_p1[meta_slot],
-        lv_pctr_p1[meta_slot],
-        lv_prov_p1[meta_slot]
-      };
-    end
-  end
+  lv_bpd_sel u_sel (
+      .clk            (clk),
+      .lv_thit_p1     (lv_thit_p1),
+      .lv_tctr_p1     (lv_tctr_p1),
+      .lv_tu_p1       (lv_tu_p1),
+      .lv_bim_taken_p1(lv_bpd_taken_p1),
+      .lv_use_alt_p1  (lv_use_alt_q[UA_W-1]),
+      .lv_loop_use_p1 (lv_loop_use_p1),
+      .lv_loop_dir_p1 (lv_loop_dir_p1),
+      .lv_final_p2    (lv_final_p2),
+      .lv_slot_meta_p2(lv_slot_meta_p2)
+  );
 
   assign lv_bpd_taken_p2 = lv_final_p2;
   assign lv_bpd_meta_p2  = {lv_slot_meta_p2, lv_ttag_p2, lv_tidx_p2, lv_bim_ctr_p2, lv_bim_idx_p2};

@@ -176,7 +176,6 @@ module lv_ftq (
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
   localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
-  localparam CNT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -372,428 +371,141 @@ module lv_ftq (
   output wire [LV_PRED_META_W-1:0] lv_pred_trn_meta;
 
   // ===========================================================================
-  // Redirect arbitration and flush
+  // Prediction, entries and repair
   // ===========================================================================
-
-  // Pointer state that the bound proof checker reads in full
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PTR_W-1:0] lv_tail;
-  wire [PTR_W-1:0] lv_fetch_ptr;
-  wire [PTR_W-1:0] lv_pf_cand;
-  wire [PTR_W-1:0] lv_keep_ptr;
-  wire [LV_FTQ_IDX_W-1:0] lv_part_idx;
-  wire [CNT_W-1:0] lv_release;
-  wire lv_pf_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [PTR_W-1:0] lv_head;
-  wire lv_over_p1;
-  wire lv_over_p2;
-  wire lv_refetch_p2;
-  wire lv_live_p1;
   wire lv_live_p2;
-  wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
-  wire lv_ext_valid;
-  wire [LV_VA_W-1:0] lv_ext_target;
-  wire lv_pd_win;
-  wire lv_res_win;
-  wire lv_res_win_taken;
-  wire [LV_VA_W-1:0] lv_res_win_target;
-  wire lv_part_valid;
-  wire [PTR_W-1:0] lv_part_tail;
-  wire lv_part_self;
   wire lv_train_hold;
-  wire lv_pf_hold;
-
-  lv_ftq_redir u_redir (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lv_head            (lv_head),
-      .lv_bred_valid      (lv_bred_valid),
-      .lv_bred_target     (lv_bred_target),
-      .lv_res_valid       (lv_res_valid),
-      .lv_res_ckpt        (lv_res_ckpt),
-      .lv_res_taken       (lv_res_taken),
-      .lv_res_target      (lv_res_target),
-      .lv_res_mispredict  (lv_res_mispredict),
-      .lv_res_diverged    (lv_res_diverged),
-      .lv_pd_valid_f2     (lv_pd_valid_f2),
-      .lv_pd_idx_f2       (lv_pd_idx_f2),
-      .lv_pd_target_f2    (lv_pd_target_f2),
-      .lv_over_p1         (lv_over_p1),
-      .lv_idx_p1          (lv_idx_p1),
-      .lv_over_p2         (lv_over_p2),
-      .lv_idx_p2          (lv_idx_p2),
-      .lv_refetch_p2      (lv_refetch_p2),
-      .lv_ext_valid       (lv_ext_valid),
-      .lv_ext_target      (lv_ext_target),
-      .lv_pd_win          (lv_pd_win),
-      .lv_res_win         (lv_res_win),
-      .lv_res_win_taken   (lv_res_win_taken),
-      .lv_res_win_target  (lv_res_win_target),
-      .lv_part_valid      (lv_part_valid),
-      .lv_part_idx        (lv_part_idx),
-      .lv_part_tail       (lv_part_tail),
-      .lv_part_self       (lv_part_self),
-      .lv_train_hold      (lv_train_hold),
-      .lv_pf_hold         (lv_pf_hold),
-      .lv_flush_all       (lv_flush_all),
-      .lv_flush_mask      (lv_flush_mask),
-      .lv_flush_be        (lv_flush_be),
-      .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
-      .lv_flush_ckpt      (lv_flush_ckpt)
-  );
-
-  // The override decision arrives late in p2, so the events leave through a
-  // flop here rather than travel to the counters in the same cycle.
-  reg lv_evt_rdr_p2_q;
-  reg lv_evt_rdr_p1_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_evt_rdr_p2_q <= 1'b0;
-      lv_evt_rdr_p1_q <= 1'b0;
-    end else begin
-      lv_evt_rdr_p2_q <= lv_over_p2;
-      lv_evt_rdr_p1_q <= lv_over_p1;
-    end
-  end
-
-  assign lv_evt_rdr_p2 = lv_evt_rdr_p2_q;
-  assign lv_evt_rdr_p1 = lv_evt_rdr_p1_q;
-
-  // ===========================================================================
-  // Prediction pipeline
-  // ===========================================================================
-
-  wire lv_room_p0;
-  wire lv_sent_p2;
-  wire lv_rd_info_p2;
-
-  // A refetched block that the aligner took in the last cycle is in f2 now
-  assign lv_drop_f2 = lv_refetch_p2 && lv_rd_info_p2;
-
-  wire [LV_FB_END_W-1:0] lv_p0_end;
-  wire lv_p0_taken;
-  wire lv_p0_tslot;
-  wire [LV_VA_W-1:0] lv_p0_target;
-  wire [SLOTS_W-1:0] lv_p0_slot;
-  wire [LV_FB_END_W-1:0] lv_p1_end;
-  wire lv_p1_taken;
-  wire lv_p1_tslot;
-  wire [LV_VA_W-1:0] lv_p1_target;
-  wire [SLOTS_W-1:0] lv_p1_slot;
-  wire [LV_FB_END_W-1:0] lv_p2_end;
-  wire lv_p2_taken;
-  wire lv_p2_tslot;
-  wire [LV_VA_W-1:0] lv_p2_target;
-  wire [LV_FB_SLOTS-1:0] lv_p2_shift;
   wire [PRED_W-1:0] lv_meta_p2;
-
-  lv_ftq_pred u_pred (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .lv_room_p0           (lv_room_p0),
-      .lv_btb_steal_p0      (lv_btb_steal_p0),
-      .lv_bpd_steal_p0      (lv_bpd_steal_p0),
-      .lv_bred_valid        (lv_bred_valid),
-      .lv_ext_valid         (lv_ext_valid),
-      .lv_ext_target        (lv_ext_target),
-      .lv_alloc_idx_p0      (lv_tail[LV_FTQ_IDX_W-1:0]),
-      .lv_flush_all         (lv_flush_all),
-      .lv_sent_p2           (lv_sent_p2),
-      .lv_bp_valid_p0       (lv_bp_valid_p0),
-      .lv_bp_pc_p0          (lv_bp_pc_p0),
-      .lv_bp_path_p0        (lv_bp_path_p0),
-      .lv_l0_hit_p0         (lv_l0_hit_p0),
-      .lv_l0_slot_p0        (lv_l0_slot_p0),
-      .lv_l0_taken_p0       (lv_l0_taken_p0),
-      .lv_l0_target_p0      (lv_l0_target_p0),
-      .lv_btb_hit_p1        (lv_btb_hit_p1),
-      .lv_btb_slot_p1       (lv_btb_slot_p1),
-      .lv_btb_target_p1     (lv_btb_target_p1),
-      .lv_btb_meta_p1       (lv_btb_meta_p1),
-      .lv_bpd_taken_p1      (lv_bpd_taken_p1),
-      .lv_bpd_taken_p2      (lv_bpd_taken_p2),
-      .lv_pred_noshift_p2   (lv_pred_noshift_p2),
-      .lv_ras_top_p2        (lv_ras_top_p2),
-      .lv_ind_hit_p2        (lv_ind_hit_p2),
-      .lv_ind_target_p2     (lv_ind_target_p2),
-      .lv_p0_end            (lv_p0_end),
-      .lv_p0_taken          (lv_p0_taken),
-      .lv_p0_tslot          (lv_p0_tslot),
-      .lv_p0_target         (lv_p0_target),
-      .lv_p0_slot           (lv_p0_slot),
-      .lv_live_p1           (lv_live_p1),
-      .lv_idx_p1            (lv_idx_p1),
-      .lv_p1_end            (lv_p1_end),
-      .lv_p1_taken          (lv_p1_taken),
-      .lv_p1_tslot          (lv_p1_tslot),
-      .lv_p1_target         (lv_p1_target),
-      .lv_p1_slot           (lv_p1_slot),
-      .lv_over_p1           (lv_over_p1),
-      .lv_live_p2           (lv_live_p2),
-      .lv_idx_p2            (lv_idx_p2),
-      .lv_p2_end            (lv_p2_end),
-      .lv_p2_taken          (lv_p2_taken),
-      .lv_p2_tslot          (lv_p2_tslot),
-      .lv_p2_target         (lv_p2_target),
-      .lv_p2_shift          (lv_p2_shift),
-      .lv_over_p2           (lv_over_p2),
-      .lv_refetch_p2        (lv_refetch_p2),
-      .lv_meta_p2           (lv_meta_p2),
-      .lv_hist_shift_p2     (lv_hist_shift_p2),
-      .lv_hist_bits_p2      (lv_hist_bits_p2),
-      .lv_hist_path_valid_p2(lv_hist_path_valid_p2),
-      .lv_hist_path_tgt_p2  (lv_hist_path_tgt_p2),
-      .lv_ras_push_p2       (lv_ras_push_p2),
-      .lv_ras_pop_p2        (lv_ras_pop_p2),
-      .lv_ras_addr_p2       (lv_ras_addr_p2),
-      .lv_l0_wr_valid       (lv_l0_wr_valid),
-      .lv_l0_wr_pc          (lv_l0_wr_pc),
-      .lv_l0_wr_slot        (lv_l0_wr_slot),
-      .lv_l0_wr_taken       (lv_l0_wr_taken),
-      .lv_l0_wr_target      (lv_l0_wr_target),
-      .lv_pred_force_p2     (lv_pred_force_p2),
-      .lv_pred_guard_dir_p2 (lv_pred_guard_dir_p2),
-      .lv_pred_guard_tgt_p2 (lv_pred_guard_tgt_p2),
-      .lv_pred_jcand_p2     (lv_pred_jcand_p2),
-      .lv_pred_jtarget_p2   (lv_pred_jtarget_p2),
-      .lv_blk_upd_p2        (lv_blk_upd_p2),
-      .lv_blk_final_p2      (lv_blk_final_p2),
-      .lv_blk_pc_p2         (lv_blk_pc_p2),
-      .lv_blk_slot_p2       (lv_blk_slot_p2),
-      .lv_blk_tgts_p2       (lv_blk_tgts_p2)
-  );
-
-  assign lv_blk_live_p1  = lv_live_p1;
-  assign lv_blk_idx_p1   = lv_idx_p1;
-  assign lv_blk_live_p2  = lv_live_p2;
-  assign lv_blk_idx_p2   = lv_idx_p2;
-  assign lv_blk_taken_p2 = lv_p2_taken;
-  assign lv_blk_tslot_p2 = lv_p2_tslot;
-  assign lv_blk_end_p2   = lv_p2_end;
-
-  // ===========================================================================
-  // Predecode rewrite
-  // ===========================================================================
-
-  wire [LV_VA_W-1:0] lv_rd_pd_start;
-  wire [SLOTS_W-1:0] lv_rd_pd_slot;
-  wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
-  wire [LV_FB_SLOTS-1:0] lv_pd_noshift;
-  wire [LV_FB_END_W-1:0] lv_pd_end;
-  wire lv_pd_taken;
-  wire lv_pd_tslot;
-  wire [SLOTS_W-1:0] lv_pd_slot;
-  wire [LV_FB_SLOTS-1:0] lv_pd_shift;
-  wire [1:0] lv_pd_fix_shift;
-  wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
-  wire lv_pd_fix_path_valid;
-  wire lv_pd_ras_push;
-  wire lv_pd_ras_pop;
-  wire [LV_VA_W-1:0] lv_pd_ras_addr;
-
-  lv_ftq_pd u_pd (
-      .lv_pd_start         (lv_rd_pd_start),
-      .lv_pd_slot_old      (lv_rd_pd_slot),
-      .lv_pd_noshift_old   (lv_rd_pd_noshift),
-      .lv_pd_off_f2        (lv_pd_off_f2),
-      .lv_pd_rvc_f2        (lv_pd_rvc_f2),
-      .lv_pd_cfi_f2        (lv_pd_cfi_f2),
-      .lv_pd_target_f2     (lv_pd_target_f2),
-      .lv_pd_end           (lv_pd_end),
-      .lv_pd_taken         (lv_pd_taken),
-      .lv_pd_tslot         (lv_pd_tslot),
-      .lv_pd_slot          (lv_pd_slot),
-      .lv_pd_shift         (lv_pd_shift),
-      .lv_pd_noshift       (lv_pd_noshift),
-      .lv_pd_fix_shift     (lv_pd_fix_shift),
-      .lv_pd_fix_bits      (lv_pd_fix_bits),
-      .lv_pd_fix_path_valid(lv_pd_fix_path_valid),
-      .lv_pd_ras_push      (lv_pd_ras_push),
-      .lv_pd_ras_pop       (lv_pd_ras_pop),
-      .lv_pd_ras_addr      (lv_pd_ras_addr)
-  );
-
-  // ===========================================================================
-  // Entries
-  // ===========================================================================
-
   wire lv_copy_busy;
   wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
   wire [PTR_W-1:0] lv_copy_ptr;
-  wire [LV_VA_W-1:0] lv_rd_fetch_start;
-  wire [LV_VA_W-1:1] lv_rd_pf_start;
-  wire [LV_FB_END_W-1:0] lv_rd_pf_end;
   wire [LV_VA_W-1:0] lv_rd_copy_start;
   wire [SLOTS_W-1:0] lv_rd_copy_slot;
   wire lv_rd_copy_fixed;
-  wire lv_snap_valid;
-  wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
-  wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  wire [LV_VA_W-1:0] lv_snap_ret;
-  wire [LV_CFI_W-1:0] lv_snap_cfi;
-  wire [1:0] lv_snap_older;
-  wire lv_snap_guard;
 
-  lv_ftq_entry u_entry (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .lv_issue_p0      (lv_bp_valid_p0),
-      .lv_alloc_idx_p0  (lv_tail[LV_FTQ_IDX_W-1:0]),
-      .lv_bp_pc_p0      (lv_bp_pc_p0),
-      .lv_p0_end        (lv_p0_end),
-      .lv_p0_taken      (lv_p0_taken),
-      .lv_p0_tslot      (lv_p0_tslot),
-      .lv_p0_target     (lv_p0_target),
-      .lv_p0_slot       (lv_p0_slot),
-      .lv_live_p1       (lv_live_p1),
-      .lv_idx_p1        (lv_idx_p1),
-      .lv_p1_end        (lv_p1_end),
-      .lv_p1_taken      (lv_p1_taken),
-      .lv_p1_tslot      (lv_p1_tslot),
-      .lv_p1_target     (lv_p1_target),
-      .lv_p1_slot       (lv_p1_slot),
-      .lv_live_p2       (lv_live_p2),
-      .lv_idx_p2        (lv_idx_p2),
-      .lv_p2_end        (lv_p2_end),
-      .lv_p2_taken      (lv_p2_taken),
-      .lv_p2_tslot      (lv_p2_tslot),
-      .lv_p2_target     (lv_p2_target),
-      .lv_p2_shift      (lv_p2_shift),
-      .lv_p2_noshift    (lv_pred_noshift_p2),
-      .lv_pd_win        (lv_pd_win),
-      .lv_pd_idx_f2     (lv_pd_idx_f2),
-      .lv_pd_end        (lv_pd_end),
-      .lv_pd_taken      (lv_pd_taken),
-      .lv_pd_tslot      (lv_pd_tslot),
-      .lv_pd_target_f2  (lv_pd_target_f2),
-      .lv_pd_slot       (lv_pd_slot),
-      .lv_pd_shift      (lv_pd_shift),
-      .lv_pd_noshift    (lv_pd_noshift),
-      .lv_al_take_f1    (lv_al_take_f1),
-      .lv_al_idx_f1     (lv_al_idx_f1),
-      .lv_fetch_idx     (lv_fetch_ptr[LV_FTQ_IDX_W-1:0]),
-      .lv_pf_idx        (lv_pf_cand[LV_FTQ_IDX_W-1:0]),
-      .lv_copy_idx      (lv_copy_idx),
-      .lv_flush_all     (lv_flush_all),
-      .lv_r2_valid      (lv_r2_valid),
-      .lv_r2_ftq_idx    (lv_r2_ftq_idx),
-      .lv_r2_ckpt_valid (lv_r2_ckpt_valid),
-      .lv_r2_ckpt       (lv_r2_ckpt),
-      .lv_r2_pc         (lv_r2_pc),
-      .lv_r2_rvc        (lv_r2_rvc),
-      .lv_r2_cfi        (lv_r2_cfi),
-      .lv_r2_role       (lv_r2_role),
-      .lv_rd_pd_start   (lv_rd_pd_start),
-      .lv_rd_pd_slot    (lv_rd_pd_slot),
-      .lv_rd_pd_noshift (lv_rd_pd_noshift),
-      .lv_rd_fetch_start(lv_rd_fetch_start),
-      .lv_rd_pf_start   (lv_rd_pf_start),
-      .lv_rd_pf_end     (lv_rd_pf_end),
-      .lv_rd_copy_start (lv_rd_copy_start),
-      .lv_rd_copy_slot  (lv_rd_copy_slot),
-      .lv_rd_copy_fixed (lv_rd_copy_fixed),
-      .lv_rd_info_p2    (lv_rd_info_p2),
-      .lv_fbi_end_f1    (lv_fbi_end_f1),
-      .lv_fbi_taken_f1  (lv_fbi_taken_f1),
-      .lv_fbi_tslot_f1  (lv_fbi_tslot_f1),
-      .lv_fbi_target_f1 (lv_fbi_target_f1),
-      .lv_fbi_slot_f1   (lv_fbi_slot_f1),
-      .lv_snap_valid    (lv_snap_valid),
-      .lv_snap_ftq      (lv_snap_ftq),
-      .lv_snap_ckpt     (lv_snap_ckpt),
-      .lv_snap_ret      (lv_snap_ret),
-      .lv_snap_cfi      (lv_snap_cfi),
-      .lv_snap_older    (lv_snap_older),
-      .lv_snap_guard    (lv_snap_guard)
-  );
-
-  // ===========================================================================
-  // Pointers, fetch and prefetch
-  // ===========================================================================
-
-  lv_ftq_ptr u_ptr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .lv_issue_p0      (lv_bp_valid_p0),
-      .lv_bp_pc_p0      (lv_bp_pc_p0),
-      .lv_idx_p2        (lv_idx_p2),
-      .lv_flush_all     (lv_flush_all),
-      .lv_part_valid    (lv_part_valid),
-      .lv_part_tail     (lv_part_tail),
-      .lv_part_self     (lv_part_self),
-      .lv_pf_hold       (lv_pf_hold),
-      .lv_copy_busy     (lv_copy_busy),
-      .lv_copy_ptr      (lv_copy_ptr),
-      .lv_r2_valid      (lv_r2_valid),
-      .lv_r2_blk_end    (lv_r2_blk_end),
-      .lv_rd_fetch_start(lv_rd_fetch_start),
-      .lv_rd_pf_start   (lv_rd_pf_start),
-      .lv_rd_pf_end     (lv_rd_pf_end),
-      .lv_head          (lv_head),
-      .lv_tail          (lv_tail),
-      .lv_fetch_ptr     (lv_fetch_ptr),
-      .lv_keep_ptr      (lv_keep_ptr),
-      .lv_room_p0       (lv_room_p0),
-      .lv_sent_p2       (lv_sent_p2),
-      .lv_release       (lv_release),
-      .lv_pf_cand       (lv_pf_cand),
-      .lv_pf_done       (lv_pf_done),
-      .lv_fetch_valid_f0(lv_fetch_valid_f0),
-      .lv_fetch_ready_f0(lv_fetch_ready_f0),
-      .lv_fetch_pc_f0   (lv_fetch_pc_f0),
-      .lv_fetch_idx_f0  (lv_fetch_idx_f0),
-      .lv_pf_valid      (lv_pf_valid),
-      .lv_pf_ready      (lv_pf_ready),
-      .lv_pf_vaddr      (lv_pf_vaddr)
-  );
-
-  // ===========================================================================
-  // Checkpoints and repair
-  // ===========================================================================
-
-  lv_ftq_fix u_fix (
+  lv_ftq_core u_core (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .lv_wr_valid_p2        (lv_live_p2),
-      .lv_wr_idx_p2          (lv_idx_p2),
-      .lv_bpd_hist_p2        (lv_bpd_hist_p2),
+      .lv_bp_valid_p0        (lv_bp_valid_p0),
+      .lv_bp_pc_p0           (lv_bp_pc_p0),
+      .lv_bp_path_p0         (lv_bp_path_p0),
+      .lv_l0_hit_p0          (lv_l0_hit_p0),
+      .lv_l0_slot_p0         (lv_l0_slot_p0),
+      .lv_l0_taken_p0        (lv_l0_taken_p0),
+      .lv_l0_target_p0       (lv_l0_target_p0),
+      .lv_btb_hit_p1         (lv_btb_hit_p1),
+      .lv_btb_slot_p1        (lv_btb_slot_p1),
+      .lv_btb_target_p1      (lv_btb_target_p1),
+      .lv_btb_meta_p1        (lv_btb_meta_p1),
+      .lv_ras_top_p2         (lv_ras_top_p2),
+      .lv_ind_hit_p2         (lv_ind_hit_p2),
+      .lv_ind_target_p2      (lv_ind_target_p2),
+      .lv_ras_push_p2        (lv_ras_push_p2),
+      .lv_ras_pop_p2         (lv_ras_pop_p2),
+      .lv_ras_addr_p2        (lv_ras_addr_p2),
       .lv_ras_ckpt_p2        (lv_ras_ckpt_p2),
-      .lv_snap_valid_r2      (lv_snap_valid),
-      .lv_snap_ftq_r2        (lv_snap_ftq),
-      .lv_snap_ckpt_r2       (lv_snap_ckpt),
-      .lv_snap_ret_r2        (lv_snap_ret),
-      .lv_snap_cfi_r2        (lv_snap_cfi),
-      .lv_snap_older_r2      (lv_snap_older),
-      .lv_snap_guard_r2      (lv_snap_guard),
-      .lv_bred_valid         (lv_bred_valid),
-      .lv_pd_win             (lv_pd_win),
-      .lv_pd_idx_f2          (lv_pd_idx_f2),
-      .lv_pd_fix_shift       (lv_pd_fix_shift),
-      .lv_pd_fix_bits        (lv_pd_fix_bits),
-      .lv_pd_fix_path_valid  (lv_pd_fix_path_valid),
-      .lv_pd_target_f2       (lv_pd_target_f2),
-      .lv_pd_ras_push        (lv_pd_ras_push),
-      .lv_pd_ras_pop         (lv_pd_ras_pop),
-      .lv_pd_ras_addr        (lv_pd_ras_addr),
-      .lv_res_win            (lv_res_win),
-      .lv_res_win_ckpt       (lv_flush_ckpt),
-      .lv_res_win_taken      (lv_res_win_taken),
-      .lv_res_win_target     (lv_res_win_target),
+      .lv_ras_fix_valid      (lv_ras_fix_valid),
+      .lv_ras_fix_ckpt       (lv_ras_fix_ckpt),
+      .lv_ras_fix_push       (lv_ras_fix_push),
+      .lv_ras_fix_pop        (lv_ras_fix_pop),
+      .lv_ras_fix_addr       (lv_ras_fix_addr),
+      .lv_l0_wr_valid        (lv_l0_wr_valid),
+      .lv_l0_wr_pc           (lv_l0_wr_pc),
+      .lv_l0_wr_slot         (lv_l0_wr_slot),
+      .lv_l0_wr_taken        (lv_l0_wr_taken),
+      .lv_l0_wr_target       (lv_l0_wr_target),
+      .lv_btb_steal_p0       (lv_btb_steal_p0),
+      .lv_bpd_taken_p1       (lv_bpd_taken_p1),
+      .lv_bpd_taken_p2       (lv_bpd_taken_p2),
+      .lv_pred_noshift_p2    (lv_pred_noshift_p2),
+      .lv_bpd_hist_p2        (lv_bpd_hist_p2),
+      .lv_bpd_steal_p0       (lv_bpd_steal_p0),
+      .lv_hist_shift_p2      (lv_hist_shift_p2),
+      .lv_hist_bits_p2       (lv_hist_bits_p2),
+      .lv_hist_path_valid_p2 (lv_hist_path_valid_p2),
+      .lv_hist_path_tgt_p2   (lv_hist_path_tgt_p2),
       .lv_hist_fix_valid     (lv_hist_fix_valid),
       .lv_hist_fix_state     (lv_hist_fix_state),
       .lv_hist_fix_shift     (lv_hist_fix_shift),
       .lv_hist_fix_bits      (lv_hist_fix_bits),
       .lv_hist_fix_path_valid(lv_hist_fix_path_valid),
       .lv_hist_fix_path_tgt  (lv_hist_fix_path_tgt),
-      .lv_ras_fix_valid      (lv_ras_fix_valid),
-      .lv_ras_fix_ckpt       (lv_ras_fix_ckpt),
-      .lv_ras_fix_push       (lv_ras_fix_push),
-      .lv_ras_fix_pop        (lv_ras_fix_pop),
-      .lv_ras_fix_addr       (lv_ras_fix_addr)
+      .lv_fetch_valid_f0     (lv_fetch_valid_f0),
+      .lv_fetch_ready_f0     (lv_fetch_ready_f0),
+      .lv_fetch_pc_f0        (lv_fetch_pc_f0),
+      .lv_fetch_idx_f0       (lv_fetch_idx_f0),
+      .lv_pf_valid           (lv_pf_valid),
+      .lv_pf_ready           (lv_pf_ready),
+      .lv_pf_vaddr           (lv_pf_vaddr),
+      .lv_flush_all          (lv_flush_all),
+      .lv_flush_mask         (lv_flush_mask),
+      .lv_flush_be           (lv_flush_be),
+      .lv_flush_ckpt_valid   (lv_flush_ckpt_valid),
+      .lv_flush_ckpt         (lv_flush_ckpt),
+      .lv_evt_rdr_p2         (lv_evt_rdr_p2),
+      .lv_evt_rdr_p1         (lv_evt_rdr_p1),
+      .lv_al_take_f1         (lv_al_take_f1),
+      .lv_al_idx_f1          (lv_al_idx_f1),
+      .lv_fbi_end_f1         (lv_fbi_end_f1),
+      .lv_fbi_taken_f1       (lv_fbi_taken_f1),
+      .lv_fbi_tslot_f1       (lv_fbi_tslot_f1),
+      .lv_fbi_target_f1      (lv_fbi_target_f1),
+      .lv_fbi_slot_f1        (lv_fbi_slot_f1),
+      .lv_drop_f2            (lv_drop_f2),
+      .lv_pd_valid_f2        (lv_pd_valid_f2),
+      .lv_pd_idx_f2          (lv_pd_idx_f2),
+      .lv_pd_off_f2          (lv_pd_off_f2),
+      .lv_pd_rvc_f2          (lv_pd_rvc_f2),
+      .lv_pd_cfi_f2          (lv_pd_cfi_f2),
+      .lv_pd_target_f2       (lv_pd_target_f2),
+      .lv_r2_valid           (lv_r2_valid),
+      .lv_r2_ftq_idx         (lv_r2_ftq_idx),
+      .lv_r2_blk_end         (lv_r2_blk_end),
+      .lv_r2_ckpt_valid      (lv_r2_ckpt_valid),
+      .lv_r2_ckpt            (lv_r2_ckpt),
+      .lv_r2_pc              (lv_r2_pc),
+      .lv_r2_rvc             (lv_r2_rvc),
+      .lv_r2_cfi             (lv_r2_cfi),
+      .lv_r2_role            (lv_r2_role),
+      .lv_res_valid          (lv_res_valid),
+      .lv_res_ckpt           (lv_res_ckpt),
+      .lv_res_taken          (lv_res_taken),
+      .lv_res_target         (lv_res_target),
+      .lv_res_mispredict     (lv_res_mispredict),
+      .lv_res_diverged       (lv_res_diverged),
+      .lv_bred_valid         (lv_bred_valid),
+      .lv_bred_target        (lv_bred_target),
+      .lv_pred_force_p2      (lv_pred_force_p2),
+      .lv_pred_guard_dir_p2  (lv_pred_guard_dir_p2),
+      .lv_pred_guard_tgt_p2  (lv_pred_guard_tgt_p2),
+      .lv_pred_jcand_p2      (lv_pred_jcand_p2),
+      .lv_pred_jtarget_p2    (lv_pred_jtarget_p2),
+      .lv_blk_live_p1        (lv_blk_live_p1),
+      .lv_blk_idx_p1         (lv_blk_idx_p1),
+      .lv_blk_live_p2        (lv_blk_live_p2),
+      .lv_blk_upd_p2         (lv_blk_upd_p2),
+      .lv_blk_final_p2       (lv_blk_final_p2),
+      .lv_blk_idx_p2         (lv_blk_idx_p2),
+      .lv_blk_pc_p2          (lv_blk_pc_p2),
+      .lv_blk_slot_p2        (lv_blk_slot_p2),
+      .lv_blk_tgts_p2        (lv_blk_tgts_p2),
+      .lv_blk_taken_p2       (lv_blk_taken_p2),
+      .lv_blk_tslot_p2       (lv_blk_tslot_p2),
+      .lv_blk_end_p2         (lv_blk_end_p2),
+      .lv_head               (lv_head),
+      .lv_live_p2            (lv_live_p2),
+      .lv_idx_p2             (lv_idx_p2),
+      .lv_train_hold         (lv_train_hold),
+      .lv_meta_p2            (lv_meta_p2),
+      .lv_copy_busy          (lv_copy_busy),
+      .lv_copy_idx           (lv_copy_idx),
+      .lv_copy_ptr           (lv_copy_ptr),
+      .lv_rd_copy_start      (lv_rd_copy_start),
+      .lv_rd_copy_slot       (lv_rd_copy_slot),
+      .lv_rd_copy_fixed      (lv_rd_copy_fixed)
   );
 
   // ===========================================================================

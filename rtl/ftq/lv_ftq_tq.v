@@ -81,8 +81,6 @@ module lv_ftq_tq (
   localparam META_W = PRED_W + LV_BPD_META_W + LV_PRED_META_W;
   localparam TQ_W = 1 + META_W + SLOTS_W + LV_VA_W;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
-  localparam CQ_N = 64;
-  localparam CQ_IDX_W = 6;
 
   // Fields of the training-queue word
   localparam W_START_LO = 0;
@@ -179,152 +177,60 @@ module lv_ftq_tq (
   // Committed copies, straight from retirement
   // ===========================================================================
 
-  reg [LV_RET_N-1:0] lv_cmt_br;
-  reg [LV_RET_N-1:0] lv_cmt_taken;
-  reg [LV_RET_N-1:0] lv_cmt_ras;
-  reg [LV_RET_N-1:0] lv_cmt_push;
-  reg [LV_RET_N-1:0] lv_cmt_pop;
-  reg [LV_RET_N*LV_VA_W-1:0] lv_cmt_addr;
-  reg [LV_CFI_W-1:0] lv_ret_cfi_one;
-  reg lv_ret_true;
-  reg lv_ret_guard;
-
-  always @(*) begin
-    for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
-      lv_ret_cfi_one = lv_ret_cfi[slot*LV_CFI_W+:LV_CFI_W];
-      lv_ret_true = lv_ret_valid[slot] && !lv_ret_false_path[slot];
-      lv_ret_guard = (lv_ret_role[slot*LV_ROLE_W+:LV_ROLE_W] == LV_ROLE_GUARD);
-      lv_cmt_br[slot] = lv_ret_true && !lv_ret_guard && (lv_ret_cfi_one == LV_CFI_BR) &&
-          ((lv_ret_br_slot[slot*LV_SLOT_W+:LV_SLOT_W] != LV_SLOT_NONE) || lv_ret_taken[slot]);
-      lv_cmt_taken[slot] = lv_ret_true && !lv_ret_guard && lv_ret_taken[slot] &&
-          (lv_ret_cfi_one != LV_CFI_NONE);
-      lv_cmt_push[slot] = (lv_ret_cfi_one == LV_CFI_CALL) || (lv_ret_cfi_one == LV_CFI_ICALL) ||
-          (lv_ret_cfi_one == LV_CFI_SWAP);
-      lv_cmt_pop[slot] = (lv_ret_cfi_one == LV_CFI_RET) || (lv_ret_cfi_one == LV_CFI_SWAP);
-      lv_cmt_ras[slot] = lv_ret_true && (lv_cmt_push[slot] || lv_cmt_pop[slot]);
-      lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = lv_ret_pc[slot*LV_VA_W+:LV_VA_W] +
-          (lv_ret_rvc[slot] ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
-    end
-  end
-
-  assign lv_hist_cmt_restore = lv_bred_valid;
-  assign lv_hist_cmt_br = lv_cmt_br;
-  assign lv_hist_cmt_taken = lv_cmt_taken;
-  assign lv_hist_cmt_tgt = lv_ret_target;
-  assign lv_ras_cmt_restore = lv_bred_valid;
-  assign lv_ras_cmt_valid = lv_cmt_ras;
-  assign lv_ras_cmt_push = lv_cmt_push;
-  assign lv_ras_cmt_pop = lv_cmt_pop;
-  assign lv_ras_cmt_addr = lv_cmt_addr;
-
-  // ===========================================================================
-  // Copy queue, one entry for each block given a training-queue entry
-  // ===========================================================================
-
-  // Rename can start up to six blocks in one group and the meta-data table
-  // has one read port, so copies queue here and the FTQ keeps each entry
-  // until its copy has been read.
-  reg [PTR_W-1:0] lv_cq_ptr_q[0:CQ_N-1];
-  reg [LV_TQ_IDX_W-1:0] lv_cq_tq_q[0:CQ_N-1];
-  reg [CQ_IDX_W:0] lv_cq_wr_q;
-  reg [CQ_IDX_W:0] lv_cq_rd_q;
-
-  wire lv_cq_empty = (lv_cq_wr_q == lv_cq_rd_q);
-  wire lv_cq_pop = !lv_cq_empty && !lv_flush_all;
-  wire [CQ_IDX_W-1:0] lv_cq_rd_idx = lv_cq_rd_q[CQ_IDX_W-1:0];
-
-  reg [CQ_IDX_W:0] lv_cq_wr_next;
-  reg [CQ_IDX_W-1:0] lv_cq_pos[0:LV_DISP_N-1];
-  reg [LV_DISP_N-1:0] lv_cq_push;
-  reg [PTR_W-1:0] lv_cq_push_ptr[0:LV_DISP_N-1];
-  reg [LV_FTQ_IDX_W-1:0] lv_r2_idx_one;
-
-  // Positions in slot order, and the wrap bit of each FTQ index from the head
-  always @(*) begin
-    lv_cq_wr_next = lv_cq_wr_q;
-    for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
-      lv_r2_idx_one = lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
-      lv_cq_push[slot] = lv_r2_valid[slot] && lv_r2_tq_new[slot] && !lv_flush_all;
-      lv_cq_pos[slot] = lv_cq_wr_next[CQ_IDX_W-1:0];
-      lv_cq_push_ptr[slot] = {
-        (lv_r2_idx_one >= lv_ftq_head[LV_FTQ_IDX_W-1:0]) ? lv_ftq_head[LV_FTQ_IDX_W] : !lv_ftq_head[LV_FTQ_IDX_W],
-        lv_r2_idx_one
-      };
-      if (lv_cq_push[slot]) begin
-        lv_cq_wr_next = lv_cq_wr_next + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
-      if (lv_cq_push[slot]) begin
-        lv_cq_ptr_q[lv_cq_pos[slot]] <= lv_cq_push_ptr[slot];
-        lv_cq_tq_q[lv_cq_pos[slot]]  <= lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_cq_wr_q <= {(CQ_IDX_W + 1) {1'b0}};
-      lv_cq_rd_q <= {(CQ_IDX_W + 1) {1'b0}};
-    end else if (lv_flush_all) begin
-      lv_cq_wr_q <= lv_cq_wr_q;
-      lv_cq_rd_q <= lv_cq_wr_q;
-    end else begin
-      lv_cq_wr_q <= lv_cq_wr_next;
-      if (lv_cq_pop) begin
-        lv_cq_rd_q <= lv_cq_rd_q + 1'b1;
-      end
-    end
-  end
-
-  assign lv_copy_busy = !lv_cq_empty;
-  assign lv_copy_ptr  = lv_cq_ptr_q[lv_cq_rd_idx];
-  assign lv_copy_idx  = lv_copy_ptr[LV_FTQ_IDX_W-1:0];
-
-  // ===========================================================================
-  // Meta-data table and copy into the training queue
-  // ===========================================================================
-
-  wire [META_W-1:0] lv_meta_rdata;
-
-  lv_ram_1r1w #(
-      .DEPTH(LV_FTQ_N),
-      .WIDTH(META_W)
-  ) u_meta (
-      .clk     (clk),
-      .lv_ren  (lv_cq_pop),
-      .lv_raddr(lv_copy_idx),
-      .lv_rdata(lv_meta_rdata),
-      .lv_wen  (lv_meta_wen_p2),
-      .lv_waddr(lv_meta_idx_p2),
-      .lv_wdata(lv_meta_wdata_p2)
+  lv_ftq_cmt u_cmt (
+      .lv_bred_valid      (lv_bred_valid),
+      .lv_ret_valid       (lv_ret_valid),
+      .lv_ret_pc          (lv_ret_pc),
+      .lv_ret_rvc         (lv_ret_rvc),
+      .lv_ret_cfi         (lv_ret_cfi),
+      .lv_ret_br_slot     (lv_ret_br_slot),
+      .lv_ret_taken       (lv_ret_taken),
+      .lv_ret_target      (lv_ret_target),
+      .lv_ret_false_path  (lv_ret_false_path),
+      .lv_ret_role        (lv_ret_role),
+      .lv_hist_cmt_restore(lv_hist_cmt_restore),
+      .lv_hist_cmt_br     (lv_hist_cmt_br),
+      .lv_hist_cmt_taken  (lv_hist_cmt_taken),
+      .lv_hist_cmt_tgt    (lv_hist_cmt_tgt),
+      .lv_ras_cmt_restore (lv_ras_cmt_restore),
+      .lv_ras_cmt_valid   (lv_ras_cmt_valid),
+      .lv_ras_cmt_push    (lv_ras_cmt_push),
+      .lv_ras_cmt_pop     (lv_ras_cmt_pop),
+      .lv_ras_cmt_addr    (lv_ras_cmt_addr)
   );
 
-  reg lv_cp_valid_q;
-  reg [LV_TQ_IDX_W-1:0] lv_cp_tq_q;
-  reg [LV_VA_W-1:0] lv_cp_start_q;
-  reg [SLOTS_W-1:0] lv_cp_slot_q;
-  reg lv_cp_fixed_q;
+  // ===========================================================================
+  // Copy of each new block into the training queue
+  // ===========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_cp_valid_q <= 1'b0;
-    end else begin
-      lv_cp_valid_q <= lv_cq_pop && !lv_bred_valid;
-    end
-  end
+  wire lv_cp_write;
+  wire [LV_TQ_IDX_W-1:0] lv_cp_tq;
+  wire [TQ_W-1:0] lv_cp_wdata;
 
-  always @(posedge clk) begin
-    lv_cp_tq_q    <= lv_cq_tq_q[lv_cq_rd_idx];
-    lv_cp_start_q <= lv_copy_start;
-    lv_cp_slot_q  <= lv_copy_slot;
-    lv_cp_fixed_q <= lv_copy_fixed;
-  end
+  lv_ftq_cq u_cq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lv_flush_all    (lv_flush_all),
+      .lv_bred_valid   (lv_bred_valid),
+      .lv_meta_wen_p2  (lv_meta_wen_p2),
+      .lv_meta_idx_p2  (lv_meta_idx_p2),
+      .lv_meta_wdata_p2(lv_meta_wdata_p2),
+      .lv_ftq_head     (lv_ftq_head),
+      .lv_r2_valid     (lv_r2_valid),
+      .lv_r2_ftq_idx   (lv_r2_ftq_idx),
+      .lv_r2_tq_new    (lv_r2_tq_new),
+      .lv_r2_tq_idx    (lv_r2_tq_idx),
+      .lv_copy_idx     (lv_copy_idx),
+      .lv_copy_start   (lv_copy_start),
+      .lv_copy_slot    (lv_copy_slot),
+      .lv_copy_fixed   (lv_copy_fixed),
+      .lv_copy_busy    (lv_copy_busy),
+      .lv_copy_ptr     (lv_copy_ptr),
+      .lv_cp_write     (lv_cp_write),
+      .lv_cp_tq        (lv_cp_tq),
+      .lv_cp_wdata     (lv_cp_wdata)
+  );
 
-  wire lv_cp_write = lv_cp_valid_q && !lv_bred_valid;
 
   // ===========================================================================
   // Entry state
@@ -388,8 +294,8 @@ module lv_ftq_tq (
       .lv_raddr(lv_cand),
       .lv_rdata(lv_tq_rdata),
       .lv_wen  (lv_cp_write),
-      .lv_waddr(lv_cp_tq_q),
-      .lv_wdata({lv_cp_fixed_q, lv_meta_rdata, lv_cp_slot_q, lv_cp_start_q})
+      .lv_waddr(lv_cp_tq),
+      .lv_wdata(lv_cp_wdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -609,9 +515,9 @@ module lv_ftq_tq (
       end
 
       if (lv_cp_write) begin
-        lv_wait_q[lv_cp_tq_q] <= 1'b0;
-        lv_ok_q[lv_cp_tq_q]   <= 1'b1;
-        lv_drop_q[lv_cp_tq_q] <= 1'b0;
+        lv_wait_q[lv_cp_tq] <= 1'b0;
+        lv_ok_q[lv_cp_tq]   <= 1'b1;
+        lv_drop_q[lv_cp_tq] <= 1'b0;
       end
 
       for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
