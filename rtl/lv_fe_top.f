@@ -25,6 +25,7 @@ btb/lv_btb_main.v
 btb/lv_btb_ras.v
 icache/lv_icache.v
 icache/lv_icache_data.v
+icache/lv_icache_f1.v
 icache/lv_icache_fill.v
 icache/lv_icache_tag.v
 itlb/lv_itlb.v
@@ -49,6 +50,7 @@ ren/lv_ren.v
 ren/lv_ren_ckpt.v
 ren/lv_ren_dep.v
 ren/lv_ren_freelist.v
+ren/lv_ren_map.v
 ren/lv_ren_out.v
 ren/lv_ren_r1.v
 ren/lv_ren_r2.v

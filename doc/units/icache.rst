@@ -32,13 +32,15 @@ The contents of data and tag arrays are never reset. A tag or data row is used o
 valid bit is set, and valid bits are only set by an install that writes tag and data in the
 same cycle.
 
-The cache is built from four modules, listed in the following table. ``lv_icache`` holds about
-460 lines of logic after its port list, below the limit of about 600 at which a module is split.
+The cache is built from the five modules listed in the following table. The f1 registers and
+their next-state logic are kept in ``lv_icache_f1``, and the decisions that drive them stay in
+``lv_icache``.
 
 =================  ==================================================================
 Module             Contents
 =================  ==================================================================
-lv_icache          Lookup pipeline, f1 head and second entry, miss handling, delivery
+lv_icache          f0 slot and RAM addresses, f1 lookup, miss handling, delivery
+lv_icache_f1       f1 head with its state machine, second entry, output register
 lv_icache_tag      Tag arrays, valid bits, pseudo-LRU and victim choice
 lv_icache_data     Data macros, way select and byte rotate
 lv_icache_fill     Line fill buffers and the AXI4 read master

@@ -24,13 +24,14 @@ The unit is built from the modules in the following table.
 =================  ==================================================================
 Module             Contents
 =================  ==================================================================
-lv_ren             Ports, stage control, checkpoint data, report to the FTQ,
-                   dispatch bundle
+lv_ren             Ports, stage control, report to the FTQ, dispatch bundle
 lv_ren_r1          Operand gathering, r1 register, RAT read
 lv_ren_dep         Dependency check within the group and against the r2 group,
                    free-list pop positions
 lv_ren_r2          r2 register, physical-register pop and source select, previous
                    group's destinations
+lv_ren_map         Map and free-list writes, checkpoint data, both RATs, both free
+                   lists and the checkpoint store
 lv_ren_rat         Speculative and retirement RAT of one class
 lv_ren_freelist    Free list of one class
 lv_ren_ckpt        Checkpoint store and restore

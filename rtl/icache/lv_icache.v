@@ -48,6 +48,7 @@ module lv_icache (
 
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_icache.vh"
 
   localparam LINE_BITS = 8 * LV_IC_LINE_BYTES;
   localparam BLOCK_BITS = 8 * LV_FB_BYTES;
@@ -57,13 +58,6 @@ module lv_icache (
   localparam OFF_W = 5;
   localparam SET_LO = 6;
   localparam SET_HI = SET_LO + LV_IC_SET_W - 1;
-
-  // States of the demand fetch at the head of f1
-  localparam F1_STATE_W = 2;
-  localparam F1_LOOKUP = 2'd0;
-  localparam F1_TLB = 2'd1;
-  localparam F1_WAIT = 2'd2;
-  localparam F1_REPLAY = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -124,37 +118,34 @@ module lv_icache (
   // The head is the oldest fetch in f1. The second entry holds a fetch that
   // was accepted while the head turned out to miss. The output register holds
   // a block that the aligner has not yet taken.
-  reg lv_run_q;
-  reg lv_flush_d1_q;
-  reg lv_flush_d2_q;
-  reg lv_f0_killed_q;
+  wire lv_run_q;
+  wire lv_flush_d1_q;
+  wire lv_flush_d2_q;
+  wire lv_f0_killed_q;
 
-  reg lv_head_valid_q;
-  reg lv_head_probe_q;
-  reg [LV_VA_W-1:0] lv_head_pc_q;
-  reg [LV_FTQ_IDX_W-1:0] lv_head_idx_q;
-  reg [F1_STATE_W-1:0] lv_head_state_q;
-  reg lv_head_tlb_q;
-  reg [LV_PPN_W-1:0] lv_head_ppn_q;
-  reg [LV_FLT_W-1:0] lv_head_flt_q;
-  reg lv_head_fail_first_q;
-  reg lv_head_fail_next_q;
-  reg [LV_IC_MSHR_N-1:0] lv_head_wait_first_q;
-  reg [LV_IC_MSHR_N-1:0] lv_head_wait_next_q;
+  wire lv_head_valid_q;
+  wire lv_head_probe_q;
+  wire [LV_VA_W-1:0] lv_head_pc_q;
+  wire [LV_FTQ_IDX_W-1:0] lv_head_idx_q;
+  wire [LV_IC_F1_STATE_W-1:0] lv_head_state_q;
+  wire lv_head_tlb_q;
+  wire [LV_PPN_W-1:0] lv_head_ppn_q;
+  wire [LV_FLT_W-1:0] lv_head_flt_q;
+  wire lv_head_fail_first_q;
+  wire lv_head_fail_next_q;
+  wire [LV_IC_MSHR_N-1:0] lv_head_wait_first_q;
+  wire [LV_IC_MSHR_N-1:0] lv_head_wait_next_q;
 
-  reg lv_second_valid_q;
-  reg [LV_VA_W-1:0] lv_second_pc_q;
-  reg [LV_FTQ_IDX_W-1:0] lv_second_idx_q;
-  reg lv_second_tlb_q;
-  reg [LV_PPN_W-1:0] lv_second_ppn_q;
-  reg [LV_FLT_W-1:0] lv_second_flt_q;
+  wire lv_second_valid_q;
+  wire [LV_FTQ_IDX_W-1:0] lv_second_idx_q;
+  wire lv_second_tlb_q;
 
-  reg lv_out_valid_q;
-  reg [LV_VA_W-1:0] lv_out_pc_q;
-  reg [LV_FTQ_IDX_W-1:0] lv_out_idx_q;
-  reg [BLOCK_BITS-1:0] lv_out_data_q;
-  reg [LV_FLT_W-1:0] lv_out_flt_q;
-  reg [LV_FB_HW_W-1:0] lv_out_flt_hw_q;
+  wire lv_out_valid_q;
+  wire [LV_VA_W-1:0] lv_out_pc_q;
+  wire [LV_FTQ_IDX_W-1:0] lv_out_idx_q;
+  wire [BLOCK_BITS-1:0] lv_out_data_q;
+  wire [LV_FLT_W-1:0] lv_out_flt_q;
+  wire [LV_FB_HW_W-1:0] lv_out_flt_hw_q;
 
   // ===========================================================================
   // Fill buffer signals
@@ -217,7 +208,7 @@ module lv_icache (
 
   assign lv_inst_go_f0 = lv_inst_pending && !lv_flush_d1_q && !lv_flush_d2_q;
   assign lv_replay_go_f0 = lv_head_valid_q && !lv_head_probe_q &&
-      (lv_head_state_q == F1_REPLAY) && !lv_out_valid_q && !lv_inst_go_f0;
+      (lv_head_state_q == LV_IC_F1_REPLAY) && !lv_out_valid_q && !lv_inst_go_f0;
   assign lv_slot_f0 = lv_run_q && !lv_inst_go_f0 && !lv_replay_go_f0 && !lv_second_valid_q;
 
   // No lookup may reach the ITLB while the head still waits for its answer
@@ -324,7 +315,7 @@ module lv_icache (
       lv_head_fail_next_q;
 
   // The head is looked up only in the cycle after its own read
-  assign lv_fresh_f1 = lv_demand_f1 && (lv_head_state_q == F1_LOOKUP);
+  assign lv_fresh_f1 = lv_demand_f1 && (lv_head_state_q == LV_IC_F1_LOOKUP);
   assign lv_lookup_f1 = lv_fresh_f1 && lv_tlb_ok_f1;
   assign lv_deliver_f1 = lv_lookup_f1 && (lv_tlb_fault_f1 || (lv_first_ok_f1 && lv_next_ok_f1));
 
@@ -408,7 +399,7 @@ module lv_icache (
 
   // Buffers still to wait for, and failures seen. A complete buffer is no
   // longer waited for, because the replay finds its line by forwarding.
-  assign lv_waiting_f1 = (lv_head_state_q == F1_WAIT);
+  assign lv_waiting_f1 = (lv_head_state_q == LV_IC_F1_WAIT);
   assign lv_wait_first_f1 = lv_waiting_f1 ? (lv_head_wait_first_q & ~lv_done & ~lv_complete) :
       lv_miss_first_f1 ? (lv_match_first_f1 & ~lv_done & ~lv_complete) : {LV_IC_MSHR_N{1'b0}};
   assign lv_wait_next_f1 = lv_waiting_f1 ? (lv_head_wait_next_q & ~lv_done & ~lv_complete) :
@@ -419,7 +410,7 @@ module lv_icache (
       lv_miss_next_f1 && |(lv_match_next_f1 & lv_done_err);
 
   // ===========================================================================
-  // Head update
+  // Entry moves
   // ===========================================================================
 
   wire lv_fetch_new_f0;
@@ -432,163 +423,69 @@ module lv_icache (
   assign lv_fetch_to_second_f0 = lv_fetch_new_f0 && !lv_head_free_f1;
   assign lv_second_to_head_f1 = lv_second_valid_q && !lv_kill_second_f1 && lv_head_free_f1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_run_q             <= 1'b0;
-      lv_flush_d1_q        <= 1'b0;
-      lv_flush_d2_q        <= 1'b0;
-      lv_f0_killed_q       <= 1'b0;
-      lv_head_valid_q      <= 1'b0;
-      lv_head_probe_q      <= 1'b0;
-      lv_head_pc_q         <= {LV_VA_W{1'b0}};
-      lv_head_idx_q        <= {LV_FTQ_IDX_W{1'b0}};
-      lv_head_state_q      <= F1_LOOKUP;
-      lv_head_tlb_q        <= 1'b0;
-      lv_head_ppn_q        <= {LV_PPN_W{1'b0}};
-      lv_head_flt_q        <= LV_FLT_NONE;
-      lv_head_fail_first_q <= 1'b0;
-      lv_head_fail_next_q  <= 1'b0;
-      lv_head_wait_first_q <= {LV_IC_MSHR_N{1'b0}};
-      lv_head_wait_next_q  <= {LV_IC_MSHR_N{1'b0}};
-    end else begin
-      lv_run_q       <= 1'b1;
-      lv_flush_d1_q  <= lv_flush_all;
-      lv_flush_d2_q  <= lv_flush_d1_q;
-      lv_f0_killed_q <= (lv_fetch_go_f0 && lv_kill_f0) || (lv_pf_go_f0 && lv_flush_all);
-
-      if (lv_head_free_f1) begin
-
-        // New head
-        if (lv_second_to_head_f1) begin
-          lv_head_valid_q      <= 1'b1;
-          lv_head_probe_q      <= 1'b0;
-          lv_head_pc_q         <= lv_second_pc_q;
-          lv_head_idx_q        <= lv_second_idx_q;
-          lv_head_state_q      <= F1_REPLAY;
-          lv_head_tlb_q        <= lv_second_tlb_q || lv_tlb_resp_valid_f1;
-          lv_head_ppn_q        <= lv_second_tlb_q ? lv_second_ppn_q : lv_tlb_resp_ppn_f1;
-          lv_head_flt_q        <= lv_second_tlb_q ? lv_second_flt_q : lv_tlb_resp_flt_f1;
-          lv_head_fail_first_q <= 1'b0;
-          lv_head_fail_next_q  <= 1'b0;
-        end else if (lv_fetch_to_head_f0) begin
-          lv_head_valid_q      <= 1'b1;
-          lv_head_probe_q      <= 1'b0;
-          lv_head_pc_q         <= lv_fetch_pc_f0;
-          lv_head_idx_q        <= lv_fetch_idx_f0;
-          lv_head_state_q      <= F1_LOOKUP;
-          lv_head_tlb_q        <= 1'b0;
-          lv_head_fail_first_q <= 1'b0;
-          lv_head_fail_next_q  <= 1'b0;
-        end else if (lv_pf_go_f0 && !lv_flush_all) begin
-          lv_head_valid_q <= 1'b1;
-          lv_head_probe_q <= 1'b1;
-          lv_head_pc_q    <= lv_pf_vaddr;
-          lv_head_state_q <= F1_LOOKUP;
-          lv_head_tlb_q   <= 1'b0;
-        end else begin
-          lv_head_valid_q <= 1'b0;
-        end
-      end else begin
-
-        // Held demand fetch
-        if (!lv_head_tlb_q && lv_tlb_resp_valid_f1) begin
-          lv_head_tlb_q <= 1'b1;
-          lv_head_ppn_q <= lv_tlb_resp_ppn_f1;
-          lv_head_flt_q <= lv_tlb_resp_flt_f1;
-        end
-
-        case (lv_head_state_q)
-          F1_LOOKUP: begin
-            if (!lv_tlb_ok_f1) begin
-              lv_head_state_q <= F1_TLB;
-            end else if (lv_deliver_f1) begin
-              lv_head_state_q <= F1_REPLAY;
-            end else if (lv_cover_first_f1 && lv_cover_next_f1) begin
-              lv_head_wait_first_q <= lv_wait_first_f1;
-              lv_head_wait_next_q <= lv_wait_next_f1;
-              lv_head_fail_first_q <= lv_head_fail_first_q || lv_fail_first_f1;
-              lv_head_fail_next_q <= lv_head_fail_next_q || lv_fail_next_f1;
-              lv_head_state_q <= ((lv_wait_first_f1 | lv_wait_next_f1) == 0) ? F1_REPLAY : F1_WAIT;
-            end else begin
-              lv_head_state_q <= F1_REPLAY;
-            end
-          end
-          F1_TLB: begin
-            if (lv_tlb_resp_valid_f1) begin
-              lv_head_state_q <= F1_REPLAY;
-            end
-          end
-          F1_WAIT: begin
-            lv_head_wait_first_q <= lv_wait_first_f1;
-            lv_head_wait_next_q  <= lv_wait_next_f1;
-            lv_head_fail_first_q <= lv_head_fail_first_q || lv_fail_first_f1;
-            lv_head_fail_next_q  <= lv_head_fail_next_q || lv_fail_next_f1;
-            if ((lv_wait_first_f1 | lv_wait_next_f1) == 0) begin
-              lv_head_state_q <= F1_REPLAY;
-            end
-          end
-          default: begin
-            if (lv_replay_go_f0) begin
-              lv_head_state_q <= F1_LOOKUP;
-            end
-          end
-        endcase
-      end
-    end
-  end
-
   // ===========================================================================
-  // Second entry and output register
+  // f1 register update
   // ===========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_second_valid_q <= 1'b0;
-      lv_second_pc_q    <= {LV_VA_W{1'b0}};
-      lv_second_idx_q   <= {LV_FTQ_IDX_W{1'b0}};
-      lv_second_tlb_q   <= 1'b0;
-      lv_second_ppn_q   <= {LV_PPN_W{1'b0}};
-      lv_second_flt_q   <= LV_FLT_NONE;
-      lv_out_valid_q    <= 1'b0;
-      lv_out_pc_q       <= {LV_VA_W{1'b0}};
-      lv_out_idx_q      <= {LV_FTQ_IDX_W{1'b0}};
-      lv_out_flt_q      <= LV_FLT_NONE;
-      lv_out_flt_hw_q   <= {LV_FB_HW_W{1'b0}};
-    end else begin
-
-      // Second entry
-      if (lv_fetch_to_second_f0) begin
-        lv_second_valid_q <= 1'b1;
-        lv_second_pc_q    <= lv_fetch_pc_f0;
-        lv_second_idx_q   <= lv_fetch_idx_f0;
-        lv_second_tlb_q   <= 1'b0;
-      end else if (lv_kill_second_f1 || lv_second_to_head_f1) begin
-        lv_second_valid_q <= 1'b0;
-      end else if (lv_second_valid_q && !lv_second_tlb_q && lv_tlb_resp_valid_f1) begin
-        lv_second_tlb_q <= 1'b1;
-        lv_second_ppn_q <= lv_tlb_resp_ppn_f1;
-        lv_second_flt_q <= lv_tlb_resp_flt_f1;
-      end
-
-      // Output register
-      if (lv_head_to_out_f1 && !lv_kill_head_f1) begin
-        lv_out_valid_q  <= 1'b1;
-        lv_out_pc_q     <= lv_head_pc_q;
-        lv_out_idx_q    <= lv_head_idx_q;
-        lv_out_flt_q    <= lv_head_flt_f1;
-        lv_out_flt_hw_q <= lv_head_flt_hw_f1;
-      end else if (lv_out_free_f1) begin
-        lv_out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Block data, not reset
-  always @(posedge clk) begin
-    if (lv_head_to_out_f1) begin
-      lv_out_data_q <= lv_block_f1;
-    end
-  end
+  lv_icache_f1 u_f1 (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lv_flush_all         (lv_flush_all),
+      .lv_kill_f0           (lv_kill_f0),
+      .lv_kill_head_f1      (lv_kill_head_f1),
+      .lv_kill_second_f1    (lv_kill_second_f1),
+      .lv_fetch_go_f0       (lv_fetch_go_f0),
+      .lv_fetch_pc_f0       (lv_fetch_pc_f0),
+      .lv_fetch_idx_f0      (lv_fetch_idx_f0),
+      .lv_pf_go_f0          (lv_pf_go_f0),
+      .lv_pf_vaddr          (lv_pf_vaddr),
+      .lv_replay_go_f0      (lv_replay_go_f0),
+      .lv_head_free_f1      (lv_head_free_f1),
+      .lv_fetch_to_head_f0  (lv_fetch_to_head_f0),
+      .lv_fetch_to_second_f0(lv_fetch_to_second_f0),
+      .lv_second_to_head_f1 (lv_second_to_head_f1),
+      .lv_head_to_out_f1    (lv_head_to_out_f1),
+      .lv_out_free_f1       (lv_out_free_f1),
+      .lv_tlb_resp_valid_f1 (lv_tlb_resp_valid_f1),
+      .lv_tlb_resp_ppn_f1   (lv_tlb_resp_ppn_f1),
+      .lv_tlb_resp_flt_f1   (lv_tlb_resp_flt_f1),
+      .lv_tlb_ok_f1         (lv_tlb_ok_f1),
+      .lv_deliver_f1        (lv_deliver_f1),
+      .lv_cover_first_f1    (lv_cover_first_f1),
+      .lv_cover_next_f1     (lv_cover_next_f1),
+      .lv_wait_first_f1     (lv_wait_first_f1),
+      .lv_wait_next_f1      (lv_wait_next_f1),
+      .lv_fail_first_f1     (lv_fail_first_f1),
+      .lv_fail_next_f1      (lv_fail_next_f1),
+      .lv_head_flt_f1       (lv_head_flt_f1),
+      .lv_head_flt_hw_f1    (lv_head_flt_hw_f1),
+      .lv_block_f1          (lv_block_f1),
+      .lv_run_q             (lv_run_q),
+      .lv_flush_d1_q        (lv_flush_d1_q),
+      .lv_flush_d2_q        (lv_flush_d2_q),
+      .lv_f0_killed_q       (lv_f0_killed_q),
+      .lv_head_valid_q      (lv_head_valid_q),
+      .lv_head_probe_q      (lv_head_probe_q),
+      .lv_head_pc_q         (lv_head_pc_q),
+      .lv_head_idx_q        (lv_head_idx_q),
+      .lv_head_state_q      (lv_head_state_q),
+      .lv_head_tlb_q        (lv_head_tlb_q),
+      .lv_head_ppn_q        (lv_head_ppn_q),
+      .lv_head_flt_q        (lv_head_flt_q),
+      .lv_head_fail_first_q (lv_head_fail_first_q),
+      .lv_head_fail_next_q  (lv_head_fail_next_q),
+      .lv_head_wait_first_q (lv_head_wait_first_q),
+      .lv_head_wait_next_q  (lv_head_wait_next_q),
+      .lv_second_valid_q    (lv_second_valid_q),
+      .lv_second_idx_q      (lv_second_idx_q),
+      .lv_second_tlb_q      (lv_second_tlb_q),
+      .lv_out_valid_q       (lv_out_valid_q),
+      .lv_out_pc_q          (lv_out_pc_q),
+      .lv_out_idx_q         (lv_out_idx_q),
+      .lv_out_data_q        (lv_out_data_q),
+      .lv_out_flt_q         (lv_out_flt_q),
+      .lv_out_flt_hw_q      (lv_out_flt_hw_q)
+  );
 
   // ===========================================================================
   // Units

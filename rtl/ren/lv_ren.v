@@ -112,15 +112,10 @@ module lv_ren (
   localparam DST = 3;
   localparam SLOT_W = $clog2(LV_DISP_N);
   localparam CNT_W = $clog2(LV_DISP_N + 1);
-  localparam STEP_N = 1 << CNT_W;
   localparam IMM_W = 32;
-  localparam INT_FL_N = LV_PREG_INT_N - 32;
-  localparam FP_FL_N = LV_PREG_FP_N - 32;
   localparam FL_IDX_W = 8;
-  localparam FL_PTR_W = FL_IDX_W + 1;
   localparam MAP_W = 32 * LV_PREG_W;
   localparam TQ_PTR_W = LV_TQ_IDX_W + 1;
-  localparam CKPT_W = 2 * MAP_W + 2 * FL_PTR_W + TQ_PTR_W;
 
   // Dispatch bundle layout, fields in port order
   localparam OUT_W = N * (1 + LV_VA_W + LV_INSN_W + 1 + LV_FU_W + LV_OP_W + IMM_W + 1 + 3 * (2 + LV_PREG_W) +
@@ -441,153 +436,48 @@ module lv_ren (
           lv_flt_r2, lv_tval_r2, lv_role_r2, lv_gtag_r2, lv_path_r2} = lv_payload_r2;
 
   // ===========================================================================
-  // r2 map write, checkpoint and free lists
+  // r2 maps, checkpoints and free lists
   // ===========================================================================
 
-  wire [STEP_N*FL_PTR_W-1:0] lv_int_head_plus_r2;
-  wire [STEP_N*FL_PTR_W-1:0] lv_fp_head_plus_r2;
-  reg  [              N-1:0] lv_ckpt_mask_r2;
-  reg  [          CNT_W-1:0] lv_int_ckpt_pops_r2;
-  reg  [          CNT_W-1:0] lv_fp_ckpt_pops_r2;
-  wire [              N-1:0] lv_int_wr_r2;
-  wire [              N-1:0] lv_fp_wr_r2;
-  wire [          MAP_W-1:0] lv_int_ckpt_map_r2;
-  wire [          MAP_W-1:0] lv_fp_ckpt_map_r2;
-  wire [       TQ_PTR_W-1:0] lv_ckpt_tail_r2;
-  wire [         CKPT_W-1:0] lv_ckpt_data_r2;
-  wire                       lv_restore_be;
-  wire                       lv_restore_ckpt;
-  wire [         CKPT_W-1:0] lv_restore_data;
-  wire [          MAP_W-1:0] lv_restore_int_map;
-  wire [          MAP_W-1:0] lv_restore_fp_map;
-  wire [       FL_PTR_W-1:0] lv_restore_int_head;
-  wire [       FL_PTR_W-1:0] lv_restore_fp_head;
-  wire [       TQ_PTR_W-1:0] lv_restore_tail;
-  wire [              N-1:0] lv_ret_int_wr;
-  wire [              N-1:0] lv_ret_fp_wr;
+  wire [N-1:0] lv_ckpt_mask_r2;
+  wire [TQ_PTR_W-1:0] lv_ckpt_tail_r2;
+  wire lv_restore_be;
+  wire lv_restore_ckpt;
+  wire [TQ_PTR_W-1:0] lv_restore_tail;
 
-  assign lv_int_wr_r2  = {N{lv_fire_r2}} & lv_valid_r2 & lv_dst_valid_r2 & ~lv_dst_class_r2;
-  assign lv_fp_wr_r2   = {N{lv_fire_r2}} & lv_valid_r2 & lv_dst_valid_r2 & lv_dst_class_r2;
-  assign lv_ret_int_wr = lv_ret_valid & lv_ret_dst_valid & ~lv_ret_dst_class;
-  assign lv_ret_fp_wr  = lv_ret_valid & lv_ret_dst_valid & lv_ret_dst_class;
-
-  // The checkpoint covers its own slot and every older one of the group
-  always @* begin
-    lv_int_ckpt_pops_r2 = {CNT_W{1'b0}};
-    lv_fp_ckpt_pops_r2  = {CNT_W{1'b0}};
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      lv_ckpt_mask_r2[slot] = |(lv_ckpt_valid_r2 >> slot);
-      if (lv_ckpt_mask_r2[slot] && lv_dst_valid_r2[slot]) begin
-        if (lv_dst_class_r2[slot]) begin
-          lv_fp_ckpt_pops_r2 = lv_fp_ckpt_pops_r2 + 1'b1;
-        end else begin
-          lv_int_ckpt_pops_r2 = lv_int_ckpt_pops_r2 + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign lv_ckpt_data_r2 = {
-    lv_ckpt_tail_r2,
-    lv_fp_head_plus_r2[lv_fp_ckpt_pops_r2*FL_PTR_W+:FL_PTR_W],
-    lv_int_head_plus_r2[lv_int_ckpt_pops_r2*FL_PTR_W+:FL_PTR_W],
-    lv_fp_ckpt_map_r2,
-    lv_int_ckpt_map_r2
-  };
-
-  assign {lv_restore_tail, lv_restore_fp_head, lv_restore_int_head, lv_restore_fp_map,
-          lv_restore_int_map} = lv_restore_data;
-
-  lv_ren_ckpt #(
-      .WIDTH(CKPT_W)
-  ) u_ckpt (
+  lv_ren_map u_map (
       .clk                (clk),
       .rst_n              (rst_n),
-      .lv_wr_valid_r2     (lv_fire_r2 && (|lv_ckpt_valid_r2)),
-      .lv_wr_idx_r2       (lv_ckpt_r2),
-      .lv_wr_data_r2      (lv_ckpt_data_r2),
       .lv_flush_be        (lv_flush_be),
       .lv_flush_ckpt_valid(lv_flush_ckpt_valid),
       .lv_flush_ckpt      (lv_flush_ckpt),
+      .lv_fire_r2         (lv_fire_r2),
+      .lv_valid_r2        (lv_valid_r2),
+      .lv_dst_valid_r2    (lv_dst_valid_r2),
+      .lv_dst_class_r2    (lv_dst_class_r2),
+      .lv_dst_lreg_r2     (lv_dst_lreg_r2),
+      .lv_dst_preg_r2     (lv_dst_preg_r2),
+      .lv_ckpt_valid_r2   (lv_ckpt_valid_r2),
+      .lv_ckpt_r2         (lv_ckpt_r2),
+      .lv_ckpt_tail_r2    (lv_ckpt_tail_r2),
+      .lv_int_need_r2     (lv_int_need_r2),
+      .lv_fp_need_r2      (lv_fp_need_r2),
+      .lv_ret_valid       (lv_ret_valid),
+      .lv_ret_dst_valid   (lv_ret_dst_valid),
+      .lv_ret_dst_class   (lv_ret_dst_class),
+      .lv_ret_dst_lreg    (lv_ret_dst_lreg),
+      .lv_ret_dst_preg    (lv_ret_dst_preg),
+      .lv_ret_dst_old     (lv_ret_dst_old),
+      .lv_int_map         (lv_int_map),
+      .lv_fp_map          (lv_fp_map),
+      .lv_int_pop_r2      (lv_int_pop_r2),
+      .lv_fp_pop_r2       (lv_fp_pop_r2),
+      .lv_int_free_r2     (lv_int_free_r2),
+      .lv_fp_free_r2      (lv_fp_free_r2),
+      .lv_ckpt_mask_r2    (lv_ckpt_mask_r2),
       .lv_restore_be      (lv_restore_be),
       .lv_restore_ckpt    (lv_restore_ckpt),
-      .lv_restore_data    (lv_restore_data)
-  );
-
-  lv_ren_rat #(
-      .FIXED_ZERO(1)
-  ) u_int_rat (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lv_map         (lv_int_map),
-      .lv_wr_valid_r2 (lv_int_wr_r2),
-      .lv_wr_lreg_r2  (lv_dst_lreg_r2),
-      .lv_wr_preg_r2  (lv_dst_preg_r2),
-      .lv_ckpt_mask_r2(lv_ckpt_mask_r2),
-      .lv_ckpt_map_r2 (lv_int_ckpt_map_r2),
-      .lv_ret_wr_valid(lv_ret_int_wr),
-      .lv_ret_wr_lreg (lv_ret_dst_lreg),
-      .lv_ret_wr_preg (lv_ret_dst_preg),
-      .lv_restore_be  (lv_restore_be),
-      .lv_restore_ckpt(lv_restore_ckpt),
-      .lv_restore_map (lv_restore_int_map)
-  );
-
-  lv_ren_rat #(
-      .FIXED_ZERO(0)
-  ) u_fp_rat (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lv_map         (lv_fp_map),
-      .lv_wr_valid_r2 (lv_fp_wr_r2),
-      .lv_wr_lreg_r2  (lv_dst_lreg_r2),
-      .lv_wr_preg_r2  (lv_dst_preg_r2),
-      .lv_ckpt_mask_r2(lv_ckpt_mask_r2),
-      .lv_ckpt_map_r2 (lv_fp_ckpt_map_r2),
-      .lv_ret_wr_valid(lv_ret_fp_wr),
-      .lv_ret_wr_lreg (lv_ret_dst_lreg),
-      .lv_ret_wr_preg (lv_ret_dst_preg),
-      .lv_restore_be  (lv_restore_be),
-      .lv_restore_ckpt(lv_restore_ckpt),
-      .lv_restore_map (lv_restore_fp_map)
-  );
-
-  lv_ren_freelist #(
-      .ENTRIES(INT_FL_N),
-      .FIRST  (32),
-      .IDX_W  (FL_IDX_W)
-  ) u_int_fl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lv_pop_preg_r2 (lv_int_pop_r2),
-      .lv_free_cnt_r2 (lv_int_free_r2),
-      .lv_head_plus_r2(lv_int_head_plus_r2),
-      .lv_pop_valid_r2(lv_fire_r2),
-      .lv_pop_cnt_r2  (lv_int_need_r2),
-      .lv_push_valid  (lv_ret_int_wr),
-      .lv_push_preg   (lv_ret_dst_old),
-      .lv_restore_be  (lv_restore_be),
-      .lv_restore_ckpt(lv_restore_ckpt),
-      .lv_restore_head(lv_restore_int_head)
-  );
-
-  lv_ren_freelist #(
-      .ENTRIES(FP_FL_N),
-      .FIRST  (32),
-      .IDX_W  (FL_IDX_W)
-  ) u_fp_fl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lv_pop_preg_r2 (lv_fp_pop_r2),
-      .lv_free_cnt_r2 (lv_fp_free_r2),
-      .lv_head_plus_r2(lv_fp_head_plus_r2),
-      .lv_pop_valid_r2(lv_fire_r2),
-      .lv_pop_cnt_r2  (lv_fp_need_r2),
-      .lv_push_valid  (lv_ret_fp_wr),
-      .lv_push_preg   (lv_ret_dst_old),
-      .lv_restore_be  (lv_restore_be),
-      .lv_restore_ckpt(lv_restore_ckpt),
-      .lv_restore_head(lv_restore_fp_head)
+      .lv_restore_tail    (lv_restore_tail)
   );
 
   // ===========================================================================
