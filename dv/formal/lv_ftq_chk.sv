@@ -27,6 +27,12 @@ module lv_ftq_chk #(
     input logic [IDX_W:0]   fetch,
     input logic [IDX_W:0]   prefetch,
     input logic [IDX_W:0]   keep,
+    input logic [ORD_W-1:0] keep_prev,
+    input logic             room,
+    input logic             copy_busy,
+    input logic [IDX_W:0]   copy_ptr,
+    input logic             sent_p2,
+    input logic [IDX_W:0]   part_tail,
 
     // Events
     input logic               probe,
@@ -38,6 +44,7 @@ module lv_ftq_chk #(
     input logic               pd_valid,
     input logic [  IDX_W-1:0] pd_idx,
     input logic               part_valid,
+    input logic               part_self,
     input logic [  IDX_W-1:0] part_idx,
     input logic               live_p1,
     input logic [  IDX_W-1:0] idx_p1,
@@ -55,6 +62,10 @@ module lv_ftq_chk #(
     logic [ORD_W-1:0] sum;
     sum = from + step;
     return (sum >= SPAN) ? sum - SPAN[ORD_W-1:0] : sum;
+  endfunction
+
+  function automatic logic [ORD_W-1:0] pos_of(input logic [IDX_W:0] ptr);
+    return ptr[IDX_W] ? ORD_W'(ptr[IDX_W-1:0]) + ENTRIES[ORD_W-1:0] : ORD_W'(ptr[IDX_W-1:0]);
   endfunction
 
   function automatic logic [ORD_W-1:0] offset_of(input logic [IDX_W-1:0] index,
@@ -92,6 +103,19 @@ module lv_ftq_chk #(
         offset_of(r2_idx[slot*IDX_W+:IDX_W], head[IDX_W-1:0]) == block_of(r2_valid & r2_blk_end, slot) &&
         block_of(r2_valid & r2_blk_end, slot) < fetched);
   end
+
+  // ===========================================================================
+  // Pointer-module inputs
+  // ===========================================================================
+
+  r_ftq_room : assert property (issue_p0 |-> room);
+  r_ftq_copy : assert property (copy_busy |-> copy_ptr[IDX_W-1:0] < ENTRIES &&
+      span_of(keep_prev, pos_of(copy_ptr)) <= span_of(keep_prev, head_pos));
+  r_ftq_part_tail : assert property (part_valid |-> part_idx < ENTRIES && part_tail[IDX_W-1:0] < ENTRIES &&
+      offset_of(part_idx, head[IDX_W-1:0]) < span_of(head_pos, tail_pos) &&
+      pos_of(part_tail) == step_of(step_of(head_pos, offset_of(part_idx, head[IDX_W-1:0])), 1));
+  r_ftq_self : assert property (part_self |-> part_valid && part_idx == idx_p2 && sent_p2 &&
+      offset_of(idx_p2, head[IDX_W-1:0]) + 2 >= span_of(head_pos, tail_pos));
 
   // ===========================================================================
   // Properties

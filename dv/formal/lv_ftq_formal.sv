@@ -4,7 +4,8 @@
 
 module lv_ftq_formal #(
     parameter ENTRIES = 6,
-    parameter IDX_W   = 3
+    parameter IDX_W   = 3,
+    parameter INNER   = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,10 @@ module lv_ftq_formal #(
     input logic [    IDX_W:0] prefetch,
     input logic               probe,
     input logic [    IDX_W:0] keep,
+    input logic               room,
+    input logic               copy_busy,
+    input logic [    IDX_W:0] copy_ptr,
+    input logic               sent_p2,
     input logic [    IDX_W:0] part_tail,
     input logic [  IDX_W-1:0] part_idx,
     input logic               live_p1,
@@ -87,6 +92,7 @@ module lv_ftq_formal #(
   logic issue_prev_q;
   logic redirect_prev_q;
   ord_t release_prev_q;
+  ord_t keep_prev_q;
   logic started_q = 1'b0;
   logic live;
   logic handshake;
@@ -123,6 +129,7 @@ module lv_ftq_formal #(
       issue_prev_q    <= 1'b0;
       redirect_prev_q <= 1'b1;
       release_prev_q  <= '0;
+      keep_prev_q     <= '0;
     end else begin
       if (flush_all) begin
         fetched_q <= '0;
@@ -138,6 +145,7 @@ module lv_ftq_formal #(
       issue_prev_q    <= issue_p0;
       redirect_prev_q <= flush_all || part_valid;
       release_prev_q  <= flush_all ? '0 : ord_t'(release_cnt);
+      keep_prev_q     <= keep_pos;
     end
   end
 
@@ -161,6 +169,47 @@ module lv_ftq_formal #(
       for (int slot = 0; slot < 6; slot++) begin
         assume (!r2_valid[slot] || (r2_block[slot] < fetched_q && r2_idx[slot*IDX_W+:IDX_W] < ENTRIES &&
             offset_of(r2_idx[slot*IDX_W+:IDX_W], head[IDX_W-1:0]) == r2_block[slot]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pointer-module inputs
+  // ===========================================================================
+
+  // Inputs that the rest of the FTQ gives the pointer module. They are assumed
+  // when the pointer module is proved alone (INNER = 1) and asserted on the
+  // whole unit.
+  logic rule_room;
+  logic rule_copy;
+  logic rule_part;
+  logic rule_self;
+
+  assign rule_room = !issue_p0 || room;
+  assign rule_copy = !copy_busy || (copy_ptr[IDX_W-1:0] < ENTRIES &&
+      ord_dist(keep_prev_q, ord_of(copy_ptr)) <= ord_dist(keep_prev_q, head_pos));
+  assign rule_part = !part_valid || (part_idx < ENTRIES && part_tail[IDX_W-1:0] < ENTRIES &&
+      offset_of(part_idx, head[IDX_W-1:0]) < ord_dist(head_pos, tail_pos) &&
+      ord_of(part_tail) == ord_add(ord_add(head_pos, offset_of(part_idx, head[IDX_W-1:0])), ord_t'(1)));
+  assign rule_self = !part_self || (part_valid && part_idx == idx_p2 && sent_p2 &&
+      offset_of(idx_p2, head[IDX_W-1:0]) + ord_t'(2) >= ord_dist(head_pos, tail_pos));
+
+  if (INNER) begin : g_inner_assume
+    always_comb begin
+      if (live) begin
+        assume (rule_room);
+        assume (rule_copy);
+        assume (rule_part);
+        assume (rule_self);
+      end
+    end
+  end else begin : g_inner_assert
+    always_comb begin
+      if (live) begin
+        r_ftq_room : assert (rule_room);
+        r_ftq_copy : assert (rule_copy);
+        r_ftq_part_tail : assert (rule_part);
+        r_ftq_self : assert (rule_self);
       end
     end
   end
@@ -198,6 +247,7 @@ module lv_ftq_formal #(
       c_ftq_full : cover (ord_dist(keep_pos, tail_pos) == ord_t'(ENTRIES));
       c_ftq_wrap : cover (head[IDX_W] && fetched_q != 0);
       c_ftq_part : cover (part_valid && fetched_q > 1);
+      c_ftq_self : cover (part_self && ord_dist(keep_pos, tail_pos) == ord_t'(ENTRIES));
     end
   end
 
@@ -227,6 +277,12 @@ module lv_ftq_formal #(
       .fetch        (fetch),
       .prefetch     (prefetch),
       .keep         (keep),
+      .keep_prev    (keep_prev_q),
+      .room         (room),
+      .copy_busy    (copy_busy),
+      .copy_ptr     (copy_ptr),
+      .sent_p2      (sent_p2),
+      .part_tail    (part_tail),
       .probe        (probe),
       .issue_p0     (issue_p0),
       .release_cnt  (release_cnt),
@@ -236,6 +292,7 @@ module lv_ftq_formal #(
       .pd_valid     (pd_valid),
       .pd_idx       (pd_idx),
       .part_valid   (part_valid),
+      .part_self    (part_self),
       .part_idx     (part_idx),
       .live_p1      (live_p1),
       .idx_p1       (idx_p1),
