@@ -13,7 +13,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-pdr: abc pdr
+pdr: abc pdr -l
 cover: smtbmc yices
 
 [script]
