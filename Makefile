@@ -26,7 +26,7 @@ include dv/formal/formal.mk
 
 # The checks and the regression share one pool of jobs, and the regression's
 # closing count is the last line printed
-CI_CHECKS := mutants lint-verilator lint-slang elab formal-sim
+CI_CHECKS := formal mutants lint-verilator lint-slang elab formal-sim
 CI_DONE   := $(BUILD)/ci
 
 ci:
