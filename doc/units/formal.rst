@@ -1,36 +1,49 @@
-=====================================
-Formal Proofs of Free Lists and FTQ
-=====================================
+===========================================================
+Formal Proofs of Free Lists, FTQ Pointers and Guard Tags
+===========================================================
 
 .. sectnum::
 
 Design
 ======
 
-The free lists of rename and the pointers of the FTQ are checked by SymbiYosys at small sizes.
-Each harness keeps its own accounting of what the unit has handed out, written from the unit
-datasheets, and compares the RTL with it in every cycle. Inputs are free variables, limited only
-by the interface rules listed below. The proof properties are immediate assertions, because the
-formal front end takes no implication or sequence. The free-list properties are also written as
-concurrent assertions in a bound checker and run in the simulator on random legal traffic.
+The free lists of rename, the pointers of the FTQ and the guard-tag pool of decode are proved by
+SymbiYosys at small sizes. Each harness keeps its own accounting of what the unit has handed
+out, written from the unit datasheets, and compares the RTL with it in every cycle. Inputs are
+free variables, limited only by the interface rules listed with each unit. The proof properties
+are immediate assertions, because the formal front end takes no implication or sequence. Every
+property is also written as a concurrent assertion in a checker and run in the simulator on
+random legal traffic, where the interface rules are asserted as well.
 
-``make formal`` runs every task and fails unless each proof passes, each bounded check reaches
-its depth and each cover point is reached. It takes about 7 minutes on one core. ``make formal-sim`` runs the simulator checks. Work
-files go to ``build/formal``. The files in ``dv/formal`` are listed below.
+``make formal`` runs every task, two at a time, and fails unless each task ends PASS. A proof
+must be proved, a bounded check must reach its depth without a failure and a cover task must
+reach every cover point. A task fails when one of its processes passes 330 CPU-seconds, when
+the task passes 1,200 s of wall time or on a tool error. Each task prints one line with its
+result, whether it is unbounded or the depth it reached, and its CPU time. ``make formal-sim``
+runs the simulator checks. Both targets are part of ``make ci``. Work files go to
+``build/formal``.
 
-==================  ========================================================================
-File                Contents
-==================  ========================================================================
-lv_fl_formal.sv     Free-list harness: the unit, the reference accounting, rules and proofs
-lv_fl.sby           Free-list tasks at 6, 8 and 12 entries and the cover task
-lv_fl_chk.sv        The free-list properties as concurrent assertions
-lv_fl_tb.sv         Random legal traffic for the free-list harness in the simulator
-lv_ftq_formal.sv    FTQ checker: fetched-entry accounting, rules and properties
-lv_ftq_chk.sv       The FTQ rules and properties as concurrent assertions
-lv_ftq_bind.sv      Binds the FTQ checker into ``lv_ftq``
-lv_ftq.sby          FTQ tasks at four and six entries
-formal.mk           The ``formal`` and ``formal-sim`` targets
-==================  ========================================================================
+The files in ``dv/formal`` are listed below.
+
+=====================  ======================================================================
+File                   Contents
+=====================  ======================================================================
+lv_fl_formal.sv        Free-list harness: the unit, the reference accounting, rules and proofs
+lv_fl.sby              Free-list tasks at 6, 8 and 12 entries and the cover task
+lv_fl_chk.sv           The free-list properties as concurrent assertions
+lv_fl_tb.sv            Random legal traffic for the free-list harness in the simulator
+lv_ftq_formal.sv       FTQ checker: fetched-entry accounting, rules and properties
+lv_ftq_chk.sv          The FTQ rules and properties as concurrent assertions
+lv_ftq_bind.sv         Binds the FTQ checker into ``lv_ftq_core``
+lv_ftq.sby             Whole-unit FTQ tasks at four and six entries
+lv_ftq_ptr_formal.sv   Harness of ``lv_ftq_ptr`` alone with the FTQ checker
+lv_ftq_ptr.sby         Pointer-module proofs at four and six entries and the cover task
+lv_tag_formal.sv       Guard-tag pool harness: the unit, region accounting, rules, proofs
+lv_tag.sby             Guard-tag pool proof and cover task at four tags
+lv_tag_chk.sv          The guard-tag rules and properties as concurrent assertions
+lv_tag_tb.sv           Random legal traffic for the guard-tag harness in the simulator
+formal.mk              The ``formal`` and ``formal-sim`` targets
+=====================  ======================================================================
 
 Free list
 =========
@@ -77,6 +90,8 @@ the rest of the register file being consistent.
 Properties
 ----------
 
+The free-list properties are listed below.
+
 ==============  ===========================================================================
 Assertion       Property
 ==============  ===========================================================================
@@ -98,66 +113,48 @@ a_fl_model      The accounting stays consistent (positions in range, in-flight c
 ==============  ===========================================================================
 
 A restore to a checkpoint or to the committed head is one of the free inputs, so every
-property holds across both restores.
-
-Results
--------
-
-Each proof is k-induction by the ``smtbmc`` engine with Bitwuzla, with a base case and induction
-length of 4. The cover task (Yices, depth 16) reaches an empty list, a pop of six registers, six
-pushes in one cycle, a tracked register squashed by a checkpoint restore and the same register
-handed out a second time. Times are wall clock on one core.
-
-=======  =====  =========================  ===========  ============
-Entries  IDX_W  Engine                     Result       Time
-=======  =====  =========================  ===========  ============
-6        3      smtbmc bitwuzla, k = 4     Proved       11 s
-8        3      smtbmc bitwuzla, k = 4     Proved       18 s
-12       4      smtbmc bitwuzla, k = 4     Proved       102 s
-6        3      smtbmc yices, cover 16     All reached  1 s
-=======  =====  =========================  ===========  ============
+property holds across both restores. The cover task reaches an empty list, a pop of six
+registers, six pushes in one cycle, a tracked register squashed by a checkpoint restore and the
+same register handed out a second time.
 
 The properties were checked for strength on two faults applied to a copy of the unit outside
 the repository. A back-end restore that loaded the head plus one instead of the committed head
-failed ``a_fl_count``,
-``a_fl_order`` and ``a_fl_restore`` in the proof and a concurrent assertion in the simulator.
-Retirement pushes written to unpacked tail positions failed ``a_fl_kept`` and ``a_fl_slot``.
-
-Simulation
-----------
-
-``lv_fl_chk`` holds the same properties as concurrent assertions and is bound into the harness.
-``lv_fl_tb`` drives the six-entry list with legal random traffic. It keeps its own register file
-model, so every pushed register is a real old mapping, and resets the list once under traffic.
-``make formal-sim`` runs seeds 1 to 8, one for each tracked register, for 20,000 cycles each,
-and every seed passes.
+failed ``a_fl_count``, ``a_fl_order`` and ``a_fl_restore`` in the proof and a concurrent
+assertion in the simulator. Retirement pushes written to unpacked tail positions failed
+``a_fl_kept`` and ``a_fl_slot``.
 
 FTQ
 ===
 
-Harness
--------
+Harnesses
+---------
 
 ``lv_ftq`` takes its size from the parameter file, and at 48 entries no engine reaches a useful
 depth. ``make formal`` therefore writes copies of the shipped parameter file into
 ``build/formal`` with ``LV_FTQ_N`` = 4 or 6 and ``LV_FTQ_IDX_W`` = 3, and every other value
 unchanged. The index width cannot go below 3 because the release count is three bits wide, and
-six entries is not a power of two, like the shipped 48. The whole unit
-is read at that size, with ``lv_ftq_formal`` bound into it.
+six entries is not a power of two, like the shipped 48.
 
-The entry rewrite of a predecode redirect (``u_pd``) and the checkpoint and snapshot tables
-(``u_fix``) are cut, so their outputs are free values in every cycle. They carry repair data
-only and no pointer reads them, so the cut adds behaviour and cannot hide a failure. The copy
-queue, the training queue, the prediction pipeline and all pointer logic are kept.
+The checker ``lv_ftq_formal`` counts the entries that fetch has taken and that are neither
+released nor flushed. A handshake on the fetch port adds one, a release subtracts its count, a
+full flush clears the count, and a partial flush cuts it to the entries up to the redirecting
+one. It is used in two harnesses.
 
-The checker counts the entries that fetch has taken and that are neither released nor flushed.
-A handshake on the fetch port adds one, a release subtracts its count, a full flush clears the
-count, and a partial flush cuts it to the entries up to the redirecting one.
+- The pointer proof reads ``lv_ftq_ptr`` alone, which holds every pointer register and all
+  pointer arithmetic. Its inputs from the rest of the FTQ are free, limited by the pointer-module
+  rules of section 3.2.
+- The whole-unit check reads the full unit with the checker bound into ``lv_ftq_core``. The
+  entry rewrite of a predecode redirect (``u_pd``) and the checkpoint and snapshot tables
+  (``u_fix``), both in ``lv_ftq_store``, are cut, so their outputs are free values in every
+  cycle. They carry repair data only and no pointer reads them, so the cut adds behaviour and
+  cannot hide a failure. Here the pointer-module rules are asserted, not assumed, so the check
+  shows that the rest of the FTQ keeps them.
 
-Environment rules
------------------
+Rules
+-----
 
-The rules below describe the units that surround the FTQ and are assumed.
+The environment rules below describe the units that surround the FTQ and are assumed in both
+harnesses.
 
 =====================================================================  ==========================
 Rule                                                                   Reason
@@ -172,8 +169,28 @@ In a cycle with a partial flush, or with a live block in p1 or p2,     Such a bl
 rename releases only entries older than that block                     ahead of rename
 =====================================================================  ==========================
 
+The pointer-module rules below are assumed in the pointer proof and asserted in the whole-unit
+check and in the simulator.
+
+===============  ==========================================================================
+Rule             Input of ``lv_ftq_ptr``
+===============  ==========================================================================
+r_ftq_room       p0 issues a block only while ``lv_room_p0`` is high
+r_ftq_copy       The copy pointer, while the copy queue is busy, has a valid index and lies
+                 between the previous cycle's copy pointer and the head, so it never moves
+                 back and never passes the head
+r_ftq_part_tail  A partial flush names a held entry with a valid index, and the new tail is
+                 the entry after it
+r_ftq_self       A refetch from p2 comes with the partial flush of the p2 block, the block
+                 has been sent to fetch, and it is one of the two youngest entries (only the
+                 p1 block can be younger)
+===============  ==========================================================================
+
 Properties
 ----------
+
+The FTQ properties are listed below. At the pointer level ``a_ftq_full`` is implied by the rule
+``r_ftq_room``, so it has its full weight only in the whole-unit check and in the simulator.
 
 ===================  =======================================================================
 Assertion            Property
@@ -193,57 +210,190 @@ a_ftq_release        Without a redirect the head moves by exactly the release co
                      entry is released once and in order
 ===================  =======================================================================
 
-Results
--------
+The pointer cover task at six entries reaches a partial flush with two fetched entries in step
+3, a full queue and a refetch from p2 with the queue full (``c_ftq_self``) in step 7 and a
+wrapped head with fetched entries in step 8.
 
-The FTQ check is bounded. The engine is ``abc bmc3``, and the depth counts clock cycles from
-reset. Because the PC register idles until the first back-end redirect, four entries are full
-from cycle 6 and six entries from cycle 8. The cover task at four entries (Yices, depth 10)
-reaches a partial flush with two fetched entries
-in cycle 4, a full queue in cycle 6 and a wrapped head with fetched entries in cycle 8, so the
-bound covers a full queue, releases and a wrap of the pointers.
+The pointer proof at six entries found the prefetch fault described in section 3.4 on a copy of
+``lv_ftq_ptr`` with the earlier comparison: ``a_ftq_prefetch`` failed in step 17, past the depth
+of the bounded check. At four entries the same copy passes, as the fault needs the distance to
+wrap below N. A copy whose fetch pointer stepped without a handshake failed ``a_ftq_fetched`` in
+step 2 at both sizes.
 
-=======  =====================  ===================================  ============
-Entries  Engine                 Result                               Time
-=======  =====================  ===================================  ============
-4        abc bmc3               No failure to depth 12               123 s
-4        smtbmc yices, cover    All three points reached             14 s
-6        abc bmc3               No failure to depth 12               135 s
-=======  =====================  ===================================  ============
-
-Earlier bounded runs found three environment gaps, and each became one of the rules above: a
-rename report naming an entry that was never fetched, a release of the entry in p1 one cycle
-after its fetch through the bypass, and a predecode redirect to index 4 of a four-entry queue.
+Early runs of the pointer proof found two rules that the first rule set lacked, and each was
+then added and holds on the whole unit. A partial-flush tail with index 4 at four entries
+aliased a valid pointer, and a refetch of an entry two places behind the tail of a full queue
+left the prefetch pointer past the tail (the p2 block is always one of the two youngest).
 
 Simulation
 ----------
 
 ``lv_ftq_chk`` holds the rules and properties as concurrent assertions. It is instantiated by
-``lv_ftq_formal`` when the formal define is absent, so ``make formal-sim`` binds both into the
-FTQ unit testbench at the shipped size of 48 entries and runs the modes ``s1``, ``full``,
-``redir`` and ``rst`` (seeds 1 to 4, 20,000 cycles). The environment rules hold in every mode.
-A copy of the unit whose fetch pointer stepped without a handshake failed ``a_ftq_fetched``.
+``lv_ftq_formal`` when the formal define is absent, so ``make formal-sim`` binds both into
+``lv_ftq_core`` in the FTQ unit testbench at the shipped size of 48 entries and runs the modes
+``s1``, ``full``, ``redir`` and ``rst`` (seeds 1 to 4, 20,000 cycles). The environment and
+pointer-module rules hold in every mode. A copy of the unit whose fetch pointer stepped without
+a handshake failed ``a_ftq_fetched``.
 
 ``a_ftq_prefetch`` found a fault in mode ``full``, which has been fixed in the RTL. With the
 queue full, every entry fetched and the head at index 47, the prefetch candidate was the entry
 after the tail, which carries the head's wrap bit and index 0. Its distance from the head was
 taken in six bits as 17, below the occupancy of 48, so the entry after the head (already
 fetched) was probed. The FTQ now compares the fetch distance when the candidate follows the fetch
-pointer, and every mode passes. At four entries the same distance is 5 in three bits, which is
-not below 4, so the bounded check could not show this fault at that size.
+pointer, and every mode passes.
+
+Guard-tag pool
+==============
+
+Harness
+-------
+
+``lv_dec_tag`` takes its sizes from the parameter file. ``make formal`` writes a copy with
+``LV_GTAG_N`` = 4, ``LV_GTAG_W`` = 2, ``LV_CKPT_N`` = 4 and ``LV_CKPT_IDX_W`` = 2, and every
+other value unchanged. Regions are allowed up to ``LV_RGN_UOP_MAX`` (48) micro-ops, the size
+field keeps its six bits and the dispatch and retirement width stays 6.
+
+The harness drives the pool from a description of each group that leaves de: the micro-ops it
+adds to the open region, whether that region ends, whether a guard opens a new region, the
+micro-ops of the new region and whether it ends in the same group, and the group's checkpoint.
+From these it builds the end events, the allocation and the checkpoint record that region
+marking would give, as the region-marking datasheet describes them. Dispatch, retirement and
+status-ready are free inputs.
+
+The accounting numbers regions in allocation order. For each held region it keeps the tag that
+the pool gave it, its micro-ops so far (the final size once it has ended), its retired
+micro-ops and whether its guard has been dispatched and its status sent. Retirements are given
+to the oldest region first, and a region counts as done when it has ended and all of its
+micro-ops have retired. For each checkpoint it keeps the region boundary, whether the
+checkpointed micro-op is in a region and its position there. A flush to a checkpoint drops every
+younger region and cuts the checkpoint's own region to the checkpoint's position. A back-end
+redirect drops every region. The accounting takes the pool's release (``lv_release``) as an
+event and checks it, and it reads the observation points ``lv_head_q`` and ``lv_tail_q``.
+
+Interface rules
+---------------
+
+The rules below are assumed. They follow the region-marking and decode datasheets.
+
+=====================================================================  ==========================
+Rule                                                                   Source
+=====================================================================  ==========================
+A group holds at most six micro-ops, one checkpoint and one guard,     Decode, marking
+and adds to the open region only while one is open
+A guard leaves de only while ``lv_tag_full`` is low, and a second      Guard flags that wait
+guard ends the open region (E2)
+A region holds at most ``LV_RGN_UOP_MAX`` micro-ops                    Resource limits
+The group's checkpoint is the guard's when it has one, otherwise a     Marking, one checkpoint
+micro-op of the open region or one outside any region, and its index   per group
+is not in use
+A limit cut happens only while a region is open, and no group leaves   Limit cut
+de in a flush cycle
+Retired region micro-ops are at most those that have left de, oldest   In-order retirement
+region first, and a region's micro-ops retire only after its status
+has been sent
+A flush names a live checkpoint taken at least two cycles earlier      A micro-op reaches the
+whose micro-op has not retired                                         back end after r1 and r2
+A flush inside a region comes only after the region's status has       The guard resolves after
+been sent, and every flush removes the region open in de               its status
+A dispatched guard belongs to a held region and is dispatched once     Dispatch port
+=====================================================================  ==========================
+
+A checkpoint may also be released by a resolution without a flush at any time (``ck_drop``).
+The checkpoint, cut and status choices are free within these rules.
+
+Properties
+----------
+
+The guard-tag properties are listed below. ``a_tag_alloc`` and ``a_tag_owned`` state that a tag
+is owned by at most one region, ``a_tag_release`` and ``a_tag_owned`` that it is freed exactly
+once, at the region's last retirement or by a flush, and ``a_tag_owned`` and ``a_tag_prompt``
+that none is lost.
+
+=============  ============================================================================
+Assertion      Property
+=============  ============================================================================
+a_tag_alloc    A guard that leaves de takes a tag that no held region owns
+a_tag_owned    The tags between the pool's head and tail are exactly the tags of the held
+               regions, and the pool holds at most ``LV_GTAG_N``. After a flush this means
+               that the tags of the dropped regions are free at once
+a_tag_release  The pool frees a tag only from the oldest held region, with the same tag,
+               once that region has ended and all its micro-ops have retired
+a_tag_prompt   Once the oldest region is done, its tag is freed within two cycles
+a_tag_status   A status transfer names the oldest region whose status has not been sent,
+               after its end and its guard's dispatch transfer, so each status is sent once
+               and in order
+=============  ============================================================================
+
+The proof is k-induction, and the harness holds helper invariants (``h_tag_*``) that tie each
+held region to the pool's per-tag state, the pending end events, the status pointer, the
+retired count and the checkpoint records. They are proved together with the properties.
+
+The cover task reaches a truncating flush with two regions held (step 4), a full pool that
+frees a tag (step 6), a release with the next region also done (step 6) and an allocation of a
+reused tag after the head has wrapped (step 9).
+
+Two faults were applied to a copy of ``lv_dec_tag`` outside the repository. A release one
+micro-op early failed the induction on ``a_tag_release``, and failed ``a_tag_release`` in the
+simulator at 1,125 ns. A flush that never cut the size of its region failed the induction on
+``h_tag_size``, and failed ``a_tag_prompt`` in the simulator at 745 ns, because the tag was never
+freed.
+
+Simulation
+----------
+
+``lv_tag_chk`` holds the rules and properties as concurrent assertions, and ``lv_tag_formal``
+instantiates it when the formal define is absent. ``lv_tag_tb`` drives the pool at the shipped
+size (16 tags, 16 checkpoints) with random groups, dispatch, retirement, status backpressure,
+flushes to any checkpoint the rules allow and back-end redirects, in phases of 2,000 cycles
+with fast or stalled retirement. It resets the pool once under traffic. ``make formal-sim``
+runs seeds 1 to 4 for 40,000 cycles each. A run fails unless it saw at least 1,000
+allocations, 500 releases, 20 truncating flushes, 20 cycles with the pool full and 500
+statuses.
+
+Results
+=======
+
+The tasks of ``make formal`` are listed below with their engine and result. Times are CPU
+seconds from one run of the whole target, two tasks at a time, on the eight-core machine with a
+load average of about 45 from other work.
+
+===================  ===============  =========================  ======================  =====
+Task                 Size             Engine                     Result                  CPU
+===================  ===============  =========================  ======================  =====
+lv_fl e6_prove       6 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       16 s
+lv_fl e8_prove       8 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       23 s
+lv_fl e12_prove      12 entries       smtbmc bitwuzla, k = 4     Proved, unbounded       137 s
+lv_fl e6_cover       6 entries        smtbmc yices, depth 16     All points reached      1 s
+lv_ftq_ptr n4_pdr    4 entries        abc pdr                    Proved, unbounded       4 s
+lv_ftq_ptr n6_pdr    6 entries        abc pdr                    Proved, unbounded       27 s
+lv_ftq_ptr n6_cover  6 entries        smtbmc yices, depth 20     All points reached      1 s
+lv_ftq n4_bmc        4 entries        abc bmc3                   No failure to depth 12  154 s
+lv_ftq n4_cover      4 entries        smtbmc yices, depth 10     All points reached      26 s
+lv_tag t4_prove      4 tags, 4 ckpts  smtbmc bitwuzla, k = 2     Proved, unbounded       122 s
+lv_tag t4_cover      4 tags, 4 ckpts  smtbmc bitwuzla, depth 12  All points reached      41 s
+===================  ===============  =========================  ======================  =====
+
+The whole target used 564 CPU-seconds (9.4 CPU-minutes) and took 611 s of wall time. The
+whole-unit cover task reaches a partial flush in step 4, a full queue and a refetch from p2 with
+the queue full in step 6 and a wrapped head in step 8.
 
 What is not covered
 ===================
 
-- The FTQ properties are bounded and not proved. Neither k-induction nor PDR closes on the full
-  unit, and the SMT engines slow down after cycle 6.
-- At six entries the prefetch fault above was possible (the distance is 3 in three bits,
-  below 6), but it needed the head at index 5 with the queue full, which lies beyond depth 12,
-  so the bounded check does not cover such sequences. No cover task was run at six entries, because Yices passed cycle 8 only after
-  several minutes.
-- The free-list proofs use two architectural registers rather than 32, and the FTQ proof uses
-  four entries rather than 48. The logic does not depend on these values beyond the pointer
-  arithmetic, which is exercised at sizes that are and are not powers of two.
-- Progress within a bound (for example, that a stalled rename group proceeds once registers
-  are freed) is not checked.
+- The whole-unit FTQ check is bounded to depth 12 at four entries. It and the simulator are
+  the only checks that the rest of the FTQ keeps the pointer-module rules, and that p0 respects
+  ``lv_room_p0`` (``a_ftq_full``). The six-entry whole-unit task (``lv_ftq.sby n6_bmc``) is kept in the file
+  but left out of ``make formal`` to stay within ten CPU-minutes, and it was not run on the
+  split FTQ.
+- The pointer proofs assume the pointer-module rules. In the simulator they are asserted at 48
+  entries on the traffic of the FTQ unit testbench.
+- The guard-tag proof drives the pool from its own model of region marking, not from
+  ``lv_dec_rgn``. That region marking gives the pool such groups is checked by the
+  region-marking unit testbench and its reference model, not by a proof.
+- The free-list proofs use two architectural registers rather than 32, the FTQ proofs four and
+  six entries rather than 48, and the guard-tag proof four tags and four checkpoints rather than
+  16 each. The logic does not depend on these values beyond the pointer arithmetic, which is
+  exercised at sizes that are and are not powers of two for the free list and the FTQ. The
+  guard-tag pool's size must be a power of two.
+- The helper invariants of the guard-tag proof are not run in the simulator.
 - Register 0 of the integer class, which is never allocated, is not modelled apart.

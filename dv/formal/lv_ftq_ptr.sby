@@ -13,6 +13,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
+# The anytime schedule is toggled off, because its time limit for each
+# output makes the search depend on the load of the machine
 pdr: abc pdr -l
 cover: smtbmc yices
 
