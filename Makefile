@@ -12,8 +12,9 @@ INC     := $(RTL_ROOT)/include
 MODELS  := $(wildcard $(ROOT)/dv/models/asap7/*.v)
 PYTHON  ?= /usr/bin/python3
 
-# Units whose own tests pass, so their mutants run
-MUTANT_UNITS ?= ftq ren dec icache thr crit csr pred conv
+# Units whose mutants run, and how many mutants run at once
+MUTANT_UNITS ?= ftq ren dec icache btb bpd itlb align thr crit csr pred conv
+MUTANT_JOBS  ?= 1
 
 include tools/tools.mk
 include dv/progs.mk
@@ -50,8 +51,6 @@ $(addprefix ci-,$(CI_CHECKS)): ci-%:
 MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$8 }' dv/mutants/mutants.tsv; \
                         awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/added.tsv)
 MUTANT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(MUTANT_TESTS),$(call test_prog,$(t)))))
-
-ci-mutants: $(HARNESS_LIB).so $(foreach p,$(MUTANT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
 
 # =============================================================================
 # Lint
@@ -102,8 +101,8 @@ test:
 	-$(MAKE) -k $(call test_results,$(TEST_ORDER))
 	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS)
 
-mutants:
-	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+mutants: $(HARNESS_LIB).so $(BPD_UNIT_LIB).so $(foreach p,$(MUTANT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # =============================================================================
 # Predication sweeps and measurements

@@ -9,7 +9,8 @@ both under build/mutants/<id>/proof/. The module of each row and the files it
 lists are read in full, and the files listed as boxes are read as black boxes,
 which are identical on both sides. Registers listed as free are left unmatched,
 so the induction of the sat strategy proves them over the depth of the row
-instead of requiring them to be equal in every cycle. A proof passes only when eqy exits 0
+instead of requiring them to be equal in every cycle, and only the names of the
+match column are matched then. A proof passes only when eqy exits 0
 and leaves its PASS file and no other verdict.
 """
 
@@ -39,8 +40,8 @@ def proof_rows():
         return rows
     for line in PROOFS.read_text().splitlines():
         if line and not line.startswith("#"):
-            ident, top, full, boxes, free, depth, _reason = line.split("\t")
-            rows[ident] = (top, full.split(), words(boxes), words(free), int(depth))
+            ident, top, full, boxes, free, match, depth, _reason = line.split("\t")
+            rows[ident] = (top, full.split(), words(boxes), words(free), words(match), int(depth))
     return rows
 
 
@@ -62,7 +63,7 @@ def read_script(copy, full, boxes, top):
 
 def prove(ident, row, proof):
     _, _, path, number, _, old, new, _ = row
-    top, full, boxes, free, depth = proof
+    top, full, boxes, free, match, depth = proof
     work = ROOT / "build" / "mutants" / ident / "proof"
     shutil.rmtree(work, ignore_errors=True)
     gold = work / "gold"
@@ -80,14 +81,17 @@ def prove(ident, row, proof):
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
 
-    # Only registers are matched then, the free ones excepted
+    # Only the names of the match column are matched then, the free ones
+    # excepted. Every fragment goes into one partition, which saves a run of
+    # the solver for each register.
     unmatched = "nodefault\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in free)
-    unmatched += "gold-match *_q\n"
+    unmatched += "".join(f"gold-match {pattern}\n" for pattern in match)
     config = work / f"{ident}.eqy"
     config.write_text(
         "[gold]\n" + read_script(gold, full, boxes, top) + "\n\n"
         "[gate]\n" + read_script(gate, full, boxes, top) + "\n\n"
         + (f"[match {top}]\n{unmatched}\n" if free else "") +
+        f"[collect {top}]\ngroup *\n\n"
         "[strategy sat]\n"
         "use sat\n"
         f"depth {depth}\n"

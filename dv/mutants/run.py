@@ -11,13 +11,17 @@ error or a wall-clock time-out is reported as such and is never a kill.
 A survivor of its drawn test that has a test added for it in added.tsv is run
 against that test too. A survivor listed in proofs.tsv counts as proved only when its equivalence
 proof passes in the same run. Rows marked as waived in waivers.tsv may survive;
-at most two may be waived.
+at most two may be waived. With --jobs N, N mutants run at once.
 """
 
+import argparse
+import concurrent.futures
 import pathlib
+import resource
 import shutil
 import subprocess
 import sys
+import time
 
 import prove
 
@@ -87,32 +91,44 @@ def run_one(ident, path, number, old, new, test):
     return "SURVIVED", ""
 
 
+def evaluate(row, waivers, proofs, extra):
+    ident, unit, path, number, kind, old, new, test = row
+    status, detail = run_one(ident, path, number, old, new, test)
+    if status == "SURVIVED" and ident in extra:
+        status, detail = run_one(ident, path, number, old, new, extra[ident])
+        detail = f"survives {test}, added test {extra[ident]}: {status.lower()} {detail}".strip()
+    if status == "SURVIVED" and ident in waivers:
+        status, detail = "WAIVED", waivers[ident]
+    elif status == "SURVIVED" and ident in proofs:
+        passed, detail = prove.prove(ident, row, proofs[ident])
+        status = "PROVED" if passed else "UNPROVED"
+    return f"{ident}  {unit:7s} {kind:7s} {status:8s} {test}  {detail}", status
+
+
 def main():
-    units = set(sys.argv[1:])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    units = set(args.units)
     waivers = waived()
     proofs = prove.proof_rows()
     extra = added()
+    start = time.time()
+    chosen = [row for row in rows() if not units or row[1] in units]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda row: evaluate(row, waivers, proofs, extra), chosen))
     bad = 0
-    for row in rows():
-        ident, unit, path, number, kind, old, new, test = row
-        if units and unit not in units:
-            continue
-        status, detail = run_one(ident, path, number, old, new, test)
-        if status == "SURVIVED" and ident in extra:
-            status, detail = run_one(ident, path, number, old, new, extra[ident])
-            detail = f"survives {test}, added test {extra[ident]}: {status.lower()} {detail}".strip()
-        if status == "SURVIVED" and ident in waivers:
-            status, detail = "WAIVED", waivers[ident]
-        elif status == "SURVIVED" and ident in proofs:
-            passed, detail = prove.prove(ident, row, proofs[ident])
-            status = "PROVED" if passed else "UNPROVED"
+    for line, status in results:
         if status not in ("KILLED", "PROVED", "WAIVED"):
             bad += 1
-        print(f"{ident}  {unit:7s} {kind:7s} {status:8s} {test}  {detail}")
+        print(line)
     if len(waivers) > 2:
         print("more than two waivers")
         bad += 1
-    print(f"mutants: {bad} not killed")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {len(chosen)} run, {bad} not killed, wall {time.time() - start:.0f} s, "
+          f"CPU {usage.ru_utime + usage.ru_stime:.0f} s with {args.jobs} jobs")
     return 1 if bad else 0
 
 
