@@ -12,51 +12,53 @@ copy of ``rtl/`` under ``build/mutants/`` and never to the product. ``dv/mutants
 the lines of one unit with shuf from a fixed seed and takes the fault from a fixed list of
 operators, half of the draw in control logic. The table ``dv/mutants/mutants.tsv`` holds each
 mutant's line, old text, new text and the test that catches it, and it was committed before any
-of its mutants was run. ``make mutants`` runs every mutant of the units in ``MUTANT_UNITS``
-against its test. A failing test kills the mutant. A build error or a wall-clock time-out is
-never counted as a kill.
+of its mutants was run. The old and new text of a row never change. When code moves, the row's
+file and line follow it.
+
+``make mutants`` runs every mutant against its test, ``MUTANT_JOBS`` of them at a time (default
+1). A failing test kills the mutant, and so does the cycle watchdog of a testbench. A build error
+or a wall-clock time-out is never counted as a kill. A mutant that survives its drawn test is run
+against the test added for it in ``dv/mutants/added.tsv``, if there is one, then against its
+equivalence proof in ``dv/mutants/proofs.tsv``, unless it is waived in
+``dv/mutants/waivers.tsv``. The drawn test stays in the table. The run fails unless every mutant
+is killed, proved or waived, and at most two may be waived.
 
 Shares
 ======
 
-The 30 mutants are shared among the units as listed below. A unit's share joins CI in the
-landing where its own tests first pass.
+The 30 mutants are shared among the units as listed below. Every share runs in CI
+(``make mutants`` is part of ``make ci``).
 
-=========  =====  =============================================================================
-Unit       Share  State
-=========  =====  =============================================================================
-lv_ftq     3      Drawn (M01 to M03), run in CI
-lv_ren     3      Drawn (M04 to M06), run in CI
-lv_dec     2      Drawn (M07, M08), run in CI
-lv_icache  3      Drawn (M09 to M11), run in CI
-lv_btb     3      Drawn (M12 to M14), run outside CI because the unit has no testbench of its own
-lv_bpd     2      Drawn (M15, M16), run outside CI for the same reason
-lv_itlb    2      Drawn (M17, M18), run outside CI for the same reason
-lv_align   3      Drawn (M19 to M21), run outside CI for the same reason
-lv_crit    1      Drawn (M24), run in CI
-lv_conv    2      Drawn (M29, M30), run in CI
-lv_pred    3      Drawn (M26 to M28), run in CI
-lv_thr     2      Drawn (M22, M23), run in CI
-lv_csr     1      Drawn (M25), run in CI
-=========  =====  =============================================================================
+=========  =====  ============  =============================================
+Unit       Share  Mutants       Tests
+=========  =====  ============  =============================================
+lv_ftq     3      M01 to M03    Unit testbench
+lv_ren     3      M04 to M06    Unit testbench
+lv_dec     2      M07, M08      Top-level test, rename unit testbench
+lv_icache  3      M09 to M11    Unit testbench
+lv_btb     3      M12 to M14    Top-level kernel, unit testbench
+lv_bpd     2      M15, M16      Top-level random test, unit testbench
+lv_itlb    2      M17, M18      Top-level test
+lv_align   3      M19 to M21    Top-level test
+lv_thr     2      M22, M23      Unit testbench
+lv_crit    1      M24           Unit testbench
+lv_csr     1      M25           Top-level test, unit testbench
+lv_pred    3      M26 to M28    Unit testbench
+lv_conv    2      M29, M30      Unit testbench
+=========  =====  ============  =============================================
 
 Results
 =======
 
-``make mutants`` runs the units in ``MUTANT_UNITS`` (ftq ren dec icache thr crit csr pred conv)
-and fails unless every mutant is killed, proved or waived. A mutant that survives its drawn test
-is run against the test added for it in ``dv/mutants/added.tsv``, if there is one, and then
-against its equivalence proof in ``dv/mutants/proofs.tsv``, unless it is waived. The drawn test
-stays in the table. The run below took 33 s for the units other than ``lv_conv`` and 492 s for
-``lv_conv``, nearly all of it the proof of M30 (section 5). M30 is therefore waived in the CI run,
-and ``make mutant-proofs`` runs every proof of the list outside CI.
+The results of ``make mutants MUTANT_JOBS=2`` on the current RTL are listed below. 26 mutants
+are killed, 2 are proved equivalent and 2 are waived.
 
-======  =======  ========  ===================  =============================================
+======  =======  ========  ===================  ==============================================
 ID      Unit     Result    Test                 Note
-======  =======  ========  ===================  =============================================
+======  =======  ========  ===================  ==============================================
 M01     ftq      Killed    unit_ftq_s1
 M02     ftq      Killed    unit_ftq_redir       ``unit_ftq_guard`` kills it too
-M03     ftq      Proved    unit_ftq_s1          Survives its test, proof in section 5
+M03     ftq      Proved    unit_ftq_s1          Survives its test, proof in section 6
 M04     ren      Killed    unit_ren_s1
 M05     ren      Killed    unit_ren_s1
 M06     ren      Killed    unit_ren_s1
@@ -65,6 +67,18 @@ M08     dec      Killed    unit_ren_s1
 M09     icache   Killed    unit_icache_err
 M10     icache   Killed    unit_icache_s1
 M11     icache   Killed    unit_icache_s1
+M12     btb      Killed    kern_bw16            Survives its test, killed by ``unit_btb_dir``
+M13     btb      Killed    kern_bw16            Survives its test, killed by ``unit_btb_dir``
+M14     btb      Killed    kern_bw16
+M15     bpd      Waived    rand_1               Survives its test and ``unit_bpd_repair``,
+                                                waiver in section 7
+M16     bpd      Proved    rand_1               Survives its test and ``unit_bpd_repair``,
+                                                proof in section 6
+M17     itlb     Killed    vm_fetch_fault
+M18     itlb     Killed    vm_fetch_fault
+M19     align    Killed    rvc_mix
+M20     align    Killed    rvc_mix
+M21     align    Killed    rvc_mix
 M22     thr      Killed    unit_thr_rand1
 M23     thr      Killed    unit_thr_rand1
 M24     crit     Killed    unit_crit_rand1
@@ -73,56 +87,67 @@ M26     pred     Killed    unit_pred_rgn
 M27     pred     Killed    unit_pred_rgn
 M28     pred     Killed    unit_pred_rgn        Survives its test, killed by ``unit_pred_match``
 M29     conv     Killed    unit_conv_mix
-M30     conv     Waived    unit_conv_mix        Survives its test, proof in section 5 open
-======  =======  ========  ===================  =============================================
+M30     conv     Waived    unit_conv_mix        Survives its test, waiver in section 7
+======  =======  ========  ===================  ==============================================
 
 M02 was first caught by ``unit_ftq_rinit``. Once the swap type joined the FTQ testbench's
 stimulus that run no longer reached the fault, so the table names ``unit_ftq_redir``. Line
 numbers in the table follow later edits of the files.
 
-The mutants of ``lv_btb``, ``lv_bpd``, ``lv_itlb`` and ``lv_align`` run outside CI, because
-these units have no testbench of their own, by ``make mutants MUTANT_UNITS="btb bpd itlb
-align"``. Their tests are top-level programs. The three below survive them and are test gaps.
+The cost of the run is given below, from the closing line of ``dv/mutants/run.py``, which counts
+the CPU time of every process it waited for. The machine was shared with other work during both
+runs.
 
-=====  =====================================================================================
-ID     Fault and why it survives
-=====  =====================================================================================
-M12    Main BTB pseudo-LRU update of the second tree level inverted. It only changes the
-       victim way, and no test measures replacement in a set with more than four blocks
-M13    L0 BTB random replacement also on writes that hit or find a free entry. It only
-       changes which L0 entries survive, and the bandwidth kernels still meet their targets
-M15    History write of one bit below the new pointer. The bit lies outside the history
-       window and is rewritten by the next shift before it is read, so it is believed to be
-       equivalent, but no proof has been run
-=====  =====================================================================================
+===========  ==========  =========  ========================================
+MUTANT_JOBS  Wall time   CPU time   Largest parts
+===========  ==========  =========  ========================================
+2            293 s       288 s      Proof of M16 (about 25 s), top-level
+                                    tests of 5 to 20 s each
+1            376 s       250 s      As above
+===========  ==========  =========  ========================================
 
 Added tests
 ===========
 
-Each test below was written for a survivor from the unit's chapter, not from the RTL, and is
-registered in the unit's ``unit.mk``.
+Each test below was written for survivors from the unit's chapter, not from the RTL, and is
+registered in the unit's ``unit.mk``. The testbenches of ``lv_btb`` and ``lv_bpd`` are described
+in ``doc/units/unit_tests.rst``.
 
-================  ======  ===================================================================
-Test              Kills   Stimulus and check
-================  ======  ===================================================================
-unit_pred_match   M28     ``lv_pred_match`` alone with a fixed table for each batch of 12
-                          blocks. Guards are placed in the block's window, in the next one
-                          and just outside, and block windows end in runs of ones so that
-                          the next window is reached through carries over whole bytes. Every
-                          slot's entry vector, hit, apply and taken-first bits are compared
-                          with a model in which a guard is in the block when it lies in the
-                          16 halfwords from the block start
-unit_csr_evt      M25     ``lv_csr_evt`` alone under a back end that dispatches groups with
-                          at most one checkpoint, resolves two a cycle, flushes younger
-                          checkpoints and reuses the lowest free index after three cycles.
-                          The three misprediction events are compared every cycle with the
-                          type each checkpoint was dispatched with
-================  ======  ===================================================================
+================  ========  ===================================================================
+Test              Mutants   Stimulus and check
+================  ========  ===================================================================
+unit_pred_match   M28       ``lv_pred_match`` alone with a fixed table for each batch of 12
+                            blocks. Guards are placed in the block's window, in the next one
+                            and just outside, and block windows end in runs of ones so that
+                            the next window is reached through carries over whole bytes. Every
+                            slot's entry vector, hit, apply and taken-first bits are compared
+                            with a model in which a guard is in the block when it lies in the
+                            16 halfwords from the block start
+unit_csr_evt      M25       ``lv_csr_evt`` alone under a back end that dispatches groups with
+                            at most one checkpoint, resolves two a cycle, flushes younger
+                            checkpoints and reuses the lowest free index after three cycles.
+                            The three misprediction events are compared every cycle with the
+                            type each checkpoint was dispatched with
+unit_btb_dir      M12, M13  ``lv_btb`` with one main BTB set filled past its four ways twice,
+                            with lookups between the allocations, and 20 L0 writes followed by
+                            16 rewrites. Every lookup is compared with a model of the L0 and
+                            main BTB replacement rules
+unit_bpd_repair   M15, M16  ``lv_bpd`` under frequent repairs and restores, checked by the
+                            predictor part of the transaction-level model
+================  ========  ===================================================================
 
 M28 breaks the carry of the next-window compare, which ``unit_pred_rgn`` never reaches because
 its guards lie in the block's own window. M25 makes every slot of a transferred group write the
 type table, and a slot without a checkpoint carries index 0, so the type of checkpoint 0 is
 lost. The top-level tests check the misprediction counters only as lower bounds.
+
+M12 inverts the update of the second pseudo-LRU bit of the main BTB, and M13 applies the L0's
+random replacement also to writes that hit or find a free entry. Both change only which entries
+stay resident, so no top-level test sees them. ``unit_btb_dir`` sees the wrong victim of M12 as a
+hit on the wrong way, and the evictions of M13 as L0 misses. ``unit_btb_rand1`` and
+``unit_btb_burst`` kill both as well, and all three kill M14. M15 and M16 also survive
+``unit_bpd_rand1`` and ``unit_bpd_tage2``. A non-equivalent fault on the line of M16 (an increment
+of 2) applied by hand to a copy was caught by ``unit_bpd_rand1``.
 
 Equivalence proofs
 ==================
@@ -130,34 +155,68 @@ Equivalence proofs
 A survivor in ``dv/mutants/proofs.tsv`` is proved equivalent by eqy (``dv/mutants/prove.py``).
 The gold design is a copy of ``rtl/`` and the gate design the same copy with the mutant's line,
 both under ``build/mutants/<id>/proof``. The row names the top module, the files read in full,
-those read as black boxes, the registers left unmatched and the depth of the induction of the
-sat strategy. A proof passes only when eqy exits 0 with the verdict PASS within 1,200 s, and
+those read as black boxes, the registers left unmatched, the names matched when registers are
+left unmatched, and the depth of the induction of the sat strategy. Every fragment is collected
+into one partition, so that the solver runs once for each group of outputs instead of once for
+each register. A proof passes only when eqy exits 0 with the verdict PASS within 1,200 s, and
 ``make mutants`` counts the mutant as proved only when its proof passes in the same run. The
-proofs are listed below with their time on two eqy jobs (``python3 dv/mutants/prove.py ID``).
+proofs that pass are listed below with their CPU time on two eqy jobs
+(``python3 dv/mutants/prove.py ID``).
 
-=====  ==========  ======  ========================================================================
-ID     Top         Time    Reason
-=====  ==========  ======  ========================================================================
-M03    lv_ftq_ptr  14 s    The fault adds a leading zero to an operand that is already
-                           zero-extended, and the sum keeps its width
-M16    lv_bpd      125 s   ``2'b1`` has the value of ``1'b1``, and the sum is truncated to the
-                           pointer width. ``lv_bpd`` is the smallest module that holds the line,
-                           and its sub-modules and RAM wrapper are read as black boxes
-M30    lv_conv     440 s   The fault also loads the group registers in cycles without a transfer.
-                           They are read only while ``lv_in_valid_q`` is nonzero, which takes a
-                           transfer in the cycle before, and both versions load that group. The
-                           group registers and ``lv_in_valid_q`` are left unmatched and only
-                           registers are matched, so the induction covers the cycle of the load
-=====  ==========  ======  ========================================================================
+=====  ==========  =====  ========  ================================================================
+ID     Top         Depth  CPU time  Reason
+=====  ==========  =====  ========  ================================================================
+M03    lv_ftq_ptr  5      19 s      The fault adds a leading zero to an operand that is already
+                                    zero-extended, and the sum keeps its width
+M16    lv_bpd      1      25 s      ``2'b1`` has the value of ``1'b1``, and the sum is truncated to
+                                    the pointer width. ``lv_bpd`` is the smallest module that holds
+                                    the line, and its sub-modules and RAM wrappers are read as black
+                                    boxes. Every register is matched, so depth 1 is a full proof
+=====  ==========  =====  ========  ================================================================
 
-The row of M30 was also applied to M29, which changes the same module and is killed by its
-test, and that proof fails (eqy exit 2, verdict FAIL), so the unmatched registers do not make
-every fault pass.
+Before the fragments were collected, the proof of M16 at depth 1 ran 1,282 partitions, each in
+its own solver run, and took 113 s of CPU time.
+
+The row of M30 leaves the group registers and ``lv_in_valid_q`` unmatched and matches the other
+registers (``*_q``) and the outputs (``lv_conv_*``). The attempts on the current learner are
+listed below. None of them gave an answer, so M30 is waived (section 7).
+
+========================================================  ===================================
+Attempt                                                   Outcome
+========================================================  ===================================
+Row as first written, one partition for each register     No answer within 1,200 s, twice
+Fragments grouped, outputs unmatched (12 partitions)      4 partitions proved in 6 minutes,
+                                                          then stopped
+Outputs matched, one partition, sat strategy, depth 2     No answer within 1,500 s
+Outputs matched, one partition, sby strategy with the     No answer within 1,500 s
+smtbmc engine on yices, depth 2
+========================================================  ===================================
+
+Each partition of the learner holds two cycles of the processing of a whole group, once for the
+gold and once for the gate design. Their group registers are separate variables that are equal
+only when ``lv_in_valid_q`` is nonzero, so the solver cannot merge the two copies of the
+processing logic.
 
 Waivers
 =======
 
 ``dv/mutants/waivers.tsv`` may hold at most two mutants that are neither killed nor proved in the
-run, each with its reason. It holds M30, whose proof passed in 440 s on the learner before the
-fix of its T3 stage. On the current learner the same proof reached the 20-minute limit of ``make
-mutant-proofs`` without an answer, twice, so M30 is at present waived without a proof.
+run, each with its reason. It holds the two below.
+
+M15 makes the shift of the speculative history also write the bit one position below the new
+pointer, which is the position that the next shift writes. The pointer reaches that bit only by
+a shift, which rewrites it, or by a repair or a restore to an older state, from which the bit
+lies more than 1,408 positions back and outside every folded window (``doc/units/bpd.rst``,
+Global history). The mutant is therefore equivalent under the history rules of the datasheet but
+not as a circuit with free inputs, because a free ``lv_hist_fix_state`` can restore a younger
+pointer, so no eqy proof of ``lv_bpd_hist`` alone can pass. A depth-3 attempt ran out of a
+15-minute limit without an answer. The reason was checked by simulation. The mutant passes
+``rand_1``, ``unit_bpd_repair`` and ``hist_deep``, in which the history checker compares every
+repair exactly after up to 412 shifted bits.
+
+M30 makes the learner load its group registers also in a cycle without a transfer. The group
+registers are read only while ``lv_in_valid_q`` is nonzero, which takes a transfer in the cycle
+before, and both versions load the transferred group in that cycle. eqy proved this on the
+learner before the fix of its T3 stage in 440 s. On the current learner no proof gave an answer
+(section 6), and the mutant passes the five ``unit_conv`` tests, whose model compares the stage,
+the watch and every candidate field in each cycle, so M30 is waived without a proof.

@@ -706,6 +706,91 @@ and the two stall events are not compared with the model, the descriptor and ``l
 are held steady from the cycle a guard is offered to decode until it leaves, and every instruction
 is an addition, a branch, a jump or a JALR.
 
+Target buffer testbench
+=======================
+
+``dv/unit/btb/tb_btb.sv`` drives ``lv_btb`` at its ports and compares the L0 and main BTB with a
+model of the lv_btb datasheet in every cycle. The indirect predictor and the return stacks are
+held idle. The model holds the 16 L0 entries with their LFSR, and for each main BTB set the valid
+bits, tags, slot descriptors, target bits, region codes and pseudo-LRU bits, with the
+recent-allocation list and the two-entry update queue. The checks are listed below.
+
+==================================  ==========================================================
+Check                               Rule
+==================================  ==========================================================
+L0 lookup in every cycle            Hit, slots, taken flags and target of the entry that holds
+                                    PC bits 63:1, or all zero on a miss
+Main BTB lookup in p1               Hit, slots, meta-data (hit, way, zero bits 7:3) and the
+                                    target of every valid slot rebuilt from its region code
+Update port                         ``lv_btb_upd_ready`` while the queue holds fewer than two
+                                    updates, ``lv_btb_steal_p0`` when it holds two
+==================================  ==========================================================
+
+The model writes the oldest queued update in each cycle without ``lv_bp_valid_p0``, choosing the
+way by the four rules of the datasheet, and a p1 hit and a write update the pseudo-LRU bits with
+the write last. The datasheet leaves open which pseudo-LRU bits a victim choice reads when a hit
+on the same set lands in the same cycle, so a lookup is never issued to the set of a queued or
+offered update. Main BTB blocks come from a pool of 22 PCs, 18 of them in three sets, and L0
+blocks from a pool of 24 PCs. Targets lie near the block, one 2 MiB region above or below it, or
+anywhere, so that every region code is written. Updates carry the meta-data of the last lookup
+of their block, a miss, or a random way, and about one update in twelve clears an entry.
+
+The tests are listed below. The directed test fills one set with eight blocks twice, looking
+blocks up between the allocations, and writes 20 blocks into the L0 and then 16 of them again.
+
+===============  =====  ====  ======  ===========================================================
+Test             Mode   Seed  Cycles  Required cover
+===============  =====  ====  ======  ===========================================================
+unit_btb_dir     dir    1     2,000   L0 hits and random replacements, main hits, allocations
+                                      to an invalid way and to the pseudo-LRU victim, region
+                                      codes 1 and 2
+unit_btb_rand1   rand   2     20,000  As above, and writes by meta-data way and by the
+                                      recent-allocation list, cleared entries and steal cycles
+unit_btb_burst   burst  3     20,000  As ``unit_btb_rand1``, with more updates and fewer lookups
+===============  =====  ====  ======  ===========================================================
+
+Direction predictor testbench
+=============================
+
+``dv/unit/bpd/tb_bpd.sv`` drives ``lv_bpd`` at its ports and checks it with the predictor part
+of the transaction-level model (``tlm_bpd``), attached with ports only through
+``dv/unit/bpd/bpd_unit.cpp``. The model therefore checks the queue state, the p1 direction, the
+p2 meta-data and direction and every update, and a table write when its set is read again.
+The testbench plays the FTQ and the back end as listed below.
+
+===============  ===========================================================================
+Part             Behaviour
+===============  ===========================================================================
+Program          48 blocks on four 64 KiB pages, each with a fixed successor, shift count
+                 (0 to 2) and directions. One lookup in ten and one block in ten leave the
+                 program, so that the history repeats without being fixed
+Pipeline         A lookup whenever ``lv_bpd_steal_p0`` is low, four cycles in five. Each block
+                 shifts the history in p2 and keeps its meta-data and checkpoint
+Repair           A random live block is restored from its checkpoint with a new shift count and
+                 directions, and the younger blocks are dropped
+Restore          Back-end redirect with ``lv_hist_cmt_restore``, which drops every live block
+Retirement       The oldest live block retires with one committed shift per shifted bit and
+                 one conditional slot per shift on the model's retirement port
+Training         Each retired block with a conditional slot is sent on the update port with its
+                 p2 meta-data and held until it is accepted
+===============  ===========================================================================
+
+The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and
+make 50 repairs and 5 restores. With two components the providers are known often enough to
+require 100 provider checks. With eight they are rarely known (``doc/tlm.rst``, Limits).
+
+================  ======  ====  ======  ==========  ==============================
+Test              Mode    Seed  Cycles  Components  Repairs and restores per 1,000
+================  ======  ====  ======  ==========  ==============================
+unit_bpd_rand1    rand    1     30,000  8           15 and 2
+unit_bpd_repair   repair  2     30,000  8           60 and 8
+unit_bpd_tage2    rand    3     30,000  2           15 and 2
+================  ======  ====  ======  ==========  ==============================
+
+Both testbenches draw with ``$urandom`` from the simulator seed and run only in the simulator.
+The update handshake has a cycle watchdog that fails a test whose update waits more than 64
+(BTB) or 256 (predictor) cycles.
+
 Results
 =======
 
@@ -742,6 +827,11 @@ To gauge the checks, one-line faults were applied blind to copies of the RTL (an
 constant changed on a random line) and the tests rerun. 15 of 16 cache faults and 14 of 16 FTQ
 faults were caught. The survivors are not analysed, and these runs are not part of the suite.
 
+The three target buffer tests and the three direction predictor tests pass in the simulator on
+the current RTL. The target buffer tests kill the mutants M12 to M14, and a fault on the
+write-queue pointer of ``lv_bpd``, applied by hand to a copy of the RTL, was caught by
+``unit_bpd_rand1`` (``doc/mutants.rst``).
+
 Limitations
 ===========
 
@@ -753,3 +843,9 @@ transient error on a buffer shared by a probe and a demand fetch is not exercise
 The FTQ testbench does not check BTB and indirect training updates, L0 writes or the meta-data
 fields. The copy-queue room rule is not modelled, so p0 is required only in the cycle after a
 full flush. Guards are not on the rename and retirement ports and are not tested.
+
+The target buffer testbench leaves the indirect predictor and both return stacks idle, and never
+looks up a set while an update to it is queued. The direction predictor testbench checks through
+the ports only, so a wrong table write shows only when its set is read again, and with eight
+components a provider is rarely checked. It does not check the history itself, which the bound
+history checker covers in the top-level tests.
