@@ -190,12 +190,19 @@ Fragments grouped, outputs unmatched (12 partitions)      4 partitions proved in
 Outputs matched, one partition, sat strategy, depth 2     No answer within 1,500 s
 Outputs matched, one partition, sby strategy with the     No answer within 1,500 s
 smtbmc engine on yices, depth 2
+Outputs matched, one partition, sby strategy with the     No answer within 900 s
+abc pdr engine
+Design against a copy of its netlist in which every       No answer within 900 s, with the
+reader of a group register sees it masked by              sat strategy and with abc pdr
+``lv_in_valid_q``, every register matched. This is the
+first of three proofs that would replace the row
 ========================================================  ===================================
 
 Each partition of the learner holds two cycles of the processing of a whole group, once for the
 gold and once for the gate design. Their group registers are separate variables that are equal
 only when ``lv_in_valid_q`` is nonzero, so the solver cannot merge the two copies of the
-processing logic.
+processing logic. The masked check needs a single cycle and still gave no answer, so the cost
+lies in showing that the processing ignores the group registers while ``lv_in_valid_q`` is zero.
 
 Waivers
 =======
