@@ -168,14 +168,12 @@ ID     Top         Depth  CPU time  Reason
 =====  ==========  =====  ========  ================================================================
 M03    lv_ftq_ptr  5      19 s      The fault adds a leading zero to an operand that is already
                                     zero-extended, and the sum keeps its width
-M16    lv_bpd      1      25 s      ``2'b1`` has the value of ``1'b1``, and the sum is truncated to
-                                    the pointer width. ``lv_bpd`` is the smallest module that holds
-                                    the line, and its sub-modules and RAM wrappers are read as black
-                                    boxes. Every register is matched, so depth 1 is a full proof
+M16    lv_bpd_bim  1      2 s       ``2'b1`` has the value of ``1'b1``, and the sum is truncated to
+                                    the pointer width. ``lv_bpd_bim`` is the smallest module that
+                                    holds the line, and its RAM wrapper is read as a black box.
+                                    Every register is matched, so depth 1 is a full proof. The same
+                                    proof fails on a copy whose fault adds ``2'd2``
 =====  ==========  =====  ========  ================================================================
-
-Before the fragments were collected, the proof of M16 at depth 1 ran 1,282 partitions, each in
-its own solver run, and took 113 s of CPU time.
 
 The row of M30 leaves the group registers and ``lv_in_valid_q`` unmatched and matches the other
 registers (``*_q``) and the outputs (``lv_conv_*``). The attempts on the current learner are
