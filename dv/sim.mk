@@ -24,6 +24,11 @@ TB_DIR      ?= $(BUILD)/tb
 TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_chk.sv \
                $(ROOT)/dv/checkers/lv_crit_chk.sv $(ROOT)/dv/checkers/lv_thr_chk.sv \
                $(ROOT)/dv/checkers/lv_trn_chk.sv $(ROOT)/dv/checkers/lv_flag_chk.sv \
+               $(ROOT)/dv/checkers/lv_rgn_chk.sv $(ROOT)/dv/unit/icache/lv_icache_chk.sv \
+               $(ROOT)/dv/checkers/lv_fifo_chk.sv $(ROOT)/dv/checkers/lv_ib_chk.sv \
+               $(ROOT)/dv/checkers/lv_btb_chk.sv $(ROOT)/dv/checkers/lv_bpd_chk.sv \
+               $(ROOT)/dv/checkers/lv_itlb_chk.sv $(ROOT)/dv/checkers/lv_tag_chk.sv \
+               $(ROOT)/dv/checkers/lv_csr_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
