@@ -22,11 +22,11 @@ include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
 include dv/formal/formal.mk
 
-.PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
+.PHONY: ci lint lint-verilator lint-slang elab test progs mutants checker-faults clean
 
 # The checks and the regression share one pool of jobs, and the regression's
 # closing count is the last line printed
-CI_CHECKS := mutants lint-verilator lint-slang elab formal-sim
+CI_CHECKS := mutants checker-faults lint-verilator lint-slang elab formal-sim
 CI_DONE   := $(BUILD)/ci
 
 ci:
@@ -52,6 +52,12 @@ MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$8 }' dv/mutants/mutants.tsv
 MUTANT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(MUTANT_TESTS),$(call test_prog,$(t)))))
 
 ci-mutants: $(HARNESS_LIB).so $(foreach p,$(MUTANT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
+
+# Likewise for the planted faults of the bound checkers
+FAULT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$9 }' dv/checkers/faults.tsv)
+FAULT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(FAULT_TESTS),$(call test_prog,$(t)))))
+
+ci-checker-faults: $(HARNESS_LIB).so $(foreach p,$(FAULT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
 
 # =============================================================================
 # Lint
@@ -104,6 +110,9 @@ test:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+
+checker-faults:
+	$(PYTHON) dv/checkers/faults.py
 
 # =============================================================================
 # Predication sweeps and measurements

@@ -11,7 +11,8 @@ module lv_csr_chk (
     input logic        lv_csr_req_write,
     input logic        lv_csr_resp_valid,
     input logic [63:0] lv_csr_resp_rdata,
-    input logic        lv_csr_resp_err
+    input logic        lv_csr_resp_err,
+    input logic        lv_csr_req_q
 );
 
   localparam logic [11:0] CTL_END  = 12'h007;
@@ -63,6 +64,12 @@ module lv_csr_chk (
       lv_csr_req_ready == (lv_since_q != 2'd0))
   else $error("control-register ready %b, %0d cycles after reset", lv_csr_req_ready, lv_since_q);
 
+  // The request stage holds exactly the transfers
+  a_req_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) lv_csr_req_q == lv_fly_q[0])
+  else $error("control-register request stage %b, transfer in the last cycle %b", lv_csr_req_q,
+              lv_fly_q[0]);
+
   // =============================================================================
   // Responses
   // =============================================================================
@@ -96,5 +103,6 @@ bind lv_csr lv_csr_chk u_lv_csr_chk (
     .lv_csr_req_write (lv_csr_req_write),
     .lv_csr_resp_valid(lv_csr_resp_valid),
     .lv_csr_resp_rdata(lv_csr_resp_rdata),
-    .lv_csr_resp_err  (lv_csr_resp_err)
+    .lv_csr_resp_err  (lv_csr_resp_err),
+    .lv_csr_req_q     (lv_csr_req_q)
 );
