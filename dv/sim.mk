@@ -28,7 +28,7 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/checkers/lv_fifo_chk.sv $(ROOT)/dv/checkers/lv_ib_chk.sv \
                $(ROOT)/dv/checkers/lv_btb_chk.sv $(ROOT)/dv/checkers/lv_bpd_chk.sv \
                $(ROOT)/dv/checkers/lv_itlb_chk.sv $(ROOT)/dv/checkers/lv_tag_chk.sv \
-               $(ROOT)/dv/checkers/lv_csr_chk.sv \
+               $(ROOT)/dv/checkers/lv_csr_chk.sv $(ROOT)/dv/checkers/lv_rst_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
@@ -92,7 +92,26 @@ RINIT_TESTS  := $(addsuffix _rinit,$(RINIT_PROGS))
 
 $(foreach t,$(STRESS_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
 $(foreach t,$(BURSTY_PROGS),$(eval TEST_PROG_$(t)_bursty := $(t))$(eval TEST_ARGS_$(t)_bursty := $(BURSTY_ARGS)))
-$(foreach t,$(RESET_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := +reset_at=600 +l2_backpressure=1))
+$(foreach t,$(RESET_PROGS),$(eval TEST_PROG_$(t)_reset := $(t)))
+
+# Each reset test asserts the reset right after an event on one port, so that
+# port and dispatch and retirement carry traffic when it falls. The check after
+# the run fails a reset that found a named port idle. isa_ldst_reset also
+# checks the first cycle after the reset, so it runs without set-up writes.
+REQUIRE_RESET := $(PYTHON) $(ROOT)/dv/scripts/require_reset.py
+RESET_EVENT_isa_ldst := csr:600:dis,ret,csr:first:+csr_rate=30
+RESET_EVENT_rvc_mix  := res:40:dis,ret,res
+RESET_EVENT_fence_i  := bred:3:dis,ret,bred
+RESET_EVENT_vm_sv39  := walk:2:dis,ret,ptw
+RESET_EVENT_rand_5   := fill:20:dis,ret,axi
+
+reset_field = $(word $(2),$(subst :, ,$(RESET_EVENT_$(1))))
+$(foreach t,$(RESET_PROGS),\
+    $(eval TEST_ARGS_$(t)_reset := +reset_event=$(call reset_field,$(t),1) \
+        +reset_event_n=$(call reset_field,$(t),2) +l2_backpressure=1 \
+        $(filter +%,$(call reset_field,$(t),4) $(call reset_field,$(t),5))) \
+    $(eval TEST_POST_$(t)_reset := $(REQUIRE_RESET) \
+        $(call reset_field,$(t),3) $(filter first,$(call reset_field,$(t),4))))
 $(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
 $(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := \
     +reset_at=$(or $(TEST_RESET_$(t)),$(PRED_RESET_CYCLE)) +l2_backpressure=1))

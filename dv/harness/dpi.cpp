@@ -49,6 +49,8 @@ const Option OPTION_TABLE[] = {
     {"reset_cycles",         "5"},
     {"reset_at",             "0"},
     {"reset_length",         "3"},
+    {"reset_event",          ""},
+    {"reset_event_n",        "1"},
     {"ram_base",             "0x80000000"},
     {"ram_size",             "0x10000000"},
     {"l2_latency",           "12"},
@@ -151,6 +153,9 @@ struct Harness {
     uint64_t reset_at       = 0;
     uint64_t reset_cycles   = 0;
     uint64_t reset_length   = 0;
+    std::string reset_event;
+    uint64_t reset_event_n  = 0;
+    uint64_t reset_events   = 0;
     uint64_t resets_done    = 0;
     uint64_t max_cycles     = 0;
     uint64_t hang_cycles    = 0;
@@ -497,6 +502,8 @@ extern "C" int lv_dpi_start()
     h.reset_cycles = option_number("reset_cycles");
     h.reset_at     = option_number("reset_at");
     h.reset_length = option_number("reset_length");
+    h.reset_event  = option("reset_event");
+    h.reset_event_n = option_number("reset_event_n");
     h.max_cycles   = option_number("max_cycles");
     h.hang_cycles  = option_number("hang_cycles");
     h.trace_start  = option_number("trace_start");
@@ -713,6 +720,19 @@ extern "C" int lv_dpi_step()
     h.cover.cycle(seen);
 
     const CsrEvents csr_seen = csr_events(port, h.ptw->request_fired());
+
+    // A reset on a port event starts at the falling edge after the event
+    if (!h.reset_event.empty() && !h.reset_at && !h.resets_done) {
+        const bool resolved   = port.resolution->slot[0].valid || port.resolution->slot[1].valid;
+        const bool csr_taken  = h.csr.out().valid && h.csr_req_ready;
+        const bool seen_event = (h.reset_event == "walk" && h.ptw->request_fired()) ||
+                                (h.reset_event == "bred" && port.redirect->valid) ||
+                                (h.reset_event == "fill" && port.ar_fired) ||
+                                (h.reset_event == "res" && resolved) ||
+                                (h.reset_event == "csr" && csr_taken);
+        if (seen_event && ++h.reset_events == h.reset_event_n)
+            h.reset_at = h.cycle + 1;
+    }
     h.backend->sample_region(h.rgn_valid, h.rgn_gtag, h.rgn_diverged);
     h.backend->sample_dispatch(h.group);
     h.backend->tick();
