@@ -41,6 +41,24 @@ start PC, the privilege mode and satp. The block accepts that redirect in the fi
 ``rst_n`` rises. Predictor, BTB and cache RAM contents are not reset and can hold any value.
 This costs performance only.
 
+The first cycle after ``rst_n`` rises follows the rules below. The block offers no transfer in
+it, and because a reset leaves nothing outstanding, no partner may answer, resolve or retire in
+it.
+
+==============================================  ==============================================
+Port                                            First cycle after reset
+==============================================  ==============================================
+Back-end redirect                               Accepted (the start redirect)
+Control-register request                        Refused, ``lv_csr_req_ready`` is low
+``lv_dis_ready``, ``lv_rgn_ready``,             May be high. Nothing transfers, because
+``lv_axi_arready``, ``lv_ptw_req_ready``        ``lv_dis_valid``, ``lv_rgn_valid``,
+                                                ``lv_axi_arvalid`` and ``lv_ptw_req_valid``
+                                                are low
+AXI R beat, walk response                       Not allowed, no burst or walk is outstanding
+Resolution, retirement                          Not allowed, no micro-op has been dispatched
+``lv_csr_resp_valid``                           Low
+==============================================  ==============================================
+
 AXI4 read master
 ================
 
