@@ -27,3 +27,21 @@ bind lv_bpd_tage lv_fifo_chk #(
     .lv_count    (lv_wq_count_q),
     .lv_full     (lv_wq_full)
 );
+
+bind lv_bpd_bim lv_fifo_chk #(
+    .NAME     ("bimodal write queue"),
+    .DEPTH    (WQ_N),
+    .WIDTH    (LV_BIM_IDX_W + SET_W),
+    .CNT_W    (WQ_CNT_W),
+    .FULL_WAIT(3)
+) u_lv_wq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lv_clear    (1'b0),
+    .lv_push     (lv_wq_push),
+    .lv_push_data({lv_upd_idx, lv_upd_new}),
+    .lv_pop      (lv_wq_pop),
+    .lv_pop_data ({lv_wq_idx_q[lv_wq_head_q], lv_wq_ctr_q[lv_wq_head_q]}),
+    .lv_count    (lv_wq_count_q),
+    .lv_full     (lv_bim_full)
+);
