@@ -3,7 +3,8 @@
 # =============================================================================
 
 IC_UNIT_DIR := $(ROOT)/dv/unit/icache
-IC_UNIT_SV  := $(IC_UNIT_DIR)/lv_icache_chk.sv $(IC_UNIT_DIR)/tb_icache.sv
+IC_UNIT_SV  := $(IC_UNIT_DIR)/lv_icache_chk.sv $(ROOT)/dv/checkers/lv_fb_chk.sv \
+               $(IC_UNIT_DIR)/tb_icache.sv
 IC_UNIT_RTL  = $(wildcard $(abspath $(RTL_ROOT))/common/*.v) \
                $(wildcard $(abspath $(RTL_ROOT))/icache/*.v) \
                $(wildcard $(ROOT)/dv/models/asap7/*.v)

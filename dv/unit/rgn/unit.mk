@@ -3,7 +3,8 @@
 # =============================================================================
 
 RGN_UNIT_DIR := $(ROOT)/dv/unit/rgn
-RGN_UNIT_SV  := $(ROOT)/dv/checkers/lv_rgn_chk.sv $(RGN_UNIT_DIR)/tb_rgn.sv
+RGN_UNIT_SV  := $(ROOT)/dv/checkers/lv_rgn_chk.sv $(ROOT)/dv/checkers/lv_tag_chk.sv \
+                $(RGN_UNIT_DIR)/tb_rgn.sv
 RGN_UNIT_RTL  = $(wildcard $(abspath $(RTL_ROOT))/dec/*.v)
 RGN_TIMEOUT  ?= 300
 RGN_PLUSARGS ?=
