@@ -39,7 +39,7 @@ def first_error(log):
 
 def action_line(checker, assertion):
     """Line of the $error call that follows the assertion's label."""
-    text = (ROOT / "dv" / "checkers" / checker).read_text().splitlines()
+    text = (ROOT / checker).read_text().splitlines()
     label = re.compile(r"^\s*" + re.escape(assertion) + r"\s*:")
     for number, line in enumerate(text, 1):
         if label.match(line):

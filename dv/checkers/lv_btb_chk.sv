@@ -67,16 +67,16 @@ module lv_btb_chk #(
   a_upd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_owed_q && lv_btb_upd_valid |-> lv_upd_payload == lv_owed_payload_q)
-  else $error("BTB update for PC %h changed before its transfer", lv_owed_payload_q[217:154]);
+  else $error("BTB update for PC %h changed before its transfer", $sampled(lv_owed_payload_q[217:154]));
 
   a_upd_return :
   assert property (@(posedge clk) disable iff (!rst_n) lv_gap_q <= HOLD_MAX)
-  else $error("BTB update withdrawn for %0d cycles without a transfer", lv_gap_q);
+  else $error("BTB update withdrawn for %0d cycles without a transfer", $sampled(lv_gap_q));
 
   // A full queue takes p0, so its head is written at once
   a_steal_full :
   assert property (@(posedge clk) disable iff (!rst_n) lv_btb_steal_p0 == (&lv_wq_valid_q))
-  else $error("BTB steal %b with queue valids %b", lv_btb_steal_p0, lv_wq_valid_q);
+  else $error("BTB steal %b with queue valids %b", $sampled(lv_btb_steal_p0), $sampled(lv_wq_valid_q));
 
   a_steal_idle :
   assert property (@(posedge clk) disable iff (!rst_n) lv_btb_steal_p0 |-> !lv_bp_valid_p0)

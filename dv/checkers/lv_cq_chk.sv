@@ -77,32 +77,32 @@ module lv_cq_chk (
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lv_flush_all |-> lv_held_q - int'(lv_cq_pop) + lv_pushes <= CQ_N)
-  else $error("copy queue: %0d pushed with %0d held", lv_pushes, lv_held_q);
+  else $error("copy queue: %0d pushed with %0d held", $sampled(lv_pushes), $sampled(lv_held_q));
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(7'(lv_cq_wr_q - lv_cq_rd_q)) == lv_held_q)
-  else $error("copy queue: holds %0d pairs, %0d pushed and not popped", 7'(lv_cq_wr_q - lv_cq_rd_q),
-              lv_held_q);
+  else $error("copy queue: holds %0d pairs, %0d pushed and not popped", $sampled(7'(lv_cq_wr_q - lv_cq_rd_q)),
+              $sampled(lv_held_q));
 
   // One pair is popped in every cycle that holds one, outside a full flush
   a_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_cq_pop == (lv_held_q > 0 && !lv_flush_all))
-  else $error("copy queue: pop %b with %0d pairs held", lv_cq_pop, lv_held_q);
+  else $error("copy queue: pop %b with %0d pairs held", $sampled(lv_cq_pop), $sampled(lv_held_q));
 
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_cq_pop && lv_held_q > 0 |-> {lv_copy_ptr, lv_pop_tq} == lv_front_q)
-  else $error("copy queue: popped FTQ %h entry %0d, oldest pushed FTQ %h entry %0d", lv_copy_ptr,
-              lv_pop_tq, lv_front_q.ptr, lv_front_q.tq);
+  else $error("copy queue: popped FTQ %h entry %0d, oldest pushed FTQ %h entry %0d", $sampled(lv_copy_ptr),
+              $sampled(lv_pop_tq), $sampled(lv_front_q.ptr), $sampled(lv_front_q.tq));
 
   // The training-queue write follows its pop by one cycle
   a_copy_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_cp_write == (lv_popped_q && !lv_bred_valid) && (!lv_cp_write || lv_cp_tq == lv_popped_tq_q))
-  else $error("copy queue: training-queue write %b of entry %0d, pop of entry %0d", lv_cp_write,
-              lv_cp_tq, lv_popped_tq_q);
+  else $error("copy queue: training-queue write %b of entry %0d, pop of entry %0d", $sampled(lv_cp_write),
+              $sampled(lv_cp_tq), $sampled(lv_popped_tq_q));
 
   final $display("lv_cq_chk: at most %0d copies queued", lv_peak_q);
 

@@ -62,13 +62,13 @@ module lv_csr_chk (
   a_ready_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_csr_req_ready == (lv_since_q != 2'd0))
-  else $error("control-register ready %b, %0d cycles after reset", lv_csr_req_ready, lv_since_q);
+  else $error("control-register ready %b, %0d cycles after reset", $sampled(lv_csr_req_ready), $sampled(lv_since_q));
 
   // The request stage holds exactly the transfers
   a_req_stage :
   assert property (@(posedge clk) disable iff (!rst_n) lv_csr_req_q == lv_fly_q[0])
-  else $error("control-register request stage %b, transfer in the last cycle %b", lv_csr_req_q,
-              lv_fly_q[0]);
+  else $error("control-register request stage %b, transfer in the last cycle %b", $sampled(lv_csr_req_q),
+              $sampled(lv_fly_q[0]));
 
   // =============================================================================
   // Responses
@@ -76,19 +76,19 @@ module lv_csr_chk (
 
   a_resp_slot :
   assert property (@(posedge clk) disable iff (!rst_n) lv_csr_resp_valid == lv_fly_q[1])
-  else $error("control-register response %b, request two cycles before %b", lv_csr_resp_valid,
-              lv_fly_q[1]);
+  else $error("control-register response %b, request two cycles before %b", $sampled(lv_csr_resp_valid),
+              $sampled(lv_fly_q[1]));
 
   a_resp_err :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_csr_resp_valid |-> lv_csr_resp_err == !lv_fly_mapped_q[1])
-  else $error("control-register error %b for a mapped address %b", lv_csr_resp_err,
-              lv_fly_mapped_q[1]);
+  else $error("control-register error %b for a mapped address %b", $sampled(lv_csr_resp_err),
+              $sampled(lv_fly_mapped_q[1]));
 
   a_resp_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_csr_resp_valid && (lv_fly_write_q[1] || !lv_fly_mapped_q[1]) |-> lv_csr_resp_rdata == '0)
-  else $error("control-register write or error returns data %h", lv_csr_resp_rdata);
+  else $error("control-register write or error returns data %h", $sampled(lv_csr_resp_rdata));
 
   final $display("lv_csr_chk: %0d requests", lv_taken_q);
 

@@ -87,15 +87,15 @@ module lv_fb_chk (
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_alloc_valid_f1 |-> lv_free_one_f1 && lv_free[lv_alloc_buf] && !lv_used_q[lv_alloc_buf])
-  else $error("fill buffer %0d allocated while in use", lv_alloc_buf);
+  else $error("fill buffer %0d allocated while in use", $sampled(lv_alloc_buf));
 
   a_alloc_unique :
   assert property (@(posedge clk) disable iff (!rst_n) lv_alloc_valid_f1 |-> lv_dup == '0)
-  else $error("fill buffer allocated for a line that live buffers %b already fetch", lv_dup);
+  else $error("fill buffer allocated for a line that live buffers %b already fetch", $sampled(lv_dup));
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) ~lv_free == lv_used_q)
-  else $error("fill buffers in use %b, allocated and not ended %b", ~lv_free, lv_used_q);
+  else $error("fill buffers in use %b, allocated and not ended %b", $sampled(~lv_free), $sampled(lv_used_q));
 
   // =============================================================================
   // AXI bursts
@@ -105,13 +105,13 @@ module lv_fb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_ar_fire |-> lv_used_q[lv_axi_arid] && !lv_sent_q[lv_axi_arid] &&
       lv_axi_araddr == {lv_key_q[lv_axi_arid][50:7], lv_key_q[lv_axi_arid][5:0], 6'd0})
-  else $error("fill buffer %0d sends address %h without a fill waiting for it", lv_axi_arid,
-              lv_axi_araddr);
+  else $error("fill buffer %0d sends address %h without a fill waiting for it", $sampled(lv_axi_arid),
+              $sampled(lv_axi_araddr));
 
   a_r_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_r_fire |-> lv_sent_q[lv_axi_rid] && lv_beats_q[lv_axi_rid] < 3'd4)
-  else $error("data beat for fill buffer %0d, which has no burst outstanding", lv_axi_rid);
+  else $error("data beat for fill buffer %0d, which has no burst outstanding", $sampled(lv_axi_rid));
 
   // =============================================================================
   // Install
@@ -122,7 +122,7 @@ module lv_fb_chk (
       lv_inst_pending |-> lv_used_q[lv_inst_buf_q] && lv_beats_q[lv_inst_buf_q] == 3'd4 &&
       {lv_inst_tag, lv_inst_set} == lv_key_q[lv_inst_buf_q] &&
       lv_inst_line == lv_line_q[lv_inst_buf_q])
-  else $error("fill buffer %0d installs a line other than its four beats", lv_inst_buf_q);
+  else $error("fill buffer %0d installs a line other than its four beats", $sampled(lv_inst_buf_q));
 
   final $display("lv_fb_chk: %0d fills", lv_fills_q);
 

@@ -63,7 +63,7 @@ module lv_fifo_chk #(
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_push && !lv_clear |-> !lv_full && lv_held < DEPTH)
-  else $error("%s: push with %0d of %0d entries held", NAME, lv_held, DEPTH);
+  else $error("%s: push with %0d of %0d entries held", NAME, $sampled(lv_held), DEPTH);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,17 +73,17 @@ module lv_fifo_chk #(
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_count == CNT_W'(lv_held))
-  else $error("%s: holds %0d entries, %0d pushed and not popped", NAME, lv_count, lv_held);
+  else $error("%s: holds %0d entries, %0d pushed and not popped", NAME, $sampled(lv_count), $sampled(lv_held));
 
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_pop && !lv_clear && lv_held > 0 |-> lv_pop_data == lv_front)
-  else $error("%s: popped %h, oldest pushed %h", NAME, lv_pop_data, lv_front);
+  else $error("%s: popped %h, oldest pushed %h", NAME, $sampled(lv_pop_data), $sampled(lv_front));
 
   if (FULL_WAIT >= 0) begin : g_wait
     a_full_drains :
     assert property (@(posedge clk) disable iff (!rst_n) lv_full_cycles <= FULL_WAIT)
-    else $error("%s: full without a pop for %0d cycles", NAME, lv_full_cycles);
+    else $error("%s: full without a pop for %0d cycles", NAME, $sampled(lv_full_cycles));
   end
 
   final $display("lv_fifo_chk %s: %0d pushes, at most %0d held", NAME, lv_pushes, lv_peak);

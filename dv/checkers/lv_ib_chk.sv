@@ -147,13 +147,13 @@ module lv_ib_chk (
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lv_flush_all && !lv_drop_ib |-> lv_visible - lv_taken + lv_written <= IB_N)
-  else $error("instruction buffer: %0d written with %0d held and %0d read", lv_written,
-              lv_visible, lv_taken);
+  else $error("instruction buffer: %0d written with %0d held and %0d read", $sampled(lv_written),
+              $sampled(lv_visible), $sampled(lv_taken));
 
   a_write_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) lv_prefix)
-  else $error("instruction buffer: written %b is not the start of the cut %b", lv_wr_valid_f2,
-              lv_wr_order_f2);
+  else $error("instruction buffer: written %b is not the start of the cut %b", $sampled(lv_wr_valid_f2),
+              $sampled(lv_wr_order_f2));
 
   // f2 is empty in the cycle of a withdrawal
   a_drop_idle :
@@ -167,20 +167,20 @@ module lv_ib_chk (
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lv_drop_ib |-> int'(lv_count_ib) == lv_held_q)
-  else $error("instruction buffer: count %0d, %0d written and not read", lv_count_ib, lv_held_q);
+  else $error("instruction buffer: count %0d, %0d written and not read", $sampled(lv_count_ib), $sampled(lv_held_q));
 
   a_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_ib_valid[0] == (lv_visible > 0) && $countones(lv_ib_valid) <= lv_visible)
-  else $error("instruction buffer: group %b with %0d instructions readable", lv_ib_valid, lv_visible);
+  else $error("instruction buffer: group %b with %0d instructions readable", $sampled(lv_ib_valid), $sampled(lv_visible));
 
   for (genvar slot = 0; slot < DISP_N; slot++) begin : g_slot
     a_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         lv_ib_valid[slot] |-> lv_match[slot])
     else $error("instruction buffer: slot %0d offers PC %h word %h, expected PC %h word %h", slot,
-                lv_ib_pc[slot*64+:64], lv_ib_insn[slot*32+:32], lv_head_q[slot].pc,
-                lv_head_q[slot].insn);
+                $sampled(lv_ib_pc[slot*64+:64]), $sampled(lv_ib_insn[slot*32+:32]), $sampled(lv_head_q[slot].pc),
+                $sampled(lv_head_q[slot].insn));
   end
 
   final $display("lv_ib_chk: at most %0d instructions held", lv_peak_q);

@@ -62,7 +62,7 @@ module lv_itlb_chk (
   a_req_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_started_q |-> lv_ptw_req_valid && lv_ptw_req_vaddr == lv_started_vaddr_q)
-  else $error("walk for %h not requested in the cycle after its miss", lv_started_vaddr_q);
+  else $error("walk for %h not requested in the cycle after its miss", $sampled(lv_started_vaddr_q));
 
   // =============================================================================
   // Tracking
@@ -75,8 +75,8 @@ module lv_itlb_chk (
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_walk_busy_q == (lv_ptw_req_valid || lv_owed_q))
-  else $error("walk busy %b, request %b, response owed %b", lv_walk_busy_q, lv_ptw_req_valid,
-              lv_owed_q);
+  else $error("walk busy %b, request %b, response owed %b", $sampled(lv_walk_busy_q), $sampled(lv_ptw_req_valid),
+              $sampled(lv_owed_q));
 
   a_resp_owed :
   assert property (@(posedge clk) disable iff (!rst_n) lv_ptw_resp_valid |-> lv_owed_q)

@@ -91,18 +91,18 @@ module lv_tag_chk (
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) lv_alloc |-> !lv_holds_q[lv_tag_next])
-  else $error("guard tag %0d allocated while its region is still held", lv_tag_next);
+  else $error("guard tag %0d allocated while its region is still held", $sampled(lv_tag_next));
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(5'(lv_tail_q - lv_head_q)) == lv_held_q && lv_held_q <= GTAG_N)
   else $error("guard-tag pool holds %0d tags, %0d allocated and not released or restored",
-              5'(lv_tail_q - lv_head_q), lv_held_q);
+              $sampled(5'(lv_tail_q - lv_head_q)), $sampled(lv_held_q));
 
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_release |-> lv_held_q > 0 && lv_head_q[3:0] == lv_oldest_q && lv_tag_ended[lv_oldest_q])
-  else $error("guard tag %0d released, oldest held is %0d", lv_head_q[3:0], lv_oldest_q);
+  else $error("guard tag %0d released, oldest held is %0d", $sampled(lv_head_q[3:0]), $sampled(lv_oldest_q));
 
   final $display("lv_tag_chk: %0d guard tags allocated", lv_allocs_q);
 

@@ -72,21 +72,21 @@ module lv_tq_chk (
 
   a_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n) !lv_bred_valid |-> lv_in_order)
-  else $error("training queue: entry %0d retired its block end, entry %0d is next", lv_bad_idx,
-              lv_want_idx);
+  else $error("training queue: entry %0d retired its block end, entry %0d is next", $sampled(lv_bad_idx),
+              $sampled(lv_want_idx));
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) 7'(lv_done_ptr_q - lv_head_ptr_q) <= TQ_N)
-  else $error("training queue: %0d retired entries wait for the head", 7'(lv_done_ptr_q - lv_head_ptr_q));
+  else $error("training queue: %0d retired entries wait for the head", $sampled(7'(lv_done_ptr_q - lv_head_ptr_q)));
 
   a_load_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_load |-> lv_done_ptr_q != lv_head_ptr_q)
-  else $error("training queue: head entry %0d loaded before its block retired", lv_head_q[5:0]);
+  else $error("training queue: head entry %0d loaded before its block retired", $sampled(lv_head_q[5:0]));
 
   a_head :
   assert property (@(posedge clk) disable iff (!rst_n) lv_head_q == lv_head_ptr_q)
-  else $error("training queue: head %0d after %0d loads", lv_head_q, lv_head_ptr_q);
+  else $error("training queue: head %0d after %0d loads", $sampled(lv_head_q), $sampled(lv_head_ptr_q));
 
   final $display("lv_tq_chk: at most %0d retired entries waiting", lv_peak_q);
 
