@@ -12,9 +12,8 @@ reset, and exchanges every port with a C++ harness through DPI-C once a cycle. A
 edge it passes the block's outputs of the cycle that ends to the harness, and writes the
 partners' outputs for the next cycle with nonblocking assignments, so no partner output depends
 on a block output of the same cycle. The checker ``lv_port_chk`` is bound into ``lv_fe_top`` and
-holds the port rules of the interface specification as concurrent assertions. ``lv_crit_chk``
-and ``lv_thr_chk`` are bound into ``lv_crit`` and ``lv_thr`` and hold the learner hand-off and the
-throttle state rules of their chapters.
+holds the port rules of the interface specification as concurrent assertions. The other bound
+checkers are listed in section Bound checkers.
 
 The parameters of ``tb`` are listed below. They are set on the simulator command line, and the
 sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes ``TAGE_NUM`` to
@@ -237,6 +236,138 @@ The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run wh
 reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or
 when the registered descriptor is not the guard's own entry.
 
+Bound checkers
+==============
+
+Every checker below is bound by module (``bind lv_xxx lv_xxx_chk``) and connected through the
+ports and signals of the module it is bound into, so it follows that module wherever the block
+instantiates it. All of them are compiled into every top-level test (``TB_SV`` in
+``dv/sim.mk``), and a failed property stops the run with the message of its action block. A
+checker that keeps a reference model of its queue prints its counts in a closing line, so a log
+shows whether the queue was used. The unit testbenches of the cache, the FTQ and region marking
+bind ``lv_fb_chk``, ``lv_cq_chk`` with ``lv_tq_chk``, and ``lv_tag_chk`` as well.
+
+The queue checkers model the queue from its own push and pop events and compare the module's
+count and popped data with the model. Their properties use implication and ``$stable`` only,
+because the Verilator build of the testbench does not check the sequence operators ``or``,
+``within`` and goto repetition. The table lists the checkers and their properties.
+
+=============  ================  ===============================================================
+Checker        Bound to          Properties
+=============  ================  ===============================================================
+lv_port_chk    lv_fe_top         Port rules of the interface specification
+lv_rst_chk     lv_fe_top         In the first cycle after reset the block offers nothing and
+                                 refuses a control-register request, and no partner sends an R
+                                 beat, a walk response, a resolution or a retirement. Prints the
+                                 traffic at each reset during a run (section Reset during a run)
+lv_hist_chk    lv_fe_top         History repair at every flushing resolution (section Register
+                                 conservation at the ports)
+lv_ib_chk      lv_align_ib       No write past 48 instructions. The written instructions are the
+                                 first ones of the cut vector, and no block is written in the
+                                 cycle of a withdrawal. The count equals the instructions written
+                                 minus those read and withdrawn. Slot 0 is offered whenever an
+                                 instruction is readable, and every offered slot holds the next
+                                 oldest instruction with its PC, word, FTQ index, block end,
+                                 prediction, branch slot, fault and region fields
+lv_btb_chk     lv_btb_main       Update ready low in the first cycle after reset. An update
+                                 offered and not taken keeps its payload and is offered again
+                                 within two cycles. Steal high exactly when the write queue holds
+                                 two updates, and no lookup in a steal cycle. Write queue as
+                                 lv_fifo_chk with set, entry, way, live and hit bits, a full
+                                 queue written in the same cycle
+lv_fifo_chk    lv_bpd_tage,      No push when full, no pop when empty, count equal to pushes
+               lv_bpd_bim        minus pops, popped data equal to the oldest pushed, and a full
+                                 queue popped within three cycles, as the two cycles after a full
+                                 flush do not steal p0 (binds in ``lv_bpd_chk.sv``)
+lv_cq_chk      lv_ftq_cq         Copy queue: at most 64 pairs, count equal to pushes minus pops
+                                 with a full flush emptying it, one pop in every cycle that holds
+                                 a pair outside a full flush, pairs popped in push order with
+                                 their FTQ pointer and training-queue index, and the training
+                                 queue written with that index in the next cycle
+lv_tq_chk      lv_ftq_tq         Blocks end at retirement in training-queue order, at most 64
+                                 retired entries wait, the head loads only a retired entry, and
+                                 the head pointer counts the loads
+lv_trn_chk     lv_ftq_tq         Training update offered within 256 counted cycles after its
+                                 block retires (``doc/units/ftq.rst``)
+lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a
+                                 live buffer fetches. Buffers in use equal allocations not yet
+                                 ended. One address per fill, holding the buffer's line address.
+                                 Data beats only for a sent burst and at most four. The installed
+                                 line carries its buffer's tag, set and four beats in order
+lv_icache_chk  lv_icache         Burst shape, one burst for each ID, ``rready`` duty, f1 block
+                                 held until taken, one ITLB request for each accepted fetch or
+                                 probe, fetch ready after a flush (``dv/unit/icache``)
+lv_itlb_chk    lv_itlb           Walk request held with its payload until ready, no request
+                                 while a response is owed, a missed lookup requests its walk in
+                                 the next cycle, a walk starts only when none is outstanding,
+                                 busy flag equal to a request or an owed response, and no
+                                 response without a request
+lv_tag_chk     lv_dec_tag        No allocation from a full pool or of a tag still held. The pool
+                                 count equals allocations minus releases and checkpoint
+                                 restores. Tags are released in allocation order and only after
+                                 their region ended
+lv_rgn_chk     lv_dec_tag        At most 16 tags held, status pointer among them, a status
+                                 offered only after its region ended and its guard transferred,
+                                 and held until it transfers or a flush removes it
+lv_flag_chk    lv_dec_rgn        Guard flags only on conditional branches, descriptor of the
+                                 guard's own entry
+lv_csr_chk     lv_csr            Request ready low in reset and in the first cycle after it and
+                                 high in every later cycle. The request stage holds exactly the
+                                 transfers. A response exactly two cycles after each request,
+                                 with the error bit set exactly for an unmapped address and zero
+                                 read data for a write or an error
+lv_crit_chk    lv_crit           Learner hand-off of the critical table
+lv_thr_chk     lv_thr            Throttle states and verdicts
+=============  ================  ===============================================================
+
+Planted faults of the checkers
+------------------------------
+
+Each checker added for the queues and handshakes above has a planted-fault run. The faults are
+deliberate test bugs, listed in ``dv/checkers/faults.tsv`` with the file, line and text they
+change. ``make checker-faults`` (``dv/checkers/faults.py``) applies each fault to its own copy of
+``rtl/`` under ``build/faults/`` and runs one short top-level test on that copy. A fault counts
+as caught only when the test fails and the first error of the run comes from the action block of
+the assertion named in its row, with the message of the right checker instance. A test that
+passes, fails by another check (the Spike comparison, a partner model or another checker), does
+not build or runs out of time is reported as a miss, and the target then fails. ``make ci`` runs
+the target, one run at a time, beside the regression.
+
+The faults and the results of the last run are listed below.
+
+=====  ==================  ===============  ==============================  ==============  ======
+Fault  Checker             Assertion        Fault in the copy               Test            Result
+=====  ==================  ===============  ==============================  ==============  ======
+F01    lv_ib_chk           a_occupancy      Buffer count not lowered by     isa_alu         Caught
+                                            reads
+F02    lv_btb_chk (queue)  a_no_overflow    Update ready ignores a full     isa_alu         Caught
+                                            queue
+F03    lv_fifo_chk         a_no_underflow   Tagged queue pops when empty    isa_alu         Caught
+F04    lv_itlb_chk         a_req_stable     Walk request dropped without    vm_sv39_stress  Caught
+                                            ready
+F05    lv_tag_chk          a_release_order  Tag released before its region  kern_hammock    Caught
+                                            ended
+F06    lv_csr_chk          a_req_stage      Request stage set without       isa_alu         Caught
+                                            ready
+F07    lv_fifo_chk         a_no_underflow   Bimodal queue pops when empty   isa_alu         Caught
+F08    lv_cq_chk           a_order          Copy queue stores the index of  isa_alu         Caught
+                                            slot 0 for every slot
+F09    lv_tq_chk           a_load_retired   Head loaded before its block    isa_alu         Caught
+                                            retired
+F10    lv_fb_chk           a_install        Every beat written to the       isa_alu         Caught
+                                            first quarter of the line
+F11    lv_icache_chk       a_tlb_req_fetch  Fetch sent to the ITLB with     isa_alu         Caught
+                                            the probe address
+F12    lv_rgn_chk          a_stat_ready     Status offered before its       kern_hammock    Caught
+                                            region ended
+=====  ==================  ===============  ==============================  ==============  ======
+
+``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are
+flops under the asynchronous reset or decoded from them, and they still hold their reset values
+in that cycle. A one-line fault in them therefore breaks the reset rules while ``rst_n`` is low
+as well, where ``lv_port_chk`` fails the run first. Its traffic report is held to each reset
+test by the check after the run (section Reset during a run).
+
 Interrupts at any instruction
 =============================
 
@@ -288,11 +419,37 @@ Reset during a run
 ==================
 
 With ``reset_at`` set, ``rst_n`` is asserted at the falling edge of that cycle and released at a
-rising edge ``reset_length`` cycles later. The L2, the walker, the back end and the CSR requester
-are reset with the block. The memory is loaded again from the ELF file, the back end restarts
-the program from its entry with the start redirect in the first cycle after reset, and the Spike
-comparison starts again from its first entry. The CSR requester also offers a request in that
-first cycle, which must not transfer.
+rising edge ``reset_length`` cycles later. With ``reset_event`` set instead, the reset is
+asserted at the falling edge that follows the ``reset_event_n``-th event of that kind on the
+ports, given in the table below. The reset then meets that port in mid-traffic, wherever the
+timing of the block puts the event.
+
+=====  =======================================================================
+Event  Port event that starts the reset
+=====  =======================================================================
+walk   Walk request accepted by the walker
+bred   Back-end redirect, the start redirect after reset counted as the first
+fill   AXI read address accepted
+res    Cycle with at least one resolution
+csr    Control-register request accepted
+=====  =======================================================================
+
+The L2, the walker, the back end and the CSR requester are reset with the block. The memory is
+loaded again from the ELF file, the back end restarts the program from its entry with the start
+redirect in the first cycle after reset, and the Spike comparison starts again from its first
+entry. The CSR requester also offers a request in that first cycle, which must not transfer.
+The L2 and walker models keep their ready low in that cycle.
+
+The reset checker ``lv_rst_chk`` prints a ``RESET_TRAFFIC`` line at each reset during a run. A
+port counts as in traffic when a burst or walk is outstanding or requested, a control-register
+request is in flight or offered, a back-end redirect has not yet been followed by a dispatch
+transfer, or, for dispatch, resolution and retirement, when the port was valid in one of the
+last eight cycles. A ``RESET_FIRST`` line gives the redirect, the control-register request and
+ready, and the partner readies of the first cycle after that reset. The reset tests run
+``dv/scripts/require_reset.py`` after the run, which fails a passed run when a port that the
+test names was idle at the reset, or, for a test that checks the first cycle, when that cycle
+lacked the start redirect, the refused control-register request, or ``lv_dis_ready`` and
+``lv_rgn_ready`` high.
 
 Plusargs
 ========
@@ -311,6 +468,9 @@ hang_cycles            20000       Cycles without a retirement before the run fa
 reset_cycles           5           Length of the reset at the start
 reset_at               0           Cycle of a reset during the run (0 for none)
 reset_length           3           Cycles of that reset
+reset_event            (none)      Port event that starts that reset instead (walk, bred,
+                                   fill, res or csr)
+reset_event_n          1           Number of the event that starts it
 ram_base, ram_size     0x80000000  RAM region (256 MiB), as given to Spike
 l2_latency             12          Cycles from AR to the first beat
 l2_jitter              0           Extra random latency, 0 to this value

@@ -479,6 +479,50 @@ RDR_P2, RDR_P1, IC_PREFETCH, STALL_CKPT,
 STALL_GTAG, RGN_OPEN, THR_MOVE
 ==========================================  =====================================================
 
+Reset runs
+==========
+
+The runs below reuse programs of the set with a reset in the middle of the program
+(``doc/testbench.rst``, section Reset during a run). Each asserts the reset right after an event
+on one port, so that this port, dispatch and retirement carry traffic when the reset falls. A
+run passes on the Spike comparison of the restarted program and on the check of the ports named
+in the table, which ``require_reset.py`` reads from the reset checker's ``RESET_TRAFFIC`` line.
+Together the five runs reset the block in mid-traffic on dispatch, AXI4, the page-table walker,
+resolution, retirement, the back-end redirect and the control registers. All of them run with
+``+l2_backpressure=1``.
+
+===============  ========  ==========================================  ===========================
+Run              Program   Reset after                                 Ports in traffic
+===============  ========  ==========================================  ===========================
+isa_ldst_reset   isa_ldst  600th accepted control-register request,    Dispatch, retirement,
+                           at a 30% request rate                       control registers
+rvc_mix_reset    rvc_mix   40th cycle with a resolution                Dispatch, retirement,
+                                                                       resolution
+fence_i_reset    fence_i   Third back-end redirect                     Dispatch, retirement,
+                                                                       back-end redirect
+vm_sv39_reset    vm_sv39   Second accepted walk request                Dispatch, retirement,
+                                                                       walker
+rand_5_reset     rand_5    20th accepted AXI read address              Dispatch, retirement, AXI4
+===============  ========  ==========================================  ===========================
+
+``isa_ldst_reset`` also checks the first cycle after its reset, under the rules of the interface
+chapter. The start redirect is sent and accepted in it, a control-register request is offered
+and refused, and the back end holds ``lv_dis_ready`` and ``lv_rgn_ready`` high while the block
+offers nothing. The reset checker holds the block to these rules after every reset of every
+run, the reset at the start included.
+
+A reset in the first 1,100 cycles after the start falls into the sweep of the useful bits that
+follows every reset, while the front end fetches nothing. ``csr_map_reset`` resets in cycle 400,
+inside that sweep, where only the control-register port carries traffic. The predication
+programs reset in cycle 4,000 (pred_vm in cycle 30,000) and name no ports.
+
+Checker faults
+==============
+
+``make checker-faults`` runs the planted faults of the bound checkers, one short run each on
+isa_alu, vm_sv39_stress or kern_hammock. The faults, the assertion that must catch each and the
+last results are listed in ``doc/testbench.rst``, section Bound checkers.
+
 Predication cases
 =================
 
