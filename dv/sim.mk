@@ -30,7 +30,7 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/checkers/lv_itlb_chk.sv $(ROOT)/dv/checkers/lv_tag_chk.sv \
                $(ROOT)/dv/checkers/lv_csr_chk.sv $(ROOT)/dv/checkers/lv_rst_chk.sv \
                $(ROOT)/dv/checkers/lv_cq_chk.sv $(ROOT)/dv/checkers/lv_tq_chk.sv \
-               $(ROOT)/dv/checkers/lv_fb_chk.sv \
+               $(ROOT)/dv/checkers/lv_fb_chk.sv $(ROOT)/dv/checkers/lv_hs_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit

@@ -24,9 +24,6 @@ module lv_btb_chk #(
 
   localparam int WQ_N = 2;
 
-  // An offer withdrawn without a transfer comes back within two cycles
-  localparam int HOLD_MAX = 2;
-
   wire [217:0] lv_upd_payload = {lv_btb_upd_pc, lv_btb_upd_slot, lv_btb_upd_target, lv_btb_upd_meta};
 
   // =============================================================================
@@ -35,14 +32,12 @@ module lv_btb_chk #(
 
   logic         lv_owed_q;
   logic [217:0] lv_owed_payload_q;
-  int           lv_gap_q;
   logic         lv_run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_owed_q         <= 1'b0;
       lv_owed_payload_q <= '0;
-      lv_gap_q          <= 0;
       lv_run_q          <= 1'b0;
     end else begin
       lv_run_q <= 1'b1;
@@ -52,7 +47,6 @@ module lv_btb_chk #(
         lv_owed_q         <= 1'b1;
         lv_owed_payload_q <= lv_upd_payload;
       end
-      lv_gap_q <= (lv_owed_q && !lv_btb_upd_valid) ? lv_gap_q + 1 : 0;
     end
   end
 
@@ -68,10 +62,6 @@ module lv_btb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_owed_q && lv_btb_upd_valid |-> lv_upd_payload == lv_owed_payload_q)
   else $error("BTB update for PC %h changed before its transfer", $sampled(lv_owed_payload_q[217:154]));
-
-  a_upd_return :
-  assert property (@(posedge clk) disable iff (!rst_n) lv_gap_q <= HOLD_MAX)
-  else $error("BTB update withdrawn for %0d cycles without a transfer", $sampled(lv_gap_q));
 
   // A full queue takes p0, so its head is written at once
   a_steal_full :
