@@ -270,15 +270,18 @@ lv_ib_chk      lv_align_ib       No write past 48 instructions. The written inst
                                  oldest instruction with its PC, word, FTQ index, block end,
                                  prediction, branch slot, fault and region fields
 lv_btb_chk     lv_btb_main       Update ready low in the first cycle after reset. An update
-                                 offered and not taken keeps its payload and is offered again
-                                 within two cycles. Steal high exactly when the write queue holds
-                                 two updates, and no lookup in a steal cycle. Write queue as
-                                 lv_fifo_chk with set, entry, way, live and hit bits, a full
-                                 queue written in the same cycle
+                                 offered and not taken keeps its payload. Steal high exactly
+                                 when the write queue holds two updates, and no lookup in a
+                                 steal cycle. Write queue as lv_fifo_chk with set, entry, way,
+                                 live and hit bits, a full queue written in the same cycle
 lv_fifo_chk    lv_bpd_tage,      No push when full, no pop when empty, count equal to pushes
                lv_bpd_bim        minus pops, popped data equal to the oldest pushed, and a full
                                  queue popped within three cycles, as the two cycles after a full
                                  flush do not steal p0 (binds in ``lv_bpd_chk.sv``)
+lv_hs_chk      lv_ftq_tq         BTB and direction-predictor updates, one instance each. An
+                                 update offered and not taken keeps its payload, and falls
+                                 without a transfer only in the cycle of a full flush and the
+                                 next cycle
 lv_cq_chk      lv_ftq_cq         Copy queue: at most 64 pairs, count equal to pushes minus pops
                                  with a full flush emptying it, one pop in every cycle that holds
                                  a pair outside a full flush, pairs popped in push order with
@@ -360,6 +363,8 @@ F11    lv_icache_chk       a_tlb_req_fetch  Fetch sent to the ITLB with     isa_
                                             the probe address
 F12    lv_rgn_chk          a_stat_ready     Status offered before its       kern_hammock    Caught
                                             region ended
+F13    lv_hs_chk           a_stable         Training register reloaded      kern_bp_loops   Caught
+                                            while a direction update waits
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

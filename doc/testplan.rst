@@ -520,8 +520,8 @@ Checker faults
 ==============
 
 ``make checker-faults`` runs the planted faults of the bound checkers, one short run each on
-isa_alu, vm_sv39_stress or kern_hammock. The faults, the assertion that must catch each and the
-last results are listed in ``doc/testbench.rst``, section Bound checkers.
+isa_alu, vm_sv39_stress, kern_hammock or kern_bp_loops. The faults, the assertion that must
+catch each and the last results are listed in ``doc/testbench.rst``, section Bound checkers.
 
 Predication cases
 =================
