@@ -334,7 +334,8 @@ as caught only when the test fails and the first error of the run comes from the
 the assertion named in its row, with the message of the right checker instance. A test that
 passes, fails by another check (the Spike comparison, a partner model or another checker), does
 not build or runs out of time is reported as a miss, and the target then fails. ``make ci`` runs
-the target, one run at a time, beside the regression.
+the target, one run at a time, beside the regression. Its last run took 1 minute 55 seconds and
+2.4 CPU-minutes on the shared eight-core machine.
 
 The faults and the results of the last run are listed below.
 
