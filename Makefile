@@ -23,11 +23,11 @@ include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
 include dv/formal/formal.mk
 
-.PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean
+.PHONY: ci lint lint-verilator lint-slang elab test progs mutants checker-faults clean
 
 # The checks and the regression share one pool of jobs, and the regression's
 # closing count is the last line printed
-CI_CHECKS := formal mutants lint-verilator lint-slang elab formal-sim
+CI_CHECKS := formal mutants checker-faults lint-verilator lint-slang elab formal-sim
 CI_DONE   := $(BUILD)/ci
 
 ci:
@@ -51,6 +51,12 @@ $(addprefix ci-,$(CI_CHECKS)): ci-%:
 MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$8 }' dv/mutants/mutants.tsv; \
                         awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/added.tsv)
 MUTANT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(MUTANT_TESTS),$(call test_prog,$(t)))))
+
+# Likewise for the planted faults of the bound checkers
+FAULT_TESTS := $(shell awk -F'\t' '!/^\#/ { print $$9 }' dv/checkers/faults.tsv)
+FAULT_PROGS := $(sort $(filter $(PROG_TESTS),$(foreach t,$(FAULT_TESTS),$(call test_prog,$(t)))))
+
+ci-checker-faults: $(HARNESS_LIB).so $(foreach p,$(FAULT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
 
 # =============================================================================
 # Lint
@@ -103,6 +109,9 @@ test:
 
 mutants: $(HARNESS_LIB).so $(BPD_UNIT_LIB).so $(foreach p,$(MUTANT_PROGS),$(PROGS_DIR)/$(p).elf $(PROGS_DIR)/$(p).spike.log)
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
+
+checker-faults:
+	$(PYTHON) dv/checkers/faults.py
 
 # =============================================================================
 # Predication sweeps and measurements
