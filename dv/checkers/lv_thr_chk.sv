@@ -18,15 +18,19 @@ module lv_thr_chk (
   generate
     for (e = 0; e < 32; e = e + 1) begin : g_entry
       wire [2:0] state = lv_thr_state_q[e*3+:3];
+      reg  [2:0] state_prev;
+
+      always @(posedge clk) state_prev <= state;
 
       a_state_legal :
       assert property (@(posedge clk) disable iff (!rst_n) state <= BAD)
       else $error("throttle entry %0d in state %0d", e, state);
 
-      // No step from NEUTRAL reaches a final state
+      // No step from NEUTRAL reaches a final state. The previous state is held
+      // in a register, because Verilator misjudges this check written with |=>
       a_no_final_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == NEUTRAL |=> state != GOOD && state != BAD)
+          !(state_prev == NEUTRAL && (state == GOOD || state == BAD)))
       else $error("throttle entry %0d moved from NEUTRAL to a final state", e);
 
       // Off epochs allow GOOD entries only, on epochs every entry but BAD

@@ -373,8 +373,15 @@ longint  pool [16];
 int      learn_wait [SIZES];
 longint  learn_pc [SIZES];
 
+// Draws come from the testbench's own xorshift64 rather than $urandom, so that
+// a seed gives the same stimulus in every simulator
+longint unsigned draw_state = 64'h9e37_79b9_7f4a_7c15;
+
 function automatic int urand(input int n);
-    return (n <= 1) ? 0 : int'($urandom % n);
+    draw_state ^= draw_state << 13;
+    draw_state ^= draw_state >> 7;
+    draw_state ^= draw_state << 17;
+    return (n <= 1) ? 0 : int'((draw_state >> 32) % n);
 endfunction
 
 function automatic longint pick_pc();
@@ -503,6 +510,7 @@ initial begin
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
+    draw_state = 64'h9e37_79b9_7f4a_7c15 ^ (longint'(seed) << 20);
 
     model[0] = new(32);
     model[1] = new(128);
@@ -510,6 +518,12 @@ initial begin
     for (int i = 0; i < 16; i++)
         pool[i] = 64'h8000_0000 | (longint'(urand(4)) << 21) | (longint'(urand(8)) << 1) |
                   (longint'(i % 4) << 9) | (longint'(urand(2)) << 13);
+
+    // Two PCs of the hot set share an index in every table size, so that hot
+    // entries are replaced whatever the seed draws
+    if (mode == "hot")
+        pool[1] = (pool[1] & ~longint'(14)) | (pool[0] & 14);
+
     for (int k = 0; k < SIZES; k++) begin
         learn_wait[k] = 0;
         learn_pc[k]   = 0;

@@ -336,8 +336,15 @@ int      gap_count = 0;
 bit      involve [ENT_N];
 int      inv_rate = 300;
 
+// Draws come from the testbench's own xorshift64 rather than $urandom, so that
+// a seed gives the same stimulus in every simulator
+longint unsigned draw_state = 64'h9e37_79b9_7f4a_7c15;
+
 function automatic int urand(input int n);
-    return (n <= 1) ? 0 : int'($urandom % n);
+    draw_state ^= draw_state << 13;
+    draw_state ^= draw_state >> 7;
+    draw_state ^= draw_state << 17;
+    return (n <= 1) ? 0 : int'((draw_state >> 32) % n);
 endfunction
 
 // Plans the next pair from the model state
@@ -418,7 +425,7 @@ initial begin
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
-    void'($urandom(seed));
+    draw_state = 64'h9e37_79b9_7f4a_7c15 ^ (longint'(seed) << 20);
     pair    = 0;
     last_go = 1'b0;
 
