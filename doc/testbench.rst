@@ -269,6 +269,8 @@ CP1-4  Retired 32-bit instruction at a block, line or page end (CP3 untranslated
 CP5    First micro-op after a redirect is a 32-bit instruction at a line end
 CP6    Dispatched compressed control-flow instruction on the last halfword of an aligned
        32-byte block
+CP7    Retired taken transfers eight instructions apart whose PCs repeat with a period of
+       16 or 17
 CP8    Retired call depth above 32
 CP9    Mispredicted resolution of a JALR or indirect call, from the dispatched type
 CP11   Trap causes, read from mcause or scause at each trap redirect
@@ -280,9 +282,11 @@ CP16   Instruction page fault dispatched and then removed by a flushing resoluti
 CP17   Interrupt causes
 CP19   Retired backward conditional branch seen both taken and not taken
 CP20   Static rounding modes 0 to 4 and dynamic (7) of dispatched FP operations
+CP21   Interrupt taken inside the body of a forward branch that fell through
 =====  ==================================================================================
 
-Points CP7, CP10, CP18 and CP21 are not visible at the ports and are not collected.
+CP10, CP18, CP30 and CP31 are taken inside the block by the bound cover monitors
+(``doc/testplan.rst``, Cover points).
 
 Reset during a run
 ==================

@@ -430,8 +430,21 @@ the jumper (E1), another guard (E2), a fetch fault (E3), nine body checkpoints b
 that takes one (E5), and the body limit (E4) when none of these applies. A failed check that
 does not end the region cannot be told apart at the ports and counts under E1 or E4.
 
-CP30 and CP31 are taken inside the block by ``dv/harness/cover_monitor.sv``, which is bound into
-the block in builds that contain ``rtl/thr/lv_thr.v``. In other builds they read ``uncollected``.
+CP7 and CP21 are taken from the retire stream. CP7 counts the taken transfers that retire
+exactly eight instructions after the previous one, when the taken PCs of such a run repeat with a
+period of 16 or of 17 and no PC occurs twice within the period. CP21 counts the interrupts taken
+while retirement stays between a forward conditional branch that fell through and its target,
+with the next instruction still short of the target. The target of a branch that fell through is
+decoded from the instruction word seen at dispatch.
+
+CP10, CP18, CP30 and CP31 are taken inside the block by ``dv/harness/cover_monitor.sv``, which is
+bound into the block in builds that contain ``rtl/thr/lv_thr.v``. In other builds they read
+``uncollected``. CP10 counts the flushing resolutions (``lv_res_mispredict`` or
+``lv_res_diverged``) at the ports of ``lv_ftq`` in cycles where the entries from the keep pointer
+to the tail (``lv_keep_ptr``, ``lv_tail``) number ``LV_FTQ_N``. CP18 counts the candidates that
+the learner confirms (``lv_conv_wr_valid``) by ``lv_conv_wr_type``, with a ``B`` before the type
+for the backward transform. The learner is offered only branches that the critical table holds
+as hard to predict, which is what makes the direction random.
 CP30 counts the predecode redirects at the ports of ``lv_pred`` that adopt the jump as the jumper
 (``lv_pd_valid_f2`` with ``lv_pd_jumper_f2``), in cycles without ``lv_flush_all``, because a
 redirect in a flush cycle is dropped. CP31 is taken from ``lv_thr_state_q`` of the throttle. No

@@ -30,6 +30,8 @@ const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
 const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
 const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
 
+constexpr unsigned POINT_FTQ_FULL  = 10;
+constexpr unsigned POINT_LEARN     = 18;
 constexpr unsigned POINT_ADOPT     = 30;
 constexpr unsigned POINT_THROTTLE  = 31;
 constexpr unsigned THROTTLE_STATES = 5;
@@ -37,6 +39,11 @@ constexpr unsigned PROBE_PRESENT   = 0xffff;
 
 constexpr unsigned RGN_BR_MAX   = 9;
 constexpr size_t   REGIONS_KEPT = 64;
+
+constexpr unsigned BW_BLOCK      = 8;
+constexpr unsigned BW_PERIODS[]  = {16, 17};
+constexpr size_t   BW_RUN_KEPT   = 18;
+constexpr uint64_t LEARN_BACKWARD = 4;
 
 // Sign of the offset of a conditional branch, 32-bit or compressed
 bool backward_branch(uint32_t insn, bool rvc)
@@ -111,8 +118,47 @@ std::string list(const std::set<unsigned>& values)
 
 CoverMonitor::CoverMonitor()
 {
-    for (unsigned point : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 9u, 16u, 19u, 23u, 24u, 25u, 27u, 28u, 32u})
+    for (unsigned point : {1u, 2u, 3u, 4u, 5u, 6u, 8u, 9u, 16u, 19u, 21u, 23u, 24u, 25u, 27u, 28u, 32u})
         hits[point] = 0;
+    for (unsigned period : BW_PERIODS)
+        taken_periods[period] = 0;
+}
+
+// Retire-order control flow behind CP7 and CP21
+void CoverMonitor::retire_flow(const RetireSlot& slot)
+{
+    const uint64_t next     = slot.pc + (slot.rvc ? 2 : 4);
+    const bool     transfer = slot.taken || (slot.cfi != 0 && slot.cfi != CFI_BR);
+
+    // A loop of N blocks repeats its taken PCs with period N, none twice in between
+    since_taken++;
+    if (transfer) {
+        if (since_taken != BW_BLOCK)
+            taken_run.clear();
+        taken_run.push_back(slot.pc);
+        if (taken_run.size() > BW_RUN_KEPT)
+            taken_run.pop_front();
+        for (unsigned period : BW_PERIODS) {
+            if (taken_run.size() < period + 1 || taken_run.back() != taken_run[taken_run.size() - 1 - period])
+                continue;
+            std::set<uint64_t> distinct(taken_run.end() - period, taken_run.end());
+            if (distinct.size() == period)
+                taken_periods[period]++;
+        }
+        since_taken = 0;
+    }
+
+    if (in_hammock && (slot.pc <= hammock_guard || slot.pc >= hammock_reconv))
+        in_hammock = false;
+    if (slot.cfi == CFI_BR && !slot.taken && branch_targets.count(slot.pc) && branch_targets[slot.pc] > next) {
+        in_hammock     = true;
+        hammock_guard  = slot.pc;
+        hammock_reconv = branch_targets[slot.pc];
+    }
+    retired_any   = true;
+    last_pc       = slot.pc;
+    last_next     = next;
+    last_transfer = transfer;
 }
 
 unsigned CoverMonitor::Region::type() const
@@ -225,10 +271,24 @@ void CoverMonitor::reset()
     open_region    = 0;
     in_flight.clear();
     regions.clear();
+    since_taken    = 0;
+    taken_run.clear();
+    in_hammock     = false;
+    retired_any    = false;
 }
 
 void CoverMonitor::observe(unsigned point, unsigned value)
 {
+    if (point == POINT_FTQ_FULL) {
+        ftq_probed = true;
+        if (value != PROBE_PRESENT)
+            ftq_full_flushes++;
+    }
+    if (point == POINT_LEARN) {
+        learn_probed = true;
+        if (value != PROBE_PRESENT)
+            learned[value]++;
+    }
     if (point == POINT_ADOPT) {
         adopt_probed = true;
         if (value != PROBE_PRESENT)
@@ -265,6 +325,8 @@ void CoverMonitor::cycle(const CoverCycle& port)
 
         if (slot.false_path)
             hit(28);
+        else
+            retire_flow(slot);
         if (!in_flight.empty() && in_flight.front().pc == slot.pc)
             in_flight.pop_front();
         else
@@ -308,6 +370,12 @@ void CoverMonitor::cycle(const CoverCycle& port)
                 causes.insert(unsigned(port.trap_cause & 0xff));
         }
 
+        // An interrupt whose next instruction lies inside a body that the
+        // guard fell through into
+        if (redirect.kind == KIND_TRAP && started && (port.trap_cause & INTERRUPT) && in_hammock &&
+            retired_any && !last_transfer && last_pc >= hammock_guard && last_next < hammock_reconv)
+            hit(21);
+
         // An interrupt with the next micro-op to retire inside a region
         if (redirect.kind == KIND_TRAP && started && (port.trap_cause & INTERRUPT) && !in_flight.empty()) {
             const InFlight& next = in_flight.front();
@@ -350,6 +418,8 @@ void CoverMonitor::cycle(const CoverCycle& port)
                 hit(6);
             if (slot.ckpt_valid)
                 ckpt_cfi[slot.ckpt & 15] = slot.cfi;
+            if (slot.cfi == CFI_BR && slot.flt == 0)
+                branch_targets[slot.pc] = encoded_target(slot.pc, slot.insn, slot.rvc);
             dispatch_region(slot);
             InFlight entry;
             entry.pc         = slot.pc;
@@ -405,6 +475,12 @@ std::string CoverMonitor::report() const
     std::string text = "COVER";
     for (const auto& entry : hits)
         text += " CP" + std::to_string(entry.first) + "=" + std::to_string(entry.second);
+    std::string periods;
+    for (const auto& period : taken_periods)
+        periods += std::string(periods.empty() ? "" : ",") + std::to_string(period.first) + ":" +
+                   std::to_string(period.second);
+    text += " CP7=" + periods;
+    text += " CP10=" + (ftq_probed ? std::to_string(ftq_full_flushes) : std::string("uncollected"));
     text += " CP11=" + list(causes);
     text += " CP12=" + list(redirect_kinds);
     text += " CP13=" + list(sfence_forms);
@@ -412,6 +488,13 @@ std::string CoverMonitor::report() const
     text += " CP15=" + list(privileges);
     text += " CP17=" + list(interrupts);
     text += " CP20=" + list(rounding);
+
+    std::string confirmed;
+    for (const auto& entry : learned)
+        confirmed += std::string(confirmed.empty() ? "" : ",") +
+                     (entry.first & LEARN_BACKWARD ? "B" : "") + std::to_string(entry.first & 3) + ":" +
+                     std::to_string(entry.second);
+    text += " CP18=" + (learn_probed ? (confirmed.empty() ? std::string("-") : confirmed) : std::string("uncollected"));
 
     std::string types;
     std::string inside;

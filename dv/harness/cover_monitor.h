@@ -90,6 +90,7 @@ private:
     void close_region(const DispatchSlot* next);
     void count_cause(Region& region);
     void flush_after(uint8_t ckpt);
+    void retire_flow(const RetireSlot& slot);
 
     std::map<unsigned, uint64_t> hits;
 
@@ -113,6 +114,21 @@ private:
     std::set<uint64_t>   backward_taken;
     std::set<uint64_t>   backward_fallen;
 
+    // Taken transfers eight instructions apart, and the loop periods they form
+    unsigned             since_taken   = 0;
+    std::deque<uint64_t> taken_run;
+    std::map<unsigned, uint64_t> taken_periods;
+
+    // Forward branch that fell through, while retirement stays inside its body
+    std::map<uint64_t, uint64_t> branch_targets;
+    bool                 in_hammock     = false;
+    uint64_t             hammock_guard  = 0;
+    uint64_t             hammock_reconv = 0;
+    bool                 retired_any    = false;
+    uint64_t             last_pc        = 0;
+    uint64_t             last_next      = 0;
+    bool                 last_transfer  = false;
+
     // Predication state
     std::deque<InFlight>       in_flight;
     std::map<uint64_t, Region> regions;
@@ -127,6 +143,10 @@ private:
     uint64_t                       adoptions       = 0;
     bool                           throttle_probed = false;
     std::map<unsigned, uint64_t>   throttle_moves;
+    bool                           ftq_probed      = false;
+    uint64_t                       ftq_full_flushes = 0;
+    bool                           learn_probed    = false;
+    std::map<unsigned, uint64_t>   learned;
 };
 
 } // namespace lv

@@ -14,6 +14,7 @@ import "DPI-C" function void lv_dpi_cover_obs(
     input int value);
 
 localparam ENTRIES        = 32;
+localparam POINT_LEARN    = 18;
 localparam POINT_ADOPT    = 30;
 localparam POINT_THROTTLE = 31;
 localparam PROBE_PRESENT  = 32'hffff;
@@ -38,6 +39,7 @@ always @(posedge clk) begin
         if (!primed) begin
             lv_dpi_cover_obs(POINT_THROTTLE, PROBE_PRESENT);
             lv_dpi_cover_obs(POINT_ADOPT, PROBE_PRESENT);
+            lv_dpi_cover_obs(POINT_LEARN, PROBE_PRESENT);
         end
         state_seen <= u_thr.lv_thr_state_q;
         primed     <= 1'b1;
@@ -51,9 +53,75 @@ always @(posedge clk) begin
         lv_dpi_cover_obs(POINT_ADOPT, 0);
 end
 
+// Candidates the learner confirms, by type, with bit 2 for the backward transform
+always @(posedge clk) begin
+    if (rst_n && u_conv.lv_conv_wr_valid)
+        lv_dpi_cover_obs(POINT_LEARN, int'(u_conv.lv_conv_wr_type) + (u_conv.lv_conv_wr_backward ? 4 : 0));
+end
+
 endmodule
 
 bind lv_fe_top lv_cover_monitor u_lv_cover_monitor (
     .clk  (clk),
     .rst_n(rst_n)
+);
+
+// =============================================================================
+// FTQ occupancy at flushing resolutions
+// =============================================================================
+
+module lv_cover_ftq #(
+    parameter ENTRIES = 48,
+    parameter IDX_W   = 6,
+    parameter RES_N   = 2
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [IDX_W:0]   keep,
+    input wire [IDX_W:0]   tail,
+    input wire [RES_N-1:0] res_valid,
+    input wire [RES_N-1:0] res_mispredict,
+    input wire [RES_N-1:0] res_diverged
+);
+
+import "DPI-C" function void lv_dpi_cover_obs(
+    input int point,
+    input int value);
+
+localparam POINT_FTQ_FULL = 10;
+localparam PROBE_PRESENT  = 32'hffff;
+
+reg primed;
+
+// Entries held from the keep pointer to the tail, as the pointer wrap bit gives it
+wire [IDX_W:0] held = (keep[IDX_W] == tail[IDX_W]) ? {1'b0, tail[IDX_W-1:0]} - {1'b0, keep[IDX_W-1:0]} :
+                      ENTRIES[IDX_W:0] + {1'b0, tail[IDX_W-1:0]} - {1'b0, keep[IDX_W-1:0]};
+wire           flushing = |(res_valid & (res_mispredict | res_diverged));
+
+always @(posedge clk) begin
+    if (!rst_n) begin
+        primed <= 1'b0;
+    end else begin
+        if (!primed)
+            lv_dpi_cover_obs(POINT_FTQ_FULL, PROBE_PRESENT);
+        if (flushing && held == ENTRIES[IDX_W:0])
+            lv_dpi_cover_obs(POINT_FTQ_FULL, 0);
+        primed <= 1'b1;
+    end
+end
+
+endmodule
+
+bind lv_ftq lv_cover_ftq #(
+    .ENTRIES(LV_FTQ_N),
+    .IDX_W  (LV_FTQ_IDX_W),
+    .RES_N  (LV_RES_N)
+) u_lv_cover_ftq (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .keep          (lv_keep_ptr),
+    .tail          (lv_tail),
+    .res_valid     (lv_res_valid),
+    .res_mispredict(lv_res_mispredict),
+    .res_diverged  (lv_res_diverged)
 );
