@@ -287,6 +287,8 @@ vm_fetch_fault  Page faults for X clear, V clear, no table, U set or clear again
                 a straddle whose second page is missing (tval is that page), an
                 access fault through translation, and a loop at a page end whose next
                 page is missing, which must not trap
+vm_data_fault   A load from a missing page and a store to a read-only page from S      R1
+                mode under Sv39
 ==============  =====================================================================  ==========
 
 Target kernels
@@ -385,7 +387,8 @@ CP8    Return-stack overflow (depth above 32)                      call_deep, ra
 CP9    Mispredicted indirect call or jump                          indirect_calls, random
 CP10   Flushing resolution with the FTQ full                       kern_redirect_ftq
 CP11   Each exception cause 0 to 15 that RV64GC can raise          trap_basic, trap_deleg,
-                                                                   fetch_fault, vm_fetch_fault
+                                                                   fetch_fault, vm_fetch_fault,
+                                                                   vm_data_fault
 CP12   Back-end redirect of each kind (trap, xRET, FENCE.I,        trap_basic, fence_i, vm_asid
        SFENCE.VMA, satp)
 CP13   SFENCE.VMA with and without address and ASID                vm_asid
