@@ -19,6 +19,7 @@ include tools/tools.mk
 include dv/progs.mk
 include dv/sim.mk
 include $(wildcard dv/unit/*/unit.mk)
+include dv/coverage/coverage.mk
 include syn/syn.mk
 include dv/formal/formal.mk
 
@@ -26,7 +27,7 @@ include dv/formal/formal.mk
 
 # The checks and the regression share one pool of jobs, and the regression's
 # closing count is the last line printed
-CI_CHECKS := mutants lint-verilator lint-slang elab formal-sim
+CI_CHECKS := mutants lint-verilator lint-slang elab formal-sim coverage
 CI_DONE   := $(BUILD)/ci
 
 ci:
