@@ -385,7 +385,7 @@ CP6    Compressed branch or jump on the last halfword of a block   block_edge
 CP7    Taken branch every eight instructions, 16 and 17 per loop   kern_bw16, kern_bw17
 CP8    Return-stack overflow (depth above 32)                      call_deep, random
 CP9    Mispredicted indirect call or jump                          indirect_calls, random
-CP10   Flushing resolution with the FTQ full                       kern_redirect_ftq
+CP10   Flushing resolution with the FTQ full                       call_deep, hist_deep, prand
 CP11   Each exception cause 0 to 15 that RV64GC can raise          trap_basic, trap_deleg,
                                                                    fetch_fault, vm_fetch_fault,
                                                                    vm_data_fault
@@ -566,6 +566,153 @@ epoch4k,    ``+ctl_epoch_len`` = 0     ``sweep_epoch<n>_kern_hammock``,
 epoch64k    and 4 (4,096 and 65,536    ``sweep_epoch<n>_prand_1``
             instructions)
 ==========  =========================  =========================================
+
+Coverage
+========
+
+``make coverage`` measures the line and branch coverage of the shipped RTL (``rtl/``) and checks
+the cover points above. It runs in ``make ci``. Verilator 5.052 builds the top-level testbench and
+the throttle and critical-table unit testbenches with ``--coverage-line``, which places a point on
+every block of statements and on each arm of every ``if``, ``case`` item and conditional operator.
+Each run writes its own coverage file, ``verilator_coverage`` merges them, and
+``dv/coverage/coverage.py`` gives the verdict. The rules and scripts are in ``dv/coverage/``.
+
+Measurement
+-----------
+
+Points are merged over the instances and the parameter sets of a module, so a module is counted
+once whatever file holds it. A source line counts once per module and is covered when a point that
+holds it was hit, and each arm is one branch. The testbench, the checkers and the macro models are
+not measured.
+
+The target passes when every check below passes.
+
+==============  ===================================================================================
+Check           Pass criterion
+==============  ===================================================================================
+Lines           At least 90% of the lines of the RTL, all units together
+Branches        At least 90% of the branches of the RTL, all units together
+Cover points    Every point reaches its goal in ``dv/coverage/cover_points.txt``, and every point
+                of the table above has a goal
+Runs            Every run left its result, its coverage file and, at the top level, its ``COVER``
+                line, and a run that failed is listed in ``dv/known_issues.txt``
+Exclusions      Every row of ``dv/coverage/exclusions.tsv`` gives a reason and matches a point
+==============  ===================================================================================
+
+A counted point must be above zero, and a point that lists values must hold every value named in
+its goal. CP11 needs causes 1 to 9, 11, 12, 13 and 15, because cause 0 cannot arise with compressed
+instructions and 10 and 14 are reserved. CP20 needs the five static rounding modes, CP29 the five
+end rules E1 to E5 and CP31 the six moves of the throttle state table.
+
+Exclusions
+----------
+
+An exclusion names a module, the kind of point, and a pattern of the source text or the function
+that holds the point, never a file or a line number. Only code that no run can reach by
+construction is excluded. The rows are listed below.
+
+=============  ================================  ================================================
+Module         Points                            Reason
+=============  ================================  ================================================
+lv_ram_1r1w,   Functions ``shape_*`` and         Constant functions that choose the macro shape,
+lv_ram_sp      ``best_shape``                    evaluated only during elaboration
+lv_bpd_hist    Function ``hist_len``             Constant function of the history lengths for
+                                                 ``TAGE_NUM``, evaluated only during elaboration
+lv_ftq_redir   Functions ``ptr_add`` and         Functions of ``lv_ftq_ptr.vh`` that the module
+               ``ptr_dist``                      includes and never calls
+=============  ================================  ================================================
+
+Test set
+--------
+
+Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with coverage, against
+1,500 to 4,500 for the simulator, so the whole regression would cost about 31 CPU-minutes. The CI
+therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
+set as the cheapest set that reaches every line, branch and cover-point value that the whole set
+reached. ``make coverage COV_SET=all`` runs every top-level test except the two listed in
+``dv/known_issues.txt``, which leave no coverage file, and those that need an option of the
+simulator (the parameter sweep points and the random start state), together with every throttle and
+critical-table unit test.
+
+The CI set is given below.
+
+===========  ==========================================================================================
+Testbench    Tests
+===========  ==========================================================================================
+Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_kern_hammock,
+             sweep_epoch4k_kern_hammock, rand_15, pred_fencei, call_deep, rand_4_bursty, kern_bw17,
+             kern_bw16, vm_fetch_fault, isa_fp_s, vm_asid, intr_soft, vm_sv48, vm_data_fault,
+             rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
+             isa_amo
+Unit         unit_thr_lowipc, unit_thr_rand1
+===========  ==========================================================================================
+
+The set must be picked again when tests or the RTL change much. The critical-table unit tests pass
+in Verilator but reach nothing that the top level misses, so they run only with ``COV_SET=all``.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` on the CI set, after four exclusion rows that
+remove 69 line points and 8 branch points. The whole set reached the same lines and branches.
+
+========  ==================  ==============  ==========  ==============  ==========
+Unit      Modules             Lines           Lines (%)   Branches        Branches (%)
+========  ==================  ==============  ==========  ==============  ==========
+align     6                   486 of 487      99.8        141 of 142      99.3
+bpd       5                   431 of 437      98.6        153 of 156      98.1
+btb       4                   222 of 228      97.4        86 of 86        100.0
+common    2                   29 of 29        100.0       20 of 20        100.0
+conv      1                   171 of 175      97.7        49 of 50        98.0
+crit      1                   69 of 69        100.0       30 of 30        100.0
+csr       3                   129 of 133      97.0        16 of 16        100.0
+dec       4                   641 of 654      98.0        155 of 160      96.9
+ftq       8                   606 of 609      99.5        245 of 246      99.6
+icache    4                   340 of 340      100.0       159 of 160      99.4
+itlb      2                   140 of 146      95.9        33 of 36        91.7
+pred      5                   445 of 448      99.3        157 of 164      95.7
+ren       9                   330 of 330      100.0       80 of 80        100.0
+thr       1                   122 of 122      100.0       42 of 42        100.0
+Total     55                  4,161 of 4,207  98.9        1,366 of 1,388  98.4
+========  ==================  ==============  ==========  ==============  ==========
+
+Every unit is above 90%. Two modules have a group of branches under 90%, listed below.
+
+=============  ==========  ===============================================================
+Module         Branches    Reason
+=============  ==========  ===============================================================
+lv_itlb_array  10 of 12    Replacement by the fill pointer when all 64 entries are valid.
+                           No program touches more than 64 pages between two fences
+lv_pred_table  42 of 48    Allocation into a full table (low-confidence entry, then the
+                           replacement pointer). No run trains more than 32 candidates
+=============  ==========  ===============================================================
+
+29 of the 32 cover points reach their goals, so the target fails. The points below are open.
+
+=====  ======================================  ================================================
+Point  Reached                                 Missing
+=====  ======================================  ================================================
+CP26   Types 1, 2 and backward                 An interrupt next to a type 3 body micro-op.
+                                               pred_intr opens only six type 3 regions
+CP29   E4 (body limit) only, with some ends    E1, E2, E3 and E5. A diverged instance clears
+       not told apart at the ports             its entry's confidence, so divergences are rare
+CP31   N>LB, LB>B, N>LG, LG>G                  LG>N and LB>N, a verdict against an entry that
+                                               has taken one step. The throttle unit tests
+                                               reach both
+=====  ======================================  ================================================
+
+CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle and most prand programs, but
+not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing resolution. The test
+pred_vm_reset fails in Verilator on the transaction-level model (a retired block whose taken bit
+differs in cycle 52,895) and is left out of the figures above. It passes in the simulator.
+
+CPU cost
+--------
+
+On the shared eight-core machine under load, the Verilator build of the top-level testbench took
+6.4 CPU-minutes (6.0 user and 0.4 system) and the runs of the CI set 6.4 CPU-minutes. The whole set
+took 31 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
+uses ``-O1``.
 
 Not covered
 ===========

@@ -491,8 +491,10 @@ reset    Reset period of four pairs. Two resets must return moved entries to NEU
 rand     Random retirement rates, involvement, new entries and control fields
 =======  ==================================================================================
 
-Both testbenches draw with ``$urandom`` from the simulator seed, run only in the simulator, and
-stop after ten errors.
+Both testbenches draw from their own xorshift64 generator seeded by ``+seed``, so a seed gives
+the same stimulus in the simulator and in Verilator, and both stop after ten errors. In the hot mode
+two of the four hot PCs share an index in every table size, so entries are replaced whatever the
+seed. ``make coverage`` runs them in Verilator (``doc/testplan.rst``, Coverage).
 
 Independent predication testbench
 =================================
@@ -724,8 +726,8 @@ The RTL gives mask ffe07fffffff (the p1 override of index 36) and updates the pa
 the p1 target f75565bdcbff3408. A model that lets a fetched block keep its p1 prediction passes
 the same seed.
 
-The three critical-table tests and the five throttle tests pass in the simulator on the current
-RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry, each applied
+The four critical-table tests and the five throttle tests pass in the simulator and in Verilator
+on the current RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry, each applied
 by hand to a copy of the RTL, were caught.
 
 Verilator line coverage over the five tests of each unit, on the RTL on which they passed, is
