@@ -626,7 +626,7 @@ Test set
 --------
 
 Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with coverage, against
-1,500 to 4,500 for the simulator, so the whole regression would cost about 31 CPU-minutes. The CI
+1,500 to 4,500 for the simulator, so the whole regression would cost about 32 CPU-minutes. The CI
 therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
 set as the cheapest set that reaches every line, branch and cover-point value that the whole set
 reached. ``make coverage COV_SET=all`` runs every top-level test except the two listed in
@@ -710,8 +710,8 @@ CPU cost
 --------
 
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
-6.4 CPU-minutes (6.0 user and 0.4 system) and the runs of the CI set 6.4 CPU-minutes. The whole set
-took 31 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
+6.4 CPU-minutes (6.0 user and 0.4 system), and the runs and the verdict of the CI set took 6.5
+CPU-minutes. The whole set took 32 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
 uses ``-O1``.
 
 Not covered
