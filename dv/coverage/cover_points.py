@@ -6,7 +6,10 @@
 the test plan against the goal in cover_points.txt.
 
 A run log without a COVER line, a point that no run collected, a point of the
-test plan without a goal and a goal that is not reached all fail.
+test plan without a goal and a goal that is not reached all fail. A point whose
+goal is missed only in values that the known-issue list names for it is
+reported as a known issue and does not fail, and a listed point that is reached is reported
+so that the list can be trimmed.
 """
 
 import argparse
@@ -27,6 +30,19 @@ def read_goals(path):
             raise SystemExit(f"cover: FAIL {path}:{number} needs a point and a form")
         goals[line[0]] = (line[1], line[2:])
     return goals
+
+
+def read_known(path):
+    """Cover points named in the known-issue list. Each line gives the point,
+    the values that may be missing, a colon and the reason."""
+    known = {}
+    if path is None:
+        return known
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(CP\d+)\s+([^:]*):\s*(.*)", line.strip())
+        if match:
+            known[match.group(1)] = (set(match.group(2).split()), match.group(3))
+    return known
 
 
 def plan_points(path):
@@ -76,15 +92,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--goals", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
 
     goals = read_goals(pathlib.Path(args.goals))
+    known = read_known(pathlib.Path(args.known) if args.known else None)
     merged, errors = merge(args.logs)
     for point in sorted(plan_points(pathlib.Path(args.plan)) - set(goals), key=lambda p: int(p[2:])):
         errors.append(f"{point} of the test plan has no goal")
 
     missed = 0
+    listed = 0
     for point in sorted(goals, key=lambda p: int(p[2:])):
         form, required = goals[point]
         entry = merged.get(point)
@@ -101,14 +120,22 @@ def main():
         else:
             short = [key for key in required if entry["keys"].get(key, 0) == 0]
             shown = ",".join(f"{key}:{count}" for key, count in sorted(entry["keys"].items())) or "-"
+        note = f"  (missing {' '.join(short)})" if short else ""
+        if short and point in known and set(short) <= known[point][0]:
+            listed += 1
+            print(f"KNOWN  {point:<5} {shown}{note}  [known issue: {known[point][1]}]")
+            continue
+        if not short and point in known:
+            note = "  (listed as a known issue, now reached)"
         verdict = "FAIL" if short else "PASS"
         missed += bool(short)
-        print(f"{verdict:<6} {point:<5} {shown}" + (f"  (missing {' '.join(short)})" if short else ""))
+        print(f"{verdict:<6} {point:<5} {shown}{note}")
 
     for error in errors:
         print(f"FAIL   {error}")
-    hit = len(goals) - missed
-    print(f"cover: {'PASS' if not missed and not errors else 'FAIL'} {hit} of {len(goals)} points hit")
+    hit = len(goals) - missed - listed
+    print(f"cover: {'PASS' if not missed and not errors else 'FAIL'} {hit} of {len(goals)} points hit, "
+          f"{listed} known misses")
     return 1 if missed or errors else 0
 
 

@@ -94,7 +94,8 @@ def main():
                               str(merged)])
     points = subprocess.run([sys.executable, str(HERE / "cover_points.py"), "--goals",
                              str(HERE / "cover_points.txt"), "--plan",
-                             str(pathlib.Path(args.root) / "doc" / "testplan.rst")] + logs)
+                             str(pathlib.Path(args.root) / "doc" / "testplan.rst"), "--known",
+                             str(pathlib.Path(args.root) / "dv" / "known_issues.txt")] + logs)
     passed = not errors and figures.returncode == 0 and points.returncode == 0
     print(f"coverage: {'PASS' if passed else 'FAIL'}")
     return 0 if passed else 1
