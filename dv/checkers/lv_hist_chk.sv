@@ -182,7 +182,8 @@ module lv_hist_chk #(
   bit                     lv_track_err_q;
   string                  lv_track_msg_q;
 
-  // Back-end restore, bits in cycle 1 and folds in cycle 2
+  // Back-end restore, bits in cycle 2 and folds in cycle 3
+  bit                     lv_bred_wait_q;
   bit                     lv_bred_due_q;
   bit                     lv_bred_fold_due_q;
   lv_hist_t               lv_bred_hist_q;
@@ -243,6 +244,7 @@ module lv_hist_chk #(
       lv_exact_q           <= HIST_N;
       lv_fold_exact_q      <= 1'b1;
       lv_track_err_q       <= 1'b0;
+      lv_bred_wait_q       <= 1'b0;
       lv_bred_due_q        <= 1'b0;
       lv_bred_fold_due_q   <= 1'b0;
       lv_res_pend_q        <= 1'b0;
@@ -329,7 +331,8 @@ module lv_hist_chk #(
       lv_res_kind_q      <= lv_res_pend_kind_q;
       lv_res_guard_q     <= lv_res_pend_guard_q;
       lv_res_pend_q      <= 1'b0;
-      lv_bred_due_q      <= 1'b0;
+      lv_bred_wait_q     <= 1'b0;
+      lv_bred_due_q      <= lv_bred_wait_q && !lv_bred_valid;
       lv_bred_fold_due_q <= lv_bred_due_q && !lv_bred_valid;
       if (lv_res_due_q) lv_res_checks_q <= lv_res_checks_q + 1;
       if (lv_res_due_q)
@@ -356,7 +359,7 @@ module lv_hist_chk #(
         lv_base_path_q <= path;
         exact      = HIST_N;
         fold_exact = 1'b1;
-        lv_bred_due_q  <= 1'b1;
+        lv_bred_wait_q <= 1'b1;
         lv_bred_hist_q <= hist;
         lv_bred_path_q <= path;
         lv_bred_fold_q <= fold_all(hist);
@@ -467,7 +470,8 @@ module lv_hist_chk #(
   // ===========================================================================
 
   // A back-end redirect in cycle 0 loads the committed copy at the end of
-  // cycle 0, so bits and path are compared in cycle 1
+  // cycle 1, after the retirements of cycle 0 have passed their register, so
+  // bits and path are compared in cycle 2
   a_bred_hist :
   assert property (@(posedge clk) disable iff (!rst_n) lv_bred_due_q |-> lv_bred_diff == '0)
   else
@@ -482,7 +486,7 @@ module lv_hist_chk #(
     $error("cycle %0d: restored path history expected %h seen %h", $sampled(lv_cycle_q),
            $sampled(lv_bred_path_q), $sampled(lv_spec_path));
 
-  // The folded copies are recomputed in cycle 1 and compared in cycle 2
+  // The folded copies are recomputed in cycle 2 and compared in cycle 3
   a_bred_fold :
   assert property (@(posedge clk) disable iff (!rst_n)
       lv_bred_fold_due_q |-> lv_spec_fold == lv_bred_fold_q)
@@ -516,7 +520,9 @@ module lv_hist_chk #(
            $sampled(lv_cycle_q), $sampled(lv_res_ckpt_q), $sampled(lv_res_fold_q),
            $sampled(lv_spec_fold), $sampled(lv_res_fmask_q));
 
-  // Committed copy after the retirements of every cycle
+  // Committed copy after the retirements of every cycle. The design applies
+  // a retirement a cycle after the port, so its copy is observed with the
+  // registered retirements applied, as a restore reads it.
   a_cmt_hist :
   assert property (@(posedge clk) disable iff (!rst_n) lv_cmt_diff == '0)
   else
@@ -584,7 +590,7 @@ bind lv_fe_top lv_hist_chk #(
     .lv_spec_ptr       (u_bpd.u_hist.lv_spec_ptr_q),
     .lv_spec_path      (u_bpd.u_hist.lv_spec_path_q),
     .lv_spec_fold      (u_bpd.u_hist.lv_spec_fold_q),
-    .lv_cmt_ghr        (u_bpd.u_hist.lv_cmt_ghr_q),
-    .lv_cmt_ptr        (u_bpd.u_hist.lv_cmt_ptr_q),
-    .lv_cmt_path       (u_bpd.u_hist.lv_cmt_path_q)
+    .lv_cmt_ghr        (u_bpd.u_hist.lv_cmt_ghr_next),
+    .lv_cmt_ptr        (u_bpd.u_hist.lv_cmt_ptr_next),
+    .lv_cmt_path       (u_bpd.u_hist.lv_cmt_path_next)
 );

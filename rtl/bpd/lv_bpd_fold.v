@@ -7,6 +7,11 @@ module lv_bpd_fold (
     lv_fold_shift,
     lv_fold_bits,
     lv_fold_old,
+    lv_fix_valid,
+    lv_fix_base,
+    lv_fix_shift,
+    lv_fix_bits,
+    lv_fix_old,
     lv_fold_hist,
     lv_fold_next,
     lv_fold_direct
@@ -22,10 +27,19 @@ module lv_bpd_fold (
 
   localparam OUT_POS = LEN % WIDTH;
 
+  // Speculative copy and its p2 shift
   input wire [WIDTH-1:0] lv_fold_base;
   input wire [1:0] lv_fold_shift;
   input wire [LV_FB_SLOTS:0] lv_fold_bits;
   input wire [LV_FB_SLOTS:0] lv_fold_old;
+
+  // Repair, checkpointed copy and its shift
+  input wire lv_fix_valid;
+  input wire [WIDTH-1:0] lv_fix_base;
+  input wire [1:0] lv_fix_shift;
+  input wire [LV_FB_SLOTS:0] lv_fix_bits;
+  input wire [LV_FB_SLOTS:0] lv_fix_old;
+
   // A short component folds only the first LEN bits
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LV_GHR_MAX_LEN-1:0] lv_fold_hist;
@@ -37,19 +51,36 @@ module lv_bpd_fold (
   // Incremental update, one step for each shifted bit
   // ===========================================================================
 
-  integer step;
-  reg [WIDTH-1:0] lv_fold_step;
+  // Every step count is built and the shift picks one at the end, because
+  // the shift and the repair select both wait on the back-end redirect port.
+  function [WIDTH-1:0] fold_shift;
+    input [WIDTH-1:0] base;
+    input [1:0] shift;
+    input [LV_FB_SLOTS:0] bits;
+    input [LV_FB_SLOTS:0] old;
+    integer step;
+    reg [WIDTH-1:0] value;
+    reg [(LV_FB_SLOTS+2)*WIDTH-1:0] steps;
+    begin
+      value = base;
+      steps[0+:WIDTH] = base;
+      for (step = 0; step <= LV_FB_SLOTS; step = step + 1) begin
+        value = {value[WIDTH-2:0], value[WIDTH-1]};
+        value[0] = value[0] ^ bits[step];
+        value[OUT_POS] = value[OUT_POS] ^ old[step];
+        steps[(step+1)*WIDTH+:WIDTH] = value;
+      end
+      fold_shift = steps[shift*WIDTH+:WIDTH];
+    end
+  endfunction
+
+  wire [WIDTH-1:0] lv_spec_next = fold_shift(
+      lv_fold_base, lv_fold_shift, lv_fold_bits, lv_fold_old
+  );
+  wire [WIDTH-1:0] lv_fix_next = fold_shift(lv_fix_base, lv_fix_shift, lv_fix_bits, lv_fix_old);
 
   always @(*) begin
-    lv_fold_step = lv_fold_base;
-    for (step = 0; step <= LV_FB_SLOTS; step = step + 1) begin
-      if (step < lv_fold_shift) begin
-        lv_fold_step = {lv_fold_step[WIDTH-2:0], lv_fold_step[WIDTH-1]};
-        lv_fold_step[0] = lv_fold_step[0] ^ lv_fold_bits[step];
-        lv_fold_step[OUT_POS] = lv_fold_step[OUT_POS] ^ lv_fold_old[step];
-      end
-    end
-    lv_fold_next = lv_fold_step;
+    lv_fold_next = lv_fix_valid ? lv_fix_next : lv_spec_next;
   end
 
   // ===========================================================================

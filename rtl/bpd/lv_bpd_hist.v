@@ -117,20 +117,22 @@ module lv_bpd_hist (
   // Base state and shift, repair before p2
   // ===========================================================================
 
+  wire [LV_GHR_PTR_W-1:0] lv_fix_ptr;
   wire [LV_GHR_PTR_W-1:0] lv_base_ptr;
   wire [LV_PATH_W-1:0] lv_base_path;
   // With fewer than LV_TAGE_MAX components the upper fields are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FOLDS_W-1:0] lv_base_fold;
+  wire [FOLDS_W-1:0] lv_fix_fold;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] lv_base_shift;
   wire [LV_FB_SLOTS:0] lv_base_bits;
   wire lv_base_path_valid;
   wire [LV_PATH_W-1:0] lv_base_path_tgt;
 
-  assign lv_base_ptr = lv_hist_fix_valid ? lv_hist_fix_state[PTR_LO+:LV_GHR_PTR_W] : lv_spec_ptr_q;
+  assign lv_fix_ptr = lv_hist_fix_state[PTR_LO+:LV_GHR_PTR_W];
+  assign lv_fix_fold = lv_hist_fix_state[0+:FOLDS_W];
+  assign lv_base_ptr = lv_hist_fix_valid ? lv_fix_ptr : lv_spec_ptr_q;
   assign lv_base_path = lv_hist_fix_valid ? lv_hist_fix_state[PATH_LO+:LV_PATH_W] : lv_spec_path_q;
-  assign lv_base_fold = lv_hist_fix_valid ? lv_hist_fix_state[0+:FOLDS_W] : lv_spec_fold_q;
   assign lv_base_shift = lv_hist_fix_valid ? lv_hist_fix_shift : lv_hist_shift_p2;
   assign lv_base_bits = lv_hist_fix_valid ? lv_hist_fix_bits : {1'b0, lv_hist_bits_p2};
   assign lv_base_path_valid = lv_hist_fix_valid ? lv_hist_fix_path_valid : lv_hist_path_valid_p2;
@@ -177,23 +179,31 @@ module lv_bpd_hist (
       if (comp < TAGE_NUM) begin : g_used
         localparam LEN = hist_len(comp);
         localparam BASE = comp * LV_FOLD_W;
-        wire [LV_FB_SLOTS:0] lv_old;
+        wire [LV_FB_SLOTS:0] lv_spec_old;
+        wire [LV_FB_SLOTS:0] lv_fix_old;
 
-        // Bits that leave the window of this component, one for each step
+        // Bits that leave the window of this component, one for each step. The
+        // speculative ones are taken from the rotated copy of the full fold.
         for (old_step = 0; old_step < STEP_N; old_step = old_step + 1) begin : g_old
-          wire [LV_GHR_PTR_W-1:0] lv_old_pos = lv_base_ptr + LEN[LV_GHR_PTR_W-1:0] -
+          wire [LV_GHR_PTR_W-1:0] lv_fix_old_pos = lv_fix_ptr + LEN[LV_GHR_PTR_W-1:0] -
               old_step[LV_GHR_PTR_W-1:0] - 1'b1;
-          assign lv_old[old_step] = lv_spec_ghr_q[lv_old_pos];
+          assign lv_spec_old[old_step] = lv_ghr_newest[LEN-1-old_step];
+          assign lv_fix_old[old_step]  = lv_spec_ghr_q[lv_fix_old_pos];
         end
 
         lv_bpd_fold #(
             .LEN  (LEN),
             .WIDTH(LV_TAGE_IDX_W)
         ) u_fold_idx (
-            .lv_fold_base  (lv_base_fold[BASE+:LV_TAGE_IDX_W]),
-            .lv_fold_shift (lv_base_shift),
-            .lv_fold_bits  (lv_base_bits),
-            .lv_fold_old   (lv_old),
+            .lv_fold_base  (lv_spec_fold_q[BASE+:LV_TAGE_IDX_W]),
+            .lv_fold_shift (lv_hist_shift_p2),
+            .lv_fold_bits  ({1'b0, lv_hist_bits_p2}),
+            .lv_fold_old   (lv_spec_old),
+            .lv_fix_valid  (lv_hist_fix_valid),
+            .lv_fix_base   (lv_fix_fold[BASE+:LV_TAGE_IDX_W]),
+            .lv_fix_shift  (lv_hist_fix_shift),
+            .lv_fix_bits   (lv_hist_fix_bits),
+            .lv_fix_old    (lv_fix_old),
             .lv_fold_hist  (lv_ghr_newest),
             .lv_fold_next  (lv_fold_next[BASE+:LV_TAGE_IDX_W]),
             .lv_fold_direct(lv_fold_direct[BASE+:LV_TAGE_IDX_W])
@@ -203,10 +213,15 @@ module lv_bpd_hist (
             .LEN  (LEN),
             .WIDTH(TAG1_W)
         ) u_fold_tag1 (
-            .lv_fold_base  (lv_base_fold[BASE+LV_TAGE_IDX_W+:TAG1_W]),
-            .lv_fold_shift (lv_base_shift),
-            .lv_fold_bits  (lv_base_bits),
-            .lv_fold_old   (lv_old),
+            .lv_fold_base  (lv_spec_fold_q[BASE+LV_TAGE_IDX_W+:TAG1_W]),
+            .lv_fold_shift (lv_hist_shift_p2),
+            .lv_fold_bits  ({1'b0, lv_hist_bits_p2}),
+            .lv_fold_old   (lv_spec_old),
+            .lv_fix_valid  (lv_hist_fix_valid),
+            .lv_fix_base   (lv_fix_fold[BASE+LV_TAGE_IDX_W+:TAG1_W]),
+            .lv_fix_shift  (lv_hist_fix_shift),
+            .lv_fix_bits   (lv_hist_fix_bits),
+            .lv_fix_old    (lv_fix_old),
             .lv_fold_hist  (lv_ghr_newest),
             .lv_fold_next  (lv_fold_next[BASE+LV_TAGE_IDX_W+:TAG1_W]),
             .lv_fold_direct(lv_fold_direct[BASE+LV_TAGE_IDX_W+:TAG1_W])
@@ -216,10 +231,15 @@ module lv_bpd_hist (
             .LEN  (LEN),
             .WIDTH(TAG2_W)
         ) u_fold_tag2 (
-            .lv_fold_base  (lv_base_fold[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W]),
-            .lv_fold_shift (lv_base_shift),
-            .lv_fold_bits  (lv_base_bits),
-            .lv_fold_old   (lv_old),
+            .lv_fold_base  (lv_spec_fold_q[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W]),
+            .lv_fold_shift (lv_hist_shift_p2),
+            .lv_fold_bits  ({1'b0, lv_hist_bits_p2}),
+            .lv_fold_old   (lv_spec_old),
+            .lv_fix_valid  (lv_hist_fix_valid),
+            .lv_fix_base   (lv_fix_fold[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W]),
+            .lv_fix_shift  (lv_hist_fix_shift),
+            .lv_fix_bits   (lv_hist_fix_bits),
+            .lv_fix_old    (lv_fix_old),
             .lv_fold_hist  (lv_ghr_newest),
             .lv_fold_next  (lv_fold_next[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W]),
             .lv_fold_direct(lv_fold_direct[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W])
@@ -232,10 +252,41 @@ module lv_bpd_hist (
   endgenerate
 
   // ===========================================================================
+  // Retirement register
+  // ===========================================================================
+
+  // Retirements reach the committed copy a cycle after the port, and a
+  // committed restore follows its redirect by the same cycle, so the restore
+  // still sees every retirement up to and including the redirect cycle.
+  integer slot;
+  reg lv_restore_q;
+  reg [LV_RET_N-1:0] lv_ret_br_q;
+  reg [LV_RET_N-1:0] lv_ret_taken_q;
+  reg [LV_RET_N*LV_PATH_W-1:0] lv_ret_tgt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_restore_q   <= 1'b0;
+      lv_ret_br_q    <= {LV_RET_N{1'b0}};
+      lv_ret_taken_q <= {LV_RET_N{1'b0}};
+    end else begin
+      lv_restore_q   <= lv_hist_cmt_restore;
+      lv_ret_br_q    <= lv_hist_cmt_br;
+      lv_ret_taken_q <= lv_hist_cmt_taken;
+    end
+  end
+
+  // Target bits of the path history, not reset
+  always @(posedge clk) begin
+    for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
+      lv_ret_tgt_q[slot*LV_PATH_W+:LV_PATH_W] <= lv_hist_cmt_tgt[slot*LV_VA_W+1+:LV_PATH_W];
+    end
+  end
+
+  // ===========================================================================
   // Committed copy, advanced from retirement in program order
   // ===========================================================================
 
-  integer slot;
   reg [LV_GHR_N-1:0] lv_cmt_ghr_next;
   reg [LV_GHR_PTR_W-1:0] lv_cmt_ptr_next;
   reg [LV_PATH_W-1:0] lv_cmt_path_next;
@@ -245,12 +296,12 @@ module lv_bpd_hist (
     lv_cmt_ptr_next  = lv_cmt_ptr_q;
     lv_cmt_path_next = lv_cmt_path_q;
     for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
-      if (lv_hist_cmt_br[slot]) begin
+      if (lv_ret_br_q[slot]) begin
         lv_cmt_ptr_next = lv_cmt_ptr_next - 1'b1;
-        lv_cmt_ghr_next[lv_cmt_ptr_next] = lv_hist_cmt_taken[slot];
+        lv_cmt_ghr_next[lv_cmt_ptr_next] = lv_ret_taken_q[slot];
       end
-      if (lv_hist_cmt_taken[slot]) begin
-        lv_cmt_path_next = path_step(lv_cmt_path_next, lv_hist_cmt_tgt[slot*LV_VA_W+1+:LV_PATH_W]);
+      if (lv_ret_taken_q[slot]) begin
+        lv_cmt_path_next = path_step(lv_cmt_path_next, lv_ret_tgt_q[slot*LV_PATH_W+:LV_PATH_W]);
       end
     end
   end
@@ -260,8 +311,8 @@ module lv_bpd_hist (
   // ===========================================================================
 
   // A committed restore loads pointer and bits at once and refolds in the
-  // next cycle. No block reaches p2 and no repair arrives in that cycle,
-  // because the restore empties the pipeline.
+  // next cycle. No block reaches p2 and no repair arrives in either cycle,
+  // because the redirect before them emptied the pipeline.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_spec_ghr_q  <= {LV_GHR_N{1'b0}};
@@ -269,7 +320,7 @@ module lv_bpd_hist (
       lv_spec_path_q <= {LV_PATH_W{1'b0}};
       lv_spec_fold_q <= {FOLDS_W{1'b0}};
       lv_refold_q    <= 1'b0;
-    end else if (lv_hist_cmt_restore) begin
+    end else if (lv_restore_q) begin
       lv_spec_ghr_q  <= lv_cmt_ghr_next;
       lv_spec_ptr_q  <= lv_cmt_ptr_next;
       lv_spec_path_q <= lv_cmt_path_next;

@@ -54,6 +54,36 @@ module lv_btb_ras (
   input wire [LV_RET_N*LV_VA_W-1:0] lv_ras_cmt_addr;
 
   // ===========================================================================
+  // Retirement register
+  // ===========================================================================
+
+  // Retirements reach the committed stack a cycle after the port, and a
+  // committed restore follows its redirect by the same cycle, so the restore
+  // still sees every retirement up to and including the redirect cycle.
+  reg lv_restore_q;
+  reg [LV_RET_N-1:0] lv_ret_valid_q;
+  reg [LV_RET_N-1:0] lv_ret_push_q;
+  reg [LV_RET_N-1:0] lv_ret_pop_q;
+  reg [LV_RET_N*LV_VA_W-1:0] lv_ret_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_restore_q   <= 1'b0;
+      lv_ret_valid_q <= {LV_RET_N{1'b0}};
+    end else begin
+      lv_restore_q   <= lv_ras_cmt_restore;
+      lv_ret_valid_q <= lv_ras_cmt_valid;
+    end
+  end
+
+  // Operation and address, not reset
+  always @(posedge clk) begin
+    lv_ret_push_q <= lv_ras_cmt_push;
+    lv_ret_pop_q  <= lv_ras_cmt_pop;
+    lv_ret_addr_q <= lv_ras_cmt_addr;
+  end
+
+  // ===========================================================================
   // Committed stack
   // ===========================================================================
 
@@ -74,12 +104,12 @@ module lv_btb_ras (
 
     lv_cmt_step_ptr = lv_cmt_ptr_q;
     for (i = 0; i < LV_RET_N; i = i + 1) begin
-      if (lv_ras_cmt_valid[i] && lv_ras_cmt_pop[i]) begin
+      if (lv_ret_valid_q[i] && lv_ret_pop_q[i]) begin
         lv_cmt_step_ptr = lv_cmt_step_ptr - 1'b1;
       end
-      if (lv_ras_cmt_valid[i] && lv_ras_cmt_push[i]) begin
+      if (lv_ret_valid_q[i] && lv_ret_push_q[i]) begin
         lv_cmt_step_ptr = lv_cmt_step_ptr + 1'b1;
-        lv_cmt_next[lv_cmt_step_ptr] = lv_ras_cmt_addr[i*LV_VA_W+:LV_VA_W];
+        lv_cmt_next[lv_cmt_step_ptr] = lv_ret_addr_q[i*LV_VA_W+:LV_VA_W];
       end
     end
     lv_cmt_ptr_next = lv_cmt_step_ptr;
@@ -105,12 +135,33 @@ module lv_btb_ras (
 
   reg [LV_RAS_PTR_W-1:0] lv_spec_ptr_q;
   reg [LV_VA_W-1:0] lv_spec_q[0:LV_RAS_N-1];
+  reg [LV_VA_W-1:0] lv_fix_next[0:LV_RAS_N-1];
+  reg [LV_VA_W-1:0] lv_p2_next[0:LV_RAS_N-1];
   wire [LV_RAS_PTR_W-1:0] lv_fix_ptr;
-  wire [LV_RAS_PTR_W-1:0] lv_base_ptr;
-  wire lv_op_push;
-  wire lv_op_pop;
-  wire [LV_VA_W-1:0] lv_op_addr;
-  wire [LV_RAS_PTR_W-1:0] lv_push_ptr;
+  wire [LV_RAS_PTR_W-1:0] lv_fix_ptr_next;
+  wire [LV_RAS_PTR_W-1:0] lv_fix_wr_ptr;
+  wire [LV_RAS_PTR_W-1:0] lv_p2_ptr_next;
+  wire [LV_RAS_PTR_W-1:0] lv_p2_wr_ptr;
+
+  // Pointer after one operation. A swap (pop, then push) overwrites the top
+  // in place and keeps the pointer. The checkpoint holds the old top, so a
+  // repair puts it back.
+  function [LV_RAS_PTR_W-1:0] op_ptr;
+    input [LV_RAS_PTR_W-1:0] base;
+    input push;
+    input pop;
+    begin
+      if (push && pop) begin
+        op_ptr = base;
+      end else if (push) begin
+        op_ptr = base + 1'b1;
+      end else if (pop) begin
+        op_ptr = base - 1'b1;
+      end else begin
+        op_ptr = base;
+      end
+    end
+  endfunction
 
   assign lv_ras_top_p2 = lv_spec_q[lv_spec_ptr_q];
   assign lv_ras_ckpt_p2 = {lv_spec_ptr_q, lv_ras_top_p2};
@@ -118,11 +169,30 @@ module lv_btb_ras (
   // A repair restores the checkpoint, then applies its own operation in
   // place of the p2 one
   assign lv_fix_ptr = lv_ras_fix_ckpt[CKPT_PTR_LO+:LV_RAS_PTR_W];
-  assign lv_base_ptr = lv_ras_fix_valid ? lv_fix_ptr : lv_spec_ptr_q;
-  assign lv_op_push = lv_ras_fix_valid ? lv_ras_fix_push : lv_ras_push_p2;
-  assign lv_op_pop = lv_ras_fix_valid ? lv_ras_fix_pop : lv_ras_pop_p2;
-  assign lv_op_addr = lv_ras_fix_valid ? lv_ras_fix_addr : lv_ras_addr_p2;
-  assign lv_push_ptr = lv_base_ptr + 1'b1;
+  assign lv_fix_ptr_next = op_ptr(lv_fix_ptr, lv_ras_fix_push, lv_ras_fix_pop);
+  assign lv_fix_wr_ptr = lv_ras_fix_pop ? lv_fix_ptr : lv_fix_ptr + 1'b1;
+  assign lv_p2_ptr_next = op_ptr(lv_spec_ptr_q, lv_ras_push_p2, lv_ras_pop_p2);
+  assign lv_p2_wr_ptr = lv_ras_pop_p2 ? lv_spec_ptr_q : lv_spec_ptr_q + 1'b1;
+
+  // Both next states are built for every entry and the repair picks one last,
+  // because the repair valid waits on the back-end redirect port.
+  always @(*) begin
+    for (e = 0; e < LV_RAS_N; e = e + 1) begin
+      if (lv_ras_fix_push && (lv_fix_wr_ptr == e[LV_RAS_PTR_W-1:0])) begin
+        lv_fix_next[e] = lv_ras_fix_addr;
+      end else if (lv_fix_ptr == e[LV_RAS_PTR_W-1:0]) begin
+        lv_fix_next[e] = lv_ras_fix_ckpt[CKPT_TOP_LO+:LV_VA_W];
+      end else begin
+        lv_fix_next[e] = lv_spec_q[e];
+      end
+
+      if (lv_ras_push_p2 && (lv_p2_wr_ptr == e[LV_RAS_PTR_W-1:0])) begin
+        lv_p2_next[e] = lv_ras_addr_p2;
+      end else begin
+        lv_p2_next[e] = lv_spec_q[e];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,28 +200,15 @@ module lv_btb_ras (
       for (e = 0; e < LV_RAS_N; e = e + 1) begin
         lv_spec_q[e] <= {LV_VA_W{1'b0}};
       end
-    end else if (lv_ras_cmt_restore) begin
+    end else if (lv_restore_q) begin
       lv_spec_ptr_q <= lv_cmt_ptr_next;
       for (e = 0; e < LV_RAS_N; e = e + 1) begin
         lv_spec_q[e] <= lv_cmt_next[e];
       end
     end else begin
-      if (lv_ras_fix_valid) begin
-        lv_spec_q[lv_fix_ptr] <= lv_ras_fix_ckpt[CKPT_TOP_LO+:LV_VA_W];
-      end
-
-      // A swap (pop, then push) overwrites the top in place. The checkpoint
-      // holds the old top, so a repair puts it back.
-      if (lv_op_push && lv_op_pop) begin
-        lv_spec_q[lv_base_ptr] <= lv_op_addr;
-        lv_spec_ptr_q <= lv_base_ptr;
-      end else if (lv_op_push) begin
-        lv_spec_q[lv_push_ptr] <= lv_op_addr;
-        lv_spec_ptr_q <= lv_push_ptr;
-      end else if (lv_op_pop) begin
-        lv_spec_ptr_q <= lv_base_ptr - 1'b1;
-      end else begin
-        lv_spec_ptr_q <= lv_base_ptr;
+      lv_spec_ptr_q <= lv_ras_fix_valid ? lv_fix_ptr_next : lv_p2_ptr_next;
+      for (e = 0; e < LV_RAS_N; e = e + 1) begin
+        lv_spec_q[e] <= lv_ras_fix_valid ? lv_fix_next[e] : lv_p2_next[e];
       end
     end
   end
