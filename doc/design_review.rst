@@ -121,4 +121,29 @@ CR-6   A block sent to fetch before its p2 cycle keeps   Performance   A p2 chan
        takes its main BTB target and the p2 direction                  keeps its p1 prediction, and the second too  kernels (known issues)
        of the tagged predictor is rarely used                          after a redirect to the last halfword of a
                                                                        page, to hold the redirect-latency bound
+CR-7   ``lv_ren`` (734 lines) and ``lv_icache`` (683     Rule          Split along their functions. ``lv_ren_map``  ``make lint elab``, ``unit_ren_*``,
+       lines) were over the module-size rule                           holds the map and free-list writes, the      ``unit_icache_*``, mutants M04, M09, M10 and
+                                                                       checkpoint data, both RATs, both free lists  M11 at their new lines (all killed),
+                                                                       and the checkpoint store. ``lv_icache_f1``   top-level tests
+                                                                       holds the f1 head with its state machine,
+                                                                       the second entry and the output register,
+                                                                       and the head states moved to
+                                                                       ``lv_icache.vh``. ``lv_ren`` keeps 624
+                                                                       lines, 245 of them ports, and ``lv_icache``
+                                                                       586
+CR-8   The retirement port reached committed state in    Missed        ``lv_btb_ras`` and ``lv_bpd_hist`` register  ``lv_hist_chk`` compares the committed
+       the cycle it arrived. ``lv_ret_valid`` into       requirement   the retirement inputs and the restore on     history every cycle and each restore. A
+       ``u_btb.u_ras.lv_spec_q`` left +0.1 ps in the                   entry. The restore is applied a cycle after  planted restore that skipped the registered
+       block estimate, through the committed stack and                 the redirect, from the committed copy with   retirements failed ``pred_intr`` and
+       the restore that copies it, and the committed                   the registered retirements applied, so it    ``pred_vm``. No checker holds the committed
+       history was built the same way                                  includes the retirements of the redirect     return stack exactly (open), which
+                                                                       cycle and of the cycle before                ``ras_hints`` and ``call_deep`` exercise
+CR-9   ``lv_bred_valid`` into                            Missed        Both next states are built and the repair    ``make synth-unit UNIT=lv_bpd``: the repair
+       ``u_bpd.u_hist.lv_spec_fold_q`` left +1.8 ps.     requirement   valid selects at the register, in each       valid left the four worst paths and the slack
+       The repair valid, which the back-end redirect                   folded copy and in the speculative return    before buffering into ``lv_spec_fold_q`` went
+       gates, chose the base pointer in front of the                   stack. The folded copies are built for       from -20.4 to +61.7 ps. ``hist_deep``,
+       2,048-bit history reads and the fold steps, and                 every shift count and the count picks one,   ``kern_redirect`` and ``kern_redirect_ftq``
+       it steered the speculative return stack the same                and the bits that leave the window on a p2   with the latency check (9 and 8 cycles, as
+       way                                                             shift come from the rotated buffer of the    before)
+                                                                       full fold
 =====  ================================================  ============  ===========================================  =============================================

@@ -126,6 +126,12 @@ path history with its target. A call pushes and a return pops the committed retu
 back-end redirect copies the committed state into the speculative state (``lv_hist_cmt_restore``,
 ``lv_ras_cmt_restore``).
 
+Both units register the retirement inputs and the restore on entry, so that no retirement port
+reaches committed state in the cycle it arrives. A committed copy takes a cycle's retirements at
+the end of the next cycle, and the restore is applied one cycle after the redirect from the
+committed copy with the registered retirements applied. The restore therefore still includes the
+retirements of the redirect cycle.
+
 Training
 --------
 

@@ -232,6 +232,9 @@ diverged guards included, and counts the repairs at diverged guards in its closi
 repair model starts from a speculative base that every retirement advances with the retired
 micro-op as it was dispatched or last repaired, so false-path body branches and a jumper's
 substituted target stay in it. A back-end redirect loads the base from the committed model.
+The committed copy of the design is compared every cycle with its registered retirements
+applied, which is the value a restore reads. After a back-end redirect the history and path are
+compared two cycles later and the folded copies three cycles later.
 
 The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run when a guard flag
 reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or

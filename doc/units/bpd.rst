@@ -61,7 +61,7 @@ lv_hist_fix_shift       in         2      Bits shifted after the restore (0 to 3
 lv_hist_fix_bits        in         3      Shifted bits, bit 0 older
 lv_hist_fix_path_valid  in         1      Path update after the restore
 lv_hist_fix_path_tgt    in         64     Its target
-lv_hist_cmt_restore     in         1      Back-end redirect, copy the committed state into the speculative state
+lv_hist_cmt_restore     in         1      Back-end redirect, copy the committed state into the speculative state in the next cycle
 lv_hist_cmt_br          in         6      Retirement slot shifts the committed history
 lv_hist_cmt_taken       in         6      Retirement slot is taken, giving the bit shifted and a path update
 lv_hist_cmt_tgt         in         6x64   Target of each retirement slot
@@ -413,6 +413,13 @@ Each tagged component *k* keeps three folded copies of widths 10 (index), 12 and
 *a* mod *W* = *i*. A shift rotates the copy left by one, XORs the new bit into bit 0 and XORs the
 bit that leaves the window (age *L(k)* - 1 before the shift) into bit *L(k)* mod *W*.
 
+The shifted copy is computed twice, from the speculative copy with the p2 shift and from the
+checkpointed copy with the repair shift, and ``lv_hist_fix_valid`` selects between them at the
+register. Each computes the copies for zero to three shifts and the shift count picks one. The
+repair valid and the p2 shift count both depend on the back-end redirect port, so neither lies
+in front of the XOR steps or the buffer reads. The bits that leave the window are read at the
+checkpoint's pointer for a repair, and from the rotated buffer of the full fold for the p2 shift.
+
 The path history is 16 bits. A taken block with target *T* rotates it left by one and XORs in
 *T* bits 16:1.
 
@@ -445,22 +452,28 @@ Every cycle applies exactly one of the cases below, in priority order.
 =============================  ==================================================================
 Case                           Effect at the clock edge
 =============================  ==================================================================
-``lv_hist_cmt_restore``        Buffer, pointer and path history are loaded from the committed
-                               copy, including the retirements of the same cycle. The folded
+Cycle after                    Buffer, pointer and path history are loaded from the committed
+``lv_hist_cmt_restore``        copy, including the retirements of the restore cycle. The folded
                                copies are recomputed from the buffer in the next cycle
-Cycle after a restore          Folded copies are recomputed in full, nothing else changes
+Second cycle after             Folded copies are recomputed in full, nothing else changes
+``lv_hist_cmt_restore``
 ``lv_hist_fix_valid``          Pointer, path and folded copies are loaded from
                                ``lv_hist_fix_state``, then ``lv_hist_fix_shift`` bits and the
                                path update are applied
 Otherwise                      ``lv_hist_shift_p2`` bits and the path update are applied
 =============================  ==================================================================
 
-The FTQ never shifts in the cycle after a restore, because the restore empties p1, p2 and f2.
+The FTQ neither shifts nor repairs in the two cycles after a back-end redirect, because the
+redirect empties p1, p2 and f2 and the back end holds no micro-op to resolve.
 
-The committed copy has its own 2,048-bit buffer, pointer and path history. In each cycle the six
-retirement slots are applied in order. A slot with ``lv_hist_cmt_br`` shifts in
-``lv_hist_cmt_taken``, and a slot with ``lv_hist_cmt_taken`` updates the path with
-``lv_hist_cmt_tgt``.
+The committed copy has its own 2,048-bit buffer, pointer and path history. The retirement inputs
+(``lv_hist_cmt_br``, ``lv_hist_cmt_taken`` and bits 16:1 of each ``lv_hist_cmt_tgt``) and
+``lv_hist_cmt_restore`` pass through a register stage on entry. In each cycle the six registered
+slots are applied in order. A slot with ``lv_hist_cmt_br`` shifts in ``lv_hist_cmt_taken``, and
+a slot with ``lv_hist_cmt_taken`` updates the path with its target bits. The committed copy
+therefore takes the retirements of a cycle at the end of the next cycle. A restore reads it with
+the registered slots applied, and is delayed by the same cycle, so it includes every retirement
+up to and including the cycle of the back-end redirect.
 
 Observation point
 =================
@@ -495,7 +508,8 @@ accepts the update.
 Reset
 =====
 
-``rst_n`` clears both history buffers, pointers, path histories and folded copies, the refold
+``rst_n`` clears both history buffers, pointers, path histories and folded copies, the
+registered restore and retirement valids (the registered targets are not reset), the refold
 flag, the write queue pointers, every loop entry, the tracked-entry register, the block sequence
 number and the update counter. It sets the use-alternate counter to 8 and the LFSR to 16'hACE1,
 and starts the sweep at set 0. RAM contents and write queue data are not reset.
@@ -505,6 +519,10 @@ Limitations
 
 The index of a block is hashed from a history that does not contain the blocks in p1 and p2, so
 after a redirect the same branch can be looked up with up to three different histories.
+
+The blocks that start in p0 in the two cycles after a back-end redirect are indexed with the
+folded copies and path history from before the restore. Their checkpoints in p2 are taken after
+the refold and are exact.
 
 Only the tracked loop entry is repaired exactly. The committed loop count advances when the
 training update arrives, which can be some cycles after retirement, so an entry reloaded from it

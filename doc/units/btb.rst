@@ -58,7 +58,8 @@ lv_ras_fix_ckpt         in    69     any    Checkpoint to restore
 lv_ras_fix_push         in    1      any    Push ``lv_ras_fix_addr`` after the restore
 lv_ras_fix_pop          in    1      any    Pop after the restore
 lv_ras_fix_addr         in    64     any    Return address for the repair push
-lv_ras_cmt_restore      in    1      any    Copy the committed stack into the speculative one
+lv_ras_cmt_restore      in    1      any    Copy the committed stack into the speculative one in
+                                            the next cycle
 lv_ras_cmt_valid        in    6      any    Retiring call, return or swap in each slot
 lv_ras_cmt_push         in    6      any    Push the slot's address
 lv_ras_cmt_pop          in    6      any    Pop, before the push when both are set
@@ -231,8 +232,8 @@ is the entry at the pointer. ``lv_ras_ckpt_p2`` holds the pointer in bits 68:64 
 entry in bits 63:0. Both show the state before this cycle's operation. The stack changes at the
 clock edge by the first of the rules below that applies:
 
-1. ``lv_ras_cmt_restore``: the stack and pointer become the committed stack and pointer,
-   including the retirement operations of the same cycle;
+1. ``lv_ras_cmt_restore`` in the cycle before: the stack and pointer become the committed stack
+   and pointer, including the retirement operations of the restore cycle;
 2. ``lv_ras_fix_valid``: the pointer becomes the checkpoint's pointer and the entry there
    becomes the checkpoint's top entry, then ``lv_ras_fix_push`` or ``lv_ras_fix_pop`` is
    applied, and the p2 operation is ignored;
@@ -244,6 +245,11 @@ the pop comes first, so the address overwrites the top entry and the pointer sta
 checkpoint keeps the old top entry, so a repair restores it. Pointer arithmetic wraps modulo 32,
 so an overflow overwrites the oldest entry and a pop of an empty stack returns whatever entry it
 reaches.
+
+The next state after a repair and the next state after the p2 operation are both built for
+every entry, and ``lv_ras_fix_valid`` selects between them at the register. The repair valid
+depends on the back-end redirect port, so it is kept off the pointer arithmetic and the entry
+decode.
 
 The FTQ asks for these operations by control-flow type, as the following table shows.
 
@@ -258,15 +264,24 @@ SWAP          Pop, then push               Top entry
 Committed stack
 ---------------
 
-The committed stack has the same form. In each cycle the six slots of ``lv_ras_cmt_valid`` are
-applied in order from slot 0. In each slot a set ``lv_ras_cmt_pop`` pops first, then a set
-``lv_ras_cmt_push`` pushes the slot's address. A later push in the same cycle overwrites an
-earlier one at the same position.
+The committed stack has the same form. The retirement inputs (``lv_ras_cmt_valid``,
+``lv_ras_cmt_push``, ``lv_ras_cmt_pop`` and ``lv_ras_cmt_addr``) and ``lv_ras_cmt_restore`` pass
+through a register stage on entry, so the committed stack takes the operations of a cycle at the
+end of the next cycle. In that cycle the six registered slots are applied in order from slot 0.
+In each slot a pop comes first, then a push of the slot's address. A later push in the same cycle
+overwrites an earlier one at the same position.
+
+A restore copies the committed stack with the registered slots already applied. Because the
+restore is delayed by the same cycle, it includes every retirement up to and including the cycle
+of the back-end redirect. The FTQ has no p2 operation and no repair in the two cycles after a
+back-end redirect, because the redirect empties p1 and p2, so the delayed restore overwrites
+nothing.
 
 Reset
 -----
 
-Reset sets both pointers and every entry of both stacks to zero.
+Reset sets both pointers and every entry of both stacks to zero and clears the registered
+restore and slot valids. The registered operations and addresses are not reset.
 
 Status
 ======
