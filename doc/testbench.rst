@@ -236,6 +236,12 @@ The committed copy of the design is compared every cycle with its registered ret
 applied, which is the value a restore reads. After a back-end redirect the history and path are
 compared two cycles later and the folded copies three cycles later.
 
+The return-stack checker ``lv_ras_chk`` keeps its own committed return stack from the retirement
+port (every true-path call, return and swap, in slot order) and compares the design's committed
+stack and pointer with it every cycle, with the registered retirements applied. Two cycles after
+a back-end redirect it compares the speculative stack and pointer with the model as it stood after
+the retirements of the redirect cycle.
+
 The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run when a guard flag
 reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or
 when the registered descriptor is not the guard's own entry.

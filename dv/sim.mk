@@ -24,6 +24,7 @@ TB_DIR      ?= $(BUILD)/tb
 TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_chk.sv \
                $(ROOT)/dv/checkers/lv_crit_chk.sv $(ROOT)/dv/checkers/lv_thr_chk.sv \
                $(ROOT)/dv/checkers/lv_trn_chk.sv $(ROOT)/dv/checkers/lv_flag_chk.sv \
+               $(ROOT)/dv/checkers/lv_ras_chk.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
