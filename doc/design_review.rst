@@ -131,13 +131,13 @@ CR-7   ``lv_ren`` (734 lines) and ``lv_icache`` (683     Rule          Split alo
                                                                        ``lv_icache.vh``. ``lv_ren`` keeps 624
                                                                        lines, 245 of them ports, and ``lv_icache``
                                                                        586
-CR-8   The retirement port reached committed state in    Missed        ``lv_btb_ras`` and ``lv_bpd_hist`` register  ``lv_hist_chk`` compares the committed
-       the cycle it arrived. ``lv_ret_valid`` into       requirement   the retirement inputs and the restore on     history every cycle and each restore. A
-       ``u_btb.u_ras.lv_spec_q`` left +0.1 ps in the                   entry. The restore is applied a cycle after  planted restore that skipped the registered
-       block estimate, through the committed stack and                 the redirect, from the committed copy with   retirements failed ``pred_intr`` and
-       the restore that copies it, and the committed                   the registered retirements applied, so it    ``pred_vm``. No checker holds the committed
-       history was built the same way                                  includes the retirements of the redirect     return stack exactly (open), which
-                                                                       cycle and of the cycle before                ``ras_hints`` and ``call_deep`` exercise
+CR-8   The retirement port reached committed state in    Missed        ``lv_btb_ras`` and ``lv_bpd_hist`` register  ``lv_hist_chk`` and the new ``lv_ras_chk``
+       the cycle it arrived. ``lv_ret_valid`` into       requirement   the retirement inputs and the restore on     compare both committed copies every cycle and
+       ``u_btb.u_ras.lv_spec_q`` left +0.1 ps in the                   entry. The restore is applied a cycle after  every restore. Planted restores that skipped
+       block estimate, through the committed stack and                 the redirect, from the committed copy with   the registered retirements failed
+       the restore that copies it, and the committed                   the registered retirements applied, so it    ``pred_intr`` and ``pred_vm`` (history) and
+       history was built the same way                                  includes the retirements of the redirect     ``intr_soft`` (return stack)
+                                                                       cycle and of the cycle before
 CR-9   ``lv_bred_valid`` into                            Missed        Both next states are built and the repair    ``make synth-unit UNIT=lv_bpd``: the repair
        ``u_bpd.u_hist.lv_spec_fold_q`` left +1.8 ps.     requirement   valid selects at the register, in each       valid left the four worst paths and the slack
        The repair valid, which the back-end redirect                   folded copy and in the speculative return    before buffering into ``lv_spec_fold_q`` went
