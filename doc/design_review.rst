@@ -138,12 +138,12 @@ CR-8   The retirement port reached committed state in    Missed        ``lv_btb_
        the restore that copies it, and the committed                   the registered retirements applied, so it    ``pred_intr`` and ``pred_vm`` (history) and
        history was built the same way                                  includes the retirements of the redirect     ``intr_soft`` (return stack)
                                                                        cycle and of the cycle before
-CR-9   ``lv_bred_valid`` into                            Missed        Both next states are built and the repair    ``make synth-unit UNIT=lv_bpd``: the repair
-       ``u_bpd.u_hist.lv_spec_fold_q`` left +1.8 ps.     requirement   valid selects at the register, in each       valid left the four worst paths and the slack
-       The repair valid, which the back-end redirect                   folded copy and in the speculative return    before buffering into ``lv_spec_fold_q`` went
-       gates, chose the base pointer in front of the                   stack. The folded copies are built for       from -20.4 to +61.7 ps. ``hist_deep``,
-       2,048-bit history reads and the fold steps, and                 every shift count and the count picks one,   ``kern_redirect`` and ``kern_redirect_ftq``
-       it steered the speculative return stack the same                and the bits that leave the window on a p2   with the latency check (9 and 8 cycles, as
-       way                                                             shift come from the rotated buffer of the    before)
-                                                                       full fold
+CR-9   ``lv_bred_valid`` into                            Missed        Both next states are built and the repair    ``make synth``: worst +12.5 ps (was +0.1), no
+       ``u_bpd.u_hist.lv_spec_fold_q`` left +1.8 ps.     requirement   valid selects at the register, in each       port path into the stacks or histories among
+       The repair valid, which the back-end redirect                   folded copy and in the speculative return    those listed, and the repair read of the
+       gates, chose the base pointer in front of the                   stack. The folded copies are built for       leaving bits at the checkpoint pointer is now
+       2,048-bit history reads and the fold steps, and                 every shift count and the count picks one,   the worst path. The 125 ps target is not met
+       it steered the speculative return stack the same                and the bits that leave the window on a p2   (open). ``hist_deep``, ``kern_redirect`` and
+       way                                                             shift come from the rotated buffer of the    ``kern_redirect_ftq`` with the latency check
+                                                                       full fold                                    (9 and 8 cycles, as before)
 =====  ================================================  ============  ===========================================  =============================================

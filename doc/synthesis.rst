@@ -366,6 +366,42 @@ were proved equal to the versions before the changes by a SAT proof in Yosys ove
 with a live f2 block and a held straddler that belongs to another FTQ entry. Jumper adoption is
 also exercised at the top level, where the ``CP30`` cover point counts it.
 
+Retirement register stage
+-------------------------
+
+``make synth`` was run once more after the retirement inputs of the committed return stack and
+history were registered, the repair select of the speculative return stack and of the folded
+copies was moved to the register, and the rename and cache modules were split. The figures are
+given in the following table beside those of the shipped RTL.
+
+=============================  ==============  ==============
+Figure                         Shipped         After
+=============================  ==============  ==============
+Worst setup slack              +0.1            +12.5
+Slack before buffering         -2,648.6        -2,273.5
+Cells                          939,848         936,906
+Registers                      168,481         168,978
+Area                           239,495.9       239,571.0
+=============================  ==============  ==============
+
+The paths with the least slack after the changes are given in the following table.
+
+==============================================  ====================================================  =======
+Start                                           End                                                   Slack
+==============================================  ====================================================  =======
+``u_ren.u_map.u_ckpt`` RAM read flag            ``u_bpd.u_hist.lv_spec_fold_q``                       +12.5
+``u_align.lv_data_f2`` (f2 block register)      ``u_ftq.u_entry.lv_slot_q``                           +13.2
+``lv_bred_valid`` (port)                        ``u_ftq.u_tq.lv_s1_cond_q``                           +43.1
+``lv_bred_valid`` (port)                        ``u_itlb.lv_resp_ppn_q``                              +45.0
+==============================================  ====================================================  =======
+
+No port path reaches the return stacks or the histories among the paths listed, and the
+committed copies now start from registers. The worst path is the repair of the folded copies,
+which reads the bits that leave each window at the checkpoint's pointer from the 2,048-bit
+buffer. Its start is reported as the read flag of the rename checkpoint store, which is probably
+merged with the equal read flag of the FTQ's snapshot store (not checked). The target of 125 ps
+on every path is still not met.
+
 Earlier runs
 ------------
 
