@@ -43,6 +43,7 @@ conv/lv_conv.v
 pred/lv_pred.v
 pred/lv_pred_match.v
 pred/lv_pred_rgn.v
+pred/lv_pred_rgn_ftq.v
 pred/lv_pred_snap.v
 pred/lv_pred_table.v
 ren/lv_ren.v

@@ -15,7 +15,7 @@ every checkpointed micro-op for the critical table. The rules it follows are tho
 Livingston-FE Dynamic Predication chapter. This datasheet gives the structure, the ports and the
 timing.
 
-The unit is split into four modules.
+The unit is split into five modules.
 
 =================  ================================================================
 Module             Contents
@@ -24,8 +24,10 @@ lv_pred_table      Table flops, arrival registers of the learner write, the trai
                    block and the divergence, entry choice, confidence training, LFSR,
                    observation point
 lv_pred_match      Guard position in the p0 block, p1 and p2 registers, slot compare
-lv_pred_rgn        Guard selection and steering in p2, region register, region fields
-                   of the FTQ entries, predecode replay, fields for the aligner
+lv_pred_rgn        Guard selection and steering in p2, region register and its
+                   descriptor copies
+lv_pred_rgn_ftq    Region fields of the FTQ entries, predecode replay, fields for the
+                   aligner
 lv_pred_snap       PC, type, guard role and training-queue flag of the 16 checkpointed
                    micro-ops
 =================  ================================================================

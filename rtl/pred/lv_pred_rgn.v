@@ -399,71 +399,6 @@ module lv_pred_rgn (
   wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
 
   // ===========================================================================
-  // Region state of the FTQ entries
-  // ===========================================================================
-
-  reg [LV_FTQ_N-1:0] lv_a_rgn_q;
-  reg [LV_FTQ_N-1:0] lv_a_open_q;
-  reg [LV_FTQ_N-1:0] lv_a_other_q;
-  reg [LV_FTQ_N-1:0] lv_a_glen_q;
-  reg [LV_FTQ_N-1:0] lv_a_gv_q;
-  reg [LV_FTQ_N-1:0] lv_a_jv_q;
-  reg [LV_FTQ_N-1:0] lv_a_cv_q;
-  reg [IDX_W-1:0] lv_a_entry_q[0:LV_FTQ_N-1];
-  reg [CNT_W-1:0] lv_a_cnt_q[0:LV_FTQ_N-1];
-  reg [OFF_W-1:0] lv_a_goff_q[0:LV_FTQ_N-1];
-  reg [OFF_W-1:0] lv_a_joff_q[0:LV_FTQ_N-1];
-  reg [OFF_W-1:0] lv_a_coff_q[0:LV_FTQ_N-1];
-
-  // ===========================================================================
-  // Predecode replay, one cycle after the redirect
-  // ===========================================================================
-
-  // The redirect is registered first, which keeps the replay off the predecode
-  // path. The first block after the redirect reaches p2 two cycles later still.
-  reg lv_pd_q;
-  reg [LV_FTQ_IDX_W-1:0] lv_pd_idx_q;
-  reg [OFF_W-1:0] lv_pd_off_q;
-  reg lv_pd_rvc_q;
-  reg lv_pd_jumper_q;
-
-  wire lv_pd_act = lv_pd_q && !lv_flush_all;
-
-  wire lv_b_open = lv_a_open_q[lv_pd_idx_q];
-  wire lv_b_other = lv_a_other_q[lv_pd_idx_q];
-  wire lv_b_glen = lv_a_glen_q[lv_pd_idx_q];
-  wire lv_b_gv = lv_a_gv_q[lv_pd_idx_q];
-  wire lv_b_jv = lv_a_jv_q[lv_pd_idx_q];
-  wire lv_b_cv = lv_a_cv_q[lv_pd_idx_q];
-  wire [IDX_W-1:0] lv_b_entry = lv_a_entry_q[lv_pd_idx_q];
-  wire [CNT_W-1:0] lv_b_cnt = lv_a_cnt_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_goff = lv_a_goff_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_joff = lv_a_joff_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_coff = lv_a_coff_q[lv_pd_idx_q];
-
-  wire lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_q);
-  wire lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_q)) || lv_pd_jumper_q;
-  wire [OFF_W-1:0] lv_x_joff = lv_pd_jumper_q ? lv_pd_off_q : lv_b_joff;
-  wire lv_x_cv = lv_b_cv && (lv_b_coff <= lv_pd_off_q);
-  wire lv_x_rgn = lv_b_open || lv_x_gv;
-  wire [END_W-1:0] lv_x_end = {1'b0, lv_pd_off_q} + (lv_pd_rvc_q ? 5'd1 : 5'd2);
-  wire [END_W-1:0] lv_x_start = lv_x_gv ? ({1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2)) : {END_W{1'b0}};
-  wire [END_W-1:0] lv_x_span = (lv_x_end > lv_x_start) ? (lv_x_end - lv_x_start) : {END_W{1'b0}};
-  wire [CNT_W-1:0] lv_x_cnt = cnt_add(lv_x_gv ? {CNT_W{1'b0}} : lv_b_cnt, lv_x_span);
-
-  // The limit check is rearranged against the registered end, so that only
-  // short compares follow the entry read. A saturated count of 127 passes
-  // every limit of 127 or more.
-  wire lv_x_sat_ok = lv_limit_hw >= LV_PRED_CNT_MAX[LIM_W-1:0];
-  wire lv_x_end_in = {{(LIM_W - END_W) {1'b0}}, lv_x_end} <= lv_limit_hw;
-  wire [LIM_W-1:0] lv_x_room = lv_limit_hw - {{(LIM_W - END_W) {1'b0}}, lv_x_end};
-  wire [END_W-1:0] lv_x_over = lv_x_end - lv_limit_hw[END_W-1:0];
-  wire [END_W-1:0] lv_x_gstart = {1'b0, lv_b_goff} + (lv_b_glen ? 5'd1 : 5'd2);
-  wire lv_x_fit_g = lv_x_end_in || (lv_x_over <= lv_x_gstart);
-  wire lv_x_fit_b = lv_x_sat_ok || (lv_x_end_in && ({1'b0, lv_b_cnt} <= lv_x_room));
-  wire lv_x_open = lv_x_rgn && !lv_x_cv && (lv_x_gv ? lv_x_fit_g : lv_x_fit_b);
-
-  // ===========================================================================
   // Learner write to the entry of the open region
   // ===========================================================================
 
@@ -472,50 +407,92 @@ module lv_pred_rgn (
   // cleared only when that region is open, because region marking checks a
   // finished region against the current descriptor anyway.
   wire lv_open_kill = lv_open_q && lv_kill_q[lv_entry_q];
-  wire lv_pd_kill = lv_x_open && lv_kill_q[lv_b_entry];
-  wire lv_rgn_kill = lv_pd_act ? lv_pd_kill : lv_open_kill;
+  wire lv_p2_kept = !lv_open_kill;
 
   // ===========================================================================
-  // Region fields for the aligner
+  // Region state of the FTQ entries and predecode replay
   // ===========================================================================
 
-  // A block the aligner takes in its p2 cycle gets the region register, and one
-  // taken in its p1 cycle the same without adoption. Neither can hold a guard or
-  // a jumper, because p2 no longer changes the prediction of a block already sent.
-  wire lv_f1_p2 = lv_live_p2 && (lv_idx_p2 == lv_al_idx_f1);
-  wire lv_f1_p1 = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1) && !lv_f1_p2;
-  wire lv_f1_reg = lv_f1_p2 || lv_f1_p1;
+  wire lv_pd_act;
+  wire lv_x_open;
+  wire lv_x_gv;
+  wire lv_x_jv;
+  wire [CNT_W-1:0] lv_x_cnt;
+  wire [IDX_W-1:0] lv_b_entry;
+  wire lv_b_other;
+  wire lv_b_glen;
+  wire lv_rgn_kill;
 
-  wire [IDX_W-1:0] lv_c_entry = lv_f1_reg ? lv_entry_q : lv_a_entry_q[lv_al_idx_f1];
-  wire lv_c_rgn = lv_f1_reg ? lv_open_q : lv_a_rgn_q[lv_al_idx_f1];
-  wire lv_c_open = lv_f1_reg ? lv_open_q : lv_a_open_q[lv_al_idx_f1];
-  wire lv_c_other = lv_f1_reg ? lv_other_q : lv_a_other_q[lv_al_idx_f1];
-  wire lv_c_gv = !lv_f1_reg && lv_a_gv_q[lv_al_idx_f1];
-  wire lv_c_jv = !lv_f1_reg && lv_a_jv_q[lv_al_idx_f1];
-  wire lv_c_cv = lv_f1_reg ? lv_rs_in : lv_a_cv_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_goff = lv_a_goff_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_coff = lv_f1_reg ? lv_rs_off : lv_a_coff_q[lv_al_idx_f1];
-
-  wire [LV_CONV_W-1:0] lv_c_type = lv_type[lv_c_entry*LV_CONV_W+:LV_CONV_W];
-  wire lv_c_t23 = lv_f1_reg ? (lv_type23_q && !lv_back_q) : (is_type23(
-      lv_c_type
-  ) && !lv_back[lv_c_entry]);
-
-  assign lv_rgn_valid_f1 = lv_c_rgn;
-  assign lv_rgn_entry_f1 = lv_c_entry;
-  assign lv_rgn_guard_f1 = lv_c_gv;
-  assign lv_rgn_goff_f1 = lv_c_goff;
-  assign lv_rgn_jumper_f1 = lv_c_jv;
-  assign lv_rgn_joff_f1 = lv_a_joff_q[lv_al_idx_f1];
-  assign lv_rgn_adopt_f1 = !lv_f1_p1 && lv_c_t23 && ((lv_c_open && !lv_c_other) ||
-      (!lv_c_open && lv_c_gv && (lv_c_type == LV_CONV_TYPE2)));
-  assign lv_rgn_adopt_lo_f1 = lv_c_open ? {END_W{1'b0}} : ({1'b0, lv_c_goff} + 1'b1);
-  assign lv_rgn_adopt_hi_f1 = lv_c_cv ? {1'b0, lv_c_coff} : LV_FB_HW[END_W-1:0];
-  assign lv_rgn_reconv_f1 = {(lv_f1_reg ? lv_reconv_q : pick_pc(lv_reconv, lv_c_entry)), 1'b0};
-  assign lv_rgn_target_f1 = {(lv_f1_reg ? lv_tgt_q : pick_pc(lv_target, lv_c_entry)), 1'b0};
-  assign lv_rgn_gpc_f1 = {(lv_f1_reg ? lv_gpc_q : pick_pc(lv_pc, lv_c_entry)), 1'b0};
-  assign lv_rgn_type3_f1 = lv_f1_reg ? lv_type3_q : (lv_c_type == LV_CONV_TYPE3);
-  assign lv_rgn_grvc_f1 = lv_f1_reg ? lv_glen_q : lv_a_glen_q[lv_al_idx_f1];
+  lv_pred_rgn_ftq u_ftq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lv_flush_all      (lv_flush_all),
+      .lv_pc             (lv_pc),
+      .lv_target         (lv_target),
+      .lv_reconv         (lv_reconv),
+      .lv_type           (lv_type),
+      .lv_back           (lv_back),
+      .lv_kill_q         (lv_kill_q),
+      .lv_limit_hw       (lv_limit_hw),
+      .lv_live_p1        (lv_live_p1),
+      .lv_idx_p1         (lv_idx_p1),
+      .lv_live_p2        (lv_live_p2),
+      .lv_idx_p2         (lv_idx_p2),
+      .lv_in_rgn         (lv_in_rgn),
+      .lv_opened         (lv_opened),
+      .lv_upd            (lv_upd),
+      .lv_jump           (lv_jump),
+      .lv_cover          (lv_cover),
+      .lv_grvc           (lv_grvc),
+      .lv_goff           (lv_goff),
+      .lv_joff           (lv_joff),
+      .lv_coff_p2        (lv_coff_p2),
+      .lv_rgn_entry_p2   (lv_rgn_entry_p2),
+      .lv_p2_kept        (lv_p2_kept),
+      .lv_open_kill      (lv_open_kill),
+      .lv_open_q         (lv_open_q),
+      .lv_entry_q        (lv_entry_q),
+      .lv_other_q        (lv_other_q),
+      .lv_glen_q         (lv_glen_q),
+      .lv_cnt_q          (lv_cnt_q),
+      .lv_type23_q       (lv_type23_q),
+      .lv_type3_q        (lv_type3_q),
+      .lv_back_q         (lv_back_q),
+      .lv_gpc_q          (lv_gpc_q),
+      .lv_tgt_q          (lv_tgt_q),
+      .lv_reconv_q       (lv_reconv_q),
+      .lv_rs_in          (lv_rs_in),
+      .lv_rs_off         (lv_rs_off),
+      .lv_pd_valid_f2    (lv_pd_valid_f2),
+      .lv_pd_idx_f2      (lv_pd_idx_f2),
+      .lv_pd_off_f2      (lv_pd_off_f2),
+      .lv_pd_rvc_f2      (lv_pd_rvc_f2),
+      .lv_pd_jumper_f2   (lv_pd_jumper_f2),
+      .lv_pd_act         (lv_pd_act),
+      .lv_x_open         (lv_x_open),
+      .lv_x_gv           (lv_x_gv),
+      .lv_x_jv           (lv_x_jv),
+      .lv_x_cnt          (lv_x_cnt),
+      .lv_b_entry        (lv_b_entry),
+      .lv_b_other        (lv_b_other),
+      .lv_b_glen         (lv_b_glen),
+      .lv_rgn_kill       (lv_rgn_kill),
+      .lv_al_idx_f1      (lv_al_idx_f1),
+      .lv_rgn_valid_f1   (lv_rgn_valid_f1),
+      .lv_rgn_entry_f1   (lv_rgn_entry_f1),
+      .lv_rgn_guard_f1   (lv_rgn_guard_f1),
+      .lv_rgn_goff_f1    (lv_rgn_goff_f1),
+      .lv_rgn_jumper_f1  (lv_rgn_jumper_f1),
+      .lv_rgn_joff_f1    (lv_rgn_joff_f1),
+      .lv_rgn_adopt_f1   (lv_rgn_adopt_f1),
+      .lv_rgn_adopt_lo_f1(lv_rgn_adopt_lo_f1),
+      .lv_rgn_adopt_hi_f1(lv_rgn_adopt_hi_f1),
+      .lv_rgn_reconv_f1  (lv_rgn_reconv_f1),
+      .lv_rgn_target_f1  (lv_rgn_target_f1),
+      .lv_rgn_gpc_f1     (lv_rgn_gpc_f1),
+      .lv_rgn_type3_f1   (lv_rgn_type3_f1),
+      .lv_rgn_grvc_f1    (lv_rgn_grvc_f1)
+  );
 
   // ===========================================================================
   // Next region register
@@ -557,54 +534,33 @@ module lv_pred_rgn (
   // Registers
   // ===========================================================================
 
-  wire lv_p2_wr = lv_live_p2 && !lv_flush_all;
-  wire lv_p2_kept = !lv_open_kill;
-  wire lv_pd_kept = !lv_pd_kill;
   wire lv_open_now = !lv_flush_all && !lv_pd_act && lv_upd && lv_opened;
   wire [LV_CONV_W-1:0] lv_b_type = lv_type[lv_b_entry*LV_CONV_W+:LV_CONV_W];
-  integer i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_open_q      <= 1'b0;
-      lv_entry_q     <= {IDX_W{1'b0}};
-      lv_other_q     <= 1'b0;
-      lv_glen_q      <= 1'b0;
-      lv_cnt_q       <= {CNT_W{1'b0}};
-      lv_type23_q    <= 1'b0;
-      lv_type3_q     <= 1'b0;
-      lv_back_q      <= 1'b0;
-      lv_gpc_q       <= {PC_W{1'b0}};
-      lv_tgt_q       <= {PC_W{1'b0}};
-      lv_reconv_q    <= {PC_W{1'b0}};
-      lv_ostart_q    <= {PC_W{1'b0}};
-      lv_reload_q    <= 1'b0;
-      lv_kill_q      <= {N{1'b0}};
-      lv_pd_q        <= 1'b0;
-      lv_pd_idx_q    <= {LV_FTQ_IDX_W{1'b0}};
-      lv_pd_off_q    <= {OFF_W{1'b0}};
-      lv_pd_rvc_q    <= 1'b0;
-      lv_pd_jumper_q <= 1'b0;
-      lv_a_rgn_q     <= {LV_FTQ_N{1'b0}};
-      lv_a_open_q    <= {LV_FTQ_N{1'b0}};
-      lv_a_other_q   <= {LV_FTQ_N{1'b0}};
-      lv_a_glen_q    <= {LV_FTQ_N{1'b0}};
-      lv_a_gv_q      <= {LV_FTQ_N{1'b0}};
-      lv_a_jv_q      <= {LV_FTQ_N{1'b0}};
-      lv_a_cv_q      <= {LV_FTQ_N{1'b0}};
+      lv_open_q   <= 1'b0;
+      lv_entry_q  <= {IDX_W{1'b0}};
+      lv_other_q  <= 1'b0;
+      lv_glen_q   <= 1'b0;
+      lv_cnt_q    <= {CNT_W{1'b0}};
+      lv_type23_q <= 1'b0;
+      lv_type3_q  <= 1'b0;
+      lv_back_q   <= 1'b0;
+      lv_gpc_q    <= {PC_W{1'b0}};
+      lv_tgt_q    <= {PC_W{1'b0}};
+      lv_reconv_q <= {PC_W{1'b0}};
+      lv_ostart_q <= {PC_W{1'b0}};
+      lv_reload_q <= 1'b0;
+      lv_kill_q   <= {N{1'b0}};
     end else begin
-      lv_open_q      <= lv_open_n;
-      lv_entry_q     <= lv_entry_n;
-      lv_other_q     <= lv_other_n;
-      lv_glen_q      <= lv_glen_n;
-      lv_cnt_q       <= lv_cnt_n;
-      lv_reload_q    <= lv_pd_act;
-      lv_kill_q      <= lv_kill;
-      lv_pd_q        <= lv_pd_valid_f2 && !lv_flush_all;
-      lv_pd_idx_q    <= lv_pd_idx_f2;
-      lv_pd_off_q    <= lv_pd_off_f2;
-      lv_pd_rvc_q    <= lv_pd_rvc_f2;
-      lv_pd_jumper_q <= lv_pd_jumper_f2;
+      lv_open_q   <= lv_open_n;
+      lv_entry_q  <= lv_entry_n;
+      lv_other_q  <= lv_other_n;
+      lv_glen_q   <= lv_glen_n;
+      lv_cnt_q    <= lv_cnt_n;
+      lv_reload_q <= lv_pd_act;
+      lv_kill_q   <= lv_kill;
 
       // Descriptor copies. After a replay the other-path start follows a cycle later
       if (lv_open_now) begin
@@ -625,57 +581,6 @@ module lv_pred_rgn (
       end else if (lv_reload_q) begin
         lv_ostart_q <= lv_type3_q ? fall_through(lv_gpc_q, lv_glen_q) : lv_tgt_q;
       end
-
-      // Entry fields, written in p2 and rewritten by a replay
-      if (lv_flush_all) begin
-        lv_a_rgn_q  <= {LV_FTQ_N{1'b0}};
-        lv_a_open_q <= {LV_FTQ_N{1'b0}};
-        lv_a_gv_q   <= {LV_FTQ_N{1'b0}};
-        lv_a_jv_q   <= {LV_FTQ_N{1'b0}};
-        lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
-      end else begin
-        // Clear first, so that a block written at the same edge keeps the
-        // fields of its own write
-        for (i = 0; i < LV_FTQ_N; i = i + 1) begin
-          if (lv_rgn_kill && lv_kill_q[lv_a_entry_q[i]]) begin
-            lv_a_rgn_q[i]  <= 1'b0;
-            lv_a_open_q[i] <= 1'b0;
-            lv_a_gv_q[i]   <= 1'b0;
-            lv_a_jv_q[i]   <= 1'b0;
-            lv_a_cv_q[i]   <= 1'b0;
-          end
-        end
-        if (lv_p2_wr) begin
-          lv_a_rgn_q[lv_idx_p2]   <= lv_in_rgn && lv_p2_kept;
-          lv_a_open_q[lv_idx_p2]  <= lv_open_q && lv_p2_kept;
-          lv_a_other_q[lv_idx_p2] <= lv_other_q;
-          lv_a_glen_q[lv_idx_p2]  <= lv_opened ? lv_grvc : lv_glen_q;
-          lv_a_gv_q[lv_idx_p2]    <= lv_opened && lv_upd && lv_p2_kept;
-          lv_a_jv_q[lv_idx_p2]    <= lv_jump && lv_upd && lv_p2_kept;
-          lv_a_cv_q[lv_idx_p2]    <= lv_cover && lv_in_rgn && lv_p2_kept;
-        end
-        if (lv_pd_act) begin
-          lv_a_rgn_q[lv_pd_idx_q]  <= lv_x_rgn && lv_pd_kept;
-          lv_a_open_q[lv_pd_idx_q] <= lv_b_open && lv_pd_kept;
-          lv_a_gv_q[lv_pd_idx_q]   <= lv_x_gv && lv_pd_kept;
-          lv_a_jv_q[lv_pd_idx_q]   <= lv_x_jv && lv_pd_kept;
-          lv_a_cv_q[lv_pd_idx_q]   <= lv_x_cv && lv_pd_kept;
-        end
-      end
-    end
-  end
-
-  // Data fields, read only behind the flags above
-  always @(posedge clk) begin
-    if (lv_p2_wr) begin
-      lv_a_entry_q[lv_idx_p2] <= lv_rgn_entry_p2;
-      lv_a_cnt_q[lv_idx_p2]   <= lv_cnt_q;
-      lv_a_goff_q[lv_idx_p2]  <= lv_goff;
-      lv_a_joff_q[lv_idx_p2]  <= lv_joff;
-      lv_a_coff_q[lv_idx_p2]  <= lv_coff_p2;
-    end
-    if (lv_pd_act) begin
-      lv_a_joff_q[lv_pd_idx_q] <= lv_x_joff;
     end
   end
 
