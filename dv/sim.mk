@@ -24,6 +24,7 @@ TB_DIR      ?= $(BUILD)/tb
 TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_chk.sv \
                $(ROOT)/dv/checkers/lv_crit_chk.sv $(ROOT)/dv/checkers/lv_thr_chk.sv \
                $(ROOT)/dv/checkers/lv_trn_chk.sv $(ROOT)/dv/checkers/lv_flag_chk.sv \
+               $(ROOT)/dv/harness/pd_monitor.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
@@ -196,6 +197,11 @@ TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
 TEST_ARGS_kern_bp_periodic := +perf_warmup=10400 +max_cond_mpki=10
 TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
 TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
+
+# A straddling conditional branch keeps its slot and trains like any other, so
+# no predecode redirect is left once the first of the three passes (8,600
+# retired instructions) has trained every branch of the program
+TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_redirects=0
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)

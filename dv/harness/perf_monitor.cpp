@@ -273,6 +273,22 @@ void PerfMonitor::cycle(const PortCycle& port)
     now++;
 }
 
+// A call with probe set announces the probe and counts nothing
+void PerfMonitor::predecode_redirect(bool probe, uint64_t target)
+{
+    if (probe) {
+        pd_probed = true;
+        return;
+    }
+    pd_total++;
+    if (!in_window())
+        return;
+    pd_window++;
+    if (first_pd.empty())
+        first_pd = "cycle " + std::to_string(now) + ": predecode redirect to " + hex(target) + " after " +
+                   std::to_string(retired) + " retired instructions";
+}
+
 // =============================================================================
 // Conditional branch mispredictions
 // =============================================================================
@@ -428,6 +444,10 @@ std::vector<std::string> PerfMonitor::report() const
                   static_cast<unsigned long long>(window_cond_missed), static_cast<unsigned long long>(window_cond),
                   static_cast<unsigned long long>(track_errors));
     lines.push_back(text);
+
+    std::snprintf(text, sizeof text, "METRIC predecode_redirects window=%llu total=%llu",
+                  static_cast<unsigned long long>(pd_window), static_cast<unsigned long long>(pd_total));
+    lines.push_back(text);
     return lines;
 }
 
@@ -448,6 +468,20 @@ bool PerfMonitor::check(std::string& reason) const
         }
         if (ras_mispredicts > uint64_t(limits.max_ras_mispredicts)) {
             reason = first_ras + " (" + std::to_string(ras_mispredicts) + " return-stack mispredicts)";
+            return false;
+        }
+    }
+    if (limits.max_pd_redirects >= 0) {
+        if (!pd_probed) {
+            reason = "predecode redirect probe not bound";
+            return false;
+        }
+        if (retired < limits.warmup_retired) {
+            reason = "run ended before the predecode redirect window";
+            return false;
+        }
+        if (pd_window > uint64_t(limits.max_pd_redirects)) {
+            reason = first_pd + " (" + std::to_string(pd_window) + " predecode redirects in the window)";
             return false;
         }
     }

@@ -57,6 +57,9 @@ struct PerfLimits {
     long     max_ras_mispredicts = -1;
     unsigned ras_warm            = 4;
     double   max_cond_mpki       = -1.0;
+
+    // Predecode redirects in the window, negative turns the check off
+    long     max_pd_redirects    = -1;
 };
 
 class PerfMonitor {
@@ -67,6 +70,7 @@ public:
 
     void reset();
     void cycle(const PortCycle& port);
+    void predecode_redirect(bool probe, uint64_t target);
 
     // Parseable result lines and the verdict
     std::vector<std::string> report() const;
@@ -125,6 +129,12 @@ private:
     uint64_t   ras_resolved    = 0;
     uint64_t   ras_mispredicts = 0;
     uint64_t   ras_cold        = 0;
+
+    // Predecode redirects, from the probe bound into the block
+    bool       pd_probed       = false;
+    uint64_t   pd_total        = 0;
+    uint64_t   pd_window       = 0;
+    std::string first_pd;
     std::string first_ras;
     // Conditional branch directions, dispatched prediction against retirement
     struct Tracked {

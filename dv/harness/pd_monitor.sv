@@ -1,0 +1,40 @@
+// =============================================================================
+// pd_monitor.sv : predecode redirects for the performance monitor
+// =============================================================================
+
+module lv_pd_monitor (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        lv_flush_all,
+    input wire        lv_pd_valid_f2,
+    input wire [63:0] lv_pd_target_f2
+);
+
+import "DPI-C" function void lv_dpi_pd_redirect(
+    input bit      probe,
+    input longint  target);
+
+reg primed;
+
+// The FTQ drops a redirect raised in a flush cycle, so it is not counted
+always @(posedge clk) begin
+    if (!rst_n) begin
+        primed <= 1'b0;
+    end else begin
+        if (!primed)
+            lv_dpi_pd_redirect(1'b1, 64'd0);
+        if (lv_pd_valid_f2 && !lv_flush_all)
+            lv_dpi_pd_redirect(1'b0, longint'(lv_pd_target_f2));
+        primed <= 1'b1;
+    end
+end
+
+endmodule
+
+bind lv_fe_top lv_pd_monitor u_lv_pd_monitor (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lv_flush_all   (lv_flush_all),
+    .lv_pd_valid_f2 (lv_pd_valid_f2),
+    .lv_pd_target_f2(lv_pd_target_f2)
+);
