@@ -133,7 +133,8 @@ flush_penalty           Cycles from the dispatch of a mispredicted conditional b
                         sample in the window, split at the resolution into back end and front end
 predecode_redirects     Predecode redirects in the window and in the whole run, counted by a
                         probe bound into ``lv_fe_top`` (``dv/harness/pd_monitor.sv``) on
-                        ``lv_pd_valid_f2`` outside the cycles of a full flush
+                        ``lv_pd_valid_f2`` outside the cycles of a full flush, and of these the
+                        ones whose reported instruction straddles two fetch blocks
 ======================  ===========================================================================
 
 The window starts when ``perf_warmup`` true-path instructions have retired and ends when
@@ -349,9 +350,9 @@ min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns i
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
 max_ras_mispredicts    -1          Maximum mispredicted returns and swaps, leaving out each
                                    PC's first four resolutions (negative turns it off)
-max_pd_redirects       -1          Maximum predecode redirects in the window (negative turns it
-                                   off). The run fails when the probe is not bound or the
-                                   window never starts
+max_pd_straddle        -1          Maximum predecode redirects at straddling instructions in
+                                   the window (negative turns it off). The run fails when the
+                                   probe is not bound or the window never starts
 trace_start            0           First cycle of the port trace
 trace_end              0           Last cycle of the port trace (0 turns it off)
 =====================  ==========  ========================================================

@@ -175,7 +175,8 @@ straddle_m      32-bit instructions across a 32-byte block end, a line end insid
 straddle_br     32-bit conditional branch on the last halfword of a block, once in     R1
                 the middle of a line and once across a line end, never, always and
                 every second time taken, three passes of which the last two must
-                raise no predecode redirect (``+max_pd_redirects=0``)
+                raise no predecode redirect at a straddling instruction
+                (``+max_pd_straddle=0``)
 block_edge      Compressed jumper and compressed branch on the last halfword of a      C1
                 block, two slots in one block, a compressed jump to the next block,
                 loop exit on the last halfword of a page, random directions

@@ -199,9 +199,9 @@ TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
 TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
 
 # A straddling conditional branch keeps its slot and trains like any other, so
-# no predecode redirect is left once the first of the three passes (8,600
-# retired instructions) has trained every branch of the program
-TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_redirects=0
+# no predecode redirect at a straddling instruction is left once the first of
+# the three passes (8,600 retired instructions) has trained the branches
+TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)

@@ -17,6 +17,7 @@ ftq/lv_ftq_pred.v
 ftq/lv_ftq_ptr.v
 ftq/lv_ftq_redir.v
 ftq/lv_ftq_store.v
+ftq/lv_ftq_tail.v
 ftq/lv_ftq_tq.v
 bpd/lv_bpd.v
 bpd/lv_bpd_bim.v

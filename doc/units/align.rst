@@ -143,22 +143,52 @@ PC is exactly the held PC plus 2. The joined instruction is written first, with 
 offset and block end of its own (older) block, and the new block is then scanned from halfword 1.
 A held instruction that meets a block at any other PC is dropped.
 
-A slot on a straddling instruction can not be checked in its own block. A not-taken 32-bit slot is
-kept with the held instruction and checked against its type after the join. Every other case is cut at once, as
-the table shows, so that the FTQ fetches the sequential block next.
+A slot on a straddling instruction can not be checked in its own block. A 32-bit slot is kept
+with the held instruction and checked against its type after the join, whether it is predicted
+taken or not. The cases that remain are cut at once, as the table shows, so that the FTQ fetches
+the sequential block next.
 
-===========================================  ===========================================
-Straddling instruction in block A            Action in A's f2 cycle
-===========================================  ===========================================
-No slot on it, A not predicted taken         Held
-Not-taken slot marked 32 bits                Held, slot checked after the join
-A predicted taken (any slot)                 Redirect, instruction held
-Slot marked compressed                       Redirect, instruction held
-===========================================  ===========================================
+=============================================  ===========================================
+Straddling instruction in block A              Action in A's f2 cycle
+=============================================  ===========================================
+No slot on it, A not predicted taken           Held
+Not-taken slot marked 32 bits                  Held, slot checked after the join
+Taken slot marked 32 bits, A ends at 17        Held with its slot and direction, joined
+                                               with the rest of A (below)
+Taken slot marked 32 bits, A cut by the page   Redirect, instruction held
+Slot marked compressed                         Redirect, instruction held
+=============================================  ===========================================
 
 The redirect for a held instruction reports its offset with ``lv_pd_rvc_f2`` high, type NONE and
 target PC + 2. The block then ends at the page or block limit and the next fetch starts at the
 second half.
+
+Rest of a block with a taken straddler
+--------------------------------------
+
+A taken 32-bit slot on the last halfword of a block of 16 halfwords ends the block at halfword
+17, one halfword past the bytes that the cache returns. The FTQ therefore fetches the 32 bytes
+that follow the block start a second time, under the same FTQ index, right after the block
+(the FTQ datasheet, section Fetch and prefetch). The aligner recognises this rest because it
+repeats the FTQ index of the block before it and starts at that block's end. The rest is joined
+with the held instruction and keeps nothing else. Its own block information, which is that of
+the older block, is replaced by an end of 1 and no slots. The joined instruction keeps its FTQ
+index, offset and slot, and it is written as predicted taken with the older block's target when
+it still has the slot's type. A direct jump or branch whose encoded target differs is reported
+as in section 8, with the FTQ index and offset of the older block.
+
+The FTQ decides on the rest when it fetches the block, from the prediction that p1 may still
+rewrite. Two cases therefore need the aligner's own check.
+
+=============================================  ===========================================
+Case                                           Action
+=============================================  ===========================================
+A rest follows a block that holds no taken     The rest is dropped before f2
+straddler
+A held taken straddler meets any other block   Redirect for the held instruction as for a
+                                               cut, the block is dropped and the
+                                               instruction stays held without its slot
+=============================================  ===========================================
 
 RVC expansion
 =============

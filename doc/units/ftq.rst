@@ -34,6 +34,8 @@ lv_ftq_entry   Entry flops, information-taken and rewritten flags, read ports,
                block information for the aligner, snapshot request from rename
 lv_ftq_ptr     Head, tail, fetch and prefetch pointers, room, release, fetch and
                prefetch requests
+lv_ftq_tail    Second fetch of a block whose taken slot straddles its last
+               halfword
 lv_ftq_pred    PC register and the p0, p1 and p2 stages, overrides, history and
                return-stack update, L0 fill
 lv_ftq_pd      Entry rewrite and repair values for a predecode redirect
@@ -315,6 +317,17 @@ Fetch and prefetch
 entry's start PC and index, or otherwise when p0 issues, with ``lv_bp_pc_p0`` and the tail index.
 The second case is the bypass that puts the first block after a redirect in f0 in cycle 1. The
 fetch pointer advances on ``lv_fetch_ready_f0``.
+
+A block whose end is 17 halfwords holds a taken 32-bit slot on its last halfword, and its
+instruction ends in the next 32 bytes. ``lv_ftq_tail`` fetches these bytes right after the block,
+at the block start plus 32 with the block's own index, before any other fetch. The end is taken
+as the aligner will read it one cycle later: the p0 end for the bypass, and otherwise the p2 or
+p1 end when the entry is in that stage, or the stored end. The rest is asked for when the block
+is fetched. A partial flush in the same cycle keeps it only for a block older than the
+redirecting one, or for the redirecting block itself when the redirect is a p1 or p2 rewrite of
+that block and not a refetch. A rest that waits is dropped by a full flush and by a partial flush
+that does not keep its block. When p1 rewrites the block fetched last to an end of 17 and no rest
+waits for it, the rest is asked for after the fetch. The fetch pointer does not move for a rest.
 
 The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it
 probes the line of the start PC, and also the next line when the block reaches past byte 63 of its

@@ -18,7 +18,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I inc --top lv_ftq lv_ftq.v lv_ftq_cmt.v lv_ftq_core.v lv_ftq_cq.v lv_ftq_entry.v lv_ftq_fix.v lv_ftq_front.v lv_ftq_pd.v lv_ftq_pred.v lv_ftq_ptr.v lv_ftq_redir.v lv_ftq_store.v lv_ftq_tq.v lv_ram_1r1w.v lv_ram_1r1w_macro.v fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v lv_ftq_formal.sv lv_ftq_bind.sv
+read_slang -D FORMAL -I inc --top lv_ftq lv_ftq.v lv_ftq_cmt.v lv_ftq_core.v lv_ftq_cq.v lv_ftq_entry.v lv_ftq_fix.v lv_ftq_front.v lv_ftq_pd.v lv_ftq_pred.v lv_ftq_ptr.v lv_ftq_redir.v lv_ftq_store.v lv_ftq_tail.v lv_ftq_tq.v lv_ram_1r1w.v lv_ram_1r1w_macro.v fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v lv_ftq_formal.sv lv_ftq_bind.sv
 prep -top lv_ftq
 
 # Repair data paths only, left free
@@ -41,6 +41,7 @@ lv_ftq_pred.v ../../rtl/ftq/lv_ftq_pred.v
 lv_ftq_ptr.v ../../rtl/ftq/lv_ftq_ptr.v
 lv_ftq_redir.v ../../rtl/ftq/lv_ftq_redir.v
 lv_ftq_store.v ../../rtl/ftq/lv_ftq_store.v
+lv_ftq_tail.v ../../rtl/ftq/lv_ftq_tail.v
 lv_ftq_tq.v ../../rtl/ftq/lv_ftq_tq.v
 lv_ram_1r1w.v ../../rtl/common/lv_ram_1r1w.v
 lv_ram_1r1w_macro.v ../../rtl/common/lv_ram_1r1w_macro.v

@@ -21,8 +21,9 @@ bind lv_ftq_core lv_ftq_formal #(
     .live_p2    (lv_live_p2),
     .idx_p2     (lv_idx_p2),
     .issue_p0   (lv_bp_valid_p0),
-    .fetch_valid(lv_fetch_valid_f0),
-    .fetch_ready(lv_fetch_ready_f0),
+    // Block fetches, leaving out the second fetch of a straddling block
+    .fetch_valid(u_store.lv_blk_valid_f0),
+    .fetch_ready(u_store.lv_blk_ready_f0),
     .release_cnt(lv_release),
     .r2_valid   (lv_r2_valid),
     .r2_blk_end (lv_r2_blk_end),

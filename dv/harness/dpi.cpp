@@ -86,7 +86,7 @@ const Option OPTION_TABLE[] = {
     {"max_taken_bubbles",    "-1"},
     {"max_ras_mispredicts",  "-1"},
     {"max_cond_mpki",        "-1"},
-    {"max_pd_redirects",     "-1"},
+    {"max_pd_straddle",      "-1"},
     {"trace_start",          "0"},
     {"trace_end",            "0"},
     {nullptr,                nullptr},
@@ -487,7 +487,7 @@ extern "C" int lv_dpi_start()
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
     limits.max_ras_mispredicts = long(option_real("max_ras_mispredicts"));
     limits.max_cond_mpki      = option_real("max_cond_mpki");
-    limits.max_pd_redirects   = long(option_real("max_pd_redirects"));
+    limits.max_pd_straddle    = long(option_real("max_pd_straddle"));
     h.perf.reset(new PerfMonitor(limits));
 
     h.csr.rate       = unsigned(option_number("csr_rate"));
@@ -809,9 +809,9 @@ extern "C" void lv_dpi_cover_obs(int point, int value)
     harness->cover.observe(unsigned(point), unsigned(value));
 }
 
-extern "C" void lv_dpi_pd_redirect(svBit probe, long long target)
+extern "C" void lv_dpi_pd_redirect(svBit probe, svBit straddle, long long target)
 {
-    harness->perf->predecode_redirect(probe, uint64_t(target));
+    harness->perf->predecode_redirect(probe, straddle, uint64_t(target));
 }
 
 extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_valid, int* kind,

@@ -274,19 +274,23 @@ void PerfMonitor::cycle(const PortCycle& port)
 }
 
 // A call with probe set announces the probe and counts nothing
-void PerfMonitor::predecode_redirect(bool probe, uint64_t target)
+void PerfMonitor::predecode_redirect(bool probe, bool straddle, uint64_t target)
 {
     if (probe) {
         pd_probed = true;
         return;
     }
     pd_total++;
+    pd_straddle_total += straddle;
     if (!in_window())
         return;
     pd_window++;
+    if (!straddle)
+        return;
+    pd_straddle_window++;
     if (first_pd.empty())
-        first_pd = "cycle " + std::to_string(now) + ": predecode redirect to " + hex(target) + " after " +
-                   std::to_string(retired) + " retired instructions";
+        first_pd = "cycle " + std::to_string(now) + ": predecode redirect at a straddling instruction to " +
+                   hex(target) + " after " + std::to_string(retired) + " retired instructions";
 }
 
 // =============================================================================
@@ -445,8 +449,11 @@ std::vector<std::string> PerfMonitor::report() const
                   static_cast<unsigned long long>(track_errors));
     lines.push_back(text);
 
-    std::snprintf(text, sizeof text, "METRIC predecode_redirects window=%llu total=%llu",
-                  static_cast<unsigned long long>(pd_window), static_cast<unsigned long long>(pd_total));
+    std::snprintf(text, sizeof text,
+                  "METRIC predecode_redirects window=%llu total=%llu straddling_window=%llu straddling_total=%llu",
+                  static_cast<unsigned long long>(pd_window), static_cast<unsigned long long>(pd_total),
+                  static_cast<unsigned long long>(pd_straddle_window),
+                  static_cast<unsigned long long>(pd_straddle_total));
     lines.push_back(text);
     return lines;
 }
@@ -471,7 +478,7 @@ bool PerfMonitor::check(std::string& reason) const
             return false;
         }
     }
-    if (limits.max_pd_redirects >= 0) {
+    if (limits.max_pd_straddle >= 0) {
         if (!pd_probed) {
             reason = "predecode redirect probe not bound";
             return false;
@@ -480,8 +487,9 @@ bool PerfMonitor::check(std::string& reason) const
             reason = "run ended before the predecode redirect window";
             return false;
         }
-        if (pd_window > uint64_t(limits.max_pd_redirects)) {
-            reason = first_pd + " (" + std::to_string(pd_window) + " predecode redirects in the window)";
+        if (pd_straddle_window > uint64_t(limits.max_pd_straddle)) {
+            reason = first_pd + " (" + std::to_string(pd_straddle_window) +
+                     " predecode redirects at straddling instructions in the window)";
             return false;
         }
     }

@@ -58,8 +58,9 @@ struct PerfLimits {
     unsigned ras_warm            = 4;
     double   max_cond_mpki       = -1.0;
 
-    // Predecode redirects in the window, negative turns the check off
-    long     max_pd_redirects    = -1;
+    // Predecode redirects at straddling instructions in the window,
+    // negative turns the check off
+    long     max_pd_straddle     = -1;
 };
 
 class PerfMonitor {
@@ -70,7 +71,7 @@ public:
 
     void reset();
     void cycle(const PortCycle& port);
-    void predecode_redirect(bool probe, uint64_t target);
+    void predecode_redirect(bool probe, bool straddle, uint64_t target);
 
     // Parseable result lines and the verdict
     std::vector<std::string> report() const;
@@ -134,6 +135,8 @@ private:
     bool       pd_probed       = false;
     uint64_t   pd_total        = 0;
     uint64_t   pd_window       = 0;
+    uint64_t   pd_straddle_total  = 0;
+    uint64_t   pd_straddle_window = 0;
     std::string first_pd;
     std::string first_ras;
     // Conditional branch directions, dispatched prediction against retirement

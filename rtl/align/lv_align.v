@@ -125,17 +125,22 @@ module lv_align (
     end
   end
 
+  // The rest of a block whose taken slot straddles is fetched again under the
+  // block's own FTQ index. It keeps only the joined straddler, and the block
+  // information it reads is that of the older block, so its slots are dropped.
+  wire lv_tail_f1;
+
   always @(posedge clk) begin
     if (lv_load_f1) begin
       lv_pc_f2     <= lv_ic_pc_f1;
       lv_data_f2   <= lv_ic_data_f1;
       lv_flt_f2    <= lv_ic_flt_f1;
       lv_flt_hw_f2 <= lv_ic_flt_hw_f1;
-      lv_end_f2    <= lv_fbi_end_f1;
-      lv_taken_f2  <= lv_fbi_taken_f1;
+      lv_end_f2    <= lv_tail_f1 ? 5'd1 : lv_fbi_end_f1;
+      lv_taken_f2  <= lv_fbi_taken_f1 && !lv_tail_f1;
       lv_tslot_f2  <= lv_fbi_tslot_f1;
       lv_target_f2 <= lv_fbi_target_f1;
-      lv_slot_f2   <= lv_fbi_slot_f1;
+      lv_slot_f2   <= lv_tail_f1 ? {(LV_FB_SLOTS * LV_SI_W) {1'b0}} : lv_fbi_slot_f1;
     end
   end
 
@@ -162,6 +167,8 @@ module lv_align (
   reg lv_pend_slot_valid_f2;
   reg lv_pend_slot_f2;
   reg [LV_CFI_W-1:0] lv_pend_slot_cfi_f2;
+  reg lv_pend_taken_f2;
+  reg lv_miss_f2;
 
   wire lv_stop_set_f2;
   wire lv_pend_set_f2;
@@ -171,6 +178,7 @@ module lv_align (
   wire lv_pend_slot_valid_set_f2;
   wire lv_pend_slot_set_f2;
   wire [LV_CFI_W-1:0] lv_pend_slot_cfi_set_f2;
+  wire lv_pend_taken_set_f2;
 
   // =========================================================================
   // Withdrawn f2 block
@@ -191,6 +199,7 @@ module lv_align (
   reg lv_pend_slot_valid_old;
   reg lv_pend_slot_old;
   reg [LV_CFI_W-1:0] lv_pend_slot_cfi_old;
+  reg lv_pend_taken_old;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,6 +225,7 @@ module lv_align (
       lv_pend_slot_valid_old <= lv_pend_slot_valid_f2;
       lv_pend_slot_old       <= lv_pend_slot_f2;
       lv_pend_slot_cfi_old   <= lv_pend_slot_cfi_f2;
+      lv_pend_taken_old      <= lv_pend_taken_f2;
     end
   end
 
@@ -232,7 +242,7 @@ module lv_align (
       lv_pend_valid_f2 <= lv_pend_valid_old_q;
     end else if (lv_active_f2) begin
       lv_stop_f2       <= lv_stop_set_f2;
-      lv_pend_valid_f2 <= lv_pend_set_f2;
+      lv_pend_valid_f2 <= lv_pend_set_f2 || lv_miss_f2;
     end
   end
 
@@ -246,6 +256,10 @@ module lv_align (
       lv_pend_slot_valid_f2 <= lv_pend_slot_valid_old;
       lv_pend_slot_f2       <= lv_pend_slot_old;
       lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_old;
+      lv_pend_taken_f2      <= lv_pend_taken_old;
+    end else if (lv_active_f2 && lv_miss_f2) begin
+      lv_pend_slot_valid_f2 <= 1'b0;
+      lv_pend_taken_f2      <= 1'b0;
     end else if (lv_pend_set_f2) begin
       lv_pend_pc_f2         <= lv_pend_pc_set_f2;
       lv_pend_next_f2       <= lv_split_next_f2;
@@ -255,22 +269,60 @@ module lv_align (
       lv_pend_slot_valid_f2 <= lv_pend_slot_valid_set_f2;
       lv_pend_slot_f2       <= lv_pend_slot_set_f2;
       lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_set_f2;
+      lv_pend_taken_f2      <= lv_pend_taken_set_f2;
     end
   end
 
   // A redirect from the f2 block squashes the block now in f1. The join with
   // a held straddler is decided on entry to f2, against the straddler that
   // the f2 block is about to leave, to keep the 64-bit compare off f2.
+  // A block that repeats the FTQ index of the block before it and starts at
+  // that block's end is the rest of a taken straddler's block. The FTQ decides
+  // on the rest when it fetches the block, from a prediction that p1 may still
+  // change. A rest that the held straddler does not expect is dropped, and a
+  // held taken straddler that meets any other block is cut with a redirect.
+  reg lv_last_valid_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_last_idx_q;
+  reg [LV_VA_W-1:0] lv_last_next_q;
+  reg lv_tail_f2;
+
+  wire [LV_VA_W-1:0] lv_next_ref_f2 = lv_tail_f2 ? lv_pc_f2 : lv_split_next_f2;
+  wire lv_join_f1 = lv_active_f2 ? (lv_pend_set_f2 && (lv_ic_pc_f1 == lv_split_next_f2)) :
+      (lv_pend_valid_f2 && (lv_ic_pc_f1 == lv_pend_next_f2));
+  wire lv_held_taken_f1 = lv_active_f2 ? (lv_pend_set_f2 && lv_pend_taken_set_f2) :
+      (lv_pend_valid_f2 && lv_pend_taken_f2);
+  wire lv_rest_f1 = lv_active_f2 ? ((lv_ic_idx_f1 == lv_idx_f2) && (lv_ic_pc_f1 == lv_next_ref_f2)) :
+      (lv_last_valid_q && (lv_ic_idx_f1 == lv_last_idx_q) && (lv_ic_pc_f1 == lv_last_next_q));
+  assign lv_tail_f1 = lv_rest_f1 && lv_held_taken_f1 && lv_join_f1;
+  wire lv_stray_f1 = lv_rest_f1 && !lv_tail_f1;
+  wire lv_miss_f1 = lv_held_taken_f1 && !lv_rest_f1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_valid_f2 <= 1'b0;
-      lv_join_f2  <= 1'b0;
+      lv_valid_f2     <= 1'b0;
+      lv_join_f2      <= 1'b0;
+      lv_tail_f2      <= 1'b0;
+      lv_miss_f2      <= 1'b0;
+      lv_last_valid_q <= 1'b0;
     end else begin
-      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2;
+      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2 && !lv_stray_f1;
       if (lv_al_take_f1) begin
-        lv_join_f2 <= lv_active_f2 ? (lv_pend_set_f2 && (lv_ic_pc_f1 == lv_split_next_f2)) :
-            (lv_pend_valid_f2 && (lv_ic_pc_f1 == lv_pend_next_f2));
+        lv_join_f2 <= lv_join_f1 && !lv_miss_f1;
+        lv_tail_f2 <= lv_tail_f1;
+        lv_miss_f2 <= lv_miss_f1;
       end
+      if (lv_flush_all) begin
+        lv_last_valid_q <= 1'b0;
+      end else if (lv_active_f2) begin
+        lv_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_active_f2) begin
+      lv_last_idx_q  <= lv_idx_f2;
+      lv_last_next_q <= lv_next_ref_f2;
     end
   end
 
@@ -301,8 +353,25 @@ module lv_align (
   wire [             LV_FB_HW-1:0] lv_pos_br_f2;
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
 
+  // A block that cuts a held taken straddler writes nothing of its own
+  wire                             lv_run_f2 = lv_active_f2 && !lv_miss_f2;
+  wire                             lv_cut_f2 = lv_active_f2 && lv_miss_f2;
+  wire                             lv_f2_pd_valid_f2;
+  wire [         LV_FTQ_IDX_W-1:0] lv_f2_pd_idx_f2;
+  wire [           LV_FB_HW_W-1:0] lv_f2_pd_off_f2;
+  wire                             lv_f2_pd_rvc_f2;
+  wire [             LV_CFI_W-1:0] lv_f2_pd_cfi_f2;
+  wire [              LV_VA_W-1:0] lv_f2_pd_target_f2;
+
+  assign lv_pd_valid_f2 = lv_f2_pd_valid_f2 || lv_cut_f2;
+  assign lv_pd_idx_f2 = lv_cut_f2 ? lv_pend_idx_f2 : lv_f2_pd_idx_f2;
+  assign lv_pd_off_f2 = lv_cut_f2 ? lv_pend_off_f2 : lv_f2_pd_off_f2;
+  assign lv_pd_rvc_f2 = lv_cut_f2 || lv_f2_pd_rvc_f2;
+  assign lv_pd_cfi_f2 = lv_cut_f2 ? LV_CFI_NONE : lv_f2_pd_cfi_f2;
+  assign lv_pd_raw_target_f2 = lv_cut_f2 ? lv_pend_next_f2 : lv_f2_pd_target_f2;
+
   lv_align_f2 u_f2 (
-      .lv_active_f2             (lv_active_f2),
+      .lv_active_f2             (lv_run_f2),
       .lv_pc_f2                 (lv_pc_f2),
       .lv_idx_f2                (lv_idx_f2),
       .lv_data_f2               (lv_data_f2),
@@ -322,12 +391,13 @@ module lv_align (
       .lv_pend_slot_valid_f2    (lv_pend_slot_valid_f2),
       .lv_pend_slot_f2          (lv_pend_slot_f2),
       .lv_pend_slot_cfi_f2      (lv_pend_slot_cfi_f2),
-      .lv_pd_valid_f2           (lv_pd_valid_f2),
-      .lv_pd_idx_f2             (lv_pd_idx_f2),
-      .lv_pd_off_f2             (lv_pd_off_f2),
-      .lv_pd_rvc_f2             (lv_pd_rvc_f2),
-      .lv_pd_cfi_f2             (lv_pd_cfi_f2),
-      .lv_pd_target_f2          (lv_pd_raw_target_f2),
+      .lv_pend_taken_f2         (lv_pend_taken_f2),
+      .lv_pd_valid_f2           (lv_f2_pd_valid_f2),
+      .lv_pd_idx_f2             (lv_f2_pd_idx_f2),
+      .lv_pd_off_f2             (lv_f2_pd_off_f2),
+      .lv_pd_rvc_f2             (lv_f2_pd_rvc_f2),
+      .lv_pd_cfi_f2             (lv_f2_pd_cfi_f2),
+      .lv_pd_target_f2          (lv_f2_pd_target_f2),
       .lv_wr_valid_f2           (lv_wr_valid_f2),
       .lv_wr_order_f2           (lv_wr_order_f2),
       .lv_wr_pc_f2              (lv_wr_pc_f2),
@@ -351,7 +421,8 @@ module lv_align (
       .lv_pend_half_set_f2      (lv_pend_half_set_f2),
       .lv_pend_slot_valid_set_f2(lv_pend_slot_valid_set_f2),
       .lv_pend_slot_set_f2      (lv_pend_slot_set_f2),
-      .lv_pend_slot_cfi_set_f2  (lv_pend_slot_cfi_set_f2)
+      .lv_pend_slot_cfi_set_f2  (lv_pend_slot_cfi_set_f2),
+      .lv_pend_taken_set_f2     (lv_pend_taken_set_f2)
   );
 
   // =========================================================================
@@ -367,7 +438,7 @@ module lv_align (
       .lv_rgn_entry_f1     (lv_rgn_entry_f1),
       .lv_rgn_guard_f1     (lv_rgn_guard_f1),
       .lv_rgn_goff_f1      (lv_rgn_goff_f1),
-      .lv_rgn_jumper_f1    (lv_rgn_jumper_f1),
+      .lv_rgn_jumper_f1    (lv_rgn_jumper_f1 && !lv_tail_f1),
       .lv_rgn_joff_f1      (lv_rgn_joff_f1),
       .lv_rgn_adopt_f1     (lv_rgn_adopt_f1),
       .lv_rgn_adopt_lo_f1  (lv_rgn_adopt_lo_f1),

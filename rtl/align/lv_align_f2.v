@@ -26,6 +26,7 @@ module lv_align_f2 (
     input wire        lv_pend_slot_valid_f2,
     input wire        lv_pend_slot_f2,
     input wire [ 2:0] lv_pend_slot_cfi_f2,
+    input wire        lv_pend_taken_f2,
 
     // Predecode redirect
     output wire        lv_pd_valid_f2,
@@ -63,7 +64,8 @@ module lv_align_f2 (
     output reg  [15:0] lv_pend_half_set_f2,
     output wire        lv_pend_slot_valid_set_f2,
     output wire        lv_pend_slot_set_f2,
-    output wire [ 2:0] lv_pend_slot_cfi_set_f2
+    output wire [ 2:0] lv_pend_slot_cfi_set_f2,
+    output wire        lv_pend_taken_set_f2
 );
 
   `include "lv_params.vh"
@@ -272,8 +274,13 @@ module lv_align_f2 (
   reg [HW-1:0] lv_match_f2[0:LV_FB_SLOTS-1];
   reg [HW-1:0] lv_slot_prob_f2;
   reg [LV_FB_SLOTS-1:0] lv_defer_f2;
+  reg [LV_FB_SLOTS-1:0] lv_defer_taken_f2;
   reg [LV_FB_SLOTS-1:0] lv_special_f2;
   integer j;
+
+  // The FTQ fetches the rest of a block whose taken slot straddles its last
+  // halfword, so such a slot is held like a not-taken one
+  wire lv_tail_next_f2 = (lv_end_f2 == LV_FB_HW[4:0] + 5'd1);
 
   always @(*) begin
     lv_slot_prob_f2 = {HW{1'b0}};
@@ -306,10 +313,14 @@ module lv_align_f2 (
       lv_at_start_f2 = lv_own_start_f2[lv_chk_off_f2];
       lv_ends_f2 = lv_taken_f2 && (lv_tslot_f2 == j[0]);
 
-      // A taken or short slot on a straddling instruction can not be checked
-      // until the next block, so the block is cut at the straddle instead.
-      lv_special_f2[j] = lv_checked_f2 && lv_at_split_f2 && (lv_ends_f2 || lv_chk_rvc_f2);
-      lv_defer_f2[j] = lv_checked_f2 && lv_at_split_f2 && !(lv_ends_f2 || lv_chk_rvc_f2);
+      // A short slot on a straddling instruction, or a taken one whose rest
+      // is not fetched, can not be checked until the next block, so the block
+      // is cut at the straddle instead.
+      lv_special_f2[j] = lv_checked_f2 && lv_at_split_f2 &&
+          ((lv_ends_f2 && !lv_tail_next_f2) || lv_chk_rvc_f2);
+      lv_defer_f2[j] = lv_checked_f2 && lv_at_split_f2 && !lv_chk_rvc_f2 &&
+          (!lv_ends_f2 || lv_tail_next_f2);
+      lv_defer_taken_f2[j] = lv_defer_f2[j] && lv_ends_f2;
       lv_bad_f2 = lv_checked_f2 && !lv_at_split_f2 && !(|lv_match_f2[j]);
 
       lv_cover_f2 = (lv_at_start_f2 || (lv_chk_off_f2 == 4'd0)) ? lv_chk_off_f2 :
@@ -320,9 +331,12 @@ module lv_align_f2 (
     end
   end
 
-  // Predicted-taken instruction and its target
-  wire [HW-1:0] lv_pt_f2 = lv_taken_f2 ? (lv_tslot_f2 ? lv_match_f2[1] : lv_match_f2[0]) :
-      {HW{1'b0}};
+  // Predicted-taken instruction and its target. A joined straddler that
+  // ended its own block is taken when it still has the held slot's type.
+  wire lv_pt_join_f2 = lv_join_f2 && lv_pend_taken_f2 && lv_pend_slot_valid_f2 &&
+      (lv_cfi_f2[2:0] == lv_pend_slot_cfi_f2);
+  wire [HW-1:0] lv_pt_f2 = (lv_taken_f2 ? (lv_tslot_f2 ? lv_match_f2[1] : lv_match_f2[0]) :
+      {HW{1'b0}}) | {{(HW - 1) {1'b0}}, lv_pt_join_f2};
   wire [3:0] lv_toff_f2 = lv_tslot_f2 ? lv_slot_f2[LV_SI_W+LV_SI_OFF_LO+:4] :
       lv_slot_f2[LV_SI_OFF_LO+:4];
   // The taken slot of a flagged jumper carries its substituted target
@@ -339,9 +353,10 @@ module lv_align_f2 (
   reg [HW*64-1:0] lv_rep_tgt_f2;
   reg [HW-1:0] lv_rep_rvc_f2;
 
+  // The rest of a taken straddler's block keeps nothing of its own
   wire lv_first_extra_f2 = lv_join_f2 && lv_good_f2[0] &&
       ((lv_pend_slot_valid_f2 && (lv_cfi_f2[2:0] != lv_pend_slot_cfi_f2)) ||
-       !(|lv_kept_f2[HW-1:1]));
+       (!(|lv_kept_f2[HW-1:1]) && !lv_pend_taken_f2));
 
   always @(*) begin
     for (i = 0; i < HW; i = i + 1) begin : position
@@ -351,7 +366,8 @@ module lv_align_f2 (
       reg [OFS_W-1:0] lv_fall_step_f2;
 
       lv_whole_f2 = lv_good_f2[i] && !lv_split_f2[i];
-      lv_prob_f2[i] = lv_slot_prob_f2[i] || (lv_good_f2[i] && lv_split_f2[i] && lv_taken_f2) ||
+      lv_prob_f2[i] = lv_slot_prob_f2[i] ||
+          (lv_good_f2[i] && lv_split_f2[i] && lv_taken_f2 && !(|lv_defer_taken_f2)) ||
           (lv_whole_f2 && lv_direct_f2[i] && !lv_pt_f2[i]) ||
           (lv_whole_f2 && lv_pt_f2[i] && (lv_direct_f2[i] || lv_branch_f2[i]) && lv_tgt_bad_f2) ||
           (lv_whole_f2 && !lv_one_f2[i] && (i + 2 > lv_end_f2)) ||
@@ -491,5 +507,6 @@ module lv_align_f2 (
   assign lv_pend_slot_set_f2 = !lv_defer_f2[0];
   assign lv_pend_slot_cfi_set_f2 = lv_defer_f2[0] ? lv_slot_f2[LV_SI_CFI_LO+:3] :
       lv_slot_f2[LV_SI_W+LV_SI_CFI_LO+:3];
+  assign lv_pend_taken_set_f2 = (|lv_defer_taken_f2) && !(|lv_special_f2);
 
 endmodule

@@ -55,6 +55,7 @@ module lv_ftq_entry (
     lv_rd_pd_slot,
     lv_rd_pd_noshift,
     lv_rd_fetch_start,
+    lv_rd_fetch_end,
     lv_rd_pf_start,
     lv_rd_pf_end,
     lv_rd_copy_start,
@@ -143,6 +144,7 @@ module lv_ftq_entry (
   output reg [SLOTS_W-1:0] lv_rd_pd_slot;
   output wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
   output reg [LV_VA_W-1:0] lv_rd_fetch_start;
+  output reg [LV_FB_END_W-1:0] lv_rd_fetch_end;
   output reg [LV_VA_W-1:1] lv_rd_pf_start;
   output reg [LV_FB_END_W-1:0] lv_rd_pf_end;
   output reg [LV_VA_W-1:0] lv_rd_copy_start;
@@ -355,6 +357,7 @@ module lv_ftq_entry (
     lv_rd_al_target   = {LV_VA_W{1'b0}};
     lv_rd_al_slot     = {SLOTS_W{1'b0}};
     lv_rd_fetch_start = {LV_VA_W{1'b0}};
+    lv_rd_fetch_end   = {LV_FB_END_W{1'b0}};
     lv_rd_pf_start    = {(LV_VA_W - 1) {1'b0}};
     lv_rd_pf_end      = {LV_FB_END_W{1'b0}};
     lv_rd_copy_start  = {LV_VA_W{1'b0}};
@@ -376,6 +379,7 @@ module lv_ftq_entry (
       end
       if (lv_fetch_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_fetch_start = lv_start_q[entry];
+        lv_rd_fetch_end   = lv_end_q[entry];
       end
       if (lv_pf_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_pf_start = lv_start_q[entry][LV_VA_W-1:1];

@@ -270,6 +270,7 @@ module lv_ftq_store (
   // ===========================================================================
 
   wire [LV_VA_W-1:0] lv_rd_fetch_start;
+  wire [LV_FB_END_W-1:0] lv_rd_fetch_end;
   wire [LV_VA_W-1:1] lv_rd_pf_start;
   wire [LV_FB_END_W-1:0] lv_rd_pf_end;
   wire lv_snap_valid;
@@ -333,6 +334,7 @@ module lv_ftq_store (
       .lv_rd_pd_slot    (lv_rd_pd_slot),
       .lv_rd_pd_noshift (lv_rd_pd_noshift),
       .lv_rd_fetch_start(lv_rd_fetch_start),
+      .lv_rd_fetch_end  (lv_rd_fetch_end),
       .lv_rd_pf_start   (lv_rd_pf_start),
       .lv_rd_pf_end     (lv_rd_pf_end),
       .lv_rd_copy_start (lv_rd_copy_start),
@@ -356,6 +358,11 @@ module lv_ftq_store (
   // ===========================================================================
   // Pointers, fetch and prefetch
   // ===========================================================================
+
+  wire lv_blk_valid_f0;
+  wire lv_blk_ready_f0;
+  wire [LV_VA_W-1:0] lv_blk_pc_f0;
+  wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_f0;
 
   lv_ftq_ptr u_ptr (
       .clk              (clk),
@@ -384,13 +391,41 @@ module lv_ftq_store (
       .lv_release       (lv_release),
       .lv_pf_cand       (lv_pf_cand),
       .lv_pf_done       (lv_pf_done),
-      .lv_fetch_valid_f0(lv_fetch_valid_f0),
-      .lv_fetch_ready_f0(lv_fetch_ready_f0),
-      .lv_fetch_pc_f0   (lv_fetch_pc_f0),
-      .lv_fetch_idx_f0  (lv_fetch_idx_f0),
+      .lv_fetch_valid_f0(lv_blk_valid_f0),
+      .lv_fetch_ready_f0(lv_blk_ready_f0),
+      .lv_fetch_pc_f0   (lv_blk_pc_f0),
+      .lv_fetch_idx_f0  (lv_blk_idx_f0),
       .lv_pf_valid      (lv_pf_valid),
       .lv_pf_ready      (lv_pf_ready),
       .lv_pf_vaddr      (lv_pf_vaddr)
+  );
+
+  lv_ftq_tail u_tail (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lv_flush_all     (lv_flush_all),
+      .lv_part_valid    (lv_part_valid),
+      .lv_part_tail     (lv_part_tail),
+      .lv_part_self     (lv_part_self),
+      .lv_head          (lv_head),
+      .lv_tail          (lv_tail),
+      .lv_fetch_ptr     (lv_fetch_ptr),
+      .lv_rd_fetch_end  (lv_rd_fetch_end),
+      .lv_p0_end        (lv_p0_end),
+      .lv_live_p1       (lv_live_p1),
+      .lv_idx_p1        (lv_idx_p1),
+      .lv_p1_end        (lv_p1_end),
+      .lv_live_p2       (lv_live_p2),
+      .lv_idx_p2        (lv_idx_p2),
+      .lv_p2_end        (lv_p2_end),
+      .lv_blk_valid_f0  (lv_blk_valid_f0),
+      .lv_blk_ready_f0  (lv_blk_ready_f0),
+      .lv_blk_pc_f0     (lv_blk_pc_f0),
+      .lv_blk_idx_f0    (lv_blk_idx_f0),
+      .lv_fetch_valid_f0(lv_fetch_valid_f0),
+      .lv_fetch_ready_f0(lv_fetch_ready_f0),
+      .lv_fetch_pc_f0   (lv_fetch_pc_f0),
+      .lv_fetch_idx_f0  (lv_fetch_idx_f0)
   );
 
   // ===========================================================================

@@ -697,6 +697,18 @@ longint head_seq;
 longint tail_seq;
 longint fetch_seq;
 
+// Second fetch of a block whose taken slot straddles its last halfword, and
+// the last block fetched, whose p1 rewrite can ask for one after its fetch
+localparam STRADDLE_END = 17;
+bit          rest_valid;
+longint      rest_seq;
+logic [63:0] rest_pc;
+bit          last_valid;
+longint      last_seq;
+logic [63:0] last_next;
+int          cv_rest;
+int          cv_rest_p1;
+
 bit          p1_live;
 bit          p1_fresh;
 bit          p2_fresh;
@@ -939,6 +951,8 @@ task automatic reset_model();
     end
     tq_tail      = 0;
     tq_head_last = 0;
+    rest_valid   = 0;
+    last_valid   = 0;
     fetched_q.delete();
     taken_q.delete();
     uop_q.delete();
@@ -1135,6 +1149,11 @@ always @(posedge clk) begin
         bit                  sent2;
         bit                  refetch2;
         bit                  p0_valid;
+        bit                  rest_go;
+        bit                  blk_go;
+        int                  blk_end;
+        longint              blk_seq;
+        logic [63:0]         blk_pc;
         int                  hist_count;
         logic [2:0]          hist_bits;
         bit                  exp_push;
@@ -1424,7 +1443,12 @@ always @(posedge clk) begin
         // Fetch, prefetch and block information
         // -------------------------------------------------------------------
         if (!exp_all) begin
-            if (fetch_seq < tail_seq) begin
+            if (rest_valid) begin
+                if (!lv_fetch_valid_f0 || lv_fetch_pc_f0 !== rest_pc || int'(lv_fetch_idx_f0) != idx_of(rest_seq))
+                    fail($sformatf("fetch valid %b pc %h idx %0d, expected the rest of idx %0d at pc %h",
+                                   lv_fetch_valid_f0, lv_fetch_pc_f0, lv_fetch_idx_f0, idx_of(rest_seq),
+                                   rest_pc));
+            end else if (fetch_seq < tail_seq) begin
                 entry_t e;
                 e = ent[idx_of(fetch_seq)];
                 if (!lv_fetch_valid_f0 || lv_fetch_pc_f0 !== e.pc ||
@@ -1514,12 +1538,25 @@ always @(posedge clk) begin
         // -------------------------------------------------------------------
         // Fetch and aligner
         // -------------------------------------------------------------------
+        rest_go = 0;
+        blk_go  = 0;
         if (!exp_all && lv_fetch_valid_f0 && lv_fetch_ready_f0) begin
             block_t b;
             b.cycle = cycle;
-            if (fetch_seq < tail_seq) begin
+            if (rest_valid) begin
+                // The aligner model takes no rest, which the FTQ never sees
+                rest_go = 1;
+                cv_rest++;
+            end else if (fetch_seq < tail_seq) begin
                 b.seq = fetch_seq;
                 b.pc  = ent[idx_of(fetch_seq)].pc;
+                // The end the aligner will read, with p2 and p1 forwarded
+                if (p2_live && p2_seq == fetch_seq) blk_end = p2_pred.end_hw;
+                else if (p1_live && p1_seq == fetch_seq) blk_end = p1_pred.end_hw;
+                else blk_end = ent[idx_of(fetch_seq)].pred.end_hw;
+                blk_go  = 1;
+                blk_seq = b.seq;
+                blk_pc  = b.pc;
                 fetch_seq++;
                 b.idx = idx_of(b.seq);
                 if (!exp_mask[b.idx]) fetched_q.push_back(b);
@@ -1527,8 +1564,18 @@ always @(posedge clk) begin
                 b.seq = tail_seq;
                 b.pc  = lv_bp_pc_p0;
                 b.idx = idx_of(b.seq);
+                blk_end = p0_pred.end_hw;
+                blk_go  = 1;
+                blk_seq = b.seq;
+                blk_pc  = b.pc;
                 fetch_seq = tail_seq + 1;
                 fetched_q.push_back(b);
+            end else if (p0_valid) begin
+                // The p0 block of a redirect cycle is fetched and dropped
+                blk_end = p0_pred.end_hw;
+                blk_go  = 1;
+                blk_seq = tail_seq;
+                blk_pc  = lv_bp_pc_p0;
             end
         end
         if (lv_al_take_f1 && !exp_all && !exp_mask[lv_al_idx_f1]) begin
@@ -1643,6 +1690,43 @@ always @(posedge clk) begin
             tail_seq = win_seq + 1;
             if (fetch_seq > tail_seq) fetch_seq = tail_seq;
             if (refetch2) fetch_seq = win_seq;
+        end
+
+        // Rest of a straddling block. A partial flush keeps it for a block
+        // older than the redirect, and for the redirecting block itself when
+        // the block was fetched in the cycle that rewrote it.
+        begin
+            bit part;
+            bit blk_kept;
+            bit rest_kept;
+            bit p1_rest;
+            part      = !exp_all && (win == WIN_PD || win == WIN_P2 || win == WIN_P1);
+            blk_kept  = !part || blk_seq < win_seq || (blk_seq == win_seq && !refetch2);
+            rest_kept = !part || rest_seq < win_seq;
+            p1_rest   = p1_live && (!part || p1_seq <= win_seq) && p1_pred.end_hw == STRADDLE_END &&
+                        last_valid && last_seq == p1_seq && !(rest_valid && rest_seq == p1_seq);
+            if (exp_all) begin
+                rest_valid = 0;
+                last_valid = 0;
+            end else begin
+                if (p1_rest) begin
+                    rest_valid = 1;
+                    rest_seq   = p1_seq;
+                    rest_pc    = last_next;
+                    cv_rest_p1++;
+                end else if (rest_go || (rest_valid && !rest_kept)) begin
+                    rest_valid = 0;
+                end else if (blk_go && blk_kept && blk_end == STRADDLE_END) begin
+                    rest_valid = 1;
+                    rest_seq   = blk_seq;
+                    rest_pc    = blk_pc + 64'd32;
+                end
+                if (blk_go) begin
+                    last_valid = 1;
+                    last_seq   = blk_seq;
+                    last_next  = blk_pc + 64'd32;
+                end
+            end
         end
 
         // New entry and the next stages
@@ -2329,8 +2413,8 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
-    $display("cover edge_first %0d edge_kept %0d second_refetch %0d", cv_edge_first, cv_edge_kept,
-             cv_second_refetch);
+    $display("cover edge_first %0d edge_kept %0d second_refetch %0d rest %0d rest_p1 %0d", cv_edge_first,
+             cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
              cv_slotless, cv_reset, cycle, cv_refetch);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
@@ -2353,6 +2437,7 @@ initial begin
     need("repair from a snapshot", cv_fix_res);
     if (mode != "full") need("repair replaying an older slot", cv_fix_res_older);
     need("block information with a p1 rewrite", cv_info_p1);
+    need("rest of a block with a taken straddling slot", cv_rest);
     need("training-queue head move", cv_tq_move);
     need("direction update", cv_bpd_upd);
     if (mode == "full") need("FTQ full", cv_full);

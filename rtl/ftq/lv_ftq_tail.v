@@ -1,0 +1,177 @@
+// =============================================================================
+// lv_ftq_tail.v : second fetch for a taken straddling slot
+// =============================================================================
+
+module lv_ftq_tail (
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_part_valid,
+    lv_part_tail,
+    lv_part_self,
+    lv_head,
+    lv_tail,
+    lv_fetch_ptr,
+    lv_rd_fetch_end,
+    lv_p0_end,
+    lv_live_p1,
+    lv_idx_p1,
+    lv_p1_end,
+    lv_live_p2,
+    lv_idx_p2,
+    lv_p2_end,
+    lv_blk_valid_f0,
+    lv_blk_ready_f0,
+    lv_blk_pc_f0,
+    lv_blk_idx_f0,
+    lv_fetch_valid_f0,
+    lv_fetch_ready_f0,
+    lv_fetch_pc_f0,
+    lv_fetch_idx_f0
+);
+
+  // Shared constants, of which each module uses only some
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lv_params.vh"
+  `include "lv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PTR_W = LV_FTQ_IDX_W + 1;
+  localparam CNT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lv_flush_all;
+  input wire lv_part_valid;
+  input wire [PTR_W-1:0] lv_part_tail;
+  input wire lv_part_self;
+  input wire [PTR_W-1:0] lv_head;
+  input wire [PTR_W-1:0] lv_tail;
+  input wire [PTR_W-1:0] lv_fetch_ptr;
+
+  // Block ends of the fetched entry and of the prediction stages
+  input wire [LV_FB_END_W-1:0] lv_rd_fetch_end;
+  input wire [LV_FB_END_W-1:0] lv_p0_end;
+  input wire lv_live_p1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
+  input wire [LV_FB_END_W-1:0] lv_p1_end;
+  input wire lv_live_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
+  input wire [LV_FB_END_W-1:0] lv_p2_end;
+
+  // Block fetch from the pointers
+  input wire lv_blk_valid_f0;
+  output wire lv_blk_ready_f0;
+  input wire [LV_VA_W-1:0] lv_blk_pc_f0;
+  input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_f0;
+
+  // Fetch port of the cache
+  output wire lv_fetch_valid_f0;
+  input wire lv_fetch_ready_f0;
+  output wire [LV_VA_W-1:0] lv_fetch_pc_f0;
+  output wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx_f0;
+
+  `include "lv_ftq_ptr.vh"
+
+  // ===========================================================================
+  // Block end seen by the aligner
+  // ===========================================================================
+
+  // The aligner reads the block information one cycle after the fetch, with
+  // p1 forwarded, so the end is taken as p0, p1 or p2 hold it in this cycle.
+  wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx = lv_fetch_ptr[LV_FTQ_IDX_W-1:0];
+  wire lv_unfetched = (lv_fetch_ptr != lv_tail);
+  reg [LV_FB_END_W-1:0] lv_end_f0;
+
+  always @(*) begin
+    if (!lv_unfetched) begin
+      lv_end_f0 = lv_p0_end;
+    end else if (lv_live_p2 && (lv_idx_p2 == lv_fetch_idx)) begin
+      lv_end_f0 = lv_p2_end;
+    end else if (lv_live_p1 && (lv_idx_p1 == lv_fetch_idx)) begin
+      lv_end_f0 = lv_p1_end;
+    end else begin
+      lv_end_f0 = lv_rd_fetch_end;
+    end
+  end
+
+  // A taken slot in the last halfword of a whole block ends one halfword past it
+  localparam [LV_FB_END_W-1:0] STRADDLE_END = LV_FB_HW[LV_FB_END_W-1:0] + 1'b1;
+
+  // ===========================================================================
+  // Second fetch
+  // ===========================================================================
+
+  reg lv_rest_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_rest_idx_q;
+  reg [LV_VA_W-1:0] lv_rest_pc_q;
+  reg lv_last_valid_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_last_idx_q;
+  reg [LV_VA_W-1:0] lv_last_next_q;
+
+  assign lv_fetch_valid_f0 = lv_rest_q || lv_blk_valid_f0;
+  assign lv_fetch_pc_f0 = lv_rest_q ? lv_rest_pc_q : lv_blk_pc_f0;
+  assign lv_fetch_idx_f0 = lv_rest_q ? lv_rest_idx_q : lv_blk_idx_f0;
+  assign lv_blk_ready_f0 = lv_fetch_ready_f0 && !lv_rest_q;
+
+  wire lv_blk_go = lv_blk_valid_f0 && lv_blk_ready_f0;
+  wire lv_rest_go = lv_rest_q && lv_fetch_ready_f0;
+
+  // A partial flush keeps the rest only for a block older than the redirect
+  wire [PTR_W-1:0] lv_part_dist = ptr_dist(lv_head, lv_part_tail);
+  wire [PTR_W-1:0] lv_rest_dist = ptr_dist(lv_head, ptr_of(lv_rest_idx_q, lv_head));
+  wire [PTR_W-1:0] lv_blk_dist = ptr_dist(lv_head, ptr_of(lv_blk_idx_f0, lv_head));
+  wire [PTR_W-1:0] lv_p1_dist = ptr_dist(lv_head, ptr_of(lv_idx_p1, lv_head));
+  wire lv_rest_kept = !lv_part_valid || ((lv_rest_dist + 1'b1) < lv_part_dist);
+  // A block fetched in the cycle in which p1 or p2 changes its own prediction
+  // is fetched with the new end, so its rest is kept too
+  wire lv_blk_kept = !lv_part_valid || ((lv_blk_dist + 1'b1) < lv_part_dist) ||
+      (((lv_blk_dist + 1'b1) == lv_part_dist) && !lv_part_self);
+  wire lv_p1_kept = !lv_part_valid || ((lv_p1_dist + 1'b1) <= lv_part_dist);
+
+  // The rest is fetched at the block start plus 32 bytes, where the second
+  // half of the straddler lies
+  wire [LV_VA_W-1:0] lv_blk_next = {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
+  wire lv_blk_rest = lv_blk_go && lv_blk_kept && (lv_end_f0 == STRADDLE_END);
+
+  // A p1 override that makes the last fetched block straddle asks for its
+  // rest after the fetch, unless the rest is already waiting for that block
+  wire lv_p1_rest = lv_live_p1 && lv_p1_kept && (lv_p1_end == STRADDLE_END) && lv_last_valid_q &&
+      (lv_last_idx_q == lv_idx_p1) && !(lv_rest_q && (lv_rest_idx_q == lv_idx_p1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_rest_q       <= 1'b0;
+      lv_last_valid_q <= 1'b0;
+    end else if (lv_flush_all) begin
+      lv_rest_q       <= 1'b0;
+      lv_last_valid_q <= 1'b0;
+    end else begin
+      if (lv_p1_rest) begin
+        lv_rest_q <= 1'b1;
+      end else if (lv_rest_go || (lv_rest_q && !lv_rest_kept)) begin
+        lv_rest_q <= 1'b0;
+      end else if (lv_blk_rest) begin
+        lv_rest_q <= 1'b1;
+      end
+      if (lv_blk_go) begin
+        lv_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_p1_rest) begin
+      lv_rest_idx_q <= lv_idx_p1;
+      lv_rest_pc_q  <= lv_last_next_q;
+    end else if (lv_blk_rest) begin
+      lv_rest_idx_q <= lv_blk_idx_f0;
+      lv_rest_pc_q  <= lv_blk_next;
+    end
+    if (lv_blk_go) begin
+      lv_last_idx_q  <= lv_blk_idx_f0;
+      lv_last_next_q <= lv_blk_next;
+    end
+  end
+
+endmodule
