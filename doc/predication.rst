@@ -329,9 +329,9 @@ allow bit and the enable are sampled in the block's p1 cycle, the rest in its p2
 * ``lv_thr_allow[e]`` and ``lv_ctl_pred_en`` are high.
 * No region is open before the slot, counting a region opened by slot 0 of the same block.
 * The slot is reached. Slot 0 always is, and slot 1 when slot 0 does not end the block.
-* The slot does not straddle. A 32-bit slot in the last halfword before the block's fall-through
-  end (16 halfwords, or the end of the page) continues in the next block, where the aligner
-  joins it and cannot flag it.
+* The slot does not straddle the end of a block that the page cuts short. A 32-bit slot on the
+  last halfword of a block of 16 halfwords may be the guard (section Straddling guards), but one
+  before the end of a shorter block continues on the next page and is never flagged.
 
 Slot 0 is considered first. A block holds at most one guard.
 
@@ -422,6 +422,20 @@ For type 2 and 3 the usual cases are listed below.
 
 A reconvergence PC in the second half of a straddling taken slot lies past the fall-through end,
 so it does not close the region in that block. The halfword is still counted.
+
+Straddling guards
+-----------------
+
+A guard on the last halfword of a block of 16 halfwords ends in the next 32 bytes. The region
+opens in the guard's block as for any other guard, with the guard offset 15 in the block's FTQ
+entry, and the body starts in the block that follows. The guard's block holds no body halfword.
+A guard forced not-taken (types 1 and 2) lets the block fall through, and the next block starts
+with the guard's second half, which is counted as one halfword of the region. A guard forced
+taken (type 3 and backward guards) ends its block at halfword 17, and the FTQ fetches the rest of
+the block before the target. In both cases the aligner holds the guard's first half with its
+flag and sets the flag on the joined instruction, unless predecode then finds the guard changed
+(the aligner datasheet, section Straddling instructions). A predecode redirect that cuts the
+guard at the straddle replays the block without the guard, so no region opens.
 
 The region also closes at the end of a block after which the count exceeds twice the sum of
 ``lv_ctl_body_max`` and ``LV_BODY_SLACK``. A jumper chosen in that block is flagged and its target

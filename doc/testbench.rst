@@ -350,6 +350,9 @@ min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns i
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
 max_ras_mispredicts    -1          Maximum mispredicted returns and swaps, leaving out each
                                    PC's first four resolutions (negative turns it off)
+guard_syms             (none)      Comma-separated program symbols of guards, each of which
+                                   must open at least one region. A ``GUARD`` line gives the
+                                   count of each
 max_pd_straddle        -1          Maximum predecode redirects at straddling instructions in
                                    the window (negative turns it off). The run fails when the
                                    probe is not bound or the window never starts

@@ -242,6 +242,10 @@ Program         Covers                                                          
 pred_types      Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
                 with the taken path placed after the loop, a backward branch bounded
                 by a counter and a backward branch that closes its loop alone
+pred_straddle   Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
+                a bounded backward loop, each a 32-bit branch on the last halfword of
+                a block that starts at a jump target, two of them across a line end.
+                Each guard must open a region (``+guard_syms``)
 pred_edges      Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
                 block, 32-bit jumper and 32-bit guard across a block end, guard and
                 a two-instruction body in one decode group, a 30-instruction body

@@ -94,6 +94,13 @@ $(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$
     +reset_at=$(or $(TEST_RESET_$(t)),$(PRED_RESET_CYCLE)) +l2_backpressure=1))
 $(foreach t,$(RINIT_PROGS),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
 
+# Every straddling guard of pred_straddle must open a region, also under
+# backpressure and with a reset inside its loop
+STRADDLE_GUARDS                := +guard_syms=guard_one,guard_two,guard_three,guard_back
+TEST_ARGS_pred_straddle        := $(STRADDLE_GUARDS)
+TEST_ARGS_pred_straddle_stress += $(STRADDLE_GUARDS)
+TEST_ARGS_pred_straddle_reset  += $(STRADDLE_GUARDS)
+
 # Random programs run on their own seed
 $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
 $(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))

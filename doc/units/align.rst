@@ -177,6 +177,12 @@ index, offset and slot, and it is written as predicted taken with the older bloc
 it still has the slot's type. A direct jump or branch whose encoded target differs is reported
 as in section 8, with the FTQ index and offset of the older block.
 
+A straddling guard that predication forced is held with its guard flag, taken from the block's
+region fields when the held offset equals the guard offset. The flag is set on the joined
+instruction unless the join reports a problem at it, and the joined instruction keeps the region
+fields of the block that completes it, which name the same entry. A cut for a held taken
+straddler clears the flag.
+
 The FTQ decides on the rest when it fetches the block, from the prediction that p1 may still
 rewrite. Two cases therefore need the aligner's own check.
 

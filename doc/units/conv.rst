@@ -93,8 +93,9 @@ where a watch ends by any rule of the watch table, where an instance rejects the
 where INIT takes its instance, and the slots after it are ignored. At most one watch therefore
 starts and at most one ends in a group.
 
-An instance is a micro-op whose PC equals *G*. When it is not a conditional branch the candidate
-is rejected. An instance with a role other than NONE is skipped, so a predicated instance is
+An instance is a micro-op whose PC equals *G*. A candidate that straddles two fetch blocks is
+learned like any other, because the learner sees only the decoded stream. When an instance is
+not a conditional branch the candidate is rejected. An instance with a role other than NONE is skipped, so a predicated instance is
 never watched. Otherwise an instance starts a watch when its predicted direction is the one the
 stage watches, with a position count of zero. Instances of the other direction are skipped.
 

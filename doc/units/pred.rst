@@ -216,9 +216,10 @@ instruction buffer.
 Limitations
 ===========
 
-A guard or jumper that straddles two fetch blocks would be written without its flag, because
-the aligner joins it into the next block. p2 therefore never chooses a straddling slot, and such
-a guard is predicted as an ordinary branch.
+A jumper that straddles two fetch blocks would be written without its flag, because the
+aligner joins it into the next block, so p2 never chooses one. A straddling guard is chosen in a
+block of 16 halfwords, where the aligner carries its flag over the join, but not at the end of a
+block that the page cuts short. Such a guard is predicted as an ordinary branch.
 
 A block that reaches the aligner before its p2 cycle keeps its p1 prediction, so no region opens
 in it and no jumper is substituted in it.

@@ -103,6 +103,10 @@ A micro-op opens a region when it is a conditional branch (``lv_de_cfi`` = BR) w
 opens in a group. Section 4.1 lists what happens to every guard flag that cannot open its region
 at once.
 
+A guard that straddles two fetch blocks reaches decode as the joined instruction of the next
+block, with its flag and with the region fields of that block, which name the same entry.
+Decode treats it as any other guard.
+
 The descriptor is read from the group on the ib port. ``lv_pred_rd_entry_ib`` carries
 ``lv_ib_rgn_entry`` of the lowest slot that holds a conditional branch with ``lv_ib_rgn_guard``
 set. A slot holds a conditional branch when its word has opcode BRANCH with a funct3 other than

@@ -475,6 +475,7 @@ void BackEnd::Impl::region_dispatch(const DispatchSlot& slot, Uop& uop)
         region.guard_pred_pc = slot.pred_target;
         marking_tag          = int(slot.gtag);
         stat.guards++;
+        stat.guard_regions[slot.pc]++;
         return;
     }
 

@@ -56,6 +56,7 @@
 #define LV_BE_MODEL_H
 
 #include <cstdint>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -261,6 +262,8 @@ struct BackEndConfig {
 };
 
 struct BackEndStats {
+    // Regions opened by each guard PC
+    std::map<uint64_t, uint64_t> guard_regions;
     uint64_t cycles          = 0;
     uint64_t dispatched      = 0;
     uint64_t retired         = 0;

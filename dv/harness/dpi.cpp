@@ -89,6 +89,7 @@ const Option OPTION_TABLE[] = {
     {"max_pd_straddle",      "-1"},
     {"trace_start",          "0"},
     {"trace_end",            "0"},
+    {"guard_syms",           ""},
     {nullptr,                nullptr},
 };
 
@@ -218,6 +219,36 @@ void print_summary()
                 static_cast<unsigned long long>(be.true_body_retired),
                 static_cast<unsigned long long>(be.region_interrupts), be.largest_region_held,
                 static_cast<unsigned long long>(be.rgn_stall_cycles));
+}
+
+// Each guard named by a symbol in guard_syms must have opened a region
+bool check_guards(std::string& reason)
+{
+    const Harness& h    = *harness;
+    std::string    list = option("guard_syms");
+    std::string    first;
+    size_t         from = 0;
+    while (from < list.size()) {
+        size_t end = list.find(',', from);
+        if (end == std::string::npos)
+            end = list.size();
+        const std::string name = list.substr(from, end - from);
+        from                   = end + 1;
+        if (!h.image.has_symbol(name)) {
+            reason = "guard symbol " + name + " not in the program";
+            return false;
+        }
+        const uint64_t pc    = h.image.symbol(name);
+        const auto&    seen  = h.backend->stats().guard_regions;
+        const auto     found = seen.find(pc);
+        const uint64_t count = found == seen.end() ? 0 : found->second;
+        std::printf("GUARD %s pc=0x%llx regions=%llu\n", name.c_str(), static_cast<unsigned long long>(pc),
+                    static_cast<unsigned long long>(count));
+        if (count == 0 && first.empty())
+            first = "guard " + name + " opened no region";
+    }
+    reason = first;
+    return first.empty();
 }
 
 // One line of port activity, printed before the back end takes the cycle
@@ -754,6 +785,8 @@ extern "C" int lv_dpi_step()
         if (!h.perf->check(reason))
             return fail(reason);
         if (!tlm::check_end(reason))
+            return fail(reason);
+        if (!check_guards(reason))
             return fail(reason);
         h.status = PASSED;
         return h.status;

@@ -168,6 +168,7 @@ module lv_align (
   reg lv_pend_slot_f2;
   reg [LV_CFI_W-1:0] lv_pend_slot_cfi_f2;
   reg lv_pend_taken_f2;
+  reg lv_pend_guard_f2;
   reg lv_miss_f2;
 
   wire lv_stop_set_f2;
@@ -179,6 +180,7 @@ module lv_align (
   wire lv_pend_slot_set_f2;
   wire [LV_CFI_W-1:0] lv_pend_slot_cfi_set_f2;
   wire lv_pend_taken_set_f2;
+  wire [LV_FB_HW-1:0] lv_guard_at_f2;
 
   // =========================================================================
   // Withdrawn f2 block
@@ -200,6 +202,7 @@ module lv_align (
   reg lv_pend_slot_old;
   reg [LV_CFI_W-1:0] lv_pend_slot_cfi_old;
   reg lv_pend_taken_old;
+  reg lv_pend_guard_old;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,6 +229,7 @@ module lv_align (
       lv_pend_slot_old       <= lv_pend_slot_f2;
       lv_pend_slot_cfi_old   <= lv_pend_slot_cfi_f2;
       lv_pend_taken_old      <= lv_pend_taken_f2;
+      lv_pend_guard_old      <= lv_pend_guard_f2;
     end
   end
 
@@ -257,9 +261,11 @@ module lv_align (
       lv_pend_slot_f2       <= lv_pend_slot_old;
       lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_old;
       lv_pend_taken_f2      <= lv_pend_taken_old;
+      lv_pend_guard_f2      <= lv_pend_guard_old;
     end else if (lv_active_f2 && lv_miss_f2) begin
       lv_pend_slot_valid_f2 <= 1'b0;
       lv_pend_taken_f2      <= 1'b0;
+      lv_pend_guard_f2      <= 1'b0;
     end else if (lv_pend_set_f2) begin
       lv_pend_pc_f2         <= lv_pend_pc_set_f2;
       lv_pend_next_f2       <= lv_split_next_f2;
@@ -270,6 +276,7 @@ module lv_align (
       lv_pend_slot_f2       <= lv_pend_slot_set_f2;
       lv_pend_slot_cfi_f2   <= lv_pend_slot_cfi_set_f2;
       lv_pend_taken_f2      <= lv_pend_taken_set_f2;
+      lv_pend_guard_f2      <= lv_guard_at_f2[lv_pend_off_set_f2];
     end
   end
 
@@ -449,6 +456,8 @@ module lv_align (
       .lv_rgn_type3_f1     (lv_rgn_type3_f1),
       .lv_rgn_grvc_f1      (lv_rgn_grvc_f1),
       .lv_join_f2          (lv_join_f2),
+      .lv_join_guard_f2    (lv_pend_guard_f2),
+      .lv_guard_at_f2      (lv_guard_at_f2),
       .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),
       .lv_pos_cause_f2     (lv_pos_cause_f2),
       .lv_pos_jal_f2       (lv_pos_jal_f2),

@@ -20,6 +20,8 @@ module lv_align_rgn (
     lv_rgn_type3_f1,
     lv_rgn_grvc_f1,
     lv_join_f2,
+    lv_join_guard_f2,
+    lv_guard_at_f2,
     lv_rgn_jumper_f2,
     lv_pos_cause_f2,
     lv_pos_jal_f2,
@@ -64,6 +66,8 @@ module lv_align_rgn (
 
   // f2 block and its predecode report
   input wire lv_join_f2;
+  input wire lv_join_guard_f2;
+  output wire [HW-1:0] lv_guard_at_f2;
   output wire lv_rgn_jumper_f2;
   input wire [HW-1:0] lv_pos_cause_f2;
   input wire [HW-1:0] lv_pos_jal_f2;
@@ -179,6 +183,11 @@ module lv_align_rgn (
       wire lv_flag_guard = lv_at_guard && lv_pos_br_f2[gi] && !lv_redirect;
       wire lv_drop_guard = lv_at_guard && !lv_joined && !lv_flag_guard;
 
+      // A guard that straddles is held with its flag and flagged when it is
+      // joined, unless predecode then finds it changed
+      wire lv_flag_joined = lv_joined && lv_join_guard_f2 && !lv_pos_cause_f2[gi];
+      assign lv_guard_at_f2[gi] = lv_valid_q && lv_at_guard;
+
       assign lv_fit[gi] = lv_valid_q && lv_adopt_q && lv_pos_jal_f2[gi] &&
           ({1'b0, gi[OFF_W-1:0]} >= lv_lo_q) && ({1'b0, gi[OFF_W-1:0]} < lv_hi_q) &&
           (lv_pos_target_f2[gi*LV_VA_W+:LV_VA_W] == lv_reconv_q);
@@ -186,11 +195,12 @@ module lv_align_rgn (
       assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_at[gi] ? lv_other :
           lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
 
-      // A joined straddler belongs to the older block and carries no flag
+      // A joined straddler belongs to the older block and carries no flag but
+      // its held guard flag
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] = lv_valid_q && !lv_drop_guard;
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W] = lv_entry_q;
-      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q && !lv_joined &&
-          lv_flag_guard;
+      assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q &&
+          ((!lv_joined && lv_flag_guard) || lv_flag_joined);
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_valid_q && !lv_joined &&
           (lv_flag_jumper || lv_adopt_at[gi]);
     end

@@ -277,20 +277,23 @@ module lv_pred_rgn (
   wire lv_end0 = lv_sd0[LV_SI_VALID] && ((lv_cfi0 != LV_CFI_BR) || lv_bpd_taken_p2[0]);
 
   // A 32-bit slot in the last halfword before the fall-through end straddles
-  // into the next block, where the aligner cannot flag it, so it never becomes
-  // a guard or a jumper.
+  // into the next block. The aligner carries a guard flag over to the joined
+  // instruction when the block has 16 halfwords, but a straddling jumper or a
+  // guard at the end of a page-cut block is never flagged.
   wire [PAGE_HW_W-1:0] lv_page_hw = lv_pc_p2[PAGE_HW_W:1];
   wire lv_page_tail = (&lv_page_hw[PAGE_HW_W-1:OFF_W]) && (lv_page_hw[OFF_W-1:0] != {OFF_W{1'b0}});
   wire [END_W-1:0] lv_ft_end = lv_page_tail ? (LV_FB_HW[END_W-1:0] - {1'b0, lv_page_hw[OFF_W-1:0]}) :
       LV_FB_HW[END_W-1:0];
   wire lv_whole0 = lv_sd0[LV_SI_RVC] || ({1'b0, lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
   wire lv_whole1 = lv_sd1[LV_SI_RVC] || ({1'b0, lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
+  wire lv_gok0 = lv_whole0 || !lv_page_tail;
+  wire lv_gok1 = lv_whole1 || !lv_page_tail;
 
   // Only a live block that can still override steers
   wire lv_steer = lv_live_p2 && lv_final_p2;
 
-  wire lv_g0 = lv_steer && !lv_open_q && lv_appl_p2[0] && lv_whole0;
-  wire lv_g1 = lv_steer && !lv_open_q && lv_appl_p2[1] && lv_whole1 && !lv_appl_p2[0] && !lv_end0;
+  wire lv_g0 = lv_steer && !lv_open_q && lv_appl_p2[0] && lv_gok0;
+  wire lv_g1 = lv_steer && !lv_open_q && lv_appl_p2[1] && lv_gok1 && !lv_appl_p2[0] && !lv_end0;
   wire lv_opened = lv_g0 || lv_g1;
   wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
   wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);

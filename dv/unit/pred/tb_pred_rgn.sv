@@ -502,11 +502,20 @@ initial begin
     run_block(mk(64'h1060), r);
     if (r.open_after) fail("type 2 region without a jumper open after R");
 
-    // A 32-bit guard in the last halfword of a block straddles and opens no region
+    // A 32-bit guard in the last halfword of a block of 16 halfwords straddles
+    // and opens its region, one at the end of a block cut by the page does not
+    learn(64'h5ffe, LV_CONV_TYPE1, 0, 64'h6040, 64'h6040, 32);
+    b = mk(64'h5ff0); b.v0 = 1; b.off0 = 7; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h6040; b.bpd = 2'b00;
+    run_block(b, r);
+    if (r.force_mask != 0 || r.open_after) fail("straddling guard of a page-cut block opened a region");
     learn(64'h501e, LV_CONV_TYPE1, 0, 64'h5040, 64'h5040, 32);
     b = mk(64'h5000); b.v0 = 1; b.off0 = 15; b.cfi0 = LV_CFI_BR; b.tgt0 = 64'h5040; b.bpd = 2'b00;
     run_block(b, r);
-    if (r.force_mask != 0 || r.open_after) fail("straddling guard opened a region");
+    if (r.force_mask != 2'b01 || !r.open_after) fail("straddling guard opened no region");
+    run_block(mk(64'h5020), r);
+    if (!r.open_after) fail("straddling guard's region closed before its reconvergence point");
+    run_block(mk(64'h5040), r);
+    if (r.open_after) fail("straddling guard's region open after its reconvergence point");
 
     // Backward: forced taken, second instance forced not-taken, close at F
     learn(64'h4040, LV_CONV_TYPE1, 1, 64'h4000, 64'h4044, 33);

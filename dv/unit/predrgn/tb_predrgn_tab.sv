@@ -692,6 +692,11 @@ function automatic bit straddles(input pblk_t b, input int s);
     return !d[LV_SI_RVC] && soff(b, s) == fall_len(b.pc) - 1;
 endfunction
 
+// A straddling guard is predicated only in a block of 16 halfwords
+function automatic bit guard_cut(input pblk_t b, input int s);
+    return straddles(b, s) && fall_len(b.pc) < 16;
+endfunction
+
 task automatic p0_match(inout pblk_t b);
     for (int e = 0; e < ENT_N; e++) begin
         bit [63:0] gpc = {m_tab[e].pc, 1'b0};
@@ -748,8 +753,9 @@ task automatic p2_eval();
         end
 
         if (e_guard_slot < 0 && !open_before && reached && p2b.upd && p2b.final_ok &&
-            p2b.apply[e_entry[s]] && !straddles(p2b, s)) begin
+            p2b.apply[e_entry[s]] && !guard_cut(p2b, s)) begin
             int e = e_entry[s];
+            if (straddles(p2b, s)) cov_straddle++;
             e_guard_slot = s;
             e_force[s] = 1;
             e_dir[s] = m_tab[e].back || m_tab[e].ctype == LV_CONV_TYPE3;
@@ -758,7 +764,6 @@ task automatic p2_eval();
             open_before = 1;
         end else begin
             if (open_before && !m_rg.open) cov_blocked_open++;
-            if (straddles(p2b, s)) cov_straddle++;
             if (!p2b.apply[e_entry[s]]) cov_no_allow++;
         end
     end
