@@ -121,4 +121,18 @@ CR-6   A block sent to fetch before its p2 cycle keeps   Performance   A p2 chan
        takes its main BTB target and the p2 direction                  keeps its p1 prediction, and the second too  kernels (known issues)
        of the tagged predictor is rarely used                          after a redirect to the last halfword of a
                                                                        page, to hold the redirect-latency bound
+CR-7   A predicted-taken 32-bit conditional branch that  Performance   The aligner holds a taken 32-bit slot on     ``straddle_br`` (no predecode redirect at a
+       straddles two fetch blocks was cut by predecode                 the last halfword with its direction. Its    straddling instruction after the first pass,
+       at the straddle on every instance, kept no slot                 block ends at halfword 17, and the FTQ       ``+max_pd_straddle=0``), ``straddle_m``,
+       in its FTQ entry, never trained and cost a                      fetches the rest of the block under the      ``unit_ftq_*`` (rest fetch in the model)
+       predecode redirect each time                                    same index (``lv_ftq_tail``), so the slot
+                                                                       stays in the entry of the block in which
+                                                                       the branch starts and trains
+CR-8   A guard that straddles two fetch blocks was       Performance   p2 chooses a straddling guard in a block of  ``pred_straddle`` and its ``_stress`` and
+       never predicated                                                16 halfwords, and the aligner carries its    ``_reset`` runs (every guard must open a
+                                                                       flag over the join, for every type and the   region, ``+guard_syms``), ``unit_pred_rgn``,
+                                                                       backward transform                           ``unit_predrgn_*``
+CR-9   ``lv_pred_rgn`` (682 lines) was over the          Rule          The FTQ region fields, the predecode replay  ``make lint``, ``make elab``,
+       module-size rule                                                and the aligner fields moved to              ``unit_pred_*``, ``unit_predrgn_*``
+                                                                       ``lv_pred_rgn_ftq``
 =====  ================================================  ============  ===========================================  =============================================
