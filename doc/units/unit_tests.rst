@@ -289,8 +289,10 @@ Cover points
 
 Every mode needs p1 and p2 overrides, predecode redirects, flushing resolutions, back-end
 redirects, repairs from an entry checkpoint and from a snapshot, block information with a p1
-rewrite, training-queue head moves, direction updates, events of both overrides and a second
-block after a full flush refetched with its p2 prediction. Modes other than ``full`` need a
+rewrite, training-queue head moves, direction updates, events of both overrides, a second
+block after a full flush refetched with its p2 prediction and a second fetch of the rest of a
+block with a taken straddling slot. The model expects that second fetch right after the block,
+by the rules of the FTQ datasheet, and its aligner takes no rest. Modes other than ``full`` need a
 resolution repair that replays an older slot. ``full`` and ``redir`` need, in their runs of
 60,000 cycles, a second block that keeps its p1 prediction after a redirect to the last
 halfword of a page. ``full`` needs cycles with 48 live entries.
