@@ -19,8 +19,8 @@ module lv_ftq_fix (
     lv_bred_valid,
     lv_pd_win,
     lv_pd_idx_f2,
-    lv_pd_fix_shift,
-    lv_pd_fix_bits,
+    lv_pd_fix_cond,
+    lv_pd_fix_own,
     lv_pd_fix_path_valid,
     lv_pd_target_f2,
     lv_pd_ras_push,
@@ -79,8 +79,8 @@ module lv_ftq_fix (
   input wire lv_bred_valid;
   input wire lv_pd_win;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
-  input wire [1:0] lv_pd_fix_shift;
-  input wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
+  input wire [LV_FB_SLOTS-1:0] lv_pd_fix_cond;
+  input wire lv_pd_fix_own;
   input wire lv_pd_fix_path_valid;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
   input wire lv_pd_ras_push;
@@ -198,8 +198,8 @@ module lv_ftq_fix (
   reg lv_fix_res_q;
   reg lv_fix_fwd_q;
   reg [SN_W-1:0] lv_fix_word_q;
-  reg [1:0] lv_fix_shift_q;
-  reg [LV_FB_SLOTS:0] lv_fix_bits_q;
+  reg [LV_FB_SLOTS-1:0] lv_fix_cond_q;
+  reg lv_fix_own_q;
   reg lv_fix_path_valid_q;
   reg [LV_VA_W-1:0] lv_fix_target_q;
   reg lv_fix_push_q;
@@ -219,8 +219,8 @@ module lv_ftq_fix (
     lv_fix_res_q <= lv_res_win;
     lv_fix_fwd_q <= lv_fwd_pd || lv_fwd_res;
     lv_fix_word_q <= lv_res_win ? lv_sn_wdata : {{(SN_W - CK_W) {1'b0}}, lv_ck_wdata};
-    lv_fix_shift_q <= lv_pd_fix_shift;
-    lv_fix_bits_q <= lv_pd_fix_bits;
+    lv_fix_cond_q <= lv_pd_fix_cond;
+    lv_fix_own_q <= lv_pd_fix_own;
     lv_fix_path_valid_q <= lv_res_win ? lv_res_win_taken : lv_pd_fix_path_valid;
     lv_fix_target_q <= lv_res_win ? lv_res_win_target : lv_pd_target_f2;
     lv_fix_push_q <= lv_pd_ras_push;
@@ -246,13 +246,20 @@ module lv_ftq_fix (
   wire lv_res_pop = (lv_res_cfi == LV_CFI_RET) || (lv_res_cfi == LV_CFI_SWAP);
   wire [LV_VA_W-1:0] lv_res_addr = lv_word[SN_RET_LO+:LV_VA_W];
 
+  // Predecode, the count of older conditional slots is taken after the
+  // register to keep the redirect path from f2 short
+  wire [1:0] lv_pd_older = {1'b0, lv_fix_cond_q[0]} + {1'b0, lv_fix_cond_q[1]};
+  wire [1:0] lv_pd_shift = lv_pd_older + {1'b0, lv_fix_own_q};
+  wire [LV_FB_SLOTS:0] lv_pd_bits = lv_fix_own_q ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_pd_older) :
+      {(LV_FB_SLOTS + 1) {1'b0}};
+
   // A back-end redirect in the apply cycle restores the committed copy instead
   wire lv_apply = lv_fix_q && !lv_bred_valid;
 
   assign lv_hist_fix_valid = lv_apply;
   assign lv_hist_fix_state = lv_word[0+:LV_HIST_W];
-  assign lv_hist_fix_shift = lv_fix_res_q ? lv_res_shift : lv_fix_shift_q;
-  assign lv_hist_fix_bits = lv_fix_res_q ? lv_res_bits : lv_fix_bits_q;
+  assign lv_hist_fix_shift = lv_fix_res_q ? lv_res_shift : lv_pd_shift;
+  assign lv_hist_fix_bits = lv_fix_res_q ? lv_res_bits : lv_pd_bits;
   assign lv_hist_fix_path_valid = lv_fix_path_valid_q && !(lv_fix_res_q && lv_res_guard);
   assign lv_hist_fix_path_tgt = lv_fix_target_q;
   assign lv_ras_fix_valid = lv_apply;

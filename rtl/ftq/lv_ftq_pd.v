@@ -16,8 +16,8 @@ module lv_ftq_pd (
     lv_pd_slot,
     lv_pd_shift,
     lv_pd_noshift,
-    lv_pd_fix_shift,
-    lv_pd_fix_bits,
+    lv_pd_fix_cond,
+    lv_pd_fix_own,
     lv_pd_fix_path_valid,
     lv_pd_ras_push,
     lv_pd_ras_pop,
@@ -49,8 +49,8 @@ module lv_ftq_pd (
   output reg [SLOTS_W-1:0] lv_pd_slot;
   output wire [LV_FB_SLOTS-1:0] lv_pd_shift;
   output wire [LV_FB_SLOTS-1:0] lv_pd_noshift;
-  output wire [1:0] lv_pd_fix_shift;
-  output wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
+  output wire [LV_FB_SLOTS-1:0] lv_pd_fix_cond;
+  output wire lv_pd_fix_own;
   output wire lv_pd_fix_path_valid;
   output wire lv_pd_ras_push;
   output wire lv_pd_ras_pop;
@@ -116,11 +116,10 @@ module lv_ftq_pd (
   // Repair from the entry checkpoint
   // ===========================================================================
 
-  // Older slots replay as zeros, a taken branch appends its one last
-  wire [1:0] lv_older = {1'b0, lv_cond0} + {1'b0, lv_cond1};
-
-  assign lv_pd_fix_shift = lv_older + {1'b0, lv_own_bit};
-  assign lv_pd_fix_bits = lv_own_bit ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_older) : {(LV_FB_SLOTS + 1) {1'b0}};
+  // Older slots replay as zeros and a taken branch appends its one last. The
+  // count and the bits are formed after the repair register.
+  assign lv_pd_fix_cond = {lv_cond1, lv_cond0};
+  assign lv_pd_fix_own = lv_own_bit;
   assign lv_pd_fix_path_valid = lv_ending;
   assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL) ||
       (lv_pd_cfi_f2 == LV_CFI_SWAP);

@@ -233,8 +233,8 @@ module lv_ftq_store (
   wire lv_pd_tslot;
   wire [SLOTS_W-1:0] lv_pd_slot;
   wire [LV_FB_SLOTS-1:0] lv_pd_shift;
-  wire [1:0] lv_pd_fix_shift;
-  wire [LV_FB_SLOTS:0] lv_pd_fix_bits;
+  wire [LV_FB_SLOTS-1:0] lv_pd_fix_cond;
+  wire lv_pd_fix_own;
   wire lv_pd_fix_path_valid;
   wire lv_pd_ras_push;
   wire lv_pd_ras_pop;
@@ -257,8 +257,8 @@ module lv_ftq_store (
       .lv_pd_slot          (lv_pd_slot),
       .lv_pd_shift         (lv_pd_shift),
       .lv_pd_noshift       (lv_pd_noshift),
-      .lv_pd_fix_shift     (lv_pd_fix_shift),
-      .lv_pd_fix_bits      (lv_pd_fix_bits),
+      .lv_pd_fix_cond      (lv_pd_fix_cond),
+      .lv_pd_fix_own       (lv_pd_fix_own),
       .lv_pd_fix_path_valid(lv_pd_fix_path_valid),
       .lv_pd_ras_push      (lv_pd_ras_push),
       .lv_pd_ras_pop       (lv_pd_ras_pop),
@@ -414,8 +414,8 @@ module lv_ftq_store (
       .lv_bred_valid         (lv_bred_valid),
       .lv_pd_win             (lv_pd_win),
       .lv_pd_idx_f2          (lv_pd_idx_f2),
-      .lv_pd_fix_shift       (lv_pd_fix_shift),
-      .lv_pd_fix_bits        (lv_pd_fix_bits),
+      .lv_pd_fix_cond        (lv_pd_fix_cond),
+      .lv_pd_fix_own         (lv_pd_fix_own),
       .lv_pd_fix_path_valid  (lv_pd_fix_path_valid),
       .lv_pd_target_f2       (lv_pd_target_f2),
       .lv_pd_ras_push        (lv_pd_ras_push),
