@@ -95,9 +95,9 @@ squashes the blocks in p0 and p1. Those blocks have not reached p2, so an overri
 history. In p2 the FTQ drives ``lv_hist_shift_p2`` (0 to 2 bits), ``lv_hist_bits_p2`` (bit 0 is
 the older), ``lv_hist_path_valid_p2`` and ``lv_hist_path_tgt_p2`` (the target of the ending jump
 or taken branch), and ``lv_ras_push_p2`` or ``lv_ras_pop_p2`` for a call or a return that ends
-the block. A call pushes the address of the instruction after it. A p2 block that was sent to f0 in an earlier cycle is fetched again when p2 changes its
-prediction, except the first block after a full flush (and the second after a redirect to the last halfword of a page), which keeps its p1
-prediction, so fetch and history always agree.
+the block. A call pushes the address of the instruction after it. A p2 change to a block that was sent to f0 in an earlier cycle is
+applied by the aligner to the block where it is, so fetch and history always agree. The FTQ
+datasheet (section Overrides) lists the few cases that fetch the block again.
 
 Repair
 ------

@@ -272,6 +272,10 @@ wire [LV_FB_HW_W-1:0]         lv_ic_flt_hw_f1;
 
 // Block information for the aligner
 wire                          lv_drop_f2;
+wire                          lv_fix_valid_p2;
+wire [LV_FB_END_W-1:0]        lv_fix_end_p2;
+wire                          lv_fix_taken_p2;
+wire [LV_VA_W-1:0]            lv_fix_target_p2;
 wire                          lv_al_take_f1;
 wire [LV_FTQ_IDX_W-1:0]       lv_al_idx_f1;
 wire [LV_FB_END_W-1:0]        lv_fbi_end_f1;
@@ -549,6 +553,10 @@ lv_ftq u_ftq (
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
     .lv_drop_f2             (lv_drop_f2),
+    .lv_fix_valid_p2        (lv_fix_valid_p2),
+    .lv_fix_end_p2          (lv_fix_end_p2),
+    .lv_fix_taken_p2        (lv_fix_taken_p2),
+    .lv_fix_target_p2       (lv_fix_target_p2),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
@@ -797,6 +805,11 @@ lv_align u_align (
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
     .lv_drop_f2             (lv_drop_f2),
+    .lv_fix_valid_p2        (lv_fix_valid_p2),
+    .lv_fix_idx_p2          (lv_blk_idx_p2),
+    .lv_fix_end_p2          (lv_fix_end_p2),
+    .lv_fix_taken_p2        (lv_fix_taken_p2),
+    .lv_fix_target_p2       (lv_fix_target_p2),
     .lv_rgn_valid_f1        (lv_rgn_valid_f1),
     .lv_rgn_entry_f1        (lv_rgn_entry_f1),
     .lv_rgn_guard_f1        (lv_rgn_guard_f1),

@@ -50,6 +50,11 @@ lv_fbi_tslot_f1         in         1      Slot that ends the block
 lv_fbi_target_f1        in         64     Predicted target of that slot
 lv_fbi_slot_f1          in         18     Two slot descriptors (LV_SI_*)
 lv_drop_f2              in         1      Withdraw the f2 block of this cycle in the next cycle
+lv_fix_valid_p2         in         1      p2 change of a block already taken from the cache
+lv_fix_idx_p2           in         6      FTQ index of that block
+lv_fix_end_p2           in         5      New end, halfwords from the block start
+lv_fix_taken_p2         in         1      The block ends taken at its new end
+lv_fix_target_p2        in         64     Next PC after the block
 lv_rgn_valid_f1         in         1      The f1 block lies in a predicated region or opens one
 lv_rgn_entry_f1         in         5      Predication-table entry of the region
 lv_rgn_guard_f1         in         1      The block holds the guard
@@ -302,22 +307,51 @@ holds more than *k* instructions, slot *k* - 1 is valid, and slot *k* is not a s
 ``ckpt`` set. When ``lv_ib_ready`` is high the whole group is removed. The group never waits for
 more instructions, so a partial group is offered whenever the buffer is not empty.
 
+p2 change of a fetched block
+============================
+
+A block is taken from the cache with the prediction that the FTQ holds when the block is in f1,
+which for the first blocks after a redirect is the p1 prediction. When p2 changes the
+prediction of such a block, the FTQ raises ``lv_fix_valid_p2`` in the p2 cycle with the new end,
+direction and target. The change is registered and applied in the cycle after the block's
+buffer write, from registered state only.
+
+* The instructions that start at or after the new end are dropped. The buffer count seen by the
+  decode group and the tail return to the values they would have had with only the kept
+  instructions written.
+* The last kept instruction becomes the last of its block, with ``lv_ib_pred_taken`` set to the
+  new direction and ``lv_ib_pred_target`` to the new target (zero when not taken). The decode
+  group sees these fields already in that cycle, and the buffer entry is rewritten at its end.
+  A faulting last instruction keeps its fields.
+* The straddle register is cleared, because the block now ends before its page or block limit.
+  When instructions were dropped, the fault stop returns to its value from before the block.
+
+A block in f2 in its own p2 cycle writes the buffer at the end of that cycle, and the change is
+applied in the next. A block taken in its p2 cycle is in f2 when the change arrives, so the
+change waits one more cycle. A block taken later reads the rewritten prediction and gets no
+change. A predecode redirect raised by the block in f2 drops a waiting change, because the
+redirect rewrites the block again. The FTQ squashes the younger fetches in the p2 cycle, so f2
+never writes the buffer in the cycle of a change, and a block taken in that cycle does not join
+the cleared straddler.
+
+The new end comes from the FTQ and is never past the p1 end of a block already written, so the
+buffer holds every instruction that the change keeps. The change is applied after the write
+rather than in f2, because the f2 path keeps only a few picoseconds of slack and the p2 result
+arrives late in its cycle. Only a count of the kept positions and the pointer select are added
+in front of the decode group, both from flops.
+
 Withdrawn block
 ===============
 
-The FTQ raises ``lv_drop_f2`` in the p2 cycle of a block that is in f2 and whose prediction p2
-has changed. The block writes the buffer as usual at the end of that cycle, and in the next cycle
-the write is taken back from registered state. The buffer count seen by the decode group
-and the tail return to the values they would have had without the write, so none of the
-block's instructions reach decode. The fault stop, the straddle valid bit and, when the block
-replaced it, the straddle payload return to their values from before the block. A straddling
-instruction of the older block that the withdrawn block joined is therefore held again and joins
-the block when it is fetched again. The FTQ squashes the younger fetches in the same p2 cycle, so
-f2 is always empty in the cycle of the withdrawal.
-
-The p2 result is not used in f2 itself. The flag would have to gate the buffer write, whose path
-keeps the least slack of the unit, while the registered form adds only a select of the count
-from flops in front of the decode group.
+The FTQ raises ``lv_drop_f2`` in the p2 cycle of a block that is in f2 and that it fetches again
+(the FTQ datasheet lists the cases). The block writes the buffer as usual at the end of that
+cycle, and in the next cycle the write is taken back from registered state. The buffer count
+seen by the decode group and the tail return to the values they would have had without the
+write, so none of the block's instructions reach decode. The fault stop, the straddle valid bit
+and, when the block replaced it, the straddle payload return to their values from before the
+block. A straddling instruction of the older block that the withdrawn block joined is therefore
+held again and joins the block when it is fetched again. The FTQ squashes the younger fetches in
+the same p2 cycle, so f2 is always empty in the cycle of the withdrawal.
 
 Region fields
 =============

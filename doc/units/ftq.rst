@@ -11,8 +11,9 @@ The FTQ owns the PC register of the decoupled predictor. Every cycle in which it
 table steals, it starts a block in p0, allocates an entry for it and computes the next PC from the
 L0 BTB. The main BTB and the bimodal table answer in p1 and the final direction, return stack and
 indirect target in p2. Each stage rewrites the entry and, when its next PC differs from the one
-already used, squashes the younger blocks and restarts the PC register. A block that fetch has
-already taken is fetched again when p2 changes its prediction. Fetch reads the entries in order,
+already used, squashes the younger blocks and restarts the PC register. A p2 change to a block
+that fetch has already taken is applied by the aligner where the block is, so the block is not
+fetched again. Fetch reads the entries in order,
 or takes the p0 block directly when no entry waits. An entry is released when the last
 micro-op of its block is renamed. Branch state needed after rename moves into the branch snapshot
 table, and prediction meta-data into the training queue, which trains the tables at retirement.
@@ -149,6 +150,10 @@ lv_fbi_tslot_f1         out        1      Slot that ends the block
 lv_fbi_target_f1        out        64     Predicted target of that slot
 lv_fbi_slot_f1          out        2x9    Slot descriptors
 lv_drop_f2              out        1      The aligner drops the buffer write of its f2 block in the next cycle
+lv_fix_valid_p2         out        1      p2 change of a fetched block, applied by the aligner
+lv_fix_end_p2           out        5      New end, halfwords from the block start
+lv_fix_taken_p2         out        1      The block ends taken
+lv_fix_target_p2        out        64     Next PC after the block
 lv_pd_valid_f2          in         1      Predecode redirect
 lv_pd_idx_f2            in         6      FTQ index of the last kept instruction
 lv_pd_off_f2            in         4      Its halfword offset
@@ -263,29 +268,40 @@ p0 and p1 for p2), sets the partial flush mask, moves the tail to the entry afte
 its next PC into the PC register. A taken block found in L0 therefore costs no bubble, one found
 only in the main BTB costs one and a p2 change costs two.
 
-A block that fetch has already accepted (the fetch pointer is past its entry at the start of
-its p2 cycle) also overrides. Its fetch was made with the p1 prediction, so the override drops it
-together with the younger fetches. The flush mask then also holds the block's own index, and
-the fetch pointer returns to the entry, which is fetched again in the next cycle with the p2
-prediction. A guard force or jumper candidate from predication in p2 (``lv_pred_force_p2``,
-``lv_pred_jcand_p2``) refetches such a block even when the prediction is unchanged, because the
-aligner read the block's region fields before predication decided on it. When the aligner took
-the block in the cycle before p2, the block is in f2 and writes
-the instruction buffer at the end of the p2 cycle. ``lv_drop_f2`` then asks the aligner to
-withdraw that write in the next cycle, as the lv_align Aligner Datasheet describes. A p2 change
-of a block already fetched therefore costs three cycles instead of two.
+Every block takes its p2 prediction, the first block after a full flush included. A block that
+fetch has already accepted (the fetch pointer is past its entry at the start of its p2 cycle) was
+read with its p1 prediction, but its bytes do not depend on the direction. Its p2 change is
+therefore applied by the aligner to the block where it is, in f2 or in the instruction buffer.
+The override squashes only the younger blocks and their fetches, so the change costs the same
+two cycles as for a block not yet fetched, and the first micro-ops at a redirect target are not
+delayed. The FTQ sends the change on ``lv_fix_*_p2`` in the p2 cycle, and the aligner applies it
+as the lv_align Aligner Datasheet describes (section p2 change of a fetched block).
 
-The decision is applied from registered state in the cycle after p2 rather than fed into f2,
-because the f2 path keeps only a few picoseconds of slack and the p2 result arrives late. Only the
-index compare and the buffer pointer select are added, both from flops.
+The aligner can cut a fetched block at an earlier end, or change the direction and target of
+its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2
+no longer ends at its p1 taken slot (the slot is not taken, or p2 takes the later slot) is
+therefore ended at that slot as a not-taken block. The entry keeps the p1 end with the taken
+flag clear, the slot after it shifts no history bit, and the next PC is the address after the
+slot. The remaining bytes are predicted and fetched as the next block, which is the block that
+the override squashed in any case.
 
-The first block issued after a full flush is the exception. It keeps its p1 prediction in p2
-once fetch has accepted it, is not rewritten and does not override, and it updates history and
-return stack with the p1 prediction. Refetching it would delay the first micro-ops at the
-redirect target by three cycles and break the redirect latency bound. The second block is
-treated the same way when the first starts at the last halfword of a page (offset 0xFFE),
-because a 32-bit instruction there is completed by the second block. Otherwise the second block
-is refetched like any other, which delays only the micro-ops after the first block.
+Three cases still refetch a block already fetched. The flush mask then also holds the block's
+own index, and the fetch pointer returns to the entry, which is fetched again in the next cycle.
+
+* Predication forces a guard or gives a jumper candidate in p2 (``lv_pred_force_p2``,
+  ``lv_pred_jcand_p2``), even with the prediction unchanged, because the aligner read the
+  block's region fields before predication decided on it.
+* p2 ends the block at a 32-bit slot in its last halfword, which the aligner holds as a
+  straddling instruction for the next block.
+* p1 ended the block at such a slot and p2 changes it.
+
+When the aligner took the block in the cycle before p2, the block is in f2 and writes the
+instruction buffer at the end of the p2 cycle. ``lv_drop_f2`` then asks the aligner to withdraw
+that write in the next cycle. A refetch costs three cycles. The first block after a full flush,
+and the second when the first starts at the last halfword of a page (offset 0xFFE), are never
+refetched, because that would break the redirect-latency bound. Predication does not steer
+them, and in the two straddling cases they keep their p1 prediction in p2 and update history
+and return stack with it.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
@@ -369,15 +385,15 @@ lv_flush_ckpt_valid  A flushing resolution wins (never with ``lv_bred_valid``)
 lv_flush_ckpt        ``lv_res_ckpt`` of the winning slot
 lv_flush_mask        All ones with ``lv_flush_all``. For a predecode redirect or an
                      override, every index except those from the FTQ head up to and
-                     including the redirecting entry. For a p2 override of a block
-                     already fetched, the redirecting entry is also set. Zero otherwise
+                     including the redirecting entry. For a p2 override that refetches
+                     its block, the redirecting entry is also set. Zero otherwise
 ===================  ======================================================================
 
 A full flush sets head, fetch and prefetch pointers to the tail, so no entry is left and the
 first block after it is bypassed into f0 in cycle 1. Rename reports in a full-flush cycle are
 ignored, because no dispatch transfer happens then. A partial flush sets the tail to the entry
 after the redirecting one and pulls the fetch and prefetch pointers back to it when they are
-beyond. A p2 override of a block already fetched sets the fetch pointer to the redirecting entry.
+beyond. A p2 override that refetches its block sets the fetch pointer to the redirecting entry.
 
 Repair
 ======

@@ -259,7 +259,12 @@ Training-queue head never passes an entry whose block has   Training
 not retired or the tail, is 0 after a back-end redirect
 and is not stuck on a ready entry for 600 cycles
 Each direction update equals the retired conditional slots  Training, Updates
-of the trained block with that start PC
+of the trained block with that start PC. A block renamed
+at most 128 cycles before a full flush may be skipped,
+because its copy can still have been queued
+p2 change sent to the aligner for exactly the overrides of  Overrides
+fetched blocks that are not refetched, with the model's
+new end, direction and target
 Every valid output low while ``rst_n`` is low               Reset
 ``lv_evt_rdr_p2`` and ``lv_evt_rdr_p1`` high exactly in     Ports, csr datasheet (Events)
 the cycle after the model's winner is a p2 or a p1
@@ -289,11 +294,12 @@ Cover points
 
 Every mode needs p1 and p2 overrides, predecode redirects, flushing resolutions, back-end
 redirects, repairs from an entry checkpoint and from a snapshot, block information with a p1
-rewrite, training-queue head moves, direction updates, events of both overrides and a second
-block after a full flush refetched with its p2 prediction. Modes other than ``full`` need a
-resolution repair that replays an older slot. ``full`` and ``redir`` need, in their runs of
-60,000 cycles, a second block that keeps its p1 prediction after a redirect to the last
-halfword of a page. ``full`` needs cycles with 48 live entries.
+rewrite, training-queue head moves, direction updates, events of both overrides, p2 changes of
+fetched blocks sent to the aligner, a fetched block ended not taken at its p1 slot, and a first
+block after a full flush changed by p2. Modes other than ``full`` need a resolution repair that
+replays an older slot. ``full`` and ``redir`` need, in their runs of 60,000 cycles, a second
+block changed by p2 after a redirect to the last halfword of a page.
+``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.
 ``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution

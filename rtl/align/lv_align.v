@@ -26,6 +26,13 @@ module lv_align (
     input  wire [17:0] lv_fbi_slot_f1,
     input  wire        lv_drop_f2,
 
+    // p2 change of a block already taken from the cache
+    input wire        lv_fix_valid_p2,
+    input wire [ 5:0] lv_fix_idx_p2,
+    input wire [ 4:0] lv_fix_end_p2,
+    input wire        lv_fix_taken_p2,
+    input wire [63:0] lv_fix_target_p2,
+
     // Region fields from lv_pred
     input wire        lv_rgn_valid_f1,
     input wire [ 4:0] lv_rgn_entry_f1,
@@ -150,6 +157,55 @@ module lv_align (
       (lv_end_f2 > LV_FB_HW[LV_FB_END_W-1:0]) ? LV_FB_HW[LV_FB_END_W-1:0] : lv_end_f2;
 
   // =========================================================================
+  // p2 change of a block already written
+  // =========================================================================
+
+  // The FTQ changes a block in p2 that the aligner may already have taken
+  // with its p1 prediction. The change is applied one cycle after the block's
+  // buffer write: instructions past the new end are dropped, and the last
+  // kept one takes the new end flag, direction and target. A block taken in
+  // its own p2 cycle is still in f2 when the change arrives, so the change
+  // waits one more cycle for it. The younger blocks are squashed in the p2
+  // cycle, so f2 never writes in the cycle of the change.
+  reg lv_fix_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_fix_idx_q;
+  reg [LV_FB_END_W-1:0] lv_fix_end_q;
+  reg lv_fix_taken_q;
+  reg [LV_VA_W-1:0] lv_fix_target_q;
+  reg lv_last_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_last_idx_q;
+  reg [LV_FB_HW-1:0] lv_last_wr_q;
+
+  wire [LV_FB_HW-1:0] lv_wr_valid_f2;
+  wire lv_fix_wait = lv_fix_q && lv_valid_f2 && !lv_pd_valid_f2 && (lv_idx_f2 == lv_fix_idx_q);
+  wire lv_fix_now = lv_fix_q && lv_last_q && (lv_last_idx_q == lv_fix_idx_q) && !lv_flush_all;
+  wire [LV_FB_HW-1:0] lv_fix_below = (lv_fix_end_q >= LV_FB_HW[LV_FB_END_W-1:0]) ? {LV_FB_HW{1'b1}} :
+      (({{(LV_FB_HW - 1) {1'b0}}, 1'b1} << lv_fix_end_q) - 1'b1);
+  wire [LV_FB_HW-1:0] lv_fix_kept = lv_last_wr_q & lv_fix_below;
+  wire lv_fix_cut = (lv_fix_kept != lv_last_wr_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_fix_q  <= 1'b0;
+      lv_last_q <= 1'b0;
+    end else begin
+      lv_fix_q  <= !lv_flush_all && (lv_fix_valid_p2 || lv_fix_wait);
+      lv_last_q <= lv_active_f2 && !lv_flush_all && (lv_wr_valid_f2 != {LV_FB_HW{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_fix_valid_p2) begin
+      lv_fix_idx_q    <= lv_fix_idx_p2;
+      lv_fix_end_q    <= lv_fix_end_p2;
+      lv_fix_taken_q  <= lv_fix_taken_p2;
+      lv_fix_target_q <= lv_fix_target_p2;
+    end
+    lv_last_idx_q <= lv_idx_f2;
+    lv_last_wr_q  <= lv_wr_valid_f2;
+  end
+
+  // =========================================================================
   // Straddle and fault state
   // =========================================================================
 
@@ -230,6 +286,9 @@ module lv_align (
     end else if (lv_drop_q) begin
       lv_stop_f2       <= lv_stop_old_q;
       lv_pend_valid_f2 <= lv_pend_valid_old_q;
+    end else if (lv_fix_now) begin
+      lv_stop_f2       <= lv_fix_cut ? lv_stop_old_q : lv_stop_f2;
+      lv_pend_valid_f2 <= 1'b0;
     end else if (lv_active_f2) begin
       lv_stop_f2       <= lv_stop_set_f2;
       lv_pend_valid_f2 <= lv_pend_set_f2;
@@ -269,7 +328,7 @@ module lv_align (
       lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2;
       if (lv_al_take_f1) begin
         lv_join_f2 <= lv_active_f2 ? (lv_pend_set_f2 && (lv_ic_pc_f1 == lv_split_next_f2)) :
-            (lv_pend_valid_f2 && (lv_ic_pc_f1 == lv_pend_next_f2));
+            (lv_pend_valid_f2 && !lv_fix_now && (lv_ic_pc_f1 == lv_pend_next_f2));
       end
     end
   end
@@ -278,7 +337,6 @@ module lv_align (
   // f2 predecode and check
   // =========================================================================
 
-  wire [             LV_FB_HW-1:0] lv_wr_valid_f2;
   wire [             LV_FB_HW-1:0] lv_wr_order_f2;
   wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
   wire [   LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
@@ -400,6 +458,10 @@ module lv_align (
       .rst_n               (rst_n),
       .lv_flush_all        (lv_flush_all),
       .lv_drop_ib          (lv_drop_q),
+      .lv_fix_ib           (lv_fix_now),
+      .lv_fix_kept_ib      (lv_fix_kept),
+      .lv_fix_taken_ib     (lv_fix_taken_q),
+      .lv_fix_target_ib    (lv_fix_target_q),
       .lv_wr_valid_f2      (lv_wr_valid_f2),
       .lv_wr_order_f2      (lv_wr_order_f2),
       .lv_wr_pc_f2         (lv_wr_pc_f2),

@@ -7,8 +7,13 @@ module lv_align_ib (
     input wire rst_n,
     input wire lv_flush_all,
 
-    // Withdraw the block written in the last cycle
-    input wire lv_drop_ib,
+    // Withdraw the block written in the last cycle, or cut it to the kept
+    // instructions and give the last one the new direction and target
+    input wire        lv_drop_ib,
+    input wire        lv_fix_ib,
+    input wire [15:0] lv_fix_kept_ib,
+    input wire        lv_fix_taken_ib,
+    input wire [63:0] lv_fix_target_ib,
 
     // Block write at the end of f2
     input wire [  15:0] lv_wr_valid_f2,
@@ -76,20 +81,20 @@ module lv_align_ib (
   reg  [IB_PTR_W-1:0] lv_tail_ib;
   reg  [IB_CNT_W-1:0] lv_count_ib;
 
-  reg  [     E_W-1:0] lv_mem_ib      [    0:IB_N-1];
+  reg  [     E_W-1:0] lv_mem_ib       [    0:IB_N-1];
 
   // Tail and count as they would be without the last block write
-  reg [IB_PTR_W-1:0] lv_tail_keep_q;
-  reg [IB_CNT_W-1:0] lv_count_keep_q;
+  reg  [IB_PTR_W-1:0] lv_tail_keep_q;
+  reg  [IB_CNT_W-1:0] lv_count_keep_q;
 
   // =========================================================================
   // Write side: place the block at the tail, 16 banks of three entries
   // =========================================================================
 
-  wire [     E_W-1:0] lv_wr_entry_f2 [0:LV_FB_HW-1];
-  reg  [  RANK_W-1:0] lv_wr_rank_f2  [0:LV_FB_HW-1];
+  wire [     E_W-1:0] lv_wr_entry_f2  [0:LV_FB_HW-1];
+  reg  [  RANK_W-1:0] lv_wr_rank_f2   [0:LV_FB_HW-1];
   reg  [  RANK_W-1:0] lv_wr_count_f2;
-  reg  [     E_W-1:0] lv_wr_bank_f2  [0:LV_FB_HW-1];
+  reg  [     E_W-1:0] lv_wr_bank_f2   [0:LV_FB_HW-1];
 
   genvar gi;
   generate
@@ -194,10 +199,28 @@ module lv_align_ib (
     end
   end
 
+  // Tail and last entry of a changed block
+  wire [RANK_W-1:0] lv_fix_count_ib = count_ones(lv_fix_kept_ib);
+  wire [IB_PTR_W-1:0] lv_fix_tail_ib = ptr_add(
+      lv_tail_keep_q, {{(IB_PTR_W - RANK_W) {1'b0}}, lv_fix_count_ib}
+  );
+  wire [IB_PTR_W-1:0] lv_fix_last_ib = (lv_fix_tail_ib == {IB_PTR_W{1'b0}}) ?
+      IB_N[IB_PTR_W-1:0] - 1'b1 : lv_fix_tail_ib - 1'b1;
+
+  // The last kept instruction of a changed block, unless it faulted and
+  // carries its trap value in the target field
+  wire lv_fix_fault_ib = (lv_mem_ib[lv_fix_last_ib][E_FLT+:LV_FLT_W] != LV_FLT_NONE);
+  wire lv_fix_set_ib = lv_fix_ib && !lv_fix_fault_ib;
+  wire [LV_VA_W-1:0] lv_fix_tgt_ib = lv_fix_taken_ib ? lv_fix_target_ib : {LV_VA_W{1'b0}};
+
   always @(posedge clk) begin
     for (e = 0; e < IB_N; e = e + 1) begin
       if (lv_wr_en_f2[e]) begin
         lv_mem_ib[e] <= lv_wr_bank_f2[e[LV_FB_HW_W-1:0]];
+      end else if (lv_fix_set_ib && (lv_fix_last_ib == e[IB_PTR_W-1:0])) begin
+        lv_mem_ib[e][E_END]             <= 1'b1;
+        lv_mem_ib[e][E_TAKEN]           <= lv_fix_taken_ib;
+        lv_mem_ib[e][E_TARGET+:LV_VA_W] <= lv_fix_tgt_ib;
       end
     end
   end
@@ -206,18 +229,20 @@ module lv_align_ib (
   // Read side: six entries from the head, one checkpointed instruction
   // =========================================================================
 
-  // A withdrawn block is never offered to decode
-  wire [IB_CNT_W-1:0] lv_count_rd_ib = lv_drop_ib ? lv_count_keep_q : lv_count_ib;
+  // A withdrawn block is never offered to decode, and a changed block only up
+  // to its new end
+  wire [IB_CNT_W-1:0] lv_count_rd_ib = lv_drop_ib ? lv_count_keep_q :
+      lv_fix_ib ? lv_count_keep_q + {{(IB_CNT_W - RANK_W) {1'b0}}, lv_fix_count_ib} : lv_count_ib;
 
-  reg     [      E_W-1:0] lv_rd_entry_ib  [0:LV_DISP_N-1];
+  reg [E_W-1:0] lv_rd_entry_ib[0:LV_DISP_N-1];
 
   // Head plus slot number, kept in registers to shorten the read path
-  reg     [ IB_PTR_W-1:0] lv_rd_ptr_ib    [0:LV_DISP_N-1];
-  reg     [LV_DISP_N-1:0] lv_rd_avail_ib;
-  reg     [LV_DISP_N-1:0] lv_grp_valid_ib;
-  reg     [ IB_PTR_W-1:0] lv_grp_size_ib;
-  reg                     lv_grp_ckpt_ib;
-  integer                 k;
+  reg [IB_PTR_W-1:0] lv_rd_ptr_ib[0:LV_DISP_N-1];
+  reg [LV_DISP_N-1:0] lv_rd_avail_ib;
+  reg [LV_DISP_N-1:0] lv_grp_valid_ib;
+  reg [IB_PTR_W-1:0] lv_grp_size_ib;
+  reg lv_grp_ckpt_ib;
+  integer k;
 
   always @(*) begin
     for (k = 0; k < LV_DISP_N; k = k + 1) begin
@@ -250,14 +275,15 @@ module lv_align_ib (
       wire [LV_VA_W-1:0] lv_slot_target_ib = lv_rd_entry_ib[gi][E_TARGET+:LV_VA_W];
       wire [LV_FLT_W-1:0] lv_slot_flt_ib = lv_rd_entry_ib[gi][E_FLT+:LV_FLT_W];
       wire lv_slot_fault_ib = (lv_slot_flt_ib != LV_FLT_NONE);
+      wire lv_slot_fix_ib = lv_fix_set_ib && (lv_rd_ptr_ib[gi] == lv_fix_last_ib);
 
       assign lv_ib_pc[gi*LV_VA_W+:LV_VA_W] = lv_slot_pc_ib;
       assign lv_ib_insn[gi*LV_INSN_W+:LV_INSN_W] = lv_rd_entry_ib[gi][E_INSN+:LV_INSN_W];
       assign lv_ib_rvc[gi] = lv_rd_entry_ib[gi][E_RVC];
       assign lv_ib_ftq_idx[gi*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] = lv_rd_entry_ib[gi][E_IDX+:LV_FTQ_IDX_W];
-      assign lv_ib_blk_end[gi] = lv_rd_entry_ib[gi][E_END];
-      assign lv_ib_pred_taken[gi] = lv_rd_entry_ib[gi][E_TAKEN];
-      assign lv_ib_pred_target[gi*LV_VA_W+:LV_VA_W] =
+      assign lv_ib_blk_end[gi] = lv_rd_entry_ib[gi][E_END] || lv_slot_fix_ib;
+      assign lv_ib_pred_taken[gi] = lv_slot_fix_ib ? lv_fix_taken_ib : lv_rd_entry_ib[gi][E_TAKEN];
+      assign lv_ib_pred_target[gi*LV_VA_W+:LV_VA_W] = lv_slot_fix_ib ? lv_fix_tgt_ib :
           lv_slot_fault_ib ? {LV_VA_W{1'b0}} : lv_slot_target_ib;
       assign lv_ib_br_slot[gi*LV_SLOT_W+:LV_SLOT_W] = lv_rd_entry_ib[gi][E_SLOT+:LV_SLOT_W];
       assign lv_ib_flt[gi*LV_FLT_W+:LV_FLT_W] = lv_slot_flt_ib;
@@ -288,9 +314,9 @@ module lv_align_ib (
     end else if (lv_flush_all) begin
       lv_tail_ib  <= {IB_PTR_W{1'b0}};
       lv_count_ib <= {IB_CNT_W{1'b0}};
-    end else if (lv_drop_ib) begin
-      lv_tail_ib  <= lv_tail_keep_q;
-      lv_count_ib <= lv_count_keep_q - lv_rd_count_ib;
+    end else if (lv_drop_ib || lv_fix_ib) begin
+      lv_tail_ib  <= lv_drop_ib ? lv_tail_keep_q : lv_fix_tail_ib;
+      lv_count_ib <= lv_count_rd_ib - lv_rd_count_ib;
     end else begin
       lv_tail_ib  <= ptr_add(lv_tail_ib, {{(IB_PTR_W - RANK_W) {1'b0}}, lv_wr_count_f2});
       lv_count_ib <= lv_count_ib + {{(IB_CNT_W - RANK_W) {1'b0}}, lv_wr_count_f2} - lv_rd_count_ib;
@@ -302,7 +328,7 @@ module lv_align_ib (
       lv_tail_keep_q  <= {IB_PTR_W{1'b0}};
       lv_count_keep_q <= {IB_CNT_W{1'b0}};
     end else begin
-      lv_tail_keep_q  <= lv_drop_ib ? lv_tail_keep_q : lv_tail_ib;
+      lv_tail_keep_q  <= lv_drop_ib ? lv_tail_keep_q : lv_fix_ib ? lv_fix_tail_ib : lv_tail_ib;
       lv_count_keep_q <= lv_count_rd_ib - lv_rd_count_ib;
     end
   end

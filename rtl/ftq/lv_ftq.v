@@ -97,6 +97,10 @@ module lv_ftq (
     lv_fbi_target_f1,
     lv_fbi_slot_f1,
     lv_drop_f2,
+    lv_fix_valid_p2,
+    lv_fix_end_p2,
+    lv_fix_taken_p2,
+    lv_fix_target_p2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
     lv_pd_off_f2,
@@ -287,6 +291,10 @@ module lv_ftq (
   output wire [LV_VA_W-1:0] lv_fbi_target_f1;
   output wire [SLOTS_W-1:0] lv_fbi_slot_f1;
   output wire lv_drop_f2;
+  output wire lv_fix_valid_p2;
+  output wire [LV_FB_END_W-1:0] lv_fix_end_p2;
+  output wire lv_fix_taken_p2;
+  output wire [LV_VA_W-1:0] lv_fix_target_p2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
@@ -505,7 +513,11 @@ module lv_ftq (
       .lv_copy_ptr           (lv_copy_ptr),
       .lv_rd_copy_start      (lv_rd_copy_start),
       .lv_rd_copy_slot       (lv_rd_copy_slot),
-      .lv_rd_copy_fixed      (lv_rd_copy_fixed)
+      .lv_rd_copy_fixed      (lv_rd_copy_fixed),
+      .lv_fix_valid_p2       (lv_fix_valid_p2),
+      .lv_fix_end_p2         (lv_fix_end_p2),
+      .lv_fix_taken_p2       (lv_fix_taken_p2),
+      .lv_fix_target_p2      (lv_fix_target_p2)
   );
 
   // ===========================================================================

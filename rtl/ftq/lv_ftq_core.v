@@ -71,6 +71,10 @@ module lv_ftq_core (
     lv_fbi_target_f1,
     lv_fbi_slot_f1,
     lv_drop_f2,
+    lv_fix_valid_p2,
+    lv_fix_end_p2,
+    lv_fix_taken_p2,
+    lv_fix_target_p2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
     lv_pd_off_f2,
@@ -221,6 +225,10 @@ module lv_ftq_core (
   output wire [LV_VA_W-1:0] lv_fbi_target_f1;
   output wire [SLOTS_W-1:0] lv_fbi_slot_f1;
   output wire lv_drop_f2;
+  output wire lv_fix_valid_p2;
+  output wire [LV_FB_END_W-1:0] lv_fix_end_p2;
+  output wire lv_fix_taken_p2;
+  output wire [LV_VA_W-1:0] lv_fix_target_p2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
@@ -429,7 +437,11 @@ module lv_ftq_core (
       .lv_p2_tslot          (lv_p2_tslot),
       .lv_p2_target         (lv_p2_target),
       .lv_p2_shift          (lv_p2_shift),
-      .lv_meta_p2           (lv_meta_p2)
+      .lv_meta_p2           (lv_meta_p2),
+      .lv_fix_valid_p2      (lv_fix_valid_p2),
+      .lv_fix_end_p2        (lv_fix_end_p2),
+      .lv_fix_taken_p2      (lv_fix_taken_p2),
+      .lv_fix_target_p2     (lv_fix_target_p2)
   );
 
   // ===========================================================================

@@ -44,6 +44,10 @@ module lv_ftq_front (
     lv_evt_rdr_p2,
     lv_evt_rdr_p1,
     lv_drop_f2,
+    lv_fix_valid_p2,
+    lv_fix_end_p2,
+    lv_fix_taken_p2,
+    lv_fix_target_p2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
     lv_pd_target_f2,
@@ -174,6 +178,10 @@ module lv_ftq_front (
 
   // Aligner
   output wire lv_drop_f2;
+  output wire lv_fix_valid_p2;
+  output wire [LV_FB_END_W-1:0] lv_fix_end_p2;
+  output wire lv_fix_taken_p2;
+  output wire [LV_VA_W-1:0] lv_fix_target_p2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
@@ -395,7 +403,11 @@ module lv_ftq_front (
       .lv_blk_final_p2      (lv_blk_final_p2),
       .lv_blk_pc_p2         (lv_blk_pc_p2),
       .lv_blk_slot_p2       (lv_blk_slot_p2),
-      .lv_blk_tgts_p2       (lv_blk_tgts_p2)
+      .lv_blk_tgts_p2       (lv_blk_tgts_p2),
+      .lv_fix_valid_p2      (lv_fix_valid_p2),
+      .lv_fix_end_p2        (lv_fix_end_p2),
+      .lv_fix_taken_p2      (lv_fix_taken_p2),
+      .lv_fix_target_p2     (lv_fix_target_p2)
   );
 
   assign lv_blk_live_p1  = lv_live_p1;

@@ -75,7 +75,11 @@ module lv_ftq_pred (
     lv_blk_final_p2,
     lv_blk_pc_p2,
     lv_blk_slot_p2,
-    lv_blk_tgts_p2
+    lv_blk_tgts_p2,
+    lv_fix_valid_p2,
+    lv_fix_end_p2,
+    lv_fix_taken_p2,
+    lv_fix_target_p2
 );
 
   // Shared constants, of which each module uses only some
@@ -178,6 +182,12 @@ module lv_ftq_pred (
   output wire [SLOTS_W-1:0] lv_blk_slot_p2;
   output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p2;
 
+  // p2 change of a block that fetch has already taken, applied by the aligner
+  output wire lv_fix_valid_p2;
+  output wire [LV_FB_END_W-1:0] lv_fix_end_p2;
+  output wire lv_fix_taken_p2;
+  output wire [LV_VA_W-1:0] lv_fix_target_p2;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -226,9 +236,9 @@ module lv_ftq_pred (
 
   wire lv_issue_p0 = lv_run_q && lv_room_p0 && !lv_btb_steal_p0 && !lv_bpd_steal_p0;
 
-  // The first block after a full flush keeps its p1 prediction once sent. The
-  // second keeps it only when the first starts at the last halfword of a page,
-  // because a 32-bit instruction there is completed by the second block.
+  // Predication does not steer the first block after a full flush once it is
+  // sent, nor the second when the first starts at the last halfword of a page,
+  // because a steered block that was sent is fetched again.
   wire lv_fresh_p0 = (lv_since_q == 2'd0) || ((lv_since_q == 2'd1) && lv_edge_q);
 
   assign lv_bp_valid_p0 = lv_issue_p0;
@@ -342,9 +352,17 @@ module lv_ftq_pred (
   wire [LV_CFI_W-1:0] lv_cfi0_p2 = lv_first_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
   wire [LV_CFI_W-1:0] lv_cfi1_p2 = lv_second_p2[LV_SI_CFI_HI:LV_SI_CFI_LO];
 
+  // Address after the p1 end, from registers
+  wire [LV_VA_W-1:0] lv_q_ft_pc_p2 = lv_pc_p2 + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_q_end_p2, 1'b0};
+
+  reg lv_fresh_p1;
+  reg lv_fresh_p2;
+  wire lv_hold_p2 = lv_fresh_p2 && lv_sent_p2;
+
   // A predicated guard takes its forced direction
-  wire [LV_FB_SLOTS-1:0] lv_dir_p2 = (lv_bpd_taken_p2 & ~lv_pred_force_p2) |
-      (lv_pred_guard_dir_p2 & lv_pred_force_p2);
+  wire [LV_FB_SLOTS-1:0] lv_force_p2 = lv_pred_force_p2 & {LV_FB_SLOTS{!lv_hold_p2}};
+  wire [LV_FB_SLOTS-1:0] lv_dir_p2 = (lv_bpd_taken_p2 & ~lv_force_p2) |
+      (lv_pred_guard_dir_p2 & lv_force_p2);
   wire lv_f_end0_p2 = lv_first_p2[LV_SI_VALID] && (is_jump(lv_cfi0_p2) || lv_dir_p2[0]);
   wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_dir_p2[1]);
   wire lv_f_taken_p2 = lv_f_end0_p2 || lv_f_end1_p2;
@@ -376,23 +394,36 @@ module lv_ftq_pred (
   wire lv_diff_p2 = (lv_f_taken_p2 != lv_q_taken_p2) ||
       (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || (lv_f_target_p2 != lv_q_target_p2)));
 
-  // The first two blocks after a full flush keep their p1 prediction once
-  // sent to fetch. Refetching them would delay the first micro-ops at the
-  // redirect target past the latency bound.
-  reg lv_fresh_p1;
-  reg lv_fresh_p2;
-  wire lv_final_p2 = !(lv_fresh_p2 && lv_sent_p2);
+  // The aligner read the region fields of a block already fetched before
+  // predication decided on it in p2, so a guard or jumper there refetches it.
+  // So does a change that ends the block at a 32-bit slot in its last
+  // halfword, which the aligner holds for the next block and can not end the
+  // block with. Any other change of a fetched block is applied where it is.
+  wire lv_steer_p2 = (|lv_force_p2) || (|lv_pred_jcand_p2);
+  wire lv_past_p2 = (lv_f_taken_p2 && (lv_f_end_p2 > lv_ft_end_p2)) ||
+      (lv_q_taken_p2 && (lv_q_end_p2 > lv_ft_end_p2));
+  wire lv_inplace_p2 = lv_sent_p2 && !lv_steer_p2 && !lv_past_p2;
 
-  assign lv_p2_taken  = lv_final_p2 ? lv_f_taken_p2 : lv_q_taken_p2;
-  assign lv_p2_tslot  = lv_final_p2 ? lv_f_tslot_p2 : lv_q_tslot_p2;
-  assign lv_p2_target = lv_final_p2 ? lv_f_target_p2 : lv_q_target_p2;
-  assign lv_p2_end    = lv_final_p2 ? lv_f_end_p2 : lv_q_end_p2;
+  // The first block after a full flush keeps its p1 prediction rather than be
+  // fetched again, which would break the redirect-latency bound
+  wire lv_keep_p2 = lv_hold_p2 && lv_past_p2;
+
+  // A fetched block that p2 no longer ends at its p1 taken slot ends there
+  // not taken. Its bytes past that slot are dropped in fetch and come again
+  // as the next block.
+  wire lv_split_p2 = lv_inplace_p2 && lv_q_taken_p2 &&
+      (!lv_f_taken_p2 || (lv_f_tslot_p2 && !lv_q_tslot_p2));
+
+  assign lv_p2_taken  = lv_keep_p2 ? lv_q_taken_p2 : (lv_f_taken_p2 && !lv_split_p2);
+  assign lv_p2_tslot  = (lv_split_p2 || lv_keep_p2) ? lv_q_tslot_p2 : lv_f_tslot_p2;
+  assign lv_p2_target = lv_keep_p2 ? lv_q_target_p2 : lv_split_p2 ? lv_q_ft_pc_p2 : lv_f_target_p2;
+  assign lv_p2_end    = (lv_split_p2 || lv_keep_p2) ? lv_q_end_p2 : lv_f_end_p2;
 
   // Conditional slots up to and including the ending slot shift, except a
   // predicated guard
   wire lv_cond0_p2 = lv_first_p2[LV_SI_VALID] && (lv_cfi0_p2 == LV_CFI_BR);
   wire lv_cond1_p2 = lv_second_p2[LV_SI_VALID] && (lv_cfi1_p2 == LV_CFI_BR);
-  wire lv_end_slot0_p2 = lv_p2_taken && !lv_p2_tslot;
+  wire lv_end_slot0_p2 = (lv_p2_taken || lv_split_p2) && !lv_p2_tslot;
 
   assign lv_p2_shift = {lv_cond1_p2 && !lv_end_slot0_p2, lv_cond0_p2} & ~lv_pred_noshift_p2;
 
@@ -422,7 +453,7 @@ module lv_ftq_pred (
   assign lv_meta_p2 = {lv_btb_hit_p2, lv_path_p2, lv_tgts_p2, lv_btb_meta_p2};
 
   assign lv_blk_upd_p2 = lv_upd_p2;
-  assign lv_blk_final_p2 = lv_final_p2;
+  assign lv_blk_final_p2 = !lv_hold_p2;
   assign lv_blk_pc_p2 = lv_pc_p2;
   assign lv_blk_slot_p2 = lv_q_slot_p2;
   assign lv_blk_tgts_p2 = lv_tgts_p2;
@@ -431,16 +462,17 @@ module lv_ftq_pred (
   // Overrides
   // ===========================================================================
 
-  // The aligner read the region fields of a block already fetched before
-  // predication decided on it in p2, so a guard or jumper there also refetches.
-  wire lv_steer_p2 = (|lv_pred_force_p2) || (|lv_pred_jcand_p2);
-
-  assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && lv_final_p2 &&
+  assign lv_over_p2 = lv_live_p2 && !lv_ext_valid && !lv_keep_p2 &&
       (lv_diff_p2 || (lv_sent_p2 && lv_steer_p2));
-  assign lv_refetch_p2 = lv_over_p2 && lv_sent_p2;
+  assign lv_refetch_p2 = lv_over_p2 && lv_sent_p2 && !lv_inplace_p2;
   assign lv_over_p1 = lv_live_p1 && !lv_ext_valid && !lv_over_p2 && lv_diff_p1;
 
-  wire [LV_VA_W-1:0] lv_next_p2 = lv_p2_taken ? lv_p2_target : lv_ft_pc_p2;
+  wire [LV_VA_W-1:0] lv_next_p2 = (lv_p2_taken || lv_split_p2) ? lv_p2_target : lv_ft_pc_p2;
+
+  assign lv_fix_valid_p2  = lv_over_p2 && lv_inplace_p2;
+  assign lv_fix_end_p2    = lv_p2_end;
+  assign lv_fix_taken_p2  = lv_p2_taken;
+  assign lv_fix_target_p2 = lv_p2_target;
 
   // ===========================================================================
   // Registers

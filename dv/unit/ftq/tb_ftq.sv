@@ -140,6 +140,10 @@ wire                     lv_fbi_tslot_f1;
 wire [63:0]              lv_fbi_target_f1;
 wire [2*LV_SI_W-1:0]     lv_fbi_slot_f1;
 wire                     lv_drop_f2;
+wire                     lv_fix_valid_p2;
+wire [4:0]               lv_fix_end_p2;
+wire                     lv_fix_taken_p2;
+wire [63:0]              lv_fix_target_p2;
 reg                      lv_pd_valid_f2;
 reg  [5:0]               lv_pd_idx_f2;
 reg  [3:0]               lv_pd_off_f2;
@@ -278,6 +282,10 @@ lv_ftq u_dut (
     .lv_fbi_target_f1       (lv_fbi_target_f1),
     .lv_fbi_slot_f1         (lv_fbi_slot_f1),
     .lv_drop_f2             (lv_drop_f2),
+    .lv_fix_valid_p2        (lv_fix_valid_p2),
+    .lv_fix_end_p2          (lv_fix_end_p2),
+    .lv_fix_taken_p2        (lv_fix_taken_p2),
+    .lv_fix_target_p2       (lv_fix_target_p2),
     .lv_pd_valid_f2         (lv_pd_valid_f2),
     .lv_pd_idx_f2           (lv_pd_idx_f2),
     .lv_pd_off_f2           (lv_pd_off_f2),
@@ -466,6 +474,7 @@ typedef struct {
     int          end_hw;
     logic [63:0] target;
     logic [63:0] next_pc;
+    bit          split;
 } pred_t;
 
 function automatic int fall_end(input logic [63:0] pc);
@@ -524,6 +533,19 @@ function automatic pred_t predict(input logic [63:0] pc, input logic [17:0] slot
         p.target = pc + 64'(2 * fte);
     end
     p.next_pc = p.target;
+    p.split   = 0;
+    return p;
+endfunction
+
+// A fetched block that p2 no longer ends at its p1 taken slot ends there not
+// taken, and fetch continues after that slot
+function automatic pred_t split_at(input pred_t p1, input logic [63:0] pc);
+    pred_t p;
+    p         = p1;
+    p.taken   = 0;
+    p.target  = pc + 64'(2 * p1.end_hw);
+    p.next_pc = p.target;
+    p.split   = 1;
     return p;
 endfunction
 
@@ -549,7 +571,7 @@ task automatic shift_of(input pred_t p, input logic [1:0] noshift, output int co
     for (int k = 0; k < 2; k++) begin
         logic [8:0] s;
         s = slot_of(p, k);
-        if (s[LV_SI_VALID] && s[3:1] == LV_CFI_BR && (!p.taken || k <= int'(p.tslot)) &&
+        if (s[LV_SI_VALID] && s[3:1] == LV_CFI_BR && (!(p.taken || p.split) || k <= int'(p.tslot)) &&
             !noshift[k]) begin
             bits[count] = p.taken && k == int'(p.tslot);
             count++;
@@ -817,6 +839,8 @@ bit          tq_ready[LV_TQ_N];
 logic [63:0] tq_pc[LV_TQ_N];
 logic [1:0]  tq_cond[LV_TQ_N];
 logic [1:0]  tq_taken[LV_TQ_N];
+longint      tq_ren_cycle[LV_TQ_N];
+bit          tq_may_drop[LV_TQ_N];
 int          tq_head_last;
 int          tq_stuck;
 
@@ -824,6 +848,7 @@ typedef struct {
     logic [63:0] pc;
     logic [1:0]  cond;
     logic [1:0]  taken;
+    bit          may_drop;
 } trained_t;
 
 trained_t trained_q[$];
@@ -858,6 +883,10 @@ int cv_edge_first;
 int cv_edge_kept;
 int cv_second_refetch;
 int cv_refetch;
+int cv_split;
+int cv_drop_skip;
+int cv_past;
+int cv_keep;
 int cv_tq_move;
 int cv_bpd_upd;
 int cv_steal;
@@ -926,9 +955,9 @@ task automatic reset_model();
     fix_pending = 0;
     full_flush_age = 99;
     since_issue = 0;
-    first_at_page_end = 0;
     p1_fresh  = 0;
     p2_fresh  = 0;
+    first_at_page_end = 0;
     for (int i = 0; i < LV_CKPT_N; i++) begin
         snap[i].valid = 0;
         ckpt_busy[i]  = 0;
@@ -1131,8 +1160,8 @@ always @(posedge clk) begin
         pred_t               p2_pred;
         bit                  override1;
         bit                  override2;
-        bit                  info2;
         bit                  sent2;
+        bit                  inplace2;
         bit                  refetch2;
         bit                  p0_valid;
         int                  hist_count;
@@ -1181,13 +1210,12 @@ always @(posedge clk) begin
         end
 
         override2 = 0;
-        info2     = 0;
         sent2     = 0;
+        inplace2  = 0;
         if (p2_live) begin
             logic [63:0] t[2];
-            // The first two blocks after a full flush keep p1 once sent
+            // Every block takes its p2 prediction, a fetched one where it is
             sent2 = p2_seq < fetch_seq;
-            info2 = p2_fresh && sent2;
             for (int k = 0; k < 2; k++) begin
                 logic [8:0] s;
                 s = slot_of(p2_from_p1, k);
@@ -1196,17 +1224,30 @@ always @(posedge clk) begin
                 else if ((s[3:1] == LV_CFI_JALR || s[3:1] == LV_CFI_ICALL) && lv_ind_hit_p2)
                     t[k] = lv_ind_target_p2;
             end
-            if (info2) begin
-                pred_t unused;
-                p2_pred = p2_from_p1;
-                cv_info_p2++;
-                unused = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2, t[0], t[1]);
-                if (full_flush_age == 3 && differs_p2(unused, p2_from_p1)) cv_edge_kept++;
-            end else begin
-                p2_pred = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2,
-                                  t[0], t[1]);
-                override2 = differs_p2(p2_pred, p2_from_p1);
+            p2_pred = predict(p2_pc, {p2_from_p1.slot1, p2_from_p1.slot0}, lv_bpd_taken_p2,
+                              t[0], t[1]);
+            override2 = differs_p2(p2_pred, p2_from_p1);
+            if (sent2) cv_info_p2++;
+            // A change that ends the block at a 32-bit slot in its last
+            // halfword refetches it, or is not made in the first block after
+            // a full flush
+            begin
+                bit past;
+                past = (p2_pred.taken && p2_pred.end_hw > fall_end(p2_pc)) ||
+                       (p2_from_p1.taken && p2_from_p1.end_hw > fall_end(p2_pc));
+                inplace2 = sent2 && !past;
+                if (p2_fresh && sent2 && past) begin
+                    if (override2) cv_keep++;
+                    p2_pred   = p2_from_p1;
+                    override2 = 0;
+                end
             end
+            if (inplace2 && p2_from_p1.taken &&
+                (!p2_pred.taken || (p2_pred.tslot && !p2_from_p1.tslot))) begin
+                p2_pred = split_at(p2_from_p1, p2_pc);
+                cv_split++;
+            end
+            if (full_flush_age == 3 && first_at_page_end && sent2 && override2) cv_edge_kept++;
             p2_hist_id = token_id(lv_bpd_hist_p2);
             p2_ras_id  = ras_id(lv_ras_ckpt_p2);
         end
@@ -1279,14 +1320,25 @@ always @(posedge clk) begin
         // -------------------------------------------------------------------
         exp_all  = win == WIN_BRED || win == WIN_RES0 || win == WIN_RES1;
         exp_mask = exp_all ? '1 : (win_seq >= 0) ? partial_mask(win_seq) : '0;
-        refetch2 = win == WIN_P2 && sent2;
+        // A p2 change of a fetched block goes to the aligner, or refetches the
+        // block when the aligner can not apply it
+        refetch2 = win == WIN_P2 && sent2 && !inplace2;
         if (refetch2) begin
             exp_mask[idx_of(p2_seq)] = 1'b1;
+            cv_past++;
+        end
+        if (win == WIN_P2 && inplace2) begin
             cv_refetch++;
-            if (full_flush_age == 3) cv_second_refetch++;
+            if (full_flush_age == 2) cv_second_refetch++;
         end
         if (lv_drop_f2 !== (refetch2 && ent[idx_of(p2_seq)].info))
             fail($sformatf("f2 drop %b, expected %b", lv_drop_f2, refetch2 && ent[idx_of(p2_seq)].info));
+        if (lv_fix_valid_p2 !== (win == WIN_P2 && inplace2) ||
+            (win == WIN_P2 && inplace2 && (int'(lv_fix_end_p2) != p2_pred.end_hw ||
+             lv_fix_taken_p2 !== p2_pred.taken || lv_fix_target_p2 !== p2_pred.target)))
+            fail($sformatf("p2 change for the aligner %b end %0d taken %b target %h, expected %b %0d %b %h",
+                           lv_fix_valid_p2, lv_fix_end_p2, lv_fix_taken_p2, lv_fix_target_p2,
+                           win == WIN_P2 && inplace2, p2_pred.end_hw, p2_pred.taken, p2_pred.target));
         if (lv_flush_all !== exp_all || lv_flush_be !== (win == WIN_BRED) ||
             lv_flush_ckpt_valid !== (win == WIN_RES0 || win == WIN_RES1) ||
             (win == WIN_RES0 && lv_flush_ckpt !== lv_res_ckpt[3:0]) ||
@@ -1568,7 +1620,8 @@ always @(posedge clk) begin
             for (int k = 0; k < 2; k++) begin
                 logic [8:0] s;
                 s = slot_of(p2_pred, k);
-                if (s[8] && s[3:1] == LV_CFI_BR && (!p2_pred.taken || k <= int'(p2_pred.tslot)) &&
+                if (s[8] && s[3:1] == LV_CFI_BR &&
+                    (!(p2_pred.taken || p2_pred.split) || k <= int'(p2_pred.tslot)) &&
                     !lv_pred_noshift_p2[k])
                     e.shifted[k] = 1;
             end
@@ -1672,8 +1725,8 @@ always @(posedge clk) begin
                 p1_seq     = tail_seq;
                 p1_pc      = lv_bp_pc_p0;
                 p1_from_p0 = p0_pred;
-                // The first block after a full flush keeps p1 once sent, and
-                // the second too when the first holds only the page's last halfword
+                // The first block after a full flush, and the second when the
+                // first holds only the page's last halfword
                 p1_fresh   = since_issue == 0 || (since_issue == 1 && first_at_page_end);
                 tail_seq++;
             end
@@ -1755,6 +1808,7 @@ task automatic back_end_cycle(input int win, input bit exp_all);
                 t.pc    = tq_pc[i];
                 t.cond  = tq_cond[i];
                 t.taken = tq_taken[i];
+                t.may_drop = tq_may_drop[i];
                 trained_q.push_back(t);
             end
             tq_alloc[i] = 0;
@@ -1775,7 +1829,12 @@ task automatic back_end_cycle(input int win, input bit exp_all);
         while (trained_q.size() > 0 && !found) begin
             trained_t t;
             t = trained_q.pop_front();
-            if (t.pc == lv_bpd_upd_pc && t.cond != 2'b00) begin
+            // A block whose copy was still queued at a full flush may have
+            // been released untrained
+            if (t.pc == lv_bpd_upd_pc && t.cond != 2'b00 && t.may_drop &&
+                (lv_bpd_upd_cond !== t.cond || (lv_bpd_upd_taken & t.cond) !== (t.taken & t.cond))) begin
+                cv_drop_skip++;
+            end else if (t.pc == lv_bpd_upd_pc && t.cond != 2'b00) begin
                 found = 1;
                 if (lv_bpd_upd_cond !== t.cond || (lv_bpd_upd_taken & t.cond) !== (t.taken & t.cond))
                     fail($sformatf("direction update of %h cond %b taken %b, retired %b %b",
@@ -1821,6 +1880,12 @@ task automatic back_end_cycle(input int win, input bit exp_all);
                 while (rob_uid.size() > rob.size()) void'(rob_uid.pop_back());
             end
         end
+    end
+
+    // The copy queue holds at most 64 blocks and copies one a cycle
+    if (exp_all) begin
+        for (int i = 0; i < LV_TQ_N; i++)
+            if (tq_alloc[i] && cycle - tq_ren_cycle[i] <= 2 * 64) tq_may_drop[i] = 1;
     end
 
     if (win == WIN_BRED) begin
@@ -2019,6 +2084,8 @@ task automatic plan_inputs();
                     tq_ready[block_tq_idx] = 0;
                     tq_pc[block_tq_idx]    = u.pc - 64'(2 * u.off);
                     tq_cond[block_tq_idx]  = 2'b00;
+                    tq_ren_cycle[block_tq_idx] = cycle;
+                    tq_may_drop[block_tq_idx]  = 0;
                     tq_taken[block_tq_idx] = 2'b00;
                     tq_tail = (tq_tail + 1) % 128;
                 end
@@ -2329,10 +2396,11 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
-    $display("cover edge_first %0d edge_kept %0d second_refetch %0d", cv_edge_first, cv_edge_kept,
+    $display("cover edge_first %0d edge_changed %0d first_changed %0d", cv_edge_first, cv_edge_kept,
              cv_second_refetch);
-    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d refetch %0d", cv_cancel_fix,
-             cv_slotless, cv_reset, cycle, cv_refetch);
+    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
+             cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
+    $display("cover untrained_after_flush %0d", cv_drop_skip);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
              cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_pd_own_guard,
              cv_cmt_guard);
@@ -2341,11 +2409,12 @@ initial begin
     need("p2 override", cv_p2_override);
     need("p1 override event", int'(evt_seen_p1));
     need("p2 override event", int'(evt_seen_p2));
-    need("refetch after a p2 override", cv_refetch);
-    need("second block after a full flush refetched", cv_second_refetch);
+    need("p2 change of a fetched block", cv_refetch);
+    need("fetched block ended not taken at its p1 slot", cv_split);
+    need("first block after a full flush changed by p2", cv_second_refetch);
     // Rare enough to be required only of the full-length runs
     if ((mode == "full" || mode == "redir") && run_cycles >= 60000)
-        need("second block kept after a redirect to a page's last halfword", cv_edge_kept);
+        need("second block changed after a redirect to a page's last halfword", cv_edge_kept);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
     need("back-end redirect", cv_bred);
