@@ -109,7 +109,7 @@ mutants:
 # Predication sweeps and measurements
 # =============================================================================
 
-.PHONY: sweep measure-pred mutant-proofs
+.PHONY: sweep measure-pred measure-bp mutant-proofs
 
 # The sweep points also run in the regression
 sweep:
@@ -121,6 +121,13 @@ measure-pred:
 	rm -rf $(addprefix $(TEST_OUT)/,$(PRED_MEASURE))
 	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(PRED_MEASURE)))
 	$(PYTHON) dv/scripts/pred_measure.py $(TEST_OUT) $(PRED_MEASURE)
+
+# Direction mispredictions of the two accuracy kernels by branch and cause
+measure-bp:
+	rm -rf $(addprefix $(TEST_OUT)/,$(BP_CAUSE_TESTS))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(BP_CAUSE_TESTS)))
+	@$(foreach p,$(BP_CAUSE_PROGS),echo "$(p)"; \
+	    $(PYTHON) dv/scripts/bp_causes.py $(TEST_OUT)/$(p)_causes/sim.log $(BP_WARMUP_$(p));)
 
 # Causes of the flushes that predication leaves on kern_hammock, outside CI
 .PHONY: flush-causes

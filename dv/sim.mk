@@ -193,13 +193,25 @@ TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
 # Direction accuracy after warm-up, in mispredictions per thousand retired
 # conditional branches. The correlated kernel's random branch alone costs
 # about 4.1, so its bound adds 1.5 to that.
-TEST_ARGS_kern_bp_periodic := +perf_warmup=10400 +max_cond_mpki=10
-TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
-TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
+BP_WARMUP_kern_bp_periodic := 10400
+BP_WARMUP_kern_bp_loops    := 16600
+BP_WARMUP_kern_bp_corr     := 18900
+TEST_ARGS_kern_bp_periodic := +perf_warmup=$(BP_WARMUP_kern_bp_periodic) +max_cond_mpki=10
+TEST_ARGS_kern_bp_loops    := +perf_warmup=$(BP_WARMUP_kern_bp_loops) +max_cond_mpki=10
+TEST_ARGS_kern_bp_corr     := +perf_warmup=$(BP_WARMUP_kern_bp_corr) +max_cond_mpki=5.6
+
+# The same kernels with a probe of every trained conditional slot, for the
+# breakdown of their mispredictions by branch and cause
+BP_CAUSE_PROGS := kern_bp_periodic kern_bp_corr
+BP_CAUSE_TESTS := $(addsuffix _causes,$(BP_CAUSE_PROGS))
+BP_PROBE       := $(ROOT)/dv/scripts/bp_probe.sv
+$(foreach t,$(BP_CAUSE_PROGS),$(eval TEST_PROG_$(t)_causes := $(t)) \
+    $(eval TEST_ARGS_$(t)_causes := +perf_warmup=$(BP_WARMUP_$(t))) \
+    $(eval TEST_SIM_$(t)_causes := $(BP_PROBE)))
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
-RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS)
+RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
 test_seed = $(or $(TEST_SEED_$(1)),1)
