@@ -146,4 +146,18 @@ CR-9   ``lv_bred_valid`` into                            Missed        Both next
        it steered the speculative return stack the same                and the bits that leave the window on a p2   (open). ``hist_deep``, ``kern_redirect`` and
        way                                                             shift come from the rotated buffer of the    ``kern_redirect_ftq`` with the latency check
                                                                        full fold                                    (9 and 8 cycles, as before)
+CR-10  A predicted-taken 32-bit conditional branch that  Performance   The aligner holds a taken 32-bit slot on     ``straddle_br`` (no predecode redirect at a
+       straddles two fetch blocks was cut by predecode                 the last halfword with its direction. Its    straddling instruction after the first pass,
+       at the straddle on every instance, kept no slot                 block ends at halfword 17, and the FTQ       ``+max_pd_straddle=0``), ``straddle_m``,
+       in its FTQ entry, never trained and cost a                      fetches the rest of the block under the      ``unit_ftq_*`` (rest fetch in the model)
+       predecode redirect each time                                    same index (``lv_ftq_tail``), so the slot
+                                                                       stays in the entry of the block in which
+                                                                       the branch starts and trains
+CR-11  A guard that straddles two fetch blocks was       Performance   p2 chooses a straddling guard in a block of  ``pred_straddle`` and its ``_stress`` and
+       never predicated                                                16 halfwords, and the aligner carries its    ``_reset`` runs (every guard must open a
+                                                                       flag over the join, for every type and the   region, ``+guard_syms``), ``unit_pred_rgn``,
+                                                                       backward transform                           ``unit_predrgn_*``
+CR-12  ``lv_pred_rgn`` (682 lines) was over the          Rule          The FTQ region fields, the predecode replay  ``make lint``, ``make elab``,
+       module-size rule                                                and the aligner fields moved to              ``unit_pred_*``, ``unit_predrgn_*``
+                                                                       ``lv_pred_rgn_ftq``
 =====  ================================================  ============  ===========================================  =============================================

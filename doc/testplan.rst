@@ -172,6 +172,11 @@ straddle_m      32-bit instructions across a 32-byte block end, a line end insid
                 by a page end, runs at odd halfwords, branch and indirect targets
                 that straddle a line or page end, a straddling jump and a straddling
                 loop branch
+straddle_br     32-bit conditional branch on the last halfword of a block, once in     R1
+                the middle of a line and once across a line end, never, always and
+                every second time taken, three passes of which the last two must
+                raise no predecode redirect at a straddling instruction
+                (``+max_pd_straddle=0``)
 block_edge      Compressed jumper and compressed branch on the last halfword of a      C1
                 block, two slots in one block, a compressed jump to the next block,
                 loop exit on the last halfword of a page, random directions
@@ -237,6 +242,10 @@ Program         Covers                                                          
 pred_types      Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
                 with the taken path placed after the loop, a backward branch bounded
                 by a counter and a backward branch that closes its loop alone
+pred_straddle   Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
+                a bounded backward loop, each a 32-bit branch on the last halfword of
+                a block that starts at a jump target, two of them across a line end.
+                Each guard must open a region (``+guard_syms``)
 pred_edges      Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
                 block, 32-bit jumper and 32-bit guard across a block end, guard and
                 a two-instruction body in one decode group, a 30-instruction body

@@ -29,12 +29,13 @@ SPIKE_LIMIT ?= 120
 # Directed programs by category
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
-FETCH_TESTS    := straddle_m block_edge
+FETCH_TESTS    := straddle_m block_edge straddle_br
 FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
 VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault vm_data_fault
-PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_indirect pred_vm
+PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_indirect pred_vm \
+                  pred_straddle
 DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS) \
                   $(PRED_TESTS)
 

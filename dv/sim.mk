@@ -31,7 +31,7 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/checkers/lv_csr_chk.sv $(ROOT)/dv/checkers/lv_rst_chk.sv \
                $(ROOT)/dv/checkers/lv_cq_chk.sv $(ROOT)/dv/checkers/lv_tq_chk.sv \
                $(ROOT)/dv/checkers/lv_fb_chk.sv $(ROOT)/dv/checkers/lv_hs_chk.sv \
-               $(ROOT)/dv/checkers/lv_ras_chk.sv \
+               $(ROOT)/dv/checkers/lv_ras_chk.sv $(ROOT)/dv/harness/pd_monitor.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
@@ -119,6 +119,13 @@ $(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_
 $(foreach t,$(PRED_PROGS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := \
     +reset_at=$(or $(TEST_RESET_$(t)),$(PRED_RESET_CYCLE)) +l2_backpressure=1))
 $(foreach t,$(RINIT_PROGS),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
+
+# Every straddling guard of pred_straddle must open a region, also under
+# backpressure and with a reset inside its loop
+STRADDLE_GUARDS                := +guard_syms=guard_one,guard_two,guard_three,guard_back
+TEST_ARGS_pred_straddle        := $(STRADDLE_GUARDS)
+TEST_ARGS_pred_straddle_stress += $(STRADDLE_GUARDS)
+TEST_ARGS_pred_straddle_reset  += $(STRADDLE_GUARDS)
 
 # Random programs run on their own seed
 $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
@@ -220,13 +227,30 @@ TEST_ARGS_ras_hints       := +max_ras_mispredicts=0
 # Direction accuracy after warm-up, in mispredictions per thousand retired
 # conditional branches. The correlated kernel's random branch alone costs
 # about 4.1, so its bound adds 1.5 to that.
-TEST_ARGS_kern_bp_periodic := +perf_warmup=10400 +max_cond_mpki=10
-TEST_ARGS_kern_bp_loops    := +perf_warmup=16600 +max_cond_mpki=10
-TEST_ARGS_kern_bp_corr     := +perf_warmup=18900 +max_cond_mpki=5.6
+BP_WARMUP_kern_bp_periodic := 10400
+BP_WARMUP_kern_bp_loops    := 16600
+BP_WARMUP_kern_bp_corr     := 18900
+TEST_ARGS_kern_bp_periodic := +perf_warmup=$(BP_WARMUP_kern_bp_periodic) +max_cond_mpki=10
+TEST_ARGS_kern_bp_loops    := +perf_warmup=$(BP_WARMUP_kern_bp_loops) +max_cond_mpki=10
+TEST_ARGS_kern_bp_corr     := +perf_warmup=$(BP_WARMUP_kern_bp_corr) +max_cond_mpki=5.6
+
+# The same kernels with a probe of every trained conditional slot, for the
+# breakdown of their mispredictions by branch and cause
+BP_CAUSE_PROGS := kern_bp_periodic kern_bp_corr
+BP_CAUSE_TESTS := $(addsuffix _causes,$(BP_CAUSE_PROGS))
+BP_PROBE       := $(ROOT)/dv/scripts/bp_probe.sv
+$(foreach t,$(BP_CAUSE_PROGS),$(eval TEST_PROG_$(t)_causes := $(t)) \
+    $(eval TEST_ARGS_$(t)_causes := +perf_warmup=$(BP_WARMUP_$(t))) \
+    $(eval TEST_SIM_$(t)_causes := $(BP_PROBE)))
+
+# A straddling conditional branch keeps its slot and trains like any other, so
+# no predecode redirect at a straddling instruction is left once the first of
+# the three passes (8,600 retired instructions) has trained the branches
+TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
-RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS)
+RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
 test_seed = $(or $(TEST_SEED_$(1)),1)

@@ -17,6 +17,7 @@ ftq/lv_ftq_pred.v
 ftq/lv_ftq_ptr.v
 ftq/lv_ftq_redir.v
 ftq/lv_ftq_store.v
+ftq/lv_ftq_tail.v
 ftq/lv_ftq_tq.v
 bpd/lv_bpd.v
 bpd/lv_bpd_bim.v
@@ -51,6 +52,7 @@ conv/lv_conv.v
 pred/lv_pred.v
 pred/lv_pred_match.v
 pred/lv_pred_rgn.v
+pred/lv_pred_rgn_ftq.v
 pred/lv_pred_snap.v
 pred/lv_pred_table.v
 ren/lv_ren.v

@@ -50,6 +50,11 @@ lv_fbi_tslot_f1         in         1      Slot that ends the block
 lv_fbi_target_f1        in         64     Predicted target of that slot
 lv_fbi_slot_f1          in         18     Two slot descriptors (LV_SI_*)
 lv_drop_f2              in         1      Withdraw the f2 block of this cycle in the next cycle
+lv_fix_valid_p2         in         1      p2 change of a block already taken from the cache
+lv_fix_idx_p2           in         6      FTQ index of that block
+lv_fix_end_p2           in         5      New end, halfwords from the block start
+lv_fix_taken_p2         in         1      The block ends taken at its new end
+lv_fix_target_p2        in         64     Next PC after the block
 lv_rgn_valid_f1         in         1      The f1 block lies in a predicated region or opens one
 lv_rgn_entry_f1         in         5      Predication-table entry of the region
 lv_rgn_guard_f1         in         1      The block holds the guard
@@ -143,22 +148,58 @@ PC is exactly the held PC plus 2. The joined instruction is written first, with 
 offset and block end of its own (older) block, and the new block is then scanned from halfword 1.
 A held instruction that meets a block at any other PC is dropped.
 
-A slot on a straddling instruction can not be checked in its own block. A not-taken 32-bit slot is
-kept with the held instruction and checked against its type after the join. Every other case is cut at once, as
-the table shows, so that the FTQ fetches the sequential block next.
+A slot on a straddling instruction can not be checked in its own block. A 32-bit slot is kept
+with the held instruction and checked against its type after the join, whether it is predicted
+taken or not. The cases that remain are cut at once, as the table shows, so that the FTQ fetches
+the sequential block next.
 
-===========================================  ===========================================
-Straddling instruction in block A            Action in A's f2 cycle
-===========================================  ===========================================
-No slot on it, A not predicted taken         Held
-Not-taken slot marked 32 bits                Held, slot checked after the join
-A predicted taken (any slot)                 Redirect, instruction held
-Slot marked compressed                       Redirect, instruction held
-===========================================  ===========================================
+=============================================  ===========================================
+Straddling instruction in block A              Action in A's f2 cycle
+=============================================  ===========================================
+No slot on it, A not predicted taken           Held
+Not-taken slot marked 32 bits                  Held, slot checked after the join
+Taken slot marked 32 bits, A ends at 17        Held with its slot and direction, joined
+                                               with the rest of A (below)
+Taken slot marked 32 bits, A cut by the page   Redirect, instruction held
+Slot marked compressed                         Redirect, instruction held
+=============================================  ===========================================
 
 The redirect for a held instruction reports its offset with ``lv_pd_rvc_f2`` high, type NONE and
 target PC + 2. The block then ends at the page or block limit and the next fetch starts at the
 second half.
+
+Rest of a block with a taken straddler
+--------------------------------------
+
+A taken 32-bit slot on the last halfword of a block of 16 halfwords ends the block at halfword
+17, one halfword past the bytes that the cache returns. The FTQ therefore fetches the 32 bytes
+that follow the block start a second time, under the same FTQ index, right after the block
+(the FTQ datasheet, section Fetch and prefetch). The aligner recognises this rest because it
+repeats the FTQ index of the block before it and starts at that block's end. The rest is joined
+with the held instruction and keeps nothing else. Its own block information, which is that of
+the older block, is replaced by an end of 1 and no slots. The joined instruction keeps its FTQ
+index, offset and slot, and it is written as predicted taken with the older block's target when
+it still has the slot's type. A direct jump or branch whose encoded target differs is reported
+as in section 8, with the FTQ index and offset of the older block.
+
+A straddling guard that predication forced is held with its guard flag, taken from the block's
+region fields when the held offset equals the guard offset. The flag is set on the joined
+instruction unless the join reports a problem at it, and the joined instruction keeps the region
+fields of the block that completes it, which name the same entry. A cut for a held taken
+straddler clears the flag.
+
+The FTQ decides on the rest when it fetches the block, from the prediction that p1 may still
+rewrite. Two cases therefore need the aligner's own check.
+
+=============================================  ===========================================
+Case                                           Action
+=============================================  ===========================================
+A rest follows a block that holds no taken     The rest is dropped before f2
+straddler
+A held taken straddler meets any other block   Redirect for the held instruction as for a
+                                               cut, the block is dropped and the
+                                               instruction stays held without its slot
+=============================================  ===========================================
 
 RVC expansion
 =============
@@ -302,22 +343,51 @@ holds more than *k* instructions, slot *k* - 1 is valid, and slot *k* is not a s
 ``ckpt`` set. When ``lv_ib_ready`` is high the whole group is removed. The group never waits for
 more instructions, so a partial group is offered whenever the buffer is not empty.
 
+p2 change of a fetched block
+============================
+
+A block is taken from the cache with the prediction that the FTQ holds when the block is in f1,
+which for the first blocks after a redirect is the p1 prediction. When p2 changes the
+prediction of such a block, the FTQ raises ``lv_fix_valid_p2`` in the p2 cycle with the new end,
+direction and target. The change is registered and applied in the cycle after the block's
+buffer write, from registered state only.
+
+* The instructions that start at or after the new end are dropped. The buffer count seen by the
+  decode group and the tail return to the values they would have had with only the kept
+  instructions written.
+* The last kept instruction becomes the last of its block, with ``lv_ib_pred_taken`` set to the
+  new direction and ``lv_ib_pred_target`` to the new target (zero when not taken). The decode
+  group sees these fields already in that cycle, and the buffer entry is rewritten at its end.
+  A faulting last instruction keeps its fields.
+* The straddle register is cleared, because the block now ends before its page or block limit.
+  When instructions were dropped, the fault stop returns to its value from before the block.
+
+A block in f2 in its own p2 cycle writes the buffer at the end of that cycle, and the change is
+applied in the next. A block taken in its p2 cycle is in f2 when the change arrives, so the
+change waits one more cycle. A block taken later reads the rewritten prediction and gets no
+change. A predecode redirect raised by the block in f2 drops a waiting change, because the
+redirect rewrites the block again. The FTQ squashes the younger fetches in the p2 cycle, so f2
+never writes the buffer in the cycle of a change, and a block taken in that cycle does not join
+the cleared straddler.
+
+The new end comes from the FTQ and is never past the p1 end of a block already written, so the
+buffer holds every instruction that the change keeps. The change is applied after the write
+rather than in f2, because the f2 path keeps only a few picoseconds of slack and the p2 result
+arrives late in its cycle. Only a count of the kept positions and the pointer select are added
+in front of the decode group, both from flops.
+
 Withdrawn block
 ===============
 
-The FTQ raises ``lv_drop_f2`` in the p2 cycle of a block that is in f2 and whose prediction p2
-has changed. The block writes the buffer as usual at the end of that cycle, and in the next cycle
-the write is taken back from registered state. The buffer count seen by the decode group
-and the tail return to the values they would have had without the write, so none of the
-block's instructions reach decode. The fault stop, the straddle valid bit and, when the block
-replaced it, the straddle payload return to their values from before the block. A straddling
-instruction of the older block that the withdrawn block joined is therefore held again and joins
-the block when it is fetched again. The FTQ squashes the younger fetches in the same p2 cycle, so
-f2 is always empty in the cycle of the withdrawal.
-
-The p2 result is not used in f2 itself. The flag would have to gate the buffer write, whose path
-keeps the least slack of the unit, while the registered form adds only a select of the count
-from flops in front of the decode group.
+The FTQ raises ``lv_drop_f2`` in the p2 cycle of a block that is in f2 and that it fetches again
+(the FTQ datasheet lists the cases). The block writes the buffer as usual at the end of that
+cycle, and in the next cycle the write is taken back from registered state. The buffer count
+seen by the decode group and the tail return to the values they would have had without the
+write, so none of the block's instructions reach decode. The fault stop, the straddle valid bit
+and, when the block replaced it, the straddle payload return to their values from before the
+block. A straddling instruction of the older block that the withdrawn block joined is therefore
+held again and joins the block when it is fetched again. The FTQ squashes the younger fetches in
+the same p2 cycle, so f2 is always empty in the cycle of the withdrawal.
 
 Region fields
 =============

@@ -273,6 +273,26 @@ void PerfMonitor::cycle(const PortCycle& port)
     now++;
 }
 
+// A call with probe set announces the probe and counts nothing
+void PerfMonitor::predecode_redirect(bool probe, bool straddle, uint64_t target)
+{
+    if (probe) {
+        pd_probed = true;
+        return;
+    }
+    pd_total++;
+    pd_straddle_total += straddle;
+    if (!in_window())
+        return;
+    pd_window++;
+    if (!straddle)
+        return;
+    pd_straddle_window++;
+    if (first_pd.empty())
+        first_pd = "cycle " + std::to_string(now) + ": predecode redirect at a straddling instruction to " +
+                   hex(target) + " after " + std::to_string(retired) + " retired instructions";
+}
+
 // =============================================================================
 // Conditional branch mispredictions
 // =============================================================================
@@ -428,6 +448,13 @@ std::vector<std::string> PerfMonitor::report() const
                   static_cast<unsigned long long>(window_cond_missed), static_cast<unsigned long long>(window_cond),
                   static_cast<unsigned long long>(track_errors));
     lines.push_back(text);
+
+    std::snprintf(text, sizeof text,
+                  "METRIC predecode_redirects window=%llu total=%llu straddling_window=%llu straddling_total=%llu",
+                  static_cast<unsigned long long>(pd_window), static_cast<unsigned long long>(pd_total),
+                  static_cast<unsigned long long>(pd_straddle_window),
+                  static_cast<unsigned long long>(pd_straddle_total));
+    lines.push_back(text);
     return lines;
 }
 
@@ -448,6 +475,21 @@ bool PerfMonitor::check(std::string& reason) const
         }
         if (ras_mispredicts > uint64_t(limits.max_ras_mispredicts)) {
             reason = first_ras + " (" + std::to_string(ras_mispredicts) + " return-stack mispredicts)";
+            return false;
+        }
+    }
+    if (limits.max_pd_straddle >= 0) {
+        if (!pd_probed) {
+            reason = "predecode redirect probe not bound";
+            return false;
+        }
+        if (retired < limits.warmup_retired) {
+            reason = "run ended before the predecode redirect window";
+            return false;
+        }
+        if (pd_straddle_window > uint64_t(limits.max_pd_straddle)) {
+            reason = first_pd + " (" + std::to_string(pd_straddle_window) +
+                     " predecode redirects at straddling instructions in the window)";
             return false;
         }
     }
