@@ -338,17 +338,17 @@ tagged direction *g*.
   at 15 and 0.
 * Bimodal counter *s* increments when *t* is taken and decrements otherwise, saturating at 3 and
   0. It is updated with or without a provider, because the bimodal direction is also the quick
-  prediction of p1, which the FTQ keeps for a block that it has already sent to fetch.
+  prediction of p1, with which fetch reads a block before p2 has decided on it.
 * When *g* differs from *t* and *p* is below ``TAGE_NUM`` - 1, an entry is allocated.
 
 Allocation
 ----------
 
 The candidates are the components above *p* whose useful bit for slot *s* in the meta-data is
-clear. With at least one candidate, the lowest candidate is chosen, unless bit *s* of the LFSR is
-set and a second candidate exists, in which case the second lowest is chosen. The chosen
-component *j* writes slot *s* of set index(j) with tag(j) and a counter of 0 when *t* is taken and
--1 otherwise. Its useful bit is already clear and is not written.
+clear. With at least one candidate, the lowest candidate is chosen, and when bit *s* of the LFSR is
+set and a second candidate exists, the second lowest is chosen as well. Each chosen component *j*
+writes slot *s* of set index(j) with tag(j) and a counter of 0 when *t* is taken and -1
+otherwise. Its useful bit is already clear and is not written.
 
 Without a candidate, the useful bit of slot *s* of every component above *p* is cleared.
 

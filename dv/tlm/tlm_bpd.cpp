@@ -743,8 +743,9 @@ BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond,
                 if (!((useful_read[component] >> slot) & 1))
                     candidates.push_back(component);
             if (!candidates.empty()) {
-                const bool second = ((lfsr >> slot) & 1) && candidates.size() > 1;
-                write_entry(candidates[second ? 1 : 0], slot, outcome ? 0 : -1);
+                write_entry(candidates[0], slot, outcome ? 0 : -1);
+                if (((lfsr >> slot) & 1) && candidates.size() > 1)
+                    write_entry(candidates[1], slot, outcome ? 0 : -1);
             } else {
                 for (unsigned component = unsigned(provider + 1); component < number; component++)
                     useful_word[component] &= ~(1u << slot);

@@ -235,8 +235,7 @@ module lv_bpd (
       lv_t_first[slot] = lv_t_cand[slot] & (~lv_t_cand[slot] + 1'b1);
       lv_t_second[slot] = (lv_t_cand[slot] & ~lv_t_first[slot]) &
           (~(lv_t_cand[slot] & ~lv_t_first[slot]) + 1'b1);
-      lv_t_pick[slot] = (lv_lfsr_q[slot] && (lv_t_second[slot] != {LV_TAGE_MAX{1'b0}})) ?
-          lv_t_second[slot] : lv_t_first[slot];
+      lv_t_pick[slot] = lv_lfsr_q[slot] ? (lv_t_first[slot] | lv_t_second[slot]) : lv_t_first[slot];
     end
   end
 
