@@ -121,4 +121,28 @@ CR-6   A block sent to fetch before its p2 cycle keeps   Performance   A p2 chan
        takes its main BTB target and the p2 direction                  keeps its p1 prediction, and the second too  kernels (known issues)
        of the tagged predictor is rarely used                          after a redirect to the last halfword of a
                                                                        page, to hold the redirect-latency bound
+CR-7   The first block after every full flush kept its   Missed        Every block takes its p2 prediction. A p2    ``kern_bp_periodic``, ``kern_bp_corr``
+       p1 (bimodal) direction in p2, and so did the      requirement   change of a block already fetched is         (figures in the lv_bpd datasheet, section
+       second after a redirect to offset 0xFFE. After a                applied by the aligner where the block is,   Accuracy, from ``make measure-bp``),
+       misprediction the next hard branch was predicted                so the first micro-ops at a redirect target  ``unit_ftq_*`` (first block after a full
+       by the bimodal table, so one misprediction bred                 are not delayed                              flush changed by p2), ``kern_redirect`` and
+       the next (72.0 and 7.0 against bounds of 10 and                                                              ``kern_redirect_ftq`` (latency bound)
+       5.6)
+CR-8   A p2 change of a block already in fetch           Performance   The aligner cuts the block in the buffer or  ``unit_ftq_*`` (p2 change sent for exactly
+       refetched the block and cost three cycles                       changes the direction and target of its      the fetched blocks that are not refetched,
+                                                                       last instruction, in the cycle after the     block ended not taken at its p1 slot), every
+                                                                       block's write. A block that p2 no longer     top-level test against Spike
+                                                                       ends at its p1 slot ends there not taken.
+                                                                       The change costs the two cycles of the
+                                                                       younger blocks. Predication steering and a
+                                                                       slot straddling the block end still refetch
+CR-9   ``lv_ftq`` (869 lines), ``lv_bpd`` (693) and      Rule          Split along their functions:                 ``make lint``, ``make elab``, ``unit_ftq_*``,
+       ``lv_ftq_tq`` (660) were over the module-size                   ``lv_ftq_core``, ``lv_ftq_front``,           ``formal-sim``, the equivalence proof of M16,
+       rule                                                            ``lv_ftq_store``, ``lv_ftq_cq``,             ``rand_1``, ``kern_redirect``
+                                                                       ``lv_ftq_cmt``, ``lv_bpd_bim``,
+                                                                       ``lv_bpd_sel``
+CR-10  The path from the f2 block register into the FTQ  Timing        The repair register takes the older          ``unit_ftq_*`` (repair commands against the
+       repair register (``u_align.lv_data_f2`` to                      conditional slots and the branch flag of a   model), history checker of every top-level
+       ``u_ftq.u_fix.lv_fix_bits_q``) kept +5.6 ps at                  predecode redirect. The shift count and the  test. Synthesis was not run again
+       2.5 ns                                                          bits are formed after the register
 =====  ================================================  ============  ===========================================  =============================================

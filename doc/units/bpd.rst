@@ -495,6 +495,75 @@ vectors with entry *e* at the field width times *e*: ``lv_loop_valid_q``, ``lv_l
 sequence number in ``lv_seq_q``. Training changes the committed fields at the clock edge that
 accepts the update.
 
+Accuracy
+========
+
+The accuracy targets of the test plan are measured by the testbench over the conditional
+branches that retire after the warm-up window of each kernel (10,400 retired instructions for
+``kern_bp_periodic`` and 18,900 for ``kern_bp_corr``). The figures of the following table are
+mispredictions per thousand conditional branches, each from one run of the named test.
+
+=====================================================  ==================  ==============
+Build                                                  kern_bp_periodic    kern_bp_corr
+=====================================================  ==================  ==============
+First block after a full flush keeps its p1 direction  72.0                7.0
+Every block takes its p2 direction                     56.2                4.7
+Second allocation on half of the updates (shipped)     48.2                4.5
+Bound                                                  10                  5.6
+=====================================================  ==================  ==============
+
+``make measure-bp`` runs both kernels again with a probe bound into the top level
+(``dv/scripts/bp_probe.sv``) and sorts their mispredictions by branch and by cause with
+``dv/scripts/bp_causes.py``. The probe sees only the blocks that are trained, takes the direction
+of each slot as the block left p2 and counts a slot as mispredicted when that direction differs
+from the retired one. Branches without a BTB slot, blocks without a training-queue entry and
+later predecode rewrites are not seen, so its totals differ from the measured figures, and the
+split by cause is an estimate. Each mispredicted slot is given the first cause below that
+applies.
+
+==========  ===========================================================================
+Cause       Condition
+==========  ===========================================================================
+p1 kept     The block kept its p1 direction after a full flush, and the final one was
+            right
+Training    An older instance of the branch that resolved the same way read the same
+            table entry, and its update was written only after this instance's p2 cycle
+Loop        The loop predictor gave the direction
+Warm-up     No tagged component hit, or the provider was a new entry (weak counter,
+            useful bit clear)
+History     The provider was the longest component in use
+Aliasing    Any other wrong provider
+==========  ===========================================================================
+
+The following table gives the mispredicted slots that the probe counts in the measured windows,
+for the three builds of the first table in the same order.
+
+==========  =========  =====  =======  ========  ====  =======  ======
+Kernel      Build      Slots  p1 kept  Training  Loop  Warm-up  Others
+==========  =========  =====  =======  ========  ====  =======  ======
+Periodic    p1 kept    409    35       102       6     167      99
+Periodic    p2 always  531    0        121       21    228      161
+Periodic    Shipped    456    0        94        18    215      129
+Correlated  p1 kept    244    0        0         9     93       142
+Correlated  p2 always  289    0        18        31    123      117
+Correlated  Shipped    288    0        15        31    137      105
+==========  =========  =====  =======  ========  ====  =======  ======
+
+In ``kern_bp_periodic`` the pattern branch of period 28 (0x800005E8) gives about a third of the
+mispredictions in every build (163, 162 and 164 slots in the three builds), mostly from training
+delay and aliasing. Its three branches share a 32-byte block with two BTB slots, so the block
+boundaries follow the pattern, and each context recurs within a few iterations, before the
+training of its previous instance has landed. The other periods stay below 20 mispredictions per
+branch. In ``kern_bp_corr`` the random branch (0x80000408) gives about two thirds, which the bound
+allows for, and the correlated branch (0x8000041A) most of the rest.
+
+The first cause lies in the FTQ and is removed, because every block now takes its p2 direction
+(lv_ftq Fetch Target Queue Datasheet, section Overrides). Warm-up is reduced by the second
+allocation. A second build that always allocated in the two lowest candidates gave 45.3 and 4.8
+and was not kept, because it would leave the LFSR without a use. Training at retirement from the
+counter values read at prediction, and the history and index hashing behind the aliasing, are
+not changed, and ``kern_bp_periodic`` stays above its bound.
+
 Reset
 =====
 
