@@ -28,6 +28,7 @@ cutpoint lv_ftq_store/u_pd lv_ftq_store/u_fix
 n4: inc/lv_params.vh ../../build/formal/ftq_n4/lv_params.vh
 n6: inc/lv_params.vh ../../build/formal/ftq_n6/lv_params.vh
 inc/lv_uop.vh ../../rtl/include/lv_uop.vh
+inc/lv_pred.vh ../../rtl/include/lv_pred.vh
 inc/lv_ftq_ptr.vh ../../rtl/include/lv_ftq_ptr.vh
 lv_ftq.v ../../rtl/ftq/lv_ftq.v
 lv_ftq_cmt.v ../../rtl/ftq/lv_ftq_cmt.v
