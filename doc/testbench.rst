@@ -281,7 +281,10 @@ lv_ib_chk      lv_align_ib       No write past 48 instructions. The written inst
                                  minus those read and withdrawn. Slot 0 is offered whenever an
                                  instruction is readable, and every offered slot holds the next
                                  oldest instruction with its PC, word, FTQ index, block end,
-                                 prediction, branch slot, fault and region fields
+                                 prediction, branch slot, fault and region fields. A p2 change
+                                 keeps part of the block written in the cycle before, and its
+                                 last kept instruction is offered with the new block end and
+                                 direction in that cycle already, unless it faulted
 lv_btb_chk     lv_btb_main       Update ready low in the first cycle after reset. An update
                                  offered and not taken keeps its payload. Steal high exactly
                                  when the write queue holds two updates, and no lookup in a

@@ -7,6 +7,9 @@ module lv_ib_chk (
     input logic           rst_n,
     input logic           lv_flush_all,
     input logic           lv_drop_ib,
+    input logic           lv_fix_ib,
+    input logic [   15:0] lv_fix_kept_ib,
+    input logic           lv_fix_taken_ib,
     input logic [   15:0] lv_wr_valid_f2,
     input logic [   15:0] lv_wr_order_f2,
     input logic [ 1023:0] lv_wr_pc_f2,
@@ -89,13 +92,28 @@ module lv_ib_chk (
   int     lv_written;
   int     lv_taken;
   logic   lv_prefix;
+  int     lv_kept;
+  int     lv_fix_pos;
+  entry_t lv_expect[DISP_N];
 
-  assign lv_visible = lv_held_q - (lv_drop_ib ? lv_last_q : 0);
+  // A p2 change cuts the block written in the last cycle to its kept
+  // instructions and gives the last kept one the new direction, unless it
+  // faulted, and the group offered in that cycle already sees the change
+  assign lv_kept    = $countones(lv_fix_kept_ib);
+  assign lv_fix_pos = lv_held_q - lv_last_q + lv_kept - 1;
+  assign lv_visible = lv_held_q - (lv_drop_ib ? lv_last_q : lv_fix_ib ? lv_last_q - lv_kept : 0);
   assign lv_taken   = lv_ib_ready ? $countones(lv_ib_valid) : 0;
   assign lv_written = $countones(lv_wr_valid_f2);
 
   always_comb
-    for (int k = 0; k < DISP_N; k++) lv_match[k] = offered(k) == lv_head_q[k];
+    for (int k = 0; k < DISP_N; k++) begin
+      lv_expect[k] = lv_head_q[k];
+      if (lv_fix_ib && k == lv_fix_pos && lv_head_q[k].flt == '0) begin
+        lv_expect[k].blk_end    = 1'b1;
+        lv_expect[k].pred_taken = lv_fix_taken_ib;
+      end
+      lv_match[k] = offered(k) == lv_expect[k];
+    end
 
   // Written instructions are the first ones of the order vector
   always_comb begin
@@ -124,8 +142,16 @@ module lv_ib_chk (
         if (lv_drop_ib)
           for (int n = 0; n < lv_last_q && lv_model_q.size() > 0; n++)
             void'(lv_model_q.pop_back());
+        if (lv_fix_ib) begin
+          for (int n = 0; n < lv_last_q - lv_kept && lv_model_q.size() > 0; n++)
+            void'(lv_model_q.pop_back());
+          if (lv_model_q.size() > 0 && lv_model_q[$].flt == '0) begin
+            lv_model_q[$].blk_end    = 1'b1;
+            lv_model_q[$].pred_taken = lv_fix_taken_ib;
+          end
+        end
         for (int n = 0; n < lv_taken && lv_model_q.size() > 0; n++) void'(lv_model_q.pop_front());
-        if (!lv_drop_ib)
+        if (!lv_drop_ib && !lv_fix_ib)
           for (int i = 0; i < WR_N; i++)
             if (lv_wr_valid_f2[i]) begin
               lv_model_q.push_back(written(i));
@@ -146,7 +172,7 @@ module lv_ib_chk (
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lv_flush_all && !lv_drop_ib |-> lv_visible - lv_taken + lv_written <= IB_N)
+      !lv_flush_all && !lv_drop_ib && !lv_fix_ib |-> lv_visible - lv_taken + lv_written <= IB_N)
   else $error("instruction buffer: %0d written with %0d held and %0d read", $sampled(lv_written),
               $sampled(lv_visible), $sampled(lv_taken));
 
@@ -159,6 +185,13 @@ module lv_ib_chk (
   a_drop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) lv_drop_ib |-> lv_wr_valid_f2 == '0)
   else $error("instruction buffer: block written in the cycle of a withdrawal");
+
+  // A change applies to the block of the last write only, and keeps part of it
+  a_fix_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lv_fix_ib |-> !lv_drop_ib && lv_wr_valid_f2 == '0 && lv_kept > 0 && lv_kept <= lv_last_q)
+  else $error("instruction buffer: change keeps %0d of the %0d instructions last written",
+              $sampled(lv_kept), $sampled(lv_last_q));
 
   // =============================================================================
   // Read side
@@ -179,8 +212,8 @@ module lv_ib_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         lv_ib_valid[slot] |-> lv_match[slot])
     else $error("instruction buffer: slot %0d offers PC %h word %h, expected PC %h word %h", slot,
-                $sampled(lv_ib_pc[slot*64+:64]), $sampled(lv_ib_insn[slot*32+:32]), $sampled(lv_head_q[slot].pc),
-                $sampled(lv_head_q[slot].insn));
+                $sampled(lv_ib_pc[slot*64+:64]), $sampled(lv_ib_insn[slot*32+:32]), $sampled(lv_expect[slot].pc),
+                $sampled(lv_expect[slot].insn));
   end
 
   final $display("lv_ib_chk: at most %0d instructions held", lv_peak_q);
@@ -192,6 +225,9 @@ bind lv_align_ib lv_ib_chk u_lv_ib_chk (
     .rst_n              (rst_n),
     .lv_flush_all       (lv_flush_all),
     .lv_drop_ib         (lv_drop_ib),
+    .lv_fix_ib          (lv_fix_ib),
+    .lv_fix_kept_ib     (lv_fix_kept_ib),
+    .lv_fix_taken_ib    (lv_fix_taken_ib),
     .lv_wr_valid_f2     (lv_wr_valid_f2),
     .lv_wr_order_f2     (lv_wr_order_f2),
     .lv_wr_pc_f2        (lv_wr_pc_f2),
