@@ -50,6 +50,8 @@ set out      [setting SYN_OUT build/syn/$top]
 set paths    [setting SYN_PATHS 10]
 set reset    [setting SYN_RESET rst_n]
 set effort   [setting SYN_EFFORT high]
+set keep     [setting SYN_KEEP]
+set stages   [setting SYN_STAGES]
 file mkdir $out
 
 set_thread_count [setting SYN_THREADS 1]
@@ -100,6 +102,16 @@ if {$reset ne ""} {
   set_reset_inputs $reset
 }
 
+# Units kept in place time each port as it stands in the block
+if {$keep ne ""} {
+  set_keep_hierarchy -in_place {*}$keep
+}
+
+# Registers keep their polarity so that the equivalence checker can pair them
+if {$stages ne ""} {
+  set_design_rules -same_polarity
+}
+
 read_rtl {*}$read_options $files
 link_design $top
 
@@ -111,7 +123,12 @@ foreach sdc [setting SYN_SDC] {
 # Build and report
 # =============================================================================
 
-synthesize -effort $effort
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -effort $effort -stages $stages
+} else {
+  synthesize -effort $effort
+}
 
 report_results                             > $out/results.rpt
 report_checks -path_count $paths           > $out/timing.rpt
@@ -120,6 +137,10 @@ report_estimate -path_count 4              > $out/estimate.rpt
 report_cell_usage -flat                    > $out/cells.rpt
 report_memories                            > $out/memories.rpt
 write_netlist -flat $out/$top.v
+if {$keep ne ""} {
+  report_borders > $out/borders.rpt
+  write_netlist $out/$top.hier.v
+}
 
 # Latest path into each named group of registers or ports, before buffering
 set focus [setting SYN_FOCUS]

@@ -21,3 +21,12 @@ ELAB_TRUSTED ?= --ours
 # Synthesis script, settings passed in SYN_* environment variables
 SYNTH_TOOLS  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYNTH_SCRIPT ?= $(SYNTH) $(SYNTH_TOOLS)/synth.tcl
+
+# Layout, run by the open flow's make files
+PNR_EXE      ?= /usr/local/bin/laypnr
+
+# Equivalence of a routed unit netlist with its RTL
+EQ_SCRIPT    ?= $(SYNTH_TOOLS)/eq.sh
+
+# Gate-level simulation of a netlist with the kit's cell models
+SIM_GL_FLAGS ?= -nospecify
