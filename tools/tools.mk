@@ -30,3 +30,7 @@ EQ_SCRIPT    ?= $(SYNTH_TOOLS)/eq.sh
 
 # Gate-level simulation of a netlist with the kit's cell models
 SIM_GL_FLAGS ?= -nospecify
+
+# Router settings passed to the flow. Port delays are budgets against neighbours whose
+# clock trees match this unit's, so the virtual clock follows the tree.
+PNR_TOOL_VARS ?= PNR_ALIGN_VIRTUAL_CLOCKS=1
