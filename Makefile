@@ -20,6 +20,7 @@ include dv/progs.mk
 include dv/sim.mk
 include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants clean

@@ -1,18 +1,19 @@
 # =============================================================================
-# config.mk : open flow settings for the asap7 platform
+# config.mk : open flow settings for the layout of one unit
 # =============================================================================
 
 LV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 include $(LV_ROOT)/syn/macros.mk
 
 # Design
-export DESIGN_NAME          ?= lv_fe_top
-export DESIGN_NICKNAME      ?= $(DESIGN_NAME)
+UNIT                        ?= lv_itlb
+PNR_BUILD                   ?= $(LV_ROOT)/build/pnr
+export DESIGN_NAME           = $(UNIT)
+export DESIGN_NICKNAME       = $(UNIT)
 export PLATFORM              = asap7
-export VERILOG_FILES         = $(addprefix $(LV_ROOT)/rtl/, \
-                                 $(shell grep -v '^//' $(LV_ROOT)/rtl/lv_fe_top.f))
-export VERILOG_INCLUDE_DIRS  = $(LV_ROOT)/rtl/include
-export SDC_FILE              = $(LV_ROOT)/syn/lv_fe_top.sdc
+export SYNTH_NETLIST_FILES   = $(PNR_BUILD)/$(UNIT)/syn/$(UNIT).v
+export VERILOG_FILES         = $(SYNTH_NETLIST_FILES)
+export SDC_FILE              = $(LV_ROOT)/syn/unit.sdc
 
 # Macros
 export ADDITIONAL_LEFS       = $(foreach m,$(LV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
@@ -27,5 +28,12 @@ export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION     ?= 40
+export CORE_UTILIZATION     ?= 45
 export PLACE_DENSITY        ?= 0.60
+
+# Timing repair
+export HOLD_SLACK_MARGIN    ?= 10
+export SETUP_SLACK_MARGIN   ?= 0
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(LV_ROOT)/syn/corners.tcl

@@ -1,0 +1,95 @@
+# =============================================================================
+# pnr.mk : unit layout, netlist equivalence and gate-level checks
+# =============================================================================
+
+PNR_BUILD   ?= $(SYN_ROOT)/build/pnr
+NUM_CORES   ?= 4
+PNR_REPORT   = $(PYTHON) $(SYN_ROOT)/syn/pnr_report.py
+PNR_CONFIG   = $(SYN_ROOT)/syn/config.mk
+
+# Unchanged units first, then the rest
+PNR_UNITS   ?= lv_itlb lv_crit lv_conv lv_thr lv_csr lv_csr_evt lv_dec \
+               lv_align lv_pred lv_ren lv_btb lv_bpd lv_icache lv_ftq
+
+# One unit when UNIT is given, every unit in turn otherwise
+PNR_LIST     = $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
+
+PNR_DIR      = $(PNR_BUILD)/$(UNIT)
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(UNIT)/base
+PNR_FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(UNIT) PNR_BUILD=$(PNR_BUILD) \
+               WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES) OPENROAD_EXE=$(PNR_EXE) \
+               LV_ROOT=$(SYN_ROOT) $(PNR_TOOL_VARS) $(PNR_FLOW_VARS) \
+               -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-eq pnr-summary budgets
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST); \
+	exit $$status
+
+# A failed step still leaves its record for the summary
+pnr-unit:
+	-$(MAKE) --no-print-directory pnr-synth
+	-$(MAKE) --no-print-directory pnr-layout
+	-$(MAKE) --no-print-directory pnr-eq
+	$(PNR_REPORT) unit $(PNR_DIR) $(UNIT)
+
+# Unit netlist with the stages that the equivalence checker follows
+pnr-synth:
+	rm -rf $(PNR_DIR)
+	$(call syn_run,$(UNIT),$(UNIT_SOURCES),$(UNIT_SDC),,$(PNR_DIR)/syn/stages,$(PNR_DIR)/syn)
+
+pnr-layout:
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_DIR)/syn/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(UNIT_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+
+pnr-eq:
+	rm -f $(PNR_DIR)/eq.status
+	$(EQ_SCRIPT) $(UNIT) $(PNR_DIR)/eq $(PNR_RESULTS)/6_final.v $(PNR_DIR)/syn/stages \
+	    "$(SYN_LIBS)" $(SYN_INCLUDE) $(UNIT_SOURCES)
+
+pnr-summary:
+	$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST)
+
+# Port budgets of every unit from the kept-unit borders of the block run
+budgets:
+	$(PNR_REPORT) budgets $(SYN_BUILD)/lv_fe_top $(SYN_ROOT)/syn/budgets.tsv
+
+# =============================================================================
+# Gate-level checks of the block netlist
+# =============================================================================
+
+GL_DIR      ?= $(SYN_ROOT)/build/gl
+GL_NETLIST  ?= $(SYN_BUILD)/lv_fe_top/lv_fe_top.v
+GL_CELLS     = $(wildcard $(SYN_PLATFORM)/verilog/stdcell/*RVT*.v) \
+               $(SYN_PLATFORM)/verilog/stdcell/empty.v
+GL_TEST     ?= isa_csr
+GL_TB_SV     = $(SYN_ROOT)/dv/checkers/lv_port_chk.sv $(SYN_ROOT)/dv/tb/lv_tb.sv
+
+.PHONY: gl-test gl-xreset
+
+# The testbench sets the two size parameters of the block, which the netlist has lost, so
+# they are declared again with the values that the netlist was built with.
+$(GL_DIR)/lv_fe_top.v: $(GL_NETLIST)
+	mkdir -p $(GL_DIR)
+	sed '0,/^module lv_fe_top *(/s//module lv_fe_top #(parameter TAGE_NUM = 8, parameter CRIT_N = 128) (/' \
+	    $< > $@
+	grep -q 'module lv_fe_top #(parameter TAGE_NUM' $@
+
+# One top-level test against Spike, without the checkers that probe inside the units
+gl-test: $(GL_DIR)/lv_fe_top.v
+	$(MAKE) --no-print-directory sim TEST=$(GL_TEST) NAME=gl_$(GL_TEST) \
+	    TB_RTL="$(GL_DIR)/lv_fe_top.v $(GL_CELLS) $(MODELS)" TB_SV="$(GL_TB_SV)" \
+	    SIM_FLAGS="$(SIM_FLAGS) $(SIM_GL_FLAGS)"
+
+gl-xreset: $(GL_DIR)/lv_fe_top.v
+	cd $(GL_DIR) && $(SIM) $(SIM_FLAGS) $(SIM_GL_FLAGS) $(SIM_TB_FLAGS) lv_fe_top.v $(GL_CELLS) \
+	    $(MODELS) $(SYN_ROOT)/dv/gl/lv_xreset_tb.sv $(SIM_TOP) lv_xreset_tb $(SIM_SEED) 1 \
+	    > $(GL_DIR)/xreset.log 2>&1; status=$$?; tail -3 $(GL_DIR)/xreset.log; exit $$status

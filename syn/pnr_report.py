@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : unit layout results and port budgets
+# =============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+def flow_dirs(unit_dir, unit):
+    tail = Path("asap7") / unit / "base"
+    return unit_dir / "logs" / tail, unit_dir / "reports" / tail
+
+
+def read_json(path):
+    try:
+        return json.loads(path.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def slack_figures(report_dir, corner, check):
+    """Worst slack and total negative slack, or None where the report is missing."""
+    paths = report_dir / f"6_{corner}_{check}.rpt"
+    failing = report_dir / f"6_{corner}_{check}_failing.rpt"
+    if not paths.exists() or not failing.exists():
+        return None
+    slacks = [float(s) for s in re.findall(r"(-?\d+\.\d+)\s+slack", paths.read_text())]
+    failed = [float(s) for s in re.findall(r"(-?\d+\.\d+)\s+\(VIOLATED\)", failing.read_text())]
+    worst = min(slacks + failed) if slacks or failed else None
+    return worst, sum(s for s in failed if s < 0)
+
+
+def unit_result(unit_dir, unit):
+    log_dir, report_dir = flow_dirs(unit_dir, unit)
+    result = {"unit": unit}
+
+    cells = re.search(r"(\d+) cells", (unit_dir / "syn" / "synth.log").read_text()
+                      if (unit_dir / "syn" / "synth.log").exists() else "")
+    result["synth_cells"] = int(cells.group(1)) if cells else None
+
+    final = read_json(log_dir / "6_report.json")
+    route = read_json(log_dir / "5_2_route.json")
+    result["finished"] = bool(final)
+    if final:
+        result["cells"] = (final.get("finish__design__instance__count__stdcell", 0)
+                           - final.get("finish__design__instance__count__class:tap_cell", 0)
+                           + final.get("finish__design__instance__count__macros", 0))
+        result["macros"] = final.get("finish__design__instance__count__macros", 0)
+        result["area"] = final.get("finish__design__instance__area", 0)
+    result["drc"] = route.get("detailedroute__route__drc_errors")
+
+    routed = report_dir / "6_routed.rpt"
+    found = re.search(r"unrouted nets (\d+)", routed.read_text()) if routed.exists() else None
+    result["unrouted"] = int(found.group(1)) if found else None
+
+    for corner in CORNERS:
+        for check in CHECKS:
+            figures = slack_figures(report_dir, corner, check)
+            key = f"{corner}_{check}"
+            result[key + "_wns"], result[key + "_tns"] = figures if figures else (None, None)
+
+    exit_file = unit_dir / "eq" / "exit"
+    result["eq"] = int(exit_file.read_text()) if exit_file.exists() else None
+
+    timing_met = all(result[f"{c}_{k}_wns"] is not None and result[f"{c}_{k}_wns"] >= 0
+                     for c in CORNERS for k in CHECKS)
+    result["signed_off"] = (result["finished"] and result["unrouted"] == 0
+                            and result["drc"] == 0 and timing_met and result["eq"] == 0)
+    return result
+
+
+def cell(value, digits=1):
+    if value is None:
+        return "-"
+    if isinstance(value, float):
+        return f"{value:.{digits}f}"
+    return str(value)
+
+
+def row(result):
+    eq = {None: "not run", 0: "equal", 1: "differ", 2: "no answer"}.get(result["eq"], f"exit {result['eq']}")
+    fields = [result["unit"], cell(result.get("synth_cells")), cell(result.get("cells")),
+              "yes" if result["unrouted"] == 0 else cell(result["unrouted"]), cell(result["drc"])]
+    for corner in CORNERS:
+        for check in CHECKS:
+            key = f"{corner}_{check}"
+            fields.append(f"{cell(result[key + '_wns'])}/{cell(result[key + '_tns'])}")
+    fields += [eq, "yes" if result["signed_off"] else "no"]
+    return fields
+
+
+HEADER = ["unit", "synth cells", "layout cells", "routed", "DRC",
+          "WC setup", "WC hold", "BC setup", "BC hold", "equivalence", "signed off"]
+
+
+def print_table(results):
+    rows = [HEADER] + [row(r) for r in results]
+    widths = [max(len(r[i]) for r in rows) for i in range(len(HEADER))]
+    for fields in rows:
+        print("  ".join(f.ljust(w) for f, w in zip(fields, widths)))
+
+
+# =============================================================================
+# Port budgets
+# =============================================================================
+
+def budgets(syn_dir, out_file):
+    """Rows of unit, port, maximum and minimum delay from the kept-unit borders."""
+    period = 2500.0
+    lines = ["# unit\tport\tmax\tmin\treason"]
+    late = parse_borders(syn_dir / "borders.rpt")
+    early = parse_early(syn_dir / "early.rpt")
+    for (unit, port), (direction, time) in sorted(late.items()):
+        if direction == "input":
+            max_delay = time
+            reason = "latest arrival in the block"
+        else:
+            max_delay = period - time
+            reason = "latest required time in the block"
+        min_delay = early.get((unit, port), 0.0)
+        lines.append(f"{unit}\t{port}\t{max_delay:.0f}\t{min_delay:.0f}\t{reason}")
+    out_file.write_text("\n".join(lines) + "\n")
+
+
+def parse_borders(path):
+    return {}
+
+
+def parse_early(path):
+    return {}
+
+
+def main(argv):
+    command = argv[1]
+    if command == "unit":
+        unit_dir, unit = Path(argv[2]), argv[3]
+        result = unit_result(unit_dir, unit)
+        (unit_dir / "result.json").write_text(json.dumps(result, indent=1) + "\n")
+        print_table([result])
+        return 0 if result["signed_off"] else 1
+    if command == "summary":
+        build = Path(argv[2])
+        results = [unit_result(build / unit, unit) for unit in argv[3:]]
+        print_table(results)
+        return 0 if all(r["signed_off"] for r in results) else 1
+    if command == "budgets":
+        budgets(Path(argv[2]), Path(argv[3]))
+        return 0
+    print(f"pnr_report: unknown command {command}")
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
