@@ -31,6 +31,13 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION     ?= 45
 export PLACE_DENSITY        ?= 0.60
 
+# Pins
+# The units have up to several thousand port bits, so pins may sit on every track of two
+# layer pairs. Otherwise the narrow units would need a die sized by their pins.
+export IO_PLACER_H           = M4 M6
+export IO_PLACER_V           = M5 M7
+export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair
 export HOLD_SLACK_MARGIN    ?= 10
 export SETUP_SLACK_MARGIN   ?= 0

@@ -58,10 +58,6 @@ pnr-eq:
 pnr-summary:
 	$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST)
 
-# Port budgets of every unit from the kept-unit borders of the block run
-budgets:
-	$(PNR_REPORT) budgets $(SYN_BUILD)/lv_fe_top $(SYN_ROOT)/syn/budgets.tsv
-
 # =============================================================================
 # Gate-level checks of the block netlist
 # =============================================================================
@@ -93,3 +89,24 @@ gl-xreset: $(GL_DIR)/lv_fe_top.v
 	cd $(GL_DIR) && $(SIM) $(SIM_FLAGS) $(SIM_GL_FLAGS) $(SIM_TB_FLAGS) lv_fe_top.v $(GL_CELLS) \
 	    $(MODELS) $(SYN_ROOT)/dv/gl/lv_xreset_tb.sv $(SIM_TOP) lv_xreset_tb $(SIM_SEED) 1 \
 	    > $(GL_DIR)/xreset.log 2>&1; status=$$?; tail -3 $(GL_DIR)/xreset.log; exit $$status
+
+# =============================================================================
+# Port budgets of the units
+# =============================================================================
+
+BUDGET_DIR   = $(SYN_BUILD)/budgets
+SS_LIBS      = $(SYN_LIBS)
+FF_LIBS      = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(LV_MACROS)))
+
+# Late times at the slow corner, early times at the fast one, then the table
+budgets:
+	mkdir -p $(BUDGET_DIR)
+	LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
+	LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
+	LV_LIBS="$(SS_LIBS)" LV_OUT=$(BUDGET_DIR)/late.txt \
+	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/late.log 2>&1
+	LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
+	LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
+	LV_LIBS="$(FF_LIBS)" LV_OUT=$(BUDGET_DIR)/early.txt \
+	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/early.log 2>&1
+	$(PNR_REPORT) budgets $(BUDGET_DIR) $(SYN_ROOT)/syn/budgets.tsv

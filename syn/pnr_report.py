@@ -110,30 +110,51 @@ def print_table(results):
 # Port budgets
 # =============================================================================
 
-def budgets(syn_dir, out_file):
-    """Rows of unit, port, maximum and minimum delay from the kept-unit borders."""
-    period = 2500.0
+PERIOD = 2500.0
+SETUP_MARGIN = 50.0
+HOLD_MARGIN = 20.0
+
+
+def port_times(path):
+    """Earliest and latest time of each unit port, over its bits and both edges."""
+    times = {}
+    for line in path.read_text().splitlines():
+        words = line.split(maxsplit=2)
+        if len(words) < 3:
+            continue
+        pin, direction, text = words
+        pairs = [(float(a), float(b)) for a, b in re.findall(r"(-?[\d.]+):(-?[\d.]+)", text)]
+        if not pairs:
+            continue
+        instance, port = pin.split("/", 1)
+        key = (instance[2:], re.sub(r"\[\d+\]$", "", port), direction)
+        early = min(p[0] for p in pairs)
+        late = max(p[1] for p in pairs) if direction == "input" else min(p[1] for p in pairs)
+        old = times.get(key)
+        if old:
+            early = min(early, old[0])
+            late = max(late, old[1]) if direction == "input" else min(late, old[1])
+        times[key] = (early, late)
+    return times
+
+
+def budgets(budget_dir, out_file):
+    late = port_times(budget_dir / "late.txt")
+    early = port_times(budget_dir / "early.txt")
     lines = ["# unit\tport\tmax\tmin\treason"]
-    late = parse_borders(syn_dir / "borders.rpt")
-    early = parse_early(syn_dir / "early.rpt")
-    for (unit, port), (direction, time) in sorted(late.items()):
+    for (unit, port, direction), (_, late_time) in sorted(late.items()):
+        if port in ("clk", "rst_n") or (unit, port, direction) not in early:
+            continue
+        early_time = early[(unit, port, direction)][0]
         if direction == "input":
-            max_delay = time
-            reason = "latest arrival in the block"
+            max_delay, min_delay = late_time, early_time
+            reason = "latest arrival at the slow corner, earliest at the fast corner"
         else:
-            max_delay = period - time
-            reason = "latest required time in the block"
-        min_delay = early.get((unit, port), 0.0)
-        lines.append(f"{unit}\t{port}\t{max_delay:.0f}\t{min_delay:.0f}\t{reason}")
+            max_delay = PERIOD - SETUP_MARGIN - late_time
+            min_delay = HOLD_MARGIN - early_time
+            reason = "setup required time at the slow corner, hold at the fast corner"
+        lines.append(f"lv_{unit}\t{port}\t{max_delay:.0f}\t{min_delay:.0f}\t{reason}")
     out_file.write_text("\n".join(lines) + "\n")
-
-
-def parse_borders(path):
-    return {}
-
-
-def parse_early(path):
-    return {}
 
 
 def main(argv):
