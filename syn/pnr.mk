@@ -56,7 +56,8 @@ pnr-eq:
 	    "$(SYN_LIBS)" $(SYN_INCLUDE) $(UNIT_SOURCES)
 
 pnr-summary:
-	$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST)
+	-$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST)
+	$(PNR_REPORT) paths $(PNR_BUILD) $(PNR_LIST)
 
 # =============================================================================
 # Gate-level checks of the block netlist

@@ -36,6 +36,20 @@ def slack_figures(report_dir, corner, check):
     return worst, sum(s for s in failed if s < 0)
 
 
+def worst_path(report_dir, corner, check):
+    """Start, end and slack of the path with the least slack."""
+    path = report_dir / f"6_{corner}_{check}.rpt"
+    if not path.exists():
+        return None
+    worst = None
+    for text in path.read_text().split("Startpoint: ")[1:]:
+        slack = re.search(r"(-?\d+\.\d+)\s+slack", text)
+        end = re.search(r"Endpoint: (\S+)", text)
+        if slack and end and (worst is None or float(slack.group(1)) < worst[2]):
+            worst = (text.split()[0], end.group(1), float(slack.group(1)))
+    return worst
+
+
 def unit_result(unit_dir, unit):
     log_dir, report_dir = flow_dirs(unit_dir, unit)
     result = {"unit": unit}
@@ -64,6 +78,7 @@ def unit_result(unit_dir, unit):
             figures = slack_figures(report_dir, corner, check)
             key = f"{corner}_{check}"
             result[key + "_wns"], result[key + "_tns"] = figures if figures else (None, None)
+            result[key + "_path"] = worst_path(report_dir, corner, check)
 
     exit_file = unit_dir / "eq" / "exit"
     result["eq"] = int(exit_file.read_text()) if exit_file.exists() else None
@@ -170,6 +185,16 @@ def main(argv):
         results = [unit_result(build / unit, unit) for unit in argv[3:]]
         print_table(results)
         return 0 if all(r["signed_off"] for r in results) else 1
+    if command == "paths":
+        build = Path(argv[2])
+        for unit in argv[3:]:
+            result = unit_result(build / unit, unit)
+            for corner in CORNERS:
+                for check in CHECKS:
+                    path = result[f"{corner}_{check}_path"]
+                    if path:
+                        print(f"{unit}  {corner} {check}  {path[0]} -> {path[1]}  {path[2]:.1f}")
+        return 0
     if command == "budgets":
         budgets(Path(argv[2]), Path(argv[3]))
         return 0
