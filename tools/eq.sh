@@ -51,6 +51,11 @@ budget_wall_s: ${EQ_WALL:-1800}
 threads: ${EQ_THREADS:-4}
 EOF
 
+# With EQ_RESET set, both designs start from rst_n held low for two cycles
+if [ -n "${EQ_RESET:-}" ]; then
+    printf "reset: {rst_n: 0}\nreset_cycles: 2\n" >> "$work/job.yaml"
+fi
+
 cd "$work" && eqcheck --config job.yaml > run.log 2>&1
 status=$?
 echo $status > "$work/exit"
