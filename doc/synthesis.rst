@@ -157,18 +157,19 @@ table. Cells are those of the unit synthesis and of the layout (taps and fillers
 and repair buffers counted), and setup and hold are given as worst slack and total negative
 slack.
 
-==============  ======  ======  ======  ===  ===================  =========  =============  =========  ===========
-Unit            Cells   Layout  Routed  DRC  WC setup             WC hold    BC setup       BC hold    Equivalence
-==============  ======  ======  ======  ===  ===================  =========  =============  =========  ===========
-``lv_itlb``     31,206  35,868  Yes     0    +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
-``lv_crit``     9,513   11,219  Yes     0    +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
-``lv_conv``     8,228   14,588  Yes     0    +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
-``lv_thr``      2,069   2,286   Yes     0    +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
-``lv_csr``      8,232   9,850   Yes     0    +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
-``lv_csr_evt``  664     796     Yes     0    +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
-``lv_dec``      16,126  30,338  Yes     0    +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     66,034  86,973  Yes     0    -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  Not run
-==============  ======  ======  ======  ===  ===================  =========  =============  =========  ===========
+==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
+Unit            Cells   Layout  Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
+==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
+``lv_itlb``     31,206  35,868  Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
+``lv_crit``     9,513   11,219  Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
+``lv_conv``     8,228   14,588  Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
+``lv_thr``      2,069   2,286   Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
+``lv_csr``      8,232   9,850   Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
+``lv_csr_evt``  664     796     Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
+``lv_dec``      16,126  30,338  Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
+``lv_pred``     66,034  86,973  Yes     0      -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  No answer
+``lv_btb``      79,331  -       No      1,392  -                    -          -              -          Stopped
+==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
 
 The path with the least setup slack at WC in each unit is given below.
 
@@ -185,15 +186,24 @@ Unit            Start                                End                        
 ``lv_pred``     ``lv_blk_slot_p2[5]``                ``lv_pred_jcand_p2[1]``              -482.4
 ==============  ===================================  ===================================  ======
 
-Every unit but ``lv_pred`` was routed without DRC violations and met setup and hold at WC and BC
-under the 40% budget. ``lv_pred`` was routed without DRC violations and met hold, but missed
-setup at both corners (522 endpoints at WC). All its failing paths start at input ports. The worst
+Every unit but ``lv_pred`` and ``lv_btb`` was routed without DRC violations and met setup and
+hold at WC and BC under the 40% budget. ``lv_pred`` was routed without DRC violations and met
+hold, but missed setup at both corners (522 endpoints at WC). All its failing paths start at input ports. The worst
 runs from ``lv_blk_slot_p2`` through the slot compare of 32 entries, the guard select and the
 reconvergence compare to ``lv_pred_jcand_p2`` (-482.4 at WC), a port-to-port path that carries
 both 40% budgets. The failing register endpoints are ``u_table.lv_trn_spc_q`` (-49.2, from
 ``lv_pred_trn_pc``), ``u_rgn.lv_open_q`` (-35.4) and ``u_match.lv_blk_hi1_p1`` (-34.9). In the
 block these inputs leave registers of the FTQ, so the paths are to be judged again under the
 derived delays before the RTL is changed for them.
+
+``lv_btb`` was laid out once and missed. The router ended with 1,392 DRC violations, 1,308 of them
+on M4 (metal and end-of-line spacing), most in three columns at x = 47.4, 58.5 and 103.0 um along
+the edges of its macros, and the final extraction refused the layout for 13 shorts, so no
+signed-off timing exists. Its best figure is that of global routing: -43.9 setup slack at WC
+(total -2,690.6) and +9.9 hold slack. During that repair the worst endpoints were the speculative
+return stack (``u_ras.lv_spec_q``), the p1 PC of the main BTB (``u_main.lv_pc_p1``) and the L0
+targets (``u_l0.lv_l0_target_q``), all register paths. A second attempt with a wider macro halo
+and channel was not run.
 
 Netlist checks
 ==============
@@ -247,5 +257,8 @@ The items below were not done on the current RTL.
 * ``lv_ftq``, ``lv_bpd``, ``lv_btb``, ``lv_icache``, ``lv_align`` and ``lv_ren`` were not laid
   out to the end in the time available. Their RTL is being changed, and their layouts are to
   follow the changes.
-* The equivalence check of ``lv_pred`` had not ended when these figures were taken.
+* The equivalence check of ``lv_pred`` gave no answer (exit 2, no relation found between the
+  registers under unknown start values). A run that holds ``rst_n`` low for two cycles first
+  (``EQ_RESET=1``) had not ended when these figures were taken. The check of ``lv_btb`` was
+  stopped, because its layout failed.
 * The gate-level test did not pass, for the reason given in section 5.2.
