@@ -22,6 +22,7 @@ include dv/sim.mk
 include $(wildcard dv/unit/*/unit.mk)
 include dv/coverage/coverage.mk
 include syn/syn.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test progs mutants checker-faults clean
