@@ -2,6 +2,8 @@
 // lv_bpd_chk.sv : direction predictor write queues
 // =============================================================================
 
+`default_nettype none
+
 // A full queue takes p0 except in the two cycles after a full flush, so it
 // drains within three cycles
 bind lv_bpd_tage lv_fifo_chk #(
@@ -45,3 +47,5 @@ bind lv_bpd_bim lv_fifo_chk #(
     .lv_count    (lv_wq_count_q),
     .lv_full     (lv_bim_full)
 );
+
+`default_nettype wire

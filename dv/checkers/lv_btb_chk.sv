@@ -2,6 +2,8 @@
 // lv_btb_chk.sv : main BTB training handshake and write queue
 // =============================================================================
 
+`default_nettype none
+
 module lv_btb_chk #(
     parameter int WQ_W = 8
 ) (
@@ -128,3 +130,5 @@ bind lv_btb_main lv_btb_chk #(
     }),
     .lv_wq_valid_q    (lv_wq_valid_q)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_cq_chk.sv : FTQ copy queue order and the copy write
 // =============================================================================
 
+`default_nettype none
+
 module lv_cq_chk (
     input logic        clk,
     input logic        rst_n,
@@ -132,3 +134,5 @@ bind lv_ftq_cq lv_cq_chk u_lv_cq_chk (
     .lv_cp_write  (lv_cp_write),
     .lv_cp_tq     (lv_cp_tq)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_crit_chk.sv : learner hand-off checks of the critical table
 // =============================================================================
 
+`default_nettype none
+
 module lv_crit_chk #(
     parameter CRIT_N = 128
 ) (
@@ -55,3 +57,5 @@ bind lv_crit lv_crit_chk #(
     .lv_crit_hold_sent_q  (lv_crit_hold_sent_q),
     .lv_crit_hold_pc_q    (lv_crit_hold_pc_q)
 );
+
+`default_nettype wire

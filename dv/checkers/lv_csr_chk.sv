@@ -2,6 +2,8 @@
 // lv_csr_chk.sv : control-register port handshake and responses
 // =============================================================================
 
+`default_nettype none
+
 module lv_csr_chk (
     input logic        clk,
     input logic        rst_n,
@@ -106,3 +108,5 @@ bind lv_csr lv_csr_chk u_lv_csr_chk (
     .lv_csr_resp_err  (lv_csr_resp_err),
     .lv_csr_req_q     (lv_csr_req_q)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_fb_chk.sv : instruction-cache fill buffers
 // =============================================================================
 
+`default_nettype none
+
 module lv_fb_chk (
     input logic         clk,
     input logic         rst_n,
@@ -154,3 +156,5 @@ bind lv_icache_fill lv_fb_chk u_lv_fb_chk (
     .lv_inst_set      (lv_inst_set),
     .lv_inst_line     (lv_inst_line)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_flag_chk.sv : fetch-side guard flags seen by decode
 // =============================================================================
 
+`default_nettype none
+
 module lv_flag_chk (
     input logic         clk,
     input logic         rst_n,
@@ -74,3 +76,5 @@ bind lv_dec_rgn lv_flag_chk u_lv_flag_chk (
     .lv_rentry_de_q (lv_rentry_de_q),
     .lv_desc_entry_q(lv_desc_entry_q)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_hist_chk.sv : repaired history against the retained branches
 // =============================================================================
 
+`default_nettype none
+
 module lv_hist_chk #(
     parameter int TAGE_NUM = 8
 ) (
@@ -594,3 +596,5 @@ bind lv_fe_top lv_hist_chk #(
     .lv_cmt_ptr        (u_bpd.u_hist.lv_cmt_ptr_next),
     .lv_cmt_path       (u_bpd.u_hist.lv_cmt_path_next)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_hs_chk.sv : payload and withdrawal of an offer with a ready
 // =============================================================================
 
+`default_nettype none
+
 module lv_hs_chk #(
     parameter string NAME  = "offer",
     parameter int    WIDTH = 8,
@@ -79,3 +81,5 @@ bind lv_ftq_tq lv_hs_chk #(
     .lv_ready  (lv_bpd_upd_ready),
     .lv_payload({lv_bpd_upd_pc, lv_bpd_upd_meta, lv_bpd_upd_cond, lv_bpd_upd_taken})
 );
+
+`default_nettype wire

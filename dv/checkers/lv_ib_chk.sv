@@ -2,6 +2,8 @@
 // lv_ib_chk.sv : instruction buffer order and occupancy
 // =============================================================================
 
+`default_nettype none
+
 module lv_ib_chk (
     input logic           clk,
     input logic           rst_n,
@@ -252,3 +254,5 @@ bind lv_align_ib lv_ib_chk u_lv_ib_chk (
     .lv_ib_rgn          (lv_ib_rgn),
     .lv_count_ib        (lv_count_ib)
 );
+
+`default_nettype wire

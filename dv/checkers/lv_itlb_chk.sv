@@ -2,6 +2,8 @@
 // lv_itlb_chk.sv : ITLB walk handshake and walk tracking
 // =============================================================================
 
+`default_nettype none
+
 module lv_itlb_chk (
     input logic        clk,
     input logic        rst_n,
@@ -99,3 +101,5 @@ bind lv_itlb lv_itlb_chk u_lv_itlb_chk (
     .lv_ptw_req_priv  (lv_ptw_req_priv),
     .lv_ptw_resp_valid(lv_ptw_resp_valid)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_ras_chk.sv : committed and restored return stack against a model
 // =============================================================================
 
+`default_nettype none
+
 module lv_ras_chk (
     input logic clk,
     input logic rst_n,
@@ -210,3 +212,5 @@ bind lv_fe_top lv_ras_chk u_lv_ras_chk (
         u_btb.u_ras.lv_spec_q[0]
     })
 );
+
+`default_nettype wire

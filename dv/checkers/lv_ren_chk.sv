@@ -2,6 +2,8 @@
 // lv_ren_chk.sv : rename register ownership and dispatch checks
 // =============================================================================
 
+`default_nettype none
+
 module lv_ren_chk #(
     parameter OUT_W = 64
 ) (
@@ -289,3 +291,5 @@ bind lv_ren lv_ren_chk #(
     .lv_dis_dst_preg    (lv_dis_dst_preg),
     .lv_dis_bundle      (u_out.lv_head_data_q)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_rgn_chk.sv : guard-tag pool and region-status port checks
 // =============================================================================
 
+`default_nettype none
+
 module lv_rgn_chk (
     input logic        clk,
     input logic        rst_n,
@@ -64,3 +66,5 @@ bind lv_dec_tag lv_rgn_chk u_lv_rgn_chk (
     .lv_tag_ended   (lv_tag_ended),
     .lv_tag_disp    (lv_tag_disp)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_rst_chk.sv : port traffic around a reset and the first cycle after it
 // =============================================================================
 
+`default_nettype none
+
 module lv_rst_chk (
     input logic       clk,
     input logic       rst_n,
@@ -145,3 +147,5 @@ bind lv_fe_top lv_rst_chk u_lv_rst_chk (
     .lv_csr_req_ready (lv_csr_req_ready),
     .lv_csr_resp_valid(lv_csr_resp_valid)
 );
+
+`default_nettype wire

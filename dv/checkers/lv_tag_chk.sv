@@ -2,6 +2,8 @@
 // lv_tag_chk.sv : guard-tag pool allocation, release and restore
 // =============================================================================
 
+`default_nettype none
+
 module lv_tag_chk (
     input logic        clk,
     input logic        rst_n,
@@ -125,3 +127,5 @@ bind lv_dec_tag lv_tag_chk u_lv_tag_chk (
     .lv_tail_q          (lv_tail_q),
     .lv_tag_ended       (lv_tag_ended)
 );
+
+`default_nettype wire

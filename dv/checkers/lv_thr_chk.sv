@@ -2,6 +2,8 @@
 // lv_thr_chk.sv : throttle state and verdict checks
 // =============================================================================
 
+`default_nettype none
+
 module lv_thr_chk (
     input logic         clk,
     input logic         rst_n,
@@ -50,3 +52,5 @@ bind lv_thr lv_thr_chk u_lv_thr_chk (
     .lv_thr_phase_q (lv_thr_phase_q),
     .lv_thr_allow   (lv_thr_allow)
 );
+
+`default_nettype wire

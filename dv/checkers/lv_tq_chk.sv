@@ -2,6 +2,8 @@
 // lv_tq_chk.sv : training-queue order from retirement to the head
 // =============================================================================
 
+`default_nettype none
+
 module lv_tq_chk (
     input logic        clk,
     input logic        rst_n,
@@ -103,3 +105,5 @@ bind lv_ftq_tq lv_tq_chk u_lv_tq_chk (
     .lv_load        (lv_load),
     .lv_head_q      (lv_head_q)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_trn_chk.sv : training delay after block retirement
 // =============================================================================
 
+`default_nettype none
+
 module lv_trn_chk #(
     parameter int RET_N = 6,
     parameter int TQ_N  = 64,
@@ -93,3 +95,5 @@ bind lv_ftq_tq lv_trn_chk u_lv_trn_chk (
     .lv_head_idx    (lv_head_idx),
     .lv_drop_q      (lv_drop_q)
 );
+
+`default_nettype wire

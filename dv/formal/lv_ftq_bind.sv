@@ -2,6 +2,8 @@
 // lv_ftq_bind.sv : FTQ proof checker binding
 // =============================================================================
 
+`default_nettype none
+
 bind lv_ftq_core lv_ftq_formal #(
     .ENTRIES(LV_FTQ_N),
     .IDX_W  (LV_FTQ_IDX_W)
@@ -38,3 +40,5 @@ bind lv_ftq_core lv_ftq_formal #(
     .pd_valid   (lv_pd_valid_f2),
     .pd_idx     (lv_pd_idx_f2)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // cover_monitor.sv : cover events from observation points in the block
 // =============================================================================
 
+`default_nettype none
+
 module lv_cover_monitor (
     input wire clk,
     input wire rst_n
@@ -112,7 +114,7 @@ end
 
 endmodule
 
-bind lv_ftq lv_cover_ftq #(
+bind lv_ftq_core lv_cover_ftq #(
     .ENTRIES(LV_FTQ_N),
     .IDX_W  (LV_FTQ_IDX_W),
     .RES_N  (LV_RES_N)
@@ -125,3 +127,5 @@ bind lv_ftq lv_cover_ftq #(
     .res_mispredict(lv_res_mispredict),
     .res_diverged  (lv_res_diverged)
 );
+
+`default_nettype wire

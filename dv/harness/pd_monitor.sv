@@ -2,6 +2,8 @@
 // pd_monitor.sv : predecode redirects for the performance monitor
 // =============================================================================
 
+`default_nettype none
+
 module lv_pd_monitor (
     input wire        clk,
     input wire        rst_n,
@@ -44,3 +46,5 @@ bind lv_fe_top lv_pd_monitor u_lv_pd_monitor (
     .lv_pd_straddle_f2(u_align.lv_cut_f2 || (u_align.lv_join_f2 && u_align.u_f2.lv_cause_f2[0]) ||
                        (|(u_align.u_f2.lv_cause_f2 & u_align.u_f2.lv_split_f2)))
 );
+
+`default_nettype wire

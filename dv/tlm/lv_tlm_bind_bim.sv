@@ -2,6 +2,8 @@
 // lv_tlm_bind_bim.sv : model binding for the bimodal-only predictor
 // =============================================================================
 
+`default_nettype none
+
 // The bimodal build has no table observation point, so the model checks the
 // predictor through its ports and the observation inputs are tied off
 bind lv_fe_top lv_tlm_mon #(
@@ -93,3 +95,5 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_conf    ('0),
     .obs_loop_age     ('0)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_tlm_bind_obs.sv : model binding with the predictor observation point
 // =============================================================================
 
+`default_nettype none
+
 // Parameters of a bind resolve in lv_fe_top, so the model follows the build
 bind lv_fe_top lv_tlm_mon #(
     .BPD_MODE(1),
@@ -92,3 +94,5 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_conf    (u_bpd.u_loop.lv_loop_conf_q),
     .obs_loop_age     (u_bpd.u_loop.lv_loop_age_q)
 );
+
+`default_nettype wire

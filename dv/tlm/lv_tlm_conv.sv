@@ -2,6 +2,8 @@
 // lv_tlm_conv.sv : learner observation for the model
 // =============================================================================
 
+`default_nettype none
+
 // Bound into lv_fe_top, so u_conv resolves upwards to the lv_conv instance
 module lv_tlm_conv_obs (
     input logic clk
@@ -90,3 +92,5 @@ module lv_tlm_conv_obs (
 endmodule
 
 bind lv_fe_top lv_tlm_conv_obs u_lv_tlm_conv_obs (.clk(clk));
+
+`default_nettype wire

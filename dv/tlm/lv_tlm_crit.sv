@@ -2,6 +2,8 @@
 // lv_tlm_crit.sv : critical-table observation for the model
 // =============================================================================
 
+`default_nettype none
+
 module lv_tlm_crit_obs #(
     parameter int CRIT_N = 128
 ) (
@@ -102,3 +104,5 @@ bind lv_fe_top lv_tlm_crit_obs #(
     .lv_crit_win_q       (u_crit.lv_crit_win_q),
     .lv_crit_clear       (u_crit.lv_crit_clear)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // lv_tlm_pred.sv : predication-table observation for the model
 // =============================================================================
 
+`default_nettype none
+
 // Bound into lv_fe_top, so u_pred resolves upwards to the lv_pred instance
 module lv_tlm_pred_obs (
     input logic clk
@@ -75,3 +77,5 @@ module lv_tlm_pred_obs (
 endmodule
 
 bind lv_fe_top lv_tlm_pred_obs u_lv_tlm_pred_obs (.clk(clk));
+
+`default_nettype wire

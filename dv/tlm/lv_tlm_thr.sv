@@ -2,6 +2,8 @@
 // lv_tlm_thr.sv : throttle observation for the model
 // =============================================================================
 
+`default_nettype none
+
 module lv_tlm_thr_obs (
     input logic            clk,
     input logic            lv_pred_new_valid,
@@ -129,3 +131,5 @@ bind lv_fe_top lv_tlm_thr_obs u_lv_tlm_thr_obs (
     .lv_thr_good_q    (u_thr.lv_thr_good_q),
     .lv_thr_reset_q   (u_thr.lv_thr_reset_q)
 );
+
+`default_nettype wire

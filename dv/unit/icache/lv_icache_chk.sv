@@ -2,6 +2,8 @@
 // lv_icache_chk.sv : port-rule assertions bound to the icache
 // =============================================================================
 
+`default_nettype none
+
 module lv_icache_chk (
     input wire         clk,
     input wire         rst_n,
@@ -163,3 +165,5 @@ a_flush_slot2: assert property (@(posedge clk) disable iff (!rst_n)
 endmodule
 
 bind lv_icache lv_icache_chk u_lv_icache_chk (.*);
+
+`default_nettype wire
