@@ -146,16 +146,18 @@ struct Bench {
     }
 
     // p0 read of a block and its p2 output two cycles later
-    void predict(uint64_t pc, const Meta& meta, unsigned taken)
+    void predict(uint64_t pc, const Meta& meta, unsigned taken) { predict(pc, meta, taken, taken); }
+
+    void predict(uint64_t pc, const Meta& meta, unsigned taken_p1, unsigned taken_p2)
     {
         step([&] {
             bpd.p0_valid = true;
             bpd.p0_pc    = pc;
         });
-        step([&] { bpd.taken_p1 = taken; });
+        step([&] { bpd.taken_p1 = taken_p1; });
         step([&] {
             bpd.meta_p2  = meta;
-            bpd.taken_p2 = taken;
+            bpd.taken_p2 = taken_p2;
         });
     }
 };
@@ -340,9 +342,10 @@ void test_tagged_training()
                result.tage[1].word[0] == ((0x202u << 3) | 7),
            "provider counter 0 to -1");
     expect(bench.model.use_alt() == 9, "use-alternate up for a new provider");
+    expect(result.tage_valid[2] && result.tage[2].we[0] && result.tage[2].word[0] == ((0x303u << 3) | 7),
+           "allocation in the lowest candidate");
     expect(result.tage_valid[3] && result.tage[3].we[0] && result.tage[3].word[0] == ((0x404u << 3) | 7),
-           "allocation in the second candidate, LFSR bit 0 of 0xace1 being set");
-    expect(!result.tage_valid[2], "nothing written in component 2");
+           "allocation in the second candidate as well, LFSR bit 0 of 0xace1 being set");
 
     // Second candidate chosen when bit 0 of the LFSR is set (0x59c3 after one step)
     SlotMeta slot1;
@@ -395,30 +398,32 @@ void test_observed_writes()
         bench.bpd.upd_taken = 1;
     });
 
-    // Bimodal 0 to 1, allocation in component 0 (LFSR bit 0 of 0xace1 is set,
-    // so the second candidate, component 1, takes it)
+    // Bimodal 0 to 1, allocation in components 0 and 1 (LFSR bit 0 of 0xace1
+    // is set, so the second candidate is taken as well)
     bench.step([&] {
         bench.bpd.bim_we      = true;
         bench.bpd.bim_set     = bim_index(pc);
         bench.bpd.bim_data    = 0x1;
-        bench.bpd.tage_we     = 1u << 2;
+        bench.bpd.tage_we     = (1u << 0) | (1u << 2);
+        bench.bpd.tage_set[0] = index[0];
+        bench.bpd.tage_data[0][0] = tag[0] << 3;
         bench.bpd.tage_set[1] = index[1];
         bench.bpd.tage_data[1][0] = tag[1] << 3;
     });
     expect(!verdict().failed, "observed writes of one update: " + verdict().first);
-    expect(bench.model.counted("tagged writes checked") == 1, "one tagged write checked");
+    expect(bench.model.counted("tagged writes checked") == 2, "two tagged writes checked");
 
-    // The same block again hits the allocated entry of component 1, which is
-    // new, so the alternate (bimodal, not taken) gives the tagged direction. A
-    // write with the wrong bimodal word is caught
+    // The same block again hits the allocated entries of components 0 and 1.
+    // Component 1 provides, and the new entry of component 0 (counter 0,
+    // taken) is the alternate. A write with the wrong bimodal word is caught
     verdict().clear();
     SlotMeta hit;
     hit.provider = 2;
     hit.counter  = 0;
-    hit.alt      = 0;
-    hit.tagged   = 0;
+    hit.alt      = 1;
+    hit.tagged   = 1;
     const Meta again = make_meta(pc, 0x1, index, tag, 2, hit, {});
-    bench.predict(pc, again, 0);
+    bench.predict(pc, again, 0, 1);
     expect(!verdict().failed && bench.model.counted("providers checked") == 1,
            "hit on the allocated entry: " + verdict().first);
     bench.retire(pc, 4, true);
