@@ -175,7 +175,10 @@ A taken 32-bit slot on the last halfword of a block of 16 halfwords ends the blo
 17, one halfword past the bytes that the cache returns. The FTQ therefore fetches the 32 bytes
 that follow the block start a second time, under the same FTQ index, right after the block
 (the FTQ datasheet, section Fetch and prefetch). The aligner recognises this rest because it
-repeats the FTQ index of the block before it and starts at that block's end. The rest is joined
+repeats the FTQ index of the block before it, starts at that block's end and follows a part of
+16 halfwords (PC bits 4:1 equal). The last rule is needed because the second part of a block
+that a cache miss splits at a line end also repeats the index and starts where the first part
+ends, and that part must never be dropped. The rest is joined
 with the held instruction and keeps nothing else. Its own block information, which is that of
 the older block, is replaced by an end of 1 and no slots. The joined instruction keeps its FTQ
 index, offset and slot, and it is written as predicted taken with the older block's target when

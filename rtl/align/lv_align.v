@@ -340,13 +340,17 @@ module lv_align (
   end
 
   // A block that repeats the FTQ index of the block before it and starts at
-  // that block's end is the rest of a taken straddler's block. The FTQ decides
+  // that block's end is the rest of a taken straddler's block. The second part
+  // of a block that a cache miss split at a line end has the same index and
+  // starts where the first part ends, so a rest is also told by the part
+  // before it being a whole block of 16 halfwords. The FTQ decides
   // on the rest when it fetches the block, from a prediction that p1 may still
   // change. A rest that the held straddler does not expect is dropped, and a
   // held taken straddler that meets any other block is cut with a redirect.
   reg lv_prev_valid_q;
   reg [LV_FTQ_IDX_W-1:0] lv_prev_idx_q;
   reg [LV_VA_W-1:0] lv_prev_next_q;
+  reg [4:1] lv_prev_low_q;
   reg lv_tail_f2;
 
   wire [LV_VA_W-1:0] lv_next_ref_f2 = lv_tail_f2 ? lv_pc_f2 : lv_split_next_f2;
@@ -354,8 +358,11 @@ module lv_align (
       (lv_pend_valid_f2 && !lv_fix_now && (lv_ic_pc_f1 == lv_pend_next_f2));
   wire lv_held_taken_f1 = lv_active_f2 ? (lv_pend_set_f2 && lv_pend_taken_set_f2) :
       (lv_pend_valid_f2 && !lv_fix_now && lv_pend_taken_f2);
-  wire lv_rest_f1 = lv_active_f2 ? ((lv_ic_idx_f1 == lv_idx_f2) && (lv_ic_pc_f1 == lv_next_ref_f2)) :
-      (lv_prev_valid_q && (lv_ic_idx_f1 == lv_prev_idx_q) && (lv_ic_pc_f1 == lv_prev_next_q));
+  wire lv_rest_f1 = (lv_active_f2 ?
+      ((lv_ic_idx_f1 == lv_idx_f2) && (lv_ic_pc_f1 == lv_next_ref_f2) &&
+       (lv_ic_pc_f1[4:1] == lv_pc_f2[4:1])) :
+      (lv_prev_valid_q && (lv_ic_idx_f1 == lv_prev_idx_q) && (lv_ic_pc_f1 == lv_prev_next_q) &&
+       (lv_ic_pc_f1[4:1] == lv_prev_low_q)));
   assign lv_tail_f1 = lv_rest_f1 && lv_held_taken_f1 && lv_join_f1;
   wire lv_stray_f1 = lv_rest_f1 && !lv_tail_f1;
   wire lv_miss_f1 = lv_held_taken_f1 && !lv_rest_f1;
@@ -389,6 +396,7 @@ module lv_align (
     if (lv_active_f2) begin
       lv_prev_idx_q  <= lv_idx_f2;
       lv_prev_next_q <= lv_next_ref_f2;
+      lv_prev_low_q  <= lv_pc_f2[4:1];
     end
   end
 
