@@ -16,7 +16,7 @@ PREDRGN_UNIT_CASES := unit_predrgn_tab       tab    tab    1     20000 \
                       unit_predrgn_mix2      tab    mix    2     20000 \
                       unit_predrgn_wr        tab    wr     3     20000 \
                       unit_predrgn_redir     tab    redir  4     20000 \
-                      unit_predrgn_rst       tab    rst    5     20000 \
+                      unit_predrgn_rst       tab    rst    5     40000 \
                       unit_predrgn_dead      tab    dead   6     20000 \
                       unit_predrgn_de_mix    de     mix    1     20000 \
                       unit_predrgn_de_mix2   de     mix    2     20000 \
