@@ -184,4 +184,10 @@ CR-16  The path from the f2 block register into the FTQ  Timing        The repai
        repair register (``u_align.lv_data_f2`` to                      conditional slots and the branch flag of a   model), history checker of every top-level
        ``u_ftq.u_fix.lv_fix_bits_q``) kept +5.6 ps at                  predecode redirect. The shift count and the  test. Synthesis was not run again
        2.5 ns                                                          bits are formed after the register
+CR-17  A block that crosses a line end and misses in     Data          The rest must also follow a part of 16       ``isa_fp_d`` (block at 0x80001ffe split at
+       the cache on its second line is fetched in two    corruption    halfwords (PC bits 4:1 equal), which a       0x80002000), ``straddle_br``,
+       parts with one FTQ index. The rest detection of                 split part never is                          ``pred_straddle`` and its ``_stress`` and
+       CR-10 took the second part for an unexpected                                                                 ``_reset`` runs
+       rest and dropped it, so its instructions never
+       reached decode
 =====  ================================================  ============  ===========================================  =============================================
