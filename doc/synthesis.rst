@@ -121,36 +121,37 @@ following table.
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +1.8
-Slack before buffering         -2,536.3
-Cells                          947,629
-Registers                      168,650
-Area                           240,003.2
-CPU time                       1,690 s, 6.6 GB
+Worst setup slack              +5.5
+Slack before buffering         -2,918.9
+Cells                          945,249
+Registers                      169,479
+Area                           240,671.0
 =============================  ====================================================
 
-The worst path runs from ``lv_bred_valid`` (port, 40% input budget) into the folded histories of
-the direction predictor (``u_bpd/u_hist.lv_spec_fold_q``). A flat run of the same RTL gave
-939,848 cells and +0.1, so keeping the units in place costs about 8,000 cells and does not move
-the worst slack by more than the estimate resolves (about 20 ps). The target of 125 ps (5% of the
-cycle) on every path is not met.
-
-The paths with the least slack in the block run are given in the following table.
+The slack before buffering is set by high-fanout nets, such as the copy-queue read pointer that
+selects the BTB training set, which synthesis leaves for placement to buffer. The target of 125 ps
+(5% of the cycle) on every path is not met. The paths with the least slack are given in the
+following table.
 
 ==============================================  ====================================================  =======
 Start                                           End                                                   Slack
 ==============================================  ====================================================  =======
-``lv_bred_valid`` (port)                        ``u_bpd/u_hist.lv_spec_fold_q``                       +1.8
-``u_dec/lv_insn_de_q`` (decode register)        ``u_dec/lv_shadow_ckpt_q``                            +10.2
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_fix.lv_fix_addr_q``                         +10.4
-``u_conv/lv_cand_pc_q``                         ``u_conv/lv_target_q``                                +10.9
-``u_conv/lv_cand_pc_q``                         ``u_conv/lv_conv_wr_reconv``                          +12.1
+``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_tail.lv_rest_pc_q``          +5.5
+``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +8.2
+``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +14.5
 ==============================================  ====================================================  =======
+
+The retirement inputs of the committed return stack and history are registered, and the repair
+select of the speculative return stack and of the folded copies is made at the register, so no
+port path into those copies is among the worst paths.
 
 Unit layouts
 ============
 
-Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores. The port delays
+Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores. The RTL of
+``lv_pred`` (straddling guards, split of the region module) and of ``lv_btb`` (registered
+retirement inputs of the return stack) has changed since their runs. The RTL of the other units
+in the table is that of the current block. The port delays
 were the 40% budget of the block on every data port (1000 and 50), because the table of derived
 delays was not ready when the layouts ran (section 6). The results are given in the following
 table. Cells are those of the unit synthesis and of the layout (taps and fillers left out, hold

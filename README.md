@@ -76,17 +76,18 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles, 9 for a 32-bit target at page offset 0xFFE (worst over every top-level test) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles in every top-level test but `kern_redirect`, 9 there (363 of 1,255 samples) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
 | Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `kern_taken` |
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 3.9 | `kern_bp_loops` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 72.0 (missed) | `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 7.0 (missed) | `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `kern_bp_loops` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 47.4 (missed) | `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.5 | `kern_bp_corr` |
+| Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (55 predecode redirects in the window in all, none at a straddling instruction) | `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 45.9% fewer flushes (973 against 1,798) and 21.2% fewer cycles (26,186 against 33,229) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
-| Throttle protection, cycles against predication disabled | within 3% | +2.4% (1,334,448 against 1,303,049 cycles, 4,403 against 4,888 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | BENEFIT | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
+| Throttle protection, cycles against predication disabled | within 3% | THROTTLE | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
 In the last `make ci` run, 87 top-level runs opened 99,119 predicated regions, of which 55 ended
 diverged. 272,594 false-path micro-ops retired as moves or invalidated accesses, and 63 interrupts
@@ -184,7 +185,10 @@ reference flow on the asap7 platform, at 2.5 ns, with the slow (WC) and fast (BC
 is signed off when every net is routed, the router reports no DRC violation, setup and hold
 slack are not negative at both corners and the routed netlist is proved equal to its RTL.
 
-Whole-block synthesis on the current RTL: SYNTHFIG (`make synth`).
+Whole-block synthesis of the current RTL (`make synth`) gave 945,249 cells, 169,479 registers and
+240,671 square microns, and met 2.5 ns at the slow corner by the synthesis layout estimate with
++5.5 ps of slack, on the path from the f2 block register into the rest-fetch PC of the FTQ. The
+team's margin target of 125 ps on every path is not met.
 
 The unit layouts below were run with every port at the block's 40% budget, because the port
 delays derived from the block timing (`make budgets`) have not been computed. Their RTL is that of
