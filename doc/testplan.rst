@@ -706,39 +706,44 @@ in Verilator but reach nothing that the top level misses, so they run only with 
 Results
 -------
 
-The figures below were measured by ``make coverage`` on the CI set, after four exclusion rows that
-remove 69 line points and 8 branch points. The whole set reached the same lines and branches.
+The figures below were measured by ``make coverage`` on the CI set of the current RTL, after four
+exclusion rows that remove 69 line points and 8 branch points.
 
 ========  ==================  ==============  ==========  ==============  ==========
 Unit      Modules             Lines           Lines (%)   Branches        Branches (%)
 ========  ==================  ==============  ==========  ==============  ==========
-align     6                   486 of 487      99.8        141 of 142      99.3
-bpd       5                   431 of 437      98.6        153 of 156      98.1
-btb       4                   222 of 228      97.4        86 of 86        100.0
+align     6                   551 of 552      99.8        181 of 182      99.5
+bpd       7                   447 of 453      98.7        153 of 156      98.1
+btb       4                   244 of 250      97.6        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
 csr       3                   129 of 133      97.0        16 of 16        100.0
-dec       4                   641 of 654      98.0        155 of 160      96.9
-ftq       8                   606 of 609      99.5        245 of 246      99.6
-icache    4                   340 of 340      100.0       159 of 160      99.4
+dec       4                   632 of 654      96.6        153 of 160      95.6
+ftq       11                  655 of 672      97.5        261 of 266      98.1
+icache    5                   340 of 340      100.0       159 of 160      99.4
 itlb      2                   140 of 146      95.9        33 of 36        91.7
-pred      5                   445 of 448      99.3        157 of 164      95.7
-ren       9                   330 of 330      100.0       80 of 80        100.0
+pred      6                   451 of 462      97.6        159 of 168      94.6
+ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     55                  4,161 of 4,207  98.9        1,366 of 1,388  98.4
+Total     63                  4,310 of 4,387  98.2        1,424 of 1,454  97.9
 ========  ==================  ==============  ==========  ==============  ==========
 
-Every unit is above 90%. Two modules have a group of branches under 90%, listed below.
+Every unit is above 90%. Three modules have a group of lines or branches under 90%, listed below.
 
-=============  ==========  ===============================================================
-Module         Branches    Reason
-=============  ==========  ===============================================================
-lv_itlb_array  10 of 12    Replacement by the fill pointer when all 64 entries are valid.
-                           No program touches more than 64 pages between two fences
-lv_pred_table  42 of 48    Allocation into a full table (low-confidence entry, then the
-                           replacement pointer). No run trains more than 32 candidates
-=============  ==========  ===============================================================
+=============  ==========================  ====================================================
+Module         Reached                     Reason
+=============  ==========================  ====================================================
+lv_itlb_array  Branches 10 of 12           Replacement by the fill pointer when all 64 entries
+                                           are valid. No program touches more than 64 pages
+                                           between two fences
+lv_pred_table  Branches 42 of 48           Allocation into a full table (low-confidence entry,
+                                           then the replacement pointer). No run trains more
+                                           than 32 candidates
+lv_ftq_tail    Lines 46 of 60, branches    The rest fetch of a taken straddling branch. The CI
+               14 of 18                    set was picked before ``straddle_br`` and
+                                           ``pred_straddle`` existed, and it holds neither
+=============  ==========================  ====================================================
 
 29 of the 32 cover points reach their goals. The three points below are open and are listed in
 ``dv/known_issues.txt`` with the values they miss, so the target reports them as known issues and
