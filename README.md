@@ -86,11 +86,11 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.5 | `kern_bp_corr` |
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (55 predecode redirects in the window in all, none at a straddling instruction) | `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `hist_deep` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | BENEFIT | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
-| Throttle protection, cycles against predication disabled | within 3% | THROTTLE | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
+| Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
-In the last `make ci` run, 87 top-level runs opened 99,119 predicated regions, of which 55 ended
-diverged. 272,594 false-path micro-ops retired as moves or invalidated accesses, and 63 interrupts
+In the last `make ci` run, 89 top-level runs opened 102,732 predicated regions, of which 62 ended
+diverged. 290,947 false-path micro-ops retired as moves or invalidated accesses, and 68 interrupts
 were taken inside a region, every run compared with Spike. A diverged instance clears its entry's
 confidence, which keeps divergences rare.
 
@@ -129,7 +129,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 27 top-level and 2 unit tests: LINECOV lines and BRCOV branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and the cover points of the test plan (`doc/testplan.rst`, Coverage) |
+| `coverage` | Verilator build of the same testbench on 27 top-level and 2 unit tests: 98.2% of lines and 97.9% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and the cover points of the test plan, of which 29 of 32 reach their goals and three are listed as known misses (`doc/testplan.rst`, Coverage) |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30) (`doc/mutants.rst`) |
@@ -221,7 +221,7 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Direction accuracy | `kern_bp_periodic` gives PERIODIC mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (CORR against 5.6) |
+| Direction accuracy | `kern_bp_periodic` gives 47.4 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (4.5 against 5.6) |
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
@@ -235,7 +235,7 @@ authors.
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | CITIME |
+| CI run time | The last run of `.ci/run` on a clean clone took 21 minutes on this eight-core machine, while a synthesis run and a predication measurement shared it, and used 134 CPU-minutes, of which the 165 top-level simulations took 96 (5,781 s by the summary line). Each simulation now builds on one thread, which cut its CPU time by about a third, but the bound checkers added about a fifth (`ras_hints`: 87 CPU-seconds without them, 107 with them). A two-core machine would take over an hour, against the half-hour aim. `dv/scripts/test_times.py` lists the runs by CPU time |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
