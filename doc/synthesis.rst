@@ -259,7 +259,6 @@ The items below were not done on the current RTL.
   the layout of ``lv_btb`` stopped after global routing (section 4).
 * The equivalence check of ``lv_pred`` gave no answer (exit 2, no relation found between the
   registers under unknown start values). A run that holds ``rst_n`` low for two cycles first
-  (``EQ_RESET=1``) was stopped without an answer after 16 minutes of its 30-minute budget,
-  because of the time limit of this round. The check of ``lv_btb`` was
-  stopped, because its layout failed.
+  (``EQ_RESET=1``) was stopped without an answer after 16 minutes of its 30-minute budget. The
+  check of ``lv_btb`` was not run, because its layout failed.
 * The gate-level test did not pass, for the reason given in section 5.2.
