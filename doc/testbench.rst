@@ -43,11 +43,22 @@ Page-table walker   Sv39 and Sv48 walks from the root in req_satp. Returns the l
                     Access fault for a PTE outside RAM
 Back end            Executes the dispatched micro-ops and drives resolutions, retirements and
                     redirects, and stops the run at the store to ``tohost``. A load from
-                    the slow range takes ``slow_latency`` cycles, any other load 3
+                    the slow range takes ``slow_latency`` cycles, or the latency of the
+                    slow-load schedule, any other load 3
 CSR requester       Set-up writes, an optional sweep of the register map and random
                     requests on the control-register port, each response checked against
                     a model of the register map
 ==================  ======================================================================
+
+A slow-load schedule (``slow_schedule``) changes the latency of slow loads during the run, so
+that a program can meet a memory whose speed changes between throttle epochs. Each step names a
+count of retired true-path instructions and the latency from that count on. A load takes the
+latency of the last step whose count has been reached at its own place in the retirement order,
+which the back end estimates as the true-path instructions retired since reset plus the
+micro-ops older than the load in its window. A load that runs ahead of retirement therefore
+takes the latency of the step in which it will retire, not of the one in which it issues. The
+throttle counts the same retirements, so a step at a multiple of the epoch length falls on an
+epoch end, within the few retirements that each epoch end drops.
 
 Checks
 ======
@@ -512,6 +523,9 @@ be_rgn_percent         30          Share of cycles with ``lv_rgn_ready`` low
 be_rgn_hold            400         Cycles low in the hold mode
 slow_base, slow_size   0x8F000000  Slow range (16 MiB) of the memory map
 slow_latency           100         Cycles of a load from the slow range
+slow_schedule          (none)      Slow-load schedule, comma-separated ``retired:latency``
+                                   steps in rising order of the count (section Structure).
+                                   A malformed list fails the run before the first clock
 spike_stepped          0           The Spike log comes from stepped Spike
 csr_rate               1           Percent of cycles that start a CSR request
 csr_sweep              0           Sweep the register map after the set-up writes

@@ -315,6 +315,7 @@ struct BackEnd::Impl {
     bool sources_ready(const Uop& uop) const;
     bool older_blocks(size_t index) const;
     void execute(Uop& uop, size_t index);
+    unsigned long_load_latency(size_t index) const;
     void retire_and_redirect(bool& redirected);
     void resolve();
     void flush_after(size_t index);

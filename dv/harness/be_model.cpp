@@ -605,6 +605,19 @@ void BackEnd::Impl::take_region_status()
     }
 }
 
+// A scheduled latency applies from the load's own place in the retirement
+// order, estimated as the retired count plus the micro-ops older than it in
+// the window. Loads that run ahead of retirement would otherwise carry the
+// old latency past the step.
+unsigned BackEnd::Impl::long_load_latency(size_t index) const
+{
+    unsigned latency = cfg.long_load_latency;
+    for (const BackEndConfig::LatencyStep& step : cfg.long_load_schedule)
+        if (stat.retired + index >= step.retired)
+            latency = step.latency;
+    return latency;
+}
+
 void BackEnd::Impl::execute(Uop& uop, size_t index)
 {
     check_issue(uop);
@@ -624,7 +637,7 @@ void BackEnd::Impl::execute(Uop& uop, size_t index)
         exec_load(uop, index);
         latency = cfg.load_latency;
         if (cfg.long_load_size && uop.paddr - cfg.long_load_base < cfg.long_load_size)
-            latency = cfg.long_load_latency;
+            latency = long_load_latency(index);
         break;
     default:      exec_int(uop);             break;
     }

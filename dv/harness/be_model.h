@@ -223,6 +223,14 @@ struct BackEndConfig {
     uint64_t long_load_base = 0;
     uint64_t long_load_size = 0;
 
+    // Latency of those loads from a count of retired true-path instructions
+    // on, in rising order of the count
+    struct LatencyStep {
+        uint64_t retired = 0;
+        unsigned latency = 0;
+    };
+    std::vector<LatencyStep> long_load_schedule;
+
     // lv_dis_ready
     Backpressure backpressure   = Backpressure::NONE;
     unsigned     stall_percent  = 30;

@@ -68,6 +68,7 @@ const Option OPTION_TABLE[] = {
     {"slow_base",            "0x8F000000"},
     {"slow_size",            "0x01000000"},
     {"slow_latency",         "100"},
+    {"slow_schedule",        ""},
     {"spike_stepped",        "0"},
     {"csr_rate",             "1"},
     {"csr_sweep",            "0"},
@@ -116,6 +117,35 @@ uint64_t option_number(const std::string& name)
 double option_real(const std::string& name)
 {
     return std::strtod(option(name).c_str(), nullptr);
+}
+
+// Slow-load schedule: retired:latency pairs, comma-separated, rising counts
+bool parse_schedule(const std::string& text, std::vector<BackEndConfig::LatencyStep>& steps)
+{
+    steps.clear();
+    size_t start = 0;
+    while (start < text.size()) {
+        size_t end = text.find(',', start);
+        if (end == std::string::npos)
+            end = text.size();
+        const std::string item  = text.substr(start, end - start);
+        const size_t      colon = item.find(':');
+        if (colon == std::string::npos || colon == 0 || colon + 1 == item.size())
+            return false;
+        char* rest = nullptr;
+        BackEndConfig::LatencyStep step;
+        step.retired = std::strtoull(item.substr(0, colon).c_str(), &rest, 0);
+        if (*rest)
+            return false;
+        step.latency = unsigned(std::strtoul(item.substr(colon + 1).c_str(), &rest, 0));
+        if (*rest)
+            return false;
+        if (!steps.empty() && step.retired <= steps.back().retired)
+            return false;
+        steps.push_back(step);
+        start = end + 1;
+    }
+    return true;
 }
 
 // =============================================================================
@@ -507,6 +537,9 @@ extern "C" int lv_dpi_start()
     be_config.long_load_base       = option_number("slow_base");
     be_config.long_load_size       = option_number("slow_size");
     be_config.long_load_latency    = unsigned(option_number("slow_latency"));
+    if (!parse_schedule(option("slow_schedule"), be_config.long_load_schedule))
+        return fail("+slow_schedule=" + option("slow_schedule") +
+                    " is not a list of retired:latency pairs in rising order");
     be_config.seed                 = seed;
     be_config.tohost               = h.image.symbol("tohost");
     be_config.fromhost             = h.image.symbol("fromhost");
