@@ -419,7 +419,7 @@ CP24   Region diverged (region status)                             pred_flush, p
                                                                    pred_fencei
 CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
 CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr
-       retire, per type
+       retire, per type, and for type 3 per guard direction
 CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
 CP28   False-path micro-op retired                                 every pred program
 CP29   Divergence, per cause                                       pred_flush, pred_vm,
@@ -434,7 +434,12 @@ The predication points CP22 to CP29 and CP32 are taken at the ports. A region's 
 from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
 body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
 CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
-left when an interrupt redirect arrives.
+left when an interrupt redirect arrives. It counts by the region's type and, in the keys 1N to
+BT, by the guard direction under which that micro-op is on the true path (``lv_dis_path``). A
+false-path micro-op is never an interrupt boundary, so the oldest micro-op left is always on the
+true path. For type 3, 3T means that the taken path, which is fetched first, is the true path and
+the not-taken path behind it is flushed by the interrupt, and 3N means that the taken path has
+retired as moves and the interrupt lands in the not-taken path.
 
 CP29 applies the end rules of region marking, in their order, to the first micro-op after a
 region that ended diverged. The causes are reconvergence reached with a failed check or before
@@ -654,8 +659,9 @@ Exclusions      Every row of ``dv/coverage/exclusions.tsv`` gives a reason and m
 
 A counted point must be above zero, and a point that lists values must hold every value named in
 its goal. CP11 needs causes 1 to 9, 11, 12, 13 and 15, because cause 0 cannot arise with compressed
-instructions and 10 and 14 are reserved. CP20 needs the five static rounding modes, CP29 the five
-end rules E1 to E5 and CP31 the six moves of the throttle state table.
+instructions and 10 and 14 are reserved. CP20 needs the five static rounding modes, CP26 the four
+types and both guard directions of type 3 (3T and 3N), CP29 the five end rules E1 to E5 and CP31
+the six moves of the throttle state table.
 
 Exclusions
 ----------

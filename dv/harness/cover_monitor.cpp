@@ -376,11 +376,12 @@ void CoverMonitor::cycle(const CoverCycle& port)
             retired_any && !last_transfer && last_pc >= hammock_guard && last_next < hammock_reconv)
             hit(21);
 
-        // An interrupt with the next micro-op to retire inside a region
+        // An interrupt with the next micro-op to retire inside a region, by
+        // type and by the guard direction that put that micro-op on the true path
         if (redirect.kind == KIND_TRAP && started && (port.trap_cause & INTERRUPT) && !in_flight.empty()) {
             const InFlight& next = in_flight.front();
             if ((next.role == ROLE_BODY || next.role == ROLE_JUMPER) && regions.count(next.region))
-                interrupted[regions[next.region].type()]++;
+                interrupted[regions[next.region].type()][next.path]++;
         }
         in_flight.clear();
         close_region(nullptr);
@@ -427,6 +428,7 @@ void CoverMonitor::cycle(const CoverCycle& port)
             entry.ckpt_valid = slot.ckpt_valid;
             entry.ckpt       = slot.ckpt;
             entry.region     = slot.role == ROLE_NONE ? 0 : open_region;
+            entry.path       = slot.path;
             in_flight.push_back(entry);
             if (slot.flt == FLT_IPF)
                 fault_pending = true;
@@ -498,12 +500,17 @@ std::string CoverMonitor::report() const
 
     std::string types;
     std::string inside;
+    std::string directions;
     for (unsigned type = 0; type < TYPE_N; type++) {
         types += std::string(type ? "," : "") + TYPE_NAME[type] + ":" + std::to_string(opened[type]);
-        inside += std::string(type ? "," : "") + TYPE_NAME[type] + ":" + std::to_string(interrupted[type]);
+        inside += std::string(type ? "," : "") + TYPE_NAME[type] + ":" +
+                  std::to_string(interrupted[type][0] + interrupted[type][1]);
+        for (unsigned taken = 0; taken < 2; taken++)
+            directions += std::string(",") + TYPE_NAME[type] + (taken ? "T" : "N") + ":" +
+                          std::to_string(interrupted[type][taken]);
     }
     text += " CP22=" + types;
-    text += " CP26=" + inside;
+    text += " CP26=" + inside + directions;
 
     std::string ends;
     for (unsigned cause = 0; cause < END_N; cause++)

@@ -83,6 +83,7 @@ private:
         bool     ckpt_valid = false;
         uint8_t  ckpt       = 0;
         uint64_t region     = 0;
+        bool     path       = false;
     };
 
     void hit(unsigned point, unsigned count = 1);
@@ -135,7 +136,7 @@ private:
     uint64_t                   region_count = 0;
     uint64_t                   open_region  = 0;
     uint64_t                   opened[TYPE_N]      = {};
-    uint64_t                   interrupted[TYPE_N] = {};
+    uint64_t                   interrupted[TYPE_N][2] = {};
     uint64_t                   causes_seen[END_N]  = {};
 
     // Observation-point events, present only in builds that have the unit
