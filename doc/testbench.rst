@@ -417,7 +417,9 @@ A false-path micro-op never forms a boundary, so an interrupt raised inside a re
 before the next true-path micro-op, and the saved PC is the one Spike saves. The test
 ``intr_step_stepped`` raises ``msip`` in one arm of a hammock, which places the interrupt
 inside the region when the hammock is predicated. ``intr_region_stepped`` runs ``intr_region``
-the same way.
+the same way. ``pred_intr_t3_stepped`` raises ``msip`` from stores at every body position
+but the last of both paths of a type 3 hammock, so the interrupt is taken next to a body
+micro-op or the jumper, under either direction of the guard.
 
 Cover points
 ============

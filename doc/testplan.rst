@@ -269,11 +269,21 @@ pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 
 pred_intr_pos   msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                 backward body, so that a Spike sampling interrupts before every
                 instruction takes each interrupt at that position (category sync)
+pred_intr_t3    800 passes of one type 3 hammock whose body stores raise msip at a     C5
+                random position of either path in five of sixteen passes. Runs only
+                under stepped Spike (``pred_intr_t3_stepped``), which takes each
+                interrupt next to the following body micro-op or the jumper, and must
+                reach CP26 3T and 3N
 ==============  =====================================================================  ==========
 
 The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
 length changes with the random bits, so they land at many retire positions. In Spike's log they
 land in the bodies of every type as well as between candidates.
+
+The type 3 candidates of pred_intr_pos never open a region. Each sits in a loop of about 15
+instructions, so the learner's not-taken watch meets the next instance of the guard inside its
+window of 32 and rejects the candidate (the lv_conv datasheet, rule W2). pred_intr_t3 keeps more
+than 32 instructions between two instances for this reason.
 
 Translation
 -----------
@@ -418,7 +428,7 @@ CP23   Region closed (region status)                               pred_types, p
 CP24   Region diverged (region status)                             pred_flush, pred_vm,
                                                                    pred_fencei
 CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
-CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr
+CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr, pred_intr_t3
        retire, per type, and for type 3 per guard direction
 CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
 CP28   False-path micro-op retired                                 every pred program

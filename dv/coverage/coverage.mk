@@ -30,13 +30,17 @@ COV_CI_TOP     := ras_hints pred_intr pred_btb pred_vm pred_edges sweep_body8_ke
                   sweep_epoch4k_kern_hammock rand_15 pred_fencei call_deep rand_4_bursty kern_bw17 \
                   kern_bw16 vm_fetch_fault isa_fp_s vm_asid intr_soft vm_sv48 vm_data_fault rand_12 \
                   trap_basic rvc_mix_stress fetch_fault intr_timer fence_i isa_ldst isa_amo
+
+# Runs written for one cover value, added after the pick
+COV_CI_TOP     += pred_intr_t3_stepped
 COV_CI_UNIT    := unit_thr_lowipc unit_thr_rand1
 
 # The whole set is every top-level test except those listed as failing, which
 # leave no coverage file, and those that need an option of the simulator (a
 # parameter, a random start state or a probe)
 COV_KNOWN      := $(shell awk '!/^\#/ && NF { print $$1 }' $(ROOT)/dv/known_issues.txt)
-COV_ALL_TOP    := $(filter-out $(COV_KNOWN),$(foreach t,$(TOP_TESTS),$(if $(TEST_SIM_$(t)),,$(t))))
+COV_ALL_TOP    := $(filter-out $(COV_KNOWN),$(foreach t,$(TOP_TESTS),$(if $(TEST_SIM_$(t)),,$(t))) \
+                  $(STEP_TESTS))
 COV_ALL_UNIT   := $(THR_UNIT_TESTS) $(CRIT_UNIT_TESTS)
 
 COV_TOP_TESTS  ?= $(if $(filter all,$(COV_SET)),$(COV_ALL_TOP),$(COV_CI_TOP))
@@ -73,17 +77,30 @@ $(COV_CRIT_VL)/Vtb: $(CRIT_UNIT_SV) $(CRIT_UNIT_RTL)
 # Runs
 # =============================================================================
 
-# A run always leaves its result, and the verdict is taken when every run is done
-$(call cov_result,$(sort $(COV_ALL_TOP) $(COV_CI_TOP))): $(COV_RUNS)/%/result: $(COV_TOP_VL)/Vtb \
-    $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log
+# One top-level run: name, ELF file, Spike log, seed, plusargs. A run always
+# leaves its result, and the verdict is taken when every run is done.
+define cov_top_run
 	@mkdir -p $(@D)
 	@rm -f $(@D)/coverage.dat
-	@cd $(ROOT) && start=$$(date +%s) && $(COV_TOP_VL)/Vtb +test=$* +elf=$(call test_elf,$*) \
-	    +spike_log=$(call test_log,$*) +seed=$(call test_seed,$*) $(TEST_ARGS_$*) \
-	    +verilator+seed+$(call test_seed,$*) +verilator+coverage+file+$(@D)/coverage.dat \
+	@cd $(ROOT) && start=$$(date +%s) && $(COV_TOP_VL)/Vtb +test=$(1) +elf=$(2) \
+	    +spike_log=$(3) +seed=$(4) $(5) \
+	    +verilator+seed+$(4) +verilator+coverage+file+$(@D)/coverage.dat \
 	    > $(@D)/vl.log 2>&1; \
 	status=$$?; { echo "$$start $$(date +%s)"; times; } > $(@D)/time; \
-	$(RESULT) $* $(@D)/vl.log $$status > $@; cat $@
+	$(RESULT) $(1) $(@D)/vl.log $$status > $@; cat $@
+endef
+
+COV_STEP_RUNS := $(filter $(STEP_TESTS),$(sort $(COV_ALL_TOP) $(COV_CI_TOP)))
+
+$(call cov_result,$(filter-out $(COV_STEP_RUNS),$(sort $(COV_ALL_TOP) $(COV_CI_TOP)))): \
+    $(COV_RUNS)/%/result: $(COV_TOP_VL)/Vtb \
+    $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log
+	$(call cov_top_run,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*))
+
+# Stepped runs take their program, log and plusargs from the stepped-run table
+$(call cov_result,$(COV_STEP_RUNS)): $(COV_RUNS)/%/result: $(COV_TOP_VL)/Vtb \
+    $(PROGS_DIR)/$$(call step_prog,$$*).elf $(PROGS_DIR)/$$(call step_prog,$$*).step.spike.log
+	$(call cov_top_run,$*,$(call step_file,$*).elf,$(call step_file,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*))
 
 $(call cov_result,$(THR_UNIT_TESTS)): $(COV_RUNS)/%/result: $(COV_THR_VL)/Vtb
 	@mkdir -p $(@D)

@@ -81,10 +81,17 @@ $(PROGS_DIR)/%.step.spike.log: $(PROGS_DIR)/%.elf $(PROGS_DIR)/spike_step.cmd
 	@echo "PASS $* under stepped spike"
 
 # Test: program, seed, then plusargs
-STEP_ARGS_intr_step_stepped   := intr_step 1 +be_rgn_mode=hold
-STEP_ARGS_intr_region_stepped := intr_region 1 +be_rgn_mode=bursty +be_stall_mode=random
+STEP_ARGS_intr_step_stepped    := intr_step 1 +be_rgn_mode=hold
+STEP_ARGS_intr_region_stepped  := intr_region 1 +be_rgn_mode=bursty +be_stall_mode=random
+STEP_ARGS_pred_intr_t3_stepped := pred_intr_t3 1 +ctl_epoch_len=0 +ctl_thr_shift=1
 
-STEP_TESTS := intr_step_stepped intr_region_stepped
+STEP_TESTS := intr_step_stepped intr_region_stepped pred_intr_t3_stepped
+
+# With epochs of 4,096 instructions the type 3 entry predicates in every on
+# epoch from the second epoch on, and a margin of half the off epoch keeps the
+# throttle from moving it. The run must take interrupts next to type 3 body micro-ops under
+# both guard directions.
+TEST_POST_pred_intr_t3_stepped := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py CP26 3T,3N
 
 step_prog = $(word 1,$(STEP_ARGS_$(1)))
 step_file = $(PROGS_PATH)/$(call step_prog,$(1))
@@ -97,3 +104,4 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(STEP_TESTS))): $(TEST_OUT)/%/resu
         $(PROGS_DIR)/$$(call step_prog,$$*).elf $(PROGS_DIR)/$$(call step_prog,$$*).step.spike.log \
         $(HARNESS_LIB).so $(TB_SV)
 	$(call run_test,$*,$(call step_file,$*).elf,$(call step_file,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*),)
+	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)
