@@ -338,7 +338,20 @@ kern_hammock        1,024 random words (256 new ones each pass), each with an   
 kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer on the node's flag mixed with a fresh
                     random word
+kern_throttle_flip  2,450 steps of a pointer chase in a ring of 16 nodes in the       CP31, LG>N and LB>N
+                    slow range, whose guard reads the node's flag and whose arms
+                    each load one of the two next pointers
 ==================  ================================================================  =========================
+
+kern_throttle_flip runs with epochs of 4,096 instructions (``+ctl_epoch_len=0``) and a slow-load
+schedule (``doc/testbench.rst``, section Structure) that gives slow loads 20 cycles in the first
+epoch pair, 3 cycles in the second and third and 20 cycles again from the fourth on. Predicated,
+a step costs the flag load and then the pointer load, and predicted, the pointer load runs
+beside the flag load and only a misprediction adds the second load and the redirect. Predication
+of the hammock therefore costs at 20 cycles and pays at 3, and the entry moves N>LB, LB>N, N>LG
+and LG>N. The run fails unless CP31 holds LG>N and LB>N (``dv/scripts/require_cover.py``).
+Run with ``make sim`` and slow loads of 20 cycles throughout, the entry moves N>LB and LB>B, and
+with 3 cycles throughout N>LG and LG>G.
 
 Random programs
 ===============
@@ -435,7 +448,8 @@ CP28   False-path micro-op retired                                 every pred pr
 CP29   Divergence, per cause                                       pred_flush, pred_vm,
                                                                    pred_fencei, pred_indirect
 CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock, pred_intr
-CP31   Throttle state transition                                   kern_throttle, prand
+CP31   Throttle state transition                                   kern_throttle, prand,
+                                                                   kern_throttle_flip
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
 =====  ==========================================================  ==============================

@@ -45,7 +45,7 @@ SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 # Target kernels
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
                   kern_hammock kern_throttle
-KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops
+KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
 
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20

@@ -248,6 +248,12 @@ $(foreach t,$(BP_CAUSE_PROGS),$(eval TEST_PROG_$(t)_causes := $(t)) \
 # the three passes (8,600 retired instructions) has trained the branches
 TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 
+# Epoch pairs of 8,192 instructions with slow loads of 20, 3, 3 and 20 cycles.
+# Predication of the hammock pays at 3 cycles and costs at 20, so its entry
+# must step back to neutral from both sides (LG>N and LB>N).
+TEST_ARGS_kern_throttle_flip := +ctl_epoch_len=0 +slow_latency=20 +slow_schedule=8192:3,24576:20
+TEST_POST_kern_throttle_flip := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py CP31 'LG>N,LB>N'
+
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
