@@ -712,10 +712,12 @@ Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with 
 1,500 to 4,500 for the simulator, so the whole regression would cost about 32 CPU-minutes. The CI
 therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
 set as the cheapest set that reaches every line, branch and cover-point value that the whole set
-reached. ``make coverage COV_SET=all`` runs every top-level test except the two listed in
-``dv/known_issues.txt``, which leave no coverage file, and those that need an option of the
-simulator (the parameter sweep points and the random start state), together with every throttle and
-critical-table unit test.
+reached. Two runs written for one cover value each, pred_intr_t3_stepped for CP26 and
+kern_throttle_flip for CP31, were added after the pick. ``make coverage COV_SET=all`` runs every
+top-level test except the two listed in ``dv/known_issues.txt``, which leave no coverage file, and
+those that need an option of the simulator (the parameter sweep points and the random start
+state), together with the stepped runs and every throttle and critical-table unit test. A
+stepped run takes its program, Spike log and plusargs from ``dv/unit/be/unit.mk``.
 
 The CI set is given below.
 
@@ -726,7 +728,7 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              sweep_epoch4k_kern_hammock, rand_15, pred_fencei, call_deep, rand_4_bursty, kern_bw17,
              kern_bw16, vm_fetch_fault, isa_fp_s, vm_asid, intr_soft, vm_sv48, vm_data_fault,
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
-             isa_amo
+             isa_amo, pred_intr_t3_stepped, kern_throttle_flip
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
@@ -748,7 +750,7 @@ btb       4                   244 of 250      97.6        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
-csr       3                   129 of 133      97.0        16 of 16        100.0
+csr       3                   130 of 133      97.7        16 of 16        100.0
 dec       4                   632 of 654      96.6        153 of 160      95.6
 ftq       11                  655 of 672      97.5        261 of 266      98.1
 icache    5                   340 of 340      100.0       159 of 160      99.4
@@ -756,7 +758,7 @@ itlb      2                   140 of 146      95.9        33 of 36        91.7
 pred      6                   451 of 462      97.6        159 of 168      94.6
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,310 of 4,387  98.2        1,424 of 1,454  97.9
+Total     63                  4,311 of 4,387  98.3        1,424 of 1,454  97.9
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Three modules have a group of lines or branches under 90%, listed below.
@@ -775,21 +777,20 @@ lv_ftq_tail    Lines 46 of 60, branches    The rest fetch of a taken straddling 
                                            ``pred_straddle`` existed, and it holds neither
 =============  ==========================  ====================================================
 
-29 of the 32 cover points reach their goals. The three points below are open and are listed in
-``dv/known_issues.txt`` with the values they miss, so the target reports them as known issues and
+31 of the 32 cover points reach their goals. The point below is open and is listed in
+``dv/known_issues.txt`` with the values it misses, so the target reports it as a known issue and
 fails only when a point misses a value that the list does not name.
 
 =====  ======================================  ================================================
 Point  Reached                                 Missing
 =====  ======================================  ================================================
-CP26   Types 1, 2 and backward                 An interrupt next to a type 3 body micro-op.
-                                               pred_intr opens only six type 3 regions
 CP29   E4 (body limit) only, with some ends    E1, E2, E3 and E5. A diverged instance clears
        not told apart at the ports             its entry's confidence, so divergences are rare
-CP31   N>LB, LB>B, N>LG, LG>G                  LG>N and LB>N, a verdict against an entry that
-                                               has taken one step. The throttle unit tests
-                                               reach both
 =====  ======================================  ================================================
+
+CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
+types 1, 2 and backward in pred_intr. CP31 reaches LG>N and LB>N in kern_throttle_flip only,
+once each.
 
 CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle and most prand programs, but
 not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing resolution. The test
@@ -801,14 +802,15 @@ CPU cost
 
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
 6.4 CPU-minutes (6.0 user and 0.4 system), and the runs and the verdict of the CI set took 6.5
-CPU-minutes. The whole set took 32 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
+CPU-minutes. The whole set took 32 CPU-minutes. The two runs added after the pick took 4 and 15
+CPU-seconds (pred_intr_t3_stepped and kern_throttle_flip) in a later ``make coverage``. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
 uses ``-O1``.
 
 Not covered
 ===========
 
-Interrupts arrive only after a CSR write or, in the sync programs, at Spike's batch ends, so the
-place inside a predicated region where C5 is hit follows from Spike's batch length and the path
-lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
+Outside the stepped runs, interrupts arrive only after a CSR write or, in the sync programs, at
+Spike's batch ends, so the place inside a predicated region where C5 is hit follows from Spike's
+batch length and the path lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
 are stimulus of the testbench, not of these programs. The random programs have no paging, so a
 page fault on a false path is only in pred_vm and vm_fetch_fault.
