@@ -269,11 +269,21 @@ pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 
 pred_intr_pos   msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                 backward body, so that a Spike sampling interrupts before every
                 instruction takes each interrupt at that position (category sync)
+pred_intr_t3    800 passes of one type 3 hammock whose body stores raise msip at a     C5
+                random position of either path in five of sixteen passes. Runs only
+                under stepped Spike (``pred_intr_t3_stepped``), which takes each
+                interrupt next to the following body micro-op or the jumper, and must
+                reach CP26 3T and 3N
 ==============  =====================================================================  ==========
 
 The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
 length changes with the random bits, so they land at many retire positions. In Spike's log they
 land in the bodies of every type as well as between candidates.
+
+The type 3 candidates of pred_intr_pos never open a region. Each sits in a loop of about 15
+instructions, so the learner's not-taken watch meets the next instance of the guard inside its
+window of 32 and rejects the candidate (the lv_conv datasheet, rule W2). pred_intr_t3 keeps more
+than 32 instructions between two instances for this reason.
 
 Translation
 -----------
@@ -328,7 +338,20 @@ kern_hammock        1,024 random words (256 new ones each pass), each with an   
 kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer on the node's flag mixed with a fresh
                     random word
+kern_throttle_flip  2,450 steps of a pointer chase in a ring of 16 nodes in the       CP31, LG>N and LB>N
+                    slow range, whose guard reads the node's flag and whose arms
+                    each load one of the two next pointers
 ==================  ================================================================  =========================
+
+kern_throttle_flip runs with epochs of 4,096 instructions (``+ctl_epoch_len=0``) and a slow-load
+schedule (``doc/testbench.rst``, section Structure) that gives slow loads 20 cycles in the first
+epoch pair, 3 cycles in the second and third and 20 cycles again from the fourth on. Predicated,
+a step costs the flag load and then the pointer load, and predicted, the pointer load runs
+beside the flag load and only a misprediction adds the second load and the redirect. Predication
+of the hammock therefore costs at 20 cycles and pays at 3, and the entry moves N>LB, LB>N, N>LG
+and LG>N. The run fails unless CP31 holds LG>N and LB>N (``dv/scripts/require_cover.py``).
+Run with ``make sim`` and slow loads of 20 cycles throughout, the entry moves N>LB and LB>B, and
+with 3 cycles throughout N>LG and LG>G.
 
 Random programs
 ===============
@@ -418,14 +441,15 @@ CP23   Region closed (region status)                               pred_types, p
 CP24   Region diverged (region status)                             pred_flush, pred_vm,
                                                                    pred_fencei
 CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
-CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr
-       retire, per type
+CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr, pred_intr_t3
+       retire, per type, and for type 3 per guard direction
 CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
 CP28   False-path micro-op retired                                 every pred program
 CP29   Divergence, per cause                                       pred_flush, pred_vm,
                                                                    pred_fencei, pred_indirect
 CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock, pred_intr
-CP31   Throttle state transition                                   kern_throttle, prand
+CP31   Throttle state transition                                   kern_throttle, prand,
+                                                                   kern_throttle_flip
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
 =====  ==========================================================  ==============================
@@ -434,7 +458,12 @@ The predication points CP22 to CP29 and CP32 are taken at the ports. A region's 
 from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
 body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
 CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
-left when an interrupt redirect arrives.
+left when an interrupt redirect arrives. It counts by the region's type and, in the keys 1N to
+BT, by the guard direction under which that micro-op is on the true path (``lv_dis_path``). A
+false-path micro-op is never an interrupt boundary, so the oldest micro-op left is always on the
+true path. For type 3, 3T means that the taken path, which is fetched first, is the true path and
+the not-taken path behind it is flushed by the interrupt, and 3N means that the taken path has
+retired as moves and the interrupt lands in the not-taken path.
 
 CP29 applies the end rules of region marking, in their order, to the first micro-op after a
 region that ended diverged. The causes are reconvergence reached with a failed check or before
@@ -654,8 +683,9 @@ Exclusions      Every row of ``dv/coverage/exclusions.tsv`` gives a reason and m
 
 A counted point must be above zero, and a point that lists values must hold every value named in
 its goal. CP11 needs causes 1 to 9, 11, 12, 13 and 15, because cause 0 cannot arise with compressed
-instructions and 10 and 14 are reserved. CP20 needs the five static rounding modes, CP29 the five
-end rules E1 to E5 and CP31 the six moves of the throttle state table.
+instructions and 10 and 14 are reserved. CP20 needs the five static rounding modes, CP26 the four
+types and both guard directions of type 3 (3T and 3N), CP29 the five end rules E1 to E5 and CP31
+the six moves of the throttle state table.
 
 Exclusions
 ----------
@@ -682,10 +712,12 @@ Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with 
 1,500 to 4,500 for the simulator, so the whole regression would cost about 32 CPU-minutes. The CI
 therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
 set as the cheapest set that reaches every line, branch and cover-point value that the whole set
-reached. ``make coverage COV_SET=all`` runs every top-level test except the two listed in
-``dv/known_issues.txt``, which leave no coverage file, and those that need an option of the
-simulator (the parameter sweep points and the random start state), together with every throttle and
-critical-table unit test.
+reached. Two runs written for one cover value each, pred_intr_t3_stepped for CP26 and
+kern_throttle_flip for CP31, were added after the pick. ``make coverage COV_SET=all`` runs every
+top-level test except the two listed in ``dv/known_issues.txt``, which leave no coverage file, and
+those that need an option of the simulator (the parameter sweep points and the random start
+state), together with the stepped runs and every throttle and critical-table unit test. A
+stepped run takes its program, Spike log and plusargs from ``dv/unit/be/unit.mk``.
 
 The CI set is given below.
 
@@ -696,7 +728,7 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              sweep_epoch4k_kern_hammock, rand_15, pred_fencei, call_deep, rand_4_bursty, kern_bw17,
              kern_bw16, vm_fetch_fault, isa_fp_s, vm_asid, intr_soft, vm_sv48, vm_data_fault,
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
-             isa_amo
+             isa_amo, pred_intr_t3_stepped, kern_throttle_flip
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
@@ -718,7 +750,7 @@ btb       4                   244 of 250      97.6        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
-csr       3                   129 of 133      97.0        16 of 16        100.0
+csr       3                   130 of 133      97.7        16 of 16        100.0
 dec       4                   632 of 654      96.6        153 of 160      95.6
 ftq       11                  655 of 672      97.5        261 of 266      98.1
 icache    5                   340 of 340      100.0       159 of 160      99.4
@@ -726,7 +758,7 @@ itlb      2                   140 of 146      95.9        33 of 36        91.7
 pred      6                   451 of 462      97.6        159 of 168      94.6
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,310 of 4,387  98.2        1,424 of 1,454  97.9
+Total     63                  4,311 of 4,387  98.3        1,424 of 1,454  97.9
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Three modules have a group of lines or branches under 90%, listed below.
@@ -745,21 +777,20 @@ lv_ftq_tail    Lines 46 of 60, branches    The rest fetch of a taken straddling 
                                            ``pred_straddle`` existed, and it holds neither
 =============  ==========================  ====================================================
 
-29 of the 32 cover points reach their goals. The three points below are open and are listed in
-``dv/known_issues.txt`` with the values they miss, so the target reports them as known issues and
+31 of the 32 cover points reach their goals. The point below is open and is listed in
+``dv/known_issues.txt`` with the values it misses, so the target reports it as a known issue and
 fails only when a point misses a value that the list does not name.
 
 =====  ======================================  ================================================
 Point  Reached                                 Missing
 =====  ======================================  ================================================
-CP26   Types 1, 2 and backward                 An interrupt next to a type 3 body micro-op.
-                                               pred_intr opens only six type 3 regions
 CP29   E4 (body limit) only, with some ends    E1, E2, E3 and E5. A diverged instance clears
        not told apart at the ports             its entry's confidence, so divergences are rare
-CP31   N>LB, LB>B, N>LG, LG>G                  LG>N and LB>N, a verdict against an entry that
-                                               has taken one step. The throttle unit tests
-                                               reach both
 =====  ======================================  ================================================
+
+CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
+types 1, 2 and backward in pred_intr. CP31 reaches LG>N and LB>N in kern_throttle_flip only,
+once each.
 
 CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle and most prand programs, but
 not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing resolution. The test
@@ -771,14 +802,15 @@ CPU cost
 
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
 6.4 CPU-minutes (6.0 user and 0.4 system), and the runs and the verdict of the CI set took 6.5
-CPU-minutes. The whole set took 32 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
+CPU-minutes. The whole set took 32 CPU-minutes. The two runs added after the pick took 4 and 15
+CPU-seconds (pred_intr_t3_stepped and kern_throttle_flip) in a later ``make coverage``. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
 uses ``-O1``.
 
 Not covered
 ===========
 
-Interrupts arrive only after a CSR write or, in the sync programs, at Spike's batch ends, so the
-place inside a predicated region where C5 is hit follows from Spike's batch length and the path
-lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
+Outside the stepped runs, interrupts arrive only after a CSR write or, in the sync programs, at
+Spike's batch ends, so the place inside a predicated region where C5 is hit follows from Spike's
+batch length and the path lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
 are stimulus of the testbench, not of these programs. The random programs have no paging, so a
 page fault on a false path is only in pred_vm and vm_fetch_fault.
