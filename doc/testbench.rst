@@ -439,7 +439,9 @@ CP21   Interrupt taken inside the body of a forward branch that fell through
 =====  ==================================================================================
 
 CP10, CP18, CP30 and CP31 are taken inside the block by the bound cover monitors
-(``doc/testplan.rst``, Cover points).
+(``doc/testplan.rst``, Cover points). The same monitor sends the descriptors that the learner
+writes and the body limit, from which CP29 tells the end rule of each diverged region. The line
+also gives ``C3``, the divergence flushes that found a younger guard dispatched.
 
 Reset during a run
 ==================

@@ -4,6 +4,8 @@
 
 #include "cover_monitor.h"
 
+#include <algorithm>
+
 namespace lv {
 
 namespace {
@@ -32,12 +34,17 @@ const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
 
 constexpr unsigned POINT_FTQ_FULL  = 10;
 constexpr unsigned POINT_LEARN     = 18;
+constexpr unsigned POINT_BODY_MAX  = 29;
 constexpr unsigned POINT_ADOPT     = 30;
 constexpr unsigned POINT_THROTTLE  = 31;
 constexpr unsigned THROTTLE_STATES = 5;
 constexpr unsigned PROBE_PRESENT   = 0xffff;
 
-constexpr unsigned RGN_BR_MAX   = 9;
+// Region limits of region marking
+constexpr unsigned RGN_BR_MAX   = 8;
+constexpr unsigned BODY_SLACK   = 8;
+constexpr unsigned BODY_MAX_MIN = 8;
+constexpr unsigned BODY_MAX_MAX = 32;
 constexpr size_t   REGIONS_KEPT = 64;
 
 constexpr unsigned BW_BLOCK      = 8;
@@ -171,8 +178,10 @@ unsigned CoverMonitor::Region::type() const
 }
 
 // Regions follow each other in dispatch order, so a region ends at the first
-// micro-op that is not of it. The rules of region marking are applied to that
-// micro-op in their order to tell why it ended.
+// micro-op that is not of it. E1, E2 and E3 let that micro-op leave de, and
+// the rules are applied to it in their order. E4 and E5 cut the region before
+// a group that then waits for the guard's divergence flush, so no micro-op
+// after such a region is ever dispatched (diverged_flush).
 void CoverMonitor::close_region(const DispatchSlot* next)
 {
     if (!open_region)
@@ -187,15 +196,42 @@ void CoverMonitor::close_region(const DispatchSlot* next)
             region.cause = END_GUARD;
         else if (next->flt != 0)
             region.cause = END_FAULT;
-        else if (next->ckpt_valid && region.body_ckpts >= RGN_BR_MAX)
-            region.cause = END_CKPT;
-        else if (!region.jumper && region.type() != TYPE_ONE && region.type() != TYPE_BACKWARD)
+        else if (!region.described && !region.jumper && region.type() == TYPE_THREE)
             region.cause = END_RECONV;
-        else
-            region.cause = END_SIZE;
     }
     count_cause(region);
     open_region = 0;
+}
+
+// A divergence flush that takes effect. When the open region is the guard's
+// own, nothing after it left de, so a limit cut ended it.
+void CoverMonitor::diverged_flush(const ResolutionSlot& slot)
+{
+    size_t guard = in_flight.size();
+    for (size_t index = 0; index < in_flight.size(); index++)
+        if (in_flight[index].role == ROLE_GUARD && in_flight[index].ckpt_valid && in_flight[index].ckpt == slot.ckpt)
+            guard = index;
+    if (guard == in_flight.size())
+        return;
+
+    for (size_t index = guard + 1; index < in_flight.size(); index++)
+        if (in_flight[index].role == ROLE_GUARD) {
+            younger_flushed++;
+            break;
+        }
+
+    if (!open_region || in_flight[guard].region != open_region)
+        return;
+    // The cut group is never seen. E4 can end the region at any of its slots,
+    // and E5 at its one checkpoint, so a region near both limits is not told.
+    Region&    region     = regions[open_region];
+    const bool ckpts_full = region.body_ckpts >= RGN_BR_MAX;
+    const bool size_reach = region.body + DISP_N - 1 >= region.limit;
+    if (region.body >= region.limit || (size_reach && !ckpts_full))
+        region.cause = END_SIZE;
+    else if (ckpts_full && !size_reach)
+        region.cause = END_CKPT;
+    close_region(nullptr);
 }
 
 void CoverMonitor::count_cause(Region& region)
@@ -222,6 +258,12 @@ void CoverMonitor::dispatch_region(const DispatchSlot& slot)
         region.backward     = backward_branch(slot.insn, slot.rvc);
         region.gtag         = slot.gtag;
         region.reconv       = region.backward ? region.fall_through : region.target;
+        region.limit        = std::min(std::max(body_max, BODY_MAX_MIN), BODY_MAX_MAX) + BODY_SLACK;
+        if (descriptors.count(slot.pc)) {
+            region.reconv       = descriptors[slot.pc];
+            region.reconv_known = true;
+            region.described    = true;
+        }
         open_region         = ++region_count;
         regions[open_region] = region;
         while (regions.size() > REGIONS_KEPT)
@@ -234,13 +276,14 @@ void CoverMonitor::dispatch_region(const DispatchSlot& slot)
     if (!region.first_seen) {
         region.first_seen  = true;
         region.taken_first = slot.pc != region.fall_through && !region.backward;
-        region.reconv_known = region.type() == TYPE_ONE || region.backward;
+        if (!region.described)
+            region.reconv_known = region.type() == TYPE_ONE || region.backward;
     }
     region.body++;
     if (slot.ckpt_valid)
         region.body_ckpts++;
     if (slot.role == ROLE_JUMPER) {
-        if (!region.jumper) {
+        if (!region.jumper && !region.described) {
             region.reconv       = encoded_target(slot.pc, slot.insn, slot.rvc);
             region.reconv_known = region.reconv != 0;
         }
@@ -275,10 +318,18 @@ void CoverMonitor::reset()
     taken_run.clear();
     in_hammock     = false;
     retired_any    = false;
+    descriptors.clear();
+}
+
+void CoverMonitor::descriptor(uint64_t pc, uint64_t reconv)
+{
+    descriptors[pc] = reconv;
 }
 
 void CoverMonitor::observe(unsigned point, unsigned value)
 {
+    if (point == POINT_BODY_MAX)
+        body_max = value;
     if (point == POINT_FTQ_FULL) {
         ftq_probed = true;
         if (value != PROBE_PRESENT)
@@ -392,8 +443,10 @@ void CoverMonitor::cycle(const CoverCycle& port)
             if (!slot.valid || !(slot.mispredict || slot.diverged))
                 continue;
             flush = true;
-            if (slot.diverged)
+            if (slot.diverged) {
                 hit(25);
+                diverged_flush(slot);
+            }
             flush_after(slot.ckpt);
             close_region(nullptr);
             const uint8_t cfi = ckpt_cfi[slot.ckpt & 15];
@@ -509,6 +562,7 @@ std::string CoverMonitor::report() const
     for (unsigned cause = 0; cause < END_N; cause++)
         ends += std::string(cause ? "," : "") + CAUSE_NAME[cause] + ":" + std::to_string(causes_seen[cause]);
     text += " CP29=" + ends;
+    text += " C3=" + std::to_string(younger_flushed);
 
     text += " CP30=" + (adopt_probed ? std::to_string(adoptions) : std::string("uncollected"));
 

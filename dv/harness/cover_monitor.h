@@ -45,6 +45,9 @@ public:
     // Event from an observation point inside the block
     void observe(unsigned point, unsigned value);
 
+    // Descriptor written by the learner
+    void descriptor(uint64_t pc, uint64_t reconv);
+
     // One line: COVER CP1=n CP2=n ...
     std::string report() const;
 
@@ -61,6 +64,8 @@ private:
         uint64_t target        = 0;
         uint64_t reconv        = 0;
         bool     reconv_known  = false;
+        bool     described     = false;
+        unsigned limit         = 0;
         uint8_t  gtag          = 0;
         bool     backward      = false;
         bool     first_seen    = false;
@@ -88,6 +93,7 @@ private:
     void hit(unsigned point, unsigned count = 1);
     void dispatch_region(const DispatchSlot& slot);
     void close_region(const DispatchSlot* next);
+    void diverged_flush(const ResolutionSlot& slot);
     void count_cause(Region& region);
     void flush_after(uint8_t ckpt);
     void retire_flow(const RetireSlot& slot);
@@ -137,6 +143,11 @@ private:
     uint64_t                   opened[TYPE_N]      = {};
     uint64_t                   interrupted[TYPE_N] = {};
     uint64_t                   causes_seen[END_N]  = {};
+    uint64_t                   younger_flushed     = 0;
+
+    // Reconvergence PC of each learned guard, and the body limit of region marking
+    std::map<uint64_t, uint64_t> descriptors;
+    unsigned                     body_max = 32;
 
     // Observation-point events, present only in builds that have the unit
     bool                           adopt_probed    = false;

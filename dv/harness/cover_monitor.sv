@@ -10,13 +10,19 @@ module lv_cover_monitor (
 );
 
 `include "lv_pred.vh"
+`include "lv_ctl.vh"
 
 import "DPI-C" function void lv_dpi_cover_obs(
     input int point,
     input int value);
 
+import "DPI-C" function void lv_dpi_cover_entry(
+    input longint pc,
+    input longint reconv);
+
 localparam ENTRIES        = 32;
 localparam POINT_LEARN    = 18;
+localparam POINT_BODY_MAX = 29;
 localparam POINT_ADOPT    = 30;
 localparam POINT_THROTTLE = 31;
 localparam PROBE_PRESENT  = 32'hffff;
@@ -55,10 +61,28 @@ always @(posedge clk) begin
         lv_dpi_cover_obs(POINT_ADOPT, 0);
 end
 
-// Candidates the learner confirms, by type, with bit 2 for the backward transform
+// Candidates the learner confirms, by type, with bit 2 for the backward transform.
+// The descriptor it writes gives the reconvergence PC of the guard's regions.
 always @(posedge clk) begin
-    if (rst_n && u_conv.lv_conv_wr_valid)
+    if (rst_n && u_conv.lv_conv_wr_valid) begin
         lv_dpi_cover_obs(POINT_LEARN, int'(u_conv.lv_conv_wr_type) + (u_conv.lv_conv_wr_backward ? 4 : 0));
+        lv_dpi_cover_entry(longint'(u_conv.lv_conv_wr_pc), longint'(u_conv.lv_conv_wr_reconv));
+    end
+end
+
+// Body limit of region marking, sent when the control field changes
+reg [LV_CTL_BODY_MAX_W-1:0] body_max_seen;
+reg                         body_max_sent;
+
+always @(posedge clk) begin
+    if (!rst_n) begin
+        body_max_sent <= 1'b0;
+    end else begin
+        if (!body_max_sent || u_dec.lv_ctl_body_max != body_max_seen)
+            lv_dpi_cover_obs(POINT_BODY_MAX, int'(u_dec.lv_ctl_body_max));
+        body_max_seen <= u_dec.lv_ctl_body_max;
+        body_max_sent <= 1'b1;
+    end
 end
 
 endmodule

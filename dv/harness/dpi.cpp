@@ -862,6 +862,11 @@ extern "C" void lv_dpi_cover_obs(int point, int value)
     harness->cover.observe(unsigned(point), unsigned(value));
 }
 
+extern "C" void lv_dpi_cover_entry(long long pc, long long reconv)
+{
+    harness->cover.descriptor(uint64_t(pc), uint64_t(reconv));
+}
+
 extern "C" void lv_dpi_pd_redirect(svBit probe, svBit straddle, long long target)
 {
     harness->perf->predecode_redirect(probe, straddle, uint64_t(target));
