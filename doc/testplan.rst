@@ -236,44 +236,70 @@ They are plain RV64GC programs that pass against Spike with or without predicati
 runs with backpressure (``<name>_stress``) and with a reset inside its loops
 (``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm).
 
-==============  =====================================================================  ==========
-Program         Covers                                                                 Label
-==============  =====================================================================  ==========
-pred_types      Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
-                with the taken path placed after the loop, a backward branch bounded
-                by a counter and a backward branch that closes its loop alone
-pred_straddle   Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
-                a bounded backward loop, each a 32-bit branch on the last halfword of
-                a block that starts at a jump target, two of them across a line end.
-                Each guard must open a region (``+guard_syms``)
-pred_edges      Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
-                block, 32-bit jumper and 32-bit guard across a block end, guard and
-                a two-instruction body in one decode group, a 30-instruction body
-                over several groups, a guard and body branch behind 15 branches
-                that wait on a slow load
-pred_btb        Type 2 and type 3 jumpers, each starting its own block, first          DR-2
-                resident in the BTB, then pushed out before every instance by six
-                returns placed 2 MiB apart on the same BTB set
-pred_flush      A type 1 body with an inner loop of 0 to 15 passes (3 to 48            C3, PC3
-                instructions) followed at once by another candidate, then twenty
-                back-to-back guards whose bodies load from the slow range
-pred_fencei     A trained type 1 candidate rewritten by stores and FENCE.I, first      PC2
-                with another reconvergence point, then with a jump at the guard PC
-pred_indirect   Type 2 shapes whose not-taken path ends in JALR or C.JR to the         PC4
-                reconvergence point
-pred_vm         Two address spaces with a different branch at the same guard PC,       PC1, C4
-                switched by satp writes, and a type 3 candidate whose taken path is
-                on the next page, which is unmapped while the guard is never taken
-pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
-                3 and backward candidates (category sync)
-pred_intr_pos   msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
-                backward body, so that a Spike sampling interrupts before every
-                instruction takes each interrupt at that position (category sync)
-==============  =====================================================================  ==========
+================  =====================================================================  ==========
+Program           Covers                                                                 Label
+================  =====================================================================  ==========
+pred_types        Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
+                  with the taken path placed after the loop, a backward branch bounded
+                  by a counter and a backward branch that closes its loop alone
+pred_straddle     Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
+                  a bounded backward loop, each a 32-bit branch on the last halfword of
+                  a block that starts at a jump target, two of them across a line end.
+                  Each guard must open a region (``+guard_syms``)
+pred_edges        Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
+                  block, 32-bit jumper and 32-bit guard across a block end, guard and
+                  a two-instruction body in one decode group, a 30-instruction body
+                  over several groups, a guard and body branch behind 15 branches
+                  that wait on a slow load
+pred_btb          Type 2 and type 3 jumpers, each starting its own block, first          DR-2
+                  resident in the BTB, then pushed out before every instance by six
+                  returns placed 2 MiB apart on the same BTB set
+pred_flush        A type 1 body with an inner loop of 0 to 15 passes (3 to 48            C3, PC3
+                  instructions) followed at once by another candidate, then twenty
+                  back-to-back guards whose bodies load from the slow range
+pred_fencei       A trained type 1 candidate rewritten by stores and FENCE.I, first      PC2
+                  with another reconvergence point, then with a jump at the guard PC
+pred_indirect     Type 2 shapes whose not-taken path ends in JALR or C.JR to the         PC4
+                  reconvergence point
+pred_vm           Two address spaces with a different branch at the same guard PC,       PC1, C4
+                  switched by satp writes, and a type 3 candidate whose taken path is
+                  on the next page, which is unmapped while the guard is never taken
+pred_intr         Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
+                  3 and backward candidates (category sync)
+pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
+                  backward body, so that a Spike sampling interrupts before every
+                  instruction takes each interrupt at that position (category sync)
+pred_diverge      Four candidates on random bits, in convergent stretches of 120         C3
+                  passes and breaking stretches of 30. In a breaking stretch a type 2
+                  body branches into its taken path and reaches the reconvergence
+                  point before the jumper (E1), a type 1 body branches to the
+                  halfword below the reconvergence point, which a 32-bit ``lui`` then
+                  covers, so the region runs into the next guard (E2), and a type 1
+                  body stops skipping a run of ten branches (E5)
+pred_diverge_vm   Candidates on three pages in S mode. Each of eight rounds trains a     C3, C4
+                  type 1 candidate whose body jumps to the page below and a type 3
+                  candidate whose taken path is on the page above, then unmaps both
+                  pages and runs 300 passes in which both bodies are on the false
+                  path (E3). The E2 shape of pred_diverge breaks in the same passes
+================  =====================================================================  ==========
 
 The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
 length changes with the random bits, so they land at many retire positions. In Spike's log they
 land in the bodies of every type as well as between candidates.
+
+A diverged instance clears its entry's confidence, so each divergence program trains its entries
+again between two breaks. Both run with ``+ctl_epoch_len=0``, whose epochs of 4,096 instructions
+let regions open from the first on epoch, and pred_diverge_vm also with ``+ctl_learn_win=8``,
+so that the first watch of its type 3 candidate runs out before the loop returns to the guard.
+After each run, including the stress and reset runs, ``dv/scripts/require_ends.py`` reads the
+``COVER`` line and turns a pass into a failure when one of the counts below is zero.
+
+===============  ===================================================
+Program          Counts required
+===============  ===================================================
+pred_diverge     CP29 E1, E2 and E5, and C3
+pred_diverge_vm  CP29 E2 and E3, and C3
+===============  ===================================================
 
 Translation
 -----------
@@ -372,7 +398,7 @@ of the ROB. Each static candidate thus meets 120 or more instances. The segments
 * straight runs and 32-bit instructions across block and line ends.
 
 Seeds 1 to 30 pass under Spike. The generator has no paging, so page faults on a false path
-are left to pred_vm.
+are left to pred_diverge_vm and pred_vm.
 
 Cover points
 ============
@@ -416,31 +442,55 @@ CP22   Region opened, per type (1, 2, 3 and backward)              pred_types, k
                                                                    prand
 CP23   Region closed (region status)                               pred_types, prand
 CP24   Region diverged (region status)                             pred_flush, pred_vm,
-                                                                   pred_fencei
-CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
+                                                                   pred_fencei, pred_diverge
+CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm,
+                                                                   pred_diverge
 CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr
        retire, per type
 CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
 CP28   False-path micro-op retired                                 every pred program
-CP29   Divergence, per cause                                       pred_flush, pred_vm,
-                                                                   pred_fencei, pred_indirect
+CP29   Divergence, per cause                                       pred_diverge,
+                                                                   pred_diverge_vm, pred_flush,
+                                                                   pred_vm, pred_fencei
 CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock, pred_intr
 CP31   Throttle state transition                                   kern_throttle, prand
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
 =====  ==========================================================  ==============================
 
-The predication points CP22 to CP29 and CP32 are taken at the ports. A region's type follows
+The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
+inside the block (below). A region's type follows
 from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
 body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
 CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
 left when an interrupt redirect arrives.
 
-CP29 applies the end rules of region marking, in their order, to the first micro-op after a
-region that ended diverged. The causes are reconvergence reached with a failed check or before
-the jumper (E1), another guard (E2), a fetch fault (E3), nine body checkpoints before a micro-op
-that takes one (E5), and the body limit (E4) when none of these applies. A failed check that
-does not end the region cannot be told apart at the ports and counts under E1 or E4.
+CP29 counts the regions whose status is diverged by the end rule of region marking that ended
+them. E1, E2 and E3 let the micro-op that ends the region leave de, so the rules are applied in
+their order to the first micro-op after the region: its PC is the reconvergence PC (E1), it is a
+guard (E2) or it carries a fetch fault (E3). E4 and E5 cut the region before a group that then
+waits for the guard's divergence flush, so no micro-op after the region is dispatched, and the
+region is told at that flush from its body. A body that holds the body limit, or that comes
+within five micro-ops of it with fewer than eight checkpoints, counts as E4. A body that holds
+eight checkpoints and stays more than five micro-ops below the limit counts as E5. Any other
+region counts as unknown. A guard needs only its status to issue, so the last micro-ops of a
+region can still be in rename when its divergence flush arrives. Such a region also counts as
+unknown, and more often with dispatch backpressure. The reconvergence PC is the one that the learner wrote for the guard's
+PC (``lv_conv_wr_reconv`` at ``lv_conv_wr_valid``), and the body limit is ``lv_ctl_body_max``
+at the ports of region marking, clamped to 8 to 32, plus 8. Both are sent by
+``dv/harness/cover_monitor.sv``. In builds without it the reconvergence PC is inferred from the
+guard and the jumper as for the region types, which misses E1 at a descriptor that no longer
+fits its guard.
+
+The ``COVER`` line also gives C3, the divergence flushes that take effect while a guard younger
+than the diverged one has been dispatched and not yet flushed. A younger guard can only be
+dispatched in the group of the micro-op that ended the diverged region, because decode holds
+every later group. This needs E2, or E1 with the next guard in the same group.
+
+The type 3 candidate of pred_vm is never confirmed. Its not-taken path returns to the guard
+within the learner's window of 32, so the learner rejects it (rule W2), and CP22 counts no type 3
+region in that program. Its unmapped page is therefore fetched only after an ordinary
+misprediction, and the type 3 case of C4 is reached by pred_diverge_vm.
 
 CP7 and CP21 are taken from the retire stream. CP7 counts the taken transfers that retire
 exactly eight instructions after the previous one, when the taken PCs of such a run repeat with a
@@ -781,4 +831,4 @@ Interrupts arrive only after a CSR write or, in the sync programs, at Spike's ba
 place inside a predicated region where C5 is hit follows from Spike's batch length and the path
 lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
 are stimulus of the testbench, not of these programs. The random programs have no paging, so a
-page fault on a false path is only in pred_vm and vm_fetch_fault.
+page fault on a false path is only in pred_diverge_vm, pred_vm and vm_fetch_fault.

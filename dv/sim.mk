@@ -248,6 +248,21 @@ $(foreach t,$(BP_CAUSE_PROGS),$(eval TEST_PROG_$(t)_causes := $(t)) \
 # the three passes (8,600 retired instructions) has trained the branches
 TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 
+# Divergence programs, with their stress and reset runs. Epochs of 4,096
+# instructions let regions open from the first on epoch, and the learner's
+# window of 8 lets pred_diverge_vm's type 3 candidate fail its first watch
+# before the loop comes round. Each run must reach the end rules it names and
+# a divergence flush with a younger region in flight (C3).
+REQUIRE_ENDS                 := $(PYTHON) $(ROOT)/dv/scripts/require_ends.py
+DIVERGE_PROGS                := pred_diverge pred_diverge_vm
+DIVERGE_ARGS_pred_diverge    := +ctl_epoch_len=0
+DIVERGE_ARGS_pred_diverge_vm := +ctl_epoch_len=0 +ctl_learn_win=8
+DIVERGE_ENDS_pred_diverge    := E1,E2,E5,C3
+DIVERGE_ENDS_pred_diverge_vm := E2,E3,C3
+$(foreach p,$(DIVERGE_PROGS),$(foreach t,$(p) $(p)_stress $(p)_reset,\
+    $(eval TEST_ARGS_$(t) += $(DIVERGE_ARGS_$(p))) \
+    $(eval TEST_POST_$(t) := $(REQUIRE_ENDS) $(DIVERGE_ENDS_$(p)))))
+
 TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
