@@ -746,11 +746,12 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              sweep_epoch4k_kern_hammock, rand_15, pred_fencei, call_deep, rand_4_bursty, kern_bw17,
              kern_bw16, vm_fetch_fault, isa_fp_s, vm_asid, intr_soft, vm_sv48, vm_data_fault,
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
-             isa_amo
+             isa_amo, pred_diverge, pred_diverge_vm
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
-The set must be picked again when tests or the RTL change much. The critical-table unit tests pass
+pred_diverge and pred_diverge_vm were added to the picked set, which did not reach every end
+rule of CP29. The set must be picked again when tests or the RTL change much. The critical-table unit tests pass
 in Verilator but reach nothing that the top level misses, so they run only with ``COV_SET=all``.
 
 Results

@@ -24,12 +24,14 @@ COV_VL_CXXFLAGS ?= -std=c++17 -frounding-math -I$(ROOT)/dv/harness -I$(ROOT)/dv/
 # The CI set reaches every line, branch and cover-point value that the whole
 # set reached on the current RTL, at the least CPU time. It was picked by
 # select_tests.py from a run of COV_SET=all and must be picked again when a
-# test or the RTL changes much.
+# test or the RTL changes much. The two divergence programs were added after
+# the pick for the end rules of CP29.
 COV_SET        ?= ci
 COV_CI_TOP     := ras_hints pred_intr pred_btb pred_vm pred_edges sweep_body8_kern_hammock \
                   sweep_epoch4k_kern_hammock rand_15 pred_fencei call_deep rand_4_bursty kern_bw17 \
                   kern_bw16 vm_fetch_fault isa_fp_s vm_asid intr_soft vm_sv48 vm_data_fault rand_12 \
-                  trap_basic rvc_mix_stress fetch_fault intr_timer fence_i isa_ldst isa_amo
+                  trap_basic rvc_mix_stress fetch_fault intr_timer fence_i isa_ldst isa_amo \
+                  pred_diverge pred_diverge_vm
 COV_CI_UNIT    := unit_thr_lowipc unit_thr_rand1
 
 # The whole set is every top-level test except those listed as failing, which
