@@ -234,7 +234,7 @@ they loop long enough (150 to 600 instances of each candidate) for the critical 
 saturate, the learner to confirm the candidate and the confidence counter to pass half its range.
 They are plain RV64GC programs that pass against Spike with or without predication. Each also
 runs with backpressure (``<name>_stress``) and with a reset inside its loops
-(``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm).
+(``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm and 27,000 for pred_diverge_vm).
 
 ================  =====================================================================  ==========
 Program           Covers                                                                 Label
@@ -589,7 +589,8 @@ run, the reset at the start included.
 A reset in the first 1,100 cycles after the start falls into the sweep of the useful bits that
 follows every reset, while the front end fetches nothing. ``csr_map_reset`` resets in cycle 400,
 inside that sweep, where only the control-register port carries traffic. The predication
-programs reset in cycle 4,000 (pred_vm in cycle 30,000) and name no ports.
+programs reset in cycle 4,000 (pred_vm in cycle 30,000, pred_diverge_vm in cycle 27,000) and name
+no ports.
 
 Checker faults
 ==============

@@ -87,6 +87,7 @@ PRED_STRESS      := $(addsuffix _stress,$(PRED_PROGS))
 PRED_RESET       := $(addsuffix _reset,$(PRED_PROGS))
 PRED_RESET_CYCLE := 4000
 TEST_RESET_pred_vm := 30000
+TEST_RESET_pred_diverge_vm := 27000
 
 STRESS_TESTS := $(addsuffix _stress,$(STRESS_PROGS))
 BURSTY_TESTS := $(addsuffix _bursty,$(BURSTY_PROGS))
