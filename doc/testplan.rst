@@ -459,37 +459,38 @@ CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
 =====  ==========================================================  ==============================
 
 The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
-inside the block (below). A region's type follows
-from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
-body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
-CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
-left when an interrupt redirect arrives.
+inside the block (below). A region's type follows from its guard and the micro-ops after it: a
+guard with a negative offset is backward, a first body micro-op at the guard's taken target is
+type 3, and otherwise a jumper makes it type 2. CP26 follows the dispatched micro-ops to their
+retirement in order and looks at the oldest one left when an interrupt redirect arrives.
 
-CP29 counts the regions whose status is diverged by the end rule of region marking that ended
+CP29 counts the regions with a diverged status by the end rule of region marking that ended
 them. E1, E2 and E3 let the micro-op that ends the region leave de, so the rules are applied in
-their order to the first micro-op after the region: its PC is the reconvergence PC (E1), it is a
-guard (E2) or it carries a fetch fault (E3). E4 and E5 cut the region before a group that then
-waits for the guard's divergence flush, so no micro-op after the region is dispatched, and the
-region is told at that flush from its body. A body that holds the body limit, or that comes
-within five micro-ops of it with fewer than eight checkpoints, counts as E4. A body that holds
-eight checkpoints and stays more than five micro-ops below the limit counts as E5. Any other
-region counts as unknown. A guard needs only its status to issue, so the last micro-ops of a
-region can still be in rename when its divergence flush arrives. Such a region also counts as
-unknown, and more often with dispatch backpressure. The reconvergence PC is the one that the learner wrote for the guard's
-PC (``lv_conv_wr_reconv`` at ``lv_conv_wr_valid``), and the body limit is ``lv_ctl_body_max``
-at the ports of region marking, clamped to 8 to 32, plus 8. Both are sent by
-``dv/harness/cover_monitor.sv``. In builds without it the reconvergence PC is inferred from the
-guard and the jumper as for the region types, which misses E1 at a descriptor that no longer
-fits its guard.
+their order to the first micro-op after the region. Its PC is the reconvergence PC (E1, reached
+with a failed check or before the jumper), it is a guard (E2) or it carries a fetch fault (E3).
+E4 and E5 cut the region before a group that then waits for the guard's divergence flush, so no
+micro-op after the region is dispatched, and the region is told at that flush from its body. A
+body that holds the body limit, or that comes within five micro-ops of it with fewer than eight
+checkpoints, counts as E4. A body that holds eight checkpoints and stays more than five
+micro-ops below the limit counts as E5. Any other region counts as unknown. A guard needs only
+its status to issue, so the last micro-ops of a region can still be in rename when its
+divergence flush arrives. Such a region also counts as unknown, more often with dispatch
+backpressure.
+
+The reconvergence PC is the one that the learner wrote for the guard's PC (``lv_conv_wr_reconv``
+at ``lv_conv_wr_valid``), and the body limit is ``lv_ctl_body_max`` at the ports of region
+marking, clamped to 8 to 32, plus 8. Both are sent by ``dv/harness/cover_monitor.sv``. In builds
+without it the reconvergence PC is inferred from the guard and the jumper as for the region
+types, which misses E1 at a descriptor that no longer fits its guard.
 
 The ``COVER`` line also gives C3, the divergence flushes that take effect while a guard younger
-than the diverged one has been dispatched and not yet flushed. A younger guard can only be
-dispatched in the group of the micro-op that ended the diverged region, because decode holds
-every later group. This needs E2, or E1 with the next guard in the same group.
+than the diverged one has been dispatched and not yet flushed. Decode holds every group after a
+diverged end, so a younger guard can only be dispatched in the group of the micro-op that ended
+the diverged region. This needs E2, or E1 with the next guard in the same group.
 
 The type 3 candidate of pred_vm is never confirmed. Its not-taken path returns to the guard
-within the learner's window of 32, so the learner rejects it (rule W2), and CP22 counts no type 3
-region in that program. Its unmapped page is therefore fetched only after an ordinary
+within the learner's window of 32, so the learner rejects it (rule W2), and CP22 counts no type
+3 region in that program. Its unmapped page is therefore fetched only after an ordinary
 misprediction, and the type 3 case of C4 is reached by pred_diverge_vm.
 
 CP7 and CP21 are taken from the retire stream. CP7 counts the taken transfers that retire
@@ -752,8 +753,9 @@ Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
 pred_diverge and pred_diverge_vm were added to the picked set, which did not reach every end
-rule of CP29. The set must be picked again when tests or the RTL change much. The critical-table unit tests pass
-in Verilator but reach nothing that the top level misses, so they run only with ``COV_SET=all``.
+rule of CP29. The set must be picked again when tests or the RTL change much. The critical-table
+unit tests pass in Verilator but reach nothing that the top level misses, so they run only with
+``COV_SET=all``.
 
 Results
 -------
