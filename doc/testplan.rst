@@ -269,13 +269,14 @@ pred_intr         Forty msip interrupts landing at Spike's batch ends inside typ
 pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                   backward body, so that a Spike sampling interrupts before every
                   instruction takes each interrupt at that position (category sync)
-pred_diverge      Four candidates on random bits, in convergent stretches of 120         C3
+pred_diverge      Five candidates on random bits, in convergent stretches of 120         C3
                   passes and breaking stretches of 30. In a breaking stretch a type 2
-                  body branches into its taken path and reaches the reconvergence
-                  point before the jumper (E1), a type 1 body branches to the
-                  halfword below the reconvergence point, which a 32-bit ``lui`` then
-                  covers, so the region runs into the next guard (E2), and a type 1
-                  body stops skipping a run of ten branches (E5)
+                  body goes into its taken path and reaches the reconvergence point
+                  before the jumper (E1), a type 1 body goes to the halfword below the
+                  reconvergence point, which a 32-bit ``lui`` then covers, so the
+                  region runs into the next guard (E2), and two type 1 bodies stop
+                  skipping a straight run of 40 instructions (E4) and a run of ten
+                  branches (E5)
 pred_diverge_vm   Candidates on three pages in S mode. Each of eight rounds trains a     C3, C4
                   type 1 candidate whose body jumps to the page below and a type 3
                   candidate whose taken path is on the page above, then unmaps both
@@ -297,7 +298,7 @@ After each run, including the stress and reset runs, ``dv/scripts/require_ends.p
 ===============  ===================================================
 Program          Counts required
 ===============  ===================================================
-pred_diverge     CP29 E1, E2 and E5, and C3
+pred_diverge     CP29 E1, E2, E4 and E5, and C3
 pred_diverge_vm  CP29 E2 and E3, and C3
 ===============  ===================================================
 

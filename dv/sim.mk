@@ -258,7 +258,7 @@ REQUIRE_ENDS                 := $(PYTHON) $(ROOT)/dv/scripts/require_ends.py
 DIVERGE_PROGS                := pred_diverge pred_diverge_vm
 DIVERGE_ARGS_pred_diverge    := +ctl_epoch_len=0
 DIVERGE_ARGS_pred_diverge_vm := +ctl_epoch_len=0 +ctl_learn_win=8
-DIVERGE_ENDS_pred_diverge    := E1,E2,E5,C3
+DIVERGE_ENDS_pred_diverge    := E1,E2,E4,E5,C3
 DIVERGE_ENDS_pred_diverge_vm := E2,E3,C3
 $(foreach p,$(DIVERGE_PROGS),$(foreach t,$(p) $(p)_stress $(p)_reset,\
     $(eval TEST_ARGS_$(t) += $(DIVERGE_ARGS_$(p))) \

@@ -1,12 +1,12 @@
 # =============================================================================
-# pred_diverge.S : trained candidates that diverge by E1, E2 and E5
+# pred_diverge.S : trained candidates that diverge by E1, E2, E4 and E5
 # =============================================================================
 
 #include "lv_test.h"
 
-# Four candidates run on random bits. The program alternates long stretches
+# Five candidates run on random bits. The program alternates long stretches
 # in which every candidate converges with short stretches in which s8 is set
-# and three of them break, each by one end rule of region marking. Every
+# and four of them break, each by one end rule of region marking. Every
 # divergence clears the entry's confidence, and the next convergent stretch
 # trains it again.
 #
@@ -28,6 +28,10 @@
 # E5: a type 1 candidate whose body, with s8 clear, skips a run of ten
 # branches that are never taken, so with s8 set its ninth body checkpoint
 # ends the region.
+#
+# E4: the same shape with a straight run of 40 instructions, so with s8 set
+# the body reaches the limit of region marking (40 with the reset value of
+# the body maximum).
 #
 # Fetch closes a region at the end of the block that holds its
 # reconvergence point and flags no guard in that block, so a jump ends the
@@ -133,6 +137,21 @@ e5_guard:
 e5_short:
         xor     a7, a7, a6
 e5_join:
+        j       e4_head
+
+# E4, type 1
+e4_head:
+        BIT(4)
+e4_guard:
+        beqz    t0, e4_join
+        addi    t3, t3, 1
+        beqz    s8, e4_short
+        .rept 40
+        addi    t4, t4, 3
+        .endr
+e4_short:
+        xor     t4, t4, t3
+e4_join:
 
 # Stretch end: flip s8 and load the next length
         addi    s7, s7, -1
