@@ -773,15 +773,15 @@ btb       4                   244 of 250      97.6        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
-csr       3                   129 of 133      97.0        16 of 16        100.0
-dec       4                   632 of 654      96.6        153 of 160      95.6
+csr       3                   130 of 133      97.7        16 of 16        100.0
+dec       4                   641 of 654      98.0        155 of 160      96.9
 ftq       11                  655 of 672      97.5        261 of 266      98.1
 icache    5                   340 of 340      100.0       159 of 160      99.4
 itlb      2                   140 of 146      95.9        33 of 36        91.7
 pred      6                   451 of 462      97.6        159 of 168      94.6
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,310 of 4,387  98.2        1,424 of 1,454  97.9
+Total     63                  4,320 of 4,387  98.5        1,426 of 1,454  98.1
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Three modules have a group of lines or branches under 90%, listed below.
@@ -800,7 +800,7 @@ lv_ftq_tail    Lines 46 of 60, branches    The rest fetch of a taken straddling 
                                            ``pred_straddle`` existed, and it holds neither
 =============  ==========================  ====================================================
 
-29 of the 32 cover points reach their goals. The three points below are open and are listed in
+30 of the 32 cover points reach their goals. The two points below are open and are listed in
 ``dv/known_issues.txt`` with the values they miss, so the target reports them as known issues and
 fails only when a point misses a value that the list does not name.
 
@@ -809,8 +809,6 @@ Point  Reached                                 Missing
 =====  ======================================  ================================================
 CP26   Types 1, 2 and backward                 An interrupt next to a type 3 body micro-op.
                                                pred_intr opens only six type 3 regions
-CP29   E4 (body limit) only, with some ends    E1, E2, E3 and E5. A diverged instance clears
-       not told apart at the ports             its entry's confidence, so divergences are rare
 CP31   N>LB, LB>B, N>LG, LG>G                  LG>N and LB>N, a verdict against an entry that
                                                has taken one step. The throttle unit tests
                                                reach both
@@ -827,7 +825,8 @@ CPU cost
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
 6.4 CPU-minutes (6.0 user and 0.4 system), and the runs and the verdict of the CI set took 6.5
 CPU-minutes. The whole set took 32 CPU-minutes. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
-uses ``-O1``.
+uses ``-O1``. In the first run with pred_diverge and pred_diverge_vm in the CI set, the runs took
+5.3 CPU-minutes, 0.9 of them for these two.
 
 Not covered
 ===========
