@@ -302,11 +302,11 @@ pred_diverge     CP29 E1, E2, E4 and E5, and C3
 pred_diverge_vm  CP29 E2 and E3, and C3
 ===============  ===================================================
 
-pred_flush ends its loops inside the first off epoch of the throttle, so its runs with the reset
-value of CTL_EPOCH_LEN open no region and exercise neither C3 nor PC3. Run with
-``+ctl_epoch_len=0`` (``make sim TEST=pred_flush``), it opened 319 regions, two of which
-diverged by E5, and C3 counted none, because decode holds the candidate that follows a limit
-cut.
+In its run with the reset value of CTL_EPOCH_LEN, pred_flush opens no region (CP22 counts none),
+so that run exercises neither C3 nor PC3. Its first loop ends inside the first off epoch of the
+throttle. Run with ``+ctl_epoch_len=0`` (``make sim TEST=pred_flush``), it opened 319 regions,
+two of which diverged by E5, and C3 counted none, because decode holds the candidate that
+follows a limit cut.
 
 Translation
 -----------
