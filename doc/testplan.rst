@@ -234,47 +234,60 @@ they loop long enough (150 to 600 instances of each candidate) for the critical 
 saturate, the learner to confirm the candidate and the confidence counter to pass half its range.
 They are plain RV64GC programs that pass against Spike with or without predication. Each also
 runs with backpressure (``<name>_stress``) and with a reset inside its loops
-(``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm).
+(``<name>_reset``, at cycle 4,000, or 30,000 for pred_vm and 27,000 for pred_diverge_vm).
 
-==============  =====================================================================  ==========
-Program         Covers                                                                 Label
-==============  =====================================================================  ==========
-pred_types      Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
-                with the taken path placed after the loop, a backward branch bounded
-                by a counter and a backward branch that closes its loop alone
-pred_straddle   Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
-                a bounded backward loop, each a 32-bit branch on the last halfword of
-                a block that starts at a jump target, two of them across a line end.
-                Each guard must open a region (``+guard_syms``)
-pred_edges      Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
-                block, 32-bit jumper and 32-bit guard across a block end, guard and
-                a two-instruction body in one decode group, a 30-instruction body
-                over several groups, a guard and body branch behind 15 branches
-                that wait on a slow load
-pred_btb        Type 2 and type 3 jumpers, each starting its own block, first          DR-2
-                resident in the BTB, then pushed out before every instance by six
-                returns placed 2 MiB apart on the same BTB set
-pred_flush      A type 1 body with an inner loop of 0 to 15 passes (3 to 48            C3, PC3
-                instructions) followed at once by another candidate, then twenty
-                back-to-back guards whose bodies load from the slow range
-pred_fencei     A trained type 1 candidate rewritten by stores and FENCE.I, first      PC2
-                with another reconvergence point, then with a jump at the guard PC
-pred_indirect   Type 2 shapes whose not-taken path ends in JALR or C.JR to the         PC4
-                reconvergence point
-pred_vm         Two address spaces with a different branch at the same guard PC,       PC1, C4
-                switched by satp writes, and a type 3 candidate whose taken path is
-                on the next page, which is unmapped while the guard is never taken
-pred_intr       Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
-                3 and backward candidates (category sync)
-pred_intr_pos   msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
-                backward body, so that a Spike sampling interrupts before every
-                instruction takes each interrupt at that position (category sync)
-pred_intr_t3    800 passes of one type 3 hammock whose body stores raise msip at a     C5
-                random position of either path in five of sixteen passes. Runs only
-                under stepped Spike (``pred_intr_t3_stepped``), which takes each
-                interrupt next to the following body micro-op or the jumper, and must
-                reach CP26 3T and 3N
-==============  =====================================================================  ==========
+================  =====================================================================  ==========
+Program           Covers                                                                 Label
+================  =====================================================================  ==========
+pred_types        Type 1, type 2 with a 32-bit and with a compressed jumper, type 3      R4, C2
+                  with the taken path placed after the loop, a backward branch bounded
+                  by a counter and a backward branch that closes its loop alone
+pred_straddle     Random-data guards of type 1, type 2 with a 32-bit jumper, type 3 and  R4
+                  a bounded backward loop, each a 32-bit branch on the last halfword of
+                  a block that starts at a jump target, two of them across a line end.
+                  Each guard must open a region (``+guard_syms``)
+pred_edges        Compressed jumper and compressed guard on the last halfword of a       C1, DR-3
+                  block, 32-bit jumper and 32-bit guard across a block end, guard and
+                  a two-instruction body in one decode group, a 30-instruction body
+                  over several groups, a guard and body branch behind 15 branches
+                  that wait on a slow load
+pred_btb          Type 2 and type 3 jumpers, each starting its own block, first          DR-2
+                  resident in the BTB, then pushed out before every instance by six
+                  returns placed 2 MiB apart on the same BTB set
+pred_flush        A type 1 body with an inner loop of 0 to 15 passes (3 to 48            C3, PC3
+                  instructions) followed at once by another candidate, then twenty
+                  back-to-back guards whose bodies load from the slow range
+pred_fencei       A trained type 1 candidate rewritten by stores and FENCE.I, first      PC2
+                  with another reconvergence point, then with a jump at the guard PC
+pred_indirect     Type 2 shapes whose not-taken path ends in JALR or C.JR to the         PC4
+                  reconvergence point
+pred_vm           Two address spaces with a different branch at the same guard PC,       PC1, C4
+                  switched by satp writes, and a type 3 candidate whose taken path is
+                  on the next page, which is unmapped while the guard is never taken
+pred_intr         Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
+                  3 and backward candidates (category sync)
+pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
+                  backward body, so that a Spike sampling interrupts before every
+                  instruction takes each interrupt at that position (category sync)
+pred_diverge      Five candidates on random bits, in convergent stretches of 120         C3
+                  passes and breaking stretches of 30. In a breaking stretch a type 2
+                  body goes into its taken path and reaches the reconvergence point
+                  before the jumper (E1), a type 1 body goes to the halfword below the
+                  reconvergence point, which a 32-bit ``lui`` then covers, so the
+                  region runs into the next guard (E2), and two type 1 bodies stop
+                  skipping a straight run of 40 instructions (E4) and a run of ten
+                  branches (E5)
+pred_diverge_vm   Candidates on three pages in S mode. Each of eight rounds trains a     C3, C4
+                  type 1 candidate whose body jumps to the page below and a type 3
+                  candidate whose taken path is on the page above, then unmaps both
+                  pages and runs 300 passes in which both bodies are on the false
+                  path (E3). The E2 shape of pred_diverge breaks in the same passes
+pred_intr_t3      800 passes of one type 3 hammock whose body stores raise msip at a     C5
+                  random position of either path in five of sixteen passes. Runs only
+                  under stepped Spike (``pred_intr_t3_stepped``), which takes each
+                  interrupt next to the following body micro-op or the jumper, and must
+                  reach CP26 3T and 3N
+================  =====================================================================  ==========
 
 The interrupts of pred_intr are taken 5,000 instructions after the previous trap, and the pass
 length changes with the random bits, so they land at many retire positions. In Spike's log they
@@ -284,6 +297,26 @@ The type 3 candidates of pred_intr_pos never open a region. Each sits in a loop 
 instructions, so the learner's not-taken watch meets the next instance of the guard inside its
 window of 32 and rejects the candidate (the lv_conv datasheet, rule W2). pred_intr_t3 keeps more
 than 32 instructions between two instances for this reason.
+
+A diverged instance clears its entry's confidence, so each divergence program trains its entries
+again between two breaks. Both run with ``+ctl_epoch_len=0``, whose epochs of 4,096 instructions
+let regions open from the first on epoch, and pred_diverge_vm also with ``+ctl_learn_win=8``,
+so that the first watch of its type 3 candidate runs out before the loop returns to the guard.
+After each run, including the stress and reset runs, ``dv/scripts/require_ends.py`` reads the
+``COVER`` line and turns a pass into a failure when one of the counts below is zero.
+
+===============  ===================================================
+Program          Counts required
+===============  ===================================================
+pred_diverge     CP29 E1, E2, E4 and E5, and C3
+pred_diverge_vm  CP29 E2 and E3, and C3
+===============  ===================================================
+
+In its run with the reset value of CTL_EPOCH_LEN, pred_flush opens no region (CP22 counts none),
+so that run exercises neither C3 nor PC3. Its first loop ends inside the first off epoch of the
+throttle. Run with ``+ctl_epoch_len=0`` (``make sim TEST=pred_flush``), it opened 319 regions,
+two of which diverged by E5, and C3 counted none, because decode holds the candidate that
+follows a limit cut.
 
 Translation
 -----------
@@ -395,7 +428,7 @@ of the ROB. Each static candidate thus meets 120 or more instances. The segments
 * straight runs and 32-bit instructions across block and line ends.
 
 Seeds 1 to 30 pass under Spike. The generator has no paging, so page faults on a false path
-are left to pred_vm.
+are left to pred_diverge_vm and pred_vm.
 
 Cover points
 ============
@@ -439,14 +472,16 @@ CP22   Region opened, per type (1, 2, 3 and backward)              pred_types, k
                                                                    prand
 CP23   Region closed (region status)                               pred_types, prand
 CP24   Region diverged (region status)                             pred_flush, pred_vm,
-                                                                   pred_fencei
-CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm
+                                                                   pred_fencei, pred_diverge
+CP25   Diverged guard resolution (flush)                           pred_flush, pred_vm,
+                                                                   pred_diverge
 CP26   Interrupt taken with a body or jumper micro-op next to      pred_intr, pred_intr_t3
        retire, per type, and for type 3 per guard direction
 CP27   Jumper micro-op dispatched                                  pred_types, pred_btb
 CP28   False-path micro-op retired                                 every pred program
-CP29   Divergence, per cause                                       pred_flush, pred_vm,
-                                                                   pred_fencei, pred_indirect
+CP29   Divergence, per cause                                       pred_diverge,
+                                                                   pred_diverge_vm, pred_flush,
+                                                                   pred_vm, pred_fencei
 CP30   Jumper adopted in f2 after a BTB miss                       kern_hammock, pred_intr
 CP31   Throttle state transition                                   kern_throttle, prand,
                                                                    kern_throttle_flip
@@ -454,22 +489,45 @@ CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
 =====  ==========================================================  ==============================
 
-The predication points CP22 to CP29 and CP32 are taken at the ports. A region's type follows
-from its guard and the micro-ops after it: a guard with a negative offset is backward, a first
-body micro-op at the guard's taken target is type 3, and otherwise a jumper makes it type 2.
-CP26 follows the dispatched micro-ops to their retirement in order and looks at the oldest one
-left when an interrupt redirect arrives. It counts by the region's type and, in the keys 1N to
+The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
+inside the block (below). A region's type follows from its guard and the micro-ops after it: a
+guard with a negative offset is backward, a first body micro-op at the guard's taken target is
+type 3, and otherwise a jumper makes it type 2. CP26 follows the dispatched micro-ops to their
+retirement in order and looks at the oldest one left when an interrupt redirect arrives. It counts by the region's type and, in the keys 1N to
 BT, by the guard direction under which that micro-op is on the true path (``lv_dis_path``). A
 false-path micro-op is never an interrupt boundary, so the oldest micro-op left is always on the
 true path. For type 3, 3T means that the taken path, which is fetched first, is the true path and
 the not-taken path behind it is flushed by the interrupt, and 3N means that the taken path has
 retired as moves and the interrupt lands in the not-taken path.
 
-CP29 applies the end rules of region marking, in their order, to the first micro-op after a
-region that ended diverged. The causes are reconvergence reached with a failed check or before
-the jumper (E1), another guard (E2), a fetch fault (E3), nine body checkpoints before a micro-op
-that takes one (E5), and the body limit (E4) when none of these applies. A failed check that
-does not end the region cannot be told apart at the ports and counts under E1 or E4.
+CP29 counts the regions with a diverged status by the end rule of region marking that ended
+them. E1, E2 and E3 let the micro-op that ends the region leave de, so the rules are applied in
+their order to the first micro-op after the region. Its PC is the reconvergence PC (E1, reached
+with a failed check or before the jumper), it is a guard (E2) or it carries a fetch fault (E3).
+E4 and E5 cut the region before a group that then waits for the guard's divergence flush, so no
+micro-op after the region is dispatched, and the region is told at that flush from its body. A
+body that holds the body limit, or that comes within five micro-ops of it with fewer than eight
+checkpoints, counts as E4. A body that holds eight checkpoints and stays more than five
+micro-ops below the limit counts as E5. Any other region counts as unknown. A guard needs only
+its status to issue, so the last micro-ops of a region can still be in rename when its
+divergence flush arrives. Such a region also counts as unknown, more often with dispatch
+backpressure.
+
+The reconvergence PC is the one that the learner wrote for the guard's PC (``lv_conv_wr_reconv``
+at ``lv_conv_wr_valid``), and the body limit is ``lv_ctl_body_max`` at the ports of region
+marking, clamped to 8 to 32, plus 8. Both are sent by ``dv/harness/cover_monitor.sv``. In builds
+without it the reconvergence PC is inferred from the guard and the jumper as for the region
+types, which misses E1 at a descriptor that no longer fits its guard.
+
+The ``COVER`` line also gives C3, the divergence flushes that take effect while a guard younger
+than the diverged one has been dispatched and not yet flushed. Decode holds every group after a
+diverged end, so a younger guard can only be dispatched in the group of the micro-op that ended
+the diverged region. This needs E2, or E1 with the next guard in the same group.
+
+The type 3 candidate of pred_vm is never confirmed. Its not-taken path returns to the guard
+within the learner's window of 32, so the learner rejects it (rule W2), and CP22 counts no type
+3 region in that program. Its unmapped page is therefore fetched only after an ordinary
+misprediction, and the type 3 case of C4 is reached by pred_diverge_vm.
 
 CP7 and CP21 are taken from the retire stream. CP7 counts the taken transfers that retire
 exactly eight instructions after the previous one, when the taken PCs of such a run repeat with a
@@ -568,7 +626,8 @@ run, the reset at the start included.
 A reset in the first 1,100 cycles after the start falls into the sweep of the useful bits that
 follows every reset, while the front end fetches nothing. ``csr_map_reset`` resets in cycle 400,
 inside that sweep, where only the control-register port carries traffic. The predication
-programs reset in cycle 4,000 (pred_vm in cycle 30,000) and name no ports.
+programs reset in cycle 4,000 (pred_vm in cycle 30,000, pred_diverge_vm in cycle 27,000) and name
+no ports.
 
 Checker faults
 ==============
@@ -728,12 +787,14 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              sweep_epoch4k_kern_hammock, rand_15, pred_fencei, call_deep, rand_4_bursty, kern_bw17,
              kern_bw16, vm_fetch_fault, isa_fp_s, vm_asid, intr_soft, vm_sv48, vm_data_fault,
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
-             isa_amo, pred_intr_t3_stepped, kern_throttle_flip
+             isa_amo, pred_diverge, pred_diverge_vm, pred_intr_t3_stepped, kern_throttle_flip
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
-The set must be picked again when tests or the RTL change much. The critical-table unit tests pass
-in Verilator but reach nothing that the top level misses, so they run only with ``COV_SET=all``.
+pred_diverge and pred_diverge_vm were added to the picked set, which did not reach every end
+rule of CP29. The set must be picked again when tests or the RTL change much. The critical-table
+unit tests pass in Verilator but reach nothing that the top level misses, so they run only with
+``COV_SET=all``.
 
 Results
 -------
@@ -751,14 +812,14 @@ common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
 csr       3                   130 of 133      97.7        16 of 16        100.0
-dec       4                   632 of 654      96.6        153 of 160      95.6
+dec       4                   641 of 654      98.0        155 of 160      96.9
 ftq       11                  655 of 672      97.5        261 of 266      98.1
 icache    5                   340 of 340      100.0       159 of 160      99.4
 itlb      2                   140 of 146      95.9        33 of 36        91.7
 pred      6                   451 of 462      97.6        159 of 168      94.6
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,311 of 4,387  98.3        1,424 of 1,454  97.9
+Total     63                  4,320 of 4,387  98.5        1,426 of 1,454  98.1
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Three modules have a group of lines or branches under 90%, listed below.
@@ -777,20 +838,12 @@ lv_ftq_tail    Lines 46 of 60, branches    The rest fetch of a taken straddling 
                                            ``pred_straddle`` existed, and it holds neither
 =============  ==========================  ====================================================
 
-31 of the 32 cover points reach their goals. The point below is open and is listed in
-``dv/known_issues.txt`` with the values it misses, so the target reports it as a known issue and
-fails only when a point misses a value that the list does not name.
-
-=====  ======================================  ================================================
-Point  Reached                                 Missing
-=====  ======================================  ================================================
-CP29   E4 (body limit) only, with some ends    E1, E2, E3 and E5. A diverged instance clears
-       not told apart at the ports             its entry's confidence, so divergences are rare
-=====  ======================================  ================================================
+All 32 cover points reach their goals, and ``dv/known_issues.txt`` names none. The target fails
+when a point misses a value that the list does not name.
 
 CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
-types 1, 2 and backward in pred_intr. CP31 reaches LG>N and LB>N in kern_throttle_flip only,
-once each.
+types 1, 2 and backward in pred_intr. CP31 reaches LB>N in kern_throttle_flip only, once, and
+LG>N there and in pred_diverge.
 
 CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle and most prand programs, but
 not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing resolution. The test
@@ -804,7 +857,8 @@ On the shared eight-core machine under load, the Verilator build of the top-leve
 6.4 CPU-minutes (6.0 user and 0.4 system), and the runs and the verdict of the CI set took 6.5
 CPU-minutes. The whole set took 32 CPU-minutes. The two runs added after the pick took 4 and 15
 CPU-seconds (pred_intr_t3_stepped and kern_throttle_flip) in a later ``make coverage``. An ``-O2`` build took 13.3 CPU-minutes and ran about 10% faster, so the build
-uses ``-O1``.
+uses ``-O1``. In the first run with pred_diverge and pred_diverge_vm in the CI set, the runs took
+5.3 CPU-minutes, 0.9 of them for these two.
 
 Not covered
 ===========
@@ -813,4 +867,4 @@ Outside the stepped runs, interrupts arrive only after a CSR write or, in the sy
 Spike's batch ends, so the place inside a predicated region where C5 is hit follows from Spike's
 batch length and the path lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
 are stimulus of the testbench, not of these programs. The random programs have no paging, so a
-page fault on a false path is only in pred_vm and vm_fetch_fault.
+page fault on a false path is only in pred_diverge_vm, pred_vm and vm_fetch_fault.
