@@ -15,10 +15,13 @@ export SYNTH_NETLIST_FILES   = $(PNR_BUILD)/$(UNIT)/syn/$(UNIT).v
 export VERILOG_FILES         = $(SYNTH_NETLIST_FILES)
 export SDC_FILE              = $(LV_ROOT)/syn/unit.sdc
 
+# Settings of one unit, where it has its own
+-include $(LV_ROOT)/syn/units/$(UNIT).mk
+
 # Macros
 export ADDITIONAL_LEFS       = $(foreach m,$(LV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS       = $(foreach m,$(LV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO      = 2 2
+export MACRO_PLACE_HALO     ?= 2 2
 export GDS_ALLOW_EMPTY       = fake.*
 
 # Corners
