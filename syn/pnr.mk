@@ -80,11 +80,13 @@ $(GL_DIR)/lv_fe_top.v: $(GL_NETLIST)
 	    $< > $@
 	grep -q 'module lv_fe_top #(parameter TAGE_NUM' $@
 
-# One top-level test against Spike, without the checkers that probe inside the units
+# One top-level test against Spike, without the checkers that probe inside the units.
+# LV_GATE_LEVEL lets the testbench end without the transaction-level model, whose
+# observation points the netlist lacks, and is defined by this target alone.
 gl-test: $(GL_DIR)/lv_fe_top.v
 	$(MAKE) --no-print-directory sim TEST=$(GL_TEST) NAME=gl_$(GL_TEST) \
 	    TB_RTL="$(GL_DIR)/lv_fe_top.v $(GL_CELLS) $(MODELS)" TB_SV="$(GL_TB_SV)" \
-	    SIM_FLAGS="$(SIM_FLAGS) $(SIM_GL_FLAGS)"
+	    SIM_FLAGS="$(SIM_FLAGS) $(SIM_GL_FLAGS) +define+LV_GATE_LEVEL"
 
 gl-xreset: $(GL_DIR)/lv_fe_top.v
 	cd $(GL_DIR) && $(SIM) $(SIM_FLAGS) $(SIM_GL_FLAGS) $(SIM_TB_FLAGS) lv_fe_top.v $(GL_CELLS) \

@@ -171,6 +171,7 @@ struct Harness {
 };
 
 std::unique_ptr<Harness> harness;
+bool                     gate_level = false;
 
 Status fail(const std::string& reason)
 {
@@ -423,6 +424,12 @@ extern "C" const char* lv_dpi_option_name(int index)
 extern "C" void lv_dpi_option(const char* name, const char* value)
 {
     options[name] = value;
+}
+
+// Set only by the testbench of a netlist build (LV_GATE_LEVEL), never by a plusarg
+extern "C" void lv_dpi_gate_level()
+{
+    gate_level = true;
 }
 
 extern "C" int lv_dpi_start()
@@ -804,7 +811,9 @@ extern "C" int lv_dpi_step()
         std::string reason;
         if (!h.perf->check(reason))
             return fail(reason);
-        if (!tlm::check_end(reason))
+        if (gate_level && !tlm::attached())
+            std::printf("TLM not run: gate-level build, whose netlist has no observation points\n");
+        else if (!tlm::check_end(reason))
             return fail(reason);
         if (!check_guards(reason))
             return fail(reason);

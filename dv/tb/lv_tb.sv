@@ -16,6 +16,7 @@ module tb #(
 import "DPI-C" function string lv_dpi_option_name(input int index);
 import "DPI-C" function void   lv_dpi_option(input string name, input string value);
 import "DPI-C" function int    lv_dpi_start();
+import "DPI-C" function void   lv_dpi_gate_level();
 import "DPI-C" function string lv_dpi_message();
 import "DPI-C" function void   lv_dpi_begin(input bit rst_n, output bit rst_n_next);
 import "DPI-C" function int    lv_dpi_step();
@@ -458,6 +459,11 @@ initial begin : start
             lv_dpi_option(name, value);
     end
     void'($value$plusargs("test=%s", lv_test_name));
+
+    // A netlist has no observation points for the transaction-level model
+`ifdef LV_GATE_LEVEL
+    lv_dpi_gate_level();
+`endif
 
     lv_status = lv_dpi_start();
     if (lv_status != 0)

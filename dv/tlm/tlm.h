@@ -22,6 +22,9 @@ int flush_avoid_last();
 // False with a reason when the model was never attached or found a mismatch
 bool check_end(std::string& reason);
 
+// True once an observation module has attached the model
+bool attached();
+
 } // namespace tlm
 } // namespace lv
 

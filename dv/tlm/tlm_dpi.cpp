@@ -113,6 +113,11 @@ int flush_avoid_last()
     return model.enabled() ? int(model.flush_avoid()) : -1;
 }
 
+bool attached()
+{
+    return state().attached;
+}
+
 bool check_end(std::string& reason)
 {
     if (!state().attached) {
