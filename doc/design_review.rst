@@ -190,4 +190,9 @@ CR-17  A block that crosses a line end and misses in     Data          The rest 
        CR-10 took the second part for an unexpected                                                                 ``_reset`` runs
        rest and dropped it, so its instructions never
        reached decode
+CR-18  ``lv_pred_rgn_ftq`` read its 48-entry region      Rule          An index past the last entry reads row 0     ``make pnr UNIT=lv_pred``: the routed netlist
+       fields with 6-bit FTQ indices, which gives an                                                                was proved equal to the RTL in 2.5 minutes.
+       undefined value for 48 to 63. The equivalence                                                                ``unit_pred_*``, ``unit_predrgn_*``,
+       check of the unit found no relation between                                                                  ``pred_*`` with their ``_stress`` and
+       the registers and gave no answer                                                                             ``_reset`` runs
 =====  ================================================  ============  ===========================================  =============================================

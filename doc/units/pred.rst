@@ -170,7 +170,8 @@ p2     Registered in-block bit, offset, apply bit (confidence, allow, enable sam
        and taken-first bit. Each slot compares the offsets, selects the guard, drives the
        direction override, the jumper candidates and their targets, then updates the region
        register and writes the block's region fields from the FTQ's final prediction
-f1     The region fields of ``lv_al_idx_f1`` are read. A block in p2 or p1 in the same
+f1     The region fields of ``lv_al_idx_f1`` are read (those of entry 0 for an index past
+       the last FTQ entry, which the FTQ never sends). A block in p2 or p1 in the same
        cycle gets the region register instead, and no adoption when it is in p1
 f2     ``lv_align_rgn`` computes the other path's start from registered fields and adopts a
        jump. A predecode redirect is registered

@@ -229,17 +229,24 @@ module lv_pred_rgn_ftq (
 
   assign lv_pd_act = lv_pd_q && !lv_flush_all;
 
-  wire lv_b_open = lv_a_open_q[lv_pd_idx_q];
-  assign lv_b_other = lv_a_other_q[lv_pd_idx_q];
-  assign lv_b_glen  = lv_a_glen_q[lv_pd_idx_q];
-  wire lv_b_gv = lv_a_gv_q[lv_pd_idx_q];
-  wire lv_b_jv = lv_a_jv_q[lv_pd_idx_q];
-  wire lv_b_cv = lv_a_cv_q[lv_pd_idx_q];
-  assign lv_b_entry = lv_a_entry_q[lv_pd_idx_q];
-  wire [CNT_W-1:0] lv_b_cnt = lv_a_cnt_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_goff = lv_a_goff_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_joff = lv_a_joff_q[lv_pd_idx_q];
-  wire [OFF_W-1:0] lv_b_coff = lv_a_coff_q[lv_pd_idx_q];
+  // Indices past the last FTQ entry read row 0. The FTQ never sends one, and
+  // the clamp keeps every read defined for the equivalence checker.
+  wire lv_pd_in = lv_pd_idx_q < LV_FTQ_N[LV_FTQ_IDX_W-1:0];
+  wire lv_al_in = lv_al_idx_f1 < LV_FTQ_N[LV_FTQ_IDX_W-1:0];
+  wire [LV_FTQ_IDX_W-1:0] lv_pd_row = lv_pd_in ? lv_pd_idx_q : {LV_FTQ_IDX_W{1'b0}};
+  wire [LV_FTQ_IDX_W-1:0] lv_al_row = lv_al_in ? lv_al_idx_f1 : {LV_FTQ_IDX_W{1'b0}};
+
+  wire lv_b_open = lv_a_open_q[lv_pd_row];
+  assign lv_b_other = lv_a_other_q[lv_pd_row];
+  assign lv_b_glen  = lv_a_glen_q[lv_pd_row];
+  wire lv_b_gv = lv_a_gv_q[lv_pd_row];
+  wire lv_b_jv = lv_a_jv_q[lv_pd_row];
+  wire lv_b_cv = lv_a_cv_q[lv_pd_row];
+  assign lv_b_entry = lv_a_entry_q[lv_pd_row];
+  wire [CNT_W-1:0] lv_b_cnt = lv_a_cnt_q[lv_pd_row];
+  wire [OFF_W-1:0] lv_b_goff = lv_a_goff_q[lv_pd_row];
+  wire [OFF_W-1:0] lv_b_joff = lv_a_joff_q[lv_pd_row];
+  wire [OFF_W-1:0] lv_b_coff = lv_a_coff_q[lv_pd_row];
 
   assign lv_x_gv = lv_b_gv && (lv_b_goff < lv_pd_off_q);
   assign lv_x_jv = (lv_b_jv && (lv_b_joff < lv_pd_off_q)) || lv_pd_jumper_q;
@@ -281,15 +288,15 @@ module lv_pred_rgn_ftq (
   wire lv_f1_p1 = lv_live_p1 && (lv_idx_p1 == lv_al_idx_f1) && !lv_f1_p2;
   wire lv_f1_reg = lv_f1_p2 || lv_f1_p1;
 
-  wire [IDX_W-1:0] lv_c_entry = lv_f1_reg ? lv_entry_q : lv_a_entry_q[lv_al_idx_f1];
-  wire lv_c_rgn = lv_f1_reg ? lv_open_q : lv_a_rgn_q[lv_al_idx_f1];
-  wire lv_c_open = lv_f1_reg ? lv_open_q : lv_a_open_q[lv_al_idx_f1];
-  wire lv_c_other = lv_f1_reg ? lv_other_q : lv_a_other_q[lv_al_idx_f1];
-  wire lv_c_gv = !lv_f1_reg && lv_a_gv_q[lv_al_idx_f1];
-  wire lv_c_jv = !lv_f1_reg && lv_a_jv_q[lv_al_idx_f1];
-  wire lv_c_cv = lv_f1_reg ? lv_rs_in : lv_a_cv_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_goff = lv_a_goff_q[lv_al_idx_f1];
-  wire [OFF_W-1:0] lv_c_coff = lv_f1_reg ? lv_rs_off : lv_a_coff_q[lv_al_idx_f1];
+  wire [IDX_W-1:0] lv_c_entry = lv_f1_reg ? lv_entry_q : lv_a_entry_q[lv_al_row];
+  wire lv_c_rgn = lv_f1_reg ? lv_open_q : lv_a_rgn_q[lv_al_row];
+  wire lv_c_open = lv_f1_reg ? lv_open_q : lv_a_open_q[lv_al_row];
+  wire lv_c_other = lv_f1_reg ? lv_other_q : lv_a_other_q[lv_al_row];
+  wire lv_c_gv = !lv_f1_reg && lv_a_gv_q[lv_al_row];
+  wire lv_c_jv = !lv_f1_reg && lv_a_jv_q[lv_al_row];
+  wire lv_c_cv = lv_f1_reg ? lv_rs_in : lv_a_cv_q[lv_al_row];
+  wire [OFF_W-1:0] lv_c_goff = lv_a_goff_q[lv_al_row];
+  wire [OFF_W-1:0] lv_c_coff = lv_f1_reg ? lv_rs_off : lv_a_coff_q[lv_al_row];
 
   wire [LV_CONV_W-1:0] lv_c_type = lv_type[lv_c_entry*LV_CONV_W+:LV_CONV_W];
   wire lv_c_t23 = lv_f1_reg ? (lv_type23_q && !lv_back_q) : (is_type23(
@@ -301,7 +308,7 @@ module lv_pred_rgn_ftq (
   assign lv_rgn_guard_f1 = lv_c_gv;
   assign lv_rgn_goff_f1 = lv_c_goff;
   assign lv_rgn_jumper_f1 = lv_c_jv;
-  assign lv_rgn_joff_f1 = lv_a_joff_q[lv_al_idx_f1];
+  assign lv_rgn_joff_f1 = lv_a_joff_q[lv_al_row];
   assign lv_rgn_adopt_f1 = !lv_f1_p1 && lv_c_t23 && ((lv_c_open && !lv_c_other) ||
       (!lv_c_open && lv_c_gv && (lv_c_type == LV_CONV_TYPE2)));
   assign lv_rgn_adopt_lo_f1 = lv_c_open ? {END_W{1'b0}} : ({1'b0, lv_c_goff} + 1'b1);
@@ -310,7 +317,7 @@ module lv_pred_rgn_ftq (
   assign lv_rgn_target_f1 = {(lv_f1_reg ? lv_tgt_q : pick_pc(lv_target, lv_c_entry)), 1'b0};
   assign lv_rgn_gpc_f1 = {(lv_f1_reg ? lv_gpc_q : pick_pc(lv_pc, lv_c_entry)), 1'b0};
   assign lv_rgn_type3_f1 = lv_f1_reg ? lv_type3_q : (lv_c_type == LV_CONV_TYPE3);
-  assign lv_rgn_grvc_f1 = lv_f1_reg ? lv_glen_q : lv_a_glen_q[lv_al_idx_f1];
+  assign lv_rgn_grvc_f1 = lv_f1_reg ? lv_glen_q : lv_a_glen_q[lv_al_row];
 
   // ===========================================================================
   // Registers
