@@ -195,4 +195,11 @@ CR-18  ``lv_pred_rgn_ftq`` read its 48-entry region      Rule          An index 
        undefined value for 48 to 63. The equivalence                                                                ``unit_pred_*``, ``unit_predrgn_*``,
        check of the unit found no relation between                                                                  ``pred_*`` with their ``_stress`` and
        the registers and gave no answer                                                                             ``_reset`` runs
+CR-19  The p2 guard choice of ``lv_pred`` came before    Timing        The entry vector of each slot reads the      ``make pnr UNIT=lv_pred``: no register path
+       the reads of the chosen entry's target and                      target, reconvergence PC, type, guard PC,    from ``lv_blk_slot_p2`` misses in the
+       reconvergence PC, their compares and the region                 other-path start and region step of its      synthesis estimate. ``unit_pred_*``,
+       step. The unit's synthesis estimate missed by                   entry side by side, and the guard choice     ``unit_predrgn_*``, ``pred_*`` with their
+       532 ps on ``lv_pred_jcand_p2`` and, with that                   picks one set. Slot 1's target is compared   ``_stress`` and ``_reset`` runs, ``prand_1``
+       mended, by 426 ps from ``lv_blk_slot_p2`` into                  with every entry's reconvergence PC, and     to ``prand_10``, ``kern_hammock``
+       the region register                                             slot 0's vector picks the result
 =====  ================================================  ============  ===========================================  =============================================

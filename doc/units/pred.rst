@@ -194,9 +194,12 @@ closes and the FTQ region fields that name the entry are cleared at the end of t
 clear is applied before the p2 and replay writes of that edge, so it never removes the fields
 of another entry's block.
 
-The jumper candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the
-reconvergence PC of the entry selected in the same cycle. That compare lies on the p2 override
-path into the PC register. Every carry longer than five bits (block window, guard
+After the slot compare, p2 works out a guard in each slot side by side. The target,
+reconvergence PC, type, guard PC, other-path start and region step of each slot's entry are formed
+from that slot's entry vector, and the guard choice selects one set at the end. The jumper
+candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the reconvergence PC of
+every entry, and slot 0's entry vector picks the result. Both rely on guard PCs being unique in
+the table, so that each slot's entry vector is one-hot or zero. Every carry longer than five bits (block window, guard
 fall-through, slot PCs) is built as a prefix incrementer from registered values, because a
 ripple carry over 59 bits does not fit the cycle.
 

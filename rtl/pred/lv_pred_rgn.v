@@ -235,6 +235,44 @@ module lv_pred_rgn (
     end
   endfunction
 
+  // Position of a reconvergence PC in the block's 16 halfwords, as the in-block
+  // bit above the halfword offset
+  function [OFF_W:0] reconv_pos;
+    input [PC_W-1:0] pc;
+    input [HI_W-1:0] hi;
+    input [HI_W-1:0] hi1;
+    input [OFF_W-1:0] lo;
+    reg ge;
+    begin
+      ge = pc[OFF_W-1:0] >= lo;
+      reconv_pos = {
+        ((pc[PC_W-1:OFF_W] == hi) && ge) || ((pc[PC_W-1:OFF_W] == hi1) && !ge), pc[OFF_W-1:0] - lo
+      };
+    end
+  endfunction
+
+  // Region step of one p2 block: cover bit, over-limit bit and the new count.
+  // The range stops at the fall-through end, so a reconvergence PC in the
+  // second half of a straddling taken slot never closes the region.
+  function [CNT_W+1:0] region_step;
+    input [OFF_W:0] pos;
+    input [END_W-1:0] start;
+    input [CNT_W-1:0] base;
+    input [END_W-1:0] blk_end;
+    input [END_W-1:0] ft_end;
+    input [LIM_W-1:0] limit_hw;
+    reg [END_W-1:0] span;
+    reg [CNT_W-1:0] count;
+    reg covered;
+    begin
+      span = (blk_end > start) ? (blk_end - start) : {END_W{1'b0}};
+      count = cnt_add(base, span);
+      covered = pos[OFF_W] && ({1'b0, pos[OFF_W-1:0]} >= start) && ({1'b0, pos[OFF_W-1:0]} < blk_end) &&
+          ({1'b0, pos[OFF_W-1:0]} < ft_end);
+      region_step = {covered, {1'b0, count} > limit_hw, count};
+    end
+  endfunction
+
   // ===========================================================================
   // Region register
   // ===========================================================================
@@ -295,15 +333,26 @@ module lv_pred_rgn (
   wire lv_g0 = lv_steer && !lv_open_q && lv_appl_p2[0] && lv_gok0;
   wire lv_g1 = lv_steer && !lv_open_q && lv_appl_p2[1] && lv_gok1 && !lv_appl_p2[0] && !lv_end0;
   wire lv_opened = lv_g0 || lv_g1;
-  wire [N-1:0] lv_gsel = lv_g0 ? lv_sel0 : lv_sel1;
-  wire [IDX_W-1:0] lv_gidx = sel_index(lv_gsel);
+  wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
+  wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
+  wire [LV_CONV_W-1:0] lv_gtype0 = lv_type[lv_idx0*LV_CONV_W+:LV_CONV_W];
+  wire [LV_CONV_W-1:0] lv_gtype1 = lv_type[lv_idx1*LV_CONV_W+:LV_CONV_W];
+  wire [IDX_W-1:0] lv_gidx = lv_g0 ? lv_idx0 : lv_idx1;
   wire [LV_SI_W-1:0] lv_gsd = lv_g0 ? lv_sd0 : lv_sd1;
   wire [OFF_W-1:0] lv_goff = lv_gsd[LV_SI_OFF_HI:LV_SI_OFF_LO];
   wire lv_grvc = lv_gsd[LV_SI_RVC];
-  wire [LV_CONV_W-1:0] lv_gtype = lv_type[lv_gidx*LV_CONV_W+:LV_CONV_W];
-  wire lv_gback = lv_back[lv_gidx];
-  wire [PC_W-1:0] lv_gtarget = sel_pc(lv_target, lv_gsel);
-  wire [PC_W-1:0] lv_greconv = sel_pc(lv_reconv, lv_gsel);
+  wire [LV_CONV_W-1:0] lv_gtype = lv_g0 ? lv_gtype0 : lv_gtype1;
+  wire lv_gback = lv_g0 ? lv_back[lv_idx0] : lv_back[lv_idx1];
+
+  // The descriptors of both slots' entries are read beside the guard choice,
+  // which then picks one of the two. Guard PCs are unique, so each slot's entry
+  // vector is one-hot or zero.
+  wire [PC_W-1:0] lv_gtarget0 = sel_pc(lv_target, lv_sel0);
+  wire [PC_W-1:0] lv_gtarget1 = sel_pc(lv_target, lv_sel1);
+  wire [PC_W-1:0] lv_gtarget = lv_g0 ? lv_gtarget0 : lv_gtarget1;
+  wire [PC_W-1:0] lv_greconv0 = sel_pc(lv_reconv, lv_sel0);
+  wire [PC_W-1:0] lv_greconv1 = sel_pc(lv_reconv, lv_sel1);
+  wire [PC_W-1:0] lv_greconv = lv_g0 ? lv_greconv0 : lv_greconv1;
 
   // The second instance of an open backward guard is fetched not-taken
   wire lv_own0 = lv_live_p2 && lv_open_q && lv_back_q && lv_hit_p2[0] && lv_sel0[lv_entry_q];
@@ -320,17 +369,30 @@ module lv_pred_rgn (
   wire lv_jtype1 = lv_sd1[LV_SI_VALID] && lv_whole1 && ((lv_cfi1 == LV_CFI_JAL) || (lv_cfi1 == LV_CFI_BR));
   wire [PC_W-1:0] lv_tgt0 = lv_tgts_p2[1+:PC_W];
   wire [PC_W-1:0] lv_tgt1 = lv_tgts_p2[LV_VA_W+1+:PC_W];
-  wire lv_new2 = lv_g0 && (lv_gtype == LV_CONV_TYPE2) && !lv_gback;
+
+  // A new type 2 guard is always in slot 0. Slot 1's target is compared with the
+  // reconvergence PC of every entry at once, and slot 0's entry vector picks the
+  // result, so that the guard choice is not followed by a 63-bit compare.
+  reg [N-1:0] lv_new2_ok;
+  reg [N-1:0] lv_reconv1_eq;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < N; t = t + 1) begin
+      lv_new2_ok[t] = (lv_type[t*LV_CONV_W+:LV_CONV_W] == LV_CONV_TYPE2) && !lv_back[t];
+      lv_reconv1_eq[t] = lv_reconv[t*PC_W+:PC_W] == lv_tgt1;
+    end
+  end
+
+  wire lv_new2 = lv_g0 && (|(lv_sel0 & lv_new2_ok));
+  wire lv_new2_jump = lv_g0 && (|(lv_sel0 & lv_new2_ok & lv_reconv1_eq));
 
   assign lv_pred_jcand_p2[0] = lv_steer && lv_first23 && lv_jtype0 && (lv_tgt0 == lv_reconv_q);
   assign lv_pred_jcand_p2[1] = lv_steer && lv_jtype1 &&
-      ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || (lv_new2 && (lv_tgt1 == lv_greconv)));
-  assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget : lv_ostart_q), 1'b0};
+      ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || lv_new2_jump);
+  assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget0 : lv_ostart_q), 1'b0};
 
   // Training meta-data of each slot, with no guard when the p2 update is cancelled
-  wire [IDX_W-1:0] lv_idx0 = sel_index(lv_sel0);
-  wire [IDX_W-1:0] lv_idx1 = sel_index(lv_sel1);
-
   assign lv_pred_meta_p2 = {
     lv_g1 && lv_upd_p2,
     lv_bpd_taken_p2[1],
@@ -355,26 +417,35 @@ module lv_pred_rgn (
   wire [HI_W-1:0] lv_hi2_p2 = {lv_hi_half_p2[HI_W-2:0], lv_hi_p2[0]};
   wire [OFF_W-1:0] lv_lo_p2 = lv_pc_p2[OFF_W:1];
 
-  // Guard PC and fall-through, computed from the block start and the slot offset
-  wire [OFF_W:0] lv_glo = {1'b0, lv_lo_p2} + {1'b0, lv_goff};
-  wire [OFF_W+1:0] lv_flo = {2'b00, lv_lo_p2} + {2'b00, lv_goff} + (lv_grvc ? 6'd1 : 6'd2);
-  wire [PC_W-1:0] lv_gpc_p2 = {(lv_glo[OFF_W] ? lv_hi1_p2 : lv_hi_p2), lv_glo[OFF_W-1:0]};
-  wire [PC_W-1:0] lv_fpc_p2 = {
-    (lv_flo[OFF_W+1] ? lv_hi2_p2 : (lv_flo[OFF_W] ? lv_hi1_p2 : lv_hi_p2)), lv_flo[OFF_W-1:0]
+  // Guard PC and fall-through of a guard in each slot, from the block start and
+  // the slot offset
+  wire [OFF_W-1:0] lv_off0 = lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO];
+  wire [OFF_W-1:0] lv_off1 = lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO];
+  wire [OFF_W:0] lv_glo0 = {1'b0, lv_lo_p2} + {1'b0, lv_off0};
+  wire [OFF_W:0] lv_glo1 = {1'b0, lv_lo_p2} + {1'b0, lv_off1};
+  wire [OFF_W+1:0] lv_flo0 = {2'b00, lv_lo_p2} + {2'b00, lv_off0} + (lv_sd0[LV_SI_RVC] ? 6'd1 : 6'd2);
+  wire [OFF_W+1:0] lv_flo1 = {2'b00, lv_lo_p2} + {2'b00, lv_off1} + (lv_sd1[LV_SI_RVC] ? 6'd1 : 6'd2);
+  wire [PC_W-1:0] lv_gpc0 = {(lv_glo0[OFF_W] ? lv_hi1_p2 : lv_hi_p2), lv_glo0[OFF_W-1:0]};
+  wire [PC_W-1:0] lv_gpc1 = {(lv_glo1[OFF_W] ? lv_hi1_p2 : lv_hi_p2), lv_glo1[OFF_W-1:0]};
+  wire [PC_W-1:0] lv_fpc0 = {
+    (lv_flo0[OFF_W+1] ? lv_hi2_p2 : (lv_flo0[OFF_W] ? lv_hi1_p2 : lv_hi_p2)), lv_flo0[OFF_W-1:0]
   };
+  wire [PC_W-1:0] lv_fpc1 = {
+    (lv_flo1[OFF_W+1] ? lv_hi2_p2 : (lv_flo1[OFF_W] ? lv_hi1_p2 : lv_hi_p2)), lv_flo1[OFF_W-1:0]
+  };
+  wire [PC_W-1:0] lv_gpc_p2 = lv_g0 ? lv_gpc0 : lv_gpc1;
 
-  // Position of a reconvergence PC in the block's 16 halfwords
-  wire lv_rs_same = lv_reconv_q[PC_W-1:OFF_W] == lv_hi_p2;
-  wire lv_rs_next = lv_reconv_q[PC_W-1:OFF_W] == lv_hi1_p2;
-  wire lv_rs_ge = lv_reconv_q[OFF_W-1:0] >= lv_lo_p2;
-  wire lv_rs_in = (lv_rs_same && lv_rs_ge) || (lv_rs_next && !lv_rs_ge);
-  wire [OFF_W-1:0] lv_rs_off = lv_reconv_q[OFF_W-1:0] - lv_lo_p2;
+  // Other-path start of a new region, the fall-through for type 3
+  wire [PC_W-1:0] lv_ostart0 = (lv_gtype0 == LV_CONV_TYPE3) ? lv_fpc0 : lv_gtarget0;
+  wire [PC_W-1:0] lv_ostart1 = (lv_gtype1 == LV_CONV_TYPE3) ? lv_fpc1 : lv_gtarget1;
+  wire [PC_W-1:0] lv_ostart_p2 = lv_g0 ? lv_ostart0 : lv_ostart1;
 
-  wire lv_rn_same = lv_greconv[PC_W-1:OFF_W] == lv_hi_p2;
-  wire lv_rn_next = lv_greconv[PC_W-1:OFF_W] == lv_hi1_p2;
-  wire lv_rn_ge = lv_greconv[OFF_W-1:0] >= lv_lo_p2;
-  wire lv_rn_in = (lv_rn_same && lv_rn_ge) || (lv_rn_next && !lv_rn_ge);
-  wire [OFF_W-1:0] lv_rn_off = lv_greconv[OFF_W-1:0] - lv_lo_p2;
+  // Reconvergence PC of the open region and of each slot's entry in the block
+  wire [OFF_W:0] lv_rs_pos = reconv_pos(lv_reconv_q, lv_hi_p2, lv_hi1_p2, lv_lo_p2);
+  wire [OFF_W:0] lv_rn0_pos = reconv_pos(lv_greconv0, lv_hi_p2, lv_hi1_p2, lv_lo_p2);
+  wire [OFF_W:0] lv_rn1_pos = reconv_pos(lv_greconv1, lv_hi_p2, lv_hi1_p2, lv_lo_p2);
+  wire lv_rs_in = lv_rs_pos[OFF_W];
+  wire [OFF_W-1:0] lv_rs_off = lv_rs_pos[OFF_W-1:0];
 
   // ===========================================================================
   // p2, region update
@@ -386,18 +457,26 @@ module lv_pred_rgn (
 
   wire lv_upd = lv_live_p2 && lv_upd_p2;
   wire lv_in_rgn = lv_open_q || lv_opened;
-  wire [END_W-1:0] lv_start = lv_opened ? ({1'b0, lv_goff} + (lv_grvc ? 5'd1 : 5'd2)) : {END_W{1'b0}};
-  wire [END_W-1:0] lv_span = (lv_p2_end > lv_start) ? (lv_p2_end - lv_start) : {END_W{1'b0}};
-  wire [CNT_W-1:0] lv_cnt_base = lv_opened ? {CNT_W{1'b0}} : lv_cnt_q;
-  wire [CNT_W-1:0] lv_cnt_p2 = cnt_add(lv_cnt_base, lv_span);
 
-  wire lv_r_in = lv_opened ? lv_rn_in : lv_rs_in;
-  wire [OFF_W-1:0] lv_coff_p2 = lv_opened ? lv_rn_off : lv_rs_off;
-  // The range stops at the fall-through end, so a reconvergence PC in the
-  // second half of a straddling taken slot never closes the region.
-  wire lv_cover = lv_r_in && ({1'b0, lv_coff_p2} >= lv_start) && ({1'b0, lv_coff_p2} < lv_p2_end) &&
-      ({1'b0, lv_coff_p2} < lv_ft_end);
-  wire lv_close_p2 = lv_in_rgn && (lv_cover || ({1'b0, lv_cnt_p2} > lv_limit_hw));
+  // The step is computed for a guard in either slot and for an open region,
+  // and the guard choice selects one at the end
+  wire [END_W-1:0] lv_start0 = {1'b0, lv_off0} + (lv_sd0[LV_SI_RVC] ? 5'd1 : 5'd2);
+  wire [END_W-1:0] lv_start1 = {1'b0, lv_off1} + (lv_sd1[LV_SI_RVC] ? 5'd1 : 5'd2);
+  wire [CNT_W+1:0] lv_step0 = region_step(
+      lv_rn0_pos, lv_start0, {CNT_W{1'b0}}, lv_p2_end, lv_ft_end, lv_limit_hw
+  );
+  wire [CNT_W+1:0] lv_step1 = region_step(
+      lv_rn1_pos, lv_start1, {CNT_W{1'b0}}, lv_p2_end, lv_ft_end, lv_limit_hw
+  );
+  wire [CNT_W+1:0] lv_step_open = region_step(
+      lv_rs_pos, {END_W{1'b0}}, lv_cnt_q, lv_p2_end, lv_ft_end, lv_limit_hw
+  );
+  wire [CNT_W+1:0] lv_step = lv_g0 ? lv_step0 : (lv_g1 ? lv_step1 : lv_step_open);
+
+  wire lv_cover = lv_step[CNT_W+1];
+  wire [CNT_W-1:0] lv_cnt_p2 = lv_step[CNT_W-1:0];
+  wire [OFF_W-1:0] lv_coff_p2 = lv_g0 ? lv_rn0_pos[OFF_W-1:0] : (lv_g1 ? lv_rn1_pos[OFF_W-1:0] : lv_rs_off);
+  wire lv_close_p2 = lv_in_rgn && (lv_cover || lv_step[CNT_W]);
 
   wire [IDX_W-1:0] lv_rgn_entry_p2 = lv_opened ? lv_gidx : lv_entry_q;
 
@@ -573,7 +652,7 @@ module lv_pred_rgn (
         lv_gpc_q    <= lv_gpc_p2;
         lv_tgt_q    <= lv_gtarget;
         lv_reconv_q <= lv_greconv;
-        lv_ostart_q <= (lv_gtype == LV_CONV_TYPE3) ? lv_fpc_p2 : lv_gtarget;
+        lv_ostart_q <= lv_ostart_p2;
       end else if (lv_pd_act) begin
         lv_type23_q <= is_type23(lv_b_type);
         lv_type3_q  <= lv_b_type == LV_CONV_TYPE3;
