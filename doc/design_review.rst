@@ -202,4 +202,10 @@ CR-19  The p2 guard choice of ``lv_pred`` came before    Timing        The entry
        532 ps on ``lv_pred_jcand_p2`` and, with that                   picks one set. Slot 1's target is compared   ``_stress`` and ``_reset`` runs, ``prand_1``
        mended, by 426 ps from ``lv_blk_slot_p2`` into                  with every entry's reconvergence PC, and     to ``prand_10``, ``kern_hammock``
        the region register                                             slot 0's vector picks the result
+CR-20  The BTB lookup read the valid bits of its set     Timing        The valid bits and the p1 set are read with  ``make pnr UNIT=lv_btb``: the set-valid
+       through the RAM address select, so the read of                  the lookup set straight from the PC. Both    registers are not among the 200 worst ends
+       1,024 sets waited for ``lv_bp_valid_p0``                        are loaded only when ``lv_bp_valid_p0`` is   of the synthesis estimate. ``unit_btb_*``,
+       (-2,147 ps before buffering in the unit's                       set                                          ``pred_*`` with their ``_stress`` and
+       synthesis estimate)                                                                                          ``_reset`` runs, ``prand_1`` to ``prand_10``,
+                                                                                                                    ``kern_hammock``
 =====  ================================================  ============  ===========================================  =============================================

@@ -277,10 +277,12 @@ module lv_btb_main (
   // RAMs, one for each way
   // ===========================================================================
 
+  wire [LV_BTB_IDX_W-1:0] lv_look_set_p0;
   wire [LV_BTB_IDX_W-1:0] lv_set_p0;
   wire [ENT_W-1:0] lv_rdata_p1[0:LV_BTB_WAYS-1];
 
-  assign lv_set_p0 = lv_bp_valid_p0 ? set_of(lv_bp_pc_p0[SET_HI:1]) : lv_wr_set;
+  assign lv_look_set_p0 = set_of(lv_bp_pc_p0[SET_HI:1]);
+  assign lv_set_p0 = lv_bp_valid_p0 ? lv_look_set_p0 : lv_wr_set;
 
   genvar way;
   generate
@@ -329,8 +331,10 @@ module lv_btb_main (
   always @(posedge clk) begin
     if (lv_bp_valid_p0) begin
       lv_pc_p1        <= lv_bp_pc_p0[LV_VA_W-1:SET_LO];
-      lv_set_p1       <= lv_set_p0;
-      lv_set_valid_p1 <= lv_way_valid_q[lv_set_p0*LV_BTB_WAYS+:LV_BTB_WAYS];
+      // The lookup set is taken straight from the PC, because the valid bits
+      // of 1,024 sets must not wait for the RAM address select
+      lv_set_p1       <= lv_look_set_p0;
+      lv_set_valid_p1 <= lv_way_valid_q[lv_look_set_p0*LV_BTB_WAYS+:LV_BTB_WAYS];
     end
   end
 
