@@ -208,4 +208,13 @@ CR-20  The BTB lookup read the valid bits of its set     Timing        The valid
        (-2,147 ps before buffering in the unit's                       set                                          ``pred_*`` with their ``_stress`` and
        synthesis estimate)                                                                                          ``_reset`` runs, ``prand_1`` to ``prand_10``,
                                                                                                                     ``kern_hammock``
+CR-21  The PC incrementers of ``lv_pred`` (block         Timing        A parallel-prefix incrementer of six rounds  ``make pnr UNIT=lv_pred``: the other-path
+       window, guard fall-through, slot PCs) carried                   in ``lv_pred_match``, ``lv_pred_rgn`` and    start and ``lv_blk_hi1_p1`` meet, and
+       per byte, but the carry between the bytes                       ``lv_pred_table``                            ``lv_trn_spc_q`` misses by 3.1 (open).
+       rippled over seven of them. In the first layout                                                              ``unit_pred_*``, ``unit_predrgn_*``,
+       of the unit the double increment of                                                                          ``pred_*`` with their ``_stress`` and
+       ``lv_blk_pc_p2`` into the other-path start                                                                   ``_reset`` runs, ``prand_1`` to ``prand_10``,
+       missed by 27.5 ps at WC, and the increments of                                                               ``kern_hammock``
+       ``lv_bp_pc_p0`` and ``lv_pred_trn_pc`` by 4.0
+       and 12.4
 =====  ================================================  ============  ===========================================  =============================================

@@ -155,25 +155,23 @@ module lv_pred_table (
   reg lv_div_valid_q;
   reg [PC_W-1:0] lv_div_pc_q;
 
-  // Incrementer with a carry per byte, so that no carry ripples over 59 bits
+  // Parallel-prefix incrementer, so that no carry ripples over the PC bits.
+  // After the last round all_ones[k] holds the AND of bits k down to 0.
   function [HI_W-1:0] inc_hi;
     input [HI_W-1:0] x;
-    reg run;
-    reg [HI_W-1:0] below;
+    reg [HI_W-1:0] all_ones;
+    reg [HI_W-1:0] prev;
     integer k;
+    integer span;
     begin
-      run = 1'b1;
-      for (k = 0; k < HI_W; k = k + 1) begin
-        if (k % 8 == 0) run = 1'b1;
-        below[k] = run;
-        run = run & x[k];
+      all_ones = x;
+      for (span = 1; span < HI_W; span = span * 2) begin
+        prev = all_ones;
+        for (k = span; k < HI_W; k = k + 1) begin
+          all_ones[k] = prev[k] & prev[k-span];
+        end
       end
-      inc_hi = x;
-      run = 1'b1;
-      for (k = 0; k < HI_W; k = k + 1) begin
-        if ((k % 8 == 0) && (k > 0)) run = run & (&x[k-8+:8]);
-        inc_hi[k] = x[k] ^ (run & below[k]);
-      end
+      inc_hi = x ^ {all_ones[HI_W-2:0], 1'b1};
     end
   endfunction
 
