@@ -148,10 +148,10 @@ port path into those copies is among the worst paths.
 Unit layouts
 ============
 
-Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores. The RTL of
-``lv_pred`` (straddling guards, split of the region module) and of ``lv_btb`` (registered
-retirement inputs of the return stack) has changed since their runs. The RTL of the other units
-in the table is that of the current block. The port delays
+Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores, on the RTL of
+the current block. ``lv_btb`` takes its own floorplan settings from ``syn/units/lv_btb.mk``
+(macro halo of 10 um, core utilization 35%, placement density 0.55), and the other units those
+of ``syn/config.mk``. The port delays
 were the 40% budget of the block on every data port (1000 and 50), because the table of derived
 delays was not ready when the layouts ran (section 6). The results are given in the following
 table. Cells are those of the unit synthesis and of the layout (taps and fillers left out, hold
@@ -168,8 +168,8 @@ Unit            Cells   Layout  Routed  DRC    WC setup             WC hold    B
 ``lv_csr``      8,232   9,850   Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
 ``lv_csr_evt``  664     796     Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
 ``lv_dec``      16,126  30,338  Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     66,034  86,973  Yes     0      -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  No answer
-``lv_btb``      79,331  -       No      1,392  -                    -          -              -          Stopped
+``lv_pred``     73,203  95,810  Yes     0      -292.5 / -107,021.9  +45.5 / 0  +62.1 / 0      +9.7 / 0   Proved
+``lv_btb``      75,284  -       No      537    -                    -          -              -          Proved
 ==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
 
 The path with the least setup slack at WC in each unit is given below.
@@ -184,27 +184,46 @@ Unit            Start                                End                        
 ``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``  +718.8
 ``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``               +130.9
 ``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``           +53.6
-``lv_pred``     ``lv_blk_slot_p2[5]``                ``lv_pred_jcand_p2[1]``              -482.4
+``lv_pred``     ``lv_al_idx_f1[4]``                  ``lv_rgn_gpc_f1[44]``                -292.5
 ==============  ===================================  ===================================  ======
 
 Every unit but ``lv_pred`` and ``lv_btb`` was routed without DRC violations and met setup and
-hold at WC and BC under the 40% budget. ``lv_pred`` was routed without DRC violations and met
-hold, but missed setup at both corners (522 endpoints at WC). All its failing paths start at input ports. The worst
-runs from ``lv_blk_slot_p2`` through the slot compare of 32 entries, the guard select and the
-reconvergence compare to ``lv_pred_jcand_p2`` (-482.4 at WC), a port-to-port path that carries
-both 40% budgets. The failing register endpoints are ``u_table.lv_trn_spc_q`` (-49.2, from
-``lv_pred_trn_pc``), ``u_rgn.lv_open_q`` (-35.4) and ``u_match.lv_blk_hi1_p1`` (-34.9). In the
-block these inputs leave registers of the FTQ, so the paths are to be judged again under the
-derived delays before the RTL is changed for them.
+hold at WC and BC under the 40% budget. Both were laid out twice on the current RTL and missed.
+Their best figures are the ones in the table.
 
-``lv_btb`` was laid out once and missed. The router ended with 1,392 DRC violations, 1,308 of them
-on M4 (metal and end-of-line spacing), most in three columns at x = 47.4, 58.5 and 103.0 um along
-the edges of its macros, and the final extraction refused the layout for 13 shorts, so no
-signed-off timing exists. Its best figure is that of global routing: -43.9 setup slack at WC
-(total -2,690.6) and +9.9 hold slack. During that repair the worst endpoints were the speculative
-return stack (``u_ras.lv_spec_q``), the p1 PC of the main BTB (``u_main.lv_pc_p1``) and the L0
-targets (``u_l0.lv_l0_target_q``), all register paths. A second attempt with a wider macro halo
-and channel was not run.
+``lv_pred`` was routed without DRC violations, met hold at both corners and setup at BC, and its
+routed netlist was proved equal to the RTL in 81 seconds. It missed setup at WC on 497
+endpoints. All but one are outputs reached from input ports, mainly ``lv_al_idx_f1`` into the
+region PCs of the aligner and ``lv_blk_slot_p2`` into the p2 steering outputs, each a
+port-to-port path that carries both 40% budgets and so has 450 ps for the table reads of the
+unit. In the block both ends of these paths are registers (the f1 index of ``lv_icache``, the f2
+registers of ``lv_align_rgn``, the p2 registers and PC register of ``lv_ftq``), and the block
+estimate of section 3 meets them. They are to be judged again under the derived delays. The one
+register endpoint is ``u_table.lv_trn_spc_q`` (-3.1, from ``lv_pred_trn_pc`` through the slot PC
+increment), which would clear by registering ``lv_pred_trn_pc`` and the slot offsets and forming
+the slot PCs after the register. The first attempt, before the incrementers became
+parallel-prefix, left -288.8 on the same ports and eleven register endpoints down to -45.3.
+
+``lv_btb`` ended the second attempt with 537 router DRC violations (1,392 in the first), 469 of them
+on M4, and the final extraction refused the layout for its shorts, so no signed-off timing exists.
+Its routed netlist was proved equal to the RTL all the same. The first attempt had a macro halo of 2
+um, and its violations lay in columns along the macro edges. With the 10 um halo the main BTB macros
+route cleanly, and the violations sit at the pin edges of the ``fakeregfile_128x64`` macros of the
+indirect predictor, 524 of them at two macros (x = 234.6 and 274.1 um). That macro has 212 pins on
+one edge, one on every M4 track, between M4 power strips. Each pin wire leaves on its M4 track and
+needs an M5 track to turn, so a pin edge needs about 30 um of free routing in front of it, and those
+two faced another macro's pins or body within 11 to 20 um. A third attempt would give the indirect
+predictor's macros a wider placement halo on their pin side than the other macros, or spread them at
+a lower utilization. The best timing figure is that of global routing: -28.4 setup slack at WC
+(total -2,120.3, on the port-to-port path from ``lv_bp_pc_p0`` through the L0 lookup to
+``lv_l0_target_p0``) and +10.0 hold slack.
+
+In both layouts the flow's setting that lets the virtual clock of the port delays follow the clock
+tree did not take effect: the router warned that ``clk_io`` has no latency while the tree reaches
+the registers at about 225 ps, and the clock tree step inserted 8,333 hold buffers in ``lv_pred``
+and 21,718 in ``lv_btb``, some of them for input paths alone. A register path that shares its last
+gates with such an input then carries those buffers, as ``u_rgn.lv_open_q`` did in the first attempt
+of ``lv_pred``.
 
 Netlist checks
 ==============
@@ -220,8 +239,9 @@ Block netlist
 -------------
 
 The netlist of ``make synth`` (``build/syn/lv_fe_top/lv_fe_top.v``) was simulated with the
-platform's RVT cell models without timing and with the team's own macro models. The results are
-given in the following table.
+platform's RVT cell models without timing and with the team's own macro models. The netlist of
+these runs was built from the current RTL, with 950,193 cells and +8.0 worst setup slack by the
+synthesis estimate. The results are given in the following table.
 
 =====================  ================================================================  =======
 Check                  Result                                                            Verdict
@@ -232,18 +252,19 @@ Check                  Result                                                   
                        ``lv_csr_resp_valid``) was known in every cycle from the second
                        of 16 reset cycles to 200 cycles after reset, with the netlist
                        started from X and the inputs idle
-``make gl-test``       ``isa_csr`` ran to its end in 6,490 cycles and retired 4,995      Fail
-                       instructions, each compared with Spike without a difference.
-                       The testbench then failed the run because the transaction-level
-                       model was not attached
+``make gl-test``       ``isa_csr`` ran to its end in 6,490 cycles and retired 4,995      Pass
+                       instructions, each compared with Spike without a difference,
+                       in 78 seconds
 =====================  ================================================================  =======
 
-The X-reset testbench (``dv/gl/lv_xreset_tb.sv``) fails when reset is never asserted: the same
+The X-reset testbench (``dv/gl/lv_xreset_tb.sv``) fails when reset is never asserted: an earlier
 netlist then reported 1,070 unknown handshake outputs. The gate-level test leaves out the bound
 checkers and the observation modules that probe signals inside the units, because the flat
-netlist no longer has them. The testbench requires the transaction-level model at the end of
-every run, so the test cannot pass on a netlist until the testbench accepts a build without the
-observation modules.
+netlist no longer has them, so the transaction-level model is not run. The testbench ends a run
+without the model only when it is built with ``LV_GATE_LEVEL`` defined, which ``make gl-test``
+alone does, and the run then prints that the model was not run. Built from the RTL with the same
+two testbench files and without the define, ``isa_csr`` fails at its end because the model is not
+attached.
 
 Not run
 =======
@@ -254,11 +275,7 @@ The items below were not done on the current RTL.
   netlist had not passed its first iteration after 52 minutes on a shared machine, and the run
   was stopped, so ``syn/budgets.tsv`` holds no rows yet and every unit took the 40% budget. A unit
   that meets timing under that budget may still miss under the delays of the block, and a port
-  path that misses under it (``lv_btb``) may meet there.
-* ``lv_ftq``, ``lv_bpd``, ``lv_icache``, ``lv_align`` and ``lv_ren`` have not been laid out, and
-  the layout of ``lv_btb`` stopped after global routing (section 4).
-* The equivalence check of ``lv_pred`` gave no answer (exit 2, no relation found between the
-  registers under unknown start values). A run that holds ``rst_n`` low for two cycles first
-  (``EQ_RESET=1``) was stopped without an answer after 16 minutes of its 30-minute budget. The
-  check of ``lv_btb`` was not run, because its layout failed.
-* The gate-level test did not pass, for the reason given in section 5.2.
+  path that misses under it (``lv_pred``, ``lv_btb``) may meet there.
+* ``lv_ftq``, ``lv_bpd``, ``lv_icache``, ``lv_align`` and ``lv_ren`` have not been laid out.
+  ``lv_btb`` and ``lv_pred`` missed after two attempts each (section 4), and no third attempt was
+  run.

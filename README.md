@@ -192,8 +192,7 @@ team's margin target of 125 ps on every path is not met.
 
 The unit layouts below were run with every port at the block's 40% budget, because the port
 delays derived from the block timing (`make budgets`) have not been computed. Their RTL is that of
-the current block except for `lv_pred` and `lv_btb`, which were laid out before the latest changes
-to their RTL (`doc/synthesis.rst`). Slack is in picoseconds.
+the current block (`doc/synthesis.rst`, section Unit layouts). Slack is in picoseconds.
 
 | Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence |
 |---|---|---|---|---|---|
@@ -204,14 +203,14 @@ to their RTL (`doc/synthesis.rst`). Slack is in picoseconds.
 | `lv_csr` | 9,850 | yes, 0 | +718.8 / +64.5 | +1290.1 / +19.7 | proved |
 | `lv_csr_evt` | 796 | yes, 0 | +130.9 / +24.6 | +295.9 / +22.7 | proved |
 | `lv_dec` | 30,338 | yes, 0 | +53.6 / +30.3 | +260.5 / +17.7 | proved |
-| `lv_pred` | 86,973 | yes, 0 | -482.4 / +46.8 (missed) | -32.1 / +10.8 (missed) | no answer |
-| `lv_btb` | - | no, 1,392 after one attempt | -43.9 at global routing | - | not run |
+| `lv_pred` | 95,810 | yes, 0 | -292.5 / +45.5 (missed, two attempts) | +62.1 / +9.7 | proved |
+| `lv_btb` | - | no, 537 after two attempts | -28.4 at global routing | - | proved |
 
 `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out. Started from X
 in the simulator, the synthesized block netlist leaves reset with every handshake output known
-(`make gl-xreset`). The gate-level test (`make gl-test`) retires every instruction of `isa_csr`
-equal to Spike, but fails at its end because the testbench requires the transaction-level
-model, whose observation points do not exist in the netlist.
+(`make gl-xreset`). The gate-level test (`make gl-test`) passes: the block netlist retires all
+4,995 instructions of `isa_csr` equal to Spike. It runs without the transaction-level model,
+whose observation points do not exist in the netlist, and only that target's build may do so.
 
 ## Known issues
 
@@ -227,8 +226,8 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Timing margin | The whole-block synthesis estimate is given in section Physical design, against a target of 125 ps on every path, which is not met. `lv_pred` misses setup in its layout on paths from its input ports, and `lv_btb` did not route cleanly in its one attempt |
-| Layout not complete | `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out, the derived port delays have not been computed, and the gate-level test does not pass because the testbench requires the transaction-level model. Release 1.0 waits on these |
+| Timing margin | The whole-block synthesis estimate is given in section Physical design, against a target of 125 ps on every path, which is not met. `lv_pred` misses setup at WC in its layout on port-to-port paths that carry two 40% budgets, and on one register path by 3.1 ps. `lv_btb` did not route cleanly in two attempts, at the pin edges of the indirect predictor's macros |
+| Layout not complete | `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out, and the derived port delays have not been computed. Release 1.0 waits on these |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Cover points | CP26 misses type 3, CP29 misses end rules E1, E2, E3 and E5, and CP31 misses the throttle moves LG>N and LB>N at the top level. They are listed in `dv/known_issues.txt` with the values they miss, and `make coverage` fails on any other miss (`doc/testplan.rst`, Coverage) |
 | Verilator run of `pred_vm_reset` | Fails in the Verilator build on the transaction-level model's check of a retired block's taken bit, and passes in the simulator. It is not in the coverage set and has not been traced |
