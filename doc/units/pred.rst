@@ -170,7 +170,8 @@ p2     Registered in-block bit, offset, apply bit (confidence, allow, enable sam
        and taken-first bit. Each slot compares the offsets, selects the guard, drives the
        direction override, the jumper candidates and their targets, then updates the region
        register and writes the block's region fields from the FTQ's final prediction
-f1     The region fields of ``lv_al_idx_f1`` are read. A block in p2 or p1 in the same
+f1     The region fields of ``lv_al_idx_f1`` are read (those of entry 0 for an index past
+       the last FTQ entry, which the FTQ never sends). A block in p2 or p1 in the same
        cycle gets the region register instead, and no adoption when it is in p1
 f2     ``lv_align_rgn`` computes the other path's start from registered fields and adopts a
        jump. A predecode redirect is registered
@@ -193,9 +194,12 @@ closes and the FTQ region fields that name the entry are cleared at the end of t
 clear is applied before the p2 and replay writes of that edge, so it never removes the fields
 of another entry's block.
 
-The jumper candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the
-reconvergence PC of the entry selected in the same cycle. That compare lies on the p2 override
-path into the PC register. Every carry longer than five bits (block window, guard
+After the slot compare, p2 works out a guard in each slot side by side. The target,
+reconvergence PC, type, guard PC, other-path start and region step of each slot's entry are formed
+from that slot's entry vector, and the guard choice selects one set at the end. The jumper
+candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the reconvergence PC of
+every entry, and slot 0's entry vector picks the result. Both rely on guard PCs being unique in
+the table, so that each slot's entry vector is one-hot or zero. Every carry longer than five bits (block window, guard
 fall-through, slot PCs) is built as a prefix incrementer from registered values, because a
 ripple carry over 59 bits does not fit the cycle.
 
