@@ -45,6 +45,10 @@ constexpr uint64_t COPY_CYCLES = 64 + 2;
 // Flushes kept for that rule, past the longest wait of a block
 constexpr uint64_t FLUSH_KEEP = 100000;
 
+// A retired block reaches the update register this many cycles after it
+// retires, at the earliest
+constexpr uint64_t REGISTER_CYCLES = 3;
+
 uint64_t meta_field(const Meta& meta, unsigned low, unsigned width)
 {
     return field(meta.data(), low, width);
@@ -139,6 +143,8 @@ void BpdModel::reset()
     flushes_.clear();
     open_.clear();
     blocks_.clear();
+    kept_open_ = false;
+    kept_seen_ = false;
 }
 
 unsigned BpdModel::queue_max() const
@@ -193,6 +199,23 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     read_p0(cycle, bpd);
 
     writes(cycle, bpd);
+
+    // A block that a back-end redirect kept in the update register drives the
+    // port from the first cycle without a hold, so that cycle tells whether
+    // one was kept. It is undecided if a later block could be there instead.
+    const bool train_hold = ports.full_flush() || flush_q_[1];
+    if (kept_open_ && !kept_seen_ && !train_hold) {
+        kept_seen_ = true;
+        bool later = false;
+        for (const Block& block : blocks_)
+            later = later || (!block.dropped_ok && block.retired + REGISTER_CYCLES <= cycle);
+        if (!bpd.upd_valid)
+            release_kept();
+        else if (later)
+            mismatch(cycle, "back-end redirect", "update register holds a kept or a later block", 0, 1,
+                     "both retired in time to be there");
+    }
+
     if (bpd.upd_valid && bpd.upd_ready)
         update(cycle, bpd);
 
@@ -307,11 +330,33 @@ void BpdModel::retire(const PortCycle& ports)
     }
     while (!flushes_.empty() && flushes_.front() + FLUSH_KEEP < cycle)
         flushes_.pop_front();
+    // Of the blocks waiting at a back-end redirect, only one that has reached
+    // the update register can still train. Identical blocks of a loop follow,
+    // so a block that is surely dropped must leave the queue here.
     if (ports.bred_valid) {
         open_.clear();
-        for (Block& block : blocks_)
-            block.dropped_ok = true;
+        for (auto block = blocks_.begin(); block != blocks_.end();) {
+            if (block->retired + REGISTER_CYCLES > cycle) {
+                count("blocks released untrained by a flush");
+                block = blocks_.erase(block);
+                continue;
+            }
+            block->dropped_ok = true;
+            ++block;
+        }
+        kept_open_ = !blocks_.empty();
+        kept_seen_ = false;
     }
+}
+
+// Blocks that a back-end redirect dropped
+void BpdModel::release_kept()
+{
+    while (!blocks_.empty() && blocks_.front().dropped_ok) {
+        count("blocks released untrained by a flush");
+        blocks_.pop_front();
+    }
+    kept_open_ = false;
 }
 
 // A full flush releases the entries whose copy is still pending
@@ -655,6 +700,10 @@ void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
     }
     if (!matched)
         mismatch(cycle, "training stream", "update without a retired block", 0, bpd.upd_cond, context);
+
+    // Only the first update after a back-end redirect can be a kept block
+    if (kept_open_)
+        release_kept();
 
     // The meta-data must be what p2 gave for that block
     const auto found = produced_.find(bpd.upd_pc);

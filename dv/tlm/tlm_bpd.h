@@ -154,6 +154,7 @@ private:
     void train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken);
     int  loop_hit(uint64_t pc, unsigned slot) const;
     bool copy_flushed(const Block& block) const;
+    void release_kept();
     unsigned queue_max() const;
 
     BpdConfig config_;
@@ -182,6 +183,8 @@ private:
     std::deque<uint64_t> flushes_;
     std::map<unsigned, Open> open_;
     std::deque<Block> blocks_;
+    bool kept_open_ = false;
+    bool kept_seen_ = false;
 
     std::map<uint64_t, std::vector<std::pair<Meta, uint64_t>>> produced_;
 };

@@ -288,6 +288,54 @@ void test_update_stream()
         verdict().clear();
     }
 
+    // A back-end redirect right behind a retired block drops it, so the update
+    // of the same block retired again belongs to the new instance
+    Bench again(0, false);
+    again.predict(pc, meta, 0);
+    again.retire(pc, 4, false);
+    again.step([&] { again.ports.bred_valid = true; });
+    for (unsigned count = 0; count < 4; count++)
+        again.step();
+    again.retire(pc, 0, false);
+    again.step();
+    again.step();
+    again.step([&] {
+        again.bpd.upd_valid = true;
+        again.bpd.upd_pc    = pc;
+        again.bpd.upd_meta  = meta;
+        again.bpd.upd_cond  = 1;
+    });
+    for (unsigned count = 0; count < 4200; count++)
+        again.step();
+    expect(!verdict().failed, "a block retired in the cycle before a redirect is dropped: " + verdict().first);
+    verdict().clear();
+
+    // A block in the update register survives the redirect and drives the
+    // port once the hold ends. An idle port there shows that none survived.
+    for (const bool idle : {false, true}) {
+        Bench kept(0, false);
+        kept.predict(pc, meta, 0);
+        kept.retire(pc, 5, false);
+        for (unsigned count = 0; count < 3; count++)
+            kept.step();
+        kept.step([&] { kept.ports.bred_valid = true; });
+        kept.step();
+        if (idle)
+            kept.step();
+        kept.step([&] {
+            kept.bpd.upd_valid = true;
+            kept.bpd.upd_pc    = pc;
+            kept.bpd.upd_meta  = meta;
+            kept.bpd.upd_cond  = 1;
+        });
+        if (idle)
+            expect(verdict().failed && verdict().first.find("without a retired block") != std::string::npos,
+                   "an update of a block dropped by a redirect is caught: " + verdict().first);
+        else
+            expect(!verdict().failed, "a block kept by a redirect trains: " + verdict().first);
+        verdict().clear();
+    }
+
     // Ready must follow the queue, which fills while p0 reads every cycle
     Bench full(0, false);
     for (unsigned block = 0; block < 5; block++) {
