@@ -190,4 +190,15 @@ CR-17  A block that crosses a line end and misses in     Data          The rest 
        CR-10 took the second part for an unexpected                                                                 ``_reset`` runs
        rest and dropped it, so its instructions never
        reached decode
+CR-18  ``pred_vm_reset`` failed in the Verilator build   Testbench     The model releases a block that retired      ``tlm_selftest`` (three cases of a redirect
+       (cycle 52,833) and passed in the simulator. A                   less than three cycles before a back-end     behind retired blocks), ``pred_vm_reset`` in
+       back-end redirect came one cycle after a loop                   redirect at once. The others leave after     the simulator and in Verilator with the seeds
+       block retired and dropped it, as the training                   the first update, or at the first cycle      1 to 8 and in ``make coverage``
+       queue must. The predictor model matched the                     without a hold in which the update port is
+       update of the same block, retired again 370                     idle. A case that the ports cannot decide
+       cycles later, against the dropped one and stayed                is reported. The RTL is unchanged
+       one block behind until a different block
+       trained. The RAM models start from random
+       contents drawn from the simulator's seed, so the
+       redirect fell there in one simulator only
 =====  ================================================  ============  ===========================================  =============================================

@@ -231,7 +231,6 @@ authors.
 | Layout not complete | `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out, the derived port delays have not been computed, and the gate-level test does not pass because the testbench requires the transaction-level model. Release 1.0 waits on these |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Cover points | CP26 misses type 3, CP29 misses end rules E1, E2, E3 and E5, and CP31 misses the throttle moves LG>N and LB>N at the top level. They are listed in `dv/known_issues.txt` with the values they miss, and `make coverage` fails on any other miss (`doc/testplan.rst`, Coverage) |
-| Verilator run of `pred_vm_reset` | Fails in the Verilator build on the transaction-level model's check of a retired block's taken bit, and passes in the simulator. It is not in the coverage set and has not been traced |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
