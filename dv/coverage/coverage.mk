@@ -24,12 +24,15 @@ COV_VL_CXXFLAGS ?= -std=c++17 -frounding-math -I$(ROOT)/dv/harness -I$(ROOT)/dv/
 # The CI set reaches every line, branch and cover-point value that the whole
 # set reached on the current RTL, at the least CPU time. It was picked by
 # select_tests.py from a run of COV_SET=all and must be picked again when a
-# test or the RTL changes much.
+# test or the RTL changes much. The straddle programs and pred_vm_reset were
+# added to it afterwards, for the rest fetch of lv_ftq_tail and the training
+# queue after a reset.
 COV_SET        ?= ci
 COV_CI_TOP     := ras_hints pred_intr pred_btb pred_vm pred_edges sweep_body8_kern_hammock \
                   sweep_epoch4k_kern_hammock rand_15 pred_fencei call_deep rand_4_bursty kern_bw17 \
                   kern_bw16 vm_fetch_fault isa_fp_s vm_asid intr_soft vm_sv48 vm_data_fault rand_12 \
-                  trap_basic rvc_mix_stress fetch_fault intr_timer fence_i isa_ldst isa_amo
+                  trap_basic rvc_mix_stress fetch_fault intr_timer fence_i isa_ldst isa_amo \
+                  straddle_br pred_straddle pred_straddle_stress pred_straddle_reset pred_vm_reset
 COV_CI_UNIT    := unit_thr_lowipc unit_thr_rand1
 
 # The whole set is every top-level test except those listed as failing, which
