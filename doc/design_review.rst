@@ -190,25 +190,36 @@ CR-17  A block that crosses a line end and misses in     Data          The rest 
        CR-10 took the second part for an unexpected                                                                 ``_reset`` runs
        rest and dropped it, so its instructions never
        reached decode
-CR-18  ``lv_pred_rgn_ftq`` read its 48-entry region      Rule          An index past the last entry reads row 0     ``make pnr UNIT=lv_pred``: the routed netlist
+CR-18  ``pred_vm_reset`` failed in the Verilator build   Testbench     The model releases a block that retired      ``tlm_selftest`` (three cases of a redirect
+       (cycle 52,833) and passed in the simulator. A                   less than three cycles before a back-end     behind retired blocks), ``pred_vm_reset`` in
+       back-end redirect came one cycle after a loop                   redirect at once. The others leave after     the simulator and in Verilator with the seeds
+       block retired and dropped it, as the training                   the first update, or at the first cycle      1 to 8 and in ``make coverage``
+       queue must. The predictor model matched the                     without a hold in which the update port is
+       update of the same block, retired again 370                     idle. A case that the ports cannot decide
+       cycles later, against the dropped one and stayed                is reported. The RTL is unchanged
+       one block behind until a different block
+       trained. The RAM models start from random
+       contents drawn from the simulator's seed, so the
+       redirect fell there in one simulator only
+CR-19  ``lv_pred_rgn_ftq`` read its 48-entry region      Rule          An index past the last entry reads row 0     ``make pnr UNIT=lv_pred``: the routed netlist
        fields with 6-bit FTQ indices, which gives an                                                                was proved equal to the RTL in 2.5 minutes.
        undefined value for 48 to 63. The equivalence                                                                ``unit_pred_*``, ``unit_predrgn_*``,
        check of the unit found no relation between                                                                  ``pred_*`` with their ``_stress`` and
        the registers and gave no answer                                                                             ``_reset`` runs
-CR-19  The p2 guard choice of ``lv_pred`` came before    Timing        The entry vector of each slot reads the      ``make pnr UNIT=lv_pred``: no register path
+CR-20  The p2 guard choice of ``lv_pred`` came before    Timing        The entry vector of each slot reads the      ``make pnr UNIT=lv_pred``: no register path
        the reads of the chosen entry's target and                      target, reconvergence PC, type, guard PC,    from ``lv_blk_slot_p2`` misses in the
        reconvergence PC, their compares and the region                 other-path start and region step of its      synthesis estimate. ``unit_pred_*``,
        step. The unit's synthesis estimate missed by                   entry side by side, and the guard choice     ``unit_predrgn_*``, ``pred_*`` with their
        532 ps on ``lv_pred_jcand_p2`` and, with that                   picks one set. Slot 1's target is compared   ``_stress`` and ``_reset`` runs, ``prand_1``
        mended, by 426 ps from ``lv_blk_slot_p2`` into                  with every entry's reconvergence PC, and     to ``prand_10``, ``kern_hammock``
        the region register                                             slot 0's vector picks the result
-CR-20  The BTB lookup read the valid bits of its set     Timing        The valid bits and the p1 set are read with  ``make pnr UNIT=lv_btb``: the set-valid
+CR-21  The BTB lookup read the valid bits of its set     Timing        The valid bits and the p1 set are read with  ``make pnr UNIT=lv_btb``: the set-valid
        through the RAM address select, so the read of                  the lookup set straight from the PC. Both    registers are not among the 200 worst ends
        1,024 sets waited for ``lv_bp_valid_p0``                        are loaded only when ``lv_bp_valid_p0`` is   of the synthesis estimate. ``unit_btb_*``,
        (-2,147 ps before buffering in the unit's                       set                                          ``pred_*`` with their ``_stress`` and
        synthesis estimate)                                                                                          ``_reset`` runs, ``prand_1`` to ``prand_10``,
                                                                                                                     ``kern_hammock``
-CR-21  The PC incrementers of ``lv_pred`` (block         Timing        A parallel-prefix incrementer of six rounds  ``make pnr UNIT=lv_pred``: the other-path
+CR-22  The PC incrementers of ``lv_pred`` (block         Timing        A parallel-prefix incrementer of six rounds  ``make pnr UNIT=lv_pred``: the other-path
        window, guard fall-through, slot PCs) carried                   in ``lv_pred_match``, ``lv_pred_rgn`` and    start and ``lv_blk_hi1_p1`` meet, and
        per byte, but the carry between the bytes                       ``lv_pred_table``                            ``lv_trn_spc_q`` misses by 3.1 (open).
        rippled over seven of them. In the first layout                                                              ``unit_pred_*``, ``unit_predrgn_*``,

@@ -129,7 +129,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 27 top-level and 2 unit tests: 98.2% of lines and 97.9% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and the cover points of the test plan, of which 29 of 32 reach their goals and three are listed as known misses (`doc/testplan.rst`, Coverage) |
+| `coverage` | Verilator build of the same testbench on 32 top-level and 2 unit tests: 98.6% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and the cover points of the test plan, of which 29 of 32 reach their goals and three are listed as known misses (`doc/testplan.rst`, Coverage) |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30) (`doc/mutants.rst`) |
@@ -229,8 +229,6 @@ authors.
 | Timing margin | The whole-block synthesis estimate is given in section Physical design, against a target of 125 ps on every path, which is not met. `lv_pred` misses setup at WC in its layout on port-to-port paths that carry two 40% budgets, and on one register path by 3.1 ps. `lv_btb` did not route cleanly in two attempts, at the pin edges of the indirect predictor's macros |
 | Layout not complete | `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out, and the derived port delays have not been computed. Release 1.0 waits on these |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
-| Cover points | CP29 misses end rules E1, E2, E3 and E5. It is listed in `dv/known_issues.txt` with the values it misses, and `make coverage` fails on any other miss (`doc/testplan.rst`, Coverage) |
-| Verilator run of `pred_vm_reset` | Fails in the Verilator build on the transaction-level model's check of a retired block's taken bit, and passes in the simulator. It is not in the coverage set and has not been traced |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
