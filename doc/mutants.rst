@@ -43,7 +43,8 @@ lv_align   3      M19 to M21    Top-level test
 lv_thr     2      M22, M23      Unit testbench
 lv_crit    1      M24           Unit testbench
 lv_csr     1      M25           Top-level test, unit testbench
-lv_pred    3      M26 to M28    Unit testbench
+lv_pred    3      M26, M27,     Unit testbench
+                  M31
 lv_conv    2      M29, M30      Unit testbench
 =========  =====  ============  =============================================
 
@@ -85,9 +86,10 @@ M24     crit     Killed    unit_crit_rand1
 M25     csr      Killed    csr_map              Survives its test, killed by ``unit_csr_evt``
 M26     pred     Killed    unit_pred_rgn
 M27     pred     Killed    unit_pred_rgn
-M28     pred     Killed    unit_pred_rgn        Survives its test, killed by ``unit_pred_match``
 M29     conv     Killed    unit_conv_mix
 M30     conv     Waived    unit_conv_mix        Survives its test, waiver in section 7
+M31     pred     Killed    unit_pred_rgn        Survives its test, killed by
+                                                ``unit_predrgn_dead``
 ======  =======  ========  ===================  ==============================================
 
 M02 was first caught by ``unit_ftq_rinit``. Once the swap type joined the FTQ testbench's
@@ -116,7 +118,7 @@ in ``doc/units/unit_tests.rst``.
 ================  ========  ===================================================================
 Test              Mutants   Stimulus and check
 ================  ========  ===================================================================
-unit_pred_match   M28       ``lv_pred_match`` alone with a fixed table for each batch of 12
+unit_pred_match   (M28)     ``lv_pred_match`` alone with a fixed table for each batch of 12
                             blocks. Guards are placed in the block's window, in the next one
                             and just outside, and block windows end in runs of ones so that
                             the next window is reached through carries over whole bytes. Every
@@ -136,8 +138,12 @@ unit_bpd_repair   M15, M16  ``lv_bpd`` under frequent repairs and restores, chec
                             predictor part of the transaction-level model
 ================  ========  ===================================================================
 
-M28 breaks the carry of the next-window compare, which ``unit_pred_rgn`` never reaches because
-its guards lie in the block's own window. M25 makes every slot of a transferred group write the
+M28 broke the carry of the next-window compare, which ``unit_pred_rgn`` never reaches because
+its guards lie in the block's own window. Its line left the RTL when the PC incrementers of
+``lv_pred`` became parallel-prefix adders, so its row left the table, and M31 was drawn in its
+place by ``draw.py pred 1 31 unit_pred_rgn data``, with the next free number. M31 steers in p2
+for a block that is not live or not final, which ``unit_pred_rgn`` does not check and the
+independent region testbench (``unit_predrgn_dead``) finds at once. M25 makes every slot of a transferred group write the
 type table, and a slot without a checkpoint carries index 0, so the type of checkpoint 0 is
 lost. The top-level tests check the misprediction counters only as lower bounds.
 

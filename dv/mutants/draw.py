@@ -4,10 +4,14 @@
 # =============================================================================
 """Append COUNT mutants of UNIT, caught by TEST, to mutants.tsv.
 
+Usage: draw.py UNIT COUNT SEED TEST [CLASS]
+
 Candidate lines are the RTL lines of rtl/<unit>/ that hold an operator from the
 fixed list below. shuf, seeded with SEED, orders them; the first COUNT lines
-whose class keeps the draw half control and half data are taken. The fault of
-each line is the first operator of the list found on it.
+whose class keeps the draw half control and half data are taken, or, with
+CLASS (control or data), only lines of that class. The fault of each line is
+the first operator of the list found on it. New rows take the numbers after
+the highest in the table, so a number that left the table is never reused.
 """
 
 import pathlib
@@ -53,6 +57,9 @@ def candidates(unit):
 
 def main():
     unit, count, seed, test = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+    only = sys.argv[5] if len(sys.argv) > 5 else None
+    if only not in (None, "control", "data"):
+        sys.exit(f"unknown class {only}")
     table = pathlib.Path(__file__).with_name("mutants.tsv")
     rows = candidates(unit)
     keys = "\n".join(str(i) for i in range(len(rows))) + "\n"
@@ -65,8 +72,9 @@ def main():
     ).stdout.split()
 
     existing = table.read_text().splitlines() if table.exists() else []
-    next_id = len([line for line in existing if line and not line.startswith("#")]) + 1
-    want_control = (count + 1) // 2
+    numbers = [int(line.split("\t")[0][1:]) for line in existing if line and not line.startswith("#")]
+    next_id = max(numbers, default=0) + 1
+    want_control = {None: (count + 1) // 2, "control": count, "data": 0}[only]
     taken, control, data = [], 0, 0
     for key in order:
         path, number, text, pattern, replacement = rows[int(key)]
