@@ -32,21 +32,31 @@ include dv/formal/formal.mk
 CI_CHECKS := coverage formal mutants checker-faults lint-verilator lint-slang elab formal-sim
 CI_DONE   := $(BUILD)/ci
 
+# Both make calls run in one shell, whose times(1) then holds the CPU time of
+# every process of the run. The run, the build and each check leave a time
+# file written like that of a test.
 ci:
 	rm -rf $(CI_DONE) $(addprefix $(TEST_OUT)/,$(ALL_TESTS))
-	-$(MAKE) --no-print-directory -k test-build
-	-$(MAKE) --no-print-directory -k $(addprefix ci-,$(CI_CHECKS)) $(call test_results,$(TEST_ORDER))
+	@mkdir -p $(CI_DONE)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k test-build; \
+	{ echo "$$start $$(date +%s)"; times; } > $(CI_DONE)/test-build.time; \
+	$(MAKE) --no-print-directory -k $(addprefix ci-,$(CI_CHECKS)) $(call test_results,$(TEST_ORDER)); \
+	{ echo "$$start $$(date +%s)"; times; } > $(CI_DONE)/time
 	@failed=0; \
 	for check in $(CI_CHECKS); do \
 	    test -f $(CI_DONE)/$$check || { echo "FAIL   $$check"; failed=1; }; \
 	done; \
-	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(ALL_TESTS) && exit $$failed
+	$(PYTHON) dv/scripts/summarize.py --total $(CI_DONE)/time $(TEST_OUT) dv/known_issues.txt \
+	    $(ALL_TESTS) && exit $$failed
 
 .PHONY: $(addprefix ci-,$(CI_CHECKS))
 
 $(addprefix ci-,$(CI_CHECKS)): ci-%:
 	@mkdir -p $(CI_DONE)
-	$(MAKE) --no-print-directory $* && touch $(CI_DONE)/$*
+	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	{ echo "$$start $$(date +%s)"; times; } > $(CI_DONE)/$*.time; \
+	test $$status -eq 0 && touch $(CI_DONE)/$*
 
 # The mutant runs share the harness library and programs with the regression,
 # so these are built before the first mutant starts

@@ -9,6 +9,11 @@ whose first word is PASS or FAIL. A missing or unreadable result is a failure.
 A failure of a test listed in dv/known_issues.txt is reported as a known issue
 and does not count as failed; a listed test that passes is reported so that the
 list can be trimmed.
+
+With --total FILE, the time file of the whole run (written like a test's, with
+the CPU time of every process of the run) gives the run's CPU time as well, and
+the other time files beside it (NAME.time) that of each check. An unreadable
+FILE is a failure.
 """
 
 import pathlib
@@ -29,9 +34,14 @@ def load_known(path):
 
 
 def main():
-    build = pathlib.Path(sys.argv[1])
-    known = load_known(sys.argv[2])
-    names = sys.argv[3:]
+    args = sys.argv[1:]
+    total = None
+    if args[:1] == ["--total"]:
+        total = pathlib.Path(args[1])
+        args = args[2:]
+    build = pathlib.Path(args[0])
+    known = load_known(args[1])
+    names = args[2:]
     passed = failed = expected = 0
     timed = 0
     cpu = 0.0
@@ -66,6 +76,18 @@ def main():
             print(f"FAIL   {name}: {detail}")
 
     print(f"CPU time of the {timed} timed runs: {cpu:.0f} s")
+    if total:
+        for path in sorted(total.parent.glob("*.time")):
+            try:
+                print(f"CPU time of {path.stem}: {read_time(path)[1]:.0f} s")
+            except (OSError, ValueError, IndexError):
+                print(f"CPU time of {path.stem}: unreadable {path}")
+        try:
+            run_cpu = read_time(total)[1]
+            print(f"CPU time of the whole run: {run_cpu:.0f} s ({run_cpu / 60:.1f} min)")
+        except (OSError, ValueError, IndexError) as error:
+            failed += 1
+            print(f"FAIL   CPU time of the whole run: {total}: {error}")
     print(f"known issues failing: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not names else 0
