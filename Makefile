@@ -133,9 +133,9 @@ checker-faults:
 
 # The sweep points also run in the regression
 sweep:
-	rm -rf $(addprefix $(TEST_OUT)/,$(SWEEP_TESTS))
-	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(SWEEP_TESTS)))
-	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(SWEEP_TESTS)
+	rm -rf $(addprefix $(TEST_OUT)/,$(SWEEP_TESTS) $(SWEEP_SHIPPED))
+	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(SWEEP_TESTS) $(SWEEP_SHIPPED)))
+	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(SWEEP_TESTS) $(SWEEP_SHIPPED)
 
 measure-pred:
 	rm -rf $(addprefix $(TEST_OUT)/,$(PRED_MEASURE))

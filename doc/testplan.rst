@@ -606,19 +606,24 @@ first on epoch and the pair update at its end.
 ==========  =========================  =========================================
 Points      Setting                    Tests
 ==========  =========================  =========================================
-crit32,     CRIT_N = 32, 128, 256      ``sweep_crit<n>_kern_hammock``,
-crit128,                               ``sweep_crit<n>_prand_1``
-crit256
-tage2,      TAGE_NUM = 2, 5, 8         ``sweep_tage<n>_kern_hammock``,
-tage5,                                 ``sweep_tage<n>_prand_1``
-tage8
-body8,      ``+ctl_body_max`` = 8,     ``sweep_body<n>_kern_hammock``,
-body20,     20, 32                     ``sweep_body<n>_prand_1``
-body32
+crit32,     CRIT_N = 32, 256           ``sweep_crit<n>_kern_hammock``,
+crit256                                ``sweep_crit<n>_prand_1``
+tage2,      TAGE_NUM = 2, 5            ``sweep_tage<n>_kern_hammock``,
+tage5                                  ``sweep_tage<n>_prand_1``
+body8,      ``+ctl_body_max`` = 8, 20  ``sweep_body<n>_kern_hammock``,
+body20                                 ``sweep_body<n>_prand_1``
 epoch4k,    ``+ctl_epoch_len`` = 0     ``sweep_epoch<n>_kern_hammock``,
 epoch64k    and 4 (4,096 and 65,536    ``sweep_epoch<n>_prand_1``
             instructions)
+shipped     CRIT_N = 128,              ``kern_hammock``, ``prand_1``
+            TAGE_NUM = 8, body limit
+            32, epochs of 16,384
 ==========  =========================  =========================================
+
+The points crit128, tage8 and body32 of earlier sweeps all ran the shipped configuration, in
+which predication is on from reset, and differed from the plain runs of kern_hammock and prand_1
+only by set-up writes of reset values. They were merged into those plain runs, which now also
+fail when they open no region.
 
 Coverage
 ========

@@ -150,10 +150,14 @@ MEASURE_TESTS             := kern_taken_main
 SWEEP_PROGS  := kern_hammock prand_1
 SWEEP_ENABLE := +ctl_pred_en=1
 
-SWEEP_PARAM_POINTS := crit32:CRIT_N=32 crit128:CRIT_N=128 crit256:CRIT_N=256 \
-                      tage2:TAGE_NUM=2 tage5:TAGE_NUM=5 tage8:TAGE_NUM=8
-SWEEP_ARG_POINTS   := body8:+ctl_body_max=8 body20:+ctl_body_max=20 body32:+ctl_body_max=32 \
+SWEEP_PARAM_POINTS := crit32:CRIT_N=32 crit256:CRIT_N=256 tage2:TAGE_NUM=2 tage5:TAGE_NUM=5
+SWEEP_ARG_POINTS   := body8:+ctl_body_max=8 body20:+ctl_body_max=20 \
                       epoch4k:+ctl_epoch_len=0 epoch64k:+ctl_epoch_len=4
+
+# The shipped point (CRIT_N 128, TAGE_NUM 8, a body limit of 32) is the reset
+# state, in which predication is on, so the plain runs of the subset carry it
+# and must open a region too
+SWEEP_SHIPPED := $(SWEEP_PROGS)
 
 sweep_name   = $(word 1,$(subst :, ,$(1)))
 sweep_value  = $(word 2,$(subst :, ,$(1)))
@@ -162,7 +166,7 @@ SWEEP_TESTS  := $(foreach p,$(SWEEP_POINTS),$(addprefix sweep_$(p)_,$(SWEEP_PROG
 
 # A sweep point that opened no region fails
 REQUIRE_REGIONS := $(PYTHON) $(ROOT)/dv/scripts/require_regions.py
-$(foreach t,$(SWEEP_TESTS),$(eval TEST_POST_$(t) := $(REQUIRE_REGIONS)))
+$(foreach t,$(SWEEP_TESTS) $(SWEEP_SHIPPED),$(eval TEST_POST_$(t) := $(REQUIRE_REGIONS)))
 
 $(foreach p,$(SWEEP_PARAM_POINTS),$(foreach t,$(SWEEP_PROGS),\
     $(eval TEST_PROG_sweep_$(call sweep_name,$(p))_$(t) := $(t)) \

@@ -164,16 +164,17 @@ closing count. `.ci/run` installs what these need and calls it. One top-level te
 `make mutant-proofs` runs the equivalence proofs of the mutants.
 
 The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each
-point runs the subset below with `+ctl_pred_en=1` and must match Spike and open at least one
-region.
+point runs the subset below and must match Spike and open at least one region. Every point but
+the shipped one writes `+ctl_pred_en=1` and its own setting after reset.
 
 | Points | Setting | Subset |
 |---|---|---|
-| `crit32`, `crit128`, `crit256` | Parameter CRIT_N = 32, 128, 256 | `kern_hammock`, `prand_1` |
-| `tage2`, `tage5`, `tage8` | Parameter TAGE_NUM = 2, 5, 8 | `kern_hammock`, `prand_1` |
-| `body8`, `body20`, `body32` | `+ctl_body_max` = 8, 20, 32 | `kern_hammock`, `prand_1` |
+| `crit32`, `crit256` | Parameter CRIT_N = 32, 256 | `kern_hammock`, `prand_1` |
+| `tage2`, `tage5` | Parameter TAGE_NUM = 2, 5 | `kern_hammock`, `prand_1` |
+| `body8`, `body20` | `+ctl_body_max` = 8, 20 | `kern_hammock`, `prand_1` |
 | `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
 | `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
+| shipped | CRIT_N = 128, TAGE_NUM = 8, body limit 32, epochs of 16,384 instructions, all from reset | the plain runs `kern_hammock`, `prand_1` |
 
 ## Physical design
 
