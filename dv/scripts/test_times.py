@@ -5,6 +5,11 @@
 """Usage:
   test_times.py table BUILD_TESTS [COST_FILE]
   test_times.py order COST_FILE NAME...
+
+The table lists every run by CPU time and then the sum of each kind of run
+(the variant suffix, or the name's prefix for sweep points, unit tests and
+random programs). Every run compiles its own model of the design, and its time
+file counts that compile, so the total is the sum of the runs.
 """
 
 import pathlib
@@ -38,6 +43,20 @@ def read_cost(path):
     return cost
 
 
+KIND_PREFIXES = ("sweep_", "unit_", "prand_", "rand_")
+KIND_SUFFIXES = ("_stress", "_reset", "_bursty", "_rinit", "_stepped")
+
+
+def kind(name):
+    for suffix in KIND_SUFFIXES:
+        if name.endswith(suffix):
+            return suffix[1:]
+    for prefix in KIND_PREFIXES:
+        if name.startswith(prefix):
+            return prefix[:-1]
+    return "plain"
+
+
 def table(build, cost_file=None):
     runs = []
     bad = 0
@@ -56,6 +75,14 @@ def table(build, cost_file=None):
         print(f"{name:40s} {wall:8d} {cpu:8.1f}")
     total = sum(run[0] for run in runs)
     print(f"{len(runs)} runs, {total:.0f} s of CPU")
+
+    kinds = {}
+    for cpu, _, name in runs:
+        count, seconds_sum = kinds.get(kind(name), (0, 0.0))
+        kinds[kind(name)] = (count + 1, seconds_sum + cpu)
+    print(f"{'kind':12s} {'runs':>5s} {'cpu s':>8s}")
+    for name, (count, seconds_sum) in sorted(kinds.items(), key=lambda item: -item[1][1]):
+        print(f"{name:12s} {count:5d} {seconds_sum:8.0f}")
 
     # Tests without a time file keep their cost from an earlier run
     if cost_file:
