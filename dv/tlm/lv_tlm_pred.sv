@@ -51,6 +51,22 @@ module lv_tlm_pred_obs (
     input int     conf
   );
 
+  // Table entries as last passed. The model keeps the last values it was
+  // given, so an entry is passed again only when it changes.
+  typedef struct packed {
+    bit     valid;
+    longint pc;
+    longint target;
+    longint reconv;
+    int     kind;
+    bit     backward;
+    int     size;
+    int     conf;
+  } lv_entry_t;
+
+  lv_entry_t lv_entry_sent  [32];
+  bit        lv_entry_primed;
+
   initial lv_tlm_pred_attach();
 
   always @(posedge clk) begin
@@ -64,14 +80,23 @@ module lv_tlm_pred_obs (
                 int'(u_pred.u_table.lv_obs_mask_q), int'(u_pred.u_table.lv_obs_learn_q),
                 int'(u_pred.u_table.lv_lfsr_q), int'(u_pred.u_table.lv_repl_q),
                 int'(u_pred.lv_tq_head), int'(u_pred.lv_r2_tq_new), longint'(u_pred.lv_r2_tq_idx));
-    for (int index = 0; index < 32; index++)
-    lv_tlm_pred_entry(
-        index, u_pred.u_table.lv_tab_valid_q[index], longint'({
-        u_pred.u_table.lv_tab_pc_q[index], 1'b0}), longint'({
-        u_pred.u_table.lv_tab_target_q[index], 1'b0}), longint'({
-        u_pred.u_table.lv_tab_reconv_q[index], 1'b0}), int'(u_pred.u_table.lv_tab_type_q[index]),
-        u_pred.u_table.lv_tab_back_q[index], int'(u_pred.u_table.lv_tab_size_q[index]),
-        int'(u_pred.u_table.lv_tab_conf_q[index]));
+    for (int index = 0; index < 32; index++) begin
+      lv_entry_t entry;
+      entry.valid    = u_pred.u_table.lv_tab_valid_q[index];
+      entry.pc       = longint'({u_pred.u_table.lv_tab_pc_q[index], 1'b0});
+      entry.target   = longint'({u_pred.u_table.lv_tab_target_q[index], 1'b0});
+      entry.reconv   = longint'({u_pred.u_table.lv_tab_reconv_q[index], 1'b0});
+      entry.kind     = int'(u_pred.u_table.lv_tab_type_q[index]);
+      entry.backward = u_pred.u_table.lv_tab_back_q[index];
+      entry.size     = int'(u_pred.u_table.lv_tab_size_q[index]);
+      entry.conf     = int'(u_pred.u_table.lv_tab_conf_q[index]);
+      if (!lv_entry_primed || entry != lv_entry_sent[index]) begin
+        lv_tlm_pred_entry(index, entry.valid, entry.pc, entry.target, entry.reconv, entry.kind,
+                          entry.backward, entry.size, entry.conf);
+        lv_entry_sent[index] = entry;
+      end
+    end
+    lv_entry_primed = 1'b1;
   end
 
 endmodule
