@@ -120,10 +120,19 @@ module lv_hist_chk #(
     return int'(row[component*LV_TAGE_LEN_W+:LV_TAGE_LEN_W]);
   endfunction
 
+  // Bit age goes to bit age % width, so the window is folded a word of the
+  // fold's width at a time
   function automatic logic [11:0] fold(input lv_hist_t hist, input int len, input int width);
     logic [11:0] value;
+    logic [11:0] word;
+    lv_hist_t    rest;
+    rest  = hist & age_mask(len);
+    word  = ~(12'hfff << width);
     value = '0;
-    for (int age = 0; age < len; age++) value[age%width] ^= hist[age];
+    for (int base = 0; base < len; base += width) begin
+      value ^= rest[11:0] & word;
+      rest = rest >> width;
+    end
     return value;
   endfunction
 
@@ -158,10 +167,11 @@ module lv_hist_chk #(
   endfunction
 
   function automatic lv_hist_t age_mask(input int window);
-    lv_hist_t mask;
-    mask = '0;
-    for (int age = 0; age < HIST_N; age++) mask[age] = (age < window);
-    return mask;
+    lv_hist_t ones;
+    ones = '1;
+    if (window <= 0) return '0;
+    if (window >= HIST_N) return ones;
+    return ~(ones << window);
   endfunction
 
   function automatic int first_age(input lv_hist_t diff);
