@@ -30,7 +30,7 @@ always @(posedge clk) begin
     if (!rst_n) begin
         primed <= 1'b0;
     end else begin
-        if (primed) begin
+        if (primed && u_thr.lv_thr_state_q !== state_seen) begin
             for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
                 if (u_thr.lv_thr_state_q[entry*LV_THR_W+:LV_THR_W] != state_seen[entry*LV_THR_W+:LV_THR_W])
                     lv_dpi_cover_obs(POINT_THROTTLE,
