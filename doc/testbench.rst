@@ -562,3 +562,81 @@ dispatch group (first PC, size, each checkpoint with its predicted direction and
 index, ``(held)`` without ``lv_dis_ready``), the resolutions (``!`` for a misprediction, ``~`` for
 a divergence, then the next PC), a back-end redirect, the retirement count, the AXI address and
 data transfers, and the walk requests and answers.
+
+CI run
+======
+
+``make ci`` first builds the programs, their Spike logs, the harness library and the self-tests
+(``test-build``). It then starts the checks (``coverage``, ``formal``, ``mutants``,
+``checker-faults``, ``lint-verilator``, ``lint-slang``, ``elab`` and ``formal-sim``) and every
+run of ``make test`` in one pool of make jobs, the runs in the order of their CPU times. The
+closing line is the count of passed and failed tests, and the target fails when a test fails
+outside ``dv/known_issues.txt`` or a check fails.
+
+Each top-level run compiles the design in the simulator and then runs it, and its time file
+counts both. The compile cannot be shared among runs, because the simulator shares a compiled
+model only among runs that load no foreign code, and every run loads the harness library
+(``tools/README.rst``). It is also a small share: a run stopped after its first cycle took 1.0 to
+1.6 CPU-seconds, against 5 to 190 for whole runs. A mutant or a planted checker fault runs one or
+two tests on its own copy of the RTL, so it has no compile to share either.
+
+Above the closing line the summary gives the CPU time of the timed runs, of ``test-build`` and
+of each check, and of the whole run. These come from ``times`` of the shells that start each
+make call, written to ``build/ci/<name>.time`` and ``build/ci/time`` in the format of a test's
+time file, so every process of the run is counted once.
+
+Cost
+----
+
+The last run of ``make -j4 ci``, from a clean build folder on the shared eight-core machine with a
+load average of about 23 from other work, used 4,264 CPU-seconds (71.1 CPU-minutes) in 34 minutes
+of wall time. Its summary divides them as below, and ``dv/scripts/test_times.py table`` divides
+the timed runs by kind.
+
+================================================  =====  =======
+Part                                              Runs   CPU s
+================================================  =====  =======
+Directed programs and kernels                     50     855
+Random predication programs (prand)               30     570
+Backpressure variants (``_stress``)               20     343
+Sweep points                                      16     334
+Reset variants (``_reset``)                       16     311
+Random programs (rand)                            20     244
+Stepped-interrupt, bursty and random-start runs   7      118
+All top-level runs with a time file               159    2,774
+``coverage``                                             571
+``formal``                                               461
+``mutants``                                              133
+``test-build``                                           128
+``checker-faults``                                       49
+Both lints, ``elab`` and ``formal-sim``                  44
+Unit tests without a time file, make itself              104
+Whole run                                                4,264
+================================================  =====  =======
+
+CPU time grows with the load of the machine. The previous run of ``make ci`` used 134
+CPU-minutes, and the runs that both made took 1.85 times as long in it (the median over 147
+runs), so most of the difference comes from the load and not from the changes below. The figure
+of the last run is 1.1 CPU-minutes above the aim of 70.
+
+The simulated cycles take the time, not the compile. In pairs of runs started together,
+removing all bound checkers cut the CPU time of kern_hammock (38,781 cycles) by about a third
+and that of ras_hints (465,939 cycles) by 18%, and removing the four unit models of the
+transaction-level model cut either by about a fifth. No single checker or model stood out above
+the spread of repeated runs, which reached 15% on the loaded machine. Three changes cut the cost
+per cycle without changing what is checked, and the logs of kern_hammock and ras_hints are the
+same with and without them:
+
+- The predication-table observer passes an entry to the model only in a cycle in which it
+  changed, because the model keeps the values it was given last. It used to make 32 calls a
+  cycle.
+- The history checker builds its age mask and its folded copies a word at a time instead of a
+  bit at a time. The mask was rebuilt in a continuous assignment in almost every cycle.
+- The cover monitor scans the 32 throttle states only in a cycle in which one of them moved.
+
+Over four pairs of runs of kern_hammock and ras_hints, started together, the runs with these
+changes took 2% to 14% less CPU time.
+
+The sweep points crit128, tage8 and body32 ran the shipped configuration, which predication
+starts in, and repeated the plain runs of kern_hammock and prand_1. They were merged into those
+plain runs, which now also fail when they open no region (``doc/testplan.rst``).

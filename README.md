@@ -236,7 +236,7 @@ authors.
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last run of `.ci/run` on a clean clone took 21 minutes on this eight-core machine, while a synthesis run and a predication measurement shared it, and used 134 CPU-minutes, of which the 165 top-level simulations took 96 (5,781 s by the summary line). Each simulation now builds on one thread, which cut its CPU time by about a third, but the bound checkers added about a fifth (`ras_hints`: 87 CPU-seconds without them, 107 with them). A two-core machine would take over an hour, against the half-hour aim. `dv/scripts/test_times.py` lists the runs by CPU time |
+| CI run time | The last `make -j4 ci` from a clean build folder used 71.1 CPU-minutes (4,264 s by its summary line) in 34 minutes on this eight-core machine, which other work loaded to about 23. The 159 timed top-level runs took 2,774 s of it, the checks 1,258 s and the build 128 s. The previous run used 134 CPU-minutes, but the same runs took 1.85 times as long in it (median), so most of the drop comes from the lighter load. The figure is 1.1 CPU-minutes above the aim of 70. A two-core machine would need at least 36 minutes, against the half-hour aim. The split, the shared-compile trials and the changes that cut the cost per cycle are in `doc/testbench.rst`, section CI run |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
