@@ -42,6 +42,7 @@ module lv_ftq_entry (
     lv_fetch_idx,
     lv_pf_idx,
     lv_copy_idx,
+    lv_fix_idx,
     lv_flush_all,
     lv_r2_valid,
     lv_r2_ftq_idx,
@@ -51,7 +52,6 @@ module lv_ftq_entry (
     lv_r2_rvc,
     lv_r2_cfi,
     lv_r2_role,
-    lv_rd_pd_start,
     lv_rd_pd_slot,
     lv_rd_pd_noshift,
     lv_rd_fetch_start,
@@ -61,6 +61,7 @@ module lv_ftq_entry (
     lv_rd_copy_start,
     lv_rd_copy_slot,
     lv_rd_copy_fixed,
+    lv_rd_fix_start,
     lv_rd_info_p2,
     lv_fbi_end_f1,
     lv_fbi_taken_f1,
@@ -127,6 +128,7 @@ module lv_ftq_entry (
   input wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx;
   input wire [LV_FTQ_IDX_W-1:0] lv_pf_idx;
   input wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
+  input wire [LV_FTQ_IDX_W-1:0] lv_fix_idx;
 
   // Rename
   input wire lv_flush_all;
@@ -140,7 +142,6 @@ module lv_ftq_entry (
   input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_r2_role;
 
   // Read data
-  output reg [LV_VA_W-1:0] lv_rd_pd_start;
   output reg [SLOTS_W-1:0] lv_rd_pd_slot;
   output wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
   output reg [LV_VA_W-1:0] lv_rd_fetch_start;
@@ -150,6 +151,7 @@ module lv_ftq_entry (
   output reg [LV_VA_W-1:0] lv_rd_copy_start;
   output reg [SLOTS_W-1:0] lv_rd_copy_slot;
   output reg lv_rd_copy_fixed;
+  output reg [LV_VA_W-1:0] lv_rd_fix_start;
   output reg lv_rd_info_p2;
 
   // Block information for the aligner
@@ -348,7 +350,6 @@ module lv_ftq_entry (
   // Reads are decodes over the 48 entries, so an index above 47 reads zero
   // instead of an undefined value.
   always @(*) begin
-    lv_rd_pd_start    = {LV_VA_W{1'b0}};
     lv_rd_pd_slot     = {SLOTS_W{1'b0}};
     lv_rd_pd_flags    = {LV_FB_SLOTS{1'b0}};
     lv_rd_al_end      = {LV_FB_END_W{1'b0}};
@@ -363,10 +364,10 @@ module lv_ftq_entry (
     lv_rd_copy_start  = {LV_VA_W{1'b0}};
     lv_rd_copy_slot   = {SLOTS_W{1'b0}};
     lv_rd_copy_fixed  = 1'b0;
+    lv_rd_fix_start   = {LV_VA_W{1'b0}};
     lv_rd_info_p2     = 1'b0;
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
       if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_pd_start = lv_start_q[entry];
         lv_rd_pd_slot  = lv_slot_q[entry];
         lv_rd_pd_flags = lv_noshift_q[entry];
       end
@@ -389,6 +390,9 @@ module lv_ftq_entry (
         lv_rd_copy_start = lv_start_q[entry];
         lv_rd_copy_slot  = lv_slot_q[entry];
         lv_rd_copy_fixed = lv_fixed_q[entry];
+      end
+      if (lv_fix_idx == entry[LV_FTQ_IDX_W-1:0]) begin
+        lv_rd_fix_start = lv_start_q[entry];
       end
       if (lv_idx_p2 == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_info_p2 = lv_info_q[entry];

@@ -25,7 +25,9 @@ module lv_ftq_fix (
     lv_pd_target_f2,
     lv_pd_ras_push,
     lv_pd_ras_pop,
-    lv_pd_ras_addr,
+    lv_pd_end,
+    lv_fix_idx,
+    lv_fix_start,
     lv_res_win,
     lv_res_win_ckpt,
     lv_res_win_taken,
@@ -85,7 +87,9 @@ module lv_ftq_fix (
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
   input wire lv_pd_ras_push;
   input wire lv_pd_ras_pop;
-  input wire [LV_VA_W-1:0] lv_pd_ras_addr;
+  input wire [LV_FB_END_W-1:0] lv_pd_end;
+  output wire [LV_FTQ_IDX_W-1:0] lv_fix_idx;
+  input wire [LV_VA_W-1:0] lv_fix_start;
   input wire lv_res_win;
   input wire [LV_CKPT_IDX_W-1:0] lv_res_win_ckpt;
   input wire lv_res_win_taken;
@@ -204,7 +208,8 @@ module lv_ftq_fix (
   reg [LV_VA_W-1:0] lv_fix_target_q;
   reg lv_fix_push_q;
   reg lv_fix_pop_q;
-  reg [LV_VA_W-1:0] lv_fix_addr_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_fix_idx_q;
+  reg [LV_FB_END_W-1:0] lv_fix_end_q;
   reg lv_fix_taken_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -225,7 +230,8 @@ module lv_ftq_fix (
     lv_fix_target_q <= lv_res_win ? lv_res_win_target : lv_pd_target_f2;
     lv_fix_push_q <= lv_pd_ras_push;
     lv_fix_pop_q <= lv_pd_ras_pop;
-    lv_fix_addr_q <= lv_pd_ras_addr;
+    lv_fix_idx_q <= lv_pd_idx_f2;
+    lv_fix_end_q <= lv_pd_end;
     lv_fix_taken_q <= lv_res_win_taken;
   end
 
@@ -253,6 +259,13 @@ module lv_ftq_fix (
   wire [LV_FB_SLOTS:0] lv_pd_bits = lv_fix_own_q ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_pd_older) :
       {(LV_FB_SLOTS + 1) {1'b0}};
 
+  // The return address of a predecode call is formed here too. The entry
+  // start is read again by the registered index, which holds because p0
+  // never writes a live entry and the redirecting entry stays live.
+  assign lv_fix_idx = lv_fix_idx_q;
+  wire [LV_VA_W-1:0] lv_fix_addr = lv_fix_start +
+      {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_fix_end_q, 1'b0};
+
   // A back-end redirect in the apply cycle restores the committed copy instead
   wire lv_apply = lv_fix_q && !lv_bred_valid;
 
@@ -266,6 +279,6 @@ module lv_ftq_fix (
   assign lv_ras_fix_ckpt = lv_word[LV_HIST_W+:LV_RAS_CKPT_W];
   assign lv_ras_fix_push = lv_fix_res_q ? lv_res_push : lv_fix_push_q;
   assign lv_ras_fix_pop = lv_fix_res_q ? lv_res_pop : lv_fix_pop_q;
-  assign lv_ras_fix_addr = lv_fix_res_q ? lv_res_addr : lv_fix_addr_q;
+  assign lv_ras_fix_addr = lv_fix_res_q ? lv_res_addr : lv_fix_addr;
 
 endmodule

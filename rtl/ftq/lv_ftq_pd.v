@@ -3,7 +3,6 @@
 // =============================================================================
 
 module lv_ftq_pd (
-    lv_pd_start,
     lv_pd_slot_old,
     lv_pd_noshift_old,
     lv_pd_off_f2,
@@ -20,8 +19,7 @@ module lv_ftq_pd (
     lv_pd_fix_own,
     lv_pd_fix_path_valid,
     lv_pd_ras_push,
-    lv_pd_ras_pop,
-    lv_pd_ras_addr
+    lv_pd_ras_pop
 );
 
   // Shared constants, of which each module uses only some
@@ -32,7 +30,6 @@ module lv_ftq_pd (
 
   localparam SLOTS_W = LV_FB_SLOTS * LV_SI_W;
 
-  input wire [LV_VA_W-1:0] lv_pd_start;
   input wire [SLOTS_W-1:0] lv_pd_slot_old;
   input wire [LV_FB_SLOTS-1:0] lv_pd_noshift_old;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
@@ -54,7 +51,6 @@ module lv_ftq_pd (
   output wire lv_pd_fix_path_valid;
   output wire lv_pd_ras_push;
   output wire lv_pd_ras_pop;
-  output wire [LV_VA_W-1:0] lv_pd_ras_addr;
 
   // ===========================================================================
   // Old slots against the last kept instruction
@@ -117,13 +113,13 @@ module lv_ftq_pd (
   // ===========================================================================
 
   // Older slots replay as zeros and a taken branch appends its one last. The
-  // count and the bits are formed after the repair register.
+  // count, the bits and the return address are formed after the repair
+  // register.
   assign lv_pd_fix_cond = {lv_cond1, lv_cond0};
   assign lv_pd_fix_own = lv_own_bit;
   assign lv_pd_fix_path_valid = lv_ending;
   assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL) ||
       (lv_pd_cfi_f2 == LV_CFI_SWAP);
   assign lv_pd_ras_pop = (lv_pd_cfi_f2 == LV_CFI_RET) || (lv_pd_cfi_f2 == LV_CFI_SWAP);
-  assign lv_pd_ras_addr = lv_pd_start + {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_pd_end, 1'b0};
 
 endmodule

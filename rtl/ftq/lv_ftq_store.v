@@ -238,13 +238,10 @@ module lv_ftq_store (
   wire lv_pd_fix_path_valid;
   wire lv_pd_ras_push;
   wire lv_pd_ras_pop;
-  wire [LV_VA_W-1:0] lv_pd_ras_addr;
-  wire [LV_VA_W-1:0] lv_rd_pd_start;
   wire [SLOTS_W-1:0] lv_rd_pd_slot;
   wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
 
   lv_ftq_pd u_pd (
-      .lv_pd_start         (lv_rd_pd_start),
       .lv_pd_slot_old      (lv_rd_pd_slot),
       .lv_pd_noshift_old   (lv_rd_pd_noshift),
       .lv_pd_off_f2        (lv_pd_off_f2),
@@ -261,8 +258,7 @@ module lv_ftq_store (
       .lv_pd_fix_own       (lv_pd_fix_own),
       .lv_pd_fix_path_valid(lv_pd_fix_path_valid),
       .lv_pd_ras_push      (lv_pd_ras_push),
-      .lv_pd_ras_pop       (lv_pd_ras_pop),
-      .lv_pd_ras_addr      (lv_pd_ras_addr)
+      .lv_pd_ras_pop       (lv_pd_ras_pop)
   );
 
   // ===========================================================================
@@ -280,6 +276,8 @@ module lv_ftq_store (
   wire [LV_CFI_W-1:0] lv_snap_cfi;
   wire [1:0] lv_snap_older;
   wire lv_snap_guard;
+  wire [LV_FTQ_IDX_W-1:0] lv_fix_idx;
+  wire [LV_VA_W-1:0] lv_rd_fix_start;
 
   lv_ftq_entry u_entry (
       .clk              (clk),
@@ -321,6 +319,7 @@ module lv_ftq_store (
       .lv_fetch_idx     (lv_fetch_ptr[LV_FTQ_IDX_W-1:0]),
       .lv_pf_idx        (lv_pf_cand[LV_FTQ_IDX_W-1:0]),
       .lv_copy_idx      (lv_copy_idx),
+      .lv_fix_idx       (lv_fix_idx),
       .lv_flush_all     (lv_flush_all),
       .lv_r2_valid      (lv_r2_valid),
       .lv_r2_ftq_idx    (lv_r2_ftq_idx),
@@ -330,7 +329,6 @@ module lv_ftq_store (
       .lv_r2_rvc        (lv_r2_rvc),
       .lv_r2_cfi        (lv_r2_cfi),
       .lv_r2_role       (lv_r2_role),
-      .lv_rd_pd_start   (lv_rd_pd_start),
       .lv_rd_pd_slot    (lv_rd_pd_slot),
       .lv_rd_pd_noshift (lv_rd_pd_noshift),
       .lv_rd_fetch_start(lv_rd_fetch_start),
@@ -340,6 +338,7 @@ module lv_ftq_store (
       .lv_rd_copy_start (lv_rd_copy_start),
       .lv_rd_copy_slot  (lv_rd_copy_slot),
       .lv_rd_copy_fixed (lv_rd_copy_fixed),
+      .lv_rd_fix_start  (lv_rd_fix_start),
       .lv_rd_info_p2    (lv_rd_info_p2),
       .lv_fbi_end_f1    (lv_fbi_end_f1),
       .lv_fbi_taken_f1  (lv_fbi_taken_f1),
@@ -455,7 +454,9 @@ module lv_ftq_store (
       .lv_pd_target_f2       (lv_pd_target_f2),
       .lv_pd_ras_push        (lv_pd_ras_push),
       .lv_pd_ras_pop         (lv_pd_ras_pop),
-      .lv_pd_ras_addr        (lv_pd_ras_addr),
+      .lv_pd_end             (lv_pd_end),
+      .lv_fix_idx            (lv_fix_idx),
+      .lv_fix_start          (lv_rd_fix_start),
       .lv_res_win            (lv_res_win),
       .lv_res_win_ckpt       (lv_flush_ckpt),
       .lv_res_win_taken      (lv_res_win_taken),
