@@ -345,6 +345,13 @@ that block and not a refetch. A rest that waits is dropped by a full flush and b
 that does not keep its block. When p1 rewrites the block fetched last to an end of 17 and no rest
 waits for it, the rest is asked for after the fetch. The fetch pointer does not move for a rest.
 
+The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
+asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
+second. A p1 request behind a waiting rest is loaded into the register that the waiting rest
+does not use. Both registers are loaded by the request alone, whether or not a partial flush in
+the same cycle keeps the rest. The partial flush of a predecode redirect arrives late in the
+cycle, so it sets only the valid bit and the register select.
+
 The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it
 probes the line of the start PC, and also the next line when the block reaches past byte 63 of its
 first line. A line equal to the previous probe is skipped. A probe is loaded into an output

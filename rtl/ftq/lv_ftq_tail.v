@@ -102,16 +102,25 @@ module lv_ftq_tail (
   // Second fetch
   // ===========================================================================
 
+  // The rest address and index wait in one of two registers, loaded from
+  // early requests only. The partial flush of predecode arrives late in the
+  // cycle, so it decides just the valid bit and the register in use.
   reg lv_rest_q;
-  reg [LV_FTQ_IDX_W-1:0] lv_rest_idx_q;
-  reg [LV_VA_W-1:0] lv_rest_pc_q;
+  reg lv_rest_sel_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_rest0_idx_q;
+  reg [LV_VA_W-1:0] lv_rest0_pc_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_rest1_idx_q;
+  reg [LV_VA_W-1:0] lv_rest1_pc_q;
   reg lv_last_valid_q;
   reg [LV_FTQ_IDX_W-1:0] lv_last_idx_q;
   reg [LV_VA_W-1:0] lv_last_next_q;
 
+  wire [LV_FTQ_IDX_W-1:0] lv_rest_idx = lv_rest_sel_q ? lv_rest1_idx_q : lv_rest0_idx_q;
+  wire [LV_VA_W-1:0] lv_rest_pc = lv_rest_sel_q ? lv_rest1_pc_q : lv_rest0_pc_q;
+
   assign lv_fetch_valid_f0 = lv_rest_q || lv_blk_valid_f0;
-  assign lv_fetch_pc_f0 = lv_rest_q ? lv_rest_pc_q : lv_blk_pc_f0;
-  assign lv_fetch_idx_f0 = lv_rest_q ? lv_rest_idx_q : lv_blk_idx_f0;
+  assign lv_fetch_pc_f0 = lv_rest_q ? lv_rest_pc : lv_blk_pc_f0;
+  assign lv_fetch_idx_f0 = lv_rest_q ? lv_rest_idx : lv_blk_idx_f0;
   assign lv_blk_ready_f0 = lv_fetch_ready_f0 && !lv_rest_q;
 
   wire lv_blk_go = lv_blk_valid_f0 && lv_blk_ready_f0;
@@ -119,7 +128,7 @@ module lv_ftq_tail (
 
   // A partial flush keeps the rest only for a block older than the redirect
   wire [PTR_W-1:0] lv_part_dist = ptr_dist(lv_head, lv_part_tail);
-  wire [PTR_W-1:0] lv_rest_dist = ptr_dist(lv_head, ptr_of(lv_rest_idx_q, lv_head));
+  wire [PTR_W-1:0] lv_rest_dist = ptr_dist(lv_head, ptr_of(lv_rest_idx, lv_head));
   wire [PTR_W-1:0] lv_blk_dist = ptr_dist(lv_head, ptr_of(lv_blk_idx_f0, lv_head));
   wire [PTR_W-1:0] lv_p1_dist = ptr_dist(lv_head, ptr_of(lv_idx_p1, lv_head));
   wire lv_rest_kept = !lv_part_valid || ((lv_rest_dist + 1'b1) < lv_part_dist);
@@ -132,27 +141,37 @@ module lv_ftq_tail (
   // The rest is fetched at the block start plus 32 bytes, where the second
   // half of the straddler lies
   wire [LV_VA_W-1:0] lv_blk_next = {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
-  wire lv_blk_rest = lv_blk_go && lv_blk_kept && (lv_end_f0 == STRADDLE_END);
+  wire lv_blk_ask = lv_blk_go && (lv_end_f0 == STRADDLE_END);
+  wire lv_blk_rest = lv_blk_ask && lv_blk_kept;
 
   // A p1 override that makes the last fetched block straddle asks for its
   // rest after the fetch, unless the rest is already waiting for that block
-  wire lv_p1_rest = lv_live_p1 && lv_p1_kept && (lv_p1_end == STRADDLE_END) && lv_last_valid_q &&
-      (lv_last_idx_q == lv_idx_p1) && !(lv_rest_q && (lv_rest_idx_q == lv_idx_p1));
+  wire lv_p1_ask = lv_live_p1 && (lv_p1_end == STRADDLE_END) && lv_last_valid_q &&
+      (lv_last_idx_q == lv_idx_p1) && !(lv_rest_q && (lv_rest_idx == lv_idx_p1));
+  wire lv_p1_rest = lv_p1_ask && lv_p1_kept;
+
+  // With no rest waiting, a p1 request loads register 0 and a block request
+  // register 1. A p1 request behind a waiting rest loads the other register.
+  // A block request never comes while a rest waits.
+  wire lv_p1_reg = lv_rest_q && !lv_rest_sel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_rest_q       <= 1'b0;
+      lv_rest_sel_q   <= 1'b0;
       lv_last_valid_q <= 1'b0;
     end else if (lv_flush_all) begin
       lv_rest_q       <= 1'b0;
       lv_last_valid_q <= 1'b0;
     end else begin
       if (lv_p1_rest) begin
-        lv_rest_q <= 1'b1;
+        lv_rest_q     <= 1'b1;
+        lv_rest_sel_q <= lv_p1_reg;
       end else if (lv_rest_go || (lv_rest_q && !lv_rest_kept)) begin
         lv_rest_q <= 1'b0;
       end else if (lv_blk_rest) begin
-        lv_rest_q <= 1'b1;
+        lv_rest_q     <= 1'b1;
+        lv_rest_sel_q <= 1'b1;
       end
       if (lv_blk_go) begin
         lv_last_valid_q <= 1'b1;
@@ -161,12 +180,16 @@ module lv_ftq_tail (
   end
 
   always @(posedge clk) begin
-    if (lv_p1_rest) begin
-      lv_rest_idx_q <= lv_idx_p1;
-      lv_rest_pc_q  <= lv_last_next_q;
-    end else if (lv_blk_rest) begin
-      lv_rest_idx_q <= lv_blk_idx_f0;
-      lv_rest_pc_q  <= lv_blk_next;
+    if (lv_p1_ask && !lv_p1_reg) begin
+      lv_rest0_idx_q <= lv_idx_p1;
+      lv_rest0_pc_q  <= lv_last_next_q;
+    end
+    if (lv_p1_ask && lv_p1_reg) begin
+      lv_rest1_idx_q <= lv_idx_p1;
+      lv_rest1_pc_q  <= lv_last_next_q;
+    end else if (lv_blk_ask) begin
+      lv_rest1_idx_q <= lv_blk_idx_f0;
+      lv_rest1_pc_q  <= lv_blk_next;
     end
     if (lv_blk_go) begin
       lv_last_idx_q  <= lv_blk_idx_f0;
