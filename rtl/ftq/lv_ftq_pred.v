@@ -367,23 +367,60 @@ module lv_ftq_pred (
   wire lv_f_end1_p2 = lv_second_p2[LV_SI_VALID] && (is_jump(lv_cfi1_p2) || lv_dir_p2[1]);
   wire lv_f_taken_p2 = lv_f_end0_p2 || lv_f_end1_p2;
   wire lv_f_tslot_p2 = !lv_f_end0_p2;
-  wire [LV_CFI_W-1:0] lv_f_cfi_p2 = lv_f_tslot_p2 ? lv_cfi1_p2 : lv_cfi0_p2;
-  wire [LV_VA_W-1:0] lv_f_btb_tgt_p2 = lv_tgts_p2[lv_f_tslot_p2*LV_VA_W+:LV_VA_W];
-
-  reg [LV_VA_W-1:0] lv_f_target_p2;
-  always @(*) begin
-    case (lv_f_cfi_p2)
-      LV_CFI_RET, LV_CFI_SWAP: lv_f_target_p2 = lv_ras_top_p2;
-      LV_CFI_JALR, LV_CFI_ICALL:
-      lv_f_target_p2 = lv_ind_hit_p2 ? lv_ind_target_p2 : lv_f_btb_tgt_p2;
-      default: lv_f_target_p2 = lv_f_btb_tgt_p2;
-    endcase
-    if (lv_pred_jcand_p2[lv_f_tslot_p2]) begin
-      lv_f_target_p2 = lv_pred_jtarget_p2;
-    end else if (lv_pred_guard_dir_p2[lv_f_tslot_p2]) begin
-      lv_f_target_p2 = lv_pred_guard_tgt_p2;
+  // Each slot works out its target and its compare with the p1 target, and
+  // the ending slot, which the forced direction can change late in the
+  // cycle, only selects among them.
+  function [LV_VA_W-1:0] slot_target;
+    input [LV_CFI_W-1:0] cfi;
+    input [LV_VA_W-1:0] btb_target;
+    input jumper;
+    input guard;
+    input [LV_VA_W-1:0] ras_top;
+    input ind_hit;
+    input [LV_VA_W-1:0] ind_target;
+    input [LV_VA_W-1:0] jumper_target;
+    input [LV_VA_W-1:0] guard_target;
+    begin
+      case (cfi)
+        LV_CFI_RET, LV_CFI_SWAP: slot_target = ras_top;
+        LV_CFI_JALR, LV_CFI_ICALL: slot_target = ind_hit ? ind_target : btb_target;
+        default: slot_target = btb_target;
+      endcase
+      if (jumper) begin
+        slot_target = jumper_target;
+      end else if (guard) begin
+        slot_target = guard_target;
+      end
     end
-  end
+  endfunction
+
+  wire [LV_VA_W-1:0] lv_target0_p2 = slot_target(
+      lv_cfi0_p2,
+      lv_tgts_p2[0+:LV_VA_W],
+      lv_pred_jcand_p2[0],
+      lv_pred_guard_dir_p2[0],
+      lv_ras_top_p2,
+      lv_ind_hit_p2,
+      lv_ind_target_p2,
+      lv_pred_jtarget_p2,
+      lv_pred_guard_tgt_p2
+  );
+  wire [LV_VA_W-1:0] lv_target1_p2 = slot_target(
+      lv_cfi1_p2,
+      lv_tgts_p2[LV_VA_W+:LV_VA_W],
+      lv_pred_jcand_p2[1],
+      lv_pred_guard_dir_p2[1],
+      lv_ras_top_p2,
+      lv_ind_hit_p2,
+      lv_ind_target_p2,
+      lv_pred_jtarget_p2,
+      lv_pred_guard_tgt_p2
+  );
+  wire lv_moved0_p2 = (lv_target0_p2 != lv_q_target_p2);
+  wire lv_moved1_p2 = (lv_target1_p2 != lv_q_target_p2);
+
+  wire [LV_VA_W-1:0] lv_f_target_p2 = lv_f_tslot_p2 ? lv_target1_p2 : lv_target0_p2;
+  wire lv_f_moved_p2 = lv_f_tslot_p2 ? lv_moved1_p2 : lv_moved0_p2;
 
   wire [LV_FB_END_W-1:0] lv_f_end_p2 = !lv_f_taken_p2 ? lv_ft_end_p2 : (lv_f_end0_p2 ? slot_end(
       lv_first_p2
@@ -392,7 +429,7 @@ module lv_ftq_pred (
   ));
 
   wire lv_diff_p2 = (lv_f_taken_p2 != lv_q_taken_p2) ||
-      (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || (lv_f_target_p2 != lv_q_target_p2)));
+      (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || lv_f_moved_p2));
 
   // The aligner read the region fields of a block already fetched before
   // predication decided on it in p2, so a guard or jumper there refetches it.

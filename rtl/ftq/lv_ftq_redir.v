@@ -97,6 +97,20 @@ module lv_ftq_redir (
 
   `include "lv_ftq_ptr.vh"
 
+  // Entry from the head up to and including the redirecting one
+  function kept;
+    input [LV_FTQ_IDX_W-1:0] index;
+    input [LV_FTQ_IDX_W-1:0] first;
+    input [LV_FTQ_IDX_W-1:0] last;
+    begin
+      if (first <= last) begin
+        kept = (index >= first) && (index <= last);
+      end else begin
+        kept = (index >= first) || (index <= last);
+      end
+    end
+  endfunction
+
   integer entry;
 
   // ===========================================================================
@@ -132,20 +146,35 @@ module lv_ftq_redir (
   assign lv_part_tail = ptr_inc(ptr_of(lv_part_idx, lv_head));
   assign lv_part_self = lv_refetch_p2;
 
+  // The mask of each source is built from its own index, and the late
+  // redirect and override valids only choose among them.
+  reg [LV_FTQ_N-1:0] lv_drop_pd;
+  reg [LV_FTQ_N-1:0] lv_drop_p2;
+  reg [LV_FTQ_N-1:0] lv_drop_p1;
   reg [LV_FTQ_N-1:0] lv_mask;
+
   always @(*) begin
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-      if (lv_flush_all) begin
-        lv_mask[entry] = 1'b1;
-      end else if (!lv_part_valid) begin
-        lv_mask[entry] = 1'b0;
-      end else if (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_part_idx)) begin
-        lv_mask[entry] = 1'b1;
-      end else if (lv_head[LV_FTQ_IDX_W-1:0] <= lv_part_idx) begin
-        lv_mask[entry] = !((entry >= lv_head[LV_FTQ_IDX_W-1:0]) && (entry <= lv_part_idx));
-      end else begin
-        lv_mask[entry] = !((entry >= lv_head[LV_FTQ_IDX_W-1:0]) || (entry <= lv_part_idx));
-      end
+      lv_drop_pd[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_pd_idx_f2) ||
+          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_pd_idx_f2));
+      lv_drop_p2[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p2) ||
+          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_idx_p2));
+      lv_drop_p1[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p1) ||
+          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_idx_p1));
+    end
+  end
+
+  always @(*) begin
+    if (lv_flush_all) begin
+      lv_mask = {LV_FTQ_N{1'b1}};
+    end else if (lv_pd_win) begin
+      lv_mask = lv_drop_pd;
+    end else if (lv_over_p2) begin
+      lv_mask = lv_drop_p2;
+    end else if (lv_over_p1) begin
+      lv_mask = lv_drop_p1;
+    end else begin
+      lv_mask = {LV_FTQ_N{1'b0}};
     end
   end
 
