@@ -116,30 +116,43 @@ Block results
 =============
 
 ``make synth`` on the current RTL, with every unit kept in place, gave the figures in the
-following table.
+following table. The run took 17.5 minutes on eight threads (882 s of CPU time) and at most
+6.4 GB of memory, on a machine that other jobs shared.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +5.5
-Slack before buffering         -2,918.9
-Cells                          945,249
-Registers                      169,479
-Area                           240,671.0
+Worst setup slack              +10.3
+Slack before buffering         -2,338.0
+Cells                          937,027
+Registers                      169,501
+Area                           239,843.5
 =============================  ====================================================
 
 The slack before buffering is set by high-fanout nets, such as the copy-queue read pointer that
 selects the BTB training set, which synthesis leaves for placement to buffer. The target of 125 ps
-(5% of the cycle) on every path is not met. The paths with the least slack are given in the
-following table.
+(5% of the cycle) on every path is not met. The paths into registers with the least slack are
+given in the following table.
 
-==============================================  ====================================================  =======
-Start                                           End                                                   Slack
-==============================================  ====================================================  =======
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_tail.lv_rest_pc_q``          +5.5
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +8.2
-``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +14.5
-==============================================  ====================================================  =======
+==================================================  ===================================================  =======
+Start                                               End                                                  Slack
+==================================================  ===================================================  =======
+``u_bpd/u_hist.lv_spec_ptr_q``                      ``u_bpd/u_hist.lv_spec_fold_q``                      +10.3
+``u_dec/lv_insn_de_q``                              ``u_dec/lv_shadow_ckpt_q``                           +25.2
+``lv_bred_valid`` (port, 40% input budget)          ``u_bpd/u_loop.lv_loop_spec_q``                      +25.4
+``lv_bred_valid`` (port, 40% input budget)          ``u_pred/u_rgn.lv_gpc_q``                            +28.9
+``lv_bred_valid`` (port, 40% input budget)          ``u_ftq/u_tq.u_cq.lv_cq_ptr_q``                      +43.2
+==================================================  ===================================================  =======
+
+The worst path runs from the checkpoint pointer of the speculative history through the repair
+read of the bits that leave the window into a folded copy. The paths from the f2 block register
+(``u_align/lv_data_f2``) into the FTQ rest-fetch address and repair register and from
+``lv_bred_valid`` into ``u_itlb/lv_resp_ppn_q`` are not among the four paths of their kind with
+the least slack, so each keeps more than +25.6 (register to register) or +43.2 (port to
+register). The rest-fetch address is held in two registers loaded without the partial flush, the
+return address of a predecode repair is added after the repair register, and the flush masks and
+p2 target compares are built ahead of their late selects (lv_ftq Fetch Target Queue Datasheet, sections Fetch
+and prefetch and Repair).
 
 The retirement inputs of the committed return stack and history are registered, and the repair
 select of the speculative return stack and of the folded copies is made at the register, so no
