@@ -171,37 +171,41 @@ table. Cells are those of the unit synthesis and of the layout (taps and fillers
 and repair buffers counted), and setup and hold are given as worst slack and total negative
 slack.
 
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-Unit            Cells   Layout  Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-``lv_itlb``     31,206  35,868  Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
-``lv_crit``     9,513   11,219  Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
-``lv_conv``     8,228   14,588  Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
-``lv_thr``      2,069   2,286   Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
-``lv_csr``      8,232   9,850   Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
-``lv_csr_evt``  664     796     Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
-``lv_dec``      16,126  30,338  Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     66,034  86,973  Yes     0      -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  No answer
-``lv_btb``      79,331  -       No      1,392  -                    -          -              -          Stopped
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
+Unit            Cells    Layout   Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
+``lv_itlb``     31,206   35,868   Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
+``lv_crit``     9,513    11,219   Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
+``lv_conv``     8,228    14,588   Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
+``lv_thr``      2,069    2,286    Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
+``lv_csr``      8,232    9,850    Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
+``lv_csr_evt``  664      796      Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
+``lv_dec``      16,126   30,338   Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
+``lv_pred``     66,034   86,973   Yes     0      -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  No answer
+``lv_btb``      79,331   -        No      1,392  -                    -          -              -          Stopped
+``lv_align``    113,566  142,185  Yes     0      -347.3 / -57,898.9   +53.7 / 0  +158.1 / 0     +13.7 / 0  Proved
+``lv_ftq``      103,462  177,280  Yes     0      -315.4 / -103,572.0  +13.4 / 0  +77.1 / 0      +9.2 / 0   Proved
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
 
 The path with the least setup slack at WC in each unit is given below.
 
-==============  ===================================  ===================================  ======
-Unit            Start                                End                                  Slack
-==============  ===================================  ===================================  ======
-``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``     +361.9
-``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``  +669.1
-``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``   +232.6
-``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``   +993.9
-``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``  +718.8
-``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``               +130.9
-``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``           +53.6
-``lv_pred``     ``lv_blk_slot_p2[5]``                ``lv_pred_jcand_p2[1]``              -482.4
-==============  ===================================  ===================================  ======
+==============  ===================================  ====================================================  ======
+Unit            Start                                End                                                   Slack
+==============  ===================================  ====================================================  ======
+``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``                      +361.9
+``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``                   +669.1
+``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``                    +232.6
+``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``                    +993.9
+``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``                   +718.8
+``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``                                +130.9
+``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``                            +53.6
+``lv_pred``     ``lv_blk_slot_p2[5]``                ``lv_pred_jcand_p2[1]``                               -482.4
+``lv_align``    ``lv_data_f2[205]$_DFFE_PP_``        ``lv_pd_target_f2[58]``                               -347.3
+``lv_ftq``      ``lv_r2_ftq_idx[27]``                ``u_core.u_store.u_fix.lv_sn_fields_q[455]$_DFF_P_``  -315.4
+==============  ===================================  ====================================================  ======
 
-Every unit but ``lv_pred`` and ``lv_btb`` was routed without DRC violations and met setup and
-hold at WC and BC under the 40% budget. ``lv_pred`` was routed without DRC violations and met
+Every unit but ``lv_pred``, ``lv_btb``, ``lv_align`` and ``lv_ftq`` was routed without DRC
+violations and met setup and hold at WC and BC under the 40% budget. ``lv_pred`` was routed without DRC violations and met
 hold, but missed setup at both corners (522 endpoints at WC). All its failing paths start at input ports. The worst
 runs from ``lv_blk_slot_p2`` through the slot compare of 32 entries, the guard select and the
 reconvergence compare to ``lv_pred_jcand_p2`` (-482.4 at WC), a port-to-port path that carries
@@ -218,6 +222,23 @@ signed-off timing exists. Its best figure is that of global routing: -43.9 setup
 return stack (``u_ras.lv_spec_q``), the p1 PC of the main BTB (``u_main.lv_pc_p1``) and the L0
 targets (``u_l0.lv_l0_target_q``), all register paths. A second attempt with a wider macro halo
 and channel was not run.
+
+``lv_align`` and ``lv_ftq`` were routed without DRC violations, met hold at WC and BC and setup
+at BC, and their routed netlists were proved equal to the RTL, but both missed setup at WC under
+the 40% budget. Every one of the 457 failing endpoints of ``lv_align`` is an output port, 80 of
+them the predecode redirect (``lv_pd_*_f2``, from the f2 block register through the predecode
+check) and 377 the decode group (``lv_ib_*``). No register of the unit misses. ``lv_ftq`` missed
+at 1,131 endpoints, 638 of them output ports (for example ``lv_ras_cmt_addr``,
+``lv_ras_addr_p2``, ``lv_fetch_pc_f0`` and ``lv_fbi_target_f1``) and 493 registers (entry
+slots and targets, the PC register, the snapshot fields and the copy queue among them). The worst
+register path starts at the input port ``lv_r2_ftq_idx``, and the report does not give the start
+of the others. In the block these ports meet registers of the neighbouring units, and
+``make synth`` meets 2.5 ns on every path with at least +10.3. ``lv_ftq`` was laid out twice. The first run, on the RTL
+before the flush masks and p2 target compares were built ahead of their selects, was stopped in
+global routing after its clock-tree repair had left -588.5 (total -138,714.0, 566 endpoints), and
+its hold repair had reached the limit of 25,743 buffers. The second run gave the figures above.
+``lv_align`` was laid out once, because the failing paths are port budgets that an RTL change
+within the unit can not reach without adding a cycle to the predecode redirect.
 
 Netlist checks
 ==============
@@ -268,8 +289,8 @@ The items below were not done on the current RTL.
   was stopped, so ``syn/budgets.tsv`` holds no rows yet and every unit took the 40% budget. A unit
   that meets timing under that budget may still miss under the delays of the block, and a port
   path that misses under it (``lv_btb``) may meet there.
-* ``lv_ftq``, ``lv_bpd``, ``lv_icache``, ``lv_align`` and ``lv_ren`` have not been laid out, and
-  the layout of ``lv_btb`` stopped after global routing (section 4).
+* ``lv_bpd``, ``lv_icache`` and ``lv_ren`` have not been laid out, and the layout of ``lv_btb``
+  stopped after global routing (section 4).
 * The equivalence check of ``lv_pred`` gave no answer (exit 2, no relation found between the
   registers under unknown start values). A run that holds ``rst_n`` low for two cycles first
   (``EQ_RESET=1``) was stopped without an answer after 16 minutes of its 30-minute budget. The
