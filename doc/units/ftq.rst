@@ -430,8 +430,8 @@ finds no guard flags, because the redirect takes the cycle and predication then 
 to the block. The guard that p2 flagged in that cycle is fetched with its own direction and
 shifts. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
 return stack pushes the address after the instruction for a call, pops for a return and does
-both, pop first, for a swap. That address is the entry's start PC plus the new end in
-halfwords. Cycle 0 registers only the index and the new end, and the start PC is read and added
+both, pop first, for a swap. That address lies the new end, in halfwords, past the entry's start
+PC. Cycle 0 registers only the index and the new end, and the start PC is read and added
 in cycle 1. The start PC of a live entry never changes, so both cycles read the same value.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
