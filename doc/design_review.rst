@@ -193,8 +193,8 @@ CR-17  A block that crosses a line end and misses in     Data          The rest 
 CR-18  The f2 block register kept +5.5 ps into the FTQ   Timing        The rest address and index wait in one of    ``unit_ftq_*`` (rest fetch and repair address
        rest-fetch address (``u_align.lv_data_f2`` to                   two registers loaded by the request alone,   against the model), ``kern_redirect`` (9
        ``u_ftq.u_tail.lv_rest_pc_q``) and +8.2 ps into                 and the flush sets only the valid bit and    cycles) and ``kern_redirect_ftq`` (8), as
-       the repair return address (``lv_fix_addr_q``)                   the select. The repair register holds the    before, and 34 more top-level tests of fetch,
-       at 2.5 ns. The partial flush of a predecode                     index and the new end, and the start PC is   straddles and predication against Spike.
+       the repair return address (``lv_fix_addr_q``)                   the select. The repair register holds the    before, and 34 more top-level tests against
+       at 2.5 ns. The partial flush of a predecode                     index and the new end, and the start PC is   Spike (fetch, straddles, predication, random).
        redirect chose the load of 70 address bits and                  read and added in cycle 1. The flush mask    Yosys proved ``lv_ftq_redir`` and
        fed a 64-bit entry read and add                                 of each source and the target compare of     ``lv_ftq_pred`` equal to their old RTL and
                                                                        each p2 slot are built ahead of the late     checked ``lv_ftq_tail`` against it for 30
