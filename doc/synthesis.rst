@@ -148,7 +148,7 @@ The worst path runs from the checkpoint pointer of the speculative history throu
 read of the bits that leave the window into a folded copy. The paths from the f2 block register
 (``u_align/lv_data_f2``) into the FTQ rest-fetch address and repair register and from
 ``lv_bred_valid`` into ``u_itlb/lv_resp_ppn_q`` are not among the four paths of their kind with
-the least slack, so each keeps more than +25.6 (register to register) or +43.2 (port to
+the least slack, so each keeps at least +25.6 (register to register) or +43.2 (port to
 register). The rest-fetch address is held in two registers loaded without the partial flush, the
 return address of a predecode repair is added after the repair register, and the flush masks and
 p2 target compares are built ahead of their late selects (lv_ftq Fetch Target Queue Datasheet, sections Fetch
