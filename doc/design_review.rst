@@ -228,4 +228,15 @@ CR-22  The PC incrementers of ``lv_pred`` (block         Timing        A paralle
        missed by 27.5 ps at WC, and the increments of                                                               ``kern_hammock``
        ``lv_bp_pc_p0`` and ``lv_pred_trn_pc`` by 4.0
        and 12.4
+CR-23  The f2 block register kept +5.5 ps into the FTQ   Timing        The rest address and index wait in one of    ``unit_ftq_*`` (rest fetch and repair address
+       rest-fetch address (``u_align.lv_data_f2`` to                   two registers loaded by the request alone,   against the model), ``kern_redirect`` (9
+       ``u_ftq.u_tail.lv_rest_pc_q``) and +8.2 ps into                 and the flush sets only the valid bit and    cycles) and ``kern_redirect_ftq`` (8), as
+       the repair return address (``lv_fix_addr_q``)                   the select. The repair register holds the    before, and 34 more top-level tests against
+       at 2.5 ns. The partial flush of a predecode                     index and the new end, and the start PC is   Spike (fetch, straddles, predication, random).
+       redirect chose the load of 70 address bits and                  read and added in cycle 1. The flush mask    Yosys proved ``lv_ftq_redir`` and
+       fed a 64-bit entry read and add                                 of each source and the target compare of     ``lv_ftq_pred`` equal to their old RTL and
+                                                                       each p2 slot are built ahead of the late     checked ``lv_ftq_tail`` against it for 30
+                                                                       selects                                      cycles from reset. ``make synth``: worst
+                                                                                                                    +10.3, no f2 path into the FTQ among the
+                                                                                                                    worst
 =====  ================================================  ============  ===========================================  =============================================

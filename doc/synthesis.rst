@@ -116,30 +116,43 @@ Block results
 =============
 
 ``make synth`` on the current RTL, with every unit kept in place, gave the figures in the
-following table.
+following table. The run took 17.5 minutes on eight threads (882 s of CPU time) and at most
+6.4 GB of memory, on a machine that other jobs shared.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +5.5
-Slack before buffering         -2,918.9
-Cells                          945,249
-Registers                      169,479
-Area                           240,671.0
+Worst setup slack              +10.3
+Slack before buffering         -2,338.0
+Cells                          937,027
+Registers                      169,501
+Area                           239,843.5
 =============================  ====================================================
 
 The slack before buffering is set by high-fanout nets, such as the copy-queue read pointer that
 selects the BTB training set, which synthesis leaves for placement to buffer. The target of 125 ps
-(5% of the cycle) on every path is not met. The paths with the least slack are given in the
-following table.
+(5% of the cycle) on every path is not met. The paths into registers with the least slack are
+given in the following table.
 
-==============================================  ====================================================  =======
-Start                                           End                                                   Slack
-==============================================  ====================================================  =======
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_tail.lv_rest_pc_q``          +5.5
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +8.2
-``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +14.5
-==============================================  ====================================================  =======
+==================================================  ===================================================  =======
+Start                                               End                                                  Slack
+==================================================  ===================================================  =======
+``u_bpd/u_hist.lv_spec_ptr_q``                      ``u_bpd/u_hist.lv_spec_fold_q``                      +10.3
+``u_dec/lv_insn_de_q``                              ``u_dec/lv_shadow_ckpt_q``                           +25.2
+``lv_bred_valid`` (port, 40% input budget)          ``u_bpd/u_loop.lv_loop_spec_q``                      +25.4
+``lv_bred_valid`` (port, 40% input budget)          ``u_pred/u_rgn.lv_gpc_q``                            +28.9
+``lv_bred_valid`` (port, 40% input budget)          ``u_ftq/u_tq.u_cq.lv_cq_ptr_q``                      +43.2
+==================================================  ===================================================  =======
+
+The worst path runs from the checkpoint pointer of the speculative history through the repair
+read of the bits that leave the window into a folded copy. The paths from the f2 block register
+(``u_align/lv_data_f2``) into the FTQ rest-fetch address and repair register and from
+``lv_bred_valid`` into ``u_itlb/lv_resp_ppn_q`` are not among the four paths of their kind with
+the least slack, so each keeps at least +25.6 (register to register) or +43.2 (port to
+register). The rest-fetch address is held in two registers loaded without the partial flush, the
+return address of a predecode repair is added after the repair register, and the flush masks and
+p2 target compares are built ahead of their late selects (lv_ftq Fetch Target Queue Datasheet, sections Fetch
+and prefetch and Repair).
 
 The retirement inputs of the committed return stack and history are registered, and the repair
 select of the speculative return stack and of the folded copies is made at the register, so no
@@ -158,38 +171,45 @@ table. Cells are those of the unit synthesis and of the layout (taps and fillers
 and repair buffers counted), and setup and hold are given as worst slack and total negative
 slack.
 
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-Unit            Cells   Layout  Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-``lv_itlb``     31,206  35,868  Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
-``lv_crit``     9,513   11,219  Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
-``lv_conv``     8,228   14,588  Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
-``lv_thr``      2,069   2,286   Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
-``lv_csr``      8,232   9,850   Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
-``lv_csr_evt``  664     796     Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
-``lv_dec``      16,126  30,338  Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     73,203  95,810  Yes     0      -292.5 / -107,021.9  +45.5 / 0  +62.1 / 0      +9.7 / 0   Proved
-``lv_btb``      75,284  -       No      537    -                    -          -              -          Proved
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
+Unit            Cells    Layout   Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
+``lv_itlb``     31,206   35,868   Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
+``lv_crit``     9,513    11,219   Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
+``lv_conv``     8,228    14,588   Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
+``lv_thr``      2,069    2,286    Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
+``lv_csr``      8,232    9,850    Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
+``lv_csr_evt``  664      796      Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
+``lv_dec``      16,126   30,338   Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
+``lv_pred``     73,203   95,810   Yes     0      -292.5 / -107,021.9  +45.5 / 0  +62.1 / 0      +9.7 / 0   Proved
+``lv_btb``      75,284   -        No      537    -                    -          -              -          Proved
+``lv_align``    113,566  142,185  Yes     0      -347.3 / -57,898.9   +53.7 / 0  +158.1 / 0     +13.7 / 0  Proved
+``lv_ftq``      103,462  177,280  Yes     0      -315.4 / -103,572.0  +13.4 / 0  +77.1 / 0      +9.2 / 0   Proved
+==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
 
 The path with the least setup slack at WC in each unit is given below.
 
-==============  ===================================  ===================================  ======
-Unit            Start                                End                                  Slack
-==============  ===================================  ===================================  ======
-``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``     +361.9
-``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``  +669.1
-``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``   +232.6
-``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``   +993.9
-``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``  +718.8
-``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``               +130.9
-``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``           +53.6
-``lv_pred``     ``lv_al_idx_f1[4]``                  ``lv_rgn_gpc_f1[44]``                -292.5
-==============  ===================================  ===================================  ======
+==============  ===================================  ====================================================  ======
+Unit            Start                                End                                                   Slack
+==============  ===================================  ====================================================  ======
+``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``                      +361.9
+``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``                   +669.1
+``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``                    +232.6
+``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``                    +993.9
+``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``                   +718.8
+``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``                                +130.9
+``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``                            +53.6
+``lv_pred``     ``lv_al_idx_f1[4]``                  ``lv_rgn_gpc_f1[44]``                                 -292.5
+``lv_align``    ``lv_data_f2[205]$_DFFE_PP_``        ``lv_pd_target_f2[58]``                               -347.3
+``lv_ftq``      ``lv_r2_ftq_idx[27]``                ``u_core.u_store.u_fix.lv_sn_fields_q[455]$_DFF_P_``  -315.4
+==============  ===================================  ====================================================  ======
 
-Every unit but ``lv_pred`` and ``lv_btb`` was routed without DRC violations and met setup and
-hold at WC and BC under the 40% budget. Both were laid out twice on the current RTL and missed.
-Their best figures are the ones in the table.
+Every unit but ``lv_pred``, ``lv_btb``, ``lv_align`` and ``lv_ftq`` was routed without DRC
+violations and met setup and hold at WC and BC under the 40% budget. ``lv_pred`` and ``lv_btb``
+were laid out twice on the current RTL and missed, and their best figures are in the table.
+``lv_ftq`` (two attempts) and ``lv_align`` (one attempt) routed cleanly and were proved equal to
+their RTL, but miss setup at WC. Every failing end of ``lv_align`` is an output port
+(``lv_pd_*_f2``, ``lv_ib_*``), and the worst path of ``lv_ftq`` starts at an input port.
 
 ``lv_pred`` was routed without DRC violations, met hold at both corners and setup at BC, and its
 routed netlist was proved equal to the RTL in 81 seconds. It missed setup at WC on 497
@@ -224,6 +244,23 @@ the registers at about 225 ps, and the clock tree step inserted 8,333 hold buffe
 and 21,718 in ``lv_btb``, some of them for input paths alone. A register path that shares its last
 gates with such an input then carries those buffers, as ``u_rgn.lv_open_q`` did in the first attempt
 of ``lv_pred``.
+
+``lv_align`` and ``lv_ftq`` were routed without DRC violations, met hold at WC and BC and setup
+at BC, and their routed netlists were proved equal to the RTL, but both missed setup at WC under
+the 40% budget. Every one of the 457 failing endpoints of ``lv_align`` is an output port, 80 of
+them the predecode redirect (``lv_pd_*_f2``, from the f2 block register through the predecode
+check) and 377 the decode group (``lv_ib_*``). No register of the unit misses. ``lv_ftq`` missed
+at 1,131 endpoints, 638 of them output ports (for example ``lv_ras_cmt_addr``,
+``lv_ras_addr_p2``, ``lv_fetch_pc_f0`` and ``lv_fbi_target_f1``) and 493 registers (entry
+slots and targets, the PC register, the snapshot fields and the copy queue among them). The worst
+register path starts at the input port ``lv_r2_ftq_idx``, and the report does not give the start
+of the others. In the block these ports meet registers of the neighbouring units, and
+``make synth`` meets 2.5 ns on every path with at least +10.3. ``lv_ftq`` was laid out twice. The first run, on the RTL
+before the flush masks and p2 target compares were built ahead of their selects, was stopped in
+global routing after its clock-tree repair had left -588.5 (total -138,714.0, 566 endpoints), and
+its hold repair had reached the limit of 25,743 buffers. The second run gave the figures above.
+``lv_align`` was laid out once, because the failing paths are port budgets that an RTL change
+within the unit can not reach without adding a cycle to the predecode redirect.
 
 Netlist checks
 ==============
@@ -275,7 +312,7 @@ The items below were not done on the current RTL.
   netlist had not passed its first iteration after 52 minutes on a shared machine, and the run
   was stopped, so ``syn/budgets.tsv`` holds no rows yet and every unit took the 40% budget. A unit
   that meets timing under that budget may still miss under the delays of the block, and a port
-  path that misses under it (``lv_pred``, ``lv_btb``) may meet there.
-* ``lv_ftq``, ``lv_bpd``, ``lv_icache``, ``lv_align`` and ``lv_ren`` have not been laid out.
-  ``lv_btb`` and ``lv_pred`` missed after two attempts each (section 4), and no third attempt was
-  run.
+  path that misses under it (``lv_pred``, ``lv_btb``, ``lv_align``, ``lv_ftq``) may meet there.
+* ``lv_bpd``, ``lv_icache`` and ``lv_ren`` have not been laid out. ``lv_btb``, ``lv_pred`` and
+  ``lv_ftq`` missed after two attempts each and ``lv_align`` after one (section 4), and no further
+  attempt was run.

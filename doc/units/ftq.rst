@@ -345,6 +345,13 @@ that block and not a refetch. A rest that waits is dropped by a full flush and b
 that does not keep its block. When p1 rewrites the block fetched last to an end of 17 and no rest
 waits for it, the rest is asked for after the fetch. The fetch pointer does not move for a rest.
 
+The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
+asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
+second. A p1 request behind a waiting rest is loaded into the register that the waiting rest
+does not use. Both registers are loaded by the request alone, whether or not a partial flush in
+the same cycle keeps the rest. The partial flush of a predecode redirect arrives late in the
+cycle, so it sets only the valid bit and the register select.
+
 The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it
 probes the line of the start PC, and also the next line when the block reaches past byte 63 of its
 first line. A line equal to the previous probe is skipped. A probe is loaded into an output
@@ -423,7 +430,9 @@ finds no guard flags, because the redirect takes the cycle and predication then 
 to the block. The guard that p2 flagged in that cycle is fetched with its own direction and
 shifts. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
 return stack pushes the address after the instruction for a call, pops for a return and does
-both, pop first, for a swap.
+both, pop first, for a swap. That address lies the new end, in halfwords, past the entry's start
+PC. Cycle 0 registers only the index and the new end, and the start PC is read and added
+in cycle 1. The start PC of a live entry never changes, so both cycles read the same value.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
 ``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction
