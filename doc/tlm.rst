@@ -80,7 +80,12 @@ block without such a slot expects no update. Each accepted update (``lv_bpd_upd_
 directions and its start PC, which is the first micro-op's PC or two bytes below it.
 
 A block may be skipped only when a full flush came in the 66 cycles from its first dispatch, or
-when a back-end redirect came after its retirement. A full flush releases the entries whose copy
+when a back-end redirect came after its retirement. A back-end redirect drops at once every
+waiting block that retired less than three cycles before it, because such a block cannot have
+reached the output register. Of the other waiting blocks only the one in the output register can
+still train, so they are dropped after the first update that follows the redirect, or at the
+first cycle without a hold in which the update port is idle. When a later block could equally
+be in the output register, the model reports a mismatch instead of choosing. A full flush releases the entries whose copy
 is still pending, and a copy pushed in r2 lands within 66 cycles because the copy queue holds 64
 pairs and pops one a cycle. Skipped blocks are counted in the summary. Any other block that is
 still untrained 4,096 cycles after its retirement is reported as a mismatch.

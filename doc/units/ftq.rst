@@ -500,7 +500,8 @@ Updates
 The head entry is read when it is ready and its copy has landed (or was dropped), and the read
 data is combined with its outcome into one output register of three updates. Each has its own
 valid, and the head advances (``lv_tq_head``) when the register is loaded. A read whose register
-is still busy is repeated, so one block a cycle can be trained.
+is still busy is repeated, so one block a cycle can be trained. The register is loaded three cycles after the
+retirement of the block's ``lv_ret_blk_end`` micro-op at the earliest.
 
 ===========  =========================================================================================
 Update       Content

@@ -127,7 +127,13 @@ typedef struct {
     logic [META_W-1:0] meta;
     logic [1:0]        cond;
     logic [1:0]        taken;
+    int                retired;
 } update_t;
+
+// A retired block reaches the FTQ's update register three cycles after its
+// retirement at the earliest, and a back-end redirect drops every block that
+// has not reached it
+localparam int REGISTER_CYCLES = 3;
 
 // A fixed program of blocks: successor, shifted bits and their directions
 logic [63:0] pool       [POOL_N];
@@ -248,6 +254,7 @@ task automatic retire_oldest();
         upd.meta = blk.meta;
         upd.cond = 2'(ret_cond);
         upd.taken = 2'(ret_taken);
+        upd.retired = cycle;
         pending.push_back(upd);
     end
 endtask
@@ -272,6 +279,7 @@ task automatic drive();
         flush_all = 1'b1;
         backend_flush = 1'b1;
         live.delete();
+        pending.delete();
         restores++;
     end else if (live.size() > 0 && chance(repair_rate)) begin
         repair();
@@ -305,7 +313,8 @@ task automatic drive();
     stage_index[0] = current;
 
     // Update port, held until accepted
-    if (!upd_valid && pending.size() > 0 && chance(600)) begin
+    if (!upd_valid && pending.size() > 0 && pending[0].retired + REGISTER_CYCLES <= cycle &&
+        chance(600)) begin
         update_t upd;
         upd = pending.pop_front();
         upd_valid = 1'b1;
