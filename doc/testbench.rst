@@ -154,6 +154,10 @@ end that stalls dispatch inside the window fails the run, because both figures a
 does. Micro-ops that a flush later removes are counted, which matters only for loops that
 mispredict.
 
+A second window, from ``perf2_warmup`` to ``perf2_end`` retired instructions, measures
+taken_bubbles again with its own limit, so that one run checks two phases of a program. With it
+set, each taken_bubbles line ends with the window it covers (``window=<start>-<end>``).
+
 Predicated regions in the back end
 ==================================
 
@@ -548,6 +552,11 @@ max_redirect_latency   9           Bound for a straddling target, one less for a
                                    (0 turns the check off)
 min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns it off)
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
+perf2_warmup           0           Retired instructions before the second window
+perf2_end              0           Retired instructions at the end of the second window
+                                   (0 turns the window off)
+max_taken_bubbles2     -1          Maximum bubbles per taken branch in the second window
+                                   (negative turns it off)
 max_ras_mispredicts    -1          Maximum mispredicted returns and swaps, leaving out each
                                    PC's first four resolutions (negative turns it off)
 guard_syms             (none)      Comma-separated program symbols of guards, each of which

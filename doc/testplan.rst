@@ -363,7 +363,9 @@ kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a sh
                     block loop with a random branch, so the ROB and FTQ fill while
                     mispredicts resolve
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
-                    passes), one add and one jump per block
+                    passes), one add and one jump per block. One run measures the
+                    first chain (L0 hits, bound 0) and the second (main BTB hits,
+                    bound 1), each in its own window
 kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
                     if-then (6), an if-else (7, the jump and 4), an out-of-line
                     taken path (6 and 4) and a backward branch repeating a

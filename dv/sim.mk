@@ -133,14 +133,13 @@ $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
 $(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))
 
 # Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
-# and its chain of 64 jumps (main BTB hits) second, and each window below lies
-# inside one chain. The 0.01 margin covers the cycles cut at the window edges.
-TEST_ARGS_kern_bw16       := +min_dispatch_bw=4.5 +perf_warmup=2000
-TEST_ARGS_kern_bw17       := +perf_warmup=2000
-TEST_ARGS_kern_taken      := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000
-TEST_PROG_kern_taken_main := kern_taken
-TEST_ARGS_kern_taken_main := +max_taken_bubbles=1.01 +perf_warmup=18000 +perf_end=40000
-MEASURE_TESTS             := kern_taken_main
+# and its chain of 64 jumps (main BTB hits) second. The first window lies in
+# the first chain and the second window in the second, each with its own
+# bound. The 0.01 margin covers the cycles cut at the window edges.
+TEST_ARGS_kern_bw16  := +min_dispatch_bw=4.5 +perf_warmup=2000
+TEST_ARGS_kern_bw17  := +perf_warmup=2000
+TEST_ARGS_kern_taken := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
+                        +max_taken_bubbles2=1.01 +perf2_warmup=18000 +perf2_end=40000
 
 # =============================================================================
 # Predication sweeps and measurements
@@ -274,7 +273,7 @@ $(foreach p,$(DIVERGE_PROGS),$(foreach t,$(p) $(p)_stress $(p)_reset,\
     $(eval TEST_ARGS_$(t) += $(DIVERGE_ARGS_$(p))) \
     $(eval TEST_POST_$(t) := $(REQUIRE_ENDS) $(DIVERGE_ENDS_$(p)))))
 
-TOP_TESTS := $(PROG_TESTS) $(MEASURE_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
+TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(SWEEP_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 

@@ -87,6 +87,9 @@ const Option OPTION_TABLE[] = {
     {"max_redirect_latency", "9"},
     {"min_dispatch_bw",      "-1"},
     {"max_taken_bubbles",    "-1"},
+    {"perf2_warmup",         "0"},
+    {"perf2_end",            "0"},
+    {"max_taken_bubbles2",   "-1"},
     {"max_ras_mispredicts",  "-1"},
     {"max_cond_mpki",        "-1"},
     {"max_pd_straddle",      "-1"},
@@ -561,6 +564,9 @@ extern "C" int lv_dpi_start()
         limits.end_retired = uint64_t(h.compare->end_index()) + 1;
     limits.min_dispatch_bw    = option_real("min_dispatch_bw");
     limits.max_taken_bubbles  = option_real("max_taken_bubbles");
+    limits.second_warmup      = option_number("perf2_warmup");
+    limits.second_end         = option_number("perf2_end");
+    limits.max_taken_bubbles_2 = option_real("max_taken_bubbles2");
     limits.max_ras_mispredicts = long(option_real("max_ras_mispredicts"));
     limits.max_cond_mpki      = option_real("max_cond_mpki");
     limits.max_pd_straddle    = long(option_real("max_pd_straddle"));

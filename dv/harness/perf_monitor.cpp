@@ -64,6 +64,11 @@ bool PerfMonitor::in_window() const
     return retired >= limits.warmup_retired && (limits.end_retired == 0 || retired < limits.end_retired);
 }
 
+bool PerfMonitor::in_second_window() const
+{
+    return limits.second_end && retired >= limits.second_warmup && retired < limits.second_end;
+}
+
 void PerfMonitor::cycle(const PortCycle& port)
 {
     const DispatchGroup& group = *port.group;
@@ -257,6 +262,16 @@ void PerfMonitor::cycle(const PortCycle& port)
         }
     }
 
+    if (in_second_window()) {
+        second_cycles++;
+        if (group.valid && !port.dis_ready)
+            second_stalls++;
+        if (group.valid && port.dis_ready && !flush)
+            for (unsigned index = 0; index < DISP_N; index++)
+                second_taken += group.slot[index].valid && group.slot[index].pred_taken &&
+                                group.slot[index].cfi != CFI_NONE;
+    }
+
     if (port.retirement) {
         port_tracked = true;
         track_branches(port, flush);
@@ -410,10 +425,19 @@ std::vector<std::string> PerfMonitor::report() const
                   static_cast<unsigned long long>(window_flushes));
     lines.push_back(text);
 
-    const double bubbles = window_taken ? double(window_cycles) / double(window_taken) - 1.0 : 0.0;
-    std::snprintf(text, sizeof text, "METRIC taken_bubbles per_taken=%.3f taken=%llu cycles=%llu", bubbles,
-                  static_cast<unsigned long long>(window_taken), static_cast<unsigned long long>(window_cycles));
-    lines.push_back(text);
+    // With a second window, each line names the retired instructions of its own
+    const auto taken_line = [&](uint64_t cycles, uint64_t taken, uint64_t warmup, uint64_t end) {
+        const double bubbles = taken ? double(cycles) / double(taken) - 1.0 : 0.0;
+        std::snprintf(text, sizeof text, "METRIC taken_bubbles per_taken=%.3f taken=%llu cycles=%llu", bubbles,
+                      static_cast<unsigned long long>(taken), static_cast<unsigned long long>(cycles));
+        std::string line = text;
+        if (limits.second_end)
+            line += " window=" + std::to_string(warmup) + "-" + std::to_string(end);
+        lines.push_back(line);
+    };
+    taken_line(window_cycles, window_taken, limits.warmup_retired, limits.end_retired);
+    if (limits.second_end)
+        taken_line(second_cycles, second_taken, limits.second_warmup, limits.second_end);
 
     std::snprintf(text, sizeof text, "METRIC return_stack resolved=%llu mispredicts=%llu cold=%llu",
                   static_cast<unsigned long long>(ras_resolved), static_cast<unsigned long long>(ras_mispredicts),
@@ -524,6 +548,29 @@ bool PerfMonitor::check(std::string& reason) const
         if (bubbles > limits.max_taken_bubbles) {
             std::snprintf(text, sizeof text, "%.3f bubbles per taken branch, above %.3f", bubbles,
                           limits.max_taken_bubbles);
+            reason = text;
+            return false;
+        }
+    }
+    if (limits.max_taken_bubbles_2 >= 0.0) {
+        char text[160];
+        if (!limits.second_end || second_cycles == 0) {
+            reason = "second measurement window is empty";
+            return false;
+        }
+        if (second_stalls) {
+            reason = "back end stalled dispatch for " + std::to_string(second_stalls) +
+                     " cycles of the second measurement window";
+            return false;
+        }
+        if (second_taken == 0) {
+            reason = "no predicted-taken branch dispatched in the second window";
+            return false;
+        }
+        const double bubbles = double(second_cycles) / double(second_taken) - 1.0;
+        if (bubbles > limits.max_taken_bubbles_2) {
+            std::snprintf(text, sizeof text, "%.3f bubbles per taken branch in the second window, above %.3f",
+                          bubbles, limits.max_taken_bubbles_2);
             reason = text;
             return false;
         }

@@ -52,6 +52,11 @@ struct PerfLimits {
     double   min_dispatch_bw     = -1.0;
     double   max_taken_bubbles   = -1.0;
 
+    // Second taken-bubble window, end 0 turns it off
+    uint64_t second_warmup       = 0;
+    uint64_t second_end          = 0;
+    double   max_taken_bubbles_2 = -1.0;
+
     // Mispredicted returns and swaps, each PC's first resolutions left out,
     // negative turns the check off
     long     max_ras_mispredicts = -1;
@@ -94,6 +99,7 @@ private:
     };
 
     bool     in_window() const;
+    bool     in_second_window() const;
     unsigned registers_ready(const DispatchGroup& group) const;
     void     track_branches(const PortCycle& port, bool flush);
     void     time_branches(const PortCycle& port, bool flush);
@@ -122,6 +128,11 @@ private:
     uint64_t   window_taken  = 0;
     uint64_t   window_stalls = 0;
     uint64_t   window_flushes = 0;
+
+    // Second window
+    uint64_t   second_cycles = 0;
+    uint64_t   second_taken  = 0;
+    uint64_t   second_stalls = 0;
 
     // Return-stack predictions, by the type and PC of each checkpoint
     uint8_t    ckpt_cfi[16]  = {};

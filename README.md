@@ -77,8 +77,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles in every top-level test but `kern_redirect`, 9 there (363 of 1,255 samples) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
-| Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `kern_taken` |
-| Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken_main` |
+| Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `kern_taken`, first window (2,000 to 15,000 retired instructions) |
+| Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken`, second window (18,000 to 40,000 retired instructions) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `kern_bp_loops` |
