@@ -269,15 +269,15 @@ pred_intr         Forty msip interrupts landing at Spike's batch ends inside typ
 pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                   backward body, so that a Spike sampling interrupts before every
                   instruction takes each interrupt at that position (category sync)
-pred_diverge      Five candidates on random bits, in convergent stretches of 120         C3
-                  passes and breaking stretches of 30. In a breaking stretch a type 2
-                  body goes into its taken path and reaches the reconvergence point
-                  before the jumper (E1), a type 1 body goes to the halfword below the
-                  reconvergence point, which a 32-bit ``lui`` then covers, so the
-                  region runs into the next guard (E2), and two type 1 bodies stop
-                  skipping a straight run of 40 instructions (E4) and a run of ten
-                  branches (E5)
-pred_diverge_vm   Candidates on three pages in S mode. Each of eight rounds trains a     C3, C4
+pred_diverge      Five candidates on random bits. After 240 passes, six breaking         C3
+                  stretches of 30 passes alternate with six convergent stretches of
+                  120. In a breaking stretch a type 2 body goes into its taken path
+                  and reaches the reconvergence point before the jumper (E1), a type
+                  1 body goes to the halfword below the reconvergence point, which a
+                  32-bit ``lui`` then covers, so the region runs into the next guard
+                  (E2), and two type 1 bodies stop skipping a straight run of 40
+                  instructions (E4) and a run of ten branches (E5)
+pred_diverge_vm   Candidates on three pages in S mode. Each of four rounds trains a      C3, C4
                   type 1 candidate whose body jumps to the page below and a type 3
                   candidate whose taken path is on the page above, then unmaps both
                   pages and runs 300 passes in which both bodies are on the false

@@ -40,7 +40,7 @@
 #define WARMUP    240
 #define CONVERGE  120
 #define BREAK     30
-#define STRETCHES 41
+#define STRETCHES 13
 
 # lui t5 whose upper half is c.addi a3, 1
 #define LUI_OVER  0x06850

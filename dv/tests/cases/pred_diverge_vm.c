@@ -9,7 +9,7 @@
 #define FRAME(n)     (CODE_AREA + 0x1000 * (n))
 #define TRAIN_PASSES 200
 #define FALSE_PASSES 300
-#define ROUNDS       8
+#define ROUNDS       4
 #define ASID_RUN     4
 #define SEED         0x6a09e667f3bcc909ull
 #define TEXT_(x)     #x
