@@ -4,6 +4,7 @@
 
 #include "tlm_core.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace lv {
@@ -78,12 +79,17 @@ std::string hex(uint64_t value)
     return text;
 }
 
+// Whole words at a time, at most three for a 64-bit field
 uint64_t field(const uint32_t* words, unsigned low, unsigned width)
 {
     uint64_t value = 0;
-    for (unsigned index = 0; index < width; index++) {
-        const unsigned position = low + index;
-        value |= uint64_t((words[position / 32] >> (position % 32)) & 1) << index;
+    for (unsigned done = 0; done < width;) {
+        const unsigned position = low + done;
+        const unsigned shift    = position % 32;
+        const unsigned take     = std::min(32 - shift, width - done);
+        const uint64_t bits     = uint64_t(words[position / 32] >> shift) & ((uint64_t(1) << take) - 1);
+        value |= bits << done;
+        done += take;
     }
     return value;
 }
