@@ -8,7 +8,13 @@
 # back to a different place each time and only the return stack predicts it.
 # The return stack steers a block only when the block reaches p2 before fetch
 # takes it, so straight-line work (WORK) lets the queue run ahead of fetch
-# before every call and return.
+# before every call and return. Each return is checked after its first four
+# resolutions, so twelve coroutine turns leave eight checked ones at every
+# PC. The calls take 32 passes, because the later ones also redirect to
+# straddling instructions (CP5).
+
+#define PASSES  32
+#define TURNS   12
 
         .macro  LOOP_SETUP count
         li      s2, \count
@@ -31,7 +37,7 @@ test_main:
 
 # Pop with a link source and a destination other than x0 (jalr t1, 0(ra))
         TEST_CASE(1)
-        LOOP_SETUP 40
+        LOOP_SETUP PASSES
         li      s4, 0
 1:      WORK
         jal     ra, pop_t1
@@ -41,12 +47,12 @@ test_main:
         addi    s3, s3, 2
         addi    s2, s2, -1
         bnez    s2, 1b
-        CHECK(s3, 120)
-        CHECK(s4, 80)
+        CHECK(s3, PASSES * 3)
+        CHECK(s4, PASSES * 2)
 
 # Calls through x5 (jal t0), returns through x5 in both encodings
         TEST_CASE(2)
-        LOOP_SETUP 40
+        LOOP_SETUP PASSES
 2:      WORK
         jal     t0, pop_t0_full
         addi    s3, s3, 1
@@ -55,11 +61,11 @@ test_main:
         addi    s3, s3, 2
         addi    s2, s2, -1
         bnez    s2, 2b
-        CHECK(s3, 120)
+        CHECK(s3, PASSES * 3)
 
 # Push with a link destination and another source, in both link registers
         TEST_CASE(3)
-        LOOP_SETUP 40
+        LOOP_SETUP PASSES
         la      s5, leaf_ra_a
         la      s6, leaf_ra_b
         la      s7, leaf_t0
@@ -77,12 +83,12 @@ test_main:
         addi    s3, s3, 4
         addi    s2, s2, -1
         bnez    s2, 3b
-        CHECK(s3, 280)
+        CHECK(s3, PASSES * 7)
 
 # Push only when both registers are the same link register. The outer
 # return is predicted right only if the inner call kept the stack below it.
         TEST_CASE(4)
-        LOOP_SETUP 40
+        LOOP_SETUP PASSES
 4:      WORK
         jal     ra, same_ra
         addi    s3, s3, 1
@@ -94,7 +100,7 @@ test_main:
         addi    s3, s3, 4
         addi    s2, s2, -1
         bnez    s2, 4b
-        CHECK(s3, 280)
+        CHECK(s3, PASSES * 7)
 
 # Coroutine swaps (jalr ra, 0(t0) and jalr t0, 0(ra)): pop, then push. Every
 # run has its own copy of the code, because the first turn of a run goes to
@@ -111,8 +117,8 @@ test_main:
         addi    s7, s7, 8
         addi    s2, s2, -1
         bnez    s2, 5b
-        CHECK(s8, 8 * 39)
-        CHECK(s9, 8 * 40)
+        CHECK(s8, 8 * (TURNS - 1))
+        CHECK(s9, 8 * TURNS)
 
 # The same with the compressed form c.jalr t0 in the second coroutine
         TEST_CASE(6)
@@ -126,8 +132,8 @@ test_main:
         addi    s7, s7, 8
         addi    s2, s2, -1
         bnez    s2, 6b
-        CHECK(s8, 8 * 39)
-        CHECK(s9, 8 * 40)
+        CHECK(s8, 8 * (TURNS - 1))
+        CHECK(s9, 8 * TURNS)
 
         mv      ra, s11
         li      a0, 0
@@ -215,7 +221,7 @@ leaf_same_t0:
         jr      t0
 
 # Coroutine runs: coro_outer calls one copy through t2, and each copy runs
-# 40 turns of its second coroutine
+# TURNS turns of its second coroutine
         .balign 64
 coro_outer:
         mv      s6, ra
@@ -229,7 +235,7 @@ coro_outer:
         .balign 64
 \name:
         mv      s5, ra
-        li      s4, 80
+        li      s4, TURNS * 2
         li      s10, 0
         WORK
         jal     t0, \name\()_b
