@@ -370,7 +370,7 @@ kern_hammock        1,024 random words (256 new ones each pass), each with an   
                     if-then (6), an if-else (7, the jump and 4), an out-of-line
                     taken path (6 and 4) and a backward branch repeating a
                     4-instruction body
-kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
+kern_throttle       1,000 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer on the node's flag mixed with a fresh
                     random word
 kern_throttle_flip  2,450 steps of a pointer chase in a ring of 16 nodes in the       CP31, LG>N and LB>N

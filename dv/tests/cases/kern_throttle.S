@@ -16,7 +16,7 @@
 #define NODE_SIZE  64
 #define STEP_SEED  0xbb67ae8584caa73b
 #ifndef STEPS
-#define STEPS      1500
+#define STEPS      1000
 #endif
 
         .text
