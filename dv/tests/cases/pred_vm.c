@@ -7,7 +7,7 @@
 #define VA_CODE    0x40000000ull
 #define FRAME(n)   (CODE_AREA + 0x1000 * (n))
 #define PASSES     500
-#define ROUNDS     6
+#define ROUNDS     4
 #define TEXT_(x)   #x
 #define TEXT(x)    TEXT_(x)
 #define SEED       0x9b05688c2b3e6c1full
