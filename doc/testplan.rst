@@ -264,7 +264,7 @@ pred_indirect     Type 2 shapes whose not-taken path ends in JALR or C.JR to the
 pred_vm           Two address spaces with a different branch at the same guard PC,       PC1, C4
                   switched by satp writes, and a type 3 candidate whose taken path is
                   on the next page, which is unmapped while the guard is never taken
-pred_intr         28 msip interrupts landing at Spike's batch ends inside type 1, 2,     C5, DR-7
+pred_intr         Forty msip interrupts landing at Spike's batch ends inside type 1, 2,  C5, DR-7
                   3 and backward candidates (category sync)
 pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                   backward body, so that a Spike sampling interrupts before every

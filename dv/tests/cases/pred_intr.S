@@ -10,7 +10,7 @@
 # bits, so the interrupts land at many places inside the regions below. The
 # testbench must take each one where Spike's log takes it.
 
-#define INTERRUPTS  28
+#define INTERRUPTS  40
 
 #define XORSHIFT(reg)           \
         slli    t1, reg, 13;    \
