@@ -667,3 +667,45 @@ changes took 2% to 14% less CPU time.
 The sweep points crit128, tage8 and body32 ran the shipped configuration, which predication
 starts in, and repeated the plain runs of kern_hammock and prand_1. They were merged into those
 plain runs, which now also fail when they open no region (``doc/testplan.rst``).
+
+Later changes cut the runs in the table below without dropping a check. kern_taken measures its
+two windows in one run (section "Measurements"), so kern_taken_main is gone. ras_hints,
+kern_throttle, pred_diverge, pred_diverge_vm and pred_vm run fewer passes, rounds or steps. Each
+of their runs still passes every check and reaches every cover-point value that it reached
+before, in the simulator and in the Verilator build, with one exception that is no goal of the
+cover-point list (the unknown-cause count of CP29 in the plain pred_diverge run). The figures of
+``README.md`` come from runs that were not shortened. The field extractor of the transaction-level model takes
+whole words instead of single bits, which leaves the logs unchanged. pred_intr kept its 40
+interrupts, because with fewer its Verilator run no longer reaches CP26 B.
+
+Each pair below ran the program before and after the changes, started together on the shared
+machine at a load average of 11 to 16. pred_intr and kern_hammock run the same programs in both
+columns and show the field extractor alone.
+
+========================  ==============  ==============  ==========  ==========
+Run                       Cycles before   Cycles after    CPU s       CPU s
+                                                          before      after
+========================  ==============  ==============  ==========  ==========
+ras_hints                 465,939         256,387         114.0       78.9
+kern_throttle             384,035         249,167         69.0        44.9
+pred_diverge              135,592         51,702          34.2        19.0
+pred_diverge_stress       144,064         54,140          41.8        24.8
+pred_diverge_reset        138,943         55,992          41.9        24.4
+pred_diverge_vm           121,968         80,054          37.5        25.0
+pred_diverge_vm_stress    126,458         83,853          36.9        28.5
+pred_diverge_vm_reset     146,466         104,661         42.5        33.1
+pred_vm                   120,065         102,124         36.1        31.4
+pred_vm_stress            124,388         106,238         45.6        34.8
+pred_vm_reset             148,457         130,760         50.2        48.4
+kern_taken                38,497          38,497          18.0        17.9
+kern_taken_main           38,497          (merged)        16.5        0
+pred_intr                 173,146         173,146         53.9        50.7
+pred_intr_stress          178,687         178,687         53.0        47.4
+pred_intr_reset           176,106         176,106         54.9        54.0
+kern_hammock              38,781          38,781          16.5        16.3
+All runs of the table                                     762.6       579.7
+========================  ==============  ==============  ==========  ==========
+
+The pairs save 183 CPU-seconds (3.0 CPU-minutes) at this load. The six divergence runs and the
+two cover runs were added after the last ``make ci``, and ``make ci`` has not been run since, so
+it is not known whether the whole run is back under 70 CPU-minutes.
