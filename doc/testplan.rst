@@ -269,15 +269,15 @@ pred_intr         Forty msip interrupts landing at Spike's batch ends inside typ
 pred_intr_pos     msip raised by a body store at every position of a type 1, 2, 3 and    C5, DR-7
                   backward body, so that a Spike sampling interrupts before every
                   instruction takes each interrupt at that position (category sync)
-pred_diverge      Five candidates on random bits, in convergent stretches of 120         C3
-                  passes and breaking stretches of 30. In a breaking stretch a type 2
-                  body goes into its taken path and reaches the reconvergence point
-                  before the jumper (E1), a type 1 body goes to the halfword below the
-                  reconvergence point, which a 32-bit ``lui`` then covers, so the
-                  region runs into the next guard (E2), and two type 1 bodies stop
-                  skipping a straight run of 40 instructions (E4) and a run of ten
-                  branches (E5)
-pred_diverge_vm   Candidates on three pages in S mode. Each of eight rounds trains a     C3, C4
+pred_diverge      Five candidates on random bits. After 240 passes, six breaking         C3
+                  stretches of 30 passes alternate with six convergent stretches of
+                  120. In a breaking stretch a type 2 body goes into its taken path
+                  and reaches the reconvergence point before the jumper (E1), a type
+                  1 body goes to the halfword below the reconvergence point, which a
+                  32-bit ``lui`` then covers, so the region runs into the next guard
+                  (E2), and two type 1 bodies stop skipping a straight run of 40
+                  instructions (E4) and a run of ten branches (E5)
+pred_diverge_vm   Candidates on three pages in S mode. Each of four rounds trains a      C3, C4
                   type 1 candidate whose body jumps to the page below and a type 3
                   candidate whose taken path is on the page above, then unmaps both
                   pages and runs 300 passes in which both bodies are on the false
@@ -363,12 +363,14 @@ kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a sh
                     block loop with a random branch, so the ROB and FTQ fill while
                     mispredicts resolve
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
-                    passes), one add and one jump per block
+                    passes), one add and one jump per block. One run measures the
+                    first chain (L0 hits, bound 0) and the second (main BTB hits,
+                    bound 1), each in its own window
 kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
                     if-then (6), an if-else (7, the jump and 4), an out-of-line
                     taken path (6 and 4) and a backward branch repeating a
                     4-instruction body
-kern_throttle       1,500 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
+kern_throttle       1,000 steps of a pointer chase in the slow range whose hammock    R4, throttle protection
                     picks the next pointer on the node's flag mixed with a fresh
                     random word
 kern_throttle_flip  2,450 steps of a pointer chase in a ring of 16 nodes in the       CP31, LG>N and LB>N
