@@ -32,5 +32,10 @@ EQ_SCRIPT    ?= $(SYNTH_TOOLS)/eq.sh
 SIM_GL_FLAGS ?= -nospecify
 
 # Router settings passed to the flow. Port delays are budgets against neighbours whose
-# clock trees match this unit's, so the virtual clock follows the tree.
-PNR_TOOL_VARS ?= PNR_ALIGN_VIRTUAL_CLOCKS=1
+# clock trees match this unit's, so the virtual clock follows the tree. The stock flow
+# scripts do not read PNR_ALIGN_VIRTUAL_CLOCKS, so the command runs from a hook at the
+# start of every step.
+PNR_ALIGN_HOOK  = $(SYNTH_TOOLS)/align_clocks.tcl
+PNR_HOOK_STEPS  = FLOORPLAN GLOBAL_PLACE_SKIP_IO GLOBAL_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE \
+                  DETAIL_ROUTE FINAL_REPORT
+PNR_TOOL_VARS  ?= $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
