@@ -95,19 +95,31 @@ gl-xreset: $(GL_DIR)/lv_fe_top.v
 # Port budgets of the units
 # =============================================================================
 
-BUDGET_DIR   = $(SYN_BUILD)/budgets
-SS_LIBS      = $(SYN_LIBS)
-FF_LIBS      = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(LV_MACROS)))
+BUDGET_DIR    = $(SYN_BUILD)/budgets
+BUDGET_FANOUT = 16
+SS_LIBS       = $(SYN_LIBS)
+FF_LIBS       = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(LV_MACROS)))
+BUDGET_RUN    = LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_FANOUT_LIMIT=$(BUDGET_FANOUT) \
+                LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
+                LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))"
 
-# Late times at the slow corner, early times at the fast one, then the table
-budgets:
-	mkdir -p $(BUDGET_DIR)
-	LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
-	LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
-	LV_LIBS="$(SS_LIBS)" LV_OUT=$(BUDGET_DIR)/late.txt \
-	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/late.log 2>&1
-	LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
-	LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
-	LV_LIBS="$(FF_LIBS)" LV_OUT=$(BUDGET_DIR)/early.txt \
-	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/early.log 2>&1
+.PHONY: budget-late budget-early
+
+# Late times at the slow corner and early times at the fast one, one corner a run, then
+# the table. Each run takes about 9 GB.
+budgets: budget-late budget-early
 	$(PNR_REPORT) budgets $(BUDGET_DIR) $(SYN_ROOT)/syn/budgets.tsv
+
+budget-late:
+	mkdir -p $(BUDGET_DIR)
+	rm -f $(BUDGET_DIR)/late.txt
+	$(BUDGET_RUN) LV_CHECK=max LV_LIBS="$(SS_LIBS)" LV_OUT=$(BUDGET_DIR)/late.txt \
+	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/late.log 2>&1
+	grep -q "^budgets: [0-9]* unit pins" $(BUDGET_DIR)/late.log
+
+budget-early:
+	mkdir -p $(BUDGET_DIR)
+	rm -f $(BUDGET_DIR)/early.txt
+	$(BUDGET_RUN) LV_CHECK=min LV_LIBS="$(FF_LIBS)" LV_OUT=$(BUDGET_DIR)/early.txt \
+	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/early.log 2>&1
+	grep -q "^budgets: [0-9]* unit pins" $(BUDGET_DIR)/early.log
