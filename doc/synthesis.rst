@@ -1,6 +1,6 @@
-=========================
+====================
 Synthesis and Layout
-=========================
+====================
 
 .. sectnum::
 
@@ -14,12 +14,11 @@ libraries (0.63 V, 100 C) without the cells that the platform bars from use (``*
 timed by their Liberty views. Times are in picoseconds and areas in square microns, macros
 included.
 
-The whole block, about 950,000 cells, is synthesized and timed by ``make synth``. It is too large
-to lay out whole, so every unit is synthesized again on its own and laid out by the open flow
-under the router, with its port delays taken from the timing of the whole block. The tools that
-run each step are named in ``tools/README.rst``.
-
-The make targets are listed below. None of them runs in CI.
+The whole block is synthesized and timed by ``make synth``, with every unit kept as a module in
+place and built with the times of the whole block. It is too large to lay out whole, so every
+unit is synthesized again on its own and laid out by the open flow under the router, with port
+delays taken from the timing of the block. The tools that run each step are named in
+``tools/README.rst``. The make targets are listed below. None of them runs in CI.
 
 ==================================  ===================================================================
 Command                             Result
@@ -40,12 +39,6 @@ Synthesis times the design against an estimate of the layout, which adds wire lo
 technology LEF, a clock tree and buffers at the ports. High-fanout nets are left unbuffered in
 the netlist for placement to repair. The worst setup slack of synthesis in this document is that
 estimate.
-
-The block run keeps each unit as a module in place, built with the times of the whole block,
-so that the times at its ports can be read from the netlist. ``make budgets`` times that netlist
-without wires after buffering its high-fanout nets, at the SS corner for the latest times and at
-the FF corner for the earliest, and writes the delay of every unit port into
-``syn/budgets.tsv``.
 
 ``make pnr`` synthesizes the unit with the stages that the equivalence checker follows, and then
 runs the open flow from ``syn/config.mk`` with that netlist, from floorplan to the final report.
@@ -103,108 +96,146 @@ Port delays, no row        1000, 50  The 40% budget of the block, maximum and mi
 ``rst_n`` delay            1000, 50  Layout only, as the block's input port that drives it
 =========================  ========  ==========================================================
 
-Each row of ``syn/budgets.tsv`` gives the maximum and minimum delay of one port, over its bits.
-An input takes its latest arrival in the block at the SS corner as the maximum delay and its
-earliest arrival at the FF corner as the minimum. An output takes the time left after its setup
-required time in the block, 2,450 less that time, as the maximum, and 20 less its hold required
-time as the minimum. In the layout the virtual clock follows the clock tree of the unit, because
-its neighbours in the block have trees of the same depth.
+In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
+neighbours in the block have trees of the same depth. Synthesis does not time ``rst_n``,
+because the reset tree is buffered only by placement.
 
-Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
+Port budgets
+------------
+
+``make budgets`` times the netlist of ``make synth`` with its units as modules
+(``lv_fe_top.hier.v``) under the block constraints, once at the SS corner for the latest times
+and once at the FF corner for the earliest, one corner a run. A hold uncertainty of 20 is added,
+as in the units. Each unit port is timed at the cells inside the unit on its net. The delays of
+each port, over its bits, are written into ``syn/budgets.tsv`` with their reason, as given in the
+following table. The two runs took 8.5 minutes side by side on the shared machine, with a peak
+of 7.6 GB each.
+
+=========  =======================================  ==========================================
+Port       Maximum delay                            Minimum delay
+=========  =======================================  ==========================================
+Input      Latest arrival in the block at SS        Earliest arrival in the block at FF
+Output     2,450 less the setup required time at    20 less the hold required time at FF
+           SS
+Untimed    1000, the block budget                   50, the block budget
+=========  =======================================  ==========================================
+
+An output is timed at its driver, whose required time also holds the loads inside the unit, so
+its delays err on the safe side. A port that has no timed path in the block (a constant input or
+an unread output) keeps the block budget.
+
+The netlist is timed without wires, because it has no placement. Synthesis leaves nets of more
+than 16 sinks unbuffered, and buffering all of them in the block netlist did not finish a pass
+in 52 minutes, so such nets are timed as the root of a buffer tree instead. For the latest times
+each one drives the inputs of four ``BUFx4`` cells, the first level of a tree of fan-out four,
+and the further levels are not counted. For the earliest times it drives no load, a bound below
+any tree, so the hold budgets err on the safe side. Wires and deeper tree levels make the late
+times of the placed block later than those of ``make budgets``, so an input budget can be
+smaller and an output budget larger than the block leaves. The setup uncertainty of 50 is the
+only allowance for that.
 
 Block results
 =============
 
 ``make synth`` on the current RTL, with every unit kept in place, gave the figures in the
-following table.
+following table. The run took 14 minutes 41 seconds of wall time on the shared eight-core
+machine, with a peak of 6.3 GB.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +5.5
-Slack before buffering         -2,918.9
-Cells                          945,249
-Registers                      169,479
-Area                           240,671.0
+Worst setup slack              +5.8
+Slack before buffering         -2,385.9
+Cells                          938,417
+Registers                      169,483
+Area                           239,711.3
 =============================  ====================================================
 
-The slack before buffering is set by high-fanout nets, such as the copy-queue read pointer that
-selects the BTB training set, which synthesis leaves for placement to buffer. The target of 125 ps
-(5% of the cycle) on every path is not met. The paths with the least slack are given in the
-following table.
+The slack before buffering is set by high-fanout nets, which synthesis leaves for placement to
+buffer. The target of 125 ps (5% of the cycle) on every path is not met. The paths with the
+least slack are given in the following table.
 
 ==============================================  ====================================================  =======
 Start                                           End                                                   Slack
 ==============================================  ====================================================  =======
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_tail.lv_rest_pc_q``          +5.5
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +8.2
-``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +14.5
+``u_conv/lv_cand_pc_q``                         ``u_conv/lv_target_q``                                +5.8
+``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +7.7
+``u_align/lv_data_f2`` (f2 block register)      ``u_itlb/lv_resp_ppn_q``                              +18.0
+``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +18.4
+``u_dec/lv_insn_de_q``                          ``u_dec/lv_shadow_ckpt_q``                            +19.5
 ==============================================  ====================================================  =======
-
-The retirement inputs of the committed return stack and history are registered, and the repair
-select of the speculative return stack and of the folded copies is made at the register, so no
-port path into those copies is among the worst paths.
 
 Unit layouts
 ============
 
-Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores. The RTL of
-``lv_pred`` (straddling guards, split of the region module) and of ``lv_btb`` (registered
-retirement inputs of the return stack) has changed since their runs. The RTL of the other units
-in the table is that of the current block. The port delays
-were the 40% budget of the block on every data port (1000 and 50), because the table of derived
-delays was not ready when the layouts ran (section 6). The results are given in the following
-table. Cells are those of the unit synthesis and of the layout (taps and fillers left out, hold
-and repair buffers counted), and setup and hold are given as worst slack and total negative
-slack.
+Each unit is laid out at full size by ``make pnr UNIT=<module> NUM_CORES=2``. The results are
+given in the following table, with the port delays that each run used. Cells are those of the
+unit synthesis and of the layout (taps and fillers left out, hold and repair buffers counted),
+and setup and hold are given as worst slack and total negative slack.
 
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-Unit            Cells   Layout  Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
-``lv_itlb``     31,206  35,868  Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
-``lv_crit``     9,513   11,219  Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
-``lv_conv``     8,228   14,588  Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
-``lv_thr``      2,069   2,286   Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
-``lv_csr``      8,232   9,850   Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
-``lv_csr_evt``  664     796     Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
-``lv_dec``      16,126  30,338  Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     66,034  86,973  Yes     0      -482.4 / -139,807.5  +46.8 / 0  -32.1 / -34.6  +10.8 / 0  No answer
-``lv_btb``      79,331  -       No      1,392  -                    -          -              -          Stopped
-==============  ======  ======  ======  =====  ===================  =========  =============  =========  ===========
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
+Unit            Budgets  Cells    Layout   Routed  DRC  WC setup            WC hold    BC setup         BC hold          Equivalence
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
+``lv_ren``      Derived  83,150   117,634  Yes     0    +51.3 / 0           +34.3 / 0  +283.7 / 0       +10.8 / 0        Proved
+``lv_icache``   Derived  236,856  274,219  Yes     0    -251.6 / -16,194.5  +30.8 / 0  -105.1 / -118.1  -115.7 / -142.6  Not ended
+``lv_bpd``      Derived  175,346  207,092  Yes     0    +76.3 / 0           +11.3 / 0  +332.9 / 0       +8.8 / 0         Not ended
+``lv_dec``      Derived  16,114   23,780   Yes     0    +172.8 / 0          +15.0 / 0  +433.2 / 0       +13.6 / 0        Proved
+``lv_csr_evt``  40%      664      791      Yes     0    +114.8 / 0          +30.1 / 0  +279.8 / 0       +30.6 / 0        Proved
+``lv_itlb``     40% (Z)  31,206   35,868   Yes     0    +361.9 / 0          +59.0 / 0  +939.7 / 0       +16.4 / 0        Proved
+``lv_crit``     40% (Z)  9,513    11,219   Yes     0    +669.1 / 0          +60.3 / 0  +1089.0 / 0      +15.2 / 0        Proved
+``lv_conv``     40% (Z)  8,228    14,588   Yes     0    +232.6 / 0          +45.9 / 0  +1131.1 / 0      +18.5 / 0        Proved
+``lv_thr``      40% (Z)  2,069    2,286    Yes     0    +993.9 / 0          +27.4 / 0  +1236.3 / 0      +19.7 / 0        Proved
+``lv_csr``      40% (Z)  8,232    9,850    Yes     0    +718.8 / 0          +64.5 / 0  +1290.1 / 0      +19.7 / 0        Proved
+``lv_ftq``      -        -        -        -       -    -                   -          -                -                -
+``lv_align``    -        -        -        -       -    -                   -          -                -                -
+``lv_pred``     -        -        -        -       -    -                   -          -                -                -
+``lv_btb``      -        -        -        -       -    -                   -          -                -                -
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
 
-The path with the least setup slack at WC in each unit is given below.
+The column Budgets names the port delays of the layout: Derived for those of ``syn/budgets.tsv``
+(section 2.3), 40% for the block budget of 1000 and 50 on every data port. Rows marked (Z) are
+earlier runs in which the virtual clock of the ports stayed at zero latency while the clock
+tree reached the registers 370 to 420 ps later, because the flow did not apply the alignment
+of the virtual clock that ``syn/unit.sdc`` relies on. Those runs gave every input path the
+latency of the tree as extra setup time, took it from every output path, and checked hold at
+inputs against the late clock. Their RTL is that of the current block, but their port paths
+are to be timed again with the derived budgets. ``lv_csr_evt`` was laid out again with the
+aligned clock under the 40% budget and met every check. The rows of ``lv_ftq``, ``lv_align``,
+``lv_pred`` and ``lv_btb`` are filled by their own runs.
 
-==============  ===================================  ===================================  ======
-Unit            Start                                End                                  Slack
-==============  ===================================  ===================================  ======
-``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``     +361.9
-``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``  +669.1
-``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``   +232.6
-``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``   +993.9
-``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``  +718.8
-``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``               +130.9
-``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``           +53.6
-``lv_pred``     ``lv_blk_slot_p2[5]``                ``lv_pred_jcand_p2[1]``              -482.4
-==============  ===================================  ===================================  ======
+``lv_ren``, ``lv_icache`` and ``lv_bpd`` were synthesized under the 40% budget, because the
+derived delays were not ready when their unit synthesis ran, and laid out with the derived
+delays. ``lv_dec`` was synthesized and laid out with the derived delays.
 
-Every unit but ``lv_pred`` and ``lv_btb`` was routed without DRC violations and met setup and
-hold at WC and BC under the 40% budget. ``lv_pred`` was routed without DRC violations and met
-hold, but missed setup at both corners (522 endpoints at WC). All its failing paths start at input ports. The worst
-runs from ``lv_blk_slot_p2`` through the slot compare of 32 entries, the guard select and the
-reconvergence compare to ``lv_pred_jcand_p2`` (-482.4 at WC), a port-to-port path that carries
-both 40% budgets. The failing register endpoints are ``u_table.lv_trn_spc_q`` (-49.2, from
-``lv_pred_trn_pc``), ``u_rgn.lv_open_q`` (-35.4) and ``u_match.lv_blk_hi1_p1`` (-34.9). In the
-block these inputs leave registers of the FTQ, so the paths are to be judged again under the
-derived delays before the RTL is changed for them.
+``lv_ren`` and ``lv_dec`` were routed without DRC violations, met setup and hold at WC and BC
+with the derived delays and were proved equal to their RTL. ``lv_dec`` has 119 ps more setup
+slack at WC than in its earlier run under the 40% budget and the zero-latency port clock.
 
-``lv_btb`` was laid out once and missed. The router ended with 1,392 DRC violations, 1,308 of them
-on M4 (metal and end-of-line spacing), most in three columns at x = 47.4, 58.5 and 103.0 um along
-the edges of its macros, and the final extraction refused the layout for 13 shorts, so no
-signed-off timing exists. Its best figure is that of global routing: -43.9 setup slack at WC
-(total -2,690.6) and +9.9 hold slack. During that repair the worst endpoints were the speculative
-return stack (``u_ras.lv_spec_q``), the p1 PC of the main BTB (``u_main.lv_pc_p1``) and the L0
-targets (``u_l0.lv_l0_target_q``), all register paths. A second attempt with a wider macro halo
-and channel was not run.
+``lv_bpd`` was routed without DRC violations and met setup and hold at WC and BC with the derived
+delays. Its equivalence check had not ended when this table was written.
+
+``lv_icache`` was laid out once and missed. It was routed without DRC violations and met hold at
+WC, but missed setup at WC (-251.6, total -16,194.5, 1,003 endpoints) and at BC (-105.1), and
+hold at BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, -26.9 on ``lv_ic_valid_f1``). The worst
+path runs from the input ``lv_flush_mask`` through the kill select of the f1 entries to the
+output ``lv_tlb_kill_f1``. The derived delays give this port-to-port path 260 ps, because the
+flush mask arrives from the FTQ at 1,885 and the ITLB needs the kill 305 ps before the edge,
+and the routed path takes about 510 ps. The same late flush mask fails the PLRU state
+(``u_tag.lv_plru_q``, 674 endpoints, down to -48.3) and the f1 output registers (down to
+-33.9). The fix is in the RTL, by taking the flush mask into ``lv_icache`` through a register
+or by moving the ITLB kill one cycle later, and was not made. Its best figure is that of this
+run.
+
+The paths with the least setup slack at WC in each unit of this run are given below.
+
+=============  ==============================  ==============================  ======
+Unit           Start                           End                             Slack
+=============  ==============================  ==============================  ======
+``lv_ren``     ``u_r2.lv_payload_r2_q[1160]``  ``lv_r2_rvc[2]`` (port)         +51.3
+``lv_icache``  ``lv_flush_mask[20]`` (port)    ``lv_tlb_kill_f1`` (port)       -251.6
+``lv_bpd``     ``u_loop.lv_track_ent_q[1]``    ``lv_bpd_hist_p2[307]`` (port)  +76.3
+``lv_dec``     ``lv_insn_de_q[64]``            ``lv_de_role[10]`` (port)       +172.8
+=============  ==============================  ==============================  ======
 
 Netlist checks
 ==============
@@ -250,15 +281,13 @@ Not run
 
 The items below were not done on the current RTL.
 
-* ``make budgets`` did not finish. Buffering the high-fanout nets of the 947,629-cell block
-  netlist had not passed its first iteration after 52 minutes on a shared machine, and the run
-  was stopped, so ``syn/budgets.tsv`` holds no rows yet and every unit took the 40% budget. A unit
-  that meets timing under that budget may still miss under the delays of the block, and a port
-  path that misses under it (``lv_btb``) may meet there.
-* ``lv_ftq``, ``lv_bpd``, ``lv_icache``, ``lv_align`` and ``lv_ren`` have not been laid out, and
-  the layout of ``lv_btb`` stopped after global routing (section 4).
-* The equivalence check of ``lv_pred`` gave no answer (exit 2, no relation found between the
-  registers under unknown start values). A run that holds ``rst_n`` low for two cycles first
-  (``EQ_RESET=1``) was stopped without an answer after 16 minutes of its 30-minute budget. The
-  check of ``lv_btb`` was not run, because its layout failed.
-* The gate-level test did not pass, for the reason given in section 5.2.
+* The five units marked (Z) in section 4 were not laid out again with the derived budgets and
+  the aligned port clock.
+* The late port times of ``make budgets`` leave out wires and the deeper levels of the buffer
+  trees (section 2.3), so they are earlier than those of the placed block.
+* ``lv_icache`` missed setup and BC hold in its one layout (section 4), and the RTL change for
+  the late flush mask was not made, so no second attempt was run.
+* The equivalence checks of ``lv_bpd`` and ``lv_icache`` had not ended when this chapter was
+  written.
+* ``make budgets`` wrote its tables, and then stopped on a script that had been edited while it
+  ran. ``syn/budgets.tsv`` comes from those tables.
