@@ -177,7 +177,7 @@ and setup and hold are given as worst slack and total negative slack.
 Unit            Budgets  Cells    Layout   Routed  DRC  WC setup            WC hold    BC setup         BC hold          Equivalence
 ==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
 ``lv_ren``      Derived  83,150   117,634  Yes     0    +51.3 / 0           +34.3 / 0  +283.7 / 0       +10.8 / 0        Proved
-``lv_icache``   Derived  236,856  274,219  Yes     0    -251.6 / -16,194.5  +30.8 / 0  -105.1 / -118.1  -115.7 / -142.6  Not ended
+``lv_icache``   Derived  236,856  274,219  Yes     0    -251.6 / -16,194.5  +30.8 / 0  -105.1 / -118.1  -115.7 / -142.6  Proved
 ``lv_bpd``      Derived  175,346  207,092  Yes     0    +76.3 / 0           +11.3 / 0  +332.9 / 0       +8.8 / 0         Not ended
 ``lv_dec``      Derived  16,114   23,780   Yes     0    +172.8 / 0          +15.0 / 0  +433.2 / 0       +13.6 / 0        Proved
 ``lv_csr_evt``  40%      664      791      Yes     0    +114.8 / 0          +30.1 / 0  +279.8 / 0       +30.6 / 0        Proved
@@ -212,11 +212,12 @@ with the derived delays and were proved equal to their RTL. ``lv_dec`` has 119 p
 slack at WC than in its earlier run under the 40% budget and the zero-latency port clock.
 
 ``lv_bpd`` was routed without DRC violations and met setup and hold at WC and BC with the derived
-delays. Its equivalence check had not ended when this table was written.
+delays. Its equivalence check had run 10 of its 30 minutes without an answer when this table
+was written, so ``lv_bpd`` is not yet signed off.
 
-``lv_icache`` was laid out once and missed. It was routed without DRC violations and met hold at
-WC, but missed setup at WC (-251.6, total -16,194.5, 1,003 endpoints) and at BC (-105.1), and
-hold at BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, -26.9 on ``lv_ic_valid_f1``). The worst
+``lv_icache`` was laid out once and missed. It was routed without DRC violations, proved equal to
+its RTL and met hold at WC, but missed setup at WC (-251.6, total -16,194.5, 1,003 endpoints)
+and at BC (-105.1), and hold at BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, -26.9 on ``lv_ic_valid_f1``). The worst
 path runs from the input ``lv_flush_mask`` through the kill select of the f1 entries to the
 output ``lv_tlb_kill_f1``. The derived delays give this port-to-port path 260 ps, because the
 flush mask arrives from the FTQ at 1,885 and the ITLB needs the kill 305 ps before the edge,
@@ -287,7 +288,6 @@ The items below were not done on the current RTL.
   trees (section 2.3), so they are earlier than those of the placed block.
 * ``lv_icache`` missed setup and BC hold in its one layout (section 4), and the RTL change for
   the late flush mask was not made, so no second attempt was run.
-* The equivalence checks of ``lv_bpd`` and ``lv_icache`` had not ended when this chapter was
-  written.
+* The equivalence check of ``lv_bpd`` had not ended when this chapter was written.
 * ``make budgets`` wrote its tables, and then stopped on a script that had been edited while it
   ran. ``syn/budgets.tsv`` comes from those tables.
