@@ -1,6 +1,6 @@
-=========================
+====================
 Synthesis and Layout
-=========================
+====================
 
 .. sectnum::
 
@@ -14,12 +14,11 @@ libraries (0.63 V, 100 C) without the cells that the platform bars from use (``*
 timed by their Liberty views. Times are in picoseconds and areas in square microns, macros
 included.
 
-The whole block, about 950,000 cells, is synthesized and timed by ``make synth``. It is too large
-to lay out whole, so every unit is synthesized again on its own and laid out by the open flow
-under the router, with its port delays taken from the timing of the whole block. The tools that
-run each step are named in ``tools/README.rst``.
-
-The make targets are listed below. None of them runs in CI.
+The whole block is synthesized and timed by ``make synth``, with every unit kept as a module in
+place and built with the times of the whole block. It is too large to lay out whole, so every
+unit is synthesized again on its own and laid out by the open flow under the router, with port
+delays taken from the timing of the block. The tools that run each step are named in
+``tools/README.rst``. The make targets are listed below. None of them runs in CI.
 
 ==================================  ===================================================================
 Command                             Result
@@ -40,12 +39,6 @@ Synthesis times the design against an estimate of the layout, which adds wire lo
 technology LEF, a clock tree and buffers at the ports. High-fanout nets are left unbuffered in
 the netlist for placement to repair. The worst setup slack of synthesis in this document is that
 estimate.
-
-The block run keeps each unit as a module in place, built with the times of the whole block,
-so that the times at its ports can be read from the netlist. ``make budgets`` times that netlist
-without wires after buffering its high-fanout nets, at the SS corner for the latest times and at
-the FF corner for the earliest, and writes the delay of every unit port into
-``syn/budgets.tsv``.
 
 ``make pnr`` synthesizes the unit with the stages that the equivalence checker follows, and then
 runs the open flow from ``syn/config.mk`` with that netlist, from floorplan to the final report.
@@ -103,164 +96,174 @@ Port delays, no row        1000, 50  The 40% budget of the block, maximum and mi
 ``rst_n`` delay            1000, 50  Layout only, as the block's input port that drives it
 =========================  ========  ==========================================================
 
-Each row of ``syn/budgets.tsv`` gives the maximum and minimum delay of one port, over its bits.
-An input takes its latest arrival in the block at the SS corner as the maximum delay and its
-earliest arrival at the FF corner as the minimum. An output takes the time left after its setup
-required time in the block, 2,450 less that time, as the maximum, and 20 less its hold required
-time as the minimum. In the layout the virtual clock follows the clock tree of the unit, because
-its neighbours in the block have trees of the same depth.
+In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
+neighbours in the block have trees of the same depth. Synthesis does not time ``rst_n``,
+because the reset tree is buffered only by placement.
 
-Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
+Port budgets
+------------
+
+``make budgets`` times the netlist of ``make synth`` with its units as modules
+(``lv_fe_top.hier.v``) under the block constraints, once at the SS corner for the latest times
+and once at the FF corner for the earliest, one corner a run. A hold uncertainty of 20 is added,
+as in the units. Each unit port is timed at the cells inside the unit on its net. The delays of
+each port, over its bits, are written into ``syn/budgets.tsv`` with their reason, as given in the
+following table. The two runs took 8.5 minutes side by side on the shared machine, with a peak
+of 7.6 GB each.
+
+=========  =======================================  ==========================================
+Port       Maximum delay                            Minimum delay
+=========  =======================================  ==========================================
+Input      Latest arrival in the block at SS        Earliest arrival in the block at FF
+Output     2,450 less the setup required time at    20 less the hold required time at FF
+           SS
+Untimed    1000, the block budget                   50, the block budget
+=========  =======================================  ==========================================
+
+An output is timed at its driver, whose required time also holds the loads inside the unit, so
+its delays err on the safe side. A port that has no timed path in the block (a constant input or
+an unread output) keeps the block budget.
+
+The netlist is timed without wires, because it has no placement. Synthesis leaves nets of more
+than 16 sinks unbuffered, and buffering all of them in the block netlist did not finish a pass
+in 52 minutes, so such nets are timed as the root of a buffer tree instead. For the latest times
+each one drives the inputs of four ``BUFx4`` cells, the first level of a tree of fan-out four,
+and the further levels are not counted. For the earliest times it drives no load, a bound below
+any tree, so the hold budgets err on the safe side. Wires and deeper tree levels make the late
+times of the placed block later than those of ``make budgets``, so an input budget can be
+smaller and an output budget larger than the block leaves. The setup uncertainty of 50 is the
+only allowance for that.
 
 Block results
 =============
 
 ``make synth`` on the current RTL, with every unit kept in place, gave the figures in the
-following table. The run took 17.5 minutes on eight threads (882 s of CPU time) and at most
-6.4 GB of memory, on a machine that other jobs shared.
+following table. The run took 14 minutes 41 seconds of wall time on the shared eight-core
+machine, with a peak of 6.3 GB.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +10.3
-Slack before buffering         -2,338.0
-Cells                          937,027
-Registers                      169,501
-Area                           239,843.5
+Worst setup slack              +5.8
+Slack before buffering         -2,385.9
+Cells                          938,417
+Registers                      169,483
+Area                           239,711.3
 =============================  ====================================================
 
-The slack before buffering is set by high-fanout nets, such as the copy-queue read pointer that
-selects the BTB training set, which synthesis leaves for placement to buffer. The target of 125 ps
-(5% of the cycle) on every path is not met. The paths into registers with the least slack are
-given in the following table.
+The slack before buffering is set by high-fanout nets, which synthesis leaves for placement to
+buffer. The target of 125 ps (5% of the cycle) on every path is not met. The paths with the
+least slack are given in the following table.
 
-==================================================  ===================================================  =======
-Start                                               End                                                  Slack
-==================================================  ===================================================  =======
-``u_bpd/u_hist.lv_spec_ptr_q``                      ``u_bpd/u_hist.lv_spec_fold_q``                      +10.3
-``u_dec/lv_insn_de_q``                              ``u_dec/lv_shadow_ckpt_q``                           +25.2
-``lv_bred_valid`` (port, 40% input budget)          ``u_bpd/u_loop.lv_loop_spec_q``                      +25.4
-``lv_bred_valid`` (port, 40% input budget)          ``u_pred/u_rgn.lv_gpc_q``                            +28.9
-``lv_bred_valid`` (port, 40% input budget)          ``u_ftq/u_tq.u_cq.lv_cq_ptr_q``                      +43.2
-==================================================  ===================================================  =======
-
-The worst path runs from the checkpoint pointer of the speculative history through the repair
-read of the bits that leave the window into a folded copy. The paths from the f2 block register
-(``u_align/lv_data_f2``) into the FTQ rest-fetch address and repair register and from
-``lv_bred_valid`` into ``u_itlb/lv_resp_ppn_q`` are not among the four paths of their kind with
-the least slack, so each keeps at least +25.6 (register to register) or +43.2 (port to
-register). The rest-fetch address is held in two registers loaded without the partial flush, the
-return address of a predecode repair is added after the repair register, and the flush masks and
-p2 target compares are built ahead of their late selects (lv_ftq Fetch Target Queue Datasheet, sections Fetch
-and prefetch and Repair).
-
-The retirement inputs of the committed return stack and history are registered, and the repair
-select of the speculative return stack and of the folded copies is made at the register, so no
-port path into those copies is among the worst paths.
+==============================================  ====================================================  =======
+Start                                           End                                                   Slack
+==============================================  ====================================================  =======
+``u_conv/lv_cand_pc_q``                         ``u_conv/lv_target_q``                                +5.8
+``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +7.7
+``u_align/lv_data_f2`` (f2 block register)      ``u_itlb/lv_resp_ppn_q``                              +18.0
+``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +18.4
+``u_dec/lv_insn_de_q``                          ``u_dec/lv_shadow_ckpt_q``                            +19.5
+==============================================  ====================================================  =======
 
 Unit layouts
 ============
 
-Each unit was laid out at full size by ``make pnr UNIT=<module>`` on two cores, on the RTL of
-the current block. ``lv_btb`` takes its own floorplan settings from ``syn/units/lv_btb.mk``
-(macro halo of 10 um, core utilization 35%, placement density 0.55), and the other units those
-of ``syn/config.mk``. The port delays
-were the 40% budget of the block on every data port (1000 and 50), because the table of derived
-delays was not ready when the layouts ran (section 6). The results are given in the following
-table. Cells are those of the unit synthesis and of the layout (taps and fillers left out, hold
-and repair buffers counted), and setup and hold are given as worst slack and total negative
-slack.
+Each unit is laid out at full size by ``make pnr UNIT=<module> NUM_CORES=2``. The results are
+given in the following table, with the port delays that each run used. Cells are those of the
+unit synthesis and of the layout (taps and fillers left out, hold and repair buffers counted),
+and setup and hold are given as worst slack and total negative slack.
 
-==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
-Unit            Cells    Layout   Routed  DRC    WC setup             WC hold    BC setup       BC hold    Equivalence
-==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
-``lv_itlb``     31,206   35,868   Yes     0      +361.9 / 0           +59.0 / 0  +939.7 / 0     +16.4 / 0  Proved
-``lv_crit``     9,513    11,219   Yes     0      +669.1 / 0           +60.3 / 0  +1089.0 / 0    +15.2 / 0  Proved
-``lv_conv``     8,228    14,588   Yes     0      +232.6 / 0           +45.9 / 0  +1131.1 / 0    +18.5 / 0  Proved
-``lv_thr``      2,069    2,286    Yes     0      +993.9 / 0           +27.4 / 0  +1236.3 / 0    +19.7 / 0  Proved
-``lv_csr``      8,232    9,850    Yes     0      +718.8 / 0           +64.5 / 0  +1290.1 / 0    +19.7 / 0  Proved
-``lv_csr_evt``  664      796      Yes     0      +130.9 / 0           +24.6 / 0  +295.9 / 0     +22.7 / 0  Proved
-``lv_dec``      16,126   30,338   Yes     0      +53.6 / 0            +30.3 / 0  +260.5 / 0     +17.7 / 0  Proved
-``lv_pred``     73,203   95,810   Yes     0      -292.5 / -107,021.9  +45.5 / 0  +62.1 / 0      +9.7 / 0   Proved
-``lv_btb``      75,284   -        No      537    -                    -          -              -          Proved
-``lv_align``    113,566  142,185  Yes     0      -347.3 / -57,898.9   +53.7 / 0  +158.1 / 0     +13.7 / 0  Proved
-``lv_ftq``      103,462  177,280  Yes     0      -315.4 / -103,572.0  +13.4 / 0  +77.1 / 0      +9.2 / 0   Proved
-==============  =======  =======  ======  =====  ===================  =========  =============  =========  ===========
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
+Unit            Budgets  Cells    Layout   Routed  DRC  WC setup            WC hold    BC setup         BC hold          Equivalence
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
+``lv_ren``      Derived  83,150   117,634  Yes     0    +51.3 / 0           +34.3 / 0  +283.7 / 0       +10.8 / 0        Proved
+``lv_icache``   Derived  236,856  274,219  Yes     0    -251.6 / -16,194.5  +30.8 / 0  -105.1 / -118.1  -115.7 / -142.6  Proved
+``lv_bpd``      Derived  175,346  207,092  Yes     0    +76.3 / 0           +11.3 / 0  +332.9 / 0       +8.8 / 0         Not ended
+``lv_dec``      Derived  16,114   23,780   Yes     0    +172.8 / 0          +15.0 / 0  +433.2 / 0       +13.6 / 0        Proved
+``lv_csr_evt``  40%      664      791      Yes     0    +114.8 / 0          +30.1 / 0  +279.8 / 0       +30.6 / 0        Proved
+``lv_itlb``     40% (Z)  31,206   35,868   Yes     0    +361.9 / 0          +59.0 / 0  +939.7 / 0       +16.4 / 0        Proved
+``lv_crit``     40% (Z)  9,513    11,219   Yes     0    +669.1 / 0          +60.3 / 0  +1089.0 / 0      +15.2 / 0        Proved
+``lv_conv``     40% (Z)  8,228    14,588   Yes     0    +232.6 / 0          +45.9 / 0  +1131.1 / 0      +18.5 / 0        Proved
+``lv_thr``      40% (Z)  2,069    2,286    Yes     0    +993.9 / 0          +27.4 / 0  +1236.3 / 0      +19.7 / 0        Proved
+``lv_csr``      40% (Z)  8,232    9,850    Yes     0    +718.8 / 0          +64.5 / 0  +1290.1 / 0      +19.7 / 0        Proved
+``lv_ftq``      40% (Z)  103,462  177,280  Yes     0    -315.4 / -103,572   +13.4 / 0  +77.1 / 0        +9.2 / 0         Proved
+``lv_align``    40% (Z)  113,566  142,185  Yes     0    -347.3 / -57,898.9  +53.7 / 0  +158.1 / 0       +13.7 / 0        Proved
+``lv_pred``     40% (Z)  73,203   95,810   Yes     0    -292.5 / -107,022   +45.5 / 0  +62.1 / 0        +9.7 / 0         Proved
+``lv_btb``      40% (Z)  75,284   -        No      537  -28.4 (global)      +10.0      -                -                Proved
+==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
 
-The path with the least setup slack at WC in each unit is given below.
+The column Budgets names the port delays of the layout: Derived for those of ``syn/budgets.tsv``
+(section 2.3), 40% for the block budget of 1000 and 50 on every data port. Rows marked (Z) are
+earlier runs in which the virtual clock of the ports stayed at zero latency while the clock
+tree reached the registers 370 to 420 ps later, because the flow did not apply the alignment
+of the virtual clock that ``syn/unit.sdc`` relies on. Those runs gave every input path the
+latency of the tree as extra setup time, took it from every output path, and checked hold at
+inputs against the late clock. Their RTL is that of the current block, but their port paths
+are to be timed again with the derived budgets. ``lv_csr_evt`` was laid out again with the
+aligned clock under the 40% budget and met every check. ``lv_ftq``, ``lv_align``, ``lv_pred`` and
+``lv_btb`` were laid out under the 40% budget with the zero-latency port clock too, before the
+derived delays and the alignment existed.
 
-==============  ===================================  ====================================================  ======
-Unit            Start                                End                                                   Slack
-==============  ===================================  ====================================================  ======
-``lv_itlb``     ``lv_tlb_req_valid_f0``              ``lv_resp_flt_q[1]$_DFFE_PN0P_``                      +361.9
-``lv_crit``     ``lv_ctl_crit_win[0]``               ``lv_crit_miss_q[218]$_DFFE_PN0P_``                   +669.1
-``lv_conv``     ``lv_in_target_q[257]$_DFFE_PN0P_``  ``lv_conv_wr_size[0]$_DFFE_PN0P_``                    +232.6
-``lv_thr``      ``lv_ctl_thr_period[1]``             ``lv_thr_pairs_q[13]$_DFFE_PN0P_``                    +993.9
-``lv_csr``      ``lv_csr_addr_q[1]$_DFF_PN0_``       ``lv_csr_resp_rdata[63]$_DFF_PN0_``                   +718.8
-``lv_csr_evt``  ``lv_dis_slot_valid[0]``             ``lv_evt_dispatch[1]``                                +130.9
-``lv_dec``      ``lv_ib_flt[6]``                     ``lv_pred_rd_entry_ib[2]``                            +53.6
-``lv_pred``     ``lv_al_idx_f1[4]``                  ``lv_rgn_gpc_f1[44]``                                 -292.5
-``lv_align``    ``lv_data_f2[205]$_DFFE_PP_``        ``lv_pd_target_f2[58]``                               -347.3
-``lv_ftq``      ``lv_r2_ftq_idx[27]``                ``u_core.u_store.u_fix.lv_sn_fields_q[455]$_DFF_P_``  -315.4
-==============  ===================================  ====================================================  ======
+``lv_ren``, ``lv_icache`` and ``lv_bpd`` were synthesized under the 40% budget, because the
+derived delays were not ready when their unit synthesis ran, and laid out with the derived
+delays. ``lv_dec`` was synthesized and laid out with the derived delays.
 
-Every unit but ``lv_pred``, ``lv_btb``, ``lv_align`` and ``lv_ftq`` was routed without DRC
-violations and met setup and hold at WC and BC under the 40% budget. ``lv_pred`` and ``lv_btb``
-were laid out twice on the current RTL and missed, and their best figures are in the table.
-``lv_ftq`` (two attempts) and ``lv_align`` (one attempt) routed cleanly and were proved equal to
-their RTL, but miss setup at WC. Every failing end of ``lv_align`` is an output port
-(``lv_pd_*_f2``, ``lv_ib_*``), and the worst path of ``lv_ftq`` starts at an input port.
+``lv_ren`` and ``lv_dec`` were routed without DRC violations, met setup and hold at WC and BC
+with the derived delays and were proved equal to their RTL. ``lv_dec`` has 119 ps more setup
+slack at WC than in its earlier run under the 40% budget and the zero-latency port clock.
 
-``lv_pred`` was routed without DRC violations, met hold at both corners and setup at BC, and its
-routed netlist was proved equal to the RTL in 81 seconds. It missed setup at WC on 497
-endpoints. All but one are outputs reached from input ports, mainly ``lv_al_idx_f1`` into the
-region PCs of the aligner and ``lv_blk_slot_p2`` into the p2 steering outputs, each a
-port-to-port path that carries both 40% budgets and so has 450 ps for the table reads of the
-unit. In the block both ends of these paths are registers (the f1 index of ``lv_icache``, the f2
-registers of ``lv_align_rgn``, the p2 registers and PC register of ``lv_ftq``), and the block
-estimate of section 3 meets them. They are to be judged again under the derived delays. The one
-register endpoint is ``u_table.lv_trn_spc_q`` (-3.1, from ``lv_pred_trn_pc`` through the slot PC
-increment), which would clear by registering ``lv_pred_trn_pc`` and the slot offsets and forming
-the slot PCs after the register. The first attempt, before the incrementers became
-parallel-prefix, left -288.8 on the same ports and eleven register endpoints down to -45.3.
+``lv_bpd`` was routed without DRC violations and met setup and hold at WC and BC with the derived
+delays. Its equivalence check had run 10 of its 30 minutes without an answer when this table
+was written, so ``lv_bpd`` is not yet signed off.
 
-``lv_btb`` ended the second attempt with 537 router DRC violations (1,392 in the first), 469 of them
-on M4, and the final extraction refused the layout for its shorts, so no signed-off timing exists.
-Its routed netlist was proved equal to the RTL all the same. The first attempt had a macro halo of 2
-um, and its violations lay in columns along the macro edges. With the 10 um halo the main BTB macros
-route cleanly, and the violations sit at the pin edges of the ``fakeregfile_128x64`` macros of the
-indirect predictor, 524 of them at two macros (x = 234.6 and 274.1 um). That macro has 212 pins on
-one edge, one on every M4 track, between M4 power strips. Each pin wire leaves on its M4 track and
-needs an M5 track to turn, so a pin edge needs about 30 um of free routing in front of it, and those
-two faced another macro's pins or body within 11 to 20 um. A third attempt would give the indirect
-predictor's macros a wider placement halo on their pin side than the other macros, or spread them at
-a lower utilization. The best timing figure is that of global routing: -28.4 setup slack at WC
-(total -2,120.3, on the port-to-port path from ``lv_bp_pc_p0`` through the L0 lookup to
-``lv_l0_target_p0``) and +10.0 hold slack.
+``lv_icache`` was laid out once and missed. It was routed without DRC violations, proved equal to
+its RTL and met hold at WC, but missed setup at WC (-251.6, total -16,194.5, 1,003 endpoints)
+and at BC (-105.1), and hold at BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, -26.9 on ``lv_ic_valid_f1``). The worst
+path runs from the input ``lv_flush_mask`` through the kill select of the f1 entries to the
+output ``lv_tlb_kill_f1``. The derived delays give this port-to-port path 260 ps, because the
+flush mask arrives from the FTQ at 1,885 and the ITLB needs the kill 305 ps before the edge,
+and the routed path takes about 510 ps. The same late flush mask fails the PLRU state
+(``u_tag.lv_plru_q``, 674 endpoints, down to -48.3) and the f1 output registers (down to
+-33.9). The fix is in the RTL, by taking the flush mask into ``lv_icache`` through a register
+or by moving the ITLB kill one cycle later, and was not made. Its best figure is that of this
+run.
 
-In both layouts the flow's setting that lets the virtual clock of the port delays follow the clock
-tree did not take effect: the router warned that ``clk_io`` has no latency while the tree reaches
-the registers at about 225 ps, and the clock tree step inserted 8,333 hold buffers in ``lv_pred``
-and 21,718 in ``lv_btb``, some of them for input paths alone. A register path that shares its last
-gates with such an input then carries those buffers, as ``u_rgn.lv_open_q`` did in the first attempt
-of ``lv_pred``.
+``lv_pred`` was laid out twice and missed setup at WC. Its routed netlist was proved equal to the
+RTL, and it met hold at both corners and setup at BC. Of its 497 failing endpoints at WC, 496 are
+outputs reached from input ports (``lv_al_idx_f1`` into the region PCs of the aligner,
+``lv_blk_slot_p2`` into the p2 steering outputs), paths that carry both 40% budgets and so have
+450 ps. In the block both ends of these paths are registers, and the block estimate meets them.
+The one register endpoint is ``u_table.lv_trn_spc_q`` (-3.1, from ``lv_pred_trn_pc`` through the
+slot PC increment), which would clear by registering ``lv_pred_trn_pc`` and the slot offsets.
 
-``lv_align`` and ``lv_ftq`` were routed without DRC violations, met hold at WC and BC and setup
-at BC, and their routed netlists were proved equal to the RTL, but both missed setup at WC under
-the 40% budget. Every one of the 457 failing endpoints of ``lv_align`` is an output port, 80 of
-them the predecode redirect (``lv_pd_*_f2``, from the f2 block register through the predecode
-check) and 377 the decode group (``lv_ib_*``). No register of the unit misses. ``lv_ftq`` missed
-at 1,131 endpoints, 638 of them output ports (for example ``lv_ras_cmt_addr``,
-``lv_ras_addr_p2``, ``lv_fetch_pc_f0`` and ``lv_fbi_target_f1``) and 493 registers (entry
-slots and targets, the PC register, the snapshot fields and the copy queue among them). The worst
-register path starts at the input port ``lv_r2_ftq_idx``, and the report does not give the start
-of the others. In the block these ports meet registers of the neighbouring units, and
-``make synth`` meets 2.5 ns on every path with at least +10.3. ``lv_ftq`` was laid out twice. The first run, on the RTL
-before the flush masks and p2 target compares were built ahead of their selects, was stopped in
-global routing after its clock-tree repair had left -588.5 (total -138,714.0, 566 endpoints), and
-its hold repair had reached the limit of 25,743 buffers. The second run gave the figures above.
-``lv_align`` was laid out once, because the failing paths are port budgets that an RTL change
-within the unit can not reach without adding a cycle to the predecode redirect.
+``lv_btb`` was laid out twice and ended with router DRC violations (1,392 in the first attempt
+with a 2 um macro halo, 537 in the second with a 10 um halo, a utilization of 35% and a density
+of 0.55, set in ``syn/units/lv_btb.mk``). 524 of them lie at the pin edges of two
+``fakeregfile_128x64`` macros of the indirect predictor. That macro has 212 pins on one edge, one
+on every M4 track, so a pin edge needs about 30 um of free routing, and those two faced another
+macro within 11 to 20 um. The extraction refused the layout for its shorts, so its best timing is
+that of global routing (-28.4 at WC on the port-to-port L0 lookup path, +10.0 hold). Its routed
+netlist was still proved equal to the RTL. A third attempt would give those macros a wider halo
+on their pin side.
+
+``lv_ftq`` (two attempts) and ``lv_align`` (one attempt) were routed without DRC violations, met
+hold at both corners and setup at BC, and were proved equal to their RTL, but missed setup at WC.
+Every one of the 457 failing endpoints of ``lv_align`` is an output port, 80 of them the
+predecode redirect (``lv_pd_*_f2``) and 377 the decode group (``lv_ib_*``). ``lv_ftq`` missed at
+1,131 endpoints, 638 of them output ports, and its worst register path starts at the input port
+``lv_r2_ftq_idx``. The first attempt of ``lv_ftq``, on the RTL before the flush masks and p2
+target compares were built ahead of their selects, was stopped in global routing at -588.5.
+
+The paths with the least setup slack at WC in each unit of this run are given below.
+
+=============  ==============================  ==============================  ======
+Unit           Start                           End                             Slack
+=============  ==============================  ==============================  ======
+``lv_ren``     ``u_r2.lv_payload_r2_q[1160]``  ``lv_r2_rvc[2]`` (port)         +51.3
+``lv_icache``  ``lv_flush_mask[20]`` (port)    ``lv_tlb_kill_f1`` (port)       -251.6
+``lv_bpd``     ``u_loop.lv_track_ent_q[1]``    ``lv_bpd_hist_p2[307]`` (port)  +76.3
+``lv_dec``     ``lv_insn_de_q[64]``            ``lv_de_role[10]`` (port)       +172.8
+=============  ==============================  ==============================  ======
 
 Netlist checks
 ==============
@@ -277,8 +280,8 @@ Block netlist
 
 The netlist of ``make synth`` (``build/syn/lv_fe_top/lv_fe_top.v``) was simulated with the
 platform's RVT cell models without timing and with the team's own macro models. The netlist of
-these runs was built from the current RTL, with 950,193 cells and +8.0 worst setup slack by the
-synthesis estimate. The results are given in the following table.
+these runs was built from the RTL of the predication table and target buffers changes (CR-19 to
+CR-22), with 950,193 cells and +8.0 worst setup slack by the synthesis estimate. The results are given in the following table.
 
 =====================  ================================================================  =======
 Check                  Result                                                            Verdict
@@ -308,11 +311,15 @@ Not run
 
 The items below were not done on the current RTL.
 
-* ``make budgets`` did not finish. Buffering the high-fanout nets of the 947,629-cell block
-  netlist had not passed its first iteration after 52 minutes on a shared machine, and the run
-  was stopped, so ``syn/budgets.tsv`` holds no rows yet and every unit took the 40% budget. A unit
-  that meets timing under that budget may still miss under the delays of the block, and a port
-  path that misses under it (``lv_pred``, ``lv_btb``, ``lv_align``, ``lv_ftq``) may meet there.
-* ``lv_bpd``, ``lv_icache`` and ``lv_ren`` have not been laid out. ``lv_btb``, ``lv_pred`` and
-  ``lv_ftq`` missed after two attempts each and ``lv_align`` after one (section 4), and no further
-  attempt was run.
+* The five units marked (Z) in section 4 were not laid out again with the derived budgets and
+  the aligned port clock.
+* The late port times of ``make budgets`` leave out wires and the deeper levels of the buffer
+  trees (section 2.3), so they are earlier than those of the placed block.
+* ``lv_icache`` missed setup and BC hold in its one layout (section 4), and the RTL change for
+  the late flush mask was not made, so no second attempt was run.
+* The equivalence check of ``lv_bpd`` had not ended when this chapter was written.
+* ``make budgets`` wrote its tables, and then stopped on a script that had been edited while it
+  ran. ``syn/budgets.tsv`` comes from those tables.
+* ``lv_ftq``, ``lv_pred`` and ``lv_btb`` missed after two attempts each and ``lv_align`` after
+  one, all under the 40% budget with the zero-latency port clock (section 4). They were not laid
+  out again with the derived budgets.
