@@ -52,25 +52,8 @@ module lv_pred_match (
   output wire [LV_FB_SLOTS-1:0] lv_appl_p2;
   output wire [LV_FB_SLOTS-1:0] lv_tfirst_p2;
 
-  // Parallel-prefix incrementer, so that no carry ripples over the PC bits.
-  // After the last round all_ones[k] holds the AND of bits k down to 0.
-  function [HI_W-1:0] inc_hi;
-    input [HI_W-1:0] x;
-    reg [HI_W-1:0] all_ones;
-    reg [HI_W-1:0] prev;
-    integer k;
-    integer span;
-    begin
-      all_ones = x;
-      for (span = 1; span < HI_W; span = span * 2) begin
-        prev = all_ones;
-        for (k = span; k < HI_W; k = k + 1) begin
-          all_ones[k] = prev[k] & prev[k-span];
-        end
-      end
-      inc_hi = x ^ {all_ones[HI_W-2:0], 1'b1};
-    end
-  endfunction
+  // PC incrementer
+  `include "lv_pc_inc.vh"
 
   // ===========================================================================
   // p0, guard PCs in the block's 32-byte window
