@@ -824,15 +824,15 @@ btb       4                   244 of 250      97.6        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
-csr       3                   129 of 133      97.0        16 of 16        100.0
-dec       4                   632 of 654      96.6        153 of 160      95.6
-ftq       11                  655 of 658      99.5        261 of 262      99.6
+csr       3                   131 of 133      98.5        16 of 16        100.0
+dec       4                   641 of 654      98.0        155 of 160      96.9
+ftq       11                  673 of 679      99.1        273 of 274      99.6
 icache    5                   340 of 340      100.0       159 of 160      99.4
 itlb      2                   140 of 146      95.9        33 of 36        91.7
-pred      6                   451 of 462      97.6        159 of 168      94.6
+pred      6                   468 of 479      97.7        163 of 174      93.7
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,310 of 4,373  98.6        1,424 of 1,450  98.2
+Total     63                  4,356 of 4,411  98.8        1,442 of 1,468  98.2
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Two modules have a group of branches under 90%, listed below.
@@ -843,7 +843,7 @@ Module         Reached                     Reason
 lv_itlb_array  Branches 10 of 12           Replacement by the fill pointer when all 64 entries
                                            are valid. No program touches more than 64 pages
                                            between two fences
-lv_pred_table  Branches 42 of 48           Allocation into a full table (low-confidence entry,
+lv_pred_table  Branches 38 of 44           Allocation into a full table (low-confidence entry,
                                            then the replacement pointer). No run trains more
                                            than 32 candidates
 =============  ==========================  ====================================================
@@ -862,9 +862,10 @@ CPU cost
 --------
 
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
-6.4 CPU-minutes (6.0 user and 0.4 system). The 34 runs of the CI set took 4.6 CPU-minutes in the
-last ``make coverage``, by their time files. The whole set took 32 CPU-minutes. An ``-O2`` build
-took 13.3 CPU-minutes and ran about 10% faster, so the build uses ``-O1``.
+6.4 CPU-minutes (6.0 user and 0.4 system). In the last ``make ci``, ``coverage`` took 8.5
+CPU-minutes in all, build, 38 runs and verdict together, by the summary line of ``make ci``. The
+whole set took 32 CPU-minutes in an earlier run. An ``-O2`` build took 13.3 CPU-minutes and ran
+about 10% faster, so the build uses ``-O1``.
 
 Not covered
 ===========
