@@ -138,17 +138,16 @@ Block results
 =============
 
 ``make synth`` on the current RTL, with every unit kept in place, gave the figures in the
-following table. The run took 14 minutes 41 seconds of wall time on the shared eight-core
-machine, with a peak of 6.3 GB.
+following table. The run took 932 CPU-seconds, with a peak of 6.4 GB.
 
 =============================  ====================================================
 Figure                         Value
 =============================  ====================================================
-Worst setup slack              +5.8
-Slack before buffering         -2,385.9
-Cells                          938,417
-Registers                      169,483
-Area                           239,711.3
+Worst setup slack              +3.0
+Slack before buffering         -773.0
+Cells                          947,920
+Registers                      169,501
+Area                           240,744.1
 =============================  ====================================================
 
 The slack before buffering is set by high-fanout nets, which synthesis leaves for placement to
@@ -158,12 +157,16 @@ least slack are given in the following table.
 ==============================================  ====================================================  =======
 Start                                           End                                                   Slack
 ==============================================  ====================================================  =======
-``u_conv/lv_cand_pc_q``                         ``u_conv/lv_target_q``                                +5.8
-``u_align/lv_data_f2`` (f2 block register)      ``u_ftq/u_core.u_store.u_fix.lv_fix_addr_q``          +7.7
-``u_align/lv_data_f2`` (f2 block register)      ``u_itlb/lv_resp_ppn_q``                              +18.0
-``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_ppn_q``                              +18.4
-``u_dec/lv_insn_de_q``                          ``u_dec/lv_shadow_ckpt_q``                            +19.5
+``u_align/lv_data_f2`` (f2 block register)      ``u_align/u_ib.lv_mem_ib`` (instruction buffer)       +3.0
+``lv_bred_valid`` (port, 40% input budget)      ``u_align/u_ib.lv_count_ib``                          +17.2
+``lv_bred_valid`` (port, 40% input budget)      ``u_ftq/u_core.u_store.u_fix.lv_sn_fwd_q``            +21.6
+``lv_bred_valid`` (port, 40% input budget)      ``u_itlb/lv_resp_flt_q``                              +26.1
 ==============================================  ====================================================  =======
+
+The paths from the f2 block register into the FTQ rest-fetch address and the repair return
+address, the worst paths of earlier runs, were re-timed (CR-23) and are no longer among the
+worst. The port budgets of section 2.3 were derived from an earlier block netlist of the same
+unit boundaries.
 
 Unit layouts
 ============
@@ -187,7 +190,7 @@ Unit            Budgets  Cells    Layout   Routed  DRC  WC setup            WC h
 ``lv_thr``      40% (Z)  2,069    2,286    Yes     0    +993.9 / 0          +27.4 / 0  +1236.3 / 0      +19.7 / 0        Proved
 ``lv_csr``      40% (Z)  8,232    9,850    Yes     0    +718.8 / 0          +64.5 / 0  +1290.1 / 0      +19.7 / 0        Proved
 ``lv_ftq``      40% (Z)  103,462  177,280  Yes     0    -315.4 / -103,572   +13.4 / 0  +77.1 / 0        +9.2 / 0         Proved
-``lv_align``    40% (Z)  113,566  142,185  Yes     0    -347.3 / -57,898.9  +53.7 / 0  +158.1 / 0       +13.7 / 0        Proved
+``lv_align``    Derived  106,121  136,119  Yes     0    -68.1 / -493.9      +42.9 / 0  +6.3 / 0         +15.2 / 0        Proved
 ``lv_pred``     40% (Z)  73,203   95,810   Yes     0    -292.5 / -107,022   +45.5 / 0  +62.1 / 0        +9.7 / 0         Proved
 ``lv_btb``      40% (Z)  75,284   -        No      537  -28.4 (global)      +10.0      -                -                Proved
 ==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
@@ -246,15 +249,19 @@ that of global routing (-28.4 at WC on the port-to-port L0 lookup path, +10.0 ho
 netlist was still proved equal to the RTL. A third attempt would give those macros a wider halo
 on their pin side.
 
-``lv_ftq`` (two attempts) and ``lv_align`` (one attempt) were routed without DRC violations, met
-hold at both corners and setup at BC, and were proved equal to their RTL, but missed setup at WC.
-Every one of the 457 failing endpoints of ``lv_align`` is an output port, 80 of them the
-predecode redirect (``lv_pd_*_f2``) and 377 the decode group (``lv_ib_*``). ``lv_ftq`` missed at
-1,131 endpoints, 638 of them output ports, and its worst register path starts at the input port
-``lv_r2_ftq_idx``. The first attempt of ``lv_ftq``, on the RTL before the flush masks and p2
+``lv_ftq`` (two attempts, 40% budget) and ``lv_align`` (two attempts) were routed without DRC
+violations and met hold at both corners and setup at BC, but missed setup at WC. ``lv_ftq`` missed
+at 1,131 endpoints, 638 of them output ports, and its worst register path starts at the input
+port ``lv_r2_ftq_idx``. The first attempt of ``lv_align``, under the 40% budget with the
+zero-latency port clock, missed by -347.3 at 457 endpoints, every one an output port (the
+predecode redirect ``lv_pd_*_f2`` and the decode group ``lv_ib_*``). The second attempt, with the
+derived budgets and the aligned port clock, is the row of the table. It misses by -68.1 (total
+-493.9) on the port-to-port path from ``lv_ic_valid_f1`` to ``lv_al_take_f1``, the handshake
+between the cache and the aligner, which the budgets leave too short for both units together. The first attempt of ``lv_ftq``, on the RTL before the flush masks and p2
 target compares were built ahead of their selects, was stopped in global routing at -588.5.
 
-The paths with the least setup slack at WC in each unit of this run are given below.
+The paths with the least setup slack at WC in each unit laid out with the derived budgets are
+given below.
 
 =============  ==============================  ==============================  ======
 Unit           Start                           End                             Slack
@@ -263,6 +270,7 @@ Unit           Start                           End                             S
 ``lv_icache``  ``lv_flush_mask[20]`` (port)    ``lv_tlb_kill_f1`` (port)       -251.6
 ``lv_bpd``     ``u_loop.lv_track_ent_q[1]``    ``lv_bpd_hist_p2[307]`` (port)  +76.3
 ``lv_dec``     ``lv_insn_de_q[64]``            ``lv_de_role[10]`` (port)       +172.8
+``lv_align``   ``lv_ic_valid_f1`` (port)       ``lv_al_take_f1`` (port)        -68.1
 =============  ==============================  ==============================  ======
 
 Netlist checks
@@ -280,8 +288,7 @@ Block netlist
 
 The netlist of ``make synth`` (``build/syn/lv_fe_top/lv_fe_top.v``) was simulated with the
 platform's RVT cell models without timing and with the team's own macro models. The netlist of
-these runs was built from the RTL of the predication table and target buffers changes (CR-19 to
-CR-22), with 950,193 cells and +8.0 worst setup slack by the synthesis estimate. The results are given in the following table.
+these runs is that of section 3, built from the current RTL. The results are given in the following table.
 
 =====================  ================================================================  =======
 Check                  Result                                                            Verdict
@@ -293,8 +300,7 @@ Check                  Result                                                   
                        of 16 reset cycles to 200 cycles after reset, with the netlist
                        started from X and the inputs idle
 ``make gl-test``       ``isa_csr`` ran to its end in 6,490 cycles and retired 4,995      Pass
-                       instructions, each compared with Spike without a difference,
-                       in 78 seconds
+                       instructions, each compared with Spike without a difference
 =====================  ================================================================  =======
 
 The X-reset testbench (``dv/gl/lv_xreset_tb.sv``) fails when reset is never asserted: an earlier
@@ -320,6 +326,7 @@ The items below were not done on the current RTL.
 * The equivalence check of ``lv_bpd`` had not ended when this chapter was written.
 * ``make budgets`` wrote its tables, and then stopped on a script that had been edited while it
   ran. ``syn/budgets.tsv`` comes from those tables.
-* ``lv_ftq``, ``lv_pred`` and ``lv_btb`` missed after two attempts each and ``lv_align`` after
-  one, all under the 40% budget with the zero-latency port clock (section 4). They were not laid
-  out again with the derived budgets.
+* ``lv_ftq``, ``lv_pred`` and ``lv_btb`` missed after two attempts each, under the 40% budget with
+  the zero-latency port clock, and ``lv_align`` after two, the second with the derived budgets
+  (section 4). ``lv_ftq``, ``lv_pred`` and ``lv_btb`` were not laid out again with the derived
+  budgets.
