@@ -181,7 +181,7 @@ Unit            Budgets  Cells    Layout   Routed  DRC  WC setup            WC h
 ==============  =======  =======  =======  ======  ===  ==================  =========  ===============  ===============  ===========
 ``lv_ren``      Derived  83,150   117,634  Yes     0    +51.3 / 0           +34.3 / 0  +283.7 / 0       +10.8 / 0        Proved
 ``lv_icache``   Derived  236,856  274,219  Yes     0    -251.6 / -16,194.5  +30.8 / 0  -105.1 / -118.1  -115.7 / -142.6  Proved
-``lv_bpd``      Derived  175,346  207,092  Yes     0    +76.3 / 0           +11.3 / 0  +332.9 / 0       +8.8 / 0         Not ended
+``lv_bpd``      Derived  175,346  207,092  Yes     0    +76.3 / 0           +11.3 / 0  +332.9 / 0       +8.8 / 0         No answer
 ``lv_dec``      Derived  16,114   23,780   Yes     0    +172.8 / 0          +15.0 / 0  +433.2 / 0       +13.6 / 0        Proved
 ``lv_csr_evt``  40%      664      791      Yes     0    +114.8 / 0          +30.1 / 0  +279.8 / 0       +30.6 / 0        Proved
 ``lv_itlb``     40% (Z)  31,206   35,868   Yes     0    +361.9 / 0          +59.0 / 0  +939.7 / 0       +16.4 / 0        Proved
@@ -216,8 +216,9 @@ with the derived delays and were proved equal to their RTL. ``lv_dec`` has 119 p
 slack at WC than in its earlier run under the 40% budget and the zero-latency port clock.
 
 ``lv_bpd`` was routed without DRC violations and met setup and hold at WC and BC with the derived
-delays. Its equivalence check had run 10 of its 30 minutes without an answer when this table
-was written, so ``lv_bpd`` is not yet signed off.
+delays, but its equivalence check gave no answer. A run with a budget of 45 minutes on two
+threads ended with 230 compare points undecided and 414 registers without a partner, so
+``lv_bpd`` is not signed off.
 
 ``lv_icache`` was laid out once and missed. It was routed without DRC violations, proved equal to
 its RTL and met hold at WC, but missed setup at WC (-251.6, total -16,194.5, 1,003 endpoints)
@@ -323,7 +324,7 @@ The items below were not done on the current RTL.
   trees (section 2.3), so they are earlier than those of the placed block.
 * ``lv_icache`` missed setup and BC hold in its one layout (section 4), and the RTL change for
   the late flush mask was not made, so no second attempt was run.
-* The equivalence check of ``lv_bpd`` had not ended when this chapter was written.
+* The equivalence check of ``lv_bpd`` gave no answer within 45 minutes.
 * ``make budgets`` wrote its tables, and then stopped on a script that had been edited while it
   ran. ``syn/budgets.tsv`` comes from those tables.
 * ``lv_ftq``, ``lv_pred`` and ``lv_btb`` missed after two attempts each, under the 40% budget with
