@@ -615,36 +615,41 @@ time file, so every process of the run is counted once.
 Cost
 ----
 
-The last run of ``make -j4 ci``, from a clean build folder on the shared eight-core machine with a
-load average of about 23 from other work, used 4,264 CPU-seconds (71.1 CPU-minutes) in 34 minutes
-of wall time. Its summary divides them as below, and ``dv/scripts/test_times.py table`` divides
-the timed runs by kind.
+The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
+other work on the eight-core machine, used 4,240 CPU-seconds (70.7 CPU-minutes) by its summary
+line, in about 15 minutes of wall time with the installation steps. The aim is 70
+CPU-minutes. Its summary divides the time as below, and ``dv/scripts/test_times.py table``
+divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     50     855
-Random predication programs (prand)               30     570
-Backpressure variants (``_stress``)               20     343
-Sweep points                                      16     334
-Reset variants (``_reset``)                       16     311
-Random programs (rand)                            20     244
-Stepped-interrupt, bursty and random-start runs   7      118
-All top-level runs with a time file               159    2,774
-``coverage``                                             571
-``formal``                                               461
-``mutants``                                              133
-``test-build``                                           128
-``checker-faults``                                       49
-Both lints, ``elab`` and ``formal-sim``                  44
-Unit tests without a time file, make itself              104
-Whole run                                                4,264
+Directed programs and kernels                     52     838
+Random predication programs (prand)               30     535
+Backpressure variants (``_stress``)               22     410
+Sweep points                                      16     373
+Reset variants (``_reset``)                       18     369
+Random programs (rand)                            20     245
+Stepped-interrupt, bursty and random-start runs   8      142
+All top-level runs with a time file               166    2,912
+``coverage``                                             558
+``formal``                                               344
+``mutants``                                              118
+``test-build``                                           112
+``checker-faults``                                       53
+Both lints, ``elab`` and ``formal-sim``                  36
+Unit tests without a time file, make itself              107
+Whole run                                                4,240
 ================================================  =====  =======
 
-CPU time grows with the load of the machine. The previous run of ``make ci`` used 134
-CPU-minutes, and the runs that both made took 1.85 times as long in it (the median over 147
-runs), so most of the difference comes from the load and not from the changes below. The figure
-of the last run is 1.1 CPU-minutes above the aim of 70.
+The same make target on a working copy whose programs and Spike logs were already built, while
+a block synthesis and a layout shared the machine, took 66.4 CPU-minutes with six jobs. An
+earlier run from a clean build folder with four jobs, under a load average of about 23 and
+before the divergence runs were added, took 71.1.
+
+CPU time grows with the load of the machine. The run before the changes below used 134
+CPU-minutes, and the runs that both it and the 71.1 run made took 1.85 times as long in it (the
+median over 147 runs), so most of that difference came from the load.
 
 The simulated cycles take the time, not the compile. In pairs of runs started together,
 removing all bound checkers cut the CPU time of kern_hammock (38,781 cycles) by about a third
@@ -668,15 +673,14 @@ The sweep points crit128, tage8 and body32 ran the shipped configuration, which 
 starts in, and repeated the plain runs of kern_hammock and prand_1. They were merged into those
 plain runs, which now also fail when they open no region (``doc/testplan.rst``).
 
-Later changes cut the runs in the table below without dropping a check. kern_taken measures its
-two windows in one run (section "Measurements"), so kern_taken_main is gone. ras_hints,
-kern_throttle, pred_diverge, pred_diverge_vm and pred_vm run fewer passes, rounds or steps. Each
-of their runs still passes every check and reaches every cover-point value that it reached
-before, in the simulator and in the Verilator build, with one exception that is no goal of the
-cover-point list (the unknown-cause count of CP29 in the plain pred_diverge run). The figures of
-``README.md`` come from runs that were not shortened. The field extractor of the transaction-level model takes
-whole words instead of single bits, which leaves the logs unchanged. pred_intr kept its 40
-interrupts, because with fewer its Verilator run no longer reaches CP26 B.
+Later changes cut the runs in the table below without dropping a check. kern_taken measures its two
+windows in one run (section "Measurements"), so kern_taken_main is gone. ras_hints, kern_throttle,
+pred_diverge, pred_diverge_vm and pred_vm run fewer passes, rounds or steps. Each of their runs
+still passes every check and reaches every cover-point value that it reached before, in the
+simulator and in the Verilator build, with one exception that is no goal of the cover-point list
+(the unknown-cause count of CP29 in the plain pred_diverge run). The field extractor of the
+transaction-level model takes whole words instead of single bits, which leaves the logs unchanged.
+pred_intr kept its 40 interrupts, because with fewer its Verilator run no longer reaches CP26 B.
 
 Each pair below ran the program before and after the changes, started together on the shared
 machine at a load average of 11 to 16. pred_intr and kern_hammock run the same programs in both
@@ -706,6 +710,4 @@ kern_hammock              38,781          38,781          16.5        16.3
 All runs of the table                                     762.6       579.7
 ========================  ==============  ==============  ==========  ==========
 
-The pairs save 183 CPU-seconds (3.0 CPU-minutes) at this load. The six divergence runs and the
-two cover runs were added after the last ``make ci``, and ``make ci`` has not been run since, so
-it is not known whether the whole run is back under 70 CPU-minutes.
+The pairs save 183 CPU-seconds (3.0 CPU-minutes) at this load.
