@@ -89,10 +89,11 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
 | Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
-In the last `make ci` run, 89 top-level runs opened 102,732 predicated regions, of which 62 ended
-diverged. 290,947 false-path micro-ops retired as moves or invalidated accesses, and 68 interrupts
-were taken inside a region, every run compared with Spike. A diverged instance clears its entry's
-confidence, which keeps divergences rare.
+In the last `make ci` run, 91 top-level runs opened 120,634 predicated regions, of which 193 ended
+diverged. 306,431 false-path micro-ops retired as moves or invalidated accesses, and 125
+interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
+its entry's confidence, which keeps divergences rare outside the divergence programs, which break
+trained entries on purpose.
 
 ## Verification
 
@@ -106,7 +107,14 @@ compared with Spike's commit log, and tests run against Spike stepped one instru
 take interrupts at any instruction (`doc/testbench.rst`). The programs are directed tests, target
 kernels, 20 fixed-seed random programs and 30 random programs built around predication
 candidates (`doc/testplan.rst`). The same tests run with backpressure, reset in mid-traffic and a
-random initial state, and the predication sweeps run the subset given below.
+random initial state, and the predication sweeps run the subset given below. Two divergence
+programs retrain their candidates between breaks, so that every end rule of region marking
+(reconvergence with a failed check, another guard, a fetch fault on a false body path, which must
+not trap, the body limit and checkpoint exhaustion) and divergence flushes with a younger region in
+flight occur several times in each run, and a run that misses a rule it names fails. A stepped
+run takes interrupts next to type 3 body micro-ops on both guard directions, and a kernel whose
+load latency the back-end model changes between epochs drives the throttle from both verdicts
+back to neutral.
 
 A C++ transaction-level model of the direction predictor, the learner, the critical table, the
 predication table and the throttle, written from the specification, checks the state that the
@@ -129,10 +137,10 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 32 top-level and 2 unit tests: 98.6% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and the cover points of the test plan, of which 29 of 32 reach their goals and three are listed as known misses (`doc/testplan.rst`, Coverage) |
+| `coverage` | Verilator build of the same testbench on 36 top-level and 2 unit tests: 98.8% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 32 cover points of the test plan, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage) |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
-| `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30) (`doc/mutants.rst`) |
+| `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
 | `checker-faults` | 13 planted checker faults, each caught by its named assertion |
 
 ## Documents
@@ -181,37 +189,46 @@ the shipped one writes `+ctl_pred_en=1` and its own setting after reset.
 The physical checks run outside CI, and the team's tool commands are in `tools/`
 (`tools/README.rst`). The whole block (about 950,000 cells) is synthesized and timed by
 `make synth`. It is laid out unit by unit, at full size, by `make pnr UNIT=<module>` from one
-flow configuration (`syn/config.mk`) and one constraint file (`syn/unit.sdc`) under the open
-reference flow on the asap7 platform, at 2.5 ns, with the slow (WC) and fast (BC) corners. A unit
-is signed off when every net is routed, the router reports no DRC violation, setup and hold
-slack are not negative at both corners and the routed netlist is proved equal to its RTL.
+flow configuration (`syn/config.mk`, with per-unit floorplan settings in `syn/units/`) and one
+constraint file (`syn/unit.sdc`) under the open reference flow on the asap7 platform, at 2.5 ns,
+with the slow (WC) and fast (BC) corners. The port delays of each unit are derived from the
+timing of the block netlist by `make budgets` (`syn/budgets.tsv`). A unit is signed off when every
+net is routed, the router reports no DRC violation, setup and hold slack are not negative at both
+corners and the routed netlist is proved equal to its RTL.
 
-Whole-block synthesis of the current RTL (`make synth`) gave 945,249 cells, 169,479 registers and
-240,671 square microns, and met 2.5 ns at the slow corner by the synthesis layout estimate with
-+5.5 ps of slack, on the path from the f2 block register into the rest-fetch PC of the FTQ. The
-team's margin target of 125 ps on every path is not met.
+Whole-block synthesis of the current RTL (`make synth`) gave 947,920 cells, 169,501 registers and
+240,744 square microns, and met 2.5 ns at the slow corner by the synthesis layout estimate with
++3.0 ps of slack, on the path from the f2 block register into the instruction buffer. The team's
+margin target of 125 ps on every path is not met.
 
-The unit layouts below were run with every port at the block's 40% budget, because the port
-delays derived from the block timing (`make budgets`) have not been computed. Their RTL is that of
-the current block (`doc/synthesis.rst`, section Unit layouts). Slack is in picoseconds.
+The unit layouts are listed below (`doc/synthesis.rst`, section Unit layouts), with slack in
+picoseconds. Budgets names the port delays: derived from the block, or the block's 40% budget on
+every port. Rows marked (Z) were laid out before the flow aligned the virtual clock of the port
+delays with the clock tree, so their port paths were timed against a clock 370 to 420 ps early
+and must be laid out again.
 
-| Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence |
-|---|---|---|---|---|---|
-| `lv_itlb` | 35,868 | yes, 0 | +361.9 / +59.0 | +939.7 / +16.4 | proved |
-| `lv_crit` | 11,219 | yes, 0 | +669.1 / +60.3 | +1089.0 / +15.2 | proved |
-| `lv_conv` | 14,588 | yes, 0 | +232.6 / +45.9 | +1131.1 / +18.5 | proved |
-| `lv_thr` | 2,286 | yes, 0 | +993.9 / +27.4 | +1236.3 / +19.7 | proved |
-| `lv_csr` | 9,850 | yes, 0 | +718.8 / +64.5 | +1290.1 / +19.7 | proved |
-| `lv_csr_evt` | 796 | yes, 0 | +130.9 / +24.6 | +295.9 / +22.7 | proved |
-| `lv_dec` | 30,338 | yes, 0 | +53.6 / +30.3 | +260.5 / +17.7 | proved |
-| `lv_pred` | 95,810 | yes, 0 | -292.5 / +45.5 (missed, two attempts) | +62.1 / +9.7 | proved |
-| `lv_btb` | - | no, 537 after two attempts | -28.4 at global routing | - | proved |
+| Unit | Budgets | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
+|---|---|---|---|---|---|---|---|
+| `lv_ren` | derived | 117,634 | yes, 0 | +51.3 / +34.3 | +283.7 / +10.8 | proved | yes |
+| `lv_dec` | derived | 23,780 | yes, 0 | +172.8 / +15.0 | +433.2 / +13.6 | proved | yes |
+| `lv_csr_evt` | 40% | 791 | yes, 0 | +114.8 / +30.1 | +279.8 / +30.6 | proved | yes |
+| `lv_bpd` | derived | 207,092 | yes, 0 | +76.3 / +11.3 | +332.9 / +8.8 | no answer | no |
+| `lv_icache` | derived | 274,219 | yes, 0 | -251.6 / +30.8 | -105.1 / -115.7 | proved | no, one attempt |
+| `lv_itlb` | 40% (Z) | 35,868 | yes, 0 | +361.9 / +59.0 | +939.7 / +16.4 | proved | to be redone |
+| `lv_crit` | 40% (Z) | 11,219 | yes, 0 | +669.1 / +60.3 | +1089.0 / +15.2 | proved | to be redone |
+| `lv_conv` | 40% (Z) | 14,588 | yes, 0 | +232.6 / +45.9 | +1131.1 / +18.5 | proved | to be redone |
+| `lv_thr` | 40% (Z) | 2,286 | yes, 0 | +993.9 / +27.4 | +1236.3 / +19.7 | proved | to be redone |
+| `lv_csr` | 40% (Z) | 9,850 | yes, 0 | +718.8 / +64.5 | +1290.1 / +19.7 | proved | to be redone |
+| `lv_ftq` | 40% (Z) | 177,280 | yes, 0 | -315.4 / +13.4 | +77.1 / +9.2 | proved | no, two attempts |
+| `lv_align` | derived | 136,119 | yes, 0 | -68.1 / +42.9 | +6.3 / +15.2 | proved | no, two attempts |
+| `lv_pred` | 40% (Z) | 95,810 | yes, 0 | -292.5 / +45.5 | +62.1 / +9.7 | proved | no, two attempts |
+| `lv_btb` | 40% (Z) | - | no, 537 | -28.4 at global routing | - | proved | no, two attempts |
 
-`lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out. Started from X
-in the simulator, the synthesized block netlist leaves reset with every handshake output known
-(`make gl-xreset`). The gate-level test (`make gl-test`) passes: the block netlist retires all
-4,995 instructions of `isa_csr` equal to Spike. It runs without the transaction-level model,
-whose observation points do not exist in the netlist, and only that target's build may do so.
+Started from X in the simulator, the synthesized block netlist leaves reset with every handshake
+output known (`make gl-xreset`). The gate-level test (`make gl-test`) passes: the block netlist
+retires all 4,995 instructions of `isa_csr` equal to Spike. It runs without the transaction-level
+model, whose observation points do not exist in the netlist, and only that target's build may do
+so. Release 1.0 is not declared, because the layouts above are not all signed off.
 
 ## Known issues
 
@@ -227,13 +244,13 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Timing margin | The whole-block synthesis estimate is given in section Physical design, against a target of 125 ps on every path, which is not met. `lv_pred` misses setup at WC in its layout on port-to-port paths that carry two 40% budgets, and on one register path by 3.1 ps. `lv_btb` did not route cleanly in two attempts, at the pin edges of the indirect predictor's macros |
-| Layout not complete | `lv_ftq`, `lv_bpd`, `lv_icache`, `lv_align` and `lv_ren` have not been laid out, and the derived port delays have not been computed. Release 1.0 waits on these |
+| Timing margin | The whole-block synthesis estimate meets 2.5 ns with +3.0 ps (section Physical design), against a team target of 125 ps on every path, which is not met |
+| Layout not complete | Three units are signed off (`lv_ren`, `lv_dec`, `lv_csr_evt`). `lv_icache` misses setup at both corners and hold at BC on the late flush mask from the FTQ into its ITLB kill output and PLRU state, which needs an RTL change (a registered flush mask or a later kill) not yet made. `lv_ftq`, `lv_pred` and `lv_btb` missed after two attempts under the 40% budget with the port clock not aligned, mostly on port paths, `lv_align` missed its second attempt with the derived budgets by -68.1 ps on the port-to-port handshake from the cache, and `lv_btb` keeps 537 router DRC violations at the pin edges of its indirect predictor macros. The equivalence check of `lv_bpd` gave no answer in 45 minutes. The five (Z) units must be laid out again with the aligned port clock. The derived budgets leave out wires and deeper buffer levels. Release 1.0 waits on these (`doc/synthesis.rst`, Not run) |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last `make -j4 ci` from a clean build folder used 71.1 CPU-minutes (4,264 s by its summary line) in 34 minutes on this eight-core machine, which other work loaded to about 23. The 159 timed top-level runs took 2,774 s of it, the checks 1,258 s and the build 128 s. The previous run used 134 CPU-minutes, but the same runs took 1.85 times as long in it (median), so most of the drop comes from the lighter load. The figure is 1.1 CPU-minutes above the aim of 70. A two-core machine would need at least 36 minutes, against the half-hour aim. The split, the shared-compile trials and the changes that cut the cost per cycle are in `doc/testbench.rst`, section CI run |
+| CI run time | The last `.ci/run` on a clean clone (`make -j8 ci` on this eight-core machine, nothing else running) used 70.7 CPU-minutes (4,240 s by its summary line) in about 15 minutes, against the aim of 70. The 166 timed top-level runs took 2,912 s of it, `coverage` 558 s, `formal` 344 s and the build 112 s. The same target on a built working copy took 66.4. A two-core machine would need about 35 minutes, against the half-hour aim. The split and the changes that cut the cost are in `doc/testbench.rst`, section CI run |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
