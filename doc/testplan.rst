@@ -862,7 +862,7 @@ CPU cost
 --------
 
 On the shared eight-core machine under load, the Verilator build of the top-level testbench took
-6.4 CPU-minutes (6.0 user and 0.4 system). In the last ``make ci``, ``coverage`` took 8.5
+6.4 CPU-minutes (6.0 user and 0.4 system). In the last ``make ci``, ``coverage`` took 9.3
 CPU-minutes in all, build, 38 runs and verdict together, by the summary line of ``make ci``. The
 whole set took 32 CPU-minutes in an earlier run. An ``-O2`` build took 13.3 CPU-minutes and ran
 about 10% faster, so the build uses ``-O1``.
