@@ -131,11 +131,11 @@ an unread output) keeps the block budget.
 The netlist has no placement, so it is timed without wires. Synthesis leaves high-fanout nets
 unbuffered, and buffering them in the block netlist did not finish, so every net of more than 16
 sinks is timed as the root of a buffer tree. For the latest times it drives the inputs of four
-``BUFx4`` cells, the first level of a tree of fan-out four. For the earliest times it drives no load, a
-bound below any tree, so the hold budgets err on the safe side. Wires and the deeper levels of
-the trees make the late times of a placed block later than these, so an input budget can be
-smaller and an output budget larger than the block leaves. The setup uncertainty of 50 is the
-only allowance for that.
+``BUFx4`` cells, the first level of a tree of fan-out four. For the earliest times it drives no
+load, a bound below any tree, so the hold budgets err on the safe side. Wires and the deeper levels
+of the trees make the late times of a placed block later than these, so an input budget can be
+smaller and an output budget larger than the block leaves. The setup uncertainty of 50 is the only
+allowance for that.
 
 Block synthesis
 ===============
@@ -220,9 +220,10 @@ BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, total -142.6, and -26.9 on ``lv
 The worst path runs from the input ``lv_flush_mask`` through the kill select of the f1 entries
 to the output ``lv_tlb_kill_f1``. The flush mask arrives from the FTQ at 1,885 and the ITLB needs
 the kill 305 ps before the edge, so the derived delays leave this path 260 ps, and the routed
-path takes about 510 ps. The same input fails the PLRU state (``u_tag.lv_plru_q``, 674 endpoints, down
-to -48.3) and the f1 output registers (down to -33.9). The fix belongs in the RTL, by taking the
-flush mask into ``lv_icache`` through a register or by moving the ITLB kill one cycle later.
+path takes about 510 ps. The same input fails the PLRU state (``u_tag.lv_plru_q``, 674
+endpoints, down to -48.3) and the f1 output registers (down to -33.9). The fix belongs in the
+RTL, by taking the flush mask into ``lv_icache`` through a register or by moving the ITLB kill
+one cycle later.
 
 Paths with the least slack
 --------------------------
@@ -243,22 +244,24 @@ Unit           Start                           End                             S
 Misses
 ------
 
-The units below missed in two layouts each. Each is given with its best figure and its cause.
+The units below missed in two layouts each, and each is given with its best figure and its
+cause. The best layouts of ``lv_ftq``, ``lv_pred`` and ``lv_btb`` ran under the 40% budget with the
+port clock at zero latency, which took the latency of the clock tree from every output path.
 
 * ``lv_align`` missed setup at WC by -68.1 (total -493.9) with the derived budgets, on the
-  port-to-port path from ``lv_ic_valid_f1`` to ``lv_al_take_f1``, which continues the late
-  ``lv_flush_mask`` of ``lv_icache`` through the cache valid into the fetch take of the aligner.
-* ``lv_ftq`` missed setup at WC by -315.4 (total -103,572) under the 40% budget with the port
-  clock not aligned, at 1,131 endpoints of which 638 are outputs, and its worst register path
-  starts at the input ``lv_r2_ftq_idx``.
-* ``lv_pred`` missed setup at WC by -292.5 (total -107,022) under the 40% budget with the port
-  clock not aligned, on 496 port-to-port paths from ``lv_al_idx_f1`` and ``lv_blk_slot_p2`` that
-  have 450 ps under both budgets and on one register path into ``u_table.lv_trn_spc_q`` (-3.1)
-  from ``lv_pred_trn_pc`` through the slot PC increment.
-* ``lv_btb`` ended with 537 router DRC violations under the 40% budget with the port clock not
-  aligned, 524 of them at the pin edges of two ``fakeregfile_128x64`` macros of the indirect
-  predictor, which carry 212 pins on one edge and faced another macro within 11 to 20 um despite
-  the 10 um halo, 35% utilization and 0.55 density of ``syn/units/lv_btb.mk``.
+  port-to-port path from ``lv_ic_valid_f1`` to ``lv_al_take_f1``, which carries the late
+  ``lv_flush_mask`` of ``lv_icache`` on through the cache valid into the fetch take of the
+  aligner.
+* ``lv_ftq`` missed setup at WC by -315.4 (total -103,572) at 1,131 endpoints, 638 of them
+  outputs, and its worst register path starts at the input ``lv_r2_ftq_idx``.
+* ``lv_pred`` missed setup at WC by -292.5 (total -107,022), at 496 outputs reached from
+  ``lv_al_idx_f1`` and ``lv_blk_slot_p2`` over port-to-port paths that keep 450 ps under both
+  budgets, and at one register, ``u_table.lv_trn_spc_q`` (-3.1 from ``lv_pred_trn_pc`` through
+  the slot PC increment).
+* ``lv_btb`` ended with 537 router DRC violations (global routing -28.4 at WC), 524 of them at
+  the pin edges of two ``fakeregfile_128x64`` macros of the indirect predictor, whose 212 pins on
+  one edge faced another macro within 11 to 20 um even with the 10 um halo, 35% utilization and
+  0.55 density of ``syn/units/lv_btb.mk``.
 
 Netlist checks
 ==============
@@ -267,7 +270,7 @@ Equivalence
 -----------
 
 ``make pnr`` ends with the equivalence check of the routed netlist (``6_final.v``) against the
-unit RTL, with the registers matched by the checker and the synthesis stages as hints. The check
+unit RTL, with the registers not paired one to one and the synthesis stages as hints. The check
 has a wall-time budget of 30 minutes unless ``EQ_WALL`` gives another. Only a proof counts as a
 pass. The verdict of each unit is in the table of section 4.1.
 
