@@ -241,7 +241,7 @@ authors.
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Timing margin | `make synth` meets 2.5 ns with +3.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
-| Layout not complete | Three units are signed off (`lv_ren`, `lv_dec`, and `lv_csr_evt` under the 40% budget). `lv_icache` misses at both corners on the late flush mask from the FTQ, which needs an RTL change not yet made, and `lv_align` misses by -68.1 ps on the same chain. The equivalence check of `lv_bpd` gave no answer in 45 minutes. Eight units are not laid out with the derived budgets, among them `lv_ftq`, `lv_pred` and `lv_btb`, which missed twice under the 40% budget. Release 1.0 waits on these (`doc/synthesis.rst`, Misses and Not run) |
+| Layout not complete | Three units are signed off, `lv_ren`, `lv_dec` and `lv_csr_evt`, the last under the 40% budget rather than its derived port delays. `lv_icache` misses at both corners on the late flush mask from the FTQ, which needs an RTL change not yet made, and `lv_align` misses by -68.1 ps on the same chain. The equivalence check of `lv_bpd` gave no answer in 45 minutes. Eight units are not laid out with the derived budgets, among them `lv_ftq`, `lv_pred` and `lv_btb`, which missed twice under the 40% budget. Release 1.0 waits on these (`doc/synthesis.rst`, Misses and Not run) |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
