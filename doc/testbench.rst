@@ -269,8 +269,8 @@ Bound checkers
 
 Every checker below is bound by module (``bind lv_xxx lv_xxx_chk``) and connected through the
 ports and signals of the module it is bound into, so it follows that module wherever the block
-instantiates it. All of them are compiled into every top-level test (``TB_SV`` in
-``dv/sim.mk``), and a failed property stops the run with the message of its action block. A
+instantiates it. All of them are compiled into every top-level test run from the RTL (``TB_SV``
+in ``dv/sim.mk``), and a failed property stops the run with the message of its action block. A
 checker that keeps a reference model of its queue prints its counts in a closing line, so a log
 shows whether the queue was used. The unit testbenches of the cache, the FTQ and region marking
 bind ``lv_fb_chk``, ``lv_cq_chk`` with ``lv_tq_chk``, and ``lv_tag_chk`` as well.
@@ -365,8 +365,8 @@ as caught only when the test fails and the first error of the run comes from the
 the assertion named in its row, with the message of the right checker instance. A test that
 passes, fails by another check (the Spike comparison, a partner model or another checker), does
 not build or runs out of time is reported as a miss, and the target then fails. ``make ci`` runs
-the target, one run at a time, beside the regression. Its last run took 1 minute 55 seconds and
-2.4 CPU-minutes on the shared eight-core machine.
+the target, one run at a time, beside the regression. Its cost in the last clean CI run is given
+in section CI run, table Cost.
 
 The faults and the results of the last run are listed below.
 

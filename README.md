@@ -118,7 +118,8 @@ back to neutral.
 
 A C++ transaction-level model of the direction predictor, the learner, the critical table, the
 predication table and the throttle, written from the specification, checks the state that the
-design writes through documented observation points in every top-level test (`doc/tlm.rst`).
+design writes through documented observation points in every top-level test run from the RTL
+(`doc/tlm.rst`).
 Bound checkers hold the port and reset rules, register conservation, guard-tag ownership, the
 training delay, the history-repair invariant and the committed and restored return stack, the
 order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy and
