@@ -366,7 +366,7 @@ the assertion named in its row, with the message of the right checker instance. 
 passes, fails by another check (the Spike comparison, a partner model or another checker), does
 not build or runs out of time is reported as a miss, and the target then fails. ``make ci`` runs
 the target, one run at a time, beside the regression. Its cost in the last clean CI run is given
-in section CI run, table Cost.
+in section CI run (Cost).
 
 The faults and the results of the last run are listed below.
 
