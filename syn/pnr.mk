@@ -32,11 +32,17 @@ pnr:
 	$(PNR_REPORT) summary $(PNR_BUILD) $(PNR_LIST); \
 	exit $$status
 
+# Wall seconds of one step, added to times.txt of the unit after the step, because the
+# synthesis step starts by removing the unit folder
+pnr_timed = start=$$(date +%s); $(MAKE) --no-print-directory pnr-$(1); status=$$?; \
+            mkdir -p $(PNR_DIR); echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/times.txt; \
+            exit $$status
+
 # A failed step still leaves its record for the summary
 pnr-unit:
-	-$(MAKE) --no-print-directory pnr-synth
-	-$(MAKE) --no-print-directory pnr-layout
-	-$(MAKE) --no-print-directory pnr-eq
+	-@$(call pnr_timed,synth)
+	-@$(call pnr_timed,layout)
+	-@$(call pnr_timed,eq)
 	$(PNR_REPORT) unit $(PNR_DIR) $(UNIT)
 
 # Unit netlist with the stages that the equivalence checker follows

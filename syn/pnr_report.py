@@ -10,6 +10,25 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+STEPS = ("synth", "layout", "eq")
+
+# Lines of an endpoint report that carry no endpoint
+END_REPORT_TEXT = re.compile(r"^(\s*|-+|No paths found\.|[\w/]+ group \S+|\s*Required\s+Actual"
+                             r"|Endpoint\s+Delay\s+Delay\s+Slack)$")
+END_REPORT_ROW = re.compile(r"^\S+ .*\s(-?\d+\.\d+)\s+\((MET|VIOLATED)\)$")
+
+
+class Figures:
+    """Figures of one unit, with a note for each that could not be read."""
+
+    def __init__(self, unit):
+        self.values = {"unit": unit}
+        self.missing = []
+
+    def set(self, key, value, what):
+        self.values[key] = value
+        if value is None:
+            self.missing.append(what)
 
 
 def flow_dirs(unit_dir, unit):
@@ -17,74 +36,143 @@ def flow_dirs(unit_dir, unit):
     return unit_dir / "logs" / tail, unit_dir / "reports" / tail
 
 
-def read_json(path):
+def read_text(path):
     try:
-        return json.loads(path.read_text())
-    except (OSError, ValueError):
-        return {}
+        return path.read_text()
+    except OSError:
+        return None
+
+
+def read_json(path):
+    text = read_text(path)
+    try:
+        return json.loads(text) if text is not None else None
+    except ValueError:
+        return None
+
+
+def number(text, pattern, kind=int):
+    found = re.search(pattern, text, re.M) if text is not None else None
+    return kind(found.group(1)) if found else None
 
 
 def slack_figures(report_dir, corner, check):
-    """Worst slack and total negative slack, or None where the report is missing."""
-    paths = report_dir / f"6_{corner}_{check}.rpt"
-    failing = report_dir / f"6_{corner}_{check}_failing.rpt"
-    if not paths.exists() or not failing.exists():
-        return None
-    slacks = [float(s) for s in re.findall(r"(-?\d+\.\d+)\s+slack", paths.read_text())]
-    failed = [float(s) for s in re.findall(r"(-?\d+\.\d+)\s+\(VIOLATED\)", failing.read_text())]
-    worst = min(slacks + failed) if slacks or failed else None
-    return worst, sum(s for s in failed if s < 0)
+    """Worst slack and total negative slack, None for either that cannot be read."""
+    paths = read_text(report_dir / f"6_{corner}_{check}.rpt")
+    failing = read_text(report_dir / f"6_{corner}_{check}_failing.rpt")
+    worst = total = None
+
+    # Every path of the report must end in its slack
+    if paths is not None:
+        slacks = [float(s) for s in re.findall(r"(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", paths)]
+        if slacks and len(slacks) == paths.count("Startpoint: "):
+            worst = min(slacks)
+
+    # Every line of the endpoint report is a header or an endpoint
+    if failing is not None:
+        ends = []
+        for line in failing.splitlines():
+            row = END_REPORT_ROW.match(line)
+            if row:
+                ends.append(float(row.group(1)))
+            elif not END_REPORT_TEXT.match(line):
+                ends = None
+                break
+        if ends is not None:
+            total = sum(s for s in ends if s < 0)
+            if worst is not None and ends:
+                worst = min([worst] + ends)
+            if worst is not None and worst < 0 and not ends:
+                total = None
+    return worst, total
 
 
 def worst_path(report_dir, corner, check):
     """Start, end and slack of the path with the least slack."""
-    path = report_dir / f"6_{corner}_{check}.rpt"
-    if not path.exists():
+    text = read_text(report_dir / f"6_{corner}_{check}.rpt")
+    if text is None:
         return None
     worst = None
-    for text in path.read_text().split("Startpoint: ")[1:]:
-        slack = re.search(r"(-?\d+\.\d+)\s+slack", text)
-        end = re.search(r"Endpoint: (\S+)", text)
+    for path in text.split("Startpoint: ")[1:]:
+        slack = re.search(r"(-?\d+\.\d+)\s+slack", path)
+        end = re.search(r"Endpoint: (\S+)", path)
         if slack and end and (worst is None or float(slack.group(1)) < worst[2]):
-            worst = (text.split()[0], end.group(1), float(slack.group(1)))
+            worst = (path.split()[0], end.group(1), float(slack.group(1)))
     return worst
+
+
+def step_times(unit_dir):
+    """Wall seconds of each step of make pnr-unit."""
+    times = {}
+    for line in (read_text(unit_dir / "times.txt") or "").splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in STEPS and words[1].isdigit():
+            times[words[0]] = int(words[1])
+    return times
+
+
+def layout_memory(log_dir):
+    """Peak memory in MB over the steps of the layout."""
+    peaks = []
+    for log in sorted(log_dir.glob("*.log")):
+        peaks += [int(k) for k in re.findall(r"Peak memory: (\d+)KB", read_text(log) or "")]
+    return max(peaks) // 1024 if peaks else None
 
 
 def unit_result(unit_dir, unit):
     log_dir, report_dir = flow_dirs(unit_dir, unit)
-    result = {"unit": unit}
+    figures = Figures(unit)
 
-    cells = re.search(r"(\d+) cells", (unit_dir / "syn" / "synth.log").read_text()
-                      if (unit_dir / "syn" / "synth.log").exists() else "")
-    result["synth_cells"] = int(cells.group(1)) if cells else None
-
+    # Cells
+    synthesis = read_text(unit_dir / "syn" / "results.rpt")
+    figures.set("synth_cells", number(synthesis, r"^cells (\d+)$"), "synthesis cells (syn/results.rpt)")
+    figures.set("synth_memory", number(synthesis, r"^peak memory (\d+) MB$"),
+                "synthesis peak memory (syn/results.rpt)")
     final = read_json(log_dir / "6_report.json")
-    route = read_json(log_dir / "5_2_route.json")
-    result["finished"] = bool(final)
-    if final:
-        result["cells"] = (final.get("finish__design__instance__count__stdcell", 0)
-                           - final.get("finish__design__instance__count__class:tap_cell", 0)
-                           + final.get("finish__design__instance__count__macros", 0))
-        result["macros"] = final.get("finish__design__instance__count__macros", 0)
-        result["area"] = final.get("finish__design__instance__area", 0)
-    result["drc"] = route.get("detailedroute__route__drc_errors")
+    figures.values["finished"] = final is not None
+    keys = ("finish__design__instance__count__stdcell",
+            "finish__design__instance__count__class:tap_cell",
+            "finish__design__instance__count__macros")
+    counts = [final.get(k) for k in keys] if final else [None]
+    if all(isinstance(c, int) for c in counts):
+        figures.set("cells", counts[0] - counts[1] + counts[2], "")
+        figures.set("macros", counts[2], "")
+    else:
+        figures.set("cells", None, "layout cells (6_report.json)")
+        figures.values["macros"] = None
 
-    routed = report_dir / "6_routed.rpt"
-    found = re.search(r"unrouted nets (\d+)", routed.read_text()) if routed.exists() else None
-    result["unrouted"] = int(found.group(1)) if found else None
+    # Routing
+    route = read_json(log_dir / "5_2_route.json") or {}
+    drc = route.get("detailedroute__route__drc_errors")
+    figures.set("drc", drc if isinstance(drc, int) else None, "DRC count (5_2_route.json)")
+    routed = read_text(report_dir / "6_routed.rpt")
+    nets = number(routed, r"^signal nets (\d+)$")
+    unrouted = number(routed, r"^unrouted nets (\d+)$")
+    figures.set("unrouted", unrouted if nets else None, "unrouted nets (6_routed.rpt)")
 
+    # Slack
     for corner in CORNERS:
         for check in CHECKS:
-            figures = slack_figures(report_dir, corner, check)
             key = f"{corner}_{check}"
-            result[key + "_wns"], result[key + "_tns"] = figures if figures else (None, None)
-            result[key + "_path"] = worst_path(report_dir, corner, check)
+            worst, total = slack_figures(report_dir, corner, check)
+            figures.set(key + "_wns", worst, f"{corner} {check} worst slack (6_{key}.rpt)")
+            figures.set(key + "_tns", total, f"{corner} {check} total negative slack (6_{key}_failing.rpt)")
+            figures.values[key + "_path"] = worst_path(report_dir, corner, check)
 
-    exit_file = unit_dir / "eq" / "exit"
-    result["eq"] = int(exit_file.read_text()) if exit_file.exists() else None
+    # Equivalence
+    verdict = (read_text(unit_dir / "eq" / "exit") or "").strip()
+    figures.set("eq", int(verdict) if verdict.isdigit() else None, "equivalence verdict (eq/exit)")
 
+    # Cost
+    times = step_times(unit_dir)
+    for step in STEPS:
+        figures.set(f"{step}_seconds", times.get(step), f"{step} run time (times.txt)")
+    figures.set("layout_memory", layout_memory(log_dir), "layout peak memory (flow logs)")
+
+    result = figures.values
+    result["missing"] = figures.missing
     timing_met = all(result[f"{c}_{k}_wns"] is not None and result[f"{c}_{k}_wns"] >= 0
-                     for c in CORNERS for k in CHECKS)
+                     and result[f"{c}_{k}_tns"] == 0 for c in CORNERS for k in CHECKS)
     result["signed_off"] = (result["finished"] and result["unrouted"] == 0
                             and result["drc"] == 0 and timing_met and result["eq"] == 0)
     return result
@@ -98,27 +186,42 @@ def cell(value, digits=1):
     return str(value)
 
 
+EQ_WORDS = {0: "equal", 1: "differ", 2: "no answer", 3: "netlist refused", 4: "job refused",
+            5: "not run"}
+
+
 def row(result):
-    eq = {None: "not run", 0: "equal", 1: "differ", 2: "no answer"}.get(result["eq"], f"exit {result['eq']}")
-    fields = [result["unit"], cell(result.get("synth_cells")), cell(result.get("cells")),
+    eq = "-" if result["eq"] is None else EQ_WORDS.get(result["eq"], f"exit {result['eq']}")
+    fields = [result["unit"], cell(result["synth_cells"]), cell(result["cells"]),
               "yes" if result["unrouted"] == 0 else cell(result["unrouted"]), cell(result["drc"])]
     for corner in CORNERS:
         for check in CHECKS:
             key = f"{corner}_{check}"
             fields.append(f"{cell(result[key + '_wns'])}/{cell(result[key + '_tns'])}")
+    fields.append("/".join(cell(result[f"{step}_seconds"]) for step in STEPS))
+    memory = [m for m in (result["synth_memory"], result["layout_memory"]) if m is not None]
+    fields.append(cell(max(memory)) if len(memory) == 2 else "-")
     fields += [eq, "yes" if result["signed_off"] else "no"]
     return fields
 
 
 HEADER = ["unit", "synth cells", "layout cells", "routed", "DRC",
-          "WC setup", "WC hold", "BC setup", "BC hold", "equivalence", "signed off"]
+          "WC setup", "WC hold", "BC setup", "BC hold", "time s", "peak MB",
+          "equivalence", "signed off"]
 
 
 def print_table(results):
     rows = [HEADER] + [row(r) for r in results]
     widths = [max(len(r[i]) for r in rows) for i in range(len(HEADER))]
     for fields in rows:
-        print("  ".join(f.ljust(w) for f, w in zip(fields, widths)))
+        print("  ".join(f.ljust(w) for f, w in zip(fields, widths)).rstrip())
+    for result in results:
+        for what in result["missing"]:
+            print(f"pnr_report: {result['unit']}: no {what}", file=sys.stderr)
+
+
+def passed(result):
+    return result["signed_off"] and not result["missing"]
 
 
 # =============================================================================
@@ -188,12 +291,12 @@ def main(argv):
         result = unit_result(unit_dir, unit)
         (unit_dir / "result.json").write_text(json.dumps(result, indent=1) + "\n")
         print_table([result])
-        return 0 if result["signed_off"] else 1
+        return 0 if passed(result) else 1
     if command == "summary":
         build = Path(argv[2])
         results = [unit_result(build / unit, unit) for unit in argv[3:]]
         print_table(results)
-        return 0 if all(r["signed_off"] for r in results) else 1
+        return 0 if all(passed(r) for r in results) else 1
     if command == "paths":
         build = Path(argv[2])
         for unit in argv[3:]:
