@@ -147,7 +147,8 @@ module lv_pred_table (
   reg lv_wr_back_q;
   reg [LV_SIZE_W-1:0] lv_wr_size_q;
   reg lv_trn_valid_q;
-  reg [LV_FB_SLOTS*PC_W-1:0] lv_trn_spc_q;
+  reg [PC_W-1:0] lv_trn_pc_q;
+  reg [LV_FB_SLOTS*LV_FB_HW_W-1:0] lv_trn_off_q;
   reg [LV_FB_SLOTS-1:0] lv_trn_cond_q;
   reg [LV_FB_SLOTS-1:0] lv_trn_taken_q;
   reg [LV_PRED_META_W-1:0] lv_trn_meta_q;
@@ -155,29 +156,9 @@ module lv_pred_table (
   reg lv_div_valid_q;
   reg [PC_W-1:0] lv_div_pc_q;
 
-  // PC incrementer
-  `include "lv_pc_inc.vh"
-
-  // Slot PC in halfwords, the block start plus the slot offset
-  function [PC_W-1:0] slot_pc;
-    input [PC_W-1:0] start;
-    input [LV_FB_HW_W-1:0] off;
-    reg [LV_FB_HW_W:0] low;
-    begin
-      low = {1'b0, start[LV_FB_HW_W-1:0]} + {1'b0, off};
-      slot_pc = {
-        (low[LV_FB_HW_W] ? inc_hi(start[PC_W-1:LV_FB_HW_W]) : start[PC_W-1:LV_FB_HW_W]),
-        low[LV_FB_HW_W-1:0]
-      };
-    end
-  endfunction
-
-  wire [PC_W-1:0] lv_spc0 = slot_pc(
-      lv_pred_trn_pc[LV_VA_W-1:1], lv_pred_trn_slot[LV_SI_OFF_LO+:LV_FB_HW_W]
-  );
-  wire [PC_W-1:0] lv_spc1 = slot_pc(
-      lv_pred_trn_pc[LV_VA_W-1:1], lv_pred_trn_slot[LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W]
-  );
+  wire [LV_FB_SLOTS*LV_FB_HW_W-1:0] lv_trn_off_in = {
+    lv_pred_trn_slot[LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W], lv_pred_trn_slot[LV_SI_OFF_LO+:LV_FB_HW_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +182,8 @@ module lv_pred_table (
       lv_wr_size_q   <= lv_conv_wr_size;
     end
     if (lv_pred_trn_valid) begin
-      lv_trn_spc_q   <= {lv_spc1, lv_spc0};
+      lv_trn_pc_q    <= lv_pred_trn_pc[LV_VA_W-1:1];
+      lv_trn_off_q   <= lv_trn_off_in;
       lv_trn_cond_q  <= lv_pred_trn_cond;
       lv_trn_taken_q <= lv_pred_trn_taken;
       lv_trn_meta_q  <= lv_pred_trn_meta;
@@ -331,6 +313,26 @@ module lv_pred_table (
     end
   endfunction
 
+  // PC incrementer
+  `include "lv_pc_inc.vh"
+
+  // Slot PCs in halfwords, the block start plus the slot offset. They are
+  // formed from the arrival registers beside the table read of the slot entry.
+  wire [HI_W-1:0] lv_trn_hi = lv_trn_pc_q[PC_W-1:LV_FB_HW_W];
+  wire [HI_W-1:0] lv_trn_hi1 = inc_hi(lv_trn_hi);
+  reg [LV_FB_SLOTS*PC_W-1:0] lv_trn_spc;
+  reg [LV_FB_HW_W:0] lv_trn_low;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < LV_FB_SLOTS; p = p + 1) begin
+      lv_trn_low = {1'b0, lv_trn_pc_q[LV_FB_HW_W-1:0]} + {1'b0, lv_trn_off_q[p*LV_FB_HW_W+:LV_FB_HW_W]};
+      lv_trn_spc[p*PC_W+:PC_W] = {
+        (lv_trn_low[LV_FB_HW_W] ? lv_trn_hi1 : lv_trn_hi), lv_trn_low[LV_FB_HW_W-1:0]
+      };
+    end
+  end
+
   reg [LV_FB_SLOTS-1:0] lv_ev;
   reg [LV_FB_SLOTS-1:0] lv_up;
   reg [LV_FB_SLOTS-1:0] lv_down;
@@ -347,7 +349,7 @@ module lv_pred_table (
       lv_sm = lv_trn_meta_q[s*LV_PRED_SM_W+:LV_PRED_SM_W];
       lv_se = lv_sm[LV_PRED_SM_ENTRY_HI:LV_PRED_SM_ENTRY_LO];
       lv_ev[s] = lv_trn_valid_q && lv_trn_cond_q[s] && lv_sm[LV_PRED_SM_HIT] &&
-          lv_tab_valid_q[lv_se] && (lv_tab_pc_q[lv_se] == lv_trn_spc_q[s*PC_W+:PC_W]);
+          lv_tab_valid_q[lv_se] && (lv_tab_pc_q[lv_se] == lv_trn_spc[s*PC_W+:PC_W]);
       lv_ev_idx[s*IDX_W+:IDX_W] = lv_se;
       lv_up[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] != lv_trn_taken_q[s]);
       lv_down[s] = lv_ev[s] && (lv_sm[LV_PRED_SM_DIR] == lv_trn_taken_q[s]) &&
