@@ -239,4 +239,12 @@ CR-23  The f2 block register kept +5.5 ps into the FTQ   Timing        The rest 
                                                                        selects                                      cycles from reset. ``make synth``: worst
                                                                                                                     +10.3, no f2 path into the FTQ among the
                                                                                                                     worst
+CR-25  Under the block budget of 1000 ps on every        Timing        The block start and the two slot offsets     ``make pnr UNIT=lv_pred`` with the derived
+       input, the training register                                    are registered on arrival, and the slot PCs  budgets: no register path misses (worst
+       ``u_table.lv_trn_spc_q`` of ``lv_pred`` missed                  are formed in the training cycle beside the  register end ``u_match.lv_blk_hi1_p1`` +171.3
+       by 3.1 ps at WC in the unit's layout, on the                    table read of each slot's entry. Events,     at WC), equivalence proved. ``unit_pred_*``,
+       path from ``lv_pred_trn_pc`` through the slot PC                draws and counter writes keep their cycles   ``unit_predrgn_*``, ``pred_*`` with their
+       increment                                                                                                    ``_stress`` and ``_reset`` runs, ``prand_1``
+                                                                                                                    to ``prand_30``, ``kern_hammock``,
+                                                                                                                    ``kern_throttle``, ``make measure-pred``
 =====  ================================================  ============  ===========================================  =============================================

@@ -201,7 +201,9 @@ candidate of a type 2 guard in slot 0 compares slot 1's BTB target with the reco
 every entry, and slot 0's entry vector picks the result. Both rely on guard PCs being unique in
 the table, so that each slot's entry vector is one-hot or zero. Every carry longer than five bits (block window, guard
 fall-through, slot PCs) is built as a prefix incrementer from registered values, because a
-ripple carry over 59 bits does not fit the cycle.
+ripple carry over 59 bits does not fit the cycle. The trained block's start PC and slot offsets
+are registered as they arrive, and the slot PCs are formed in the training cycle beside the table
+read of each slot's entry.
 
 Connections
 ===========
