@@ -27,7 +27,8 @@ set_clock_uncertainty -hold  $hold_margin  [get_clocks clk_io]
 # =============================================================================
 
 # Each row of budgets.tsv gives the delays of one port group of one unit, taken from the
-# block run. A port that no row names keeps the 40% budget of the block.
+# block run. A row of one bit follows the row of its port and replaces its delays. A port
+# that no row names keeps the 40% budget of the block.
 # current_design gives an object in synthesis and a name in the router
 set design  [current_design]
 catch {set design [get_name $design]}
