@@ -50,7 +50,11 @@ foreach line [split [read $handle] "\n"] {
   if {$unit ne $design} {
     continue
   }
-  set ports [get_ports -quiet [list $port $port\[*\]]]
+  if {[string match {*\[*} $port]} {
+    set ports [get_ports -quiet $port]
+  } else {
+    set ports [get_ports -quiet [list $port $port\[*\]]]
+  }
   if {[llength $ports] == 0} {
     continue
   }
