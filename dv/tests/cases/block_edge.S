@@ -69,12 +69,7 @@ skip_three:
 next_three:
 
 # Next xorshift value
-        slli    t0, s2, 13
-        xor     s2, s2, t0
-        srli    t0, s2, 7
-        xor     s2, s2, t0
-        slli    t0, s2, 17
-        xor     s2, s2, t0
+        XORSHIFT_WITH(s2, t0)
         j       page_tail
 
 # Loop exit branch on the last halfword of a page

@@ -30,12 +30,7 @@ test_main:
         li      s2, 0x2545f4914f6cdd1d
         li      s4, 0
         li      t1, PASSES
-1:      slli    t0, s2, 13
-        xor     s2, s2, t0
-        srli    t0, s2, 7
-        xor     s2, s2, t0
-        slli    t0, s2, 17
-        xor     s2, s2, t0
+1:      XORSHIFT_WITH(s2, t0)
         srli    t2, s2, 31
         andi    t2, t2, 1
         seqz    t0, t2

@@ -37,12 +37,7 @@ arm:
 
 # Hammocks on xorshift bits, counted with and without branches
 loop:
-        slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
+        XORSHIFT(s2)
         andi    t0, s2, 1
         add     s6, s6, t0
         beqz    t0, else_one

@@ -31,12 +31,7 @@ test_main:
         TEST_CASE(1)
 
 loop:
-        slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
+        XORSHIFT(s2)
         andi    t0, s2, 7
         bnez    t0, else_one
         li      t1, 1

@@ -24,12 +24,7 @@ test_main:
         li      s6, 0
         li      s7, 0
 iteration:
-        slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
+        XORSHIFT(s2)
         srli    s3, s2, 29
         andi    s3, s3, 1
         beqz    s3, 1f

@@ -32,12 +32,7 @@ test_main:
 pass:
         li      t0, ELEMENTS
         mv      t3, s0
-1:      slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
+1:      XORSHIFT(s2)
         sd      s2, 0(t3)
         addi    t3, t3, 8
         addi    t0, t0, -1

@@ -9,15 +9,6 @@
 # block, line or page end, so each mispredict restarts fetch on a straddle.
 # s3 counts the taken paths and s6 counts the same bits without branching.
 
-        .macro  XORSHIFT
-        slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
-        .endm
-
         .text
         .globl  test_main
 test_main:
@@ -34,7 +25,7 @@ page_one:
 
 # Branch on bit 0, fall-through across a line end, target across a page end
 loop:
-        XORSHIFT
+        XORSHIFT(s2)
         andi    t0, s2, 1
         FULL(add   s6, s6, t0)
         FULL(bnez  t0, taken_page)

@@ -43,12 +43,7 @@ pass:
         ld      s11, 0(s7)
         li      s8, INNER
 inner:
-        slli    t1, s2, 13
-        xor     s2, s2, t1
-        srli    t1, s2, 7
-        xor     s2, s2, t1
-        slli    t1, s2, 17
-        xor     s2, s2, t1
+        XORSHIFT(s2)
         andi    t2, s2, 1
         add     s6, s6, t2
         beqz    t2, skip

@@ -35,12 +35,7 @@ test_main:
         andi    t2, t2, NODES - 1
         slli    t2, t2, 6
         add     t2, t2, s0
-        slli    t3, s2, 13
-        xor     s2, s2, t3
-        srli    t3, s2, 7
-        xor     s2, s2, t3
-        slli    t3, s2, 17
-        xor     s2, s2, t3
+        XORSHIFT_WITH(s2, t3)
         slli    t4, t0, 6
         add     t4, t4, s0
         sd      t1, 0(t4)
@@ -59,12 +54,7 @@ test_main:
 walk:
         ld      t0, 8(s1)
         ld      t1, 0(s1)
-        slli    t4, s8, 13
-        xor     s8, s8, t4
-        srli    t4, s8, 7
-        xor     s8, s8, t4
-        slli    t4, s8, 17
-        xor     s8, s8, t4
+        XORSHIFT_WITH(s8, t4)
         xor     t0, t0, s8
         andi    t2, t0, 1
         beqz    t2, keep
@@ -85,12 +75,7 @@ keep:
 2:      ld      t0, 8(s6)
         ld      t1, 0(s6)
         ld      t2, 16(s6)
-        slli    t4, s8, 13
-        xor     s8, s8, t4
-        srli    t4, s8, 7
-        xor     s8, s8, t4
-        slli    t4, s8, 17
-        xor     s8, s8, t4
+        XORSHIFT_WITH(s8, t4)
         xor     t0, t0, s8
         andi    t3, t0, 1
         add     s7, s7, t3

@@ -20,14 +20,6 @@
 #define STEPS      2450
 #endif
 
-#define XORSHIFT(reg)           \
-        slli    t4, reg, 13;    \
-        xor     reg, reg, t4;   \
-        srli    t4, reg, 7;     \
-        xor     reg, reg, t4;   \
-        slli    t4, reg, 17;    \
-        xor     reg, reg, t4
-
         .text
         .globl  test_main
 test_main:
@@ -44,7 +36,7 @@ test_main:
         andi    t2, t2, NODES - 1
         slli    t2, t2, 6
         add     t2, t2, s0
-        XORSHIFT(s2)
+        XORSHIFT_WITH(s2, t4)
         slli    t3, t0, 6
         add     t3, t3, s0
         sd      t1, 0(t3)
@@ -63,7 +55,7 @@ test_main:
         li      s8, STEP_SEED
 walk:
         ld      t0, 8(s1)
-        XORSHIFT(s8)
+        XORSHIFT_WITH(s8, t4)
         xor     t0, t0, s8
         andi    t2, t0, 1
         add     s7, s7, t2

@@ -16,14 +16,6 @@
 #define OFFSET_MASK 0x1fffff
 #define RET_WORD  0x00008067
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
         .option norvc
         .text
         .globl  test_main

@@ -45,18 +45,6 @@
 # lui t5 whose upper half is c.addi a3, 1
 #define LUI_OVER  0x06850
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
-#define BIT(n)                  \
-        srli    t0, s2, n;      \
-        andi    t0, t0, 1
-
         .option norvc
         .text
         .globl  test_main

@@ -11,18 +11,6 @@
 #define PASSES  500
 #define CHAIN   15
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
-#define BIT(n)                  \
-        srli    t0, s2, n;      \
-        andi    t0, t0, 1
-
 #define RVC(...)  .option push; .option rvc; __VA_ARGS__; .option pop
 
         .option norvc

@@ -12,14 +12,6 @@
 #define PASSES  500
 #define WORDS   7
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
         .option norvc
         .text
         .globl  test_main

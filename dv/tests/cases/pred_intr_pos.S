@@ -14,14 +14,6 @@
 
 #define PASSES  100
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
 # Body instruction n of a body that raises msip at position at
 .macro  STEP n, at, op
         .if \n == \at

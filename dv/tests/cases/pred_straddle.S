@@ -11,14 +11,6 @@
 
 #define PASSES  600
 
-#define XORSHIFT(reg)           \
-        slli    t1, reg, 13;    \
-        xor     reg, reg, t1;   \
-        srli    t1, reg, 7;     \
-        xor     reg, reg, t1;   \
-        slli    t1, reg, 17;    \
-        xor     reg, reg, t1
-
 # Six 32-bit instructions and one compressed one, 26 bytes, then the bit of
 # s2 selected by shift in t0
 #define PICK(shift)             \

@@ -87,6 +87,19 @@
 #define CHECK_TVAL_REG(reg) ld t5, lv_last_tval; CHECKR(t5, reg)
 #define CHECK_EPC_REG(reg)  ld t5, lv_last_epc; CHECKR(t5, reg)
 
+/* Xorshift step of a 64-bit random state, through a scratch register */
+#define XORSHIFT_WITH(reg, scratch)        \
+        slli    scratch, reg, 13;          \
+        xor     reg, reg, scratch;         \
+        srli    scratch, reg, 7;           \
+        xor     reg, reg, scratch;         \
+        slli    scratch, reg, 17;          \
+        xor     reg, reg, scratch
+#define XORSHIFT(reg)  XORSHIFT_WITH(reg, t1)
+
+/* Bit n of the random state in s2, into t0 */
+#define BIT(n)  srli t0, s2, n; andi t0, t0, 1
+
 /* Pad with c.nop so that the next byte sits exactly back bytes before an
  * align-byte boundary. The pad is never executed, the code jumps over it. */
 #define PAD_BEFORE(align, back)  .balign align; .fill ((align) - (back)) / 2, 2, 0x0001
