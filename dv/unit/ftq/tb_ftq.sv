@@ -583,7 +583,24 @@ endtask
 // History and return-stack models (the tables' side)
 // =============================================================================
 
-// History states are kept here and handed to the FTQ as tokens with a check word
+// Model states are kept here and handed to the FTQ as tokens, each an id
+// under a check word, with zeros above
+localparam logic [63:0] HIST_SALT = 64'h1234_5678_9abc_def0;
+localparam logic [63:0] RAS_SALT  = 64'h0fed_cba9_8765_4321;
+
+function automatic logic [63:0] state_token(input int id, input logic [63:0] salt);
+    longint unsigned check;
+    check = mix64(64'(id) ^ salt);
+    return {check[31:0], id};
+endfunction
+
+function automatic bit token_sound(input logic [63:0] token, input logic [63:0] salt);
+    logic [63:0] expected;
+    expected = state_token(int'(token[31:0]), salt);
+    return token[63:32] === expected[63:32];
+endfunction
+
+// History states
 typedef struct {
     longint unsigned bits;
     int              length;
@@ -596,17 +613,13 @@ int    hist_spec;
 hist_t hist_cmt;
 
 function automatic logic [HIST_W-1:0] hist_token(input int id);
-    longint unsigned check;
-    check = mix64(64'(id) ^ 64'h1234_5678_9abc_def0);
-    return {226'd0, check[31:0], id};
+    return {{(HIST_W - 64){1'b0}}, state_token(id, HIST_SALT)};
 endfunction
 
 function automatic int token_id(input logic [HIST_W-1:0] token);
-    longint unsigned check;
-    int              id;
-    id    = int'(token[31:0]);
-    check = mix64(64'(id) ^ 64'h1234_5678_9abc_def0);
-    if (token[63:32] !== check[31:0] || token[HIST_W-1:64] !== '0 || !hist_state.exists(id))
+    int id;
+    id = int'(token[31:0]);
+    if (!token_sound(token[63:0], HIST_SALT) || token[HIST_W-1:64] !== '0 || !hist_state.exists(id))
         return -1;
     return id;
 endfunction
@@ -656,17 +669,13 @@ int     ras_spec;
 stack_t ras_cmt;
 
 function automatic logic [RAS_W-1:0] ras_token(input int id);
-    longint unsigned check;
-    check = mix64(64'(id) ^ 64'h0fed_cba9_8765_4321);
-    return {5'd0, check[31:0], id};
+    return {{(RAS_W - 64){1'b0}}, state_token(id, RAS_SALT)};
 endfunction
 
 function automatic int ras_id(input logic [RAS_W-1:0] token);
-    longint unsigned check;
-    int              id;
-    id    = int'(token[31:0]);
-    check = mix64(64'(id) ^ 64'h0fed_cba9_8765_4321);
-    if (token[63:32] !== check[31:0] || token[RAS_W-1:64] !== '0 || !ras_state.exists(id))
+    int id;
+    id = int'(token[31:0]);
+    if (!token_sound(token[63:0], RAS_SALT) || token[RAS_W-1:64] !== '0 || !ras_state.exists(id))
         return -1;
     return id;
 endfunction
