@@ -1082,6 +1082,15 @@ endtask
 // Model
 // =============================================================================
 
+// Every checkpoint free and the target queue empty
+task automatic empty_ckpt_tq();
+    for (int k = 0; k < LV_CKPT_N; k++) held[k] = 1'b0;
+    held_n = 0;
+    tq_tail = 0;
+    tq_head = 0;
+    tq_release = 0;
+endtask
+
 task automatic model_reset();
     for (int c = 0; c < 2; c++) begin
         for (int l = 0; l < 32; l++) begin
@@ -1102,11 +1111,7 @@ task automatic model_reset();
         list_cmt[c] = 0;
         list_tail[c] = list_n[c];
     end
-    for (int k = 0; k < LV_CKPT_N; k++) held[k] = 1'b0;
-    held_n = 0;
-    tq_tail = 0;
-    tq_head = 0;
-    tq_release = 0;
+    empty_ckpt_tq();
     blk_start = 1'b1;
     rob.delete();
     pend.delete();
@@ -1455,9 +1460,8 @@ task automatic drive_idle();
     bred = 1'b0;
 endtask
 
-task automatic drive_ib();
-    int n;
-    int ckpts;
+// Instruction buffer with no group offered
+task automatic clear_ib(input logic [LV_DISP_N*LV_SLOT_W-1:0] br_slot);
     lv_ib_valid = 0;
     lv_ib_pc = 0;
     lv_ib_insn = 0;
@@ -1466,9 +1470,15 @@ task automatic drive_ib();
     lv_ib_blk_end = 0;
     lv_ib_pred_taken = 0;
     lv_ib_pred_target = 0;
-    lv_ib_br_slot = {LV_DISP_N{LV_SLOT_NONE}};
+    lv_ib_br_slot = br_slot;
     lv_ib_flt = 0;
     lv_ib_tval = 0;
+endtask
+
+task automatic drive_ib();
+    int n;
+    int ckpts;
+    clear_ib({LV_DISP_N{LV_SLOT_NONE}});
 
     // The offered group only grows until it is taken
     if (offered_n == 0) begin
@@ -1859,11 +1869,7 @@ task automatic end_of_cycle();
                 writer[c][l] = -1;
             end
         end
-        for (int k = 0; k < LV_CKPT_N; k++) held[k] = 1'b0;
-        held_n = 0;
-        tq_tail = 0;
-        tq_head = 0;
-        tq_release = 0;
+        empty_ckpt_tq();
         list_head[0] = list_cmt[0];
         list_head[1] = list_cmt[1];
         flush_front();
@@ -1976,17 +1982,7 @@ initial begin
     drive_idle();
     lv_dis_ready = 1'b0;
     lv_tq_head = 0;
-    lv_ib_valid = 0;
-    lv_ib_pc = 0;
-    lv_ib_insn = 0;
-    lv_ib_rvc = 0;
-    lv_ib_ftq_idx = 0;
-    lv_ib_blk_end = 0;
-    lv_ib_pred_taken = 0;
-    lv_ib_pred_target = 0;
-    lv_ib_br_slot = 0;
-    lv_ib_flt = 0;
-    lv_ib_tval = 0;
+    clear_ib(0);
 
     // Power-on reset with traffic offered to a block that must not take it
     rst_n = 1'b0;
