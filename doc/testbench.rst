@@ -13,7 +13,9 @@ edge it passes the block's outputs of the cycle that ends to the harness, and wr
 partners' outputs for the next cycle with nonblocking assignments, so no partner output depends
 on a block output of the same cycle. The checker ``lv_port_chk`` is bound into ``lv_fe_top`` and
 holds the port rules of the interface specification as concurrent assertions. The other bound
-checkers are listed in section Bound checkers.
+checkers are listed in section Bound checkers. The port signals and the instance of the block are
+in ``dv/tb/lv_fe_top_dut.svh``, which the X-reset testbench of the block netlist
+(``dv/gl/lv_xreset_tb.sv``) includes as well.
 
 The parameters of ``tb`` are listed below. They are set on the simulator command line, and the
 sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes ``TAGE_NUM`` to

@@ -37,6 +37,8 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
 # The throttle's observation point is probed in builds that have the unit
 COVER_OBS_SV := $(if $(wildcard $(ROOT)/rtl/thr/lv_thr.v),$(ROOT)/dv/harness/cover_monitor.sv)
 TB_SV        += $(COVER_OBS_SV)
+TB_INC       := $(ROOT)/dv/tb
+TB_SVH       := $(TB_INC)/lv_fe_top_dut.svh
 TB_RTL      ?= -F $(RTL_F) $(MODELS)
 HARNESS_CPP := $(filter-out %/be_selftest.cpp,$(sort $(wildcard $(ROOT)/dv/harness/*.cpp)))
 HARNESS_H   := $(wildcard $(ROOT)/dv/harness/*.h)
@@ -288,7 +290,7 @@ test_log  = $(PROGS_PATH)/$(call test_prog,$(1)).spike.log
 define run_test
 	@mkdir -p $(TEST_OUT)/$(1)
 	@cd $(ROOT) && start=$$(date +%s) && \
-	$(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(6) -I$(INC) $(TB_RTL) $(TB_SV) \
+	$(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(6) -I$(INC) -I$(TB_INC) $(TB_RTL) $(TB_SV) \
 	    $(SIM_DPI_LIB) $(HARNESS_LIB) $(SIM_TOP) tb $(SIM_SEED) $(4) +test=$(1) \
 	    +elf=$(2) +spike_log=$(3) +seed=$(4) $(5) \
 	    > $(TEST_OUT)/$(1)/sim.log 2>&1; \
@@ -302,7 +304,7 @@ endef
 
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(RUN_TESTS))): $(TEST_OUT)/%/result: \
     $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
-    $(HARNESS_LIB).so $(TB_SV)
+    $(HARNESS_LIB).so $(TB_SV) $(TB_SVH)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
 	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)
 
@@ -341,9 +343,9 @@ VL_CXXFLAGS    ?= -std=c++17 -O2 -frounding-math -I$(ROOT)/dv/harness
 
 .PHONY: vl-build vl-sim
 
-$(VL_DIR)/Vtb: $(HARNESS_CPP) $(HARNESS_H) $(TB_SV)
+$(VL_DIR)/Vtb: $(HARNESS_CPP) $(HARNESS_H) $(TB_SV) $(TB_SVH)
 	@mkdir -p $(VL_DIR)
-	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) -I$(INC) $(TB_RTL) $(TB_SV) $(HARNESS_CPP) \
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) -I$(INC) -I$(TB_INC) $(TB_RTL) $(TB_SV) $(HARNESS_CPP) \
 	    -CFLAGS "$(VL_CXXFLAGS)" -Mdir $(VL_DIR) > $(VL_DIR)/build.log 2>&1 \
 	    || { tail -40 $(VL_DIR)/build.log; exit 1; }
 

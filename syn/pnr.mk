@@ -90,7 +90,7 @@ gl-test: $(GL_DIR)/lv_fe_top.v
 
 gl-xreset: $(GL_DIR)/lv_fe_top.v
 	cd $(GL_DIR) && $(SIM) $(SIM_FLAGS) $(SIM_GL_FLAGS) $(SIM_TB_FLAGS) lv_fe_top.v $(GL_CELLS) \
-	    $(MODELS) $(SYN_ROOT)/dv/gl/lv_xreset_tb.sv $(SIM_TOP) lv_xreset_tb $(SIM_SEED) 1 \
+	    $(MODELS) -I$(SYN_ROOT)/dv/tb $(SYN_ROOT)/dv/gl/lv_xreset_tb.sv $(SIM_TOP) lv_xreset_tb $(SIM_SEED) 1 \
 	    > $(GL_DIR)/xreset.log 2>&1; status=$$?; tail -3 $(GL_DIR)/xreset.log; exit $$status
 
 # =============================================================================

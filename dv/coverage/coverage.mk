@@ -61,9 +61,9 @@ COV_RTL_SRC := $(wildcard $(RTL_ROOT)/*.v $(RTL_ROOT)/*/*.v $(INC)/*.vh) $(MODEL
 COV_THR_VL  := $(COV_DIR)/vl_thr
 COV_CRIT_VL := $(COV_DIR)/vl_crit
 
-$(COV_TOP_VL)/Vtb: $(HARNESS_CPP) $(HARNESS_H) $(TB_SV) $(RTL_F) $(COV_RTL_SRC)
+$(COV_TOP_VL)/Vtb: $(HARNESS_CPP) $(HARNESS_H) $(TB_SV) $(TB_SVH) $(RTL_F) $(COV_RTL_SRC)
 	@mkdir -p $(@D)
-	cd $(ROOT) && $(VERILATOR) $(COV_VL_FLAGS) -I$(INC) $(TB_RTL) $(TB_SV) $(HARNESS_CPP) \
+	cd $(ROOT) && $(VERILATOR) $(COV_VL_FLAGS) -I$(INC) -I$(TB_INC) $(TB_RTL) $(TB_SV) $(HARNESS_CPP) \
 	    -CFLAGS "$(COV_VL_CXXFLAGS)" -Mdir $(@D) > $(@D)/build.log 2>&1 \
 	    || { tail -40 $(@D)/build.log; exit 1; }
 

@@ -179,132 +179,34 @@ always @(posedge clk or negedge clk) begin
 end
 
 // =============================================================================
-// Block ports
+// Block under test
 // =============================================================================
 
-wire                lv_axi_arvalid;
-wire [2:0]          lv_axi_arid;
-wire [55:0]         lv_axi_araddr;
-wire [7:0]          lv_axi_arlen;
-wire [2:0]          lv_axi_arsize;
-wire [1:0]          lv_axi_arburst;
-wire [2:0]          lv_axi_arprot;
-wire                lv_axi_rready;
-wire                lv_ptw_req_valid;
-wire [63:0]         lv_ptw_req_vaddr;
-wire [63:0]         lv_ptw_req_satp;
-wire [1:0]          lv_ptw_req_priv;
-wire                lv_dis_valid;
-wire [5:0]          lv_dis_slot_valid;
-wire [6*64-1:0]     lv_dis_pc;
-wire [6*32-1:0]     lv_dis_insn;
-wire [5:0]          lv_dis_rvc;
-wire [6*4-1:0]      lv_dis_fu;
-wire [6*6-1:0]      lv_dis_op;
-wire [6*32-1:0]     lv_dis_imm;
-wire [5:0]          lv_dis_use_imm;
-wire [5:0]          lv_dis_src1_valid;
-wire [5:0]          lv_dis_src1_class;
-wire [6*8-1:0]      lv_dis_src1_preg;
-wire [5:0]          lv_dis_src2_valid;
-wire [5:0]          lv_dis_src2_class;
-wire [6*8-1:0]      lv_dis_src2_preg;
-wire [5:0]          lv_dis_src3_valid;
-wire [5:0]          lv_dis_src3_class;
-wire [6*8-1:0]      lv_dis_src3_preg;
-wire [5:0]          lv_dis_dst_valid;
-wire [5:0]          lv_dis_dst_class;
-wire [6*5-1:0]      lv_dis_dst_lreg;
-wire [6*8-1:0]      lv_dis_dst_preg;
-wire [6*8-1:0]      lv_dis_dst_old;
-wire [6*3-1:0]      lv_dis_cfi;
-wire [6*2-1:0]      lv_dis_br_slot;
-wire [5:0]          lv_dis_pred_taken;
-wire [6*64-1:0]     lv_dis_pred_target;
-wire [5:0]          lv_dis_ckpt_valid;
-wire [6*4-1:0]      lv_dis_ckpt;
-wire [5:0]          lv_dis_tq_valid;
-wire [6*6-1:0]      lv_dis_tq_idx;
-wire [5:0]          lv_dis_blk_end;
-wire [6*2-1:0]      lv_dis_flt;
-wire [6*64-1:0]     lv_dis_tval;
-wire [6*2-1:0]      lv_dis_role;
-wire [6*4-1:0]      lv_dis_gtag;
-wire [5:0]          lv_dis_path;
-wire                lv_rgn_valid;
-wire [3:0]          lv_rgn_gtag;
-wire                lv_rgn_diverged;
-wire                lv_csr_req_ready;
-wire                lv_csr_resp_valid;
-wire [63:0]         lv_csr_resp_rdata;
-wire                lv_csr_resp_err;
+`include "lv_fe_top_dut.svh"
 
-// Partner outputs, registered at the rising edge
+// Handshake outputs of the partners, registered at the rising edge
 reg                 lv_axi_arready_q;
 reg                 lv_axi_rvalid_q;
-reg  [2:0]          lv_axi_rid;
-reg  [127:0]        lv_axi_rdata;
-reg  [1:0]          lv_axi_rresp;
-reg                 lv_axi_rlast;
 reg                 lv_ptw_req_ready_q;
 reg                 lv_ptw_resp_valid_q;
-reg  [43:0]         lv_ptw_resp_ppn;
-reg  [1:0]          lv_ptw_resp_level;
-reg  [7:0]          lv_ptw_resp_perm;
-reg                 lv_ptw_resp_pf;
-reg                 lv_ptw_resp_af;
 reg                 lv_dis_ready_q;
 reg                 lv_rgn_ready_q;
 reg  [1:0]          lv_res_valid_q;
-reg  [2*4-1:0]      lv_res_ckpt;
-reg  [2*6-1:0]      lv_res_tq_idx;
-reg  [1:0]          lv_res_taken;
-reg  [2*64-1:0]     lv_res_target;
-reg  [1:0]          lv_res_mispredict;
-reg  [1:0]          lv_res_diverged;
-reg  [1:0]          lv_res_oldq;
 reg  [5:0]          lv_ret_valid_q;
-reg  [5:0]          lv_ret_tq_valid;
-reg  [6*6-1:0]      lv_ret_tq_idx;
-reg  [5:0]          lv_ret_blk_end;
-reg  [6*64-1:0]     lv_ret_pc;
-reg  [5:0]          lv_ret_rvc;
-reg  [6*3-1:0]      lv_ret_cfi;
-reg  [6*2-1:0]      lv_ret_br_slot;
-reg  [5:0]          lv_ret_taken;
-reg  [6*64-1:0]     lv_ret_target;
-reg  [5:0]          lv_ret_dst_valid;
-reg  [5:0]          lv_ret_dst_class;
-reg  [6*5-1:0]      lv_ret_dst_lreg;
-reg  [6*8-1:0]      lv_ret_dst_preg;
-reg  [6*8-1:0]      lv_ret_dst_old;
-reg  [5:0]          lv_ret_false_path;
-reg  [6*2-1:0]      lv_ret_role;
 reg                 lv_bred_valid_q;
-reg  [2:0]          lv_bred_kind;
-reg  [63:0]         lv_bred_target;
-reg  [1:0]          lv_bred_priv;
-reg  [63:0]         lv_bred_satp;
-reg                 lv_bred_sf_vaddr_valid;
-reg  [63:0]         lv_bred_sf_vaddr;
-reg                 lv_bred_sf_asid_valid;
-reg  [15:0]         lv_bred_sf_asid;
 reg                 lv_csr_req_valid_q;
-reg  [11:0]         lv_csr_req_addr;
-reg                 lv_csr_req_write;
-reg  [63:0]         lv_csr_req_wdata;
 
 // Partners share rst_n, so their valid and ready outputs drop with it at once
-wire                lv_axi_arready    = rst_n & lv_axi_arready_q;
-wire                lv_axi_rvalid     = rst_n & lv_axi_rvalid_q;
-wire                lv_ptw_req_ready  = rst_n & lv_ptw_req_ready_q;
-wire                lv_ptw_resp_valid = rst_n & lv_ptw_resp_valid_q;
-wire                lv_dis_ready      = rst_n & lv_dis_ready_q;
-wire                lv_rgn_ready      = rst_n & lv_rgn_ready_q;
-wire [1:0]          lv_res_valid      = {2{rst_n}} & lv_res_valid_q;
-wire [5:0]          lv_ret_valid      = {6{rst_n}} & lv_ret_valid_q;
-wire                lv_bred_valid     = rst_n & lv_bred_valid_q;
-wire                lv_csr_req_valid  = rst_n & lv_csr_req_valid_q;
+assign lv_axi_arready    = rst_n & lv_axi_arready_q;
+assign lv_axi_rvalid     = rst_n & lv_axi_rvalid_q;
+assign lv_ptw_req_ready  = rst_n & lv_ptw_req_ready_q;
+assign lv_ptw_resp_valid = rst_n & lv_ptw_resp_valid_q;
+assign lv_dis_ready      = rst_n & lv_dis_ready_q;
+assign lv_rgn_ready      = rst_n & lv_rgn_ready_q;
+assign lv_res_valid      = {2{rst_n}} & lv_res_valid_q;
+assign lv_ret_valid      = {6{rst_n}} & lv_ret_valid_q;
+assign lv_bred_valid     = rst_n & lv_bred_valid_q;
+assign lv_csr_req_valid  = rst_n & lv_csr_req_valid_q;
 
 initial begin
     lv_axi_arready_q    = 1'b0;
@@ -318,127 +220,6 @@ initial begin
     lv_bred_valid_q     = 1'b0;
     lv_csr_req_valid_q  = 1'b0;
 end
-
-// =============================================================================
-// Block under test
-// =============================================================================
-
-lv_fe_top #(
-    .TAGE_NUM(TAGE_NUM),
-    .CRIT_N  (CRIT_N)
-) u_dut (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .lv_axi_arvalid         (lv_axi_arvalid),
-    .lv_axi_arready         (lv_axi_arready),
-    .lv_axi_arid            (lv_axi_arid),
-    .lv_axi_araddr          (lv_axi_araddr),
-    .lv_axi_arlen           (lv_axi_arlen),
-    .lv_axi_arsize          (lv_axi_arsize),
-    .lv_axi_arburst         (lv_axi_arburst),
-    .lv_axi_arprot          (lv_axi_arprot),
-    .lv_axi_rvalid          (lv_axi_rvalid),
-    .lv_axi_rready          (lv_axi_rready),
-    .lv_axi_rid             (lv_axi_rid),
-    .lv_axi_rdata           (lv_axi_rdata),
-    .lv_axi_rresp           (lv_axi_rresp),
-    .lv_axi_rlast           (lv_axi_rlast),
-    .lv_ptw_req_valid       (lv_ptw_req_valid),
-    .lv_ptw_req_ready       (lv_ptw_req_ready),
-    .lv_ptw_req_vaddr       (lv_ptw_req_vaddr),
-    .lv_ptw_req_satp        (lv_ptw_req_satp),
-    .lv_ptw_req_priv        (lv_ptw_req_priv),
-    .lv_ptw_resp_valid      (lv_ptw_resp_valid),
-    .lv_ptw_resp_ppn        (lv_ptw_resp_ppn),
-    .lv_ptw_resp_level      (lv_ptw_resp_level),
-    .lv_ptw_resp_perm       (lv_ptw_resp_perm),
-    .lv_ptw_resp_pf         (lv_ptw_resp_pf),
-    .lv_ptw_resp_af         (lv_ptw_resp_af),
-    .lv_dis_valid           (lv_dis_valid),
-    .lv_dis_ready           (lv_dis_ready),
-    .lv_dis_slot_valid      (lv_dis_slot_valid),
-    .lv_dis_pc              (lv_dis_pc),
-    .lv_dis_insn            (lv_dis_insn),
-    .lv_dis_rvc             (lv_dis_rvc),
-    .lv_dis_fu              (lv_dis_fu),
-    .lv_dis_op              (lv_dis_op),
-    .lv_dis_imm             (lv_dis_imm),
-    .lv_dis_use_imm         (lv_dis_use_imm),
-    .lv_dis_src1_valid      (lv_dis_src1_valid),
-    .lv_dis_src1_class      (lv_dis_src1_class),
-    .lv_dis_src1_preg       (lv_dis_src1_preg),
-    .lv_dis_src2_valid      (lv_dis_src2_valid),
-    .lv_dis_src2_class      (lv_dis_src2_class),
-    .lv_dis_src2_preg       (lv_dis_src2_preg),
-    .lv_dis_src3_valid      (lv_dis_src3_valid),
-    .lv_dis_src3_class      (lv_dis_src3_class),
-    .lv_dis_src3_preg       (lv_dis_src3_preg),
-    .lv_dis_dst_valid       (lv_dis_dst_valid),
-    .lv_dis_dst_class       (lv_dis_dst_class),
-    .lv_dis_dst_lreg        (lv_dis_dst_lreg),
-    .lv_dis_dst_preg        (lv_dis_dst_preg),
-    .lv_dis_dst_old         (lv_dis_dst_old),
-    .lv_dis_cfi             (lv_dis_cfi),
-    .lv_dis_br_slot         (lv_dis_br_slot),
-    .lv_dis_pred_taken      (lv_dis_pred_taken),
-    .lv_dis_pred_target     (lv_dis_pred_target),
-    .lv_dis_ckpt_valid      (lv_dis_ckpt_valid),
-    .lv_dis_ckpt            (lv_dis_ckpt),
-    .lv_dis_tq_valid        (lv_dis_tq_valid),
-    .lv_dis_tq_idx          (lv_dis_tq_idx),
-    .lv_dis_blk_end         (lv_dis_blk_end),
-    .lv_dis_flt             (lv_dis_flt),
-    .lv_dis_tval            (lv_dis_tval),
-    .lv_dis_role            (lv_dis_role),
-    .lv_dis_gtag            (lv_dis_gtag),
-    .lv_dis_path            (lv_dis_path),
-    .lv_rgn_valid           (lv_rgn_valid),
-    .lv_rgn_ready           (lv_rgn_ready),
-    .lv_rgn_gtag            (lv_rgn_gtag),
-    .lv_rgn_diverged        (lv_rgn_diverged),
-    .lv_res_valid           (lv_res_valid),
-    .lv_res_ckpt            (lv_res_ckpt),
-    .lv_res_tq_idx          (lv_res_tq_idx),
-    .lv_res_taken           (lv_res_taken),
-    .lv_res_target          (lv_res_target),
-    .lv_res_mispredict      (lv_res_mispredict),
-    .lv_res_diverged        (lv_res_diverged),
-    .lv_res_oldq            (lv_res_oldq),
-    .lv_ret_valid           (lv_ret_valid),
-    .lv_ret_tq_valid        (lv_ret_tq_valid),
-    .lv_ret_tq_idx          (lv_ret_tq_idx),
-    .lv_ret_blk_end         (lv_ret_blk_end),
-    .lv_ret_pc              (lv_ret_pc),
-    .lv_ret_rvc             (lv_ret_rvc),
-    .lv_ret_cfi             (lv_ret_cfi),
-    .lv_ret_br_slot         (lv_ret_br_slot),
-    .lv_ret_taken           (lv_ret_taken),
-    .lv_ret_target          (lv_ret_target),
-    .lv_ret_dst_valid       (lv_ret_dst_valid),
-    .lv_ret_dst_class       (lv_ret_dst_class),
-    .lv_ret_dst_lreg        (lv_ret_dst_lreg),
-    .lv_ret_dst_preg        (lv_ret_dst_preg),
-    .lv_ret_dst_old         (lv_ret_dst_old),
-    .lv_ret_false_path      (lv_ret_false_path),
-    .lv_ret_role            (lv_ret_role),
-    .lv_bred_valid          (lv_bred_valid),
-    .lv_bred_kind           (lv_bred_kind),
-    .lv_bred_target         (lv_bred_target),
-    .lv_bred_priv           (lv_bred_priv),
-    .lv_bred_satp           (lv_bred_satp),
-    .lv_bred_sf_vaddr_valid (lv_bred_sf_vaddr_valid),
-    .lv_bred_sf_vaddr       (lv_bred_sf_vaddr),
-    .lv_bred_sf_asid_valid  (lv_bred_sf_asid_valid),
-    .lv_bred_sf_asid        (lv_bred_sf_asid),
-    .lv_csr_req_valid       (lv_csr_req_valid),
-    .lv_csr_req_ready       (lv_csr_req_ready),
-    .lv_csr_req_addr        (lv_csr_req_addr),
-    .lv_csr_req_write       (lv_csr_req_write),
-    .lv_csr_req_wdata       (lv_csr_req_wdata),
-    .lv_csr_resp_valid      (lv_csr_resp_valid),
-    .lv_csr_resp_rdata      (lv_csr_resp_rdata),
-    .lv_csr_resp_err        (lv_csr_resp_err)
-);
 
 // =============================================================================
 // Start

@@ -102,6 +102,6 @@ UNIT_TESTS += $(STEP_TESTS)
 
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(STEP_TESTS))): $(TEST_OUT)/%/result: \
         $(PROGS_DIR)/$$(call step_prog,$$*).elf $(PROGS_DIR)/$$(call step_prog,$$*).step.spike.log \
-        $(HARNESS_LIB).so $(TB_SV)
+        $(HARNESS_LIB).so $(TB_SV) $(TB_SVH)
 	$(call run_test,$*,$(call step_file,$*).elf,$(call step_file,$*).step.spike.log,$(call step_seed,$*),$(call step_args,$*),)
 	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)

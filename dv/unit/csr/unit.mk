@@ -32,7 +32,7 @@ $(TEST_OUT)/regs_check/result: $(ROOT)/sw/gen_regs.py $(ROOT)/sw/lv_fe_regs.h $(
 
 $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(CSR_TOP_TESTS))): $(TEST_OUT)/%/result: \
     $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
-    $(HARNESS_LIB).so $(TB_SV)
+    $(HARNESS_LIB).so $(TB_SV) $(TB_SVH)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
 
 # =============================================================================
