@@ -18,9 +18,9 @@ in ``dv/tb/lv_fe_top_dut.svh``, which the X-reset testbench of the block netlist
 (``dv/gl/lv_xreset_tb.sv``) includes as well.
 
 The parameters of ``tb`` are listed below. They are set on the simulator command line, and the
-sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes ``TAGE_NUM`` to
-``lv_fe_top`` and compares ``CRIT_N`` with the table size of the block, and a run in which the two
-differ stops before the first clock. Every bound checker and model takes its parameters from the
+sweep points of ``dv/sim.mk`` set them in the same way. ``tb`` passes both to ``lv_fe_top``,
+and the checker of the critical table stops a run whose ``CRIT_N`` is not a power of two from 32
+to 256. Every bound checker and model takes its parameters from the
 module it is bound into, so it follows the build.
 
 =========  =======  ====================================================
