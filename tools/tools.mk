@@ -39,3 +39,7 @@ PNR_ALIGN_HOOK  = $(SYNTH_TOOLS)/align_clocks.tcl
 PNR_HOOK_STEPS  = FLOORPLAN GLOBAL_PLACE_SKIP_IO GLOBAL_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE \
                   DETAIL_ROUTE FINAL_REPORT
 PNR_TOOL_VARS  ?= $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
+
+# The router keeps one latency for a virtual clock over every corner, so the final report
+# stops the alignment before it gives each corner the latency of its own tree.
+PNR_TOOL_VARS  += LV_PORT_CLOCK_HOLD_TCL=$(SYNTH_TOOLS)/stop_align.tcl
