@@ -790,6 +790,7 @@ lv_align u_align (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .lv_flush_all           (lv_flush_all),
+    .lv_flush_mask          (lv_flush_mask),
     .lv_ic_valid_f1         (lv_ic_valid_f1),
     .lv_ic_ready_f1         (lv_ic_ready_f1),
     .lv_ic_pc_f1            (lv_ic_pc_f1),

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module lv_align (
-    input wire clk,
-    input wire rst_n,
-    input wire lv_flush_all,
+    input wire        clk,
+    input wire        rst_n,
+    input wire        lv_flush_all,
+    input wire [47:0] lv_flush_mask,
 
     // Cache block in f1
     input  wire         lv_ic_valid_f1,
@@ -370,6 +371,13 @@ module lv_align (
   // A redirect from the f2 block squashes the block now in f1. The join with
   // a held straddler is decided on entry to f2, against the straddler that
   // the f2 block is about to leave, to keep the 64-bit compare off f2.
+  // The cache drops the entries of a partial flush one cycle late, so a block
+  // that the flush mask names can still be taken and is dropped here.
+  wire [(1<<LV_FTQ_IDX_W)-1:0] lv_flush_mask_full = {
+    {((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_flush_mask
+  };
+  wire lv_flushed_f1 = lv_flush_mask_full[lv_ic_idx_f1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_valid_f2     <= 1'b0;
@@ -378,7 +386,7 @@ module lv_align (
       lv_miss_f2      <= 1'b0;
       lv_prev_valid_q <= 1'b0;
     end else begin
-      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2 && !lv_stray_f1;
+      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2 && !lv_stray_f1 && !lv_flushed_f1;
       if (lv_al_take_f1) begin
         lv_join_f2 <= lv_join_f1 && !lv_miss_f1;
         lv_tail_f2 <= lv_tail_f1;

@@ -174,19 +174,28 @@ module lv_icache (
   // Flush
   // ===========================================================================
 
-  // The mask is widened to every index value so that no read passes its end
-  wire [(1<<LV_FTQ_IDX_W)-1:0] lv_flush_mask_full;
-  wire lv_kill_f0;
+  // A partial flush reaches f1 one cycle late, from a register, because the mask
+  // comes too late for the f1 selects. An entry that it names can still be
+  // delivered in the cycle of the mask, and the aligner drops that block. The
+  // mask is widened to every index value so that no read passes its end.
+  wire [LV_FTQ_N-1:0] lv_flush_mask_q;
+  wire [(1<<LV_FTQ_IDX_W)-1:0] lv_dead_mask_full;
+  wire lv_head_dead_f1;
+  wire lv_second_dead_f1;
+  wire lv_out_dead_f1;
   wire lv_kill_head_f1;
   wire lv_kill_second_f1;
   wire lv_kill_out_f1;
 
-  assign lv_flush_mask_full = {{((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_flush_mask};
+  assign lv_dead_mask_full = {{((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_flush_mask_q};
 
-  assign lv_kill_f0 = lv_flush_all || lv_flush_mask_full[lv_fetch_idx_f0];
-  assign lv_kill_head_f1 = lv_flush_all || (!lv_head_probe_q && lv_flush_mask_full[lv_head_idx_q]);
-  assign lv_kill_second_f1 = lv_flush_all || lv_flush_mask_full[lv_second_idx_q];
-  assign lv_kill_out_f1 = lv_flush_all || lv_flush_mask_full[lv_out_idx_q];
+  assign lv_head_dead_f1 = !lv_head_probe_q && lv_dead_mask_full[lv_head_idx_q];
+  assign lv_second_dead_f1 = lv_dead_mask_full[lv_second_idx_q];
+  assign lv_out_dead_f1 = lv_dead_mask_full[lv_out_idx_q];
+
+  assign lv_kill_head_f1 = lv_flush_all || lv_head_dead_f1;
+  assign lv_kill_second_f1 = lv_flush_all || lv_second_dead_f1;
+  assign lv_kill_out_f1 = lv_flush_all || lv_out_dead_f1;
 
   // ===========================================================================
   // f0 slot
@@ -207,13 +216,15 @@ module lv_icache (
   wire [SET_HI:1] lv_look_pc_f0;
 
   assign lv_inst_go_f0 = lv_inst_pending && !lv_flush_d1_q && !lv_flush_d2_q;
-  assign lv_replay_go_f0 = lv_head_valid_q && !lv_head_probe_q &&
+  // An entry that the registered mask drops leaves its slot to the new path
+  assign lv_replay_go_f0 = lv_head_valid_q && !lv_head_probe_q && !lv_head_dead_f1 &&
       (lv_head_state_q == LV_IC_F1_REPLAY) && !lv_out_valid_q && !lv_inst_go_f0;
-  assign lv_slot_f0 = lv_run_q && !lv_inst_go_f0 && !lv_replay_go_f0 && !lv_second_valid_q;
+  assign lv_slot_f0 = lv_run_q && !lv_inst_go_f0 && !lv_replay_go_f0 &&
+      !(lv_second_valid_q && !lv_second_dead_f1);
 
   // No lookup may reach the ITLB while the head still waits for its answer
-  assign lv_head_tlb_wait_f1 = lv_head_valid_q && !lv_head_probe_q && !lv_head_tlb_q &&
-      !lv_tlb_resp_valid_f1;
+  assign lv_head_tlb_wait_f1 = lv_head_valid_q && !lv_head_probe_q && !lv_head_dead_f1 &&
+      !lv_head_tlb_q && !lv_tlb_resp_valid_f1;
 
   assign lv_fetch_ready_f0 = lv_slot_f0 && !lv_head_tlb_wait_f1;
   assign lv_pf_ready = lv_slot_f0 && !lv_fetch_valid_f0 && (!lv_head_valid_q || lv_head_probe_q);
@@ -418,7 +429,7 @@ module lv_icache (
   wire lv_fetch_to_second_f0;
   wire lv_second_to_head_f1;
 
-  assign lv_fetch_new_f0 = lv_fetch_go_f0 && !lv_kill_f0;
+  assign lv_fetch_new_f0 = lv_fetch_go_f0 && !lv_flush_all;
   assign lv_fetch_to_head_f0 = lv_fetch_new_f0 && lv_head_free_f1;
   assign lv_fetch_to_second_f0 = lv_fetch_new_f0 && !lv_head_free_f1;
   assign lv_second_to_head_f1 = lv_second_valid_q && !lv_kill_second_f1 && lv_head_free_f1;
@@ -431,7 +442,7 @@ module lv_icache (
       .clk                  (clk),
       .rst_n                (rst_n),
       .lv_flush_all         (lv_flush_all),
-      .lv_kill_f0           (lv_kill_f0),
+      .lv_flush_mask        (lv_flush_mask),
       .lv_kill_head_f1      (lv_kill_head_f1),
       .lv_kill_second_f1    (lv_kill_second_f1),
       .lv_fetch_go_f0       (lv_fetch_go_f0),
@@ -464,6 +475,7 @@ module lv_icache (
       .lv_flush_d1_q        (lv_flush_d1_q),
       .lv_flush_d2_q        (lv_flush_d2_q),
       .lv_f0_killed_q       (lv_f0_killed_q),
+      .lv_flush_mask_q      (lv_flush_mask_q),
       .lv_head_valid_q      (lv_head_valid_q),
       .lv_head_probe_q      (lv_head_probe_q),
       .lv_head_pc_q         (lv_head_pc_q),

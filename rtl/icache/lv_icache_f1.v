@@ -6,7 +6,7 @@ module lv_icache_f1 (
     clk,
     rst_n,
     lv_flush_all,
-    lv_kill_f0,
+    lv_flush_mask,
     lv_kill_head_f1,
     lv_kill_second_f1,
     lv_fetch_go_f0,
@@ -39,6 +39,7 @@ module lv_icache_f1 (
     lv_flush_d1_q,
     lv_flush_d2_q,
     lv_f0_killed_q,
+    lv_flush_mask_q,
     lv_head_valid_q,
     lv_head_probe_q,
     lv_head_pc_q,
@@ -73,7 +74,7 @@ module lv_icache_f1 (
 
   // Flush and kills
   input wire lv_flush_all;
-  input wire lv_kill_f0;
+  input wire [LV_FTQ_N-1:0] lv_flush_mask;
   input wire lv_kill_head_f1;
   input wire lv_kill_second_f1;
 
@@ -116,6 +117,7 @@ module lv_icache_f1 (
   output reg lv_flush_d1_q;
   output reg lv_flush_d2_q;
   output reg lv_f0_killed_q;
+  output reg [LV_FTQ_N-1:0] lv_flush_mask_q;
 
   // Head
   output reg lv_head_valid_q;
@@ -155,6 +157,7 @@ module lv_icache_f1 (
       lv_flush_d1_q        <= 1'b0;
       lv_flush_d2_q        <= 1'b0;
       lv_f0_killed_q       <= 1'b0;
+      lv_flush_mask_q      <= {LV_FTQ_N{1'b0}};
       lv_head_valid_q      <= 1'b0;
       lv_head_probe_q      <= 1'b0;
       lv_head_pc_q         <= {LV_VA_W{1'b0}};
@@ -168,10 +171,11 @@ module lv_icache_f1 (
       lv_head_wait_first_q <= {LV_IC_MSHR_N{1'b0}};
       lv_head_wait_next_q  <= {LV_IC_MSHR_N{1'b0}};
     end else begin
-      lv_run_q       <= 1'b1;
-      lv_flush_d1_q  <= lv_flush_all;
-      lv_flush_d2_q  <= lv_flush_d1_q;
-      lv_f0_killed_q <= (lv_fetch_go_f0 && lv_kill_f0) || (lv_pf_go_f0 && lv_flush_all);
+      lv_run_q        <= 1'b1;
+      lv_flush_d1_q   <= lv_flush_all;
+      lv_flush_d2_q   <= lv_flush_d1_q;
+      lv_f0_killed_q  <= (lv_fetch_go_f0 || lv_pf_go_f0) && lv_flush_all;
+      lv_flush_mask_q <= lv_flush_mask;
 
       if (lv_head_free_f1) begin
 

@@ -386,6 +386,7 @@ int cv_fence_inflight;
 int cv_flush_all_held;
 int cv_flush_mask_held;
 int cv_flush_mask_f1;
+int cv_flush_mask_taken;
 int cv_tlb_walk;
 int cv_tlb_flt;
 int cv_tlb_pf_miss;
@@ -887,6 +888,7 @@ always @(posedge clk) begin
         reset_models();
     end else begin
         bit hold_miss;
+        bit taken_flushed;
 
         // FENCE.I: the stores it orders become visible from this cycle
         if (lv_fencei) begin
@@ -908,10 +910,17 @@ always @(posedge clk) begin
         if (!lv_flush_all && hold_miss && lv_flush_mask[expect_q[0].idx]) cv_flush_mask_held++;
         if (!lv_flush_all && expect_q.size() > 0 && lv_flush_mask[expect_q[0].idx]) cv_flush_mask_f1++;
 
-        // Delivery
+        // Delivery. A block that the flush mask of this cycle names can still be
+        // taken. It is checked, and the aligner would drop it.
+        taken_flushed = 0;
         if (lv_ic_valid_f1 && !lv_ic_ready_f1) cv_ic_backpressure++;
-        if (lv_ic_valid_f1 && lv_ic_ready_f1 && !lv_flush_all && !lv_flush_mask[lv_ic_idx_f1])
+        if (lv_ic_valid_f1 && lv_ic_ready_f1 && !lv_flush_all) begin
             check_delivery();
+            if (lv_flush_mask[lv_ic_idx_f1]) begin
+                cv_flush_mask_taken++;
+                taken_flushed = 1;
+            end
+        end
 
         // The fetch presented from the first cycle after reset is refused in the first
         // and must be taken in the second, where a redirect made in the first reaches f0
@@ -951,8 +960,8 @@ always @(posedge clk) begin
         if (lv_flush_all || lv_flush_mask != '0) begin
             logic [5:0] restart;
             bit         hit;
-            hit     = lv_flush_all;
-            restart = next_idx;
+            hit     = lv_flush_all || taken_flushed;
+            restart = taken_flushed ? lv_ic_idx_f1 : next_idx;
             for (int i = 0; i < expect_q.size() && !hit; i++)
                 if (lv_flush_mask[expect_q[i].idx]) begin
                     hit     = 1;
@@ -1054,8 +1063,9 @@ task automatic check_covers();
              cv_hit, cv_miss, cv_cross, cv_page_end, cv_ooo, cv_interleave, cv_all_busy);
     $display("cover err_demand %0d err_second %0d err_other %0d fence_inflight %0d refetch %0d",
              cv_err_demand, cv_err_second, cv_err_other, cv_fence_inflight, cv_refetch_after_fence);
-    $display("cover flush_all_held %0d flush_mask_held %0d flush_mask_f1 %0d tlb_walk %0d tlb_flt %0d",
-             cv_flush_all_held, cv_flush_mask_held, cv_flush_mask_f1, cv_tlb_walk, cv_tlb_flt);
+    $display("cover flush_all_held %0d flush_mask_held %0d flush_mask_f1 %0d flush_mask_taken %0d",
+             cv_flush_all_held, cv_flush_mask_held, cv_flush_mask_f1, cv_flush_mask_taken);
+    $display("cover tlb_walk %0d tlb_flt %0d", cv_tlb_walk, cv_tlb_flt);
     $display("cover tlb_pf_miss %0d pf %0d pf_with_fills %0d reset_traffic %0d first_fetch %0d",
              cv_tlb_pf_miss, cv_pf_accepted, cv_pf_during_miss, cv_reset_traffic, cv_first_fetch);
     $display("cover rready_low %0d r_gap %0d ar_wait %0d ic_wait %0d", cv_r_backpressure, cv_r_gap,
@@ -1091,6 +1101,7 @@ task automatic check_covers();
         need("AR backpressure", cv_ar_backpressure);
         need("AXI error on demand", cv_err_demand);
         need("flush mask on the oldest fetch", cv_flush_mask_f1);
+        need("block taken in the cycle of the mask that drops it", cv_flush_mask_taken);
     end
     if (mode == "s1" || mode == "s2") begin
         need("AXI error on the second line", cv_err_second);
