@@ -92,7 +92,8 @@ instruction that needs a byte of the line is delivered with an instruction acces
 
 A FENCE.I redirect invalidates the whole cache in one cycle. Bursts outstanding at that moment
 complete on AXI but are not installed. A flush or redirect never cancels a burst and never waits
-for one.
+for one. A fetch that a predecode redirect or a predictor override drops can still miss and
+request its line in the cycle in which it is dropped. That line is installed like any other.
 
 Page-table walker port
 ======================
@@ -126,7 +127,8 @@ is an access fault.
 
 An SFENCE.VMA redirect drops the response of a walk in flight, which is then neither cached nor
 used, and the fetch that asked for it is looked up again. A redirect of any other kind lets the
-walk complete and caches a successful response.
+walk complete and caches a successful response. A fault answered for a fetch that a redirect has
+dropped never traps.
 
 Dispatch port
 =============
@@ -525,4 +527,6 @@ FENCE.I redirect with fills outstanding                      Fills complete on A
 SFENCE.VMA redirect with a walk outstanding                  Response dropped, fetch looks up again
 Redirect with a demand miss outstanding                      Fetch restarts at once, the fill completes and
                                                              is installed (unless FENCE.I)
+Predecode redirect or predictor override and the miss of a   Fill requested and installed, no fault
+fetch that it drops                                          reported for the dropped fetch
 ===========================================================  ===============================================

@@ -175,8 +175,9 @@ lv_flush_all         Every fetch, aligner, decode and rename stage and the instr
 lv_flush_be          Back-end redirect. Rename restores the retirement RAT and free-list
                      heads, checkpoints and training-queue pointers are cleared
 lv_flush_ckpt_valid  Flushing resolution. Rename restores checkpoint lv_flush_ckpt
-lv_flush_mask        Partial flush for p1, p2 and predecode redirects. Every f0 or f1
-                     fetch whose FTQ index bit is set is dropped
+lv_flush_mask        Partial flush for p1, p2 and predecode redirects. The cache drops
+                     every fetch whose FTQ index bit is set one cycle later, and the
+                     aligner drops such a block taken in the cycle of the mask
 ===================  ===================================================================
 
 Aligner interface

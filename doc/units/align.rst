@@ -35,6 +35,7 @@ The ports are those of ``lv_align`` in ``lv_fe_top``. Widths are those of the sh
 Port                    Direction  Width  Description
 ======================  =========  =====  ===========================================================
 lv_flush_all            in         1      Empties f2, the straddle state and the buffer at the edge
+lv_flush_mask           in         48     Partial flush by FTQ index, drops the f1 block it names
 lv_ic_valid_f1          in         1      The cache offers a block
 lv_ic_ready_f1          out        1      Out of reset, room for the f2 block and one more block
 lv_ic_pc_f1             in         64     Block start PC, halfword aligned
@@ -122,6 +123,13 @@ stalls, so a block in f2 always leaves it after one cycle.
 
 When the f2 block raises ``lv_pd_valid_f2``, the block that is in f1 in the same cycle is younger
 and squashed by the FTQ. The aligner does not register it, even if ``lv_al_take_f1`` is high.
+
+The cache drops the entries of a partial flush one cycle after ``lv_flush_mask``, so it can still
+offer a block whose index bit is set in the cycle of the mask. Such a block is taken as usual
+(``lv_al_take_f1`` stays independent of the mask) but f2 does not become valid. Only the f2
+valid bit sees the mask, through a read of one bit by ``lv_ic_idx_f1``. The FTQ can therefore
+see a take of an entry that it drops in the same cycle, which only sets the entry's information
+flag until the entry is allocated again.
 
 Instruction boundaries
 ======================

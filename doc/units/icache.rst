@@ -62,7 +62,7 @@ lv_pf_valid             in   1      Prefetch probe request
 lv_pf_ready             out  1      Probe accepted in this cycle
 lv_pf_vaddr             in   64     Virtual line address of the probe (bits 5:0 ignored)
 lv_flush_all            in   1      Drop every fetch in f0 and f1
-lv_flush_mask           in   48     Drop the f0 and f1 fetches whose FTQ index bit is set
+lv_flush_mask           in   48     Drop, in the next cycle, the f1 fetches whose FTQ index bit is set
 lv_fencei               in   1      Invalidate the whole cache
 lv_tlb_req_valid_f0     out  1      Lookup sent to the ITLB
 lv_tlb_req_vaddr_f0     out  64     Address of the lookup
@@ -98,7 +98,8 @@ Priority  User                                                          Arrays
 ========  ============================================================  ======================
 
 A fetch is accepted (``lv_fetch_ready_f0`` high) when no install or replay takes the slot, the
-second f1 entry is empty, and the head of f1 does not wait for an ITLB answer. A probe is
+second f1 entry is empty, and the head of f1 does not wait for an ITLB answer. An entry that the
+registered flush mask drops in this cycle counts as empty and neither replays nor waits. A probe is
 accepted under the same conditions when no fetch is requested and f1 holds no demand fetch.
 Both ready outputs are low while ``rst_n`` is low and in the first cycle after it rises. Every
 accepted fetch or probe, and nothing else, is sent to the ITLB in the same cycle. A replay is
@@ -199,16 +200,21 @@ mark the same set in one cycle, only the install is applied.
 Flush, FENCE.I and reset
 ========================
 
-Flushes act at the end of the cycle in which they are high, and a block is never offered in a
-cycle in which a flush drops it. The effects are listed below.
+``lv_flush_all`` acts at the end of the cycle in which it is high, and no block is offered in
+that cycle. ``lv_flush_mask`` arrives too late in the cycle for the f1 selects, so the cache
+registers it and drops the entries that it names one cycle later, from the register. Every
+entry in f1 at that point was accepted before the mask, so a fetch that reuses a dropped index
+in the cycle after the mask is kept. The effects are listed below.
 
 ================================  ==========================================================
 Event                             Effect
 ================================  ==========================================================
 ``lv_flush_all``                  Fetch and probe in f0, head, second entry and output
                                   register dropped. Fills continue and are installed
-``lv_flush_mask``                 Fetches in f0, f1 and the output register whose index bit
-                                  is set are dropped. Probes are kept
+``lv_flush_mask``                 In the next cycle, the head, second entry and output
+                                  register whose index bit was set are dropped. A fetch
+                                  accepted in f0 in the cycle of the mask enters f1 and is
+                                  dropped there. Probes are kept
 Held demand miss flushed          Fetch dropped, its fills continue and are installed
 ``lv_fencei``                     All valid bits cleared in one cycle. Every buffer that is
                                   not free is cancelled and installs nothing
@@ -220,9 +226,17 @@ and is then freed. A cancelled buffer whose address had not yet been presented s
 A lookup after the FENCE.I never waits for a cancelled buffer and allocates a new one, so a
 line can be in two buffers, one cancelled. ``lv_fencei`` is expected with ``lv_flush_all``.
 
+A block whose index bit is set can still be offered and taken in the cycle of the mask. The
+aligner drops such a block (``lv_align`` datasheet, section Timing). In that cycle the entry
+also behaves as if it were live otherwise: its lookup can allocate a fill buffer, its ITLB
+answer can arrive and a delivery marks the replacement state. A fill allocated this way is
+installed like a prefetch. A fault in that cycle reaches no instruction, because the block is
+either dropped by the aligner or dropped in f1 before it is offered again.
+
 ``lv_tlb_kill_f1`` is high in a cycle in which the ITLB holds a lookup that has been dropped:
-in the cycle after a fetch or probe was dropped in f0, and in the cycle in which a flush drops
-an f1 fetch that has no ITLB answer yet. The ITLB must also accept a new request in a cycle in
+in the cycle after a fetch or probe was dropped in f0 by ``lv_flush_all``, and in the cycle in
+which a flush drops an f1 fetch that has no ITLB answer yet. For ``lv_flush_mask`` that is the
+cycle after the mask. The ITLB must also accept a new request in a cycle in
 which ``lv_tlb_kill_f1`` is high, because the kill refers to the older lookup.
 
 While ``rst_n`` is low, ``lv_axi_arvalid``, ``lv_axi_rready``, both ready outputs, ``lv_ic_valid_f1``

@@ -101,6 +101,11 @@ way. When a request and a kill come in the same cycle, the kill applies to the o
 the request is looked up. An abandoned lookup is never answered. A walk it started goes on and
 fills (section 5).
 
+The cache raises the kill for a partial flush one cycle after the flush mask, from a register.
+The lookup of a dropped fetch can therefore still be answered in the cycle of the mask, walk
+answers included. The cache never delivers that answer to an instruction, because it also
+drops the fetch one cycle late (``lv_icache`` datasheet, section Flush, FENCE.I and reset).
+
 Miss and walk
 =============
 

@@ -76,7 +76,9 @@ Checks
 ------
 
 The reference model keeps the accepted fetches in order and drops those that a flush removes in
-the cycle of acceptance or later. The checks are listed below.
+the cycle of acceptance or later. A block that the flush mask names can still be taken in the
+cycle of the mask. The model checks it as a delivery and then drops it, as the aligner does.
+The checks are listed below.
 
 ==============================================================  ================================
 Check                                                           Rule
@@ -112,7 +114,8 @@ a_ar_one_per_id       No AR on an ID with a burst outstanding
 a_r_known_id          No R beat on an idle ID (checks the slave model)
 a_rready_duty         ``rready`` low for at most one cycle in four
 a_f1_hold             An offered block stays unchanged until taken or flushed
-a_f1_no_flushed       No block offered in the cycle of the flush that drops it
+a_f1_no_flushed       No block offered with ``lv_flush_all`` or in the cycle after a flush
+                      mask that names it
 a_tlb_req_*           Every accepted fetch or probe, and nothing else, goes to the ITLB
 a_flush_slot1         A fetch in the first cycle after ``lv_flush_all`` is accepted
 a_flush_slot2         A fetch in the second cycle is accepted when the first fetch has
@@ -172,8 +175,8 @@ Cover points
 
 Every mode needs hits, demand misses, line-crossing blocks, ITLB walks and faults, and aligner
 backpressure. The random modes also need blocks at a page end, out-of-order completion,
-interleaved beats, R gaps, AR backpressure, an AXI error on a demand fetch and a flush mask on
-the oldest fetch. ``s1`` and ``s2`` add errors on the second line and on probes, FENCE.I with
+interleaved beats, R gaps, AR backpressure, an AXI error on a demand fetch, a flush mask on
+the oldest fetch and a block taken in the cycle of the mask that names it. ``s1`` and ``s2`` add errors on the second line and on probes, FENCE.I with
 fills in flight and the refetch of those lines, and flushes of both kinds with a miss held.
 ``s2`` and ``dir`` need all eight buffers busy, ``s1`` and ``dir`` a probe that misses in the
 ITLB, ``rst`` a reset with bursts and fetches outstanding.
