@@ -41,20 +41,23 @@ module lv_icache_chk (
 );
 
 // =============================================================================
-// Outstanding bursts by ID
+// Outstanding bursts by ID and the last flush mask
 // =============================================================================
 
 reg [7:0] lv_chk_busy;
 reg [2:0] lv_chk_since_reset;
 reg [47:0] lv_chk_mask_q;
+reg        lv_chk_named_q;
 
 always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
         lv_chk_busy        <= 8'd0;
         lv_chk_since_reset <= 3'd0;
         lv_chk_mask_q      <= 48'd0;
+        lv_chk_named_q     <= 1'b0;
     end else begin
-        lv_chk_mask_q <= lv_flush_mask;
+        lv_chk_mask_q  <= lv_flush_mask;
+        lv_chk_named_q <= lv_ic_idx_f1 < 6'd48 && lv_flush_mask[lv_ic_idx_f1];
         if (lv_chk_since_reset != 3'd7) lv_chk_since_reset <= lv_chk_since_reset + 3'd1;
         if (lv_axi_arvalid && lv_axi_arready) lv_chk_busy[lv_axi_arid] <= 1'b1;
         if (lv_axi_rvalid && lv_axi_rready && lv_axi_rlast) lv_chk_busy[lv_axi_rid] <= 1'b0;
@@ -121,7 +124,7 @@ a_rready_duty: assert property (@(posedge clk) disable iff (!rst_n)
 // partial flush drops it one cycle after its mask.
 a_f1_hold: assert property (@(posedge clk) disable iff (!rst_n)
     lv_ic_valid_f1 && !lv_ic_ready_f1 && !lv_flush_all |=>
-        lv_flush_all || $past(lv_flush_mask[lv_ic_idx_f1]) ||
+        lv_flush_all || lv_chk_named_q ||
         (lv_ic_valid_f1 && $stable(lv_ic_pc_f1) && $stable(lv_ic_idx_f1) &&
          $stable(lv_ic_flt_f1) && $stable(lv_ic_flt_hw_f1) && $stable(lv_ic_data_f1)))
     else $error("f1 block changed before it was taken");
