@@ -239,4 +239,14 @@ CR-23  The f2 block register kept +5.5 ps into the FTQ   Timing        The rest 
                                                                        selects                                      cycles from reset. ``make synth``: worst
                                                                                                                     +10.3, no f2 path into the FTQ among the
                                                                                                                     worst
+CR-24  The FTQ flush mask arrives 1,885 ps into the      Timing        The cache registers the mask and drops the   ``make pnr UNIT=lv_icache``: no path from the
+       cycle and fed the f1 kill selects of                            f1 entries that it names one cycle later.    mask beyond ``lv_flush_mask_q``, WC setup
+       ``lv_icache``, and through them                                 An entry dropped this way frees its f0 slot  +31.2, proved equal to the RTL (BC hold -29.4
+       ``lv_tlb_kill_f1``, the PLRU state, the f1                      at once, so the new path is fetched as       on the port-to-port path ``lv_pf_valid`` to
+       registers and ``lv_ic_valid_f1``, which                         before. A block taken in the cycle of its    ``lv_tlb_req_valid_f0``, open).
+       ``lv_align`` turns into ``lv_al_take_f1``. The                  mask is taken as usual, and the aligner      ``unit_icache_*`` (blocks taken in the cycle
+       first layout of ``lv_icache`` missed setup by                   keeps it out of f2 by one mask bit read      of their mask), ``kern_redirect`` (9 cycles),
+       251.6 ps at WC and hold by 115.7 ps at BC, and                  with ``lv_ic_idx_f1``                        ``kern_redirect_ftq`` (8), ``vm_*``,
+       ``lv_align`` missed by 68.1 ps on the handshake                                                              ``pred_vm``, the straddle tests and
+                                                                                                                    ``prand_1`` to ``prand_8`` against Spike
 =====  ================================================  ============  ===========================================  =============================================

@@ -290,6 +290,13 @@ With forwarding in place, the unit was synthesized again under its own budgets o
 ITLB answer and 700 ps on the block. It met timing with 4.5 ps of slack, and the worst path was
 the one from ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1`` named above.
 
+The flush mask comes from the FTQ about 1,885 ps into the cycle and goes only to
+``lv_flush_mask_q`` (section Flush, FENCE.I and reset), so no f1 select, ITLB kill or
+replacement update waits for it. Under the port budgets derived from the block,
+``make synth-unit UNIT=lv_icache`` estimates a worst setup slack of +12.9 ps, from
+``lv_out_valid_q`` into ``lv_ic_pc_f1``. In that estimate ``lv_ic_valid_f1`` is ready at 1,674 ps,
+on a path from ``lv_fencei``, and the replacement state keeps 115.9 ps.
+
 Verification status
 ===================
 
