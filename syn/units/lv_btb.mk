@@ -2,12 +2,12 @@
 # lv_btb.mk : floorplan settings of the BTB layout
 # =============================================================================
 
-# The register-file macros of the indirect predictor carry 212 pins on one edge,
-# one on every M4 track, and the router needs about 30 um of free routing in
-# front of that edge. With a 10 um halo two of them faced another macro within
-# 11 to 20 um and the router left 524 spacing faults there. The macros keep
-# 30 um clear on both vertical edges, where the pins sit, so any two of them
-# stay at least that far apart whichever way they are flipped.
-export MACRO_PLACE_HALO      = 30 10
-export CORE_UTILIZATION      = 30
+# The register files of the indirect predictor have 212 pins on one edge, one
+# on every M4 track, and the router needs about 30 um of free routing there.
+# The macro placer left some pin edges facing another macro within 11 to 20 um
+# or the pins of the die edge, and the router ended with spacing faults at
+# those edges. The macros are placed by script in columns instead, each with a
+# pin channel that is closed to cells (syn/units/lv_btb_macros.tcl).
+export MACRO_PLACEMENT_TCL   = $(LV_ROOT)/syn/units/lv_btb_macros.tcl
+export CORE_UTILIZATION      = 20
 export PLACE_DENSITY         = 0.55
