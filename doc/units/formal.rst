@@ -186,6 +186,10 @@ r_ftq_self       A refetch from p2 comes with the partial flush of the p2 block,
                  p1 block can be younger)
 ===============  ==========================================================================
 
+The predictor reads the sent state of its p2 block from a flop in ``lv_ftq_store`` and not from
+the pointer compare that ``r_ftq_self`` names. ``r_ftq_sent``, asserted in the whole-unit check
+and in the simulator, requires the two to agree whenever a live block is in p2.
+
 Properties
 ----------
 

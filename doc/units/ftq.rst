@@ -272,7 +272,9 @@ only in the main BTB costs one and a p2 change costs two.
 
 Every block takes its p2 prediction, the first block after a full flush included. A block that
 fetch has already accepted (the fetch pointer is past its entry at the start of its p2 cycle) was
-read with its p1 prediction, but its bytes do not depend on the direction. Its p2 change is
+read with its p1 prediction, but its bytes do not depend on the direction. This state is held in
+a flop that is set in p1 from the fetch pointer and the fetch handshake, so p2 reads it at the
+start of its cycle. Its p2 change is
 therefore applied by the aligner to the block where it is, in f2 or in the instruction buffer.
 The override squashes only the younger blocks and their fetches, so the change costs the same
 two cycles as for a block not yet fetched, and the first micro-ops at a redirect target are not

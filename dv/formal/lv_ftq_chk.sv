@@ -32,6 +32,7 @@ module lv_ftq_chk #(
     input logic             copy_busy,
     input logic [IDX_W:0]   copy_ptr,
     input logic             sent_p2,
+    input logic             sent_q,
     input logic [IDX_W:0]   part_tail,
 
     // Events
@@ -116,6 +117,7 @@ module lv_ftq_chk #(
       pos_of(part_tail) == step_of(step_of(head_pos, offset_of(part_idx, head[IDX_W-1:0])), 1));
   r_ftq_self : assert property (part_self |-> part_valid && part_idx == idx_p2 && sent_p2 &&
       offset_of(idx_p2, head[IDX_W-1:0]) + 2 >= span_of(head_pos, tail_pos));
+  r_ftq_sent : assert property (live_p2 |-> sent_q == sent_p2);
 
   // ===========================================================================
   // Properties

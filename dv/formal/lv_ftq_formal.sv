@@ -21,6 +21,7 @@ module lv_ftq_formal #(
     input logic               copy_busy,
     input logic [    IDX_W:0] copy_ptr,
     input logic               sent_p2,
+    input logic               sent_q,
     input logic [    IDX_W:0] part_tail,
     input logic [  IDX_W-1:0] part_idx,
     input logic               live_p1,
@@ -210,6 +211,7 @@ module lv_ftq_formal #(
         r_ftq_copy : assert (rule_copy);
         r_ftq_part_tail : assert (rule_part);
         r_ftq_self : assert (rule_self);
+        r_ftq_sent : assert (!live_p2 || sent_q == sent_p2);
       end
     end
   end
@@ -282,6 +284,7 @@ module lv_ftq_formal #(
       .copy_busy    (copy_busy),
       .copy_ptr     (copy_ptr),
       .sent_p2      (sent_p2),
+      .sent_q       (sent_q),
       .part_tail    (part_tail),
       .probe        (probe),
       .issue_p0     (issue_p0),

@@ -100,6 +100,7 @@ module lv_ftq_ptr_formal (
       .copy_busy  (copy_busy),
       .copy_ptr   (copy_ptr[PTR_W-1:0]),
       .sent_p2    (sent_p2),
+      .sent_q     (sent_p2),
       .part_tail  (part_tail[PTR_W-1:0]),
       .part_idx   (part_idx[IDX_W-1:0]),
       .live_p1    (1'b0),

@@ -223,6 +223,8 @@ module lv_ftq_store (
   output wire [CNT_W-1:0] lv_release;
   output wire lv_pf_done;
 
+  `include "lv_ftq_ptr.vh"
+
   // ===========================================================================
   // Predecode rewrite
   // ===========================================================================
@@ -363,6 +365,11 @@ module lv_ftq_store (
   wire [LV_VA_W-1:0] lv_blk_pc_f0;
   wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_f0;
 
+  // Pointer compare behind the p2 sent flop, read by the bound proof checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lv_ptr_sent_p2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   lv_ftq_ptr u_ptr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -386,7 +393,7 @@ module lv_ftq_store (
       .lv_fetch_ptr     (lv_fetch_ptr),
       .lv_keep_ptr      (lv_keep_ptr),
       .lv_room_p0       (lv_room_p0),
-      .lv_sent_p2       (lv_sent_p2),
+      .lv_sent_p2       (lv_ptr_sent_p2),
       .lv_release       (lv_release),
       .lv_pf_cand       (lv_pf_cand),
       .lv_pf_done       (lv_pf_done),
@@ -398,6 +405,29 @@ module lv_ftq_store (
       .lv_pf_ready      (lv_pf_ready),
       .lv_pf_vaddr      (lv_pf_vaddr)
   );
+
+  // The p2 block's sent state comes from a flop, set in p1 from the fetch
+  // pointer and the fetch handshake, because the pointer compare in p2 ends
+  // too late for the predictor. A flush that moves fetch back over the p1
+  // block also ends that block in the predictor, so the flop needs no other
+  // update.
+  wire lv_sent_p1;
+  reg  lv_sent_q;
+
+  assign lv_sent_p1 = (ptr_dist(
+      lv_head, ptr_of(lv_idx_p1, lv_head)
+  ) < ptr_dist(
+      lv_head, lv_fetch_ptr
+  )) || (lv_blk_valid_f0 && lv_blk_ready_f0 && (lv_fetch_ptr[LV_FTQ_IDX_W-1:0] == lv_idx_p1));
+  assign lv_sent_p2 = lv_sent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_sent_q <= 1'b0;
+    end else begin
+      lv_sent_q <= lv_sent_p1;
+    end
+  end
 
   lv_ftq_tail u_tail (
       .clk              (clk),
