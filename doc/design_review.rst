@@ -239,4 +239,13 @@ CR-23  The f2 block register kept +5.5 ps into the FTQ   Timing        The rest 
                                                                        selects                                      cycles from reset. ``make synth``: worst
                                                                                                                     +10.3, no f2 path into the FTQ among the
                                                                                                                     worst
+CR-26  The sent state of the p2 block (fetch pointer     Timing        The state is a flop in ``lv_ftq_store``,     ``make pnr UNIT=lv_ftq``: ``lv_blk_final_p2``
+       past its entry) came from a pointer compare in                  set in p1 from the fetch pointer and the     is no longer among the misses of the estimate
+       the p2 cycle, which fed ``lv_blk_final_p2``                     fetch handshake. ``r_ftq_sent`` requires it  and misses by 7.9 at WC after routing.
+       late. The unit's synthesis estimate missed by                   to equal the compare for a live p2 block     ``unit_ftq_*``, ``make formal-sim`` (FTQ
+       25.8 ps on that output, and the routed unit                                                                  runs), ``lv_ftq.n4_bmc``, ``kern_redirect``,
+       missed by 153.4 at WC                                                                                        ``kern_redirect_ftq``, ``kern_taken``, six
+                                                                                                                    straddle tests, ``prand_1`` to ``prand_30``.
+                                                                                                                    A copy without the handshake term fails
+                                                                                                                    ``r_ftq_sent``
 =====  ================================================  ============  ===========================================  =============================================
