@@ -7,7 +7,7 @@
 # The macro placer left some pin edges facing another macro within 11 to 20 um
 # or the pins of the die edge, and the router ended with spacing faults at
 # those edges. The macros are placed by script in columns instead, each with a
-# pin channel that is closed to cells (syn/units/lv_btb_macros.tcl).
+# pin channel that placement keeps free of cells (syn/units/lv_btb_macros.tcl).
 export MACRO_PLACEMENT_TCL   = $(LV_ROOT)/syn/units/lv_btb_macros.tcl
 export CORE_UTILIZATION      = 20
 export PLACE_DENSITY         = 0.55

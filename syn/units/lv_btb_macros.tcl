@@ -2,9 +2,9 @@
 # lv_btb_macros.tcl : BTB macro columns with pin channels
 # =============================================================================
 
-# Every macro is placed R0 or MX, so its pins face west. A column stands west
-# of each stack of macros and is kept free of cells as the router's room for
-# the pins, wider for the register files, whose pins fill every M4 track.
+# Every macro is placed R0 or MX, so its pins face west. A channel west of each
+# stack of macros is kept free of cells as the router's room for the pins,
+# wider for the register files, whose pins fill every M4 track.
 set block   [ord::get_db_block]
 set core    [$block getCoreArea]
 set core_lx [ord::dbu_to_microns [$core xMin]]
@@ -71,11 +71,13 @@ proc place_column {column x} {
     set y [snap [expr {$y + $height + $stack_gap}] $track_pitch $track_offset]
   }
 
-  # Pin channel, closed to cells
+  # Pin channel, kept free of cells by placement. The blockage is soft, because
+  # the tap and edge cells of the rows are placed in it before the cells.
   set block [ord::get_db_block]
-  odb::dbBlockage_create $block \
+  set blockage [odb::dbBlockage_create $block \
     [ord::microns_to_dbu [expr {$x - $channel}]] [ord::microns_to_dbu $y_first] \
-    [ord::microns_to_dbu $x] [ord::microns_to_dbu [expr {$y - $stack_gap}]]
+    [ord::microns_to_dbu $x] [ord::microns_to_dbu [expr {$y - $stack_gap}]]]
+  $blockage setSoft
 }
 
 set west [lrange $columns 0 $middle]
