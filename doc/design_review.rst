@@ -248,4 +248,12 @@ CR-26  The sent state of the p2 block (fetch pointer     Timing        The state
                                                                                                                     straddle tests, ``prand_1`` to ``prand_30``.
                                                                                                                     A copy without the handshake term fails
                                                                                                                     ``r_ftq_sent``
+CR-27  The router left spacing faults at the pin edges   Layout        The macros are placed by                     ``make pnr UNIT=lv_btb``: routed with no
+       of the BTB macros: 537 with the macro placer's                  ``syn/units/lv_btb_macros.tcl`` in columns,  violation, WC setup +51.5 and hold +10.4, BC
+       10 um halo, where two register-file pin edges                   every pin edge facing west into a channel    setup +193.4 and hold +11.2, routed netlist
+       faced another macro within 11 to 20 um, and                     that placement keeps free of cells (20 um    proved equal to the RTL
+       1,027 with 30 um on the pin side, about half of                 for the way RAMs, 32 um for the register
+       them where pin edges faced the pins of the die                  files), at least 40 um from the die edge,
+       edge. The register files have a pin on every M4                 at a core utilization of 20%
+       track of one edge
 =====  ================================================  ============  ===========================================  =============================================
