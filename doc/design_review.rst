@@ -257,4 +257,21 @@ CR-25  Under the block budget of 1000 ps on every        Timing        The block
        increment                                                                                                    ``_stress`` and ``_reset`` runs, ``prand_1``
                                                                                                                     to ``prand_30``, ``kern_hammock``,
                                                                                                                     ``kern_throttle``, ``make measure-pred``
+CR-26  The sent state of the p2 block (fetch pointer     Timing        The state is a flop in ``lv_ftq_store``,     ``make pnr UNIT=lv_ftq``: ``lv_blk_final_p2``
+       past its entry) came from a pointer compare in                  set in p1 from the fetch pointer and the     is no longer among the misses of the estimate
+       the p2 cycle, which fed ``lv_blk_final_p2``                     fetch handshake. ``r_ftq_sent`` requires it  and misses by 7.9 at WC after routing.
+       late. The unit's synthesis estimate missed by                   to equal the compare for a live p2 block     ``unit_ftq_*``, ``make formal-sim`` (FTQ
+       25.8 ps on that output, and the routed unit                                                                  runs), ``lv_ftq.n4_bmc``, ``kern_redirect``,
+       missed by 153.4 at WC                                                                                        ``kern_redirect_ftq``, ``kern_taken``, six
+                                                                                                                    straddle tests, ``prand_1`` to ``prand_30``.
+                                                                                                                    A copy without the handshake term fails
+                                                                                                                    ``r_ftq_sent``
+CR-27  The router left spacing faults at the pin edges   Layout        The macros are placed by                     ``make pnr UNIT=lv_btb``: routed with no
+       of the BTB macros: 537 with the macro placer's                  ``syn/units/lv_btb_macros.tcl`` in columns,  violation, WC setup +51.5 and hold +10.4, BC
+       10 um halo, where two register-file pin edges                   every pin edge facing west into a channel    setup +193.4 and hold +11.2, routed netlist
+       faced another macro within 11 to 20 um, and                     that placement keeps free of cells (20 um    proved equal to the RTL
+       1,027 with 30 um on the pin side, about half of                 for the way RAMs, 32 um for the register
+       them where pin edges faced the pins of the die                  files), at least 40 um from the die edge,
+       edge. The register files have a pin on every M4                 at a core utilization of 20%
+       track of one edge
 =====  ================================================  ============  ===========================================  =============================================
