@@ -22,7 +22,7 @@ PNR_FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefi
                LV_ROOT=$(SYN_ROOT) $(PNR_TOOL_VARS) $(PNR_FLOW_VARS) \
                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-eq pnr-summary budgets
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-report pnr-eq pnr-summary budgets
 
 pnr:
 	@status=0; \
@@ -55,6 +55,11 @@ pnr-layout:
 	cp $(PNR_DIR)/syn/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	cp $(UNIT_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+
+# Final report of an existing layout again, after a change of the report script
+pnr-report:
+	$(PNR_FLOW) do-6_report > $(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; exit 1; }
+	$(PNR_REPORT) unit $(PNR_DIR) $(UNIT)
 
 pnr-eq:
 	rm -f $(PNR_DIR)/eq.status
