@@ -302,7 +302,7 @@ def budgets(budget_dir, out_file):
             bit_max, bit_min = bits[bit]
             if max_delay - bit_max > BIT_SPREAD or bit_min - min_delay > BIT_SPREAD:
                 lines.append(f"lv_{unit}\t{port}[{bit}]\t{bit_max:.0f}\t{bit_min:.0f}\t"
-                             f"{reason}, this bit alone")
+                             "this bit alone, as its port")
     out_file.write_text("\n".join(lines) + "\n")
 
 
