@@ -31,6 +31,7 @@ Target                              Result
                                     ``build/pnr/<module>``
 ``make pnr``                        The same for every unit in turn, then the table of results
 ``make pnr-eq UNIT=<module>``       Equivalence check of the routed netlist alone
+``make pnr-report UNIT=<module>``   Final report of the last layout of one unit again
 ``make pnr-summary``                Table of results and worst path of each check, from the last runs
 ``make gl-test``                    One top-level test on the block netlist, against Spike
 ``make gl-xreset``                  The block netlist from unknown state through reset
@@ -96,14 +97,20 @@ Setup uncertainty          50        As in the block
 Hold uncertainty           20        The routed tree is propagated, and jitter does not act
                                      between launch and capture on the same edge
 Port delays                Table     ``syn/budgets.tsv``, one row for each port of each unit
+                                     and one for each bit set apart from its port
 Port delays, no row        1000, 50  The 40% budget of the block, maximum and minimum
 ``rst_n`` delay            1000, 50  Layout only, as the block's input port that drives it
 =========================  ========  ==========================================================
 
 In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
 neighbours in the block have trees of the same depth. The alignment is applied at every step of
-the flow (``tools/README.rst``, Router settings). Synthesis does not time ``rst_n``, because the
-reset tree is buffered only by placement.
+the flow (``tools/README.rst``, Router settings). The router keeps one latency for a virtual clock
+over both corners, so in the layout steps ``clk_io`` spans from the earliest arrival of the BC
+tree to the latest of the WC tree, which costs every port path the difference between the
+corners. The final report (``syn/corners.tcl``) therefore stops the alignment and checks each
+corner with the earliest and latest arrival of that corner's own tree, because a neighbour in
+the block runs at the same corner. The latencies it used are written to ``6_port_clock.rpt``.
+Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
 ------------
@@ -111,9 +118,12 @@ Port budgets
 ``make budgets`` times the netlist of ``make synth`` with its units as modules
 (``lv_fe_top.hier.v``) under the block constraints, once at the SS corner for the latest times
 and once at the FF corner for the earliest. A hold uncertainty of 20 is added, as in the units.
-Each unit port is timed at the cells inside the unit on its net. The delays of each port, over
-its bits, are written into ``syn/budgets.tsv`` with their reason, as given in the following
-table. The two runs took 8.5 minutes side by side, with a peak of 7.6 GB each.
+Each unit pin is timed at the cells inside the unit on its net. The delays of each port are
+the worst over its bits, and a bit whose maximum or minimum delay lies more than 25 ps from
+those of its port gets a row of its own after the port row, so that one late bit does not hold
+a whole bus to its budget. The delays are written into ``syn/budgets.tsv`` with their reason, as
+given in the following table. The two runs took 10.2 minutes one after the other, with a peak of
+7.6 GB.
 
 =========  =======================================  ==========================================
 Port       Maximum delay                            Minimum delay
