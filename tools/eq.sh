@@ -33,6 +33,7 @@ gatesyn ref --top "$top" $lib_args -I "$include" -o "$work/in/ref.v" \
     exit 1
 }
 
+# lv_bpd took 40 minutes on two threads, its folded histories last
 cat > "$work/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -47,7 +48,7 @@ clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eq.log'
-budget_wall_s: ${EQ_WALL:-1800}
+budget_wall_s: ${EQ_WALL:-4800}
 threads: ${EQ_THREADS:-4}
 EOF
 
