@@ -33,7 +33,7 @@ gatesyn ref --top "$top" $lib_args -I "$include" -o "$work/in/ref.v" \
     exit 1
 }
 
-# lv_bpd took 40 minutes on two threads, its folded histories last
+# lv_bpd took up to 40 minutes on two threads, its folded histories last
 cat > "$work/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
