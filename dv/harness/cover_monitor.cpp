@@ -31,12 +31,18 @@ constexpr uint8_t ROLE_JUMPER = 3;
 const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
 const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
 const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
+const char* const FLUSH_KIND[]     = {"BE", "RES", "PD", "P2", "P1", "OT"};
+const char* const FLUSH_MEET[]     = {"hit", "offer", "miss", "fill", "walk", "wresp", "wpf", "late", "latepf", "dis", "f0"};
 
 constexpr unsigned POINT_FTQ_FULL  = 10;
 constexpr unsigned POINT_LEARN     = 18;
 constexpr unsigned POINT_BODY_MAX  = 29;
 constexpr unsigned POINT_ADOPT     = 30;
 constexpr unsigned POINT_THROTTLE  = 31;
+constexpr unsigned POINT_MEET      = 33;
+constexpr unsigned POINT_PAIR      = 34;
+constexpr unsigned FLUSH_KINDS     = 6;
+constexpr unsigned FLUSH_MEETS     = 11;
 constexpr unsigned THROTTLE_STATES = 5;
 constexpr unsigned PROBE_PRESENT   = 0xffff;
 
@@ -345,6 +351,16 @@ void CoverMonitor::observe(unsigned point, unsigned value)
         if (value != PROBE_PRESENT)
             adoptions++;
     }
+    if (point == POINT_MEET) {
+        meet_probed = true;
+        if (value != PROBE_PRESENT)
+            flush_meets[value]++;
+    }
+    if (point == POINT_PAIR) {
+        pair_probed = true;
+        if (value != PROBE_PRESENT)
+            flush_pairs[value]++;
+    }
     if (point != POINT_THROTTLE)
         return;
     throttle_probed = true;
@@ -585,6 +601,34 @@ std::string CoverMonitor::report() const
         moves += ":" + std::to_string(move.second);
     }
     text += " CP31=" + (throttle_probed ? (moves.empty() ? std::string("-") : moves) : std::string("uncollected"));
+
+    // Flush kind and what it met, value kind * 16 + event
+    std::string meets;
+    for (const auto& meet : flush_meets) {
+        const unsigned kind  = meet.first / 16;
+        const unsigned event = meet.first % 16;
+        meets += meets.empty() ? "" : ",";
+        if (kind < FLUSH_KINDS && event < FLUSH_MEETS)
+            meets += std::string(FLUSH_KIND[kind]) + "." + FLUSH_MEET[event];
+        else
+            meets += std::to_string(kind) + "." + std::to_string(event);
+        meets += ":" + std::to_string(meet.second);
+    }
+    text += " CP33=" + (meet_probed ? (meets.empty() ? std::string("-") : meets) : std::string("uncollected"));
+
+    // Flushes in consecutive cycles, value older kind * 8 + younger kind
+    std::string pairs;
+    for (const auto& pair : flush_pairs) {
+        const unsigned first  = pair.first / 8;
+        const unsigned second = pair.first % 8;
+        pairs += pairs.empty() ? "" : ",";
+        if (first < FLUSH_KINDS && second < FLUSH_KINDS)
+            pairs += std::string(FLUSH_KIND[first]) + ">" + FLUSH_KIND[second];
+        else
+            pairs += std::to_string(first) + ">" + std::to_string(second);
+        pairs += ":" + std::to_string(pair.second);
+    }
+    text += " CP34=" + (pair_probed ? (pairs.empty() ? std::string("-") : pairs) : std::string("uncollected"));
     return text;
 }
 

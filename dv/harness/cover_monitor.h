@@ -159,6 +159,10 @@ private:
     uint64_t                       ftq_full_flushes = 0;
     bool                           learn_probed    = false;
     std::map<unsigned, uint64_t>   learned;
+    bool                           meet_probed     = false;
+    std::map<unsigned, uint64_t>   flush_meets;
+    bool                           pair_probed     = false;
+    std::map<unsigned, uint64_t>   flush_pairs;
 };
 
 } // namespace lv
