@@ -259,6 +259,12 @@ TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 TEST_ARGS_kern_throttle_flip := +ctl_epoch_len=0 +slow_latency=20 +slow_schedule=8192:3,24576:20
 TEST_POST_kern_throttle_flip := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py CP31 'LG>N,LB>N'
 
+# Flushes that meet fetch in flight. flush_walk sweeps a mispredicted jump and
+# a trap over the faulting walk of the page after them. The run must reach the
+# meetings it was written for.
+REQUIRE_COVER         := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py
+TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf'
+
 # Divergence programs, with their stress and reset runs. Epochs of 4,096
 # instructions let regions open from the first on epoch, and the learner's
 # window of 8 lets pred_diverge_vm's type 3 candidate fail its first watch
