@@ -75,7 +75,8 @@ localparam MEET_LATE   = 7;
 localparam MEET_LATEPF = 8;
 localparam MEET_DIS    = 9;
 localparam MEET_F0     = 10;
-localparam MEET_N      = 11;
+localparam MEET_FLT    = 11;
+localparam MEET_N      = 12;
 
 localparam FENCE_I    = 3'd2;
 localparam LINE_BYTES = 64;
@@ -255,6 +256,9 @@ always @(posedge clk) begin
                         if (entry.faulted)
                             meet[MEET_WPF] = 1;
                     end
+                    // A fault answered without a walk would be delivered now
+                    if (entry.faulted && entry.accepted + 1 == cycle)
+                        meet[MEET_FLT] = 1;
                     if (!entry.faulted) begin
                         if (entry.accepted + 1 == cycle && present(entry))
                             meet[MEET_HIT] = 1;
