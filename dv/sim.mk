@@ -260,11 +260,12 @@ TEST_ARGS_kern_throttle_flip := +ctl_epoch_len=0 +slow_latency=20 +slow_schedule
 TEST_POST_kern_throttle_flip := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py CP31 'LG>N,LB>N'
 
 # Flushes that meet fetch in flight. flush_walk sweeps a mispredicted jump and
-# a trap over the faulting walk of the page after them, and flush_pair sweeps
-# a trap over the cycles after a flushing resolution. Each run must reach the
-# meetings it was written for.
+# a trap over the faulting walk of the page after them, and meets a page fault
+# from the ITLB with a predecode redirect. flush_pair sweeps a trap over the
+# cycles after a flushing resolution. Each run must reach the meetings it was
+# written for.
 REQUIRE_COVER         := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py
-TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf'
+TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf,PD.flt'
 TEST_POST_flush_pair  := $(REQUIRE_COVER) CP34 'RES>BE,P2>BE'
 
 # Divergence programs, with their stress and reset runs. Epochs of 4,096

@@ -9,8 +9,10 @@
 /* Code pages are mapped every other page, the page after each is left out */
 #define VA_JUMPS    0x40000000ull
 #define VA_CALLS    0x40100000ull
+#define VA_FAULTS   0x40180000ull
 #define VA_EXIT     0x401f0000ull
 #define COPIES      20
+#define FAULTS      4
 #define FRAME(n)    (CODE_AREA + 0x1000 * (n))
 
 /* Encodings */
@@ -20,8 +22,16 @@
 #define MV_T1_T1     0x00030313u   /* addi  t1, t1, 0   */
 #define JR_T1        0x00030067u   /* jalr  zero, 0(t1) */
 #define ECALL        0x00000073u
+#define JAL_ZERO     0x0000006fu   /* jal   zero, 0     */
 
 static uint64_t table[COPIES];
+
+static uint32_t jal(uint64_t from, uint64_t to)
+{
+    uint64_t offset = to - from;
+    return (uint32_t)(((offset >> 20) & 1) << 31 | ((offset >> 1) & 0x3ff) << 21 |
+                      ((offset >> 11) & 1) << 20 | ((offset >> 12) & 0xff) << 12) | JAL_ZERO;
+}
 
 /* Place words so that the last one ends exactly at the end of the page */
 static uint64_t place_at_end(uint64_t frame, const uint32_t *words, int count)
@@ -79,13 +89,46 @@ uint64_t test_main(void)
         calls[copy] = code_page(&space, VA_CALLS + 0x2000ull * copy, COPIES + 1 + copy,
                                 words, count);
     }
+    /* Jump chain whose following pages are readable but not executable.
+     * Each jump is the last word of its page, behind an ECALL, and has no
+     * BTB slot, so the fetch of the next page is answered with a page fault
+     * from the ITLB in the cycle of the predecode redirect. */
+    uint64_t faults[FAULTS];
+    for (int copy = 0; copy < FAULTS; copy++) {
+        uint64_t va = VA_FAULTS + 0x2000ull * copy;
+        faults[copy] = va + 0xffc;
+        vm_map(&space, va + 0x1000, FRAME(0), 0, PTE_LEAF(PTE_R));
+    }
+    for (int copy = 0; copy < FAULTS; copy++) {
+        words[0] = ECALL;
+        words[1] = jal(faults[copy], copy + 1 < FAULTS ? faults[copy + 1] : exit);
+        code_page(&space, VA_FAULTS + 0x2000ull * copy, 2 * COPIES + 1 + copy, words, 2);
+    }
     __asm__ volatile ("fence.i" ::: "memory");
 
     uint64_t satp = vm_satp(&space, 5);
     sfence_all();
 
-    /* Mispredicted jumps */
+    /* The ITLB keeps a leaf that fails only its permissions, so fetching each
+     * page once leaves its translation there. The ECALL in front of each
+     * jump brings its line and page in without retiring the jump. */
     uint64_t traps = lv_trap_count;
+    for (int copy = 0; copy < FAULTS; copy++) {
+        uint64_t page = VA_FAULTS + 0x2000ull * copy + 0x1000;
+        if (lv_enter(page, MODE_S, satp, 0, LOWER_STACK) != RESULT_TRAP(CAUSE_FETCH_PAGE))
+            return 6;
+        if (lv_last_epc != page || lv_last_tval != page)
+            return 7;
+        if (lv_enter(faults[copy] - 4, MODE_S, satp, 5, LOWER_STACK) != 5)
+            return 8;
+    }
+    if (lv_enter(faults[0], MODE_S, satp, 77, LOWER_STACK) != 77)
+        return 9;
+    if (lv_trap_count != traps + 2 * FAULTS + 1 || lv_last_epc != exit)
+        return 10;
+
+    /* Mispredicted jumps */
+    traps = lv_trap_count;
     uint64_t end = (uint64_t)&table[COPIES];
     if (lv_enter(jumps[0], MODE_S, satp, (uint64_t)&table[0], LOWER_STACK) != end)
         return 1;
