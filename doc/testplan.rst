@@ -190,6 +190,11 @@ ras_hints       Every JAL and JALR return-stack hint form, each return reached f
                 two call sites in turn, coroutine swaps through ``jalr x1, 0(x5)``,
                 ``jalr x5, 0(x1)`` and C.JALR inside a call. Run with
                 ``+max_ras_mispredicts=0``
+flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with a     R1
+                taken branch behind it that has no BTB slot. The branch redirects
+                into a ring of calls to one shared return, which p2 corrects every
+                time, so the trap falls in the cycle after the branch's flush and
+                after a p2 override. Must reach CP34 RES>BE and P2>BE
 ==============  =====================================================================  ==========
 
 Traps, interrupts and fences
@@ -341,6 +346,15 @@ vm_fetch_fault  Page faults for X clear, V clear, no table, U set or clear again
                 page is missing, which must not trap
 vm_data_fault   A load from a missing page and a store to a read-only page from S      R1
                 mode under Sv39
+flush_walk      20 jumps at the end of a page, none predicted, each waiting for its    R1, C4
+                target for 0 to 19 moves, and 20 ECALLs at the end of a page after 0
+                to 19 dependent adds. The page after each is unmapped, so fetch walks
+                it and gets a page fault, and the flush of the jump or the trap falls
+                before, in and after the cycle of that fault. Four more jumps, none
+                predicted, at the end of a page whose next page is readable, not
+                executable and held by the ITLB, so that the predecode redirect
+                meets the page fault of the fetch behind it. Must reach CP33
+                RES.walk, RES.wpf, RES.latepf, BE.walk, BE.wpf, BE.latepf and PD.flt
 ==============  =====================================================================  ==========
 
 Target kernels
@@ -489,6 +503,10 @@ CP31   Throttle state transition                                   kern_throttle
                                                                    kern_throttle_flip
 CP32   Guard dispatched while a body micro-op of a region whose    pred_flush
        guard has resolved still waits
+CP33   Flush that meets a fetch in flight, per flush kind and      flush_walk, pred_vm,
+       what it meets                                               pred_diverge_vm, vm_fetch_fault
+CP34   Flushes in two consecutive cycles, per pair of kinds        flush_pair, indirect_calls,
+                                                                   kern_redirect
 =====  ==========================================================  ==============================
 
 The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
@@ -550,6 +568,94 @@ CP30 counts the predecode redirects at the ports of ``lv_pred`` that adopt the j
 (``lv_pd_valid_f2`` with ``lv_pd_jumper_f2``), in cycles without ``lv_flush_all``, because a
 redirect in a flush cycle is dropped. CP31 is taken from ``lv_thr_state_q`` of the throttle. No
 region opens in pred_btb, so its BTB-missed jumpers are never adopted there.
+
+Flushes against fetch in flight
+-------------------------------
+
+CP33 and CP34 are taken by ``dv/harness/flush_monitor.sv``, which is bound into ``lv_fe_top``
+and reads the flush outputs of the FTQ, the fetch and delivery handshakes of the cache, the ITLB
+answer and the AXI, walker and dispatch ports. It keeps its own list of the fetches in the cache,
+from their acceptance in f0 to their take by the aligner or their flush, with the translation of
+each, and the set of lines whose fills ended without an error. Replacement is not modelled, so a
+line counts as present from its fill until the next FENCE.I.
+
+Every cycle with ``lv_flush_all`` or a bit of ``lv_flush_mask`` set is counted once for each
+event below that holds for a fetch it drops. A partial flush without a predecode redirect is
+told from its override event flop in the next cycle. CP33 keys are the kind and the event
+(``PD.hit``), and CP34 keys the kinds of two flushes in consecutive cycles (``RES>BE``).
+
+The flush kinds are listed below.
+
+======  ======================================================================
+Kind    Flush
+======  ======================================================================
+BE      Back-end redirect
+RES     Flushing resolution
+PD      Predecode redirect
+P2      p2 override (``lv_evt_rdr_p2`` in the next cycle)
+P1      p1 override (``lv_evt_rdr_p1`` in the next cycle)
+OT      Partial flush with neither event flop set, never seen
+======  ======================================================================
+
+The events are given below.
+
+======  =========================================================================
+Event   A fetch that the flush drops
+======  =========================================================================
+hit     Is in its first f1 cycle, answered by the ITLB, and every line it needs
+        was filled before its array read. It would be delivered in this cycle
+offer   Was offered to the aligner in the cycle before and not taken
+miss    Has its translation and lacks a line, and is not a hit
+fill    Needs a line whose last beat came in the flush cycle or the three before
+        it, before the earliest install
+walk    Has no translation while a walk is requested or outstanding
+wresp   Meets the walk response in the flush cycle, or the answer after a walk
+        is registered in it
+wpf     As wresp, with a page fault
+late    Leaves its walk outstanding, and the walk is answered after the flush
+latepf  As late, with a page fault
+dis     Any fetch, in a flush cycle with dispatch backpressure (``lv_dis_valid``
+        without ``lv_dis_ready``)
+f0      Is accepted in f0 in the flush cycle
+flt     Is in its first f1 cycle with a fault that the ITLB answered without a
+        walk. Its faulting block would be delivered in this cycle
+======  =========================================================================
+
+Before flush_walk and flush_pair were written, the monitor was run with ``make sim`` on 24
+programs and variants of the set: vm_fetch_fault, isa_alu, vm_sv39, vm_sv39_stress, vm_sv48,
+vm_asid, vm_data_fault, kern_redirect, kern_redirect_ftq, pred_diverge_vm, pred_vm, straddle_m,
+block_edge, fetch_fault, fence_i, trap_basic, branch_loops, indirect_calls, call_deep,
+rand_4_bursty, rand_1_stress, rvc_mix_stress, pred_flush_stress and prand_1. The events that
+they reached are given below. The event flt was added later, with its case in flush_walk, and
+was not counted in these runs.
+
+=====  ====================================================  ==========================
+Kind   Reached                                               Not reached
+=====  ====================================================  ==========================
+BE     hit, offer, miss, fill, walk, wresp (2), late,        wpf
+       latepf, dis, f0
+RES    hit, offer, miss, fill, walk, wresp, wpf (3, only     (none)
+       pred_vm), late, latepf, dis, f0
+PD     hit, miss, walk, late, latepf, dis, f0                offer, fill, wresp, wpf
+P2     hit, offer (1, prand_1), miss (3, fence_i), walk,     fill, wresp, wpf
+       late, latepf, dis, f0
+P1     dis, f0                                               Every other event
+=====  ====================================================  ==========================
+
+All eleven pairs of CP34 that can occur were reached (RES>BE, RES>RES, PD>BE, PD>RES, P2>BE,
+P2>PD, P2>RES, P1>BE, P1>PD, P1>P2 and P1>RES), P1>BE once (fence_i) and RES>BE and P2>BE at
+most once in a run. The other pairs cannot occur, because each flush removes the blocks that
+would raise the next. A full flush leaves only an older resolution or a back-end redirect for
+the next cycle, and a partial flush leaves only flushes of older blocks.
+
+Most of the events missed cannot occur either. A block that was offered and not taken leaves f2
+empty in the next cycle, so no predecode redirect follows it. An override drops only blocks
+fetched through the bypass in the two cycles before it, and a p1 override only the p0 block in
+f0, which is far less time than a walk or a fill takes. BE.wpf was left to flush_walk, which
+reaches it together with RES.wpf. PD.fill is reached by no program. A fetch younger than the f2
+block first reads the arrays in the cycle of the predecode redirect, unless the f2 block waited
+in the output register, so the fetch can wait for a fill at the redirect only after an aligner
+stall as long as the fill.
 
 Control-register runs
 =====================
@@ -780,8 +886,9 @@ Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with 
 1,500 to 4,500 for the simulator, so the whole regression would cost about 32 CPU-minutes. The CI
 therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
 set as the cheapest set that reaches every line, branch and cover-point value that the whole set
-reached. Two runs written for one cover value each, pred_intr_t3_stepped for CP26 and
-kern_throttle_flip for CP31, were added after the pick. ``make coverage COV_SET=all`` runs every
+reached. Four runs written for one cover point each, pred_intr_t3_stepped for CP26,
+kern_throttle_flip for CP31, flush_walk for CP33 and flush_pair for CP34, were added after the
+pick. ``make coverage COV_SET=all`` runs every
 top-level test except the one listed in ``dv/known_issues.txt``, which leaves no coverage file, and
 those that need an option of the simulator (the parameter sweep points and the random start
 state), together with the stepped runs and every throttle and critical-table unit test. A
@@ -798,7 +905,7 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
              isa_amo, pred_diverge, pred_diverge_vm, straddle_br, pred_straddle,
              pred_straddle_stress, pred_straddle_reset, pred_vm_reset, pred_intr_t3_stepped,
-             kern_throttle_flip
+             kern_throttle_flip, flush_walk, flush_pair
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
@@ -849,7 +956,9 @@ lv_pred_table  Branches 38 of 44           Allocation into a full table (low-con
 =============  ==========================  ====================================================
 
 All 32 cover points reach their goals, and ``dv/known_issues.txt`` names none. The target fails
-when a point misses a value that the list does not name.
+when a point misses a value that the list does not name. CP33 and CP34 were added after this
+run. ``make coverage`` has not been run with them, and their goals were reached by flush_walk and
+flush_pair in the simulator only.
 
 CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
 types 1, 2 and backward in pred_intr. CP31 reaches LB>N in kern_throttle_flip only, once, and
