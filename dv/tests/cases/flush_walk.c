@@ -43,8 +43,8 @@ static uint64_t place_at_end(uint64_t frame, const uint32_t *words, int count)
     return offset;
 }
 
-/* Code page. The page after it is never mapped, because new tables are
- * cleared. */
+/* Executable code page. Pages that are not mapped stay invalid, because
+ * new tables are cleared. */
 static uint64_t code_page(struct vm_space *space, uint64_t va, int frame,
                           const uint32_t *words, int count)
 {
@@ -89,6 +89,7 @@ uint64_t test_main(void)
         calls[copy] = code_page(&space, VA_CALLS + 0x2000ull * copy, COPIES + 1 + copy,
                                 words, count);
     }
+
     /* Jump chain whose following pages are readable but not executable.
      * Each jump is the last word of its page, behind an ECALL, and has no
      * BTB slot, so the fetch of the next page is answered with a page fault
@@ -116,34 +117,34 @@ uint64_t test_main(void)
     for (int copy = 0; copy < FAULTS; copy++) {
         uint64_t page = VA_FAULTS + 0x2000ull * copy + 0x1000;
         if (lv_enter(page, MODE_S, satp, 0, LOWER_STACK) != RESULT_TRAP(CAUSE_FETCH_PAGE))
-            return 6;
+            return 1;
         if (lv_last_epc != page || lv_last_tval != page)
-            return 7;
+            return 2;
         if (lv_enter(faults[copy] - 4, MODE_S, satp, 5, LOWER_STACK) != 5)
-            return 8;
+            return 3;
     }
     if (lv_enter(faults[0], MODE_S, satp, 77, LOWER_STACK) != 77)
-        return 9;
+        return 4;
     if (lv_trap_count != traps + 2 * FAULTS + 1 || lv_last_epc != exit)
-        return 10;
+        return 5;
 
     /* Mispredicted jumps */
     traps = lv_trap_count;
     uint64_t end = (uint64_t)&table[COPIES];
     if (lv_enter(jumps[0], MODE_S, satp, (uint64_t)&table[0], LOWER_STACK) != end)
-        return 1;
+        return 6;
     if (lv_trap_count != traps + 1 || lv_last_cause != CAUSE_ECALL_S)
-        return 2;
+        return 7;
 
     /* Traps */
     for (int copy = 0; copy < COPIES; copy++) {
         if (lv_enter(calls[copy], MODE_S, satp, 100, LOWER_STACK) != 100 + (uint64_t)copy)
-            return 3;
+            return 8;
         if (lv_last_cause != CAUSE_ECALL_S || lv_last_epc != calls[copy] + 4 * (uint64_t)copy)
-            return 4;
+            return 9;
     }
     if (lv_trap_count != traps + 1 + COPIES)
-        return 5;
+        return 10;
 
     __asm__ volatile ("csrw satp, zero" ::: "memory");
     sfence_all();
