@@ -32,7 +32,7 @@ const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
 const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
 const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
 const char* const FLUSH_KIND[]     = {"BE", "RES", "PD", "P2", "P1", "OT"};
-const char* const FLUSH_MEET[]     = {"hit", "offer", "miss", "fill", "walk", "wresp", "wpf", "late", "latepf", "dis", "f0", "flt"};
+const char* const FLUSH_MEET[]     = {"hit", "offer", "miss", "fill", "walk", "wresp", "wpf", "late", "latepf", "dis", "f0", "flt", "take"};
 
 constexpr unsigned POINT_FTQ_FULL  = 10;
 constexpr unsigned POINT_LEARN     = 18;
@@ -42,7 +42,7 @@ constexpr unsigned POINT_THROTTLE  = 31;
 constexpr unsigned POINT_MEET      = 33;
 constexpr unsigned POINT_PAIR      = 34;
 constexpr unsigned FLUSH_KINDS     = 6;
-constexpr unsigned FLUSH_MEETS     = 12;
+constexpr unsigned FLUSH_MEETS     = 13;
 constexpr unsigned THROTTLE_STATES = 5;
 constexpr unsigned PROBE_PRESENT   = 0xffff;
 

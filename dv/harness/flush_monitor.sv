@@ -76,7 +76,8 @@ localparam MEET_LATEPF = 8;
 localparam MEET_DIS    = 9;
 localparam MEET_F0     = 10;
 localparam MEET_FLT    = 11;
-localparam MEET_N      = 12;
+localparam MEET_TAKE   = 12;
+localparam MEET_N      = 13;
 
 localparam FENCE_I    = 3'd2;
 localparam LINE_BYTES = 64;
@@ -273,6 +274,8 @@ always @(posedge clk) begin
                 meet[MEET_DIS] = 1;
             if (fetch_valid && fetch_ready && (flush_all || flush_mask[fetch_idx]))
                 meet[MEET_F0] = 1;
+            if (take && flush_mask[ic_idx])
+                meet[MEET_TAKE] = 1;
 
             partial = !flush_all && !pd_valid;
             if (partial) begin
