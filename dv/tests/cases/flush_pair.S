@@ -63,6 +63,25 @@ test_main:
         li      t0, COPIES
         bltu    s1, t0, 1b
 
+# A return whose BTB target is the first call's return address, while p2
+# returns to the block 32 bytes further on. p1 fetches that first block,
+# which the p2 override drops in the cycle in which the cache offers it, and
+# the block at the correct return address reuses its FTQ index and starts
+# at its end.
+        TEST_CASE(4)
+        li      s1, 200
+        li      t1, 0
+2:      jal     ra, ret_leaf
+ret_first:
+        .rept   7
+        FULL(addi t1, t1, 1)
+        .endr
+        FULL(jal ra, ret_leaf)
+ret_second:
+        addi    s1, s1, -1
+        bnez    s1, 2b
+        CHECK(t1, 1400)
+
         ld      ra, 0(sp)
         ld      s0, 8(sp)
         ld      s1, 16(sp)
@@ -85,6 +104,9 @@ ring_\n:
 
 ring_return:
         jr      t0
+
+ret_leaf:
+        ret
 
         .irp    k, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23
         COPY    \k
