@@ -194,7 +194,10 @@ flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with
                 taken branch behind it that has no BTB slot. The branch redirects
                 into a ring of calls to one shared return, which p2 corrects every
                 time, so the trap falls in the cycle after the branch's flush and
-                after a p2 override. Must reach CP34 RES>BE and P2>BE
+                after a p2 override. Then 200 returns that p2 moves from the first
+                call's return address to the block 32 bytes further on, which
+                reuses the FTQ index of the dropped block and starts at its end.
+                Must reach CP34 RES>BE and P2>BE
 ==============  =====================================================================  ==========
 
 Traps, interrupts and fences
@@ -619,6 +622,9 @@ dis     Any fetch, in a flush cycle with dispatch backpressure (``lv_dis_valid``
 f0      Is accepted in f0 in the flush cycle
 flt     Is in its first f1 cycle with a fault that the ITLB answered without a
         walk. Its faulting block would be delivered in this cycle
+take    Is taken by the aligner (``lv_al_take_f1``) in the cycle of a partial
+        flush that names it. A cache that drops a masked block before it
+        offers it never reaches this event
 ======  =========================================================================
 
 Before flush_walk and flush_pair were written, the monitor was run with ``make sim`` on 24
@@ -626,8 +632,8 @@ programs and variants of the set: vm_fetch_fault, isa_alu, vm_sv39, vm_sv39_stre
 vm_asid, vm_data_fault, kern_redirect, kern_redirect_ftq, pred_diverge_vm, pred_vm, straddle_m,
 block_edge, fetch_fault, fence_i, trap_basic, branch_loops, indirect_calls, call_deep,
 rand_4_bursty, rand_1_stress, rvc_mix_stress, pred_flush_stress and prand_1. The events that
-they reached are given below. The event flt was added later, with its case in flush_walk, and
-was not counted in these runs.
+they reached are given below. The events flt and take were added later and were not counted
+in these runs.
 
 =====  ====================================================  ==========================
 Kind   Reached                                               Not reached
