@@ -658,10 +658,10 @@ Most of the events missed cannot occur either. A block that was offered and not 
 empty in the next cycle, so no predecode redirect follows it. An override drops only blocks
 fetched through the bypass in the two cycles before it, and a p1 override only the p0 block in
 f0, which is far less time than a walk or a fill takes. BE.wpf was left to flush_walk, which
-reaches it together with RES.wpf. PD.fill is reached by no program. A fetch younger than the f2
-block first reads the arrays in the cycle of the predecode redirect, unless the f2 block waited
-in the output register, so the fetch can wait for a fill at the redirect only after an aligner
-stall as long as the fill.
+reaches it together with RES.wpf. PD.fill was reached by none of these runs, and no program is
+written for it. A fetch younger than the f2 block first reads the arrays in the cycle of the
+predecode redirect, unless the f2 block waited in the output register, so the fetch can wait for
+a fill at the redirect only after an aligner stall about as long as the fill.
 
 Control-register runs
 =====================
