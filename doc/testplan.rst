@@ -654,14 +654,21 @@ most once in a run. The other pairs cannot occur, because each flush removes the
 would raise the next. A full flush leaves only an older resolution or a back-end redirect for
 the next cycle, and a partial flush leaves only flushes of older blocks.
 
-Most of the events missed cannot occur either. A block that was offered and not taken leaves f2
-empty in the next cycle, so no predecode redirect follows it. An override drops only blocks
-fetched through the bypass in the two cycles before it, and a p1 override only the p0 block in
-f0, which is far less time than a walk or a fill takes. BE.wpf was left to flush_walk, which
-reaches it together with RES.wpf. PD.fill was reached by none of these runs, and no program is
-written for it. A fetch younger than the f2 block first reads the arrays in the cycle of the
-predecode redirect, unless the f2 block waited in the output register, so the fetch can wait for
-a fill at the redirect only after an aligner stall about as long as the fill.
+Some of the events missed cannot occur. A block that was offered and not taken leaves f2 empty
+in the next cycle, so no predecode redirect follows it. An override drops only blocks fetched
+through the bypass in the two cycles before it, and a p1 override only the p0 block in f0, so no
+override meets the answer of a walk, which takes longer. The event fill needs no miss of the
+dropped fetch itself, only a line that was just filled for an older block, and PD.fill and
+P2.fill were not reached by these runs. BE.wpf was left to flush_walk, which reaches it together
+with RES.wpf.
+
+On the RTL whose cache registers the flush mask, the whole top-level set with flush_walk,
+flush_pair, the stepped runs and the control-register runs (168 runs, without the runs of
+``make measure-pred`` and ``make flush-causes``) reached
+every event of CP33 that the table above gives as reached, and also BE.wpf and PD.flt (flush_walk
+only), RES.wpf (flush_walk and the pred_vm runs), PD.fill (166 times in 46 runs), P2.fill (38),
+BE.flt (12) and PD.take and P2.take, which that cache reaches in most runs. It did not reach
+RES.flt or P2.flt, for which no program is written, and reached all eleven pairs of CP34.
 
 Control-register runs
 =====================
