@@ -32,6 +32,7 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/checkers/lv_cq_chk.sv $(ROOT)/dv/checkers/lv_tq_chk.sv \
                $(ROOT)/dv/checkers/lv_fb_chk.sv $(ROOT)/dv/checkers/lv_hs_chk.sv \
                $(ROOT)/dv/checkers/lv_ras_chk.sv $(ROOT)/dv/harness/pd_monitor.sv \
+               $(ROOT)/dv/harness/flush_monitor.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
 # The throttle's observation point is probed in builds that have the unit
@@ -259,6 +260,15 @@ TEST_ARGS_straddle_br := +perf_warmup=8700 +max_pd_straddle=0
 # must step back to neutral from both sides (LG>N and LB>N).
 TEST_ARGS_kern_throttle_flip := +ctl_epoch_len=0 +slow_latency=20 +slow_schedule=8192:3,24576:20
 TEST_POST_kern_throttle_flip := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py CP31 'LG>N,LB>N'
+
+# Flushes that meet fetch in flight. flush_walk sweeps a mispredicted jump and
+# a trap over the faulting walk of the page after them, and meets a page fault
+# from the ITLB with a predecode redirect. flush_pair sweeps a trap over the
+# cycles after a flushing resolution. Each run must reach the meetings it was
+# written for.
+REQUIRE_COVER         := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py
+TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf,PD.flt'
+TEST_POST_flush_pair  := $(REQUIRE_COVER) CP34 'RES>BE,P2>BE'
 
 # Divergence programs, with their stress and reset runs. Epochs of 4,096
 # instructions let regions open from the first on epoch, and the learner's
