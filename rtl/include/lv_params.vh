@@ -17,6 +17,7 @@ localparam LV_FB_HW         = 16;
 localparam LV_FB_HW_W       = 4;
 localparam LV_FB_END_W      = 5;
 localparam LV_FB_SLOTS      = 2;
+localparam LV_HALF_W        = 16;
 
 // Widths of the machine
 localparam LV_DISP_N        = 6;
@@ -49,6 +50,7 @@ localparam LV_PATH_W        = 16;
 localparam LV_FOLD_W        = LV_TAGE_IDX_W + LV_TAGE_TAG_W + (LV_TAGE_TAG_W - 1);
 localparam LV_GHR_STATE_W   = LV_GHR_PTR_W + LV_PATH_W + LV_TAGE_MAX * LV_FOLD_W;
 localparam LV_HIST_W        = LV_GHR_STATE_W + LV_LOOP_CKPT_W;
+localparam LV_HIST_SHIFT_W  = 2;
 
 // Target buffers and return stack
 localparam LV_L0_N          = 16;
@@ -79,6 +81,10 @@ localparam LV_AXI_ID_W      = 3;
 localparam LV_AXI_ADDR_W    = LV_PA_W;
 localparam LV_AXI_DATA_W    = 128;
 localparam LV_AXI_LEN_W     = 8;
+localparam LV_AXI_SIZE_W    = 3;
+localparam LV_AXI_BURST_W   = 2;
+localparam LV_AXI_PROT_W    = 3;
+localparam LV_AXI_RESP_W    = 2;
 
 // Physical registers
 localparam LV_PREG_INT_N    = 224;

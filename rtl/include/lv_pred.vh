@@ -68,3 +68,6 @@ localparam LV_BODY_SLACK    = 8;
 localparam LV_RGN_UOP_MAX   = 48;
 localparam LV_RGN_BR_MAX    = 8;
 localparam LV_RGN_SIZE_W    = 6;
+
+// End tags a decode group can carry
+localparam LV_RGN_END_N     = 2;

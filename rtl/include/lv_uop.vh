@@ -159,6 +159,10 @@ localparam LV_CFI_ICALL     = 3'd5;
 localparam LV_CFI_RET       = 3'd6;
 localparam LV_CFI_SWAP      = 3'd7;
 
+// Immediate and direct branch or jump offset
+localparam LV_IMM_W         = 32;
+localparam LV_CFI_OFS_W     = 21;
+
 // Branch slot of the fetch block
 localparam LV_SLOT_W        = 2;
 localparam LV_SLOT_0        = 2'd0;
@@ -200,10 +204,14 @@ localparam LV_SATP_SV39     = 4'd8;
 localparam LV_SATP_SV48     = 4'd9;
 
 // PTW response page level
+localparam LV_PGLVL_W       = 2;
 localparam LV_PGLVL_4K      = 2'd0;
 localparam LV_PGLVL_2M      = 2'd1;
 localparam LV_PGLVL_1G      = 2'd2;
 localparam LV_PGLVL_512G    = 2'd3;
+
+// PTE permission bits
+localparam LV_PTE_PERM_W    = 8;
 
 // AXI response
 localparam LV_AXI_OKAY      = 2'b00;
