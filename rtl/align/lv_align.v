@@ -3,79 +3,67 @@
 // =============================================================================
 
 module lv_align (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        lv_flush_all,
-    input wire [47:0] lv_flush_mask,
-
-    // Cache block in f1
-    input  wire         lv_ic_valid_f1,
-    output wire         lv_ic_ready_f1,
-    input  wire [ 63:0] lv_ic_pc_f1,
-    input  wire [  5:0] lv_ic_idx_f1,
-    input  wire [255:0] lv_ic_data_f1,
-    input  wire [  1:0] lv_ic_flt_f1,
-    input  wire [  3:0] lv_ic_flt_hw_f1,
-
-    // Block information from the FTQ
-    output wire        lv_al_take_f1,
-    output wire [ 5:0] lv_al_idx_f1,
-    input  wire [ 4:0] lv_fbi_end_f1,
-    input  wire        lv_fbi_taken_f1,
-    input  wire        lv_fbi_tslot_f1,
-    input  wire [63:0] lv_fbi_target_f1,
-    input  wire [17:0] lv_fbi_slot_f1,
-    input  wire        lv_drop_f2,
-
-    // p2 change of a block already taken from the cache
-    input wire        lv_fix_valid_p2,
-    input wire [ 5:0] lv_fix_idx_p2,
-    input wire [ 4:0] lv_fix_end_p2,
-    input wire        lv_fix_taken_p2,
-    input wire [63:0] lv_fix_target_p2,
-
-    // Region fields from lv_pred
-    input wire        lv_rgn_valid_f1,
-    input wire [ 4:0] lv_rgn_entry_f1,
-    input wire        lv_rgn_guard_f1,
-    input wire [ 3:0] lv_rgn_goff_f1,
-    input wire        lv_rgn_jumper_f1,
-    input wire [ 3:0] lv_rgn_joff_f1,
-    input wire        lv_rgn_adopt_f1,
-    input wire [ 4:0] lv_rgn_adopt_lo_f1,
-    input wire [ 4:0] lv_rgn_adopt_hi_f1,
-    input wire [63:0] lv_rgn_reconv_f1,
-    input wire [63:0] lv_rgn_target_f1,
-    input wire [63:0] lv_rgn_gpc_f1,
-    input wire        lv_rgn_type3_f1,
-    input wire        lv_rgn_grvc_f1,
-
-    // Predecode redirect
-    output wire        lv_pd_valid_f2,
-    output wire [ 5:0] lv_pd_idx_f2,
-    output wire [ 3:0] lv_pd_off_f2,
-    output wire        lv_pd_rvc_f2,
-    output wire [ 2:0] lv_pd_cfi_f2,
-    output wire [63:0] lv_pd_target_f2,
-    output wire        lv_pd_jumper_f2,
-
-    // Decode group
-    output wire [  5:0] lv_ib_valid,
-    input  wire         lv_ib_ready,
-    output wire [383:0] lv_ib_pc,
-    output wire [191:0] lv_ib_insn,
-    output wire [  5:0] lv_ib_rvc,
-    output wire [ 35:0] lv_ib_ftq_idx,
-    output wire [  5:0] lv_ib_blk_end,
-    output wire [  5:0] lv_ib_pred_taken,
-    output wire [383:0] lv_ib_pred_target,
-    output wire [ 11:0] lv_ib_br_slot,
-    output wire [ 11:0] lv_ib_flt,
-    output wire [383:0] lv_ib_tval,
-    output wire [  5:0] lv_ib_rgn_valid,
-    output wire [ 29:0] lv_ib_rgn_entry,
-    output wire [  5:0] lv_ib_rgn_guard,
-    output wire [  5:0] lv_ib_rgn_jumper
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_flush_mask,
+    lv_ic_valid_f1,
+    lv_ic_ready_f1,
+    lv_ic_pc_f1,
+    lv_ic_idx_f1,
+    lv_ic_data_f1,
+    lv_ic_flt_f1,
+    lv_ic_flt_hw_f1,
+    lv_al_take_f1,
+    lv_al_idx_f1,
+    lv_fbi_end_f1,
+    lv_fbi_taken_f1,
+    lv_fbi_tslot_f1,
+    lv_fbi_target_f1,
+    lv_fbi_slot_f1,
+    lv_drop_f2,
+    lv_fix_valid_p2,
+    lv_fix_idx_p2,
+    lv_fix_end_p2,
+    lv_fix_taken_p2,
+    lv_fix_target_p2,
+    lv_rgn_valid_f1,
+    lv_rgn_entry_f1,
+    lv_rgn_guard_f1,
+    lv_rgn_goff_f1,
+    lv_rgn_jumper_f1,
+    lv_rgn_joff_f1,
+    lv_rgn_adopt_f1,
+    lv_rgn_adopt_lo_f1,
+    lv_rgn_adopt_hi_f1,
+    lv_rgn_reconv_f1,
+    lv_rgn_target_f1,
+    lv_rgn_gpc_f1,
+    lv_rgn_type3_f1,
+    lv_rgn_grvc_f1,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_rvc_f2,
+    lv_pd_cfi_f2,
+    lv_pd_target_f2,
+    lv_pd_jumper_f2,
+    lv_ib_valid,
+    lv_ib_ready,
+    lv_ib_pc,
+    lv_ib_insn,
+    lv_ib_rvc,
+    lv_ib_ftq_idx,
+    lv_ib_blk_end,
+    lv_ib_pred_taken,
+    lv_ib_pred_target,
+    lv_ib_br_slot,
+    lv_ib_flt,
+    lv_ib_tval,
+    lv_ib_rgn_valid,
+    lv_ib_rgn_entry,
+    lv_ib_rgn_guard,
+    lv_ib_rgn_jumper
 );
 
   `include "lv_params.vh"
@@ -83,6 +71,80 @@ module lv_align (
   `include "lv_pred.vh"
 
   localparam WR_RGN_W = LV_FB_HW * LV_PRED_RGN_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lv_flush_all;
+  input wire [LV_FTQ_N-1:0] lv_flush_mask;
+
+  // Cache block in f1
+  input wire lv_ic_valid_f1;
+  output wire lv_ic_ready_f1;
+  input wire [LV_VA_W-1:0] lv_ic_pc_f1;
+  input wire [LV_FTQ_IDX_W-1:0] lv_ic_idx_f1;
+  input wire [8*LV_FB_BYTES-1:0] lv_ic_data_f1;
+  input wire [LV_FLT_W-1:0] lv_ic_flt_f1;
+  input wire [LV_FB_HW_W-1:0] lv_ic_flt_hw_f1;
+
+  // Block information from the FTQ
+  output wire lv_al_take_f1;
+  output wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
+  input wire [LV_FB_END_W-1:0] lv_fbi_end_f1;
+  input wire lv_fbi_taken_f1;
+  input wire lv_fbi_tslot_f1;
+  input wire [LV_VA_W-1:0] lv_fbi_target_f1;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_fbi_slot_f1;
+  input wire lv_drop_f2;
+
+  // p2 change of a block already taken from the cache
+  input wire lv_fix_valid_p2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_fix_idx_p2;
+  input wire [LV_FB_END_W-1:0] lv_fix_end_p2;
+  input wire lv_fix_taken_p2;
+  input wire [LV_VA_W-1:0] lv_fix_target_p2;
+
+  // Region fields from lv_pred
+  input wire lv_rgn_valid_f1;
+  input wire [LV_PRED_IDX_W-1:0] lv_rgn_entry_f1;
+  input wire lv_rgn_guard_f1;
+  input wire [LV_FB_HW_W-1:0] lv_rgn_goff_f1;
+  input wire lv_rgn_jumper_f1;
+  input wire [LV_FB_HW_W-1:0] lv_rgn_joff_f1;
+  input wire lv_rgn_adopt_f1;
+  input wire [LV_FB_END_W-1:0] lv_rgn_adopt_lo_f1;
+  input wire [LV_FB_END_W-1:0] lv_rgn_adopt_hi_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_reconv_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_target_f1;
+  input wire [LV_VA_W-1:0] lv_rgn_gpc_f1;
+  input wire lv_rgn_type3_f1;
+  input wire lv_rgn_grvc_f1;
+
+  // Predecode redirect
+  output wire lv_pd_valid_f2;
+  output wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  output wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
+  output wire lv_pd_rvc_f2;
+  output wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
+  output wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_jumper_f2;
+
+  // Decode group
+  output wire [LV_DISP_N-1:0] lv_ib_valid;
+  input wire lv_ib_ready;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pc;
+  output wire [LV_DISP_N*LV_INSN_W-1:0] lv_ib_insn;
+  output wire [LV_DISP_N-1:0] lv_ib_rvc;
+  output wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_ib_ftq_idx;
+  output wire [LV_DISP_N-1:0] lv_ib_blk_end;
+  output wire [LV_DISP_N-1:0] lv_ib_pred_taken;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pred_target;
+  output wire [LV_DISP_N*LV_SLOT_W-1:0] lv_ib_br_slot;
+  output wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_tval;
+  output wire [LV_DISP_N-1:0] lv_ib_rgn_valid;
+  output wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
+  output wire [LV_DISP_N-1:0] lv_ib_rgn_guard;
+  output wire [LV_DISP_N-1:0] lv_ib_rgn_jumper;
 
   // =========================================================================
   // f1 to f2 handshake

@@ -3,69 +3,58 @@
 // =============================================================================
 
 module lv_align_f2 (
-    // Registered f2 block
-    input wire         lv_active_f2,
-    input wire [ 63:0] lv_pc_f2,
-    input wire [  5:0] lv_idx_f2,
-    input wire [255:0] lv_data_f2,
-    input wire [  1:0] lv_flt_f2,
-    input wire [  3:0] lv_flt_hw_f2,
-    input wire [  4:0] lv_end_f2,
-    input wire         lv_taken_f2,
-    input wire         lv_tslot_f2,
-    input wire [ 63:0] lv_target_f2,
-    input wire [ 17:0] lv_slot_f2,
-    input wire         lv_rgn_jumper_f2,
-
-    // Straddling instruction left over from the previous block
-    input wire        lv_join_f2,
-    input wire [63:0] lv_pend_pc_f2,
-    input wire [ 5:0] lv_pend_idx_f2,
-    input wire [ 3:0] lv_pend_off_f2,
-    input wire [15:0] lv_pend_half_f2,
-    input wire        lv_pend_slot_valid_f2,
-    input wire        lv_pend_slot_f2,
-    input wire [ 2:0] lv_pend_slot_cfi_f2,
-    input wire        lv_pend_taken_f2,
-
-    // Predecode redirect
-    output wire        lv_pd_valid_f2,
-    output wire [ 5:0] lv_pd_idx_f2,
-    output reg  [ 3:0] lv_pd_off_f2,
-    output reg         lv_pd_rvc_f2,
-    output reg  [ 2:0] lv_pd_cfi_f2,
-    output reg  [63:0] lv_pd_target_f2,
-
-    // Buffer write, one entry for each halfword position
-    output wire [  15:0] lv_wr_valid_f2,
-    output wire [  15:0] lv_wr_order_f2,
-    output wire [1023:0] lv_wr_pc_f2,
-    output wire [ 511:0] lv_wr_insn_f2,
-    output wire [  15:0] lv_wr_rvc_f2,
-    output wire [  95:0] lv_wr_ftq_idx_f2,
-    output wire [  15:0] lv_wr_blk_end_f2,
-    output wire [  15:0] lv_wr_pred_taken_f2,
-    output wire [1023:0] lv_wr_pred_target_f2,
-    output wire [  31:0] lv_wr_br_slot_f2,
-    output wire [  31:0] lv_wr_flt_f2,
-    output wire [  15:0] lv_wr_ckpt_f2,
-
-    // Redirect cause, direct jumps and encoded targets by position
-    output wire [  15:0] lv_pos_cause_f2,
-    output wire [  15:0] lv_pos_jal_f2,
-    output wire [  15:0] lv_pos_br_f2,
-    output wire [1023:0] lv_pos_target_f2,
-
-    // State for the next block
-    output wire        lv_stop_set_f2,
-    output wire        lv_pend_set_f2,
-    output reg  [63:0] lv_pend_pc_set_f2,
-    output reg  [ 3:0] lv_pend_off_set_f2,
-    output reg  [15:0] lv_pend_half_set_f2,
-    output wire        lv_pend_slot_valid_set_f2,
-    output wire        lv_pend_slot_set_f2,
-    output wire [ 2:0] lv_pend_slot_cfi_set_f2,
-    output wire        lv_pend_taken_set_f2
+    lv_active_f2,
+    lv_pc_f2,
+    lv_idx_f2,
+    lv_data_f2,
+    lv_flt_f2,
+    lv_flt_hw_f2,
+    lv_end_f2,
+    lv_taken_f2,
+    lv_tslot_f2,
+    lv_target_f2,
+    lv_slot_f2,
+    lv_rgn_jumper_f2,
+    lv_join_f2,
+    lv_pend_pc_f2,
+    lv_pend_idx_f2,
+    lv_pend_off_f2,
+    lv_pend_half_f2,
+    lv_pend_slot_valid_f2,
+    lv_pend_slot_f2,
+    lv_pend_slot_cfi_f2,
+    lv_pend_taken_f2,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_rvc_f2,
+    lv_pd_cfi_f2,
+    lv_pd_target_f2,
+    lv_wr_valid_f2,
+    lv_wr_order_f2,
+    lv_wr_pc_f2,
+    lv_wr_insn_f2,
+    lv_wr_rvc_f2,
+    lv_wr_ftq_idx_f2,
+    lv_wr_blk_end_f2,
+    lv_wr_pred_taken_f2,
+    lv_wr_pred_target_f2,
+    lv_wr_br_slot_f2,
+    lv_wr_flt_f2,
+    lv_wr_ckpt_f2,
+    lv_pos_cause_f2,
+    lv_pos_jal_f2,
+    lv_pos_br_f2,
+    lv_pos_target_f2,
+    lv_stop_set_f2,
+    lv_pend_set_f2,
+    lv_pend_pc_set_f2,
+    lv_pend_off_set_f2,
+    lv_pend_half_set_f2,
+    lv_pend_slot_valid_set_f2,
+    lv_pend_slot_set_f2,
+    lv_pend_slot_cfi_set_f2,
+    lv_pend_taken_set_f2
 );
 
   `include "lv_params.vh"
@@ -76,6 +65,70 @@ module lv_align_f2 (
   localparam GROUPS = HW / GROUP;
   localparam OFS_W = 22;
   localparam HI_W = LV_VA_W - OFS_W;
+
+  // Registered f2 block
+  input wire lv_active_f2;
+  input wire [LV_VA_W-1:0] lv_pc_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_idx_f2;
+  input wire [8*LV_FB_BYTES-1:0] lv_data_f2;
+  input wire [LV_FLT_W-1:0] lv_flt_f2;
+  input wire [LV_FB_HW_W-1:0] lv_flt_hw_f2;
+  input wire [LV_FB_END_W-1:0] lv_end_f2;
+  input wire lv_taken_f2;
+  input wire lv_tslot_f2;
+  input wire [LV_VA_W-1:0] lv_target_f2;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
+  input wire lv_rgn_jumper_f2;
+
+  // Straddling instruction left over from the previous block
+  input wire lv_join_f2;
+  input wire [LV_VA_W-1:0] lv_pend_pc_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pend_idx_f2;
+  input wire [LV_FB_HW_W-1:0] lv_pend_off_f2;
+  input wire [LV_HALF_W-1:0] lv_pend_half_f2;
+  input wire lv_pend_slot_valid_f2;
+  input wire lv_pend_slot_f2;
+  input wire [LV_CFI_W-1:0] lv_pend_slot_cfi_f2;
+  input wire lv_pend_taken_f2;
+
+  // Predecode redirect
+  output wire lv_pd_valid_f2;
+  output wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  output reg [LV_FB_HW_W-1:0] lv_pd_off_f2;
+  output reg lv_pd_rvc_f2;
+  output reg [LV_CFI_W-1:0] lv_pd_cfi_f2;
+  output reg [LV_VA_W-1:0] lv_pd_target_f2;
+
+  // Buffer write, one entry for each halfword position
+  output wire [LV_FB_HW-1:0] lv_wr_valid_f2;
+  output wire [LV_FB_HW-1:0] lv_wr_order_f2;
+  output wire [LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
+  output wire [LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
+  output wire [LV_FB_HW-1:0] lv_wr_rvc_f2;
+  output wire [LV_FB_HW*LV_FTQ_IDX_W-1:0] lv_wr_ftq_idx_f2;
+  output wire [LV_FB_HW-1:0] lv_wr_blk_end_f2;
+  output wire [LV_FB_HW-1:0] lv_wr_pred_taken_f2;
+  output wire [LV_FB_HW*LV_VA_W-1:0] lv_wr_pred_target_f2;
+  output wire [LV_FB_HW*LV_SLOT_W-1:0] lv_wr_br_slot_f2;
+  output wire [LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
+  output wire [LV_FB_HW-1:0] lv_wr_ckpt_f2;
+
+  // Redirect cause, direct jumps and encoded targets by position
+  output wire [LV_FB_HW-1:0] lv_pos_cause_f2;
+  output wire [LV_FB_HW-1:0] lv_pos_jal_f2;
+  output wire [LV_FB_HW-1:0] lv_pos_br_f2;
+  output wire [LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
+
+  // State for the next block
+  output wire lv_stop_set_f2;
+  output wire lv_pend_set_f2;
+  output reg [LV_VA_W-1:0] lv_pend_pc_set_f2;
+  output reg [LV_FB_HW_W-1:0] lv_pend_off_set_f2;
+  output reg [LV_HALF_W-1:0] lv_pend_half_set_f2;
+  output wire lv_pend_slot_valid_set_f2;
+  output wire lv_pend_slot_set_f2;
+  output wire [LV_CFI_W-1:0] lv_pend_slot_cfi_set_f2;
+  output wire lv_pend_taken_set_f2;
 
   // Base plus a short signed offset, upper part by carry select
   function [LV_VA_W-1:0] add_short;

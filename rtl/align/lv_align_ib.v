@@ -3,51 +3,42 @@
 // =============================================================================
 
 module lv_align_ib (
-    input wire clk,
-    input wire rst_n,
-    input wire lv_flush_all,
-
-    // Withdraw the block written in the last cycle, or cut it to the kept
-    // instructions and give the last one the new direction and target
-    input wire        lv_drop_ib,
-    input wire        lv_fix_ib,
-    input wire [15:0] lv_fix_kept_ib,
-    input wire        lv_fix_taken_ib,
-    input wire [63:0] lv_fix_target_ib,
-
-    // Block write at the end of f2
-    input wire [  15:0] lv_wr_valid_f2,
-    input wire [  15:0] lv_wr_order_f2,
-    input wire [1023:0] lv_wr_pc_f2,
-    input wire [ 511:0] lv_wr_insn_f2,
-    input wire [  15:0] lv_wr_rvc_f2,
-    input wire [  95:0] lv_wr_ftq_idx_f2,
-    input wire [  15:0] lv_wr_blk_end_f2,
-    input wire [  15:0] lv_wr_pred_taken_f2,
-    input wire [1023:0] lv_wr_pred_target_f2,
-    input wire [  31:0] lv_wr_br_slot_f2,
-    input wire [  31:0] lv_wr_flt_f2,
-    input wire [  15:0] lv_wr_ckpt_f2,
-    input wire [ 127:0] lv_wr_rgn_f2,
-
-    // Room for one more block, from registered state only
-    input  wire [4:0] lv_wr_bound_f2,
-    output wire       lv_ib_room,
-
-    // Decode group
-    output wire [  5:0] lv_ib_valid,
-    input  wire         lv_ib_ready,
-    output wire [383:0] lv_ib_pc,
-    output wire [191:0] lv_ib_insn,
-    output wire [  5:0] lv_ib_rvc,
-    output wire [ 35:0] lv_ib_ftq_idx,
-    output wire [  5:0] lv_ib_blk_end,
-    output wire [  5:0] lv_ib_pred_taken,
-    output wire [383:0] lv_ib_pred_target,
-    output wire [ 11:0] lv_ib_br_slot,
-    output wire [ 11:0] lv_ib_flt,
-    output wire [383:0] lv_ib_tval,
-    output wire [ 47:0] lv_ib_rgn
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_drop_ib,
+    lv_fix_ib,
+    lv_fix_kept_ib,
+    lv_fix_taken_ib,
+    lv_fix_target_ib,
+    lv_wr_valid_f2,
+    lv_wr_order_f2,
+    lv_wr_pc_f2,
+    lv_wr_insn_f2,
+    lv_wr_rvc_f2,
+    lv_wr_ftq_idx_f2,
+    lv_wr_blk_end_f2,
+    lv_wr_pred_taken_f2,
+    lv_wr_pred_target_f2,
+    lv_wr_br_slot_f2,
+    lv_wr_flt_f2,
+    lv_wr_ckpt_f2,
+    lv_wr_rgn_f2,
+    lv_wr_bound_f2,
+    lv_ib_room,
+    lv_ib_valid,
+    lv_ib_ready,
+    lv_ib_pc,
+    lv_ib_insn,
+    lv_ib_rvc,
+    lv_ib_ftq_idx,
+    lv_ib_blk_end,
+    lv_ib_pred_taken,
+    lv_ib_pred_target,
+    lv_ib_br_slot,
+    lv_ib_flt,
+    lv_ib_tval,
+    lv_ib_rgn
 );
 
   `include "lv_params.vh"
@@ -74,6 +65,52 @@ module lv_align_ib (
   localparam E_W = E_RGN + LV_PRED_RGN_W;
 
   localparam RANK_W = LV_FB_HW_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lv_flush_all;
+
+  // Withdraw the block written in the last cycle, or cut it to the kept
+  // instructions and give the last one the new direction and target
+  input wire lv_drop_ib;
+  input wire lv_fix_ib;
+  input wire [LV_FB_HW-1:0] lv_fix_kept_ib;
+  input wire lv_fix_taken_ib;
+  input wire [LV_VA_W-1:0] lv_fix_target_ib;
+
+  // Block write at the end of f2
+  input wire [LV_FB_HW-1:0] lv_wr_valid_f2;
+  input wire [LV_FB_HW-1:0] lv_wr_order_f2;
+  input wire [LV_FB_HW*LV_VA_W-1:0] lv_wr_pc_f2;
+  input wire [LV_FB_HW*LV_INSN_W-1:0] lv_wr_insn_f2;
+  input wire [LV_FB_HW-1:0] lv_wr_rvc_f2;
+  input wire [LV_FB_HW*LV_FTQ_IDX_W-1:0] lv_wr_ftq_idx_f2;
+  input wire [LV_FB_HW-1:0] lv_wr_blk_end_f2;
+  input wire [LV_FB_HW-1:0] lv_wr_pred_taken_f2;
+  input wire [LV_FB_HW*LV_VA_W-1:0] lv_wr_pred_target_f2;
+  input wire [LV_FB_HW*LV_SLOT_W-1:0] lv_wr_br_slot_f2;
+  input wire [LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
+  input wire [LV_FB_HW-1:0] lv_wr_ckpt_f2;
+  input wire [LV_FB_HW*LV_PRED_RGN_W-1:0] lv_wr_rgn_f2;
+
+  // Room for one more block, from registered state only
+  input wire [LV_FB_END_W-1:0] lv_wr_bound_f2;
+  output wire lv_ib_room;
+
+  // Decode group
+  output wire [LV_DISP_N-1:0] lv_ib_valid;
+  input wire lv_ib_ready;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pc;
+  output wire [LV_DISP_N*LV_INSN_W-1:0] lv_ib_insn;
+  output wire [LV_DISP_N-1:0] lv_ib_rvc;
+  output wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_ib_ftq_idx;
+  output wire [LV_DISP_N-1:0] lv_ib_blk_end;
+  output wire [LV_DISP_N-1:0] lv_ib_pred_taken;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pred_target;
+  output wire [LV_DISP_N*LV_SLOT_W-1:0] lv_ib_br_slot;
+  output wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_tval;
+  output wire [LV_DISP_N*LV_PRED_RGN_W-1:0] lv_ib_rgn;
 
   // =========================================================================
   // Pointers and occupancy

@@ -3,10 +3,10 @@
 // =============================================================================
 
 module lv_align_pd (
-    input  wire [31:0] lv_insn,
-    output reg  [ 2:0] lv_cfi,
-    output wire        lv_direct,
-    output wire [20:0] lv_offset
+    lv_insn,
+    lv_cfi,
+    lv_direct,
+    lv_offset
 );
 
   `include "lv_params.vh"
@@ -15,6 +15,11 @@ module lv_align_pd (
   localparam [6:0] OPC_BRANCH = 7'b1100011;
   localparam [6:0] OPC_JALR = 7'b1100111;
   localparam [6:0] OPC_JAL = 7'b1101111;
+
+  input wire [LV_INSN_W-1:0] lv_insn;
+  output reg [LV_CFI_W-1:0] lv_cfi;
+  output wire lv_direct;
+  output wire [LV_CFI_OFS_W-1:0] lv_offset;
 
   wire [6:0] lv_opcode = lv_insn[6:0];
   wire [2:0] lv_funct3 = lv_insn[14:12];

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module lv_align_rvc (
-    input  wire [15:0] lv_half,
-    output reg  [31:0] lv_insn
+    lv_half,
+    lv_insn
 );
 
   `include "lv_params.vh"
@@ -28,6 +28,9 @@ module lv_align_rvc (
   localparam [4:0] REG_ZERO = 5'd0;
   localparam [4:0] REG_RA = 5'd1;
   localparam [4:0] REG_SP = 5'd2;
+
+  input wire [LV_HALF_W-1:0] lv_half;
+  output reg [LV_INSN_W-1:0] lv_insn;
 
   // Register fields
   wire [1:0] lv_quadrant = lv_half[1:0];
