@@ -3,103 +3,183 @@
 // =============================================================================
 
 module lv_dec (
-    input wire clk,
-    input wire rst_n,
-
-    // Flush
-    input wire       lv_flush_all,
-    input wire       lv_flush_be,
-    input wire       lv_flush_ckpt_valid,
-    input wire [3:0] lv_flush_ckpt,
-
-    // Instruction buffer
-    input  wire [  5:0] lv_ib_valid,
-    output wire         lv_ib_ready,
-    input  wire [383:0] lv_ib_pc,
-    input  wire [191:0] lv_ib_insn,
-    input  wire [  5:0] lv_ib_rvc,
-    input  wire [ 35:0] lv_ib_ftq_idx,
-    input  wire [  5:0] lv_ib_blk_end,
-    input  wire [  5:0] lv_ib_pred_taken,
-    input  wire [383:0] lv_ib_pred_target,
-    input  wire [ 11:0] lv_ib_br_slot,
-    input  wire [ 11:0] lv_ib_flt,
-    input  wire [383:0] lv_ib_tval,
-
-    // Resolution
-    input wire [1:0] lv_res_valid,
-    input wire [7:0] lv_res_ckpt,
-
-    // Predicated regions
-    input  wire [ 5:0] lv_ctl_body_max,
-    input  wire [ 5:0] lv_ib_rgn_valid,
-    input  wire [29:0] lv_ib_rgn_entry,
-    input  wire [ 5:0] lv_ib_rgn_guard,
-    input  wire [ 5:0] lv_ib_rgn_jumper,
-    output wire [ 4:0] lv_pred_rd_entry_ib,
-    input  wire [ 1:0] lv_pred_rd_type_ib,
-    input  wire        lv_pred_rd_back_ib,
-    input  wire [63:0] lv_pred_rd_target_ib,
-    input  wire [63:0] lv_pred_rd_reconv_ib,
-    input  wire        lv_dis_valid,
-    input  wire        lv_dis_ready,
-    input  wire [ 5:0] lv_dis_slot_valid,
-    input  wire [11:0] lv_dis_role,
-    input  wire [23:0] lv_dis_gtag,
-    input  wire [ 5:0] lv_ret_valid,
-    input  wire [11:0] lv_ret_role,
-    output wire        lv_rgn_valid,
-    input  wire        lv_rgn_ready,
-    output wire [ 3:0] lv_rgn_gtag,
-    output wire        lv_rgn_diverged,
-
-    // Performance events
-    output wire lv_evt_stall_ckpt,
-    output wire lv_evt_stall_gtag,
-    output wire lv_evt_rgn_open,
-
-    // Decoded group toward rename
-    output wire [  5:0] lv_de_valid,
-    input  wire         lv_de_ready,
-    output wire [383:0] lv_de_pc,
-    output wire [191:0] lv_de_insn,
-    output wire [  5:0] lv_de_rvc,
-    output wire [ 35:0] lv_de_ftq_idx,
-    output wire [  5:0] lv_de_blk_end,
-    output wire [  5:0] lv_de_pred_taken,
-    output wire [383:0] lv_de_pred_target,
-    output wire [ 11:0] lv_de_br_slot,
-    output wire [ 23:0] lv_de_fu,
-    output wire [ 35:0] lv_de_op,
-    output wire [191:0] lv_de_imm,
-    output wire [  5:0] lv_de_use_imm,
-    output wire [  5:0] lv_de_src1_valid,
-    output wire [  5:0] lv_de_src1_class,
-    output wire [ 29:0] lv_de_src1_lreg,
-    output wire [  5:0] lv_de_src2_valid,
-    output wire [  5:0] lv_de_src2_class,
-    output wire [ 29:0] lv_de_src2_lreg,
-    output wire [  5:0] lv_de_src3_valid,
-    output wire [  5:0] lv_de_src3_class,
-    output wire [ 29:0] lv_de_src3_lreg,
-    output wire [  5:0] lv_de_dst_valid,
-    output wire [  5:0] lv_de_dst_class,
-    output wire [ 29:0] lv_de_dst_lreg,
-    output wire [ 17:0] lv_de_cfi,
-    output wire [  5:0] lv_de_ckpt_valid,
-    output wire [  3:0] lv_de_ckpt,
-    output wire [ 11:0] lv_de_flt,
-    output wire [383:0] lv_de_tval,
-    output wire [ 11:0] lv_de_role,
-    output wire [ 23:0] lv_de_gtag,
-    output wire [  5:0] lv_de_path
+    clk,
+    rst_n,
+    lv_flush_all,
+    lv_flush_be,
+    lv_flush_ckpt_valid,
+    lv_flush_ckpt,
+    lv_ib_valid,
+    lv_ib_ready,
+    lv_ib_pc,
+    lv_ib_insn,
+    lv_ib_rvc,
+    lv_ib_ftq_idx,
+    lv_ib_blk_end,
+    lv_ib_pred_taken,
+    lv_ib_pred_target,
+    lv_ib_br_slot,
+    lv_ib_flt,
+    lv_ib_tval,
+    lv_res_valid,
+    lv_res_ckpt,
+    lv_ctl_body_max,
+    lv_ib_rgn_valid,
+    lv_ib_rgn_entry,
+    lv_ib_rgn_guard,
+    lv_ib_rgn_jumper,
+    lv_pred_rd_entry_ib,
+    lv_pred_rd_type_ib,
+    lv_pred_rd_back_ib,
+    lv_pred_rd_target_ib,
+    lv_pred_rd_reconv_ib,
+    lv_dis_valid,
+    lv_dis_ready,
+    lv_dis_slot_valid,
+    lv_dis_role,
+    lv_dis_gtag,
+    lv_ret_valid,
+    lv_ret_role,
+    lv_rgn_valid,
+    lv_rgn_ready,
+    lv_rgn_gtag,
+    lv_rgn_diverged,
+    lv_evt_stall_ckpt,
+    lv_evt_stall_gtag,
+    lv_evt_rgn_open,
+    lv_de_valid,
+    lv_de_ready,
+    lv_de_pc,
+    lv_de_insn,
+    lv_de_rvc,
+    lv_de_ftq_idx,
+    lv_de_blk_end,
+    lv_de_pred_taken,
+    lv_de_pred_target,
+    lv_de_br_slot,
+    lv_de_fu,
+    lv_de_op,
+    lv_de_imm,
+    lv_de_use_imm,
+    lv_de_src1_valid,
+    lv_de_src1_class,
+    lv_de_src1_lreg,
+    lv_de_src2_valid,
+    lv_de_src2_class,
+    lv_de_src2_lreg,
+    lv_de_src3_valid,
+    lv_de_src3_class,
+    lv_de_src3_lreg,
+    lv_de_dst_valid,
+    lv_de_dst_class,
+    lv_de_dst_lreg,
+    lv_de_cfi,
+    lv_de_ckpt_valid,
+    lv_de_ckpt,
+    lv_de_flt,
+    lv_de_tval,
+    lv_de_role,
+    lv_de_gtag,
+    lv_de_path
 );
 
   `include "lv_params.vh"
   `include "lv_uop.vh"
+  `include "lv_ctl.vh"
   `include "lv_pred.vh"
 
   localparam N = LV_DISP_N;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Flush
+  input wire lv_flush_all;
+  input wire lv_flush_be;
+  input wire lv_flush_ckpt_valid;
+  input wire [LV_CKPT_IDX_W-1:0] lv_flush_ckpt;
+
+  // Instruction buffer
+  input wire [LV_DISP_N-1:0] lv_ib_valid;
+  output wire lv_ib_ready;
+  input wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pc;
+  input wire [LV_DISP_N*LV_INSN_W-1:0] lv_ib_insn;
+  input wire [LV_DISP_N-1:0] lv_ib_rvc;
+  input wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_ib_ftq_idx;
+  input wire [LV_DISP_N-1:0] lv_ib_blk_end;
+  input wire [LV_DISP_N-1:0] lv_ib_pred_taken;
+  input wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_pred_target;
+  input wire [LV_DISP_N*LV_SLOT_W-1:0] lv_ib_br_slot;
+  input wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
+  input wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_tval;
+
+  // Resolution
+  input wire [LV_RES_N-1:0] lv_res_valid;
+  input wire [LV_RES_N*LV_CKPT_IDX_W-1:0] lv_res_ckpt;
+
+  // Predicated regions
+  input wire [LV_CTL_BODY_MAX_W-1:0] lv_ctl_body_max;
+  input wire [LV_DISP_N-1:0] lv_ib_rgn_valid;
+  input wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
+  input wire [LV_DISP_N-1:0] lv_ib_rgn_guard;
+  input wire [LV_DISP_N-1:0] lv_ib_rgn_jumper;
+  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
+  input wire [LV_CONV_W-1:0] lv_pred_rd_type_ib;
+  input wire lv_pred_rd_back_ib;
+  input wire [LV_VA_W-1:0] lv_pred_rd_target_ib;
+  input wire [LV_VA_W-1:0] lv_pred_rd_reconv_ib;
+  input wire lv_dis_valid;
+  input wire lv_dis_ready;
+  input wire [LV_DISP_N-1:0] lv_dis_slot_valid;
+  input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_dis_role;
+  input wire [LV_DISP_N*LV_GTAG_W-1:0] lv_dis_gtag;
+  input wire [LV_DISP_N-1:0] lv_ret_valid;
+  input wire [LV_DISP_N*LV_ROLE_W-1:0] lv_ret_role;
+  output wire lv_rgn_valid;
+  input wire lv_rgn_ready;
+  output wire [LV_GTAG_W-1:0] lv_rgn_gtag;
+  output wire lv_rgn_diverged;
+
+  // Performance events
+  output wire lv_evt_stall_ckpt;
+  output wire lv_evt_stall_gtag;
+  output wire lv_evt_rgn_open;
+
+  // Decoded group toward rename
+  output wire [LV_DISP_N-1:0] lv_de_valid;
+  input wire lv_de_ready;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_de_pc;
+  output wire [LV_DISP_N*LV_INSN_W-1:0] lv_de_insn;
+  output wire [LV_DISP_N-1:0] lv_de_rvc;
+  output wire [LV_DISP_N*LV_FTQ_IDX_W-1:0] lv_de_ftq_idx;
+  output wire [LV_DISP_N-1:0] lv_de_blk_end;
+  output wire [LV_DISP_N-1:0] lv_de_pred_taken;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_de_pred_target;
+  output wire [LV_DISP_N*LV_SLOT_W-1:0] lv_de_br_slot;
+  output wire [LV_DISP_N*LV_FU_W-1:0] lv_de_fu;
+  output wire [LV_DISP_N*LV_OP_W-1:0] lv_de_op;
+  output wire [LV_DISP_N*LV_IMM_W-1:0] lv_de_imm;
+  output wire [LV_DISP_N-1:0] lv_de_use_imm;
+  output wire [LV_DISP_N-1:0] lv_de_src1_valid;
+  output wire [LV_DISP_N-1:0] lv_de_src1_class;
+  output wire [LV_DISP_N*LV_LREG_W-1:0] lv_de_src1_lreg;
+  output wire [LV_DISP_N-1:0] lv_de_src2_valid;
+  output wire [LV_DISP_N-1:0] lv_de_src2_class;
+  output wire [LV_DISP_N*LV_LREG_W-1:0] lv_de_src2_lreg;
+  output wire [LV_DISP_N-1:0] lv_de_src3_valid;
+  output wire [LV_DISP_N-1:0] lv_de_src3_class;
+  output wire [LV_DISP_N*LV_LREG_W-1:0] lv_de_src3_lreg;
+  output wire [LV_DISP_N-1:0] lv_de_dst_valid;
+  output wire [LV_DISP_N-1:0] lv_de_dst_class;
+  output wire [LV_DISP_N*LV_LREG_W-1:0] lv_de_dst_lreg;
+  output wire [LV_DISP_N*LV_CFI_W-1:0] lv_de_cfi;
+  output wire [LV_DISP_N-1:0] lv_de_ckpt_valid;
+  output wire [LV_CKPT_IDX_W-1:0] lv_de_ckpt;
+  output wire [LV_DISP_N*LV_FLT_W-1:0] lv_de_flt;
+  output wire [LV_DISP_N*LV_VA_W-1:0] lv_de_tval;
+  output wire [LV_DISP_N*LV_ROLE_W-1:0] lv_de_role;
+  output wire [LV_DISP_N*LV_GTAG_W-1:0] lv_de_gtag;
+  output wire [LV_DISP_N-1:0] lv_de_path;
 
   // ===========================================================================
   // Decode register

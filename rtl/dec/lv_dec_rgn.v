@@ -122,10 +122,10 @@ module lv_dec_rgn (
   output reg [N-1:0] lv_path_de;
 
   // Region ends, slot 0 for the region open before the guard, 1 for the new one
-  output reg [1:0] lv_end_valid_de;
-  output reg [2*LV_GTAG_W-1:0] lv_end_tag_de;
-  output reg [1:0] lv_end_div_de;
-  output reg [2*CNT_W-1:0] lv_end_size_de;
+  output reg [LV_RGN_END_N-1:0] lv_end_valid_de;
+  output reg [LV_RGN_END_N*LV_GTAG_W-1:0] lv_end_tag_de;
+  output reg [LV_RGN_END_N-1:0] lv_end_div_de;
+  output reg [LV_RGN_END_N*CNT_W-1:0] lv_end_size_de;
 
   // Region position of the group's checkpointed micro-op
   output reg lv_ck_in_de;

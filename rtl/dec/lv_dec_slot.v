@@ -3,29 +3,29 @@
 // =============================================================================
 
 module lv_dec_slot (
-    input  wire [31:0] lv_insn_de,
-    input  wire [ 1:0] lv_flt_in_de,
-    input  wire [63:0] lv_tval_in_de,
-    output reg  [ 3:0] lv_fu_de,
-    output reg  [ 5:0] lv_op_de,
-    output reg  [31:0] lv_imm_de,
-    output reg         lv_use_imm_de,
-    output wire        lv_src1_valid_de,
-    output wire        lv_src1_class_de,
-    output wire [ 4:0] lv_src1_lreg_de,
-    output wire        lv_src2_valid_de,
-    output wire        lv_src2_class_de,
-    output wire [ 4:0] lv_src2_lreg_de,
-    output wire        lv_src3_valid_de,
-    output wire        lv_src3_class_de,
-    output wire [ 4:0] lv_src3_lreg_de,
-    output wire        lv_dst_valid_de,
-    output wire        lv_dst_class_de,
-    output wire [ 4:0] lv_dst_lreg_de,
-    output reg  [ 2:0] lv_cfi_de,
-    output wire        lv_ckpt_need_de,
-    output wire [ 1:0] lv_flt_de,
-    output wire [63:0] lv_tval_de
+    lv_insn_de,
+    lv_flt_in_de,
+    lv_tval_in_de,
+    lv_fu_de,
+    lv_op_de,
+    lv_imm_de,
+    lv_use_imm_de,
+    lv_src1_valid_de,
+    lv_src1_class_de,
+    lv_src1_lreg_de,
+    lv_src2_valid_de,
+    lv_src2_class_de,
+    lv_src2_lreg_de,
+    lv_src3_valid_de,
+    lv_src3_class_de,
+    lv_src3_lreg_de,
+    lv_dst_valid_de,
+    lv_dst_class_de,
+    lv_dst_lreg_de,
+    lv_cfi_de,
+    lv_ckpt_need_de,
+    lv_flt_de,
+    lv_tval_de
 );
 
   `include "lv_params.vh"
@@ -79,6 +79,30 @@ module lv_dec_slot (
   // AMO funct5
   localparam AMO5_LR = 5'b00010;
   localparam AMO5_SC = 5'b00011;
+
+  input wire [LV_INSN_W-1:0] lv_insn_de;
+  input wire [LV_FLT_W-1:0] lv_flt_in_de;
+  input wire [LV_VA_W-1:0] lv_tval_in_de;
+  output reg [LV_FU_W-1:0] lv_fu_de;
+  output reg [LV_OP_W-1:0] lv_op_de;
+  output reg [LV_IMM_W-1:0] lv_imm_de;
+  output reg lv_use_imm_de;
+  output wire lv_src1_valid_de;
+  output wire lv_src1_class_de;
+  output wire [LV_LREG_W-1:0] lv_src1_lreg_de;
+  output wire lv_src2_valid_de;
+  output wire lv_src2_class_de;
+  output wire [LV_LREG_W-1:0] lv_src2_lreg_de;
+  output wire lv_src3_valid_de;
+  output wire lv_src3_class_de;
+  output wire [LV_LREG_W-1:0] lv_src3_lreg_de;
+  output wire lv_dst_valid_de;
+  output wire lv_dst_class_de;
+  output wire [LV_LREG_W-1:0] lv_dst_lreg_de;
+  output reg [LV_CFI_W-1:0] lv_cfi_de;
+  output wire lv_ckpt_need_de;
+  output wire [LV_FLT_W-1:0] lv_flt_de;
+  output wire [LV_VA_W-1:0] lv_tval_de;
 
   // Instruction fields
   wire [6:0] lv_opc_de = lv_insn_de[6:0];

@@ -59,10 +59,10 @@ module lv_dec_tag (
   input wire lv_leave_de;
   input wire lv_cut_de;
   input wire lv_alloc_de;
-  input wire [1:0] lv_end_valid_de;
-  input wire [2*LV_GTAG_W-1:0] lv_end_tag_de;
-  input wire [1:0] lv_end_div_de;
-  input wire [2*CNT_W-1:0] lv_end_size_de;
+  input wire [LV_RGN_END_N-1:0] lv_end_valid_de;
+  input wire [LV_RGN_END_N*LV_GTAG_W-1:0] lv_end_tag_de;
+  input wire [LV_RGN_END_N-1:0] lv_end_div_de;
+  input wire [LV_RGN_END_N*CNT_W-1:0] lv_end_size_de;
   input wire lv_ck_take_de;
   input wire [LV_CKPT_IDX_W-1:0] lv_ck_idx_de;
   input wire lv_ck_in_de;
