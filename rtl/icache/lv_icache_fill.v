@@ -107,16 +107,16 @@ module lv_icache_fill (
   output wire [LV_AXI_ID_W-1:0] lv_axi_arid;
   output wire [LV_AXI_ADDR_W-1:0] lv_axi_araddr;
   output wire [LV_AXI_LEN_W-1:0] lv_axi_arlen;
-  output wire [2:0] lv_axi_arsize;
-  output wire [1:0] lv_axi_arburst;
-  output wire [2:0] lv_axi_arprot;
+  output wire [LV_AXI_SIZE_W-1:0] lv_axi_arsize;
+  output wire [LV_AXI_BURST_W-1:0] lv_axi_arburst;
+  output wire [LV_AXI_PROT_W-1:0] lv_axi_arprot;
   input wire lv_axi_rvalid;
   output wire lv_axi_rready;
   input wire [LV_AXI_ID_W-1:0] lv_axi_rid;
   input wire [LV_AXI_DATA_W-1:0] lv_axi_rdata;
   // Bit 0 only tells EXOKAY from OKAY and DECERR from SLVERR, which are alike here
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [1:0] lv_axi_rresp;
+  input wire [LV_AXI_RESP_W-1:0] lv_axi_rresp;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire lv_axi_rlast;
 
