@@ -185,13 +185,13 @@ module lv_ftq_core (
   input wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   input wire [LV_HIST_W-1:0] lv_bpd_hist_p2;
   input wire lv_bpd_steal_p0;
-  output wire [1:0] lv_hist_shift_p2;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   output wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
   output wire lv_hist_path_valid_p2;
   output wire [LV_VA_W-1:0] lv_hist_path_tgt_p2;
   output wire lv_hist_fix_valid;
   output wire [LV_HIST_W-1:0] lv_hist_fix_state;
-  output wire [1:0] lv_hist_fix_shift;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_fix_shift;
   output wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   output wire lv_hist_fix_path_valid;
   output wire [LV_VA_W-1:0] lv_hist_fix_path_tgt;

@@ -167,7 +167,7 @@ module lv_ftq_entry (
   output reg [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
   output reg [LV_VA_W-1:0] lv_snap_ret;
   output reg [LV_CFI_W-1:0] lv_snap_cfi;
-  output reg [1:0] lv_snap_older;
+  output reg [LV_HIST_SHIFT_W-1:0] lv_snap_older;
   output reg lv_snap_guard;
 
   integer entry;

@@ -74,7 +74,7 @@ module lv_ftq_fix (
   input wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt_r2;
   input wire [LV_VA_W-1:0] lv_snap_ret_r2;
   input wire [LV_CFI_W-1:0] lv_snap_cfi_r2;
-  input wire [1:0] lv_snap_older_r2;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_snap_older_r2;
   input wire lv_snap_guard_r2;
 
   // Winning redirect
@@ -98,7 +98,7 @@ module lv_ftq_fix (
   // Repair outputs
   output wire lv_hist_fix_valid;
   output wire [LV_HIST_W-1:0] lv_hist_fix_state;
-  output wire [1:0] lv_hist_fix_shift;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_fix_shift;
   output wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   output wire lv_hist_fix_path_valid;
   output wire [LV_VA_W-1:0] lv_hist_fix_path_tgt;

@@ -160,7 +160,7 @@ module lv_ftq_front (
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   input wire lv_bpd_steal_p0;
-  output wire [1:0] lv_hist_shift_p2;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   output wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
   output wire lv_hist_path_valid_p2;
   output wire [LV_VA_W-1:0] lv_hist_path_tgt_p2;

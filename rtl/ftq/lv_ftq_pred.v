@@ -155,7 +155,7 @@ module lv_ftq_pred (
   output wire [META_W-1:0] lv_meta_p2;
 
   // History and return stack update
-  output wire [1:0] lv_hist_shift_p2;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   output wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
   output wire lv_hist_path_valid_p2;
   output wire [LV_VA_W-1:0] lv_hist_path_tgt_p2;

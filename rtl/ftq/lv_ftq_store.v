@@ -128,7 +128,7 @@ module lv_ftq_store (
   input wire [LV_HIST_W-1:0] lv_bpd_hist_p2;
   output wire lv_hist_fix_valid;
   output wire [LV_HIST_W-1:0] lv_hist_fix_state;
-  output wire [1:0] lv_hist_fix_shift;
+  output wire [LV_HIST_SHIFT_W-1:0] lv_hist_fix_shift;
   output wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   output wire lv_hist_fix_path_valid;
   output wire [LV_VA_W-1:0] lv_hist_fix_path_tgt;
