@@ -67,14 +67,14 @@ module lv_btb (
 
   // L0 result
   output wire lv_l0_hit_p0;
-  output wire [2*LV_SI_W-1:0] lv_l0_slot_p0;
-  output wire [1:0] lv_l0_taken_p0;
+  output wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_l0_slot_p0;
+  output wire [LV_FB_SLOTS-1:0] lv_l0_taken_p0;
   output wire [LV_VA_W-1:0] lv_l0_target_p0;
 
   // Main BTB result
   output wire lv_btb_hit_p1;
-  output wire [2*LV_SI_W-1:0] lv_btb_slot_p1;
-  output wire [2*LV_VA_W-1:0] lv_btb_target_p1;
+  output wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_btb_slot_p1;
+  output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_btb_target_p1;
   output wire [LV_BTB_META_W-1:0] lv_btb_meta_p1;
 
   // Return stack and indirect target
@@ -101,16 +101,16 @@ module lv_btb (
   // L0 fill
   input wire lv_l0_wr_valid;
   input wire [LV_VA_W-1:0] lv_l0_wr_pc;
-  input wire [2*LV_SI_W-1:0] lv_l0_wr_slot;
-  input wire [1:0] lv_l0_wr_taken;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_l0_wr_slot;
+  input wire [LV_FB_SLOTS-1:0] lv_l0_wr_taken;
   input wire [LV_VA_W-1:0] lv_l0_wr_target;
 
   // Training
   input wire lv_btb_upd_valid;
   output wire lv_btb_upd_ready;
   input wire [LV_VA_W-1:0] lv_btb_upd_pc;
-  input wire [2*LV_SI_W-1:0] lv_btb_upd_slot;
-  input wire [2*LV_VA_W-1:0] lv_btb_upd_target;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_btb_upd_slot;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_btb_upd_target;
   input wire [LV_BTB_META_W-1:0] lv_btb_upd_meta;
   input wire lv_ind_upd_valid;
   input wire [LV_VA_W-1:0] lv_ind_upd_pc;

@@ -40,13 +40,13 @@ module lv_btb_l0 (
   /* verilator lint_on UNUSEDSIGNAL */
 
   output wire lv_l0_hit_p0;
-  output wire [2*LV_SI_W-1:0] lv_l0_slot_p0;
-  output wire [1:0] lv_l0_taken_p0;
+  output wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_l0_slot_p0;
+  output wire [LV_FB_SLOTS-1:0] lv_l0_taken_p0;
   output wire [LV_VA_W-1:0] lv_l0_target_p0;
 
   input wire lv_l0_wr_valid;
-  input wire [2*LV_SI_W-1:0] lv_l0_wr_slot;
-  input wire [1:0] lv_l0_wr_taken;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_l0_wr_slot;
+  input wire [LV_FB_SLOTS-1:0] lv_l0_wr_taken;
 
   // ===========================================================================
   // Entries

@@ -62,18 +62,18 @@ module lv_btb_main (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
   input wire [LV_VA_W-1:0] lv_btb_upd_pc;
-  input wire [2*LV_VA_W-1:0] lv_btb_upd_target;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_btb_upd_target;
   input wire [LV_BTB_META_W-1:0] lv_btb_upd_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   output wire lv_btb_hit_p1;
-  output wire [2*LV_SI_W-1:0] lv_btb_slot_p1;
-  output wire [2*LV_VA_W-1:0] lv_btb_target_p1;
+  output wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_btb_slot_p1;
+  output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_btb_target_p1;
   output wire [LV_BTB_META_W-1:0] lv_btb_meta_p1;
 
   input wire lv_btb_upd_valid;
   output wire lv_btb_upd_ready;
-  input wire [2*LV_SI_W-1:0] lv_btb_upd_slot;
+  input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_btb_upd_slot;
   output wire lv_btb_steal_p0;
 
   // ===========================================================================
