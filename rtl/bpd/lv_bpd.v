@@ -93,13 +93,13 @@ module lv_bpd (
   input wire lv_flush_all;
 
   // History update, repair and committed copy
-  input wire [1:0] lv_hist_shift_p2;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
   input wire lv_hist_path_valid_p2;
   input wire [LV_VA_W-1:0] lv_hist_path_tgt_p2;
   input wire lv_hist_fix_valid;
   input wire [LV_HIST_W-1:0] lv_hist_fix_state;
-  input wire [1:0] lv_hist_fix_shift;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_hist_fix_shift;
   input wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   input wire lv_hist_fix_path_valid;
   input wire [LV_VA_W-1:0] lv_hist_fix_path_tgt;

@@ -29,14 +29,14 @@ module lv_bpd_fold (
 
   // Speculative copy and its p2 shift
   input wire [WIDTH-1:0] lv_fold_base;
-  input wire [1:0] lv_fold_shift;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_fold_shift;
   input wire [LV_FB_SLOTS:0] lv_fold_bits;
   input wire [LV_FB_SLOTS:0] lv_fold_old;
 
   // Repair, checkpointed copy and its shift
   input wire lv_fix_valid;
   input wire [WIDTH-1:0] lv_fix_base;
-  input wire [1:0] lv_fix_shift;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_fix_shift;
   input wire [LV_FB_SLOTS:0] lv_fix_bits;
   input wire [LV_FB_SLOTS:0] lv_fix_old;
 

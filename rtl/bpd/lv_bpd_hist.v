@@ -42,7 +42,7 @@ module lv_bpd_hist (
   input wire rst_n;
 
   // Speculative update in p2
-  input wire [1:0] lv_hist_shift_p2;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
   input wire lv_hist_path_valid_p2;
   // Path history takes target bits LV_PATH_W:1 only
@@ -53,7 +53,7 @@ module lv_bpd_hist (
   // Repair
   input wire lv_hist_fix_valid;
   input wire [LV_GHR_STATE_W-1:0] lv_hist_fix_state;
-  input wire [1:0] lv_hist_fix_shift;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_hist_fix_shift;
   input wire [LV_FB_SLOTS:0] lv_hist_fix_bits;
   input wire lv_hist_fix_path_valid;
   /* verilator lint_off UNUSEDSIGNAL */

@@ -57,13 +57,13 @@ module lv_bpd_loop (
   output reg [LV_FB_SLOTS-1:0] lv_use_p1;
   output reg [LV_FB_SLOTS-1:0] lv_pdir_p1;
   output wire [LV_LOOP_CKPT_W-1:0] lv_ckpt_p2;
-  input wire [1:0] lv_hist_shift_p2;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_hist_shift_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hist_bits_p2;
 
   // Repair and restore
   input wire lv_fix_valid;
   input wire [LV_LOOP_CKPT_W-1:0] lv_fix_ckpt;
-  input wire [1:0] lv_fix_shift;
+  input wire [LV_HIST_SHIFT_W-1:0] lv_fix_shift;
   input wire [LV_FB_SLOTS:0] lv_fix_bits;
   input wire lv_cmt_restore;
 
