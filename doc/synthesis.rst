@@ -281,7 +281,7 @@ Equivalence
 
 ``make pnr`` ends with the equivalence check of the routed netlist (``6_final.v``) against the
 unit RTL, with the registers not paired one to one and the synthesis stages as hints. The check
-has a wall-time budget of 30 minutes unless ``EQ_WALL`` gives another. Only a proof counts as a
+has a wall-time budget of 80 minutes unless ``EQ_WALL`` gives another. Only a proof counts as a
 pass. The verdict of each unit is in the table of section 4.1.
 
 Block netlist
@@ -300,7 +300,7 @@ Check                  Result                                                   
                        ``lv_csr_resp_valid``) was known in every cycle from the second
                        of 16 reset cycles to 200 cycles after reset, with the netlist
                        started from X and the inputs idle
-``make gl-test``       ``isa_csr`` ran to its end in 6,490 cycles and retired 4,995      Pass
+``make gl-test``       ``isa_csr`` ran to its end in 6,393 cycles and retired 4,995      Pass
                        instructions, each compared with Spike without a difference
 =====================  ================================================================  =======
 
@@ -318,15 +318,12 @@ Not run
 
 The items below were not done on the current RTL.
 
-* ``lv_itlb``, ``lv_crit``, ``lv_conv``, ``lv_thr``, ``lv_csr``, ``lv_ftq``, ``lv_pred`` and
-  ``lv_btb`` were not laid out with the derived budgets.
-* ``lv_csr_evt`` was laid out under the 40% budget, not its derived delays, of which some inputs
-  arrive later (up to 1,419) and some have a smaller minimum delay (down to 38).
-* ``lv_icache`` was not laid out a second time, because the RTL change for the late flush mask
-  has not been made.
-* The equivalence check of ``lv_bpd`` gave no answer within 45 minutes.
-* ``make budgets`` was not run on the current block netlist. ``syn/budgets.tsv`` was written from
-  the timing tables of a run on an earlier netlist with the same unit boundaries, which stopped
-  after writing them because a script was edited while it ran.
+* ``lv_ftq`` is not signed off (section 4.3). Its layout steps were not given a port clock for
+  each corner, and the hold buffers that they added on its failing input paths were not removed.
+* The port budgets were derived from the block netlist before the p2 sent state of the FTQ was
+  registered (CR-26). That change only shortens paths inside the FTQ, so the arrivals that the
+  budgets give its neighbours are no earlier than those of the current block.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
+* The layout steps time the ports against a port clock that spans both corners, and only the
+  final report checks each corner with its own (section 2.2).

@@ -281,21 +281,13 @@ would double the select width and put a second multiplexer in series. Line data 
 f0, because the set alone does not identify the buffer and the chunks of every candidate would
 have to be held.
 
-The unit was synthesized alone at the slow corner (RVT cells, 2.5 ns clock) with its macros as
-black boxes. With 500 ps of input and output delay on every port it met timing. With 800 ps on
-both sides the path above missed by 193 ps, so the ITLB answer and the aligner's capture of the
-block must together leave at least 1.3 ns of the cycle to the cache.
-
-With forwarding in place, the unit was synthesized again under its own budgets of 500 ps on the
-ITLB answer and 700 ps on the block. It met timing with 4.5 ps of slack, and the worst path was
-the one from ``lv_tlb_resp_ppn_f1`` to ``lv_ic_data_f1`` named above.
-
 The flush mask comes from the FTQ about 1,885 ps into the cycle and goes only to
 ``lv_flush_mask_q`` (section Flush, FENCE.I and reset), so no f1 select, ITLB kill or
 replacement update waits for it. Under the port budgets derived from the block,
 ``make synth-unit UNIT=lv_icache`` estimates a worst setup slack of +12.9 ps, from
 ``lv_out_valid_q`` into ``lv_ic_pc_f1``. In that estimate ``lv_ic_valid_f1`` is ready at 1,674 ps,
-on a path from ``lv_fencei``, and the replacement state keeps 115.9 ps.
+on a path from ``lv_fencei``, and the replacement state keeps 115.9 ps. The routed unit meets
+2.5 ns at both corners (Synthesis and Layout, section Unit layouts).
 
 Verification status
 ===================
