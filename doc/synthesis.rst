@@ -182,96 +182,83 @@ Unit layouts
 Results
 -------
 
-Each unit is laid out at full size by ``make pnr UNIT=<module> NUM_CORES=2``. The results are
-given in the following table. Cells are those of the unit synthesis and of the layout (taps and
-fillers left out, hold and repair buffers counted). Setup is given as worst and total negative
-slack, hold as worst slack.
+Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
+size by ``make pnr UNIT=<module> NUM_CORES=2`` on the current RTL. The results are given in the
+following table. Cells are those of the unit synthesis and of the layout (taps and fillers left
+out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
+worst slack, each corner with the port clock of its own tree (section 2.2).
 
-==============  =======  =========  =======  ======  ===  ==================  =======  ===============  =======  ===========  ======
-Unit            Budgets  Synthesis  Layout   Routed  DRC  WC setup            WC hold  BC setup         BC hold  Equivalence  Signed
-                         cells      cells                 WNS / TNS                    WNS / TNS                              off
-==============  =======  =========  =======  ======  ===  ==================  =======  ===============  =======  ===========  ======
-``lv_ren``      Derived  83,150     117,634  Yes     0    +51.3 / 0           +34.3    +283.7 / 0       +10.8    Proved       Yes
-``lv_dec``      Derived  16,114     23,780   Yes     0    +172.8 / 0          +15.0    +433.2 / 0       +13.6    Proved       Yes
-``lv_csr_evt``  40%      664        791      Yes     0    +114.8 / 0          +30.1    +279.8 / 0       +30.6    Proved       Yes
-``lv_bpd``      Derived  175,346    207,092  Yes     0    +76.3 / 0           +11.3    +332.9 / 0       +8.8     No answer    No
-``lv_icache``   Derived  236,856    274,219  Yes     0    -251.6 / -16,194.5  +30.8    -105.1 / -118.1  -115.7   Proved       No
-``lv_align``    Derived  106,121    136,119  Yes     0    -68.1 / -493.9      +42.9    +6.3 / 0         +15.2    Proved       No
-``lv_itlb``     Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_crit``     Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_conv``     Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_thr``      Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_csr``      Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_ftq``      Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_pred``     Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-``lv_btb``      Not laid out with the derived budgets
---------------  --------------------------------------------------------------------------------------------------------------------
-==============  =======  =========  =======  ======  ===  ==================  =======  ===============  =======  ===========  ======
+==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
+Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setup     BC hold  Equivalence  Signed
+                cells      cells                 WNS / TNS               WNS / TNS                          off
+==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
+``lv_ren``      83,488     127,533  Yes     0    +150.6 / 0     +51.4    +307.6 / 0   +12.5    Proved       Yes
+``lv_dec``      15,776     22,226   Yes     0    +183.6 / 0     +61.0    +441.8 / 0   +17.3    Proved       Yes
+``lv_bpd``      175,757    210,382  Yes     0    +2.0 / 0       +45.9    +378.4 / 0   +9.1     Proved       Yes
+``lv_btb``      75,545     104,157  Yes     0    +142.1 / 0     +59.4    +331.7 / 0   +15.9    Proved       Yes
+``lv_ftq``      103,087    153,996  Yes     0    -17.1 / -57.5  +52.3    +226.7 / 0   +3.8     Proved       No
+``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
+``lv_itlb``     31,369     35,083   Yes     0    +277.3 / 0     +56.2    +778.6 / 0   +15.0    Proved       Yes
+``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
+``lv_pred``     69,247     83,429   Yes     0    +171.4 / 0     +31.2    +379.2 / 0   +10.4    Proved       Yes
+``lv_crit``     9,657      11,096   Yes     0    +848.3 / 0     +60.7    +985.7 / 0   +17.2    Proved       Yes
+``lv_conv``     8,219      11,838   Yes     0    +285.4 / 0     +63.4    +801.7 / 0   +19.0    Proved       Yes
+``lv_thr``      2,118      2,323    Yes     0    +1117.9 / 0    +60.8    +1273.3 / 0  +19.5    Proved       Yes
+``lv_csr``      8,233      9,528    Yes     0    +716.0 / 0     +65.4    +760.5 / 0   +20.1    Proved       Yes
+``lv_csr_evt``  717        847      Yes     0    +730.6 / 0     +43.1    +768.0 / 0   +29.2    Proved       Yes
+==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-The column Budgets names the port delays of the layout. Derived stands for those of
-``syn/budgets.tsv`` (section 2.3), and 40% for the block budget of 1000 and 50 on every data
-port. ``lv_ren``, ``lv_icache`` and ``lv_bpd`` were synthesized under the 40% budget and laid out
-with the derived delays. ``lv_dec`` and ``lv_align`` were synthesized and laid out with the
-derived delays.
+Thirteen of the fourteen units are signed off. ``lv_ftq`` is routed without DRC violations and is
+proved equal to its RTL, but misses setup at WC on four endpoints (section 4.3).
 
-``lv_bpd`` meets timing at both corners, but its equivalence check gave no answer within 45
-minutes on two threads. It ended with 230 compare points undecided and 414 registers without a
-partner, so the unit is not signed off.
+The equivalence checks of the table were run on the current RTL. The check of ``lv_bpd`` is the
+longest, 1,607 s on two threads, because the next state of its folded histories is an XOR of up
+to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
+checker's stages (``tools/README.rst``, Equivalence check).
 
-``lv_icache`` was laid out once. It misses setup at WC on 1,003 endpoints and at BC, and hold at
-BC on two outputs (-115.7 on ``lv_tlb_kill_f1``, total -142.6, and -26.9 on ``lv_ic_valid_f1``).
-The worst path runs from the input ``lv_flush_mask`` through the kill select of the f1 entries
-to the output ``lv_tlb_kill_f1``. The flush mask arrives from the FTQ at 1,885 and the ITLB needs
-the kill 305 ps before the edge, so the derived delays leave this path 260 ps, and the routed
-path takes about 510 ps. The same input fails the PLRU state (``u_tag.lv_plru_q``, 674
-endpoints, down to -48.3) and the f1 output registers (down to -33.9). The fix belongs in the
-RTL, by taking the flush mask into ``lv_icache`` through a register or by moving the ITLB kill
-one cycle later.
+The BTB places its macros in columns with a channel kept clear of cells in front of each pin edge
+(``syn/units/lv_btb.mk``), because the ``fakeregfile_128x64`` macros of the indirect predictor
+carry 212 pins on one edge and the router left spacing faults where cells or another macro stood
+within 20 um of it.
 
 Paths with the least slack
 --------------------------
 
-The paths with the least setup slack at WC in each unit laid out with the derived budgets are
-given in the following table.
+The paths with the least setup slack at WC in each unit are given in the following table.
 
-=============  ==============================  ==============================  ======
-Unit           Start                           End                             Slack
-=============  ==============================  ==============================  ======
-``lv_ren``     ``u_r2.lv_payload_r2_q[1160]``  ``lv_r2_rvc[2]`` (port)         +51.3
-``lv_dec``     ``lv_insn_de_q[64]``            ``lv_de_role[10]`` (port)       +172.8
-``lv_bpd``     ``u_loop.lv_track_ent_q[1]``    ``lv_bpd_hist_p2[307]`` (port)  +76.3
-``lv_icache``  ``lv_flush_mask[20]`` (port)    ``lv_tlb_kill_f1`` (port)       -251.6
-``lv_align``   ``lv_ic_valid_f1`` (port)       ``lv_al_take_f1`` (port)        -68.1
-=============  ==============================  ==============================  ======
+==============  ==============================  ============================================  =======
+Unit            Start                           End                                           Slack
+==============  ==============================  ============================================  =======
+``lv_ren``      ``lv_flush_all`` (port)         ``lv_r2_tq_new[0]`` (port)                    +150.6
+``lv_dec``      ``lv_insn_de_q[66]``            ``lv_shadow_ckpt_q[0]``                       +183.6
+``lv_bpd``      ``lv_hist_fix_valid`` (port)    ``u_hist.lv_spec_fold_q[187]``                +2.0
+``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[25][24]``                   +142.1
+``lv_ftq``      ``lv_r2_ckpt_valid[0]`` (port)  ``u_core.u_store.u_fix.lv_sn_fields_q[450]``  -17.1
+``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
+``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_ppn_q[38]``                         +277.3
+``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
+``lv_pred``     ``lv_blk_upd_p2`` (port)        ``u_rgn.lv_ostart_q[48]``                     +171.4
+``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[8]``                           +848.3
+``lv_conv``     ``lv_cand_pc_q[1]``             ``lv_conv_wr_reconv[63]``                     +285.4
+``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1117.9
+``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +716.0
+``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +730.6
+==============  ==============================  ============================================  =======
 
 Misses
 ------
 
-The units below missed in two layouts each, and each is given with its best figure and its
-cause. The best layouts of ``lv_ftq``, ``lv_pred`` and ``lv_btb`` ran under the 40% budget with the
-port clock at zero latency, which took the latency of the clock tree from every output path.
-
-* ``lv_align`` missed setup at WC by -68.1 (total -493.9) with the derived budgets, on the
-  port-to-port path from ``lv_ic_valid_f1`` to ``lv_al_take_f1``, which carries the late
-  ``lv_flush_mask`` of ``lv_icache`` on through the cache valid into the fetch take of the
-  aligner.
-* ``lv_ftq`` missed setup at WC by -315.4 (total -103,572) at 1,131 endpoints, 638 of them
-  outputs, and its worst register path starts at the input ``lv_r2_ftq_idx``.
-* ``lv_pred`` missed setup at WC by -292.5 (total -107,022), at 496 outputs reached from
-  ``lv_al_idx_f1`` and ``lv_blk_slot_p2`` over port-to-port paths that keep 450 ps under both
-  budgets, and at one register, ``u_table.lv_trn_spc_q`` (-3.1 from ``lv_pred_trn_pc`` through
-  the slot PC increment).
-* ``lv_btb`` ended with 537 router DRC violations (global routing -28.4 at WC), 524 of them at
-  the pin edges of two ``fakeregfile_128x64`` macros of the indirect predictor, whose 212 pins on
-  one edge faced another macro within 11 to 20 um even with the 10 um halo, 35% utilization and
-  0.55 density of ``syn/units/lv_btb.mk``.
+``lv_ftq`` missed in three layouts with the derived budgets: -255.6 at WC, then -119.5 after the
+p2 sent state was registered (CR-26), then -17.1 (total -57.5) in the row of section 4.1, its
+best figure. The four failing endpoints are reached from the inputs ``lv_r2_ckpt_valid`` (into the
+checkpoint fields ``u_core.u_store.u_fix.lv_sn_fields_q``) and ``lv_pd_target_f2`` (into the
+fetch PC ``u_core.u_front.u_pred.lv_pc_q``). Each of these paths carries five to ten hold buffers
+that the layout steps added against the port clock that spans both corners, whose early latency
+at WC lies about 95 ps before that of the WC tree (128.4 against 222.9 in ``6_port_clock.rpt``).
+By that reasoning, which was not checked on the layout, the hold delay of these inputs at WC is
+about 95 ps more than the corner needs, and the cause is the single port-clock latency of the
+layout steps rather than the logic. Giving each corner its own port clock in the layout steps, or
+removing the hold buffers that the final check does not need, was not done.
 
 Netlist checks
 ==============

@@ -197,35 +197,34 @@ signed off when every net is routed, the router reports no DRC violation, setup 
 are not negative at both corners and the routed netlist is proved equal to its RTL. The flow,
 constraints, paths and misses are given in `doc/synthesis.rst`.
 
-`make synth` of the current RTL gave 947,920 cells, 169,501 registers and 240,744 square microns,
-and met 2.5 ns at the slow corner with +3.0 ps by the synthesis layout estimate.
+`make synth` of the current RTL gave 937,711 cells, 169,495 registers and 239,924 square microns,
+and met 2.5 ns at the slow corner with +27.0 ps by the synthesis layout estimate.
 
-The unit layouts of `make pnr` are listed below, with slack in picoseconds. Budgets names the
-port delays of the layout, either derived from the block or the block's 40% budget on every
-port.
+The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
+size on the current RTL with the derived port delays, and each corner is checked with the port
+clock of its own tree.
 
-| Unit | Budgets | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
-|---|---|---|---|---|---|---|---|
-| `lv_ren` | derived | 117,634 | yes, 0 | +51.3 / +34.3 | +283.7 / +10.8 | proved | yes |
-| `lv_dec` | derived | 23,780 | yes, 0 | +172.8 / +15.0 | +433.2 / +13.6 | proved | yes |
-| `lv_csr_evt` | 40% | 791 | yes, 0 | +114.8 / +30.1 | +279.8 / +30.6 | proved | yes |
-| `lv_bpd` | derived | 207,092 | yes, 0 | +76.3 / +11.3 | +332.9 / +8.8 | no answer | no |
-| `lv_icache` | derived | 274,219 | yes, 0 | -251.6 / +30.8 | -105.1 / -115.7 | proved | no |
-| `lv_align` | derived | 136,119 | yes, 0 | -68.1 / +42.9 | +6.3 / +15.2 | proved | no |
-| `lv_itlb` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_crit` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_conv` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_thr` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_csr` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_ftq` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_pred` | - | - | - | - | - | - | no, not laid out with the derived budgets |
-| `lv_btb` | - | - | - | - | - | - | no, not laid out with the derived budgets |
+| Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
+|---|---|---|---|---|---|---|
+| `lv_ren` | 127,533 | yes, 0 | +150.6 / +51.4 | +307.6 / +12.5 | proved | yes |
+| `lv_dec` | 22,226 | yes, 0 | +183.6 / +61.0 | +441.8 / +17.3 | proved | yes |
+| `lv_bpd` | 210,382 | yes, 0 | +2.0 / +45.9 | +378.4 / +9.1 | proved | yes |
+| `lv_btb` | 104,157 | yes, 0 | +142.1 / +59.4 | +331.7 / +15.9 | proved | yes |
+| `lv_ftq` | 153,996 | yes, 0 | -17.1 / +52.3 | +226.7 / +3.8 | proved | no |
+| `lv_icache` | 271,081 | yes, 0 | +14.7 / +58.6 | +224.5 / +15.9 | proved | yes |
+| `lv_itlb` | 35,083 | yes, 0 | +277.3 / +56.2 | +778.6 / +15.0 | proved | yes |
+| `lv_align` | 135,048 | yes, 0 | +55.0 / +56.1 | +243.0 / +15.0 | proved | yes |
+| `lv_pred` | 83,429 | yes, 0 | +171.4 / +31.2 | +379.2 / +10.4 | proved | yes |
+| `lv_crit` | 11,096 | yes, 0 | +848.3 / +60.7 | +985.7 / +17.2 | proved | yes |
+| `lv_conv` | 11,838 | yes, 0 | +285.4 / +63.4 | +801.7 / +19.0 | proved | yes |
+| `lv_thr` | 2,323 | yes, 0 | +1117.9 / +60.8 | +1273.3 / +19.5 | proved | yes |
+| `lv_csr` | 9,528 | yes, 0 | +716.0 / +65.4 | +760.5 / +20.1 | proved | yes |
+| `lv_csr_evt` | 847 | yes, 0 | +730.6 / +43.1 | +768.0 / +29.2 | proved | yes |
 
 Started from X in the simulator, the synthesized block netlist leaves reset with every handshake
 output known (`make gl-xreset`). It also retires all 4,995 instructions of `isa_csr` equal to
 Spike (`make gl-test`), without the transaction-level model, whose observation points do not
-exist in the netlist. Release 1.0 is not declared, because the layouts above are not all signed
-off.
+exist in the netlist. Release 1.0 is not declared, because `lv_ftq` is not signed off.
 
 ## Known issues
 
@@ -241,8 +240,9 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Timing margin | `make synth` meets 2.5 ns with +3.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
-| Layout not complete | Three units are signed off, `lv_ren`, `lv_dec` and `lv_csr_evt`, the last under the 40% budget rather than its derived port delays. `lv_icache` misses at both corners on the late flush mask from the FTQ, which needs an RTL change not yet made, and `lv_align` misses by -68.1 ps on the same chain. The equivalence check of `lv_bpd` gave no answer in 45 minutes. Eight units are not laid out with the derived budgets, among them `lv_ftq`, `lv_pred` and `lv_btb`, which missed twice under the 40% budget. Release 1.0 waits on these (`doc/synthesis.rst`, Misses and Not run) |
+| Timing margin | `make synth` meets 2.5 ns with +27.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
+| `lv_ftq` layout | Thirteen of the fourteen units are signed off by `make pnr`. `lv_ftq` misses setup at WC by -17.1 ps (total -57.5 ps, four endpoints) after three layouts with the derived budgets. Its failing input paths carry hold buffers that the layout steps added against a port clock spanning both corners, which only the final report splits by corner (`doc/synthesis.rst`, Misses). Release 1.0 waits on it |
+| Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still take the last free fill buffer, which prefetch probes leave for demand misses. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
