@@ -932,8 +932,8 @@ run only with ``COV_SET=all``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on the CI set of the current RTL, after five
-exclusion rows that remove 71 line points and 12 branch points.
+The figures below were measured by ``make coverage`` on the CI set of the current RTL, after six
+exclusion rows that remove 73 line points and 16 branch points.
 
 ========  ==================  ==============  ==========  ==============  ==========
 Unit      Modules             Lines           Lines (%)   Branches        Branches (%)
@@ -946,13 +946,13 @@ conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
 csr       3                   131 of 133      98.5        16 of 16        100.0
 dec       4                   641 of 654      98.0        155 of 160      96.9
-ftq       11                  673 of 679      99.1        273 of 274      99.6
-icache    5                   340 of 340      100.0       159 of 160      99.4
+ftq       12                  687 of 693      99.1        277 of 278      99.6
+icache    5                   342 of 342      100.0       159 of 160      99.4
 itlb      2                   140 of 146      95.9        33 of 36        91.7
-pred      6                   468 of 479      97.7        163 of 174      93.7
+pred      6                   467 of 478      97.7        163 of 174      93.7
 ren       10                  330 of 330      100.0       80 of 80        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     63                  4,356 of 4,411  98.8        1,442 of 1,468  98.2
+Total     64                  4,371 of 4,426  98.8        1,446 of 1,472  98.2
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Two modules have a group of branches under 90%, listed below.
@@ -968,10 +968,8 @@ lv_pred_table  Branches 38 of 44           Allocation into a full table (low-con
                                            than 32 candidates
 =============  ==========================  ====================================================
 
-All 32 cover points reach their goals, and ``dv/known_issues.txt`` names none. The target fails
-when a point misses a value that the list does not name. CP33 and CP34 were added after this
-run. ``make coverage`` has not been run with them, and their goals were reached by flush_walk and
-flush_pair in the simulator only.
+All 34 cover points reach their goals, and ``dv/known_issues.txt`` names none. The target fails
+when a point misses a value that the list does not name.
 
 CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
 types 1, 2 and backward in pred_intr. CP31 reaches LB>N in kern_throttle_flip only, once, and

@@ -197,8 +197,10 @@ def main():
     units = {}
     skipped = collections.Counter()
     for (module, _, _, _, kind, _), (count, source, held, _, line) in points.items():
+        # A module belongs to the unit folder of its own file, not to a header it includes
         unit = source.resolve().relative_to((root / "rtl").resolve()).parts[0]
-        units.setdefault(module, unit)
+        if units.get(module) in (None, "include"):
+            units[module] = unit
         if excluded(rows, cache, module, kind, source, held, line):
             skipped[kind] += 1
             continue

@@ -138,7 +138,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 36 top-level and 2 unit tests: 98.8% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 32 cover points of the test plan, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage) |
+| `coverage` | Verilator build of the same testbench on 38 top-level and 2 unit tests: 98.8% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 34 cover points of the test plan, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage) |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
