@@ -618,34 +618,36 @@ Cost
 ----
 
 The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
-other work on the eight-core machine, used 4,240 CPU-seconds (70.7 CPU-minutes) by its summary
-line, in about 15 minutes of wall time with the installation steps. The aim is 70
+other work on the eight-core machine, used 3,871 CPU-seconds (64.5 CPU-minutes) by its summary
+line, in about 12 minutes of wall time with the installation steps. The aim is 70
 CPU-minutes. Its summary divides the time as below, and ``dv/scripts/test_times.py table``
 divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     52     838
-Random predication programs (prand)               30     535
-Backpressure variants (``_stress``)               22     410
-Sweep points                                      16     373
-Reset variants (``_reset``)                       18     369
-Random programs (rand)                            20     245
-Stepped-interrupt, bursty and random-start runs   8      142
-All top-level runs with a time file               166    2,912
-``coverage``                                             558
-``formal``                                               344
-``mutants``                                              118
-``test-build``                                           112
-``checker-faults``                                       53
-Both lints, ``elab`` and ``formal-sim``                  36
-Unit tests without a time file, make itself              107
-Whole run                                                4,240
+Directed programs and kernels                     54     768
+Random predication programs (prand)               30     519
+Backpressure variants (``_stress``)               22     365
+Reset variants (``_reset``)                       18     335
+Sweep points                                      16     316
+Random programs (rand)                            20     186
+Stepped-interrupt, bursty and random-start runs   8      120
+All top-level runs with a time file               168    2,609
+``coverage``                                             534
+``formal``                                               350
+``mutants``                                              107
+``test-build``                                           104
+``checker-faults``                                       49
+Both lints, ``elab`` and ``formal-sim``                  28
+Unit tests without a time file, make itself              90
+Whole run                                                3,871
 ================================================  =====  =======
 
-The same make target on a working copy whose programs and Spike logs were already built, while
-a block synthesis and a layout shared the machine, took 66.4 CPU-minutes with six jobs. An
+A clean-clone run of the same RTL shortly before, with two equivalence checks of two threads
+each still running, used 62.8 CPU-minutes, so repeated runs differ by a few percent. The same
+make target on a working copy whose programs and Spike logs were already built, while a block
+synthesis and a layout shared the machine, took 66.4 CPU-minutes with six jobs. An
 earlier run from a clean build folder with four jobs, under a load average of about 23 and
 before the divergence runs were added, took 71.1.
 

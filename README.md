@@ -76,11 +76,11 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles in every top-level test but `kern_redirect`, 9 there (363 of 1,255 samples) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles in every top-level test but `kern_redirect` (363 of 1,256 samples at 9) and `isa_fp_d` (1 of 421 at 9) | every top-level test, `kern_redirect`, `kern_redirect_ftq` |
 | Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `kern_taken`, first window (2,000 to 15,000 retired instructions) |
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `kern_taken`, second window (18,000 to 40,000 retired instructions) |
-| Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.974 | `kern_bw16` |
-| Dispatch bandwidth, same loop with 17 blocks | reported | 5.974 | `kern_bw17` |
+| Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.975 | `kern_bw16` |
+| Dispatch bandwidth, same loop with 17 blocks | reported | 5.975 | `kern_bw17` |
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `kern_bp_loops` |
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 47.4 (missed) | `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.5 | `kern_bp_corr` |
@@ -89,8 +89,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `kern_hammock_pred_on`, `kern_hammock_pred_off` of `make measure-pred` |
 | Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `kern_throttle_pred_on`, `kern_throttle_pred_off` of `make measure-pred` |
 
-In the last `make ci` run, 91 top-level runs opened 120,634 predicated regions, of which 193 ended
-diverged. 306,431 false-path micro-ops retired as moves or invalidated accesses, and 125
+In the last `make ci` run, 91 top-level runs opened 120,938 predicated regions, of which 191 ended
+diverged. 307,169 false-path micro-ops retired as moves or invalidated accesses, and 125
 interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
 its entry's confidence, which keeps divergences rare outside the divergence programs, which break
 trained entries on purpose.
@@ -247,7 +247,7 @@ authors.
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last `.ci/run` on a clean clone (`make -j8 ci` on this eight-core machine, nothing else running) used 70.7 CPU-minutes (4,240 s by its summary line) in about 15 minutes, against the aim of 70. The 166 timed top-level runs took 2,912 s of it, `coverage` 558 s, `formal` 344 s and the build 112 s. The same target on a built working copy took 66.4. A two-core machine would need about 35 minutes, against the half-hour aim. The split and the changes that cut the cost are in `doc/testbench.rst`, section CI run |
+| CI run time | The last `.ci/run` on a clean clone (`make -j8 ci` on this eight-core machine, nothing else running) used 64.5 CPU-minutes (3,871 s by its summary line) in about 12 minutes, within the aim of 70. The 168 timed top-level runs took 2,609 s of it, `coverage` 534 s, `formal` 350 s and the build 104 s. A two-core machine would need about 32 minutes and the installation, against the half-hour aim. The split is in `doc/testbench.rst`, section CI run |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
