@@ -30,6 +30,16 @@ export CORNERS               = WC BC
 export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Timing scenes
+# Every corner is timed in a mode of its own, so that the port clock can take the
+# latency of that corner's tree. The platform sets PLATFORM_TCL after this file, so the
+# value is forced, and syn/scenes.tcl sources the platform's script first.
+override export PLATFORM_TCL = $(LV_ROOT)/syn/scenes.tcl
+export LV_SCENE_SDC_TCL      = $(LV_ROOT)/syn/scene_sdc.tcl
+LV_TIMED_STEPS               = FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE CTS GLOBAL_ROUTE \
+                               DETAIL_ROUTE
+$(foreach step,$(LV_TIMED_STEPS),$(eval export POST_$(step)_TCL = $(LV_ROOT)/syn/port_clock.tcl))
+
 # Floorplan
 export CORE_UTILIZATION     ?= 45
 export PLACE_DENSITY        ?= 0.60

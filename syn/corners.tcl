@@ -8,9 +8,9 @@ set reports $::env(REPORTS_DIR)
 # Port clock of each corner
 # =============================================================================
 
-# The layout steps give the port clock one latency range that spans the trees of both
-# corners, because a virtual clock keeps one latency. A neighbour runs at the same corner
-# as this unit, so each corner is checked with the range of its own tree.
+# A neighbour runs at the same corner as this unit, so each corner is checked with the
+# range of its own tree. The latency is set here from the tree and not left to follow it,
+# and each corner's scene is made current first, because each has a mode of its own.
 proc tree_latency {corner} {
   sta::redirect_string_begin
   report_clock_latency -clock [get_clocks clk] -scenes $corner -digits 1
@@ -28,6 +28,7 @@ set latency_report [open $reports/6_port_clock.rpt w]
 
 # Setup and hold at each corner
 foreach corner $::env(CORNERS) {
+  set_scene $corner
   lassign [tree_latency $corner] early late
   set_clock_latency -source -early $early [get_clocks clk_io]
   set_clock_latency -source -late $late [get_clocks clk_io]
