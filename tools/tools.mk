@@ -36,8 +36,9 @@ SIM_GL_FLAGS ?= -nospecify
 # scripts do not read PNR_ALIGN_VIRTUAL_CLOCKS, so the command runs from a hook at the
 # start of every step.
 PNR_ALIGN_HOOK  = $(SYNTH_TOOLS)/align_clocks.tcl
-PNR_HOOK_STEPS  = FLOORPLAN GLOBAL_PLACE_SKIP_IO GLOBAL_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE \
-                  DETAIL_ROUTE FINAL_REPORT
+PNR_HOOK_STEPS  = SYNTH FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT \
+                  GLOBAL_PLACE RESIZE DETAIL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL \
+                  FINAL_REPORT
 PNR_TOOL_VARS  ?= $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
 
 # The router keeps one latency for a virtual clock over every corner, so the final report
