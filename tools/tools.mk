@@ -34,13 +34,15 @@ SIM_GL_FLAGS ?= -nospecify
 # Router settings passed to the flow. Port delays are budgets against neighbours whose
 # clock trees match this unit's, so the virtual clock follows the tree. The stock flow
 # scripts do not read PNR_ALIGN_VIRTUAL_CLOCKS, so the command runs from a hook at the
-# start of every step.
+# start of every step that loads the design. The hook first copies the constraints into
+# the mode of every corner, because the router keeps one latency for a virtual clock
+# in each mode and the flow reads the constraints into the first mode only.
 PNR_ALIGN_HOOK  = $(SYNTH_TOOLS)/align_clocks.tcl
 PNR_HOOK_STEPS  = SYNTH FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT \
                   GLOBAL_PLACE RESIZE DETAIL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL \
                   FINAL_REPORT
 PNR_TOOL_VARS  ?= $(foreach step,$(PNR_HOOK_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
 
-# The router keeps one latency for a virtual clock over every corner, so the final report
-# stops the alignment before it gives each corner the latency of its own tree.
+# The final report stops the alignment and sets the latency of each corner from its
+# tree itself, so that its check does not rest on the alignment.
 PNR_TOOL_VARS  += LV_PORT_CLOCK_HOLD_TCL=$(SYNTH_TOOLS)/stop_align.tcl
