@@ -103,13 +103,22 @@ Port delays, no row        1000, 50  The 40% budget of the block, maximum and mi
 =========================  ========  ==========================================================
 
 In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
-neighbours in the block have trees of the same depth. The alignment is applied at every step of
-the flow (``tools/README.rst``, Router settings). The router keeps one latency for a virtual clock
-over both corners, so in the layout steps ``clk_io`` spans from the earliest arrival of the BC
-tree to the latest of the WC tree, which costs every port path the difference between the
-corners. The final report (``syn/corners.tcl``) therefore stops the alignment and checks each
-corner with the earliest and latest arrival of that corner's own tree, because a neighbour in
-the block runs at the same corner. The latencies it used are written to ``6_port_clock.rpt``.
+neighbours in the block have trees of the same depth. A neighbour runs at the same corner as the
+unit, so a port path is timed at each corner with the earliest and latest arrival of that
+corner's tree. The router keeps one latency for a virtual clock in each timing mode, so each
+corner is timed in a mode of its own (``syn/scenes.tcl``), and the constraints are copied into
+every mode at the start of each step (``syn/scene_sdc.tcl``). The alignment is applied at every
+step of the flow (``tools/README.rst``, Router settings). The latency of ``clk_io`` in each mode
+at the end of every step that repairs or times the layout is written to
+``port_clock_steps.rpt``. The final report (``syn/corners.tcl``) stops the alignment, sets the
+latency of each corner from that corner's tree and writes the values used to
+``6_port_clock.rpt``.
+
+Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
+the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
+an early port clock that neither corner has (section 4.3), and only the final report checked each
+corner with its own tree. Of the layouts in section 4.1, only that of ``lv_ftq`` was run with a
+mode for each corner.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -183,9 +192,12 @@ Results
 -------
 
 Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size by ``make pnr UNIT=<module> NUM_CORES=2`` on the current RTL. The results are given in the
-following table. Cells are those of the unit synthesis and of the layout (taps and fillers left
-out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
+size on the current RTL. The row of ``lv_ftq`` comes from a layout with a mode for each corner
+(section 2.2), run by ``make pnr UNIT=lv_ftq NUM_CORES=4 SYN_THREADS=4``. The other thirteen rows
+are the sign-off figures of earlier layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose
+layout steps timed both corners in one mode. These units were not laid out again. The results
+are given in the following table. Cells are those of the unit synthesis and of the layout (taps
+and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
 
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
@@ -196,7 +208,7 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_dec``      15,776     22,226   Yes     0    +183.6 / 0     +61.0    +441.8 / 0   +17.3    Proved       Yes
 ``lv_bpd``      175,757    210,382  Yes     0    +2.0 / 0       +45.9    +378.4 / 0   +9.1     Proved       Yes
 ``lv_btb``      75,545     104,157  Yes     0    +142.1 / 0     +59.4    +331.7 / 0   +15.9    Proved       Yes
-``lv_ftq``      103,087    153,996  Yes     0    -17.1 / -57.5  +52.3    +226.7 / 0   +3.8     Proved       No
+``lv_ftq``      103,087    125,677  Yes     0    +72.8 / 0      +10.9    +226.8 / 0   +10.1    Proved       Yes
 ``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
 ``lv_itlb``     31,369     35,083   Yes     0    +277.3 / 0     +56.2    +778.6 / 0   +15.0    Proved       Yes
 ``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
@@ -208,8 +220,13 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_csr_evt``  717        847      Yes     0    +730.6 / 0     +43.1    +768.0 / 0   +29.2    Proved       Yes
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-Thirteen of the fourteen units are signed off. ``lv_ftq`` is routed without DRC violations and is
-proved equal to its RTL, but misses setup at WC on four endpoints (section 4.3).
+Every unit is signed off, thirteen of them under the earlier layout settings. The layout of
+``lv_ftq`` took 90 s of synthesis (192 CPU-seconds), 563 s of layout (1,439 CPU-seconds) and 78 s
+of equivalence check (167 CPU-seconds), with a peak of 3.0 GB. As a check of the flow,
+``lv_csr_evt`` was also laid out again with a mode for each corner. It was signed off with 846
+cells, setup slack of +729.0 at WC and +767.4 at BC, and hold slack of +27.2 at WC and +27.6 at
+BC. Its row keeps the earlier figures. On the earlier layout of ``lv_csr_evt`` the final report
+gave the same paths and slacks with a mode for each corner as with one mode for both.
 
 The equivalence checks of the table were run on the current RTL. The check of ``lv_bpd`` is the
 longest, 1,607 s on two threads, because the next state of its folded histories is an XOR of up
@@ -233,7 +250,7 @@ Unit            Start                           End                             
 ``lv_dec``      ``lv_insn_de_q[66]``            ``lv_shadow_ckpt_q[0]``                       +183.6
 ``lv_bpd``      ``lv_hist_fix_valid`` (port)    ``u_hist.lv_spec_fold_q[187]``                +2.0
 ``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[25][24]``                   +142.1
-``lv_ftq``      ``lv_r2_ckpt_valid[0]`` (port)  ``u_core.u_store.u_fix.lv_sn_fields_q[450]``  -17.1
+``lv_ftq``      ``lv_pd_target_f2[59]`` (port)  ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8
 ``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
 ``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_ppn_q[38]``                         +277.3
 ``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
@@ -248,17 +265,34 @@ Unit            Start                           End                             
 Misses
 ------
 
-``lv_ftq`` missed in three layouts with the derived budgets: -255.6 at WC, then -119.5 after the
-p2 sent state was registered (CR-26), then -17.1 (total -57.5) in the row of section 4.1, its
-best figure. The four failing endpoints are reached from the inputs ``lv_r2_ckpt_valid`` (into the
-checkpoint fields ``u_core.u_store.u_fix.lv_sn_fields_q``) and ``lv_pd_target_f2`` (into the
-fetch PC ``u_core.u_front.u_pred.lv_pc_q``). Each of these paths carries five to ten hold buffers
-that the layout steps added against the port clock that spans both corners, whose early latency
-at WC lies about 95 ps before that of the WC tree (128.4 against 222.9 in ``6_port_clock.rpt``).
-By that reasoning, which was not checked on the layout, the hold delay of these inputs at WC is
-about 95 ps more than the corner needs, and the cause is the single port-clock latency of the
-layout steps rather than the logic. Giving each corner its own port clock in the layout steps, or
-removing the hold buffers that the final check does not need, was not done.
+``lv_ftq`` missed setup at WC in its first three layouts with the derived budgets: -255.6, then
+-119.5 after the p2 sent state was registered (CR-26), then -17.1 (total -57.5) on four
+endpoints. These were reached from the inputs ``lv_r2_ckpt_valid`` (into the checkpoint fields
+``u_core.u_store.u_fix.lv_sn_fields_q``) and ``lv_pd_target_f2`` (into the fetch PC
+``u_core.u_front.u_pred.lv_pc_q``), and each of their paths carried five to ten hold buffers.
+The layout steps of those runs timed both corners in one mode, and the early latency of the port
+clock at WC lay about 95 ps before the earliest arrival of the WC tree (128.4 against 222.9 in
+``6_port_clock.rpt``).
+
+The fourth layout, with a mode for each corner, meets setup at WC by +72.8 with no failing
+endpoint. It has 125,677 cells against 153,996 in the third, 5,200 of them hold buffers. The
+paths from the same inputs still carry hold buffers. Their number and delay on the path with the
+least setup slack at WC from each input are given in the following table. The delay is that of
+the hold buffers and of the wires into them, at WC.
+
+==========================  ============================================  ========  =======  ==========
+Start                       End                                           WC setup  Hold     Hold delay
+                                                                          slack     buffers
+==========================  ============================================  ========  =======  ==========
+``lv_pd_target_f2[59]``     ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8     4        134.2
+``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[448]``  +124.9    2        67.2
+==========================  ============================================  ========  =======  ==========
+
+Over the four paths with the least setup slack from each input, those from ``lv_pd_target_f2``
+carry three to five hold buffers (106.5 to 168.0) and those from ``lv_r2_ckpt_valid`` one or two
+(29.4 to 67.2). On the worst path three of the four sit between the last gate and the register,
+where they may serve a shorter path into the same register. Which path needs them was not
+examined.
 
 Netlist checks
 ==============
@@ -305,12 +339,13 @@ Not run
 
 The items below were not done on the current RTL.
 
-* ``lv_ftq`` is not signed off (section 4.3). Its layout steps were not given a port clock for
-  each corner, and the hold buffers that they added on its failing input paths were not removed.
 * The port budgets were derived from the block netlist before the p2 sent state of the FTQ was
   registered (CR-26). That change only shortens paths inside the FTQ, so the arrivals that the
   budgets give its neighbours are no earlier than those of the current block.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
-* The layout steps time the ports against a port clock that spans both corners, and only the
-  final report checks each corner with its own (section 2.2).
+* The thirteen units other than ``lv_ftq`` were not laid out again with a mode for each corner,
+  so their rows in section 4.1 come from layout steps that timed both corners in one mode
+  (section 2.2). Only ``lv_csr_evt`` was laid out again, as a check of the flow.
+* The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them
+  (section 4.3).
