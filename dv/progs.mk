@@ -39,6 +39,9 @@ PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_ind
 DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS) \
                   $(PRED_TESTS)
 
+# Hot code that is rewritten, remapped, straddled and crowded into few sets
+UCACHE_TESTS   := uc_fencei uc_remap uc_straddle uc_lengthen uc_sets uc_target
+
 # Programs whose interrupts arrive at Spike's batch ends, not at a CSR write
 SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 
@@ -57,8 +60,8 @@ PRAND_COUNT    ?= 30
 PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
 PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
 
-PROG_TESTS     := $(DIRECTED_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) $(RANDOM_TESTS) \
-                  $(PRAND_TESTS)
+PROG_TESTS     := $(DIRECTED_TESTS) $(UCACHE_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) \
+                  $(RANDOM_TESTS) $(PRAND_TESTS)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -70,6 +73,7 @@ prog_category = $(strip \
     $(if $(filter $(1),$(TRAP_TESTS)),trap) \
     $(if $(filter $(1),$(VM_TESTS)),vm) \
     $(if $(filter $(1),$(PRED_TESTS)),pred) \
+    $(if $(filter $(1),$(UCACHE_TESTS)),ucache) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
     $(if $(filter $(1),$(RANDOM_TESTS)),random) \
