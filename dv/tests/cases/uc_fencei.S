@@ -4,10 +4,8 @@
 
 #include "lv_test.h"
 
-# Each round copies one of seven templates over code_buffer, makes it visible
-# with FENCE.I and calls it CALLS times, then calls the template in place on
-# the same inputs. The two checksums must agree. The template is picked at
-# random, so a round can also rewrite the buffer with the code it holds.
+# The template of a round is drawn at random, so a round can also rewrite the
+# buffer with the code it already holds.
 
 #define ROUNDS     48
 #define CALLS      12
@@ -67,8 +65,8 @@ round:
         li      a0, 0
         ret
 
-# CALLS calls of the code at a0 on inputs 0 to 15 drawn from s2. s2 is left
-# as it was, so the second pass of a round sees the same inputs.
+# Calls of the code at a0 on inputs from s2. s2 is restored on return, so
+# that the template in place sees the same inputs as the copy.
 checksum:
         addi    sp, sp, -48
         sd      ra, 40(sp)
@@ -101,8 +99,7 @@ checksum:
 # Templates
 # =============================================================================
 
-# Every template maps a0 to a0 and uses a1 to a5, t0 and t1 only. Each one is
-# position independent and starts at a 64-byte boundary, as the buffer does.
+# Position independent, a0 to a5, t0 and t1 only
 
 # Compressed loop
         .balign 64

@@ -1,5 +1,5 @@
 # =============================================================================
-# uc_lengthen.S : blocks cut short on some passes and run out on others
+# uc_lengthen.S : blocks cut short on some passes only
 # =============================================================================
 
 #include "lv_test.h"
@@ -24,9 +24,6 @@ test_main:
 # Data-dependent block ends
 # =============================================================================
 
-# Four sites whose branch leaves the block early on some passes. s4 to s7
-# count their work, and a second loop computes the same counts without
-# branches from the same random words.
         TEST_CASE(1)
         li      s2, 0x3c6ef372fe94f82b
         li      s3, PASSES
@@ -47,8 +44,7 @@ site_one:
         c.addi  s5, 1
         .endr
 
-# Every second pass, 32-bit branch into the middle of the next block. The
-# fall-through has a 32-bit add across the block end.
+# Every second pass, 32-bit branch into the next block
         .balign 32
 site_two:
         FULL(andi  a2, s9, 1)
@@ -93,7 +89,7 @@ four_cut:
         addi    s3, s3, -1
         bnez    s3, site_one
 
-# Counts from the same words without a branch
+# Model without branches
         TEST_CASE(2)
         li      s2, 0x3c6ef372fe94f82b
         li      s3, 0
@@ -138,8 +134,8 @@ four_cut:
 # Direct jump missed by the BTB
 # =============================================================================
 
-# On passes with a random bit set, six returns on the BTB set of jump_site
-# run first and push its entry out.
+# Returns on the BTB set of jump_site, called on random passes to push its
+# entry out
         TEST_CASE(3)
         la      a0, jump_site
         andi    a0, a0, -32
@@ -189,8 +185,7 @@ jump_back:
 # Taken branches rewritten as plain instructions
 # =============================================================================
 
-# Each round copies one of three templates over code_buffer and runs it hot.
-# The order meets every change between two of them, in both directions.
+# Templates rewritten in place
         TEST_CASE(4)
         li      s9, 0
         la      s0, code_buffer
@@ -230,7 +225,7 @@ round:
         li      a0, 0
         ret
 
-# CALLS calls of the code at a0 on loop counts 12 to 19
+# Calls of the code at a0 on loop counts 12 to 19
 checksum:
         addi    sp, sp, -32
         sd      ra, 24(sp)
@@ -275,10 +270,8 @@ jump_target:
 # Templates
 # =============================================================================
 
-# One layout, a0 loop passes in, checksum out. tmpl_taken has a compressed
-# jump, a 32-bit jump and an always-taken 32-bit branch where tmpl_plain has
-# additions of the same lengths. tmpl_mixed keeps the compressed jump and
-# the branch.
+# tmpl_plain has additions where tmpl_taken has its jumps and its branch, with
+# the same lengths, and tmpl_mixed keeps the compressed jump and the branch.
         .balign 64
 tmpl_taken:
         c.li    a1, 0
@@ -340,7 +333,7 @@ templates:
         .dword  tmpl_plain, tmpl_plain_end
         .dword  tmpl_mixed, tmpl_mixed_end
 
-# taken, plain, taken, mixed, plain, mixed, then taken again
+# Every change between two templates, both ways
 round_order:
         .byte   0, 1, 0, 2, 1, 2
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// uc_remap.c : hot code pages remapped, switched and refused to U mode
+// uc_remap.c : hot pages remapped, switched and refused to U mode
 // =============================================================================
 
 #include "lv_vm.h"
@@ -22,14 +22,14 @@
 #define FENCE_ALL      3
 #define FENCE_BOTH     4
 
-/* Code of the frames, a0 = n in, a0 out */
+/* Frame code */
 extern const char code_sum[], code_sum_end[];
 extern const char code_mix[], code_mix_end[];
 extern const char code_square[], code_square_end[];
 extern const char code_rotate[], code_rotate_end[];
 extern const char code_stub[], code_stub_end[];
 
-/* S-mode drivers, each ends with an ECALL */
+/* S-mode drivers */
 extern const char drv_remap[], drv_switch[], drv_user[];
 
 struct remap_params {
@@ -130,7 +130,7 @@ __asm__(
     "        ecall\n"
     "code_stub_end:\n"
 
-/* Calls of s1 on n = (s4 & 15) + 1 for s4 below s2, folded into acc */
+/* Calls of the hot page */
     "        .macro  RUN acc\n"
     "        li      s4, 0\n"
     "8:      andi    a0, s4, 15\n"
@@ -148,8 +148,7 @@ __asm__(
     "        xor     \\acc, \\acc, a0\n"
     "        .endm\n"
 
-/* Run the hot page, rewrite its PTE, fence, run it, put the PTE back, fence,
- * run it again */
+/* Remap under one fence form */
     "        .balign 4\n"
     "drv_remap:\n"
     "        mv      s0, a0\n"
@@ -193,8 +192,7 @@ __asm__(
     "3:      sfence.vma s1, t3\n"
     "        ret\n"
 
-/* Rounds of calls in space a and space b, switched by satp writes, with one
- * call of the global page in each */
+/* Switches between two spaces */
     "        .balign 4\n"
     "drv_switch:\n"
     "        mv      s0, a0\n"
@@ -245,10 +243,8 @@ __asm__(
     "        FOLD    s7\n"
     "        jr      s3\n"
 
-/* Run the S-only page hot, then SRET to U mode at the same address. The
- * fault comes back to user_fault in S mode, which checks it and runs the
- * same frame through its user alias, whose stub ends the run by an ECALL
- * from U mode. */
+/* S-only page run hot, then entered from U mode. user_fault resumes the same
+ * frame through its user alias, whose stub ends the run. */
     "        .balign 4\n"
     "drv_user:\n"
     "        mv      s0, a0\n"

@@ -1,16 +1,12 @@
 # =============================================================================
-# uc_sets.S : short blocks crowded onto few sets, hot and cold in turn
+# uc_sets.S : short blocks crowded onto few sets
 # =============================================================================
 
 #include "lv_test.h"
 
-# Every block folds its own number into s4 (s4 = s4 * 33 + id) and jumps to
-# the next block of its chain, the last one returns. The chains of the first
-# two groups start at multiples of 1 KiB and 4 KiB, so their blocks differ
-# only in bits 10 and up. The third group sits on a 32 KiB boundary and its
-# block k is placed k * 32 bytes into its KiB, so bits 9:5 equal bits 14:10
-# and their XOR is zero for every block. A reference loop folds the same
-# numbers from the chain table.
+# Every block folds its number into s4 (s4 * 33 + id). Block k of the third
+# group is placed k * 32 bytes into its KiB on a 32 KiB boundary, so that
+# bits 9:5 equal bits 14:10 and their XOR is the same for every block.
 
 #define REPEATS      10
 #define RANDOM_RUNS  80
@@ -109,7 +105,7 @@ test_main:
         li      a0, 0
         ret
 
-# Run chain a0
+# Run one chain
 run_chain:
         addi    sp, sp, -16
         sd      ra, 8(sp)
@@ -122,7 +118,7 @@ run_chain:
         addi    sp, sp, 16
         ret
 
-# Fold the block numbers of chain a0 into a1
+# Model of one chain
 fold_chain:
         slli    t0, a0, 3
         la      t1, chain_first
@@ -152,7 +148,7 @@ fold_chain:
         CHAIN   chain_d, 6, 4096, 0
         CHAIN   chain_e, 8, 4096, 0
 
-# 1 KiB stride, bits 9:5 following bits 14:10
+# 1 KiB stride, skewed
         .balign 32768
         .set    slot_index, 0
         CHAIN   chain_f, 6, 1024, 32
@@ -168,8 +164,7 @@ chain_first:
 chain_count:
         .dword  6, 6, 12, 6, 8, 6, 6
 
-# A chain that runs twice hits the second time unless the chain between
-# pushed it out
+# Chains in pairs and between others of the same set
 schedule:
         .byte   0, 0, 1, 1, 0, 2, 0, 3, 3, 4, 4, 3, 5, 5, 6, 6, 5, 2, 1, 0
         .byte   0xff

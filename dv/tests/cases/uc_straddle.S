@@ -4,12 +4,6 @@
 
 #include "lv_test.h"
 
-# straddle_run loops a0 passes over four sites and returns its checksum. Each
-# site has a 32-bit instruction across a 32-byte block end, a line end or the
-# end of the first kernel page, with a branch right before it whose direction
-# follows the pass count. straddle_model computes the same checksum without
-# the layout. The kernel runs in M mode untranslated, in S mode through an
-# identity gigapage and in S mode through 4 KiB pages at another address.
 
 #define PASSES      120
 #define VA_KERNEL   0x40200000
@@ -114,7 +108,7 @@ test_main:
 # Model
 # =============================================================================
 
-# Same arithmetic as straddle_run, pass p in a7, mod 3 counter in a4
+# Pass count in a7, count modulo 3 in a4
 straddle_model:
         mv      a6, a0
         li      a1, 0
@@ -174,7 +168,7 @@ straddle_model:
 # Kernel
 # =============================================================================
 
-# Position independent, registers a0 to a7, t0 and t1 only
+# Position independent, a0 to a7, t0 and t1 only
         .balign 4096
 kernel_page:
 straddle_entry:
@@ -204,8 +198,7 @@ one_taken:
         FULL(addi  a1, a1, 0x55)
         j       one_resume
 
-# Branch on bit 1 at offset 58, straddle across the line end. The taken path
-# comes back to the straddling instruction itself.
+# Branch on bit 1 at offset 58, straddle across the line end
         PAD_BEFORE(64, 24)
 site_two:
         FULL(srli  a2, a7, 1)
@@ -224,8 +217,7 @@ two_taken:
         FULL(xori  a1, a1, 0x3c)
         j       two_straddle
 
-# Straddle across the page end. Bit 2 jumps to the straddling instruction
-# from elsewhere, the mod 3 counter branches over it right before it.
+# Straddle across the page end
         PAD_BEFORE(4096, 16)
 site_three:
         c.bnez  a2, three_direct
@@ -246,8 +238,7 @@ three_skip:
         FULL(addi  a1, a1, 0x66)
         j       three_resume
 
-# 32-bit instructions at odd halfwords over two blocks and a line end, left
-# early on bit 1
+# Odd halfwords over a block end and a line end
         PAD_BEFORE(64, 40)
 site_four:
         c.addi  a1, 1

@@ -4,14 +4,9 @@
 
 #include "lv_test.h"
 
-# Three images share one layout. Their hot block ends with a 32-bit JAL at
-# offset 28, to offset 32 (image A), 64 (B) or 60 (C). Each target block holds
-# a 32-bit ADDI or XORI where the other images have compressed code or
-# padding, so a change of image moves the jump target and the instruction
-# boundaries of the new target block at once. C's 32-bit instruction also
-# straddles the line end at offset 64. Every round copies an image over
-# code_buffer, patches its 32-bit instruction halfword by halfword with a new
-# operation and immediate, and runs it hot.
+# The JAL at offset 28 of every image goes to offset 32, 64 or 60. Each target
+# holds a 32-bit instruction where the other images have compressed code, so a
+# change of image moves the target and the instruction boundaries together.
 
 #define ROUNDS     40
 #define CALLS      16
@@ -70,7 +65,7 @@ round:
         sh      t0, 2(t1)
         fence.i
 
-# Hot calls against the value computed here
+# Hot calls against the model
         ld      s5, 16(s1)
         li      s6, 0
 3:      mv      a0, s6
