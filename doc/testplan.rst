@@ -22,6 +22,7 @@ Variable            Meaning
 ==================  ========================================================================
 DIRECTED_TESTS      Directed programs (categories isa, fetch, flow, trap, vm and pred)
 PRED_TESTS          Directed predication programs (category pred)
+UCACHE_TESTS        Hot-code programs for the micro-op cache (category ucache)
 SYNC_TESTS          Programs whose interrupts arrive at Spike's batch ends (category sync)
 KERNEL_TESTS        Target kernels
 RANDOM_SEEDS        Seeds of the random programs, 1 to RANDOM_COUNT (default 20)
@@ -359,6 +360,79 @@ flush_walk      20 jumps at the end of a page, none predicted, each waiting for 
                 meets the page fault of the fetch behind it. Must reach CP33
                 RES.walk, RES.wpf, RES.latepf, BE.walk, BE.wpf, BE.latepf and PD.flt
 ==============  =====================================================================  ==========
+
+Hot code
+--------
+
+The programs below run code until it is hot and then rewrite it, remap it, switch its address
+space or crowd it out, which are the events that a micro-op cache of decoded fetch blocks must
+follow. They are ordinary RV64GC programs and pass on the design without such a cache. Each
+checks a checksum against a value that it computes without the code under test: the same
+template run in place, a model loop on the same random words, or a C reference. Each also runs
+with backpressure (``<name>_stress``, the settings of the other ``_stress`` runs), with a reset
+in cycle 12,000 (``<name>_reset``, cycle 30,000 for uc_remap) and from a random initial state
+of the block (``<name>_rinit``).
+
+============  =======================================================================  ======
+Program       Covers                                                                   Label
+============  =======================================================================  ======
+uc_fencei     48 rounds, each copying one of seven templates over a 64-byte aligned    R1
+              buffer and calling it 12 times after FENCE.I. The templates hold
+              compressed and 32-bit loops, an alternating branch, forward jumps, an
+              inner call through t0, a 32-bit instruction across the first block end
+              and 32-bit code where another template has compressed pairs. The
+              template is drawn at random, so the buffer is also rewritten with the
+              code it holds
+uc_remap      A hot non-global page remapped to another frame by a PTE store in S      R1
+              mode and SFENCE.VMA by address, by ASID, with no operands and with
+              both, run again, then mapped back. Six rounds of satp switches between
+              two spaces that map one VA to different frames, with distinct ASIDs
+              without a fence, with a fence by ASID and with a full fence, and with
+              a shared ASID and a fence at every switch. A global page and the
+              identity gigapage are the same in every space. Last, an S-only page run
+              hot in S mode and then entered in U mode. The page fault is delegated,
+              the S-mode handler checks scause 12, stval and sepc and resumes the
+              same frame through its user alias
+uc_straddle   32-bit instructions across a 32-byte block end, a line end and a page    R1, DR-9
+              end, each with a branch right before it whose direction follows the
+              pass count, a taken branch and a jump whose target is the straddling
+              instruction, and a run at odd halfwords left early on alternate passes.
+              120 passes in M mode, in S mode through an identity gigapage, twice in S
+              mode through 4 KiB pages at another address, and in M mode again
+uc_lengthen   Four blocks cut short by a random, an alternating, a one-in-three and a  R1
+              one-in-four taken branch and run to their end otherwise (260 passes).
+              A direct jump in the middle of a block whose BTB entry is pushed out on
+              random passes by six returns 2 MiB apart (200 passes). Three templates
+              in rotation whose compressed jump, 32-bit jump and always-taken branch
+              become additions of the same length and back under FENCE.I
+uc_sets       Seven chains of 6 to 12 short blocks. Two groups start at multiples of   R1
+              1 KiB and 4 KiB, so their block starts differ only in bits 10 and up,
+              and a third group has bits 9:5 equal to bits 14:10. A fixed schedule
+              runs a chain twice (hit) and then after another chain of the same set
+              (miss), 10 times, then 80 chains drawn at random
+uc_target     40 rounds over three images whose hot block ends with a 32-bit JAL to    R1
+              a new target each time. The new target block holds a 32-bit ADDI or
+              XORI where the previous image had compressed code, once across a line
+              end, and the instruction is rewritten halfword by halfword every round
+============  =======================================================================  ======
+
+On the current design uc_fencei and uc_remap fail in every run but uc_fencei_stress, because
+the history checker finds a wrong repair at a mispredicted loop branch (``dv/known_issues.txt``).
+In uc_remap that branch closes a loop of the C reference code, not of a remapped page.
+
+Two more programs are specified and not written, because they need the cache's enable bit and a
+testbench hook for a reset of the cache alone.
+
+==========  ===========================================================================
+Program     Stimulus and pass criterion
+==========  ===========================================================================
+uc_reset    Reset of the block while hot loops are served from the cache, and again
+            from a random initial state. No block cached before the reset may be
+            delivered after it, and the restarted program must match Spike
+uc_toggle   The enable bit cleared and set through the control registers while hot
+            loops run, with FENCE.I, SFENCE.VMA and a satp write while it is clear.
+            No block filled before one of these may hit after the bit is set again
+==========  ===========================================================================
 
 Target kernels
 ==============
