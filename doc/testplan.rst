@@ -397,8 +397,8 @@ uc_straddle   32-bit instructions across a 32-byte block end, a line end and a p
               end, each with a branch right before it whose direction follows the
               pass count, a taken branch and a jump whose target is the straddling
               instruction, and a run at odd halfwords left early on alternate passes.
-              120 passes in M mode, in S mode through an identity gigapage, twice in S
-              mode through 4 KiB pages at another address, and in M mode again
+              120 passes in M mode, in S mode through an identity gigapage, twice in
+              S mode through 4 KiB pages at another address, and in M mode again
 uc_lengthen   Four blocks cut short by a random, an alternating, a one-in-three and a  R1
               one-in-four taken branch and run to their end otherwise (260 passes).
               A direct jump in the middle of a block whose BTB entry is pushed out on
@@ -416,12 +416,12 @@ uc_target     40 rounds over three images whose hot block ends with a 32-bit JAL
               end, and the instruction is rewritten halfword by halfword every round
 ============  =======================================================================  ======
 
-On the current design uc_fencei and uc_remap fail in every run but uc_fencei_stress, because
-the history checker finds a wrong repair at a mispredicted loop branch (``dv/known_issues.txt``).
-In uc_remap that branch closes a loop of the C reference code, not of a remapped page.
+On the current design uc_fencei and uc_remap fail in every run but uc_fencei_stress, because the
+history checker finds a wrong repair at a mispredicted loop branch (``dv/known_issues.txt``). In
+uc_remap that branch closes a loop of the C reference code, not of a remapped page.
 
-Two more programs are specified and not written, because they need the cache's enable bit and a
-testbench hook for a reset of the cache alone.
+Two more programs are specified and not written, because they need the cache's enable bit and
+a testbench hook for a reset of the cache alone.
 
 ==========  ===========================================================================
 Program     Stimulus and pass criterion
