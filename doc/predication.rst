@@ -485,9 +485,14 @@ redirect is replayed in *W* + 1, the state that the replay restores. When that s
 region of *e*, the following happens at the end of *W* + 1.
 
 * The region register is closed.
-* Every FTQ entry whose region fields name *e* loses its region, guard, jumper and close fields.
-  This includes the entry that the block in p2 writes at the same edge, and any entry written
-  earlier that names *e* from an older region.
+* Every FTQ entry whose region fields name *e* loses its region, guard, jumper and close fields,
+  unless it holds a guard flag. This includes the entry that the block in p2 writes at the same
+  edge, and any entry written earlier that names *e* from an older region.
+
+A guard's own block keeps its fields because p2 has already forced the guard and shifted no
+history bit for it. Without its flag the guard would reach de as an ordinary branch that is
+missing from the speculative history. Region marking checks the region against the new
+descriptor as below.
 
 When that state is not an open region of *e*, the write changes no region state. This is the case
 for a region of *e* that closed in a block in p2 in cycle *W* or earlier. Its blocks keep their
@@ -530,7 +535,7 @@ Case                                           Handling
 =============================================  ====================================================
 Learner write to the entry of the open region  The region closes on the fetch side, and every
                                                FTQ entry that names the entry loses its region
-                                               fields (section 5.4)
+                                               fields, except a guard's own block (section 5.4)
 Learner write to the entry of a closed region  No region state changes (section 5.4). Region
                                                marking ends the region as diverged if the new
                                                descriptor no longer fits it

@@ -192,7 +192,9 @@ the written entry. In that cycle the copy is also compared with the entry of the
 register, or with the entry that a predecode replay restores. When that region is open, it
 closes and the FTQ region fields that name the entry are cleared at the end of the cycle. The
 clear is applied before the p2 and replay writes of that edge, so it never removes the fields
-of another entry's block.
+of another entry's block. The fields of a block with a guard flag are kept. Its guard was forced
+in p2 and left out of the history, so it must reach decode as a guard even when the block is
+fetched again after the clear, and decode checks its descriptor in any case.
 
 After the slot compare, p2 works out a guard in each slot side by side. The target,
 reconvergence PC, type, guard PC, other-path start and region step of each slot's entry are formed

@@ -356,12 +356,13 @@ module lv_pred_rgn_ftq (
         lv_a_cv_q   <= {LV_FTQ_N{1'b0}};
       end else begin
         // Clear first, so that a block written at the same edge keeps the
-        // fields of its own write
+        // fields of its own write. A block with a guard flag keeps them too,
+        // because p2 has already forced that guard and left it out of the
+        // history, so decode must still find the guard when it is fetched.
         for (i = 0; i < LV_FTQ_N; i = i + 1) begin
-          if (lv_rgn_kill && lv_kill_q[lv_a_entry_q[i]]) begin
+          if (lv_rgn_kill && lv_kill_q[lv_a_entry_q[i]] && !lv_a_gv_q[i]) begin
             lv_a_rgn_q[i]  <= 1'b0;
             lv_a_open_q[i] <= 1'b0;
-            lv_a_gv_q[i]   <= 1'b0;
             lv_a_jv_q[i]   <= 1'b0;
             lv_a_cv_q[i]   <= 1'b0;
           end

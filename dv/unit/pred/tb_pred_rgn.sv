@@ -405,6 +405,7 @@ initial begin
     blk_t b;
     res_t r;
     int first;
+    int body;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_pred_rgn";
     errors = 0;
@@ -598,7 +599,12 @@ initial begin
     if (!r.open_after) fail("region did not open at the edge of a write to another entry");
     check_fields(first, 1, 1, 4, 0, 0, "guard block at the edge of a write to another entry");
 
-    // A write to the open region's entry clears every block that names it
+    // A write to the open region's entry clears the body blocks that name it. The guard
+    // block keeps its fields, because its guard is already forced and out of the history.
+    body = idx;
+    run_block(mk(64'h1020), r);
+    if (!r.open_after) fail("region closed after a body block without slots");
+    check_fields(body, 1, 0, 0, 0, 0, "body block before a write to its region's entry");
     @(negedge clk);
     wr_valid = 1; wr_pc = 64'h1008; wr_type = LV_CONV_TYPE2; wr_back = 0;
     wr_target = 64'h1040; wr_reconv = 64'h1070;
@@ -606,7 +612,8 @@ initial begin
     wr_valid = 0;
     repeat (2) @(negedge clk);
     if (dut.u_rgn.lv_open_q) fail("write to the open region's entry left it open");
-    check_fields(first, 0, 0, 0, 0, 0, "guard block after a write to its open region's entry");
+    check_fields(first, 1, 1, 4, 0, 0, "guard block after a write to its open region's entry");
+    check_fields(body, 0, 0, 0, 0, 0, "body block after a write to its open region's entry");
 
     // Reconvergence PC in the second half of a straddling taken slot at a page end
     learn(64'h6fc0, LV_CONV_TYPE1, 0, 64'h7000, 64'h7000, 32);

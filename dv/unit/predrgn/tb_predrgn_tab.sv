@@ -1146,8 +1146,10 @@ initial begin
             if (m_rg.open && m_rg.entry == wr_pending) begin
                 m_rg.open = 0;
                 cov_wr_close++;
+                // a guard block keeps its fields, its guard is already forced
                 for (int i = 0; i < 48; i++)
-                    if (m_ftq[i].valid && m_ftq[i].entry == wr_pending) m_ftq[i] = '{default: 0};
+                    if (m_ftq[i].valid && m_ftq[i].entry == wr_pending && !m_ftq[i].guard)
+                        m_ftq[i] = '{default: 0};
                 // the block that wrote its fields at the same edge is not settled
                 if (p2b.live && p2b.upd) f1_ok[p2b.idx] = 0;
             end else if (rg_start.open && rg_start.entry == wr_pending ||
