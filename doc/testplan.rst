@@ -416,10 +416,6 @@ uc_target     40 rounds over three images whose hot block ends with a 32-bit JAL
               end, and the instruction is rewritten halfword by halfword every round
 ============  =======================================================================  ======
 
-On the current design uc_fencei and uc_remap fail in every run but uc_fencei_stress, because the
-history checker finds a wrong repair at a mispredicted loop branch (``dv/known_issues.txt``). In
-uc_remap that branch closes a loop of the C reference code, not of a remapped page.
-
 Two more programs are specified and not written, because they need the cache's enable bit and
 a testbench hook for a reset of the cache alone.
 
