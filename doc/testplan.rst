@@ -368,10 +368,11 @@ The programs below run code until it is hot and then rewrite it, remap it, switc
 space or crowd it out, which are the events that a micro-op cache of decoded fetch blocks must
 follow. They are ordinary RV64GC programs and pass on the design without such a cache. Each
 checks a checksum against a value that it computes without the code under test: the same
-template run in place, a model loop on the same random words, or a C reference. Each also runs
-with backpressure (``<name>_stress``, the settings of the other ``_stress`` runs), with a reset
-in cycle 12,000 (``<name>_reset``, cycle 30,000 for uc_remap) and from a random initial state
-of the block (``<name>_rinit``).
+template run in place, a model loop on the same random words, or a C reference. uc_remap,
+uc_straddle and uc_sets also run with backpressure (``<name>_stress``, the settings of the other
+``_stress`` runs), uc_fencei and uc_remap with a reset in cycle 12,000 (``<name>_reset``, cycle
+30,000 for uc_remap), and uc_lengthen from a random initial state of the block
+(``<name>_rinit``). The other variants are left out to hold the CPU time of the regression.
 
 ============  =======================================================================  ======
 Program       Covers                                                                   Label

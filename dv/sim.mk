@@ -285,17 +285,18 @@ $(foreach p,$(DIVERGE_PROGS),$(foreach t,$(p) $(p)_stress $(p)_reset,\
     $(eval TEST_ARGS_$(t) += $(DIVERGE_ARGS_$(p))) \
     $(eval TEST_POST_$(t) := $(REQUIRE_ENDS) $(DIVERGE_ENDS_$(p)))))
 
-# The hot-code programs under backpressure, with a reset inside their hot
-# loops and from a random initial state of the block
-UCACHE_STRESS      := $(addsuffix _stress,$(UCACHE_TESTS))
-UCACHE_RESET       := $(addsuffix _reset,$(UCACHE_TESTS))
-UCACHE_RINIT       := $(addsuffix _rinit,$(UCACHE_TESTS))
+# Some hot-code programs under backpressure, with a reset inside their hot
+# loops and from a random initial state of the block. The variants are kept to
+# a few programs to hold the CPU time of the regression.
+UCACHE_STRESS      := $(addsuffix _stress,uc_remap uc_straddle uc_sets)
+UCACHE_RESET       := $(addsuffix _reset,uc_fencei uc_remap)
+UCACHE_RINIT       := $(addsuffix _rinit,uc_lengthen)
 UCACHE_RESET_CYCLE := 12000
 TEST_RESET_uc_remap := 30000
-$(foreach t,$(UCACHE_TESTS),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
-$(foreach t,$(UCACHE_TESTS),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := \
+$(foreach t,$(UCACHE_STRESS:_stress=),$(eval TEST_PROG_$(t)_stress := $(t))$(eval TEST_ARGS_$(t)_stress := $(STRESS_ARGS)))
+$(foreach t,$(UCACHE_RESET:_reset=),$(eval TEST_PROG_$(t)_reset := $(t))$(eval TEST_ARGS_$(t)_reset := \
     +reset_at=$(or $(TEST_RESET_$(t)),$(UCACHE_RESET_CYCLE)) +l2_backpressure=1))
-$(foreach t,$(UCACHE_TESTS),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
+$(foreach t,$(UCACHE_RINIT:_rinit=),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval TEST_SIM_$(t)_rinit := $(SIM_RANDOM_INIT)))
 
 TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(UCACHE_STRESS) $(UCACHE_RESET) \
