@@ -17,6 +17,7 @@ core. The chapters below specify it.
    units/icache
    units/itlb
    units/align
+   units/uopc
    units/pred
    units/dec
    units/rgn
