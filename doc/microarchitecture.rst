@@ -20,11 +20,13 @@ p0     lv_ftq lv_btb        PC register, L0 BTB lookup and next-PC select, RAM a
 p1     lv_btb lv_bpd        Main BTB and bimodal read out. Quick override of p0
 p2     lv_bpd lv_btb        Final direction, indirect target, return stack. Final override of p1.
                             History and return-stack update
-f0     lv_ftq lv_itlb       FTQ read or bypass from p0, ITLB lookup, cache RAM address
-       lv_icache
+f0     lv_ftq lv_itlb       FTQ read or bypass from p0, ITLB lookup, cache RAM address,
+       lv_icache lv_uopc    micro-op cache tag compare and path choice
 f1     lv_icache            Tag compare, way select, 32 bytes out, miss handling
 f2     lv_align             Predecode, RVC expansion, straddle merge, predecode check, buffer write
 ib     lv_align             Group of up to six selected from the buffer (bypassed when empty)
+u1     lv_uopc              Micro-op cache line read, block information read (cache path)
+u2     lv_uopc              Predecode check, PCs, micro-op queue write (bypassed when empty)
 de     lv_dec               Decode, checkpoint allocation
 r1     lv_ren               RAT read, intra-group dependency check
 r2     lv_ren               Free-list pop, RAT write, checkpoint write, dispatch output register
@@ -34,6 +36,10 @@ Redirect latency is counted from a resolution or back-end redirect on its port i
 winning target is written into the PC register at the end of cycle 0, so in cycle 1 the block is
 in p0 and, through the bypass, in f0. It is in f1 in cycle 2, f2 in 3, ib in 4, de in 5, r1 in 6
 and r2 in 7, and valid on the dispatch port in cycle 8. No stage may be added on this path.
+
+When the block hits in the micro-op cache, it is in f0 in cycle 1, u1 in 2, u2 in 3 (with p2),
+de in 4, r1 in 5 and r2 in 6, and valid on the dispatch port in cycle 7. Section Micro-op cache
+path describes the cache path.
 
 Fetch blocks
 ============
@@ -147,7 +153,8 @@ Fetch interface
 
 The FTQ issues a fetch on ``lv_fetch_valid_f0``/``lv_fetch_ready_f0`` with the block start PC and
 its FTQ index. When the FTQ holds no unfetched entry, the block in p0 is sent to f0 in the same
-cycle. The cache owns the f0 multiplexer between fetches and prefetch probes (``lv_pf_*``, line
+cycle. ``lv_uopc`` answers the handshake and passes a fetch that misses in the micro-op cache to
+the cache on ``lv_ic_fetch_valid_f0``/``lv_ic_fetch_ready_f0``. The cache owns the f0 multiplexer between fetches and prefetch probes (``lv_pf_*``, line
 addresses from the FTQ's prefetch pointer), and sends every lookup it starts to the ITLB with
 ``lv_tlb_req_valid_f0``. The ITLB answers in f1 with ``lv_tlb_resp_valid_f1`` and keeps the
 answer until the next request. A demand lookup that misses in the ITLB waits in f1 for the walk.
@@ -169,15 +176,16 @@ redirect, combinationally from the ports. Units act on them at the clock edge.
 ===================  ===================================================================
 Signal               Effect
 ===================  ===================================================================
-lv_flush_all         Every fetch, aligner, decode and rename stage and the instruction
-                     buffer are emptied. Asserted for back-end redirects, flushing
+lv_flush_all         Every fetch, aligner, decode and rename stage, the instruction
+                     buffer, and the micro-op cache path, queue and order FIFO are emptied. Asserted for back-end redirects, flushing
                      resolutions and (later) decode-stage redirects
 lv_flush_be          Back-end redirect. Rename restores the retirement RAT and free-list
                      heads, checkpoints and training-queue pointers are cleared
 lv_flush_ckpt_valid  Flushing resolution. Rename restores checkpoint lv_flush_ckpt
-lv_flush_mask        Partial flush for p1, p2 and predecode redirects. The cache drops
-                     every fetch whose FTQ index bit is set one cycle later, and the
-                     aligner drops such a block taken in the cycle of the mask
+lv_flush_mask        Partial flush for p1, p2 and predecode redirects. The cache and the
+                     micro-op cache drop every block whose FTQ index bit is set one cycle
+                     later, and the aligner drops such a block taken in the cycle of the
+                     mask
 ===================  ===================================================================
 
 Aligner interface
@@ -207,6 +215,185 @@ one starts the next group. Decode takes the whole group when ``lv_ib_ready`` is 
 carries its PC, the expanded instruction word, the compressed flag, the FTQ index, whether it is
 the last instruction of its block, the predicted direction and target, its branch slot, and any
 fault with its tval.
+
+Micro-op cache path
+===================
+
+The micro-op cache (``lv_uopc``) sits beside the fetch path. The FTQ offers every block in f0 to
+both, and a block that hits is read in u1, checked in u2 and handed to decode from a micro-op
+queue, skipping the instruction cache, the aligner and the slot decoders. A block that misses is
+fetched as before. The lv_uopc Micro-op Cache Datasheet specifies the unit. This section gives
+the rules that the other units share with it and the changes at their interfaces.
+
+Order of delivery
+-----------------
+
+Both paths deliver in FTQ order. f0 records one entry for each segment in the order FIFO of
+``lv_uopc``: a whole block, the cache part of a block or the rest of a block. Decode takes each
+group from the source that the FIFO head names and never mixes the two sources in one group. The
+cache path can run ahead, and its blocks then wait in the queue, so the oldest segment is always
+in its own path and can drain. Every flush removes the younger blocks from both paths, the queue
+and the FIFO.
+
+Straddling instructions
+-----------------------
+
+A line holds a straddling last instruction whole. The block B that follows a block A in sequence
+is looked up with the tail flag set and, on the fetch path, has its first halfword dropped by the
+aligner, exactly when A was delivered wholly by the cache path, A does not end predicted taken,
+and A's final end equals its line's end with the line's straddle bit set. A block may be looked
+up at all only after a back-end or resolution redirect, after a block that ends predicted taken,
+or after a block delivered wholly by the cache path. The aligner's straddle register therefore
+only ever meets a block on the fetch path. Every front-end redirect that moves A's end restarts
+B, and the flags are derived again for the restarted block.
+
+lv_ftq
+------
+
+The FTQ changes as follows.
+
+* Each entry keeps its path, its line end and its line straddle bit, loaded from
+  ``lv_uc_hit_f0``, ``lv_uc_end_f0`` and ``lv_uc_strad_f0`` when the fetch is accepted. A rest
+  or second fetch leaves them unchanged.
+* ``lv_fetch_uc_ok_f0`` and ``lv_fetch_drop_f0`` are derived for each fetch from the entry
+  before it, as above. The bypass block after a back-end redirect or a flushing resolution has
+  ``lv_fetch_uc_ok_f0`` high and ``lv_fetch_drop_f0`` low.
+* When the final range of a cache-path block passes its line's end plus the straddle bit, the
+  rest is fetched at the block start plus twice the line end, with the block's index and
+  ``lv_fetch_base_f0`` equal to the line end. It is sent in the first cycle after
+  ``lv_uc_done_u2`` for the block and after the block's p2 cycle, and no younger fetch is
+  issued before it. The second fetch of a block with a taken straddler raises
+  ``lv_fetch_join_f0``.
+* ``lv_uc_idx_u1`` reads the block information (``lv_ubi_*_u1``) as ``lv_al_idx_f1`` does,
+  including a p1 rewrite in the same cycle.
+* A p2 change of a cache-path block is sent on ``lv_ufix_*_p2`` instead of ``lv_fix_*_p2``. Such a
+  block is never fetched again. Forced guards, jumper candidates and taken straddlers are applied
+  in de from the registered change.
+* A predecode redirect from u2 (``lv_upd_*_u2``) takes the priority of a predecode redirect from
+  f2. When both are raised in one cycle the older FTQ index wins, and when the u2 redirect wins
+  over a live f2 block, ``lv_drop_f2`` withdraws that block's buffer write. The entry rewrite and
+  the repair are those of an f2 redirect.
+* A table never steals p0 in the cycle after a back-end or resolution redirect. The training
+  queue already holds its update valids low in the cycle of a full flush and the next. The hit
+  budget of 7 cycles now depends on this rule in cycle 1.
+
+lv_icache
+---------
+
+The cache takes fetches on ``lv_ic_fetch_valid_f0``/``lv_ic_fetch_ready_f0`` from ``lv_uopc``
+instead of the FTQ, so it never sees a block that hits. It carries ``lv_fetch_drop_f0`` and
+``lv_fetch_base_f0`` with the fetch and returns them with the block as ``lv_ic_drop_f1`` and
+``lv_ic_base_f1``.
+
+lv_align
+--------
+
+The aligner changes as follows.
+
+* With ``lv_ic_drop_f1`` the first halfword of the block is dropped, and the block is scanned
+  from halfword 1 without a join.
+* With ``lv_ic_base_f1`` = *b*, the block is the rest of a cache-path block. Halfword *h* of the
+  fetch is offset *b* + *h* of the block, slots and the predicted end are taken relative to *b*,
+  slots below *b* are ignored, and ``lv_pd_off_f2`` gives the offset from the block start.
+* The slot match, the four problems of an instruction that lies in the block, the first-problem
+  select and jumper adoption move into ``lv_pd_check`` in ``rtl/common``, which ``lv_align_f2``
+  and ``lv_uopc`` both instantiate. The straddle cases stay in ``lv_align_f2``.
+* The decode group ends after the segment end that completes the run of fetch-path entries at
+  the FIFO head (``lv_uo_fetch_run``). The run comes from flops.
+* Each buffer entry also holds its halfword offset in its block and whether the block started
+  with a straddler's second half, presented as ``lv_ib_off`` and ``lv_ib_tail``.
+
+lv_dec
+------
+
+Decode changes as follows.
+
+* ``lv_ib_ready`` is high only while the FIFO head names the fetch path, and ``lv_uq_ready``
+  only while it names the cache path. Both still follow the rule that the register is empty or
+  its group leaves. The decode register loads one group from one source.
+* A cache-path group bypasses ``lv_dec_slot``, and its static fields come from ``lv_uq_*``. The
+  region fields, prediction, checkpoint allocation and region marking are those of a fetched
+  group, and ``lv_pred_rd_entry_ib`` reads the guard of the selected group.
+* ``lv_uq_fix_*`` is applied to the micro-ops of its index in the decode register, in the way the
+  aligner applies a p2 change. Partial flushes never reach the decode register, because decode
+  never holds a block younger than one in f2 or u2.
+* ``lv_uo_pop`` gives the number of segment ends (``lv_ib_blk_end`` or ``lv_uq_seg_end``) in the
+  group taken.
+* The decode output bus to rename is also the build port of ``lv_uopc``. It adds ``lv_de_off``,
+  ``lv_de_tail`` and ``lv_de_src``.
+
+lv_pred and lv_csr
+------------------
+
+``lv_pred`` gives the region fields of a second index (``lv_uc_idx_u1``) on ``lv_urgn_*_u1``, and
+the region fields of the p2 block as p2 leaves them on ``lv_rgn_*_p2``. ``lv_csr`` drives
+``lv_ctl_uopc_en`` from CTL_UOPC_EN and counts the seven ``lv_evt_uc_*`` events. CNT_FETCH now
+counts ``lv_ic_fetch_valid_f0`` with ``lv_ic_fetch_ready_f0``, so it still counts only blocks sent
+to the instruction cache.
+
+Signals
+-------
+
+The signals that cross between ``lv_uopc`` and the other units are listed below. The ``lv_uq_*``
+group fields, the ``lv_urgn_*_u1`` region fields and the ``lv_uq_fix_*`` fields are listed in full
+in the unit's datasheet.
+
+=====================  ============  =====  ==================================================
+Signal                 Driver        Width  Meaning
+=====================  ============  =====  ==================================================
+lv_fetch_uc_ok_f0      lv_ftq        1      The block may take the cache path
+lv_fetch_drop_f0       lv_ftq        1      Tail flag of the lookup, drop flag on the fetch
+                                            path
+lv_fetch_base_f0       lv_ftq        5      Rest of a cache-path block from this halfword
+lv_fetch_join_f0       lv_ftq        1      Second fetch of a block with a taken straddler
+lv_fetch_ready_f0      lv_uopc       1      The fetch is accepted on one path
+lv_ic_fetch_valid_f0   lv_uopc       1      Fetch to the instruction cache
+lv_ic_fetch_ready_f0   lv_icache     1      The instruction cache accepts it
+lv_uc_hit_f0           lv_uopc       1      The accepted fetch takes the cache path
+lv_uc_end_f0           lv_uopc       5      End of the hit line in halfwords
+lv_uc_strad_f0         lv_uopc       1      The hit line ends with a straddler
+lv_ic_drop_f1          lv_icache     1      Drop the first halfword of the block
+lv_ic_base_f1          lv_icache     5      Block offset of the first halfword of a rest
+lv_uc_idx_u1           lv_uopc       6      FTQ index of the u1 block
+lv_ubi_end_u1          lv_ftq        5      Its predicted end
+lv_ubi_taken_u1        lv_ftq        1      It ends in a predicted-taken slot
+lv_ubi_tslot_u1        lv_ftq        1      The slot that ends it
+lv_ubi_target_u1       lv_ftq        64     Predicted target of that slot
+lv_ubi_slot_u1         lv_ftq        18     Slot descriptors
+lv_upd_valid_u2        lv_uopc       1      Predecode redirect from u2
+lv_upd_idx_u2          lv_uopc       6      FTQ index of the last kept instruction
+lv_upd_off_u2          lv_uopc       4      Its halfword offset
+lv_upd_rvc_u2          lv_uopc       1      Its length is one halfword
+lv_upd_cfi_u2          lv_uopc       3      Its control-flow type, NONE when fetch continues
+lv_upd_target_u2       lv_uopc       64     Next fetch PC
+lv_upd_jumper_u2       lv_uopc       1      The reported jump is adopted as the jumper
+lv_uc_done_u2          lv_uopc       1      The cache part of a block left u2
+lv_uc_done_idx_u2      lv_uopc       6      Its FTQ index
+lv_ufix_valid_p2       lv_ftq        1      p2 change of a cache-path block
+lv_ufix_idx_p2         lv_ftq        6      Its FTQ index
+lv_ufix_end_p2         lv_ftq        5      New end
+lv_ufix_taken_p2       lv_ftq        1      The block ends taken
+lv_ufix_target_p2      lv_ftq        64     Next PC after the block
+lv_rgn_valid_p2        lv_pred       1      The p2 block lies in a region or opens one
+lv_rgn_entry_p2        lv_pred       5      Its predication-table entry
+lv_rgn_guard_p2        lv_pred       1      The p2 block holds the guard
+lv_rgn_goff_p2         lv_pred       4      Guard offset
+lv_rgn_jumper_p2       lv_pred       1      The p2 block holds a jumper
+lv_rgn_joff_p2         lv_pred       4      Jumper offset
+lv_uq_valid            lv_uopc       6      Cache-path group slots
+lv_uq_ready            lv_dec        1      Decode takes the cache-path group
+lv_uq_seg_end          lv_uopc       6      Last micro-op of its segment
+lv_uo_src              lv_uopc       1      Path of the order FIFO head
+lv_uo_fetch_run        lv_uopc       3      Fetch-path entries at the FIFO head, 0 to 7
+lv_uo_pop              lv_dec        3      Segment ends taken by decode
+lv_ib_off              lv_align      6x4    Halfword offset of the instruction in its block
+lv_ib_tail             lv_align      6      Its block started with a straddler's second half
+lv_de_off              lv_dec        6x4    As lv_ib_off, in de
+lv_de_tail             lv_dec        6      As lv_ib_tail, in de
+lv_de_src              lv_dec        1      Source of the group in de
+lv_ctl_uopc_en         lv_csr        1      Micro-op cache enable
+lv_evt_uc_*            lv_uopc       1, 3   Events of the seven micro-op cache counters
+=====================  ============  =====  ==================================================
 
 Rename and the FTQ
 ==================
