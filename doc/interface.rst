@@ -374,7 +374,7 @@ Control-register port
 =====================
 
 The control-register port reaches the control registers of the predication units and the
-performance counters in ``lv_csr``. Every register is 64 bits wide and has a 12-bit address.
+micro-op cache and the performance counters in ``lv_csr``. Every register is 64 bits wide and has a 12-bit address.
 
 ===================  =========  =====  ===========================================
 Port                 Direction  Width  Description
@@ -406,7 +406,8 @@ returns read data zero.
 Control registers
 -----------------
 
-The control registers hold the fields ``lv_ctl_*`` of the predication units. A written value is
+The control registers hold the fields ``lv_ctl_*`` of the predication units and the micro-op
+cache. A written value is
 taken as a 64-bit unsigned number. A value outside the legal range is clamped to the nearest
 legal value, and a read returns the clamped value. Bits above a field read as zero. The
 hardware never writes a control register.
@@ -424,6 +425,8 @@ Address  Name             Access  Reset  Legal values  Field
                                                        true-path micro-ops
 0x005    CTL_THR_SHIFT    RW      5      1 to 7        Throttle threshold shift
 0x006    CTL_THR_PERIOD   RW      8      1 to 15       Throttle reset every 2^code epoch pairs
+0x007    CTL_UOPC_EN      RW      1      0, 1          Bit 0, the micro-op cache is enabled.
+                                                       Bits 63:1 are ignored, not clamped
 =======  ===============  ======  =====  ============  ======================================
 
 Performance counters
@@ -434,7 +437,7 @@ event in cycle *t* is counted at the end of cycle *t* + 1, so a read accepted in
 includes the events of every cycle up to *a* - 1. A write accepted in cycle *a* sets the counter
 to the written value and the counter goes on with the events of cycle *a* + 1. The events of
 cycle *a* are dropped, so the software write wins over the hardware update. The counters run
-whatever the value of ``CTL_PRED_EN``.
+whatever the values of ``CTL_PRED_EN`` and ``CTL_UOPC_EN``.
 
 =======  ================  ======  ==============================================================
 Address  Name              Access  Counts
@@ -465,6 +468,13 @@ Address  Name              Access  Counts
 0x117    CNT_FALSE_PATH    RW      False-path micro-ops retired
 0x118    CNT_FLUSH_AVOID   RW      Guards of predicated instances that would have mispredicted
 0x119    CNT_THR_MOVE      RW      Throttle state changes by pair updates
+0x11A    CNT_UC_HIT        RW      Fetch blocks that hit in the micro-op cache
+0x11B    CNT_UC_MISS       RW      Fetch blocks looked up in the micro-op cache that missed
+0x11C    CNT_UC_BLK_CACHE  RW      Fetch blocks delivered to decode by the micro-op cache path
+0x11D    CNT_UC_BLK_FETCH  RW      Fetch blocks delivered to decode by the fetch path
+0x11E    CNT_UC_BUILD      RW      Fetch blocks written into the micro-op cache
+0x11F    CNT_UC_DROP       RW      Fetch blocks not written because the build queue was full
+0x120    CNT_UC_INVAL      RW      Invalidations of the micro-op cache
 =======  ================  ======  ==============================================================
 
 A mispredicted resolution counts when it takes effect: no back-end redirect in its cycle, and
@@ -504,6 +514,8 @@ Event                                                 Latency
 Resolution or redirect on its port (cycle 0) to the   At most 9 cycles (8 when the target's first
 first correct-path micro-op valid on dispatch         instruction lies in one fetch block), at
                                                       any FTQ occupancy
+The same, when the target's block hits in the         At most 7 cycles, at any FTQ occupancy
+micro-op cache
 Taken branch found in the L0 BTB                      No fetch bubble
 Taken branch found in the main BTB only               One fetch bubble
 ====================================================  ==========================================

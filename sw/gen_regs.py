@@ -23,7 +23,11 @@ CTL_PREFIX = {
     "CTL_EPOCH_LEN": "LV_CTL_EPOCH",
     "CTL_THR_SHIFT": "LV_CTL_THR_SHIFT",
     "CTL_THR_PERIOD": "LV_CTL_THR_PERIOD",
+    "CTL_UOPC_EN": "LV_CTL_UOPC_EN",
 }
+
+# Single-bit enables, whose range is not held in lv_ctl.vh
+CTL_ENABLES = ("CTL_PRED_EN", "CTL_UOPC_EN")
 
 
 def section(text, title):
@@ -56,7 +60,7 @@ def read_map():
     counters = []
     for cells in rows(section(text, "Performance counters")):
         counters.append((cells[1], int(cells[0], 16), cells[2]))
-    if len(controls) != 7 or len(counters) != 26:
+    if len(controls) != 8 or len(counters) != 33:
         sys.exit(f"gen_regs: found {len(controls)} control registers and {len(counters)} counters")
     return controls, counters
 
@@ -111,7 +115,7 @@ def check_rtl(controls, counters):
         prefix = CTL_PREFIX[name]
         if ctl.get(prefix + "_RST") != reset:
             problems.append(f"{name}: reset value in lv_ctl.vh differs")
-        if name != "CTL_PRED_EN":
+        if name not in CTL_ENABLES:
             if ctl.get(prefix + "_MIN") != low or ctl.get(prefix + "_MAX") != high:
                 problems.append(f"{name}: legal range in lv_ctl.vh differs")
     if csr.get("LV_CSR_CTL_N") != len(controls) or csr.get("LV_CSR_CNT_N") != len(counters):

@@ -36,6 +36,10 @@
 #define LV_CTL_THR_PERIOD_RESET   8u
 #define LV_CTL_THR_PERIOD_MIN     1u
 #define LV_CTL_THR_PERIOD_MAX     15u
+#define LV_CTL_UOPC_EN            0x007u
+#define LV_CTL_UOPC_EN_RESET      1u
+#define LV_CTL_UOPC_EN_MIN        0u
+#define LV_CTL_UOPC_EN_MAX        1u
 
 /* Performance counters, 64 bits, writable */
 #define LV_CNT_CYCLES             0x100u
@@ -64,8 +68,15 @@
 #define LV_CNT_FALSE_PATH         0x117u
 #define LV_CNT_FLUSH_AVOID        0x118u
 #define LV_CNT_THR_MOVE           0x119u
+#define LV_CNT_UC_HIT             0x11Au
+#define LV_CNT_UC_MISS            0x11Bu
+#define LV_CNT_UC_BLK_CACHE       0x11Cu
+#define LV_CNT_UC_BLK_FETCH       0x11Du
+#define LV_CNT_UC_BUILD           0x11Eu
+#define LV_CNT_UC_DROP            0x11Fu
+#define LV_CNT_UC_INVAL           0x120u
 
-#define LV_CTL_COUNT              7u
-#define LV_CNT_COUNT              26u
+#define LV_CTL_COUNT              8u
+#define LV_CNT_COUNT              33u
 
 #endif

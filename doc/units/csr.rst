@@ -8,7 +8,7 @@ Structure
 =========
 
 ``lv_csr`` answers the control-register port (``doc/interface.rst``, section Control-register
-port) with the seven control registers and 26 performance counters of the register map. It
+port) with the eight control registers and 33 performance counters of the register map. It
 drives the ``lv_ctl_*`` fields from its registers and counts events that the other units and
 ``lv_csr_evt`` present to it. ``lv_csr_evt`` sits in ``lv_fe_top`` and derives the events that
 are visible on the top-level ports and the wires between units.
@@ -34,46 +34,53 @@ Every event input is registered in ``lv_csr`` before its counter adds it. The in
 drives yet are tied to zero in ``lv_fe_top``, and their counters read zero. ``lv_ftq`` presents
 its two override events one cycle after the override, from a flop of its own.
 
-==================  =====  ===========  =====================================================
-Input               Width  Counter      Source
-==================  =====  ===========  =====================================================
-lv_evt_dispatch     3      DISPATCHED   ``lv_csr_evt``, valid slots when ``lv_dis_valid`` and
-                                        ``lv_dis_ready``
-lv_evt_retire       3      RETIRED      ``lv_csr_evt``, valid slots of the retirement port
-lv_evt_fetch        1      FETCH        ``lv_csr_evt``, ``lv_fetch_valid_f0`` and
-                                        ``lv_fetch_ready_f0``
-lv_evt_mis_cond     1      MIS_COND     ``lv_csr_evt``, counted misprediction of a branch
-lv_evt_mis_ind      1      MIS_IND      ``lv_csr_evt``, of a JALR or indirect call
-lv_evt_mis_ret      1      MIS_RET      ``lv_csr_evt``, of a return
-lv_evt_rdr_be       1      RDR_BE       ``lv_csr_evt``, ``lv_bred_valid``
-lv_evt_rdr_res      1      RDR_RES      ``lv_csr_evt``, a flushing resolution without a
-                                        back-end redirect
-lv_evt_rdr_pd       1      RDR_PD       ``lv_csr_evt``, ``lv_pd_valid_f2`` without either
-lv_evt_rdr_p2       1      RDR_P2       ``lv_ftq``, p2 override wins (below)
-lv_evt_rdr_p1       1      RDR_P1       ``lv_ftq``, p1 override wins (below)
-lv_evt_flush        1      FLUSH        ``lv_csr_evt``, ``lv_flush_all``
-lv_evt_ic_miss      1      IC_MISS      ``lv_csr_evt``, ``lv_axi_arvalid`` and
-                                        ``lv_axi_arready``
-lv_evt_ic_pf        1      IC_PREFETCH  ``lv_csr_evt``, ``lv_pf_valid`` and ``lv_pf_ready``
-lv_evt_itlb_miss    1      ITLB_MISS    ``lv_csr_evt``, ``lv_ptw_req_valid`` and
-                                        ``lv_ptw_req_ready``
-lv_evt_stall_be     1      STALL_BE     ``lv_csr_evt``, ``lv_dis_valid`` without
-                                        ``lv_dis_ready``
-lv_evt_stall_preg   1      STALL_PREG   ``lv_ren``, group held in r2 for free registers
-                                        (below)
-lv_evt_stall_ckpt   1      STALL_CKPT   ``lv_dec``, group held in de for a checkpoint
-lv_evt_stall_gtag   1      STALL_GTAG   ``lv_dec``, group held in de for a guard tag
-lv_evt_rgn_open     1      RGN_OPEN     ``lv_dec``, group with a guard leaves de
-lv_evt_rgn_close    1      RGN_CLOSE    ``lv_csr_evt``, region-status transfer, closed
-lv_evt_rgn_div      1      RGN_DIV      ``lv_csr_evt``, region-status transfer, diverged
-lv_evt_false_path   3      FALSE_PATH   ``lv_csr_evt``, valid retirement slots with
-                                        ``lv_ret_false_path``
-lv_evt_flush_avoid  1      FLUSH_AVOID  ``lv_pred_flush_avoid``, trained guard of a
-                                        predicated instance that did not diverge and
-                                        retired on the true path against the direction the
-                                        predictor gave it in p2
-lv_evt_thr_move     6      THR_MOVE     ``lv_thr``, ``lv_thr_moves``
-==================  =====  ===========  =====================================================
+===================  =====  ============  =====================================================
+Input                Width  Counter       Source
+===================  =====  ============  =====================================================
+lv_evt_dispatch      3      DISPATCHED    ``lv_csr_evt``, valid slots when ``lv_dis_valid`` and
+                                          ``lv_dis_ready``
+lv_evt_retire        3      RETIRED       ``lv_csr_evt``, valid slots of the retirement port
+lv_evt_fetch         1      FETCH         ``lv_csr_evt``, ``lv_ic_fetch_valid_f0`` and
+                                          ``lv_ic_fetch_ready_f0``
+lv_evt_mis_cond      1      MIS_COND      ``lv_csr_evt``, counted misprediction of a branch
+lv_evt_mis_ind       1      MIS_IND       ``lv_csr_evt``, of a JALR or indirect call
+lv_evt_mis_ret       1      MIS_RET       ``lv_csr_evt``, of a return
+lv_evt_rdr_be        1      RDR_BE        ``lv_csr_evt``, ``lv_bred_valid``
+lv_evt_rdr_res       1      RDR_RES       ``lv_csr_evt``, a flushing resolution without a
+                                          back-end redirect
+lv_evt_rdr_pd        1      RDR_PD        ``lv_csr_evt``, ``lv_pd_valid_f2`` without either
+lv_evt_rdr_p2        1      RDR_P2        ``lv_ftq``, p2 override wins (below)
+lv_evt_rdr_p1        1      RDR_P1        ``lv_ftq``, p1 override wins (below)
+lv_evt_flush         1      FLUSH         ``lv_csr_evt``, ``lv_flush_all``
+lv_evt_ic_miss       1      IC_MISS       ``lv_csr_evt``, ``lv_axi_arvalid`` and
+                                          ``lv_axi_arready``
+lv_evt_ic_pf         1      IC_PREFETCH   ``lv_csr_evt``, ``lv_pf_valid`` and ``lv_pf_ready``
+lv_evt_itlb_miss     1      ITLB_MISS     ``lv_csr_evt``, ``lv_ptw_req_valid`` and
+                                          ``lv_ptw_req_ready``
+lv_evt_stall_be      1      STALL_BE      ``lv_csr_evt``, ``lv_dis_valid`` without
+                                          ``lv_dis_ready``
+lv_evt_stall_preg    1      STALL_PREG    ``lv_ren``, group held in r2 for free registers
+                                          (below)
+lv_evt_stall_ckpt    1      STALL_CKPT    ``lv_dec``, group held in de for a checkpoint
+lv_evt_stall_gtag    1      STALL_GTAG    ``lv_dec``, group held in de for a guard tag
+lv_evt_rgn_open      1      RGN_OPEN      ``lv_dec``, group with a guard leaves de
+lv_evt_rgn_close     1      RGN_CLOSE     ``lv_csr_evt``, region-status transfer, closed
+lv_evt_rgn_div       1      RGN_DIV       ``lv_csr_evt``, region-status transfer, diverged
+lv_evt_false_path    3      FALSE_PATH    ``lv_csr_evt``, valid retirement slots with
+                                          ``lv_ret_false_path``
+lv_evt_flush_avoid   1      FLUSH_AVOID   ``lv_pred_flush_avoid``, trained guard of a
+                                          predicated instance that did not diverge and
+                                          retired on the true path against the direction the
+                                          predictor gave it in p2
+lv_evt_thr_move      6      THR_MOVE      ``lv_thr``, ``lv_thr_moves``
+lv_evt_uc_hit        1      UC_HIT        ``lv_uopc``, hit accepted in f0
+lv_evt_uc_miss       1      UC_MISS       ``lv_uopc``, lookup accepted on the fetch path
+lv_evt_uc_blk_cache  3      UC_BLK_CACHE  ``lv_uopc``, blocks ended from the cache path
+lv_evt_uc_blk_fetch  3      UC_BLK_FETCH  ``lv_uopc``, blocks ended from the fetch path
+lv_evt_uc_build      1      UC_BUILD      ``lv_uopc``, block written
+lv_evt_uc_drop       1      UC_DROP       ``lv_uopc``, block dropped at a full build queue
+lv_evt_uc_inval      1      UC_INVAL      ``lv_uopc``, invalidation
+===================  =====  ============  =====================================================
 
 Overrides and register stalls
 -----------------------------
@@ -130,6 +137,7 @@ lv_ctl_crit_win    out   5      CTL_CRIT_WIN
 lv_ctl_epoch_len   out   3      CTL_EPOCH_LEN
 lv_ctl_thr_shift   out   3      CTL_THR_SHIFT
 lv_ctl_thr_period  out   4      CTL_THR_PERIOD
+lv_ctl_uopc_en     out   1      CTL_UOPC_EN
 =================  ====  =====  ===========================================================
 
 The addresses, reset values and limits are in ``rtl/include/lv_csr.vh`` and ``lv_ctl.vh``.
@@ -145,7 +153,7 @@ Signal                 Width    Content
 lv_csr_req_q           1        Request in the decode stage
 lv_csr_addr_q          12       Its address
 lv_csr_write_q         1        It is a write
-lv_csr_cnt_lo_q        26x32    Low halves of the counters, counter *i* at 32i
-lv_csr_cnt_hi_q        26x32    High halves
-lv_csr_cnt_cy_q        26       Pending carries
+lv_csr_cnt_lo_q        33x32    Low halves of the counters, counter *i* at 32i
+lv_csr_cnt_hi_q        33x32    High halves
+lv_csr_cnt_cy_q        33       Pending carries
 =====================  =======  ==============================================================

@@ -424,7 +424,7 @@ lv_evt_uc_blk_cache    3      CNT_UC_BLK_CACHE    Blocks whose last micro-op dec
 lv_evt_uc_blk_fetch    3      CNT_UC_BLK_FETCH    Blocks whose last micro-op decode took from
                                                   the fetch path
 lv_evt_uc_build        1      CNT_UC_BUILD        Block written (once for a two-line block)
-lv_evt_uc_drop         1      CNT_UC_BUILD_DROP   Block dropped at a full build queue
+lv_evt_uc_drop         1      CNT_UC_DROP         Block dropped at a full build queue
 lv_evt_uc_inval        1      CNT_UC_INVAL        Invalidation
 =====================  =====  ==================  ===============================================
 

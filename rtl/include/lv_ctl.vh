@@ -36,3 +36,6 @@ localparam LV_CTL_THR_PERIOD_W   = 4;
 localparam LV_CTL_THR_PERIOD_MIN = 1;
 localparam LV_CTL_THR_PERIOD_MAX = 15;
 localparam LV_CTL_THR_PERIOD_RST = 8;
+
+// Micro-op cache enable
+localparam LV_CTL_UOPC_EN_RST = 1'b1;
