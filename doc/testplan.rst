@@ -125,6 +125,7 @@ C3     Divergence flush while a younger predicated instance is in flight
 C5     Interrupt taken inside a predicated region
 PC-n   Planned predication case n (section Predication cases)
 DR-n   Design review row n
+UC-n   Micro-op cache review row n
 =====  ========================================================================================
 
 Directed tests
@@ -404,6 +405,161 @@ of the hammock therefore costs at 20 cycles and pays at 3, and the entry moves N
 and LG>N. The run fails unless CP31 holds LG>N and LB>N (``dv/scripts/require_cover.py``).
 Run with ``make sim`` and slow loads of 20 cycles throughout, the entry moves N>LB and LB>B, and
 with 3 cycles throughout N>LG and LG>G.
+
+Micro-op cache
+==============
+
+The micro-op cache is tested by a unit testbench, by the directed programs and runs below and by
+the whole program set, which runs with the cache enabled because ``CTL_UOPC_EN`` is set at reset.
+The models are written from the lv_uopc Micro-op Cache Datasheet. Every program passes on the
+Spike comparison, and the counter reads of every run check ``CNT_UC_HIT`` + ``CNT_UC_MISS``
+against the lookups seen at the observation points.
+
+Unit testbench
+--------------
+
+The unit testbench instantiates ``lv_uopc`` alone and plays the FTQ, the instruction cache,
+``lv_pred`` and decode. Its model holds the tags and lines as the datasheet gives them, fills
+them through the build port and checks in every cycle the f0 answer, the u2 redirect, the group
+on ``lv_uq_*``, the order FIFO outputs and the events. The cases are listed below.
+
+=====================  ============================================================================
+Case                   Stimulus and check
+=====================  ============================================================================
+unit_uopc_basic        Builds and hits of one- and two-line blocks, with and without the tail flag.
+                       Every delivered micro-op equals the built one at its PC
+unit_uopc_set          Starts that share a set (16 live blocks for 8 ways), alternating hits and
+                       builds. Victim choice, pseudo-LRU and the same-cycle write-way miss
+unit_uopc_range        Builds of a shorter, equal and longer range of one start. No rewrite for an
+                       equal or shorter range, replacement for a longer one, part 1 written first
+unit_uopc_check        Random block information against the stored records. The u2 redirect and
+                       the kept micro-ops equal those of a model of ``lv_pd_check``
+unit_uopc_order        Random paths at f0 with random delays on both paths. Decode groups never
+                       mix sources and take segments in FIFO order, rests included
+unit_uopc_fix          p2 changes in the u1 and u2 cycles of a block, applied in the queue and
+                       through ``lv_uq_fix_*``, and dropped by a u2 redirect of the same block
+unit_uopc_flush        Partial flushes of every age against blocks in u1, u2 and the queue, and
+                       full flushes. The FIFO, the queue and the fix registers lose only younger
+                       blocks, and an index reused after the mask is kept
+unit_uopc_inval        FENCE.I, SFENCE.VMA and satp redirects with builds in the collector and the
+                       queue and a write in the same cycle. No line is valid after them
+unit_uopc_bq           Builds offered faster than they can be written and while u1 reads in every
+                       cycle. Drops counted, writes only in cycles without a read
+unit_uopc_en           Enable cleared and set at random. No hit is accepted and no build written
+                       while it is clear, and blocks in flight are delivered
+unit_uopc_rst          Resets of 1 to 5 cycles every 100 to 1,500 cycles under traffic, with the
+                       outputs low during reset and no hit before a build after it
+unit_uopc_rinit        Random initial RAM contents. No hit before a build, no micro-op from an
+                       unwritten row
+=====================  ============================================================================
+
+Directed programs
+-----------------
+
+The programs below are in the category uc. Each runs at least three passes so that the later
+passes hit.
+
+==============  =====================================================================  ==========
+Program         Covers                                                                 Label
+==============  =====================================================================  ==========
+uc_fencei       A loop that hits, rewritten in place and fenced with FENCE.I, then     R1, UC-3
+                run again. A FENCE.I right after a fetch-path block whose build is
+                in the collector or the build queue
+uc_sfence       An S-mode loop at one VA, cached, remapped to a frame with other code  R1
+                and fenced by address, by ASID and in full
+uc_asid         Two ASIDs on one VA with different code, switched by satp writes       R1
+                from S mode, each switch followed by passes that hit
+uc_priv         A page executable in S mode only, run in S mode until it hits, then    R1, C4
+                fetched from U mode through SRET. The fetch must fault with an
+                instruction page fault
+uc_straddle     Mixed RVC with 32-bit instructions across block, line and page ends,   R1, UC-2
+                taken branches before the straddler in the same block, and p2
+                changes of the block's end from data-dependent branches. Each block
+                is reached alternately on both paths by evicting its line
+uc_lengthen     Cache-path blocks whose range grows after f0 by a p1 override (L0      R1, UC-1
+                taken, main BTB not taken), whose p2 result differs from p1, and
+                whose predecode check reports a 32-bit instruction at the predicted
+                end. Lines built with a short range and later hit with a long one
+uc_thrash       Twelve and then sixteen live blocks in one set, alternating hits and   R1, UC-3
+                misses in every pass
+uc_pd_order     A two-line cache-path block ending in a JAL whose BTB target is        R1, UC-4
+                stale after a rewrite and FENCE.I, whose predicted target is a
+                block that misses and holds a JAL without a slot. u2 and f2 raise
+                their redirects in one cycle
+uc_pred         Type 1, 2, 3 and backward regions whose guard, body and jumper         R1, R4
+                blocks hit, including guards forced in p2 and jumpers adopted in u2
+uc_latency      Mispredicting branches whose targets hit, with the table write         R2, UC-5
+                queues full at each resolution (a block with a changed BTB entry
+                retires every cycle before it)
+==============  =====================================================================  ==========
+
+Runs
+----
+
+The runs below reuse programs with other settings.
+
+=================  ==========  ================================================================
+Run                Program     Settings and check
+=================  ==========  ================================================================
+uc_toggle          kern_bw16   ``CTL_UOPC_EN`` written alternately 0 and 1 every 1,000 to
+                               3,000 cycles through the requester. Spike comparison, no hit
+                               counted while the bit reads 0
+uc_reset           kern_bw16   Reset after the 5,000th dispatch transfer, with most blocks on
+                               the cache path. ``CTL_UOPC_EN`` reads 1 and every cache counter
+                               0 after the reset
+uc_off             every       The whole set with ``+ctl_uopc_en=0``, which gives the earlier
+                   program     targets without the cache
+=================  ==========  ================================================================
+
+Targets
+-------
+
+The targets of the cache are measured as follows.
+
+==============================================  ========================================  ========
+Target                                          Measured by                               Label
+==============================================  ========================================  ========
+Redirect latency at most 7 cycles when the      Latency checker on every redirect whose   R2, UC-5
+restart block hits, at any FTQ occupancy and    restart block hits, in kern_redirect,
+with full table write queues                    kern_redirect_ftq and uc_latency
+Redirect latency at most 9 cycles with the      The same programs in uc_off               R2
+cache disabled
+At least 90% of blocks from the cache path      CNT_UC_BLK_CACHE over the sum of          R3
+after warm-up, in kern_bw16 and kern_hammock    CNT_UC_BLK_CACHE and CNT_UC_BLK_FETCH,
+                                                from pass 10 to the end
+kern_bw16 bandwidth with the cache no lower     Micro-ops a cycle of kern_bw16 against    R3
+than without it                                 the same program in uc_off
+Every earlier target                            The whole set with the cache on, and      R1 to R4
+                                                uc_off
+==============================================  ========================================  ========
+
+Cover points
+------------
+
+The points below are collected in builds that contain ``lv_uopc``, from its ports and the
+order FIFO, in the format of section Cover points.
+
+=====  ==========================================================  ==============================
+Point  Event                                                       Programs
+=====  ==========================================================  ==============================
+CP35   Lookup that hits                                            kern_bw16, every uc program
+CP36   Lookup that misses                                          every uc program
+CP37   Two-line block delivered                                    uc_pd_order, uc_lengthen
+CP38   Hit with the tail flag set                                  uc_straddle
+CP39   Drop flag on a fetch-path block                             uc_straddle
+CP40   Block lengthened past its line's end, per cause (known at   uc_lengthen
+       f0, p1 override)
+CP41   Build dropped at a full build queue                         uc_thrash, kern_bw16
+CP42   Lookup of the set and way written in the same cycle         uc_thrash
+CP43   Invalidation with a build in flight, per kind (FENCE.I,     uc_fencei, uc_sfence, uc_asid
+       SFENCE.VMA, satp)
+CP44   Micro-op queue full                                         kern_bw16, uc_toggle
+CP45   f2 and u2 predecode redirects in one cycle, per winner      uc_pd_order
+CP46   p2 result applied, in de and in the queue                   uc_lengthen, uc_pred,
+                                                                   uc_straddle
+CP47   Switch between paths in decode, fetch to cache and cache    uc_thrash, uc_straddle
+       to fetch
+=====  ==========================================================  ==============================
 
 Random programs
 ===============
