@@ -137,7 +137,7 @@ cycle. ``lv_uopc`` looks the block up when all of the following hold.
 
 * ``lv_fetch_uc_ok_f0`` is high. The FTQ sets it for a block that follows a back-end or
   resolution redirect, a block whose previous block ends predicted taken, and a block whose
-  previous block was delivered wholly by the cache path (section Straddling instructions).
+  previous block hit and needs no rest (section Straddling instructions).
 * The fetch is not a rest (``lv_fetch_base_f0`` zero and ``lv_fetch_join_f0`` low).
 * ``lv_ctl_uopc_en`` is high.
 
@@ -293,7 +293,7 @@ A line holds its straddling last instruction whole, so the next block must not d
 second half again. The FTQ derives ``lv_fetch_drop_f0`` for the block B that follows block A in
 sequence. It is set exactly when all of the following hold.
 
-* A was delivered wholly by the cache path.
+* A hit and needs no rest, so it is delivered wholly by the cache path.
 * A does not end predicted taken.
 * A's final end equals its line's ``end`` and the line has ``strad`` set.
 
