@@ -275,3 +275,40 @@ CR-27  The router left spacing faults at the pin edges   Layout        The macro
        edge. The register files have a pin on every M4                 at a core utilization of 20%
        track of one edge
 =====  ================================================  ============  ===========================================  =============================================
+
+Micro-op cache review
+=====================
+
+The plan of the micro-op cache was reviewed before design work. Its findings, the fixes now in
+the lv_uopc Micro-op Cache Datasheet and the tests that cover them are listed below.
+
+=====  ================================================  ============  ===========================================  =============================================
+ID     Failing case                                      Severity      Fix                                          Covered by
+=====  ================================================  ============  ===========================================  =============================================
+UC-1   A line covers [S, S+10) because its branch at     Data          A hit is decided on the tag alone and the    ``uc_lengthen`` (p1 overrides and predecode
+       S+6 was taken. f0 hits with the L0 prediction,    corruption    line's end travels with the block. The rest  corrections of cache-path blocks, against
+       then a later stage predicts the branch not        or hang       of a range past the line's end is fetched    Spike), CP40, ``unit_uopc_order``
+       taken and the block becomes [S, S+32). Neither                  on the fetch path under the block's index
+       path fetches S+10 to S+31                                       before any younger block, and the build
+                                                                       lengthens the line
+UC-2   A's line ends with a straddler at S+30, but A is  Data          The tail lookup and the drop flag are set    ``uc_straddle`` (straddlers at block, line
+       cut at a taken branch at S+10. B at the target    corruption    only when A was delivered wholly by the      and page ends, taken branches before them,
+       is looked up as a tail and drops its first                      cache path, does not end taken and ends at   p2 changes of the end, both paths), CP38,
+       halfword. A p2 change that lengthens A into its                 its line's end with a straddler. Every       CP39
+       straddler restarts at S+32 without the drop                     front-end redirect that moves A's end
+       flag                                                            derives them again
+UC-3   f0 misses in cycle t-1, so u1 is idle in t and    Data          f0 treats the set and way written in the     ``unit_uopc_set``, ``uc_thrash`` (sets with
+       the build writes block Y into set s, way w. f0    corruption    same cycle as a miss, and the tag and valid  more than eight live blocks), CP42
+       hits block X in (s, w) on the old tag in t, and                 bit change with the data write
+       u1 delivers Y's micro-ops under X's PCs
+UC-4   u2 finds a wrong BTB target on the last JAL of a  Data          Predecode redirects from f2 and u2 in one    ``uc_pd_order`` (both redirects in one
+       cache-path block in the cycle in which f2 finds   corruption    cycle are ordered by FTQ age and the older   cycle), CP45, ``unit_uopc_check``
+       a fault in the younger fetch-path block. Ranking                wins. A winning u2 redirect withdraws the
+       f2 first loses the older redirect, and the JAL                  f2 block's buffer write (``lv_drop_f2``)
+       reaches the back end with a wrong target
+UC-5   u2 waited for the block's p2 result in the p2     Missed        u2 checks against the prediction as it       ``uc_latency`` and ``kern_redirect`` (7
+       cycle, so p2, the range mask and the predecode    target (7     stands, and the registered p2 result is      cycles on a hit with full table write
+       check fell into one 2.5 ns cycle. A training      cycles),      applied in de or in the queue. No table      queues), CP46, synthesis timing of de and u2
+       write that stole p0 after the redirect moved the  timing        steals p0 in the cycle after a back-end or
+       first micro-op to cycle 8                                       resolution redirect
+=====  ================================================  ============  ===========================================  =============================================
