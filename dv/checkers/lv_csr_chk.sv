@@ -17,9 +17,9 @@ module lv_csr_chk (
     input logic        lv_csr_req_q
 );
 
-  localparam logic [11:0] CTL_END  = 12'h007;
+  localparam logic [11:0] CTL_END  = 12'h008;
   localparam logic [11:0] CNT_BASE = 12'h100;
-  localparam logic [11:0] CNT_END  = 12'h11A;
+  localparam logic [11:0] CNT_END  = 12'h121;
 
   // =============================================================================
   // Requests in flight

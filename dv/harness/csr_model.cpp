@@ -12,7 +12,7 @@ namespace csr_map {
 uint64_t clamp(unsigned address, uint64_t value)
 {
     const Control& field = CONTROL[address];
-    if (address == 0)
+    if (field.low == 0 && field.high == 1)
         return value & 1;
     if (value < field.low)
         return field.low;
@@ -130,6 +130,8 @@ void CsrRequester::plan_sweep()
         read(address);
         write(address, (field.low + field.high) / 2);
         read(address);
+        write(address, field.high);
+        read(address);
         write(address, 0x100 | field.low);
         read(address);
         write(address, after_setup[address]);
@@ -141,7 +143,8 @@ void CsrRequester::plan_sweep()
         read(CNT_BASE + index);
         read(CNT_BASE + index);
     }
-    for (unsigned address : {0x007u, 0x008u, 0x0FFu, 0x11Au, 0x1FFu, 0x7FFu, 0x800u, 0xFFFu}) {
+    // Just past each map, the ends of a 6-bit counter index and the top bit
+    for (unsigned address : {0x008u, 0x0FFu, 0x121u, 0x13Fu, 0x140u, 0x1FFu, 0x800u, 0xFFFu}) {
         read(address);
         write(address, 0x5A5A);
         read(address);
@@ -275,6 +278,9 @@ bool CsrRequester::exact_counter(unsigned index) const
         return true;
     case FLUSH_AVOID:
         return flush_avoid_known;
+    case UC_HIT: case UC_MISS: case UC_BLK_CACHE: case UC_BLK_FETCH: case UC_BUILD: case UC_DROP:
+    case UC_INVAL:
+        return uc_known;
     default:
         return false;
     }
@@ -297,6 +303,16 @@ void CsrRequester::add_events(const CsrEvents& events)
     count[RGN_CLOSE]  = events.rgn_close;
     count[RGN_DIV]    = events.rgn_div;
     count[FALSE_PATH] = events.false_path;
+
+    uc_known            = events.uc_known;
+    count[UC_HIT]       = events.uc_hit;
+    count[UC_MISS]      = events.uc_miss;
+    count[UC_BLK_CACHE] = events.uc_blk_cache;
+    count[UC_BLK_FETCH] = events.uc_blk_fetch;
+    count[UC_BUILD]     = events.uc_build;
+    count[UC_DROP]      = events.uc_drop;
+    count[UC_INVAL]     = events.uc_inval;
+
     for (unsigned index = 0; index < CNT_N; index++) {
         if (!write_now[index]) {
             counter[index] += count[index];

@@ -40,14 +40,24 @@ struct CsrEvents {
     // predication-table model
     bool     flush_avoid_known = false;
     unsigned flush_avoid_late  = 0;
+
+    // Micro-op cache events, when the harness knows them
+    bool     uc_known     = false;
+    unsigned uc_hit       = 0;
+    unsigned uc_miss      = 0;
+    unsigned uc_blk_cache = 0;
+    unsigned uc_blk_fetch = 0;
+    unsigned uc_build     = 0;
+    unsigned uc_drop      = 0;
+    unsigned uc_inval     = 0;
 };
 
 // Register map as the interface specification gives it
 namespace csr_map {
 
-constexpr unsigned CTL_N    = 7;
+constexpr unsigned CTL_N    = 8;
 constexpr unsigned CNT_BASE = 0x100;
-constexpr unsigned CNT_N    = 26;
+constexpr unsigned CNT_N    = 33;
 
 struct Control {
     const char* name;
@@ -56,7 +66,8 @@ struct Control {
     uint64_t    high;
 };
 
-// Address is the index; CTL_PRED_EN keeps bit 0 and is not clamped
+// Address is the index. CTL_PRED_EN and CTL_UOPC_EN keep bit 0 and are not
+// clamped.
 const Control CONTROL[CTL_N] = {
     {"CTL_PRED_EN",    1,  0,  1},
     {"CTL_BODY_MAX",   32, 8,  32},
@@ -65,12 +76,14 @@ const Control CONTROL[CTL_N] = {
     {"CTL_EPOCH_LEN",  2,  0,  4},
     {"CTL_THR_SHIFT",  5,  1,  7},
     {"CTL_THR_PERIOD", 8,  1,  15},
+    {"CTL_UOPC_EN",    1,  0,  1},
 };
 
 enum Counter {
     CYCLES, DISPATCHED, RETIRED, FETCH, MIS_COND, MIS_IND, MIS_RET, RDR_BE, RDR_RES, RDR_PD,
     RDR_P2, RDR_P1, FLUSH, IC_MISS, IC_PREFETCH, ITLB_MISS, STALL_BE, STALL_PREG, STALL_CKPT,
-    STALL_GTAG, RGN_OPEN, RGN_CLOSE, RGN_DIV, FALSE_PATH, FLUSH_AVOID, THR_MOVE
+    STALL_GTAG, RGN_OPEN, RGN_CLOSE, RGN_DIV, FALSE_PATH, FLUSH_AVOID, THR_MOVE, UC_HIT, UC_MISS,
+    UC_BLK_CACHE, UC_BLK_FETCH, UC_BUILD, UC_DROP, UC_INVAL
 };
 
 const char* const COUNTER_NAME[CNT_N] = {
@@ -78,7 +91,9 @@ const char* const COUNTER_NAME[CNT_N] = {
     "CNT_MIS_RET", "CNT_RDR_BE", "CNT_RDR_RES", "CNT_RDR_PD", "CNT_RDR_P2", "CNT_RDR_P1",
     "CNT_FLUSH", "CNT_IC_MISS", "CNT_IC_PREFETCH", "CNT_ITLB_MISS", "CNT_STALL_BE",
     "CNT_STALL_PREG", "CNT_STALL_CKPT", "CNT_STALL_GTAG", "CNT_RGN_OPEN", "CNT_RGN_CLOSE",
-    "CNT_RGN_DIV", "CNT_FALSE_PATH", "CNT_FLUSH_AVOID", "CNT_THR_MOVE",
+    "CNT_RGN_DIV", "CNT_FALSE_PATH", "CNT_FLUSH_AVOID", "CNT_THR_MOVE", "CNT_UC_HIT",
+    "CNT_UC_MISS", "CNT_UC_BLK_CACHE", "CNT_UC_BLK_FETCH", "CNT_UC_BUILD", "CNT_UC_DROP",
+    "CNT_UC_INVAL",
 };
 
 uint64_t clamp(unsigned address, uint64_t value);
@@ -157,6 +172,7 @@ private:
     bool     write_now[csr_map::CNT_N] = {};
     bool     write_last[csr_map::CNT_N] = {};
     bool     flush_avoid_known = false;
+    bool     uc_known = false;
     uint64_t written[csr_map::CNT_N]   = {};
 
     // Statistics

@@ -80,6 +80,7 @@ const Option OPTION_TABLE[] = {
     {"ctl_epoch_len",        ""},
     {"ctl_thr_shift",        ""},
     {"ctl_thr_period",       ""},
+    {"ctl_uopc_en",          ""},
     {"spike_csr",            "1"},
     {"spike_mem",            "1"},
     {"perf_warmup",          "0"},
@@ -391,6 +392,13 @@ CsrPort csr_port()
 
 constexpr unsigned STALL_PREG_FREE = 24;
 
+// The top level holds the micro-op cache events at zero while the unit is out
+// of the build, so their counters change only by writes
+void csr_uc_events(CsrEvents& seen)
+{
+    seen.uc_known = true;
+}
+
 // Counted events that the ports show in this cycle
 CsrEvents csr_events(const PortCycle& port, bool walk_request)
 {
@@ -415,6 +423,7 @@ CsrEvents csr_events(const PortCycle& port, bool walk_request)
     seen.stall_be  = h.group.valid && !port.dis_ready;
     seen.rgn_close = h.rgn_valid && h.backend->rgn_ready() && !h.rgn_diverged;
     seen.rgn_div   = h.rgn_valid && h.backend->rgn_ready() && h.rgn_diverged;
+    csr_uc_events(seen);
 
     // r2 stalls on registers only with fewer free than its group's
     // destinations (six), and its count can trail the back end's by the group
@@ -435,7 +444,7 @@ std::vector<std::pair<uint16_t, uint64_t>> csr_setup_writes()
 {
     static const char* const NAMES[csr_map::CTL_N] = {
         "ctl_pred_en", "ctl_body_max", "ctl_learn_win", "ctl_crit_win",
-        "ctl_epoch_len", "ctl_thr_shift", "ctl_thr_period",
+        "ctl_epoch_len", "ctl_thr_shift", "ctl_thr_period", "ctl_uopc_en",
     };
     std::vector<std::pair<uint16_t, uint64_t>> writes;
     for (unsigned address = 0; address < csr_map::CTL_N; address++)
@@ -744,7 +753,9 @@ extern "C" int lv_dpi_step()
 
     // Control-register set-up writes go first, with the back end held
     if (h.csr.holding()) {
-        h.csr.clock(csr_port(), CsrEvents());
+        CsrEvents idle;
+        csr_uc_events(idle);
+        h.csr.clock(csr_port(), idle);
         return h.csr.error_text.empty() ? RUNNING : fail(h.csr.error_text);
     }
 
