@@ -1,5 +1,5 @@
 # =============================================================================
-# unit.mk : register-map check and control-register tests at the top level
+# unit.mk : register map, control-register and counter tests
 # =============================================================================
 
 CSR_CTL_ARGS := +ctl_pred_en=0 +ctl_body_max=40 +ctl_learn_win=3 +ctl_crit_win=12 \
@@ -51,4 +51,21 @@ $(TEST_OUT)/unit_csr_evt/result: $(CSR_UNIT_DIR)/tb_csr_evt.sv $(abspath $(RTL_R
 	    $(SIM_TOP) tb $(SIM_SEED) 1 +test=unit_csr_evt +seed=1 +cycles=20000 \
 	    > $(@D)/sim.log 2>&1; \
 	sh $(ROOT)/dv/tb/result.sh unit_csr_evt $(@D)/sim.log $$? > $@; \
+	status=$$?; cat $@; exit $$status
+
+# =============================================================================
+# Counter unit testbench
+# =============================================================================
+
+CSR_CNT_RTL := $(addprefix $(abspath $(RTL_ROOT))/csr/,lv_csr.v lv_csr_cnt.v)
+
+UNIT_TESTS += unit_csr_cnt
+
+$(TEST_OUT)/unit_csr_cnt/result: $(CSR_UNIT_DIR)/tb_csr_cnt.sv $(CSR_CNT_RTL)
+	@mkdir -p $(@D)
+	@cd $(@D) && timeout $(CSR_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) \
+	    -I$(abspath $(INC)) $(CSR_CNT_RTL) $(CSR_UNIT_DIR)/tb_csr_cnt.sv \
+	    $(SIM_TOP) tb $(SIM_SEED) 1 +test=unit_csr_cnt +seed=1 +cycles=20000 \
+	    > $(@D)/sim.log 2>&1; \
+	sh $(ROOT)/dv/tb/result.sh unit_csr_cnt $(@D)/sim.log $$? > $@; \
 	status=$$?; cat $@; exit $$status
