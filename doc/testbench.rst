@@ -87,9 +87,10 @@ The requester drives the control-register port from the harness (``csr_model.cpp
 reset it first writes the control registers named by the ``ctl_`` plusargs, in address order, and
 the harness holds the back end's start redirect until these writes have their responses. With
 ``csr_sweep`` it then reads every control register, writes it with 0, all ones, one above its
-limit, a legal value and a value above bit 8, reads it back after each write and restores its
-set-up value, writes 0xFFFFFFF8 to every counter and reads it twice, and reads and writes eight
-unmapped addresses. Random requests follow at ``csr_rate`` percent of the cycles. They read the
+limit, a legal value, its highest legal value and a value above bit 8, reads it back after each
+write and restores its set-up value, writes 0xFFFFFFF8 to every counter and reads it twice, and
+reads and writes eight unmapped addresses. These are the first address past each map (0x008 and
+0x121), 0x13F and 0x140 at the ends of a 6-bit counter index, 0x0FF, 0x1FF, 0x800 and 0xFFF. Random requests follow at ``csr_rate`` percent of the cycles. They read the
 control registers (and write them only with ``csr_ctl_writes``), read and write the counters and
 reach random addresses.
 
@@ -100,6 +101,9 @@ a write, and for a control register its reset value or its last write after clam
 counters whose events the ports show are predicted exactly from the events that the harness sees
 in each cycle, with the timing of the specification. These are CYCLES, DISPATCHED, RETIRED,
 RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH.
+The seven micro-op cache counters (UC_HIT to UC_INVAL) are also exact. ``lv_fe_top`` holds their
+event inputs at zero while ``lv_uopc`` is not in the build, so at the top level they must read zero
+after reset and the last written value after a write.
 FLUSH_AVOID is predicted exactly from the flush-avoided pulses of the transaction-level model
 (``doc/tlm.rst``). The model steps at the falling edge, so the harness adds the pulse of a cycle
 in the next one, ahead of that cycle's requests. Every other counter must never read below its

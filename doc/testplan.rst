@@ -851,7 +851,10 @@ Every top-level run reads the counters at random through the requester, and the 
 check that each counter gets. A counter whose events are not visible at the ports or at a
 documented observation point is only required never to go backwards. RDR_P2 and RDR_P1 are of
 this kind, because an override and its place in the redirect arbitration stay inside ``lv_ftq``.
-Their pulses are compared with a model in the FTQ unit testbench.
+Their pulses are compared with a model in the FTQ unit testbench. The counting of every event
+input, the micro-op cache events included, is checked in the ``lv_csr`` unit testbench
+(``unit_csr_cnt``), which drives all 32 event inputs at random and reads every counter through the
+control-register port against a model of the register map.
 
 ==========================================  =====================================================
 Counters                                    Check at the top level
@@ -859,6 +862,8 @@ Counters                                    Check at the top level
 CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports
 RDR_RES, FLUSH, IC_MISS, ITLB_MISS,
 STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH
+UC_HIT, UC_MISS, UC_BLK_CACHE,              Exact. Zero apart from writes while the event
+UC_BLK_FETCH, UC_BUILD, UC_DROP, UC_INVAL   inputs are held at zero
 STALL_PREG                                  At most the cycles in which the back end's free
                                             registers allow a stall (``doc/testbench.rst``)
 FLUSH_AVOID                                 Exact, from the flush-avoided pulses of the
