@@ -347,6 +347,8 @@ module lv_fe_top #(
 
   wire                               lv_fetch_valid_f0;
   wire                               lv_fetch_ready_f0;
+  wire                               lv_ic_fetch_valid_f0;
+  wire                               lv_ic_fetch_ready_f0;
   wire [                LV_VA_W-1:0] lv_fetch_pc_f0;
   wire [           LV_FTQ_IDX_W-1:0] lv_fetch_idx_f0;
   wire                               lv_pf_valid;
@@ -823,11 +825,15 @@ module lv_fe_top #(
       .lv_btb_steal_p0   (lv_btb_steal_p0)
   );
 
+  // Every fetch goes to the cache while the micro-op cache is not in the build
+  assign lv_ic_fetch_valid_f0 = lv_fetch_valid_f0;
+  assign lv_fetch_ready_f0    = lv_ic_fetch_ready_f0;
+
   lv_icache u_icache (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .lv_fetch_valid_f0   (lv_fetch_valid_f0),
-      .lv_fetch_ready_f0   (lv_fetch_ready_f0),
+      .lv_fetch_valid_f0   (lv_ic_fetch_valid_f0),
+      .lv_fetch_ready_f0   (lv_ic_fetch_ready_f0),
       .lv_fetch_pc_f0      (lv_fetch_pc_f0),
       .lv_fetch_idx_f0     (lv_fetch_idx_f0),
       .lv_pf_valid         (lv_pf_valid),
@@ -1308,6 +1314,16 @@ module lv_fe_top #(
   wire                           lv_evt_rgn_div;
   wire [   LV_CSR_EVT_UOP_W-1:0] lv_evt_false_path;
 
+  // Micro-op cache events and enable, tied off until lv_uopc is in the build
+  wire                           lv_evt_uc_hit = 1'b0;
+  wire                           lv_evt_uc_miss = 1'b0;
+  wire [   LV_CSR_EVT_UOP_W-1:0] lv_evt_uc_blk_cache = {LV_CSR_EVT_UOP_W{1'b0}};
+  wire [   LV_CSR_EVT_UOP_W-1:0] lv_evt_uc_blk_fetch = {LV_CSR_EVT_UOP_W{1'b0}};
+  wire                           lv_evt_uc_build = 1'b0;
+  wire                           lv_evt_uc_drop = 1'b0;
+  wire                           lv_evt_uc_inval = 1'b0;
+  wire                           lv_unused_uopc_en;
+
   lv_crit #(
       .CRIT_N(CRIT_N)
   ) u_crit (
@@ -1365,8 +1381,8 @@ module lv_fe_top #(
       .lv_pd_valid_f2   (lv_pd_valid_f2),
       .lv_ret_valid     (lv_ret_valid),
       .lv_ret_false_path(lv_ret_false_path),
-      .lv_fetch_valid_f0(lv_fetch_valid_f0),
-      .lv_fetch_ready_f0(lv_fetch_ready_f0),
+      .lv_fetch_valid_f0(lv_ic_fetch_valid_f0),
+      .lv_fetch_ready_f0(lv_ic_fetch_ready_f0),
       .lv_flush_all     (lv_flush_all),
       .lv_axi_arvalid   (lv_axi_arvalid),
       .lv_axi_arready   (lv_axi_arready),
@@ -1397,48 +1413,56 @@ module lv_fe_top #(
   );
 
   lv_csr u_csr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lv_csr_req_valid  (lv_csr_req_valid),
-      .lv_csr_req_ready  (lv_csr_req_ready),
-      .lv_csr_req_addr   (lv_csr_req_addr),
-      .lv_csr_req_write  (lv_csr_req_write),
-      .lv_csr_req_wdata  (lv_csr_req_wdata),
-      .lv_csr_resp_valid (lv_csr_resp_valid),
-      .lv_csr_resp_rdata (lv_csr_resp_rdata),
-      .lv_csr_resp_err   (lv_csr_resp_err),
-      .lv_ctl_pred_en    (lv_ctl_pred_en),
-      .lv_ctl_body_max   (lv_ctl_body_max),
-      .lv_ctl_learn_win  (lv_ctl_learn_win),
-      .lv_ctl_crit_win   (lv_ctl_crit_win),
-      .lv_ctl_epoch_len  (lv_ctl_epoch_len),
-      .lv_ctl_thr_shift  (lv_ctl_thr_shift),
-      .lv_ctl_thr_period (lv_ctl_thr_period),
-      .lv_evt_dispatch   (lv_evt_dispatch),
-      .lv_evt_retire     (lv_evt_retire),
-      .lv_evt_fetch      (lv_evt_fetch),
-      .lv_evt_mis_cond   (lv_evt_mis_cond),
-      .lv_evt_mis_ind    (lv_evt_mis_ind),
-      .lv_evt_mis_ret    (lv_evt_mis_ret),
-      .lv_evt_rdr_be     (lv_evt_rdr_be),
-      .lv_evt_rdr_res    (lv_evt_rdr_res),
-      .lv_evt_rdr_pd     (lv_evt_rdr_pd),
-      .lv_evt_rdr_p2     (lv_evt_rdr_p2),
-      .lv_evt_rdr_p1     (lv_evt_rdr_p1),
-      .lv_evt_flush      (lv_evt_flush),
-      .lv_evt_ic_miss    (lv_evt_ic_miss),
-      .lv_evt_ic_pf      (lv_evt_ic_pf),
-      .lv_evt_itlb_miss  (lv_evt_itlb_miss),
-      .lv_evt_stall_be   (lv_evt_stall_be),
-      .lv_evt_stall_preg (lv_evt_stall_preg),
-      .lv_evt_stall_ckpt (lv_evt_stall_ckpt),
-      .lv_evt_stall_gtag (lv_evt_stall_gtag),
-      .lv_evt_rgn_open   (lv_evt_rgn_open),
-      .lv_evt_rgn_close  (lv_evt_rgn_close),
-      .lv_evt_rgn_div    (lv_evt_rgn_div),
-      .lv_evt_false_path (lv_evt_false_path),
-      .lv_evt_flush_avoid(lv_evt_flush_avoid),
-      .lv_evt_thr_move   (lv_thr_moves)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lv_csr_req_valid   (lv_csr_req_valid),
+      .lv_csr_req_ready   (lv_csr_req_ready),
+      .lv_csr_req_addr    (lv_csr_req_addr),
+      .lv_csr_req_write   (lv_csr_req_write),
+      .lv_csr_req_wdata   (lv_csr_req_wdata),
+      .lv_csr_resp_valid  (lv_csr_resp_valid),
+      .lv_csr_resp_rdata  (lv_csr_resp_rdata),
+      .lv_csr_resp_err    (lv_csr_resp_err),
+      .lv_ctl_pred_en     (lv_ctl_pred_en),
+      .lv_ctl_body_max    (lv_ctl_body_max),
+      .lv_ctl_learn_win   (lv_ctl_learn_win),
+      .lv_ctl_crit_win    (lv_ctl_crit_win),
+      .lv_ctl_epoch_len   (lv_ctl_epoch_len),
+      .lv_ctl_thr_shift   (lv_ctl_thr_shift),
+      .lv_ctl_thr_period  (lv_ctl_thr_period),
+      .lv_ctl_uopc_en     (lv_unused_uopc_en),
+      .lv_evt_dispatch    (lv_evt_dispatch),
+      .lv_evt_retire      (lv_evt_retire),
+      .lv_evt_fetch       (lv_evt_fetch),
+      .lv_evt_mis_cond    (lv_evt_mis_cond),
+      .lv_evt_mis_ind     (lv_evt_mis_ind),
+      .lv_evt_mis_ret     (lv_evt_mis_ret),
+      .lv_evt_rdr_be      (lv_evt_rdr_be),
+      .lv_evt_rdr_res     (lv_evt_rdr_res),
+      .lv_evt_rdr_pd      (lv_evt_rdr_pd),
+      .lv_evt_rdr_p2      (lv_evt_rdr_p2),
+      .lv_evt_rdr_p1      (lv_evt_rdr_p1),
+      .lv_evt_flush       (lv_evt_flush),
+      .lv_evt_ic_miss     (lv_evt_ic_miss),
+      .lv_evt_ic_pf       (lv_evt_ic_pf),
+      .lv_evt_itlb_miss   (lv_evt_itlb_miss),
+      .lv_evt_stall_be    (lv_evt_stall_be),
+      .lv_evt_stall_preg  (lv_evt_stall_preg),
+      .lv_evt_stall_ckpt  (lv_evt_stall_ckpt),
+      .lv_evt_stall_gtag  (lv_evt_stall_gtag),
+      .lv_evt_rgn_open    (lv_evt_rgn_open),
+      .lv_evt_rgn_close   (lv_evt_rgn_close),
+      .lv_evt_rgn_div     (lv_evt_rgn_div),
+      .lv_evt_false_path  (lv_evt_false_path),
+      .lv_evt_flush_avoid (lv_evt_flush_avoid),
+      .lv_evt_thr_move    (lv_thr_moves),
+      .lv_evt_uc_hit      (lv_evt_uc_hit),
+      .lv_evt_uc_miss     (lv_evt_uc_miss),
+      .lv_evt_uc_blk_cache(lv_evt_uc_blk_cache),
+      .lv_evt_uc_blk_fetch(lv_evt_uc_blk_fetch),
+      .lv_evt_uc_build    (lv_evt_uc_build),
+      .lv_evt_uc_drop     (lv_evt_uc_drop),
+      .lv_evt_uc_inval    (lv_evt_uc_inval)
   );
 
 endmodule

@@ -20,6 +20,7 @@ module lv_csr (
     lv_ctl_epoch_len,
     lv_ctl_thr_shift,
     lv_ctl_thr_period,
+    lv_ctl_uopc_en,
     lv_evt_dispatch,
     lv_evt_retire,
     lv_evt_fetch,
@@ -44,7 +45,14 @@ module lv_csr (
     lv_evt_rgn_div,
     lv_evt_false_path,
     lv_evt_flush_avoid,
-    lv_evt_thr_move
+    lv_evt_thr_move,
+    lv_evt_uc_hit,
+    lv_evt_uc_miss,
+    lv_evt_uc_blk_cache,
+    lv_evt_uc_blk_fetch,
+    lv_evt_uc_build,
+    lv_evt_uc_drop,
+    lv_evt_uc_inval
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -56,6 +64,9 @@ module lv_csr (
   localparam HALF_W = LV_CSR_DATA_W / 2;
   localparam INC_W = LV_CSR_CNT_INC_W;
   localparam CLAMP_W = 8;
+  localparam HI_W = HALF_W;
+
+  `include "lv_pc_inc.vh"
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +87,7 @@ module lv_csr (
   output reg [LV_CTL_EPOCH_W-1:0] lv_ctl_epoch_len;
   output reg [LV_CTL_THR_SHIFT_W-1:0] lv_ctl_thr_shift;
   output reg [LV_CTL_THR_PERIOD_W-1:0] lv_ctl_thr_period;
+  output reg lv_ctl_uopc_en;
 
   input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_dispatch;
   input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_retire;
@@ -102,6 +114,13 @@ module lv_csr (
   input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_false_path;
   input wire lv_evt_flush_avoid;
   input wire [LV_CSR_CNT_INC_W-1:0] lv_evt_thr_move;
+  input wire lv_evt_uc_hit;
+  input wire lv_evt_uc_miss;
+  input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_uc_blk_cache;
+  input wire [LV_CSR_EVT_UOP_W-1:0] lv_evt_uc_blk_fetch;
+  input wire lv_evt_uc_build;
+  input wire lv_evt_uc_drop;
+  input wire lv_evt_uc_inval;
 
 
   // ===========================================================================
@@ -189,15 +208,17 @@ module lv_csr (
       lv_ctl_epoch_len  <= LV_CTL_EPOCH_RST[LV_CTL_EPOCH_W-1:0];
       lv_ctl_thr_shift  <= LV_CTL_THR_SHIFT_RST[LV_CTL_THR_SHIFT_W-1:0];
       lv_ctl_thr_period <= LV_CTL_THR_PERIOD_RST[LV_CTL_THR_PERIOD_W-1:0];
+      lv_ctl_uopc_en    <= LV_CTL_UOPC_EN_RST;
     end else if (lv_csr_wr_ctl) begin
       case (lv_csr_addr_q)
-        LV_CSR_CTL_PRED_EN:   lv_ctl_pred_en <= lv_csr_wdata_q[0];
-        LV_CSR_CTL_BODY_MAX:  lv_ctl_body_max <= lv_csr_body_max[LV_CTL_BODY_MAX_W-1:0];
-        LV_CSR_CTL_LEARN_WIN: lv_ctl_learn_win <= lv_csr_learn_win[LV_CTL_LEARN_WIN_W-1:0];
-        LV_CSR_CTL_CRIT_WIN:  lv_ctl_crit_win <= lv_csr_crit_win[LV_CTL_CRIT_WIN_W-1:0];
-        LV_CSR_CTL_EPOCH_LEN: lv_ctl_epoch_len <= lv_csr_epoch_len[LV_CTL_EPOCH_W-1:0];
-        LV_CSR_CTL_THR_SHIFT: lv_ctl_thr_shift <= lv_csr_thr_shift[LV_CTL_THR_SHIFT_W-1:0];
-        default:              lv_ctl_thr_period <= lv_csr_thr_period[LV_CTL_THR_PERIOD_W-1:0];
+        LV_CSR_CTL_PRED_EN:    lv_ctl_pred_en <= lv_csr_wdata_q[0];
+        LV_CSR_CTL_BODY_MAX:   lv_ctl_body_max <= lv_csr_body_max[LV_CTL_BODY_MAX_W-1:0];
+        LV_CSR_CTL_LEARN_WIN:  lv_ctl_learn_win <= lv_csr_learn_win[LV_CTL_LEARN_WIN_W-1:0];
+        LV_CSR_CTL_CRIT_WIN:   lv_ctl_crit_win <= lv_csr_crit_win[LV_CTL_CRIT_WIN_W-1:0];
+        LV_CSR_CTL_EPOCH_LEN:  lv_ctl_epoch_len <= lv_csr_epoch_len[LV_CTL_EPOCH_W-1:0];
+        LV_CSR_CTL_THR_SHIFT:  lv_ctl_thr_shift <= lv_csr_thr_shift[LV_CTL_THR_SHIFT_W-1:0];
+        LV_CSR_CTL_THR_PERIOD: lv_ctl_thr_period <= lv_csr_thr_period[LV_CTL_THR_PERIOD_W-1:0];
+        default:               lv_ctl_uopc_en <= lv_csr_wdata_q[0];
       endcase
     end
   end
@@ -243,6 +264,17 @@ module lv_csr (
     };
     lv_csr_inc[LV_CSR_CNT_FLUSH_AVOID*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_flush_avoid};
     lv_csr_inc[LV_CSR_CNT_THR_MOVE*INC_W+:INC_W] = lv_evt_thr_move;
+    lv_csr_inc[LV_CSR_CNT_UC_HIT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_uc_hit};
+    lv_csr_inc[LV_CSR_CNT_UC_MISS*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_uc_miss};
+    lv_csr_inc[LV_CSR_CNT_UC_BLK_CACHE*INC_W+:INC_W] = {
+      {(INC_W - LV_CSR_EVT_UOP_W) {1'b0}}, lv_evt_uc_blk_cache
+    };
+    lv_csr_inc[LV_CSR_CNT_UC_BLK_FETCH*INC_W+:INC_W] = {
+      {(INC_W - LV_CSR_EVT_UOP_W) {1'b0}}, lv_evt_uc_blk_fetch
+    };
+    lv_csr_inc[LV_CSR_CNT_UC_BUILD*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_uc_build};
+    lv_csr_inc[LV_CSR_CNT_UC_DROP*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_uc_drop};
+    lv_csr_inc[LV_CSR_CNT_UC_INVAL*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, lv_evt_uc_inval};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,6 +325,7 @@ module lv_csr (
       LV_CSR_CTL_EPOCH_LEN:  lv_csr_ctl_rdata[LV_CTL_EPOCH_W-1:0] = lv_ctl_epoch_len;
       LV_CSR_CTL_THR_SHIFT:  lv_csr_ctl_rdata[LV_CTL_THR_SHIFT_W-1:0] = lv_ctl_thr_shift;
       LV_CSR_CTL_THR_PERIOD: lv_csr_ctl_rdata[LV_CTL_THR_PERIOD_W-1:0] = lv_ctl_thr_period;
+      LV_CSR_CTL_UOPC_EN:    lv_csr_ctl_rdata[0] = lv_ctl_uopc_en;
       default:               lv_csr_ctl_rdata = {LV_CSR_DATA_W{1'b0}};
     endcase
   end
@@ -310,7 +343,10 @@ module lv_csr (
   wire [HALF_W-1:0] lv_csr_sel_lo = lv_csr_lo_pad[lv_csr_cnt_idx*HALF_W+:HALF_W];
   wire [HALF_W-1:0] lv_csr_sel_hi = lv_csr_hi_pad[lv_csr_cnt_idx*HALF_W+:HALF_W];
   wire lv_csr_sel_cy = lv_csr_cy_pad[lv_csr_cnt_idx];
-  wire [HALF_W-1:0] lv_csr_sel_hi_sum = lv_csr_sel_hi + {{(HALF_W - 1) {1'b0}}, lv_csr_sel_cy};
+
+  // The pending carry goes through a prefix incrementer, because a ripple over the high half
+  // after the 64-way select is the longest path of the unit
+  wire [HALF_W-1:0] lv_csr_sel_hi_sum = lv_csr_sel_cy ? inc_hi(lv_csr_sel_hi) : lv_csr_sel_hi;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
