@@ -258,12 +258,14 @@ task automatic drive_request();
         req_addr = 12'(urand(CTL_N));
         req_write = chance(500);
     end else begin
-        case (urand(6))
-            0: req_addr = 12'h008;
-            1: req_addr = 12'h121;
-            2: req_addr = 12'h13F;
-            3: req_addr = 12'h140;
-            4: req_addr = 12'h0FF;
+        // Addresses that a short decode could alias onto a register
+        case (urand(7))
+            0: req_addr = 12'h008 + 12'(urand(8));
+            1: req_addr = 12'h121 + 12'(urand(31));
+            2: req_addr = 12'h140 + 12'(urand(64));
+            3: req_addr = 12'h300 + 12'(urand(CNT_N));
+            4: req_addr = 12'h800 + 12'(urand(CTL_N));
+            5: req_addr = 12'h0FF;
             default: req_addr = 12'(urand(4096));
         endcase
         req_write = chance(500);
