@@ -477,6 +477,9 @@ Address  Name              Access  Counts
 0x120    CNT_UC_INVAL      RW      Invalidations of the micro-op cache
 =======  ================  ======  ==============================================================
 
+The micro-op cache is not yet in the shipped build. Until it is, ``CTL_UOPC_EN`` has no effect and
+the counters 0x11A to 0x120 count no events, so they hold the last written value.
+
 A mispredicted resolution counts when it takes effect: no back-end redirect in its cycle, and
 for slot 1, no flush by slot 0. It is classed by the control-flow type that its checkpoint
 received on dispatch, which takes one more cycle, so the three misprediction counters count an

@@ -222,7 +222,8 @@ Micro-op cache path
 The micro-op cache (``lv_uopc``) sits beside the fetch path. The FTQ offers every block in f0 to
 both, and a block that hits is read in u1, checked in u2 and handed to decode from a micro-op
 queue, skipping the instruction cache, the aligner and the slot decoders. A block that misses is
-fetched as before. The lv_uopc Micro-op Cache Datasheet specifies the unit. This section gives
+fetched as before. The lv_uopc Micro-op Cache Datasheet specifies the unit. The cache path is
+not yet in the shipped build, whose FTQ sends every block to the instruction cache. This section gives
 the rules that the other units share with it and the changes at their interfaces.
 
 Order of delivery

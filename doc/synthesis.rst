@@ -192,10 +192,13 @@ Results
 -------
 
 Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size on the current RTL. The row of ``lv_ftq`` comes from a layout with a mode for each corner
-(section 2.2), run by ``make pnr UNIT=lv_ftq NUM_CORES=4 SYN_THREADS=4``. The other thirteen rows
-are the sign-off figures of earlier layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose
-layout steps timed both corners in one mode. These units were not laid out again. The results
+size on the current RTL. The rows of ``lv_ftq``, ``lv_pred`` and ``lv_csr`` come from layouts
+with a mode for each corner (section 2.2), run by ``make pnr UNIT=<module>`` with ``NUM_CORES``
+and ``SYN_THREADS`` of 4 for ``lv_ftq``, 3 for ``lv_pred`` and 2 for ``lv_csr``. ``lv_pred`` and
+``lv_csr`` were laid out again because their RTL changed. The other eleven rows are the sign-off
+figures of earlier layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose layout steps timed
+both corners in one mode. The RTL of these units has not changed since, and they were not laid
+out again. The results
 are given in the following table. Cells are those of the unit synthesis and of the layout (taps
 and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
@@ -212,17 +215,19 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
 ``lv_itlb``     31,369     35,083   Yes     0    +277.3 / 0     +56.2    +778.6 / 0   +15.0    Proved       Yes
 ``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
-``lv_pred``     69,247     83,429   Yes     0    +171.4 / 0     +31.2    +379.2 / 0   +10.4    Proved       Yes
+``lv_pred``     69,129     79,768   Yes     0    +254.3 / 0     +28.5    +399.2 / 0   +9.2     Proved       Yes
 ``lv_crit``     9,657      11,096   Yes     0    +848.3 / 0     +60.7    +985.7 / 0   +17.2    Proved       Yes
 ``lv_conv``     8,219      11,838   Yes     0    +285.4 / 0     +63.4    +801.7 / 0   +19.0    Proved       Yes
 ``lv_thr``      2,118      2,323    Yes     0    +1117.9 / 0    +60.8    +1273.3 / 0  +19.5    Proved       Yes
-``lv_csr``      8,233      9,528    Yes     0    +716.0 / 0     +65.4    +760.5 / 0   +20.1    Proved       Yes
+``lv_csr``      10,365     11,517   Yes     0    +751.7 / 0     +15.6    +779.0 / 0   +20.8    Proved       Yes
 ``lv_csr_evt``  717        847      Yes     0    +730.6 / 0     +43.1    +768.0 / 0   +29.2    Proved       Yes
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-Every unit is signed off, thirteen of them under the earlier layout settings. The layout of
+Every unit is signed off, eleven of them under the earlier layout settings. The layout of
 ``lv_ftq`` took 90 s of synthesis (192 CPU-seconds), 563 s of layout (1,439 CPU-seconds) and 78 s
-of equivalence check (167 CPU-seconds), with a peak of 3.0 GB. As a check of the flow,
+of equivalence check (167 CPU-seconds), with a peak of 3.0 GB. That of ``lv_pred`` took 52 s,
+490 s and 65 s of wall time with a peak of 2.1 GB, and that of ``lv_csr`` 8 s, 128 s and 6 s, on
+a machine shared with other work. As a check of the flow,
 ``lv_csr_evt`` was also laid out again with a mode for each corner. It was signed off with 846
 cells, setup slack of +729.0 at WC and +767.4 at BC, and hold slack of +27.2 at WC and +27.6 at
 BC. Its row keeps the earlier figures. On the earlier layout of ``lv_csr_evt`` the final report
@@ -254,11 +259,11 @@ Unit            Start                           End                             
 ``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
 ``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_ppn_q[38]``                         +277.3
 ``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
-``lv_pred``     ``lv_blk_upd_p2`` (port)        ``u_rgn.lv_ostart_q[48]``                     +171.4
+``lv_pred``     ``lv_blk_end_p2[0]`` (port)     ``u_rgn.lv_open_q``                           +254.3
 ``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[8]``                           +848.3
 ``lv_conv``     ``lv_cand_pc_q[1]``             ``lv_conv_wr_reconv[63]``                     +285.4
 ``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1117.9
-``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +716.0
+``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +751.7
 ``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +730.6
 ==============  ==============================  ============================================  =======
 
@@ -293,6 +298,12 @@ carry three to five hold buffers (106.5 to 168.0) and those from ``lv_r2_ckpt_va
 (29.4 to 67.2). On the worst path three of the four sit between the last gate and the register,
 where they may serve a shorter path into the same register. Which path needs them was not
 examined.
+
+An RTL change of the two input paths was also laid out with a mode for each corner. It took the
+rename checkpoint valid through a register before the snapshot write and moved the predecode
+target to the last multiplexer in front of the fetch PC. Unit synthesis improved from +17.0 to
++54.7, but the layout gave +50.5 of setup slack and -0.2 of hold slack at WC, so the change was
+not kept and the RTL of the signed-off layout is unchanged.
 
 Netlist checks
 ==============
@@ -344,8 +355,12 @@ The items below were not done on the current RTL.
   budgets give its neighbours are no earlier than those of the current block.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
-* The thirteen units other than ``lv_ftq`` were not laid out again with a mode for each corner,
-  so their rows in section 4.1 come from layout steps that timed both corners in one mode
-  (section 2.2). Only ``lv_csr_evt`` was laid out again, as a check of the flow.
+* The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
+  its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
+  budget. Their events are held at zero in the block until the micro-op cache is built.
+* The eleven units other than ``lv_ftq``, ``lv_pred`` and ``lv_csr`` were not laid out again
+  with a mode for each corner, so their rows in section 4.1 come from layout steps that timed
+  both corners in one mode (section 2.2). Only ``lv_csr_evt`` was laid out again, as a check of
+  the flow.
 * The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them
   (section 4.3).
