@@ -159,31 +159,31 @@ allowance for that.
 Block synthesis
 ===============
 
-``make synth`` on the current RTL gave the figures in the following table. The run took 855
-CPU-seconds on four threads, with a peak of 6.1 GB.
+``make synth`` on the current RTL gave the figures in the following table. The run took 1,772
+CPU-seconds on four threads, on a machine shared with other work, with a peak of 5.9 GB.
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Worst setup slack              +27.0
-Slack before buffering         -580.2
-Cells                          937,711
-Registers                      169,495
-Area                           239,923.8
+Worst setup slack              +23.6
+Slack before buffering         -634.5
+Cells                          941,719
+Registers                      169,962
+Area                           240,358.1
 =============================  ============
 
 The slack before buffering is set by the high-fanout nets that synthesis leaves for placement to
 buffer. The team's margin target of 125 (5% of the cycle) on every path is not met. The paths
 with the least slack are given in the following table.
 
-============================================  ================================================  =====
-Start                                         End                                               Slack
-============================================  ================================================  =====
-``u_dec/lv_insn_de_q`` (decode register)      ``u_dec/lv_shadow_ckpt_q`` (checkpoint shadow)    +27.0
-``u_ftq/u_core.u_store.u_fix.u_ck_pd`` (RAM)  ``u_bpd/u_hist.lv_spec_fold_q`` (folded history)  +30.0
-``u_conv/lv_cand_pc_q`` (candidate PC)        ``u_conv/lv_life_q`` (learner state)              +31.8
-``lv_bred_valid`` (port, 40% input budget)    ``u_itlb/lv_resp_ppn_q``                          +36.4
-============================================  ================================================  =====
+=================================================  ================================================  =====
+Start                                              End                                               Slack
+=================================================  ================================================  =====
+``u_align/u_ib.lv_rd_ptr_ib`` (buffer read index)  ``u_dec/u_rgn.lv_gfall_q`` (guard fall-through)   +23.6
+``u_conv/lv_cand_pc_q`` (candidate PC)             ``u_conv/lv_reconv_q`` (reconvergence PC)         +23.7
+``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +27.7
+``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_ppn_q``                          +38.8
+=================================================  ================================================  =====
 
 Unit layouts
 ============

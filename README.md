@@ -210,8 +210,8 @@ signed off when every net is routed, the router reports no DRC violation, setup 
 are not negative at both corners and the routed netlist is proved equal to its RTL. The flow,
 constraints, paths and misses are given in `doc/synthesis.rst`.
 
-`make synth` of the current RTL gave 937,711 cells, 169,495 registers and 239,924 square microns,
-and met 2.5 ns at the slow corner with +27.0 ps by the synthesis layout estimate.
+`make synth` of the current RTL gave 941,719 cells, 169,962 registers and 240,358 square microns,
+and met 2.5 ns at the slow corner with +23.6 ps by the synthesis layout estimate.
 
 The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
 size on the current RTL with the derived port delays, and each corner is checked with the port
@@ -256,7 +256,7 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Timing margin | `make synth` meets 2.5 ns with +27.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
+| Timing margin | `make synth` meets 2.5 ns with +23.6 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still take the last free fill buffer, which prefetch probes leave for demand misses. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
