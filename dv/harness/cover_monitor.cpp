@@ -32,6 +32,7 @@ const char* const TYPE_NAME[]  = {"1", "2", "3", "B"};
 const char* const CAUSE_NAME[] = {"reconv", "guard", "fault", "size", "ckpt", "unknown"};
 const char* const THROTTLE_STATE[] = {"N", "LG", "G", "LB", "B"};
 const char* const FLUSH_KIND[]     = {"BE", "RES", "PD", "P2", "P1", "OT"};
+const char* const KILL_KIND[]      = {"K", "K1", "K1J2", "K1J3", "KJ"};
 const char* const FLUSH_MEET[]     = {"hit", "offer", "miss", "fill", "walk", "wresp", "wpf", "late", "latepf", "dis", "f0", "flt", "take"};
 
 constexpr unsigned POINT_FTQ_FULL  = 10;
@@ -41,9 +42,11 @@ constexpr unsigned POINT_ADOPT     = 30;
 constexpr unsigned POINT_THROTTLE  = 31;
 constexpr unsigned POINT_MEET      = 33;
 constexpr unsigned POINT_PAIR      = 34;
+constexpr unsigned POINT_KILL      = 35;
 constexpr unsigned FLUSH_KINDS     = 6;
 constexpr unsigned FLUSH_MEETS     = 13;
 constexpr unsigned THROTTLE_STATES = 5;
+constexpr unsigned KILL_KINDS      = 5;
 constexpr unsigned PROBE_PRESENT   = 0xffff;
 
 // Region limits of region marking
@@ -361,6 +364,11 @@ void CoverMonitor::observe(unsigned point, unsigned value)
         if (value != PROBE_PRESENT)
             flush_pairs[value]++;
     }
+    if (point == POINT_KILL) {
+        kill_probed = true;
+        if (value != PROBE_PRESENT)
+            kills[value]++;
+    }
     if (point != POINT_THROTTLE)
         return;
     throttle_probed = true;
@@ -629,6 +637,15 @@ std::string CoverMonitor::report() const
         pairs += ":" + std::to_string(pair.second);
     }
     text += " CP34=" + (pair_probed ? (pairs.empty() ? std::string("-") : pairs) : std::string("uncollected"));
+
+    // Learner writes that end an open region
+    std::string killed;
+    for (const auto& kill : kills) {
+        killed += killed.empty() ? "" : ",";
+        killed += kill.first < KILL_KINDS ? std::string(KILL_KIND[kill.first]) : std::to_string(kill.first);
+        killed += ":" + std::to_string(kill.second);
+    }
+    text += " CP35=" + (kill_probed ? (killed.empty() ? std::string("-") : killed) : std::string("uncollected"));
     return text;
 }
 

@@ -163,6 +163,8 @@ private:
     std::map<unsigned, uint64_t>   flush_meets;
     bool                           pair_probed     = false;
     std::map<unsigned, uint64_t>   flush_pairs;
+    bool                           kill_probed     = false;
+    std::map<unsigned, uint64_t>   kills;
 };
 
 } // namespace lv

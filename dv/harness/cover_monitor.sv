@@ -9,6 +9,7 @@ module lv_cover_monitor (
     input wire rst_n
 );
 
+`include "lv_params.vh"
 `include "lv_pred.vh"
 `include "lv_ctl.vh"
 
@@ -25,6 +26,7 @@ localparam POINT_LEARN    = 18;
 localparam POINT_BODY_MAX = 29;
 localparam POINT_ADOPT    = 30;
 localparam POINT_THROTTLE = 31;
+localparam POINT_KILL     = 35;
 localparam PROBE_PRESENT  = 32'hffff;
 
 reg [ENTRIES*LV_THR_W-1:0] state_seen;
@@ -48,6 +50,7 @@ always @(posedge clk) begin
             lv_dpi_cover_obs(POINT_THROTTLE, PROBE_PRESENT);
             lv_dpi_cover_obs(POINT_ADOPT, PROBE_PRESENT);
             lv_dpi_cover_obs(POINT_LEARN, PROBE_PRESENT);
+            lv_dpi_cover_obs(POINT_KILL, PROBE_PRESENT);
         end
         state_seen <= u_thr.lv_thr_state_q;
         primed     <= 1'b1;
@@ -67,6 +70,50 @@ always @(posedge clk) begin
     if (rst_n && u_conv.lv_conv_wr_valid) begin
         lv_dpi_cover_obs(POINT_LEARN, int'(u_conv.lv_conv_wr_type) + (u_conv.lv_conv_wr_backward ? 4 : 0));
         lv_dpi_cover_entry(longint'(u_conv.lv_conv_wr_pc), longint'(u_conv.lv_conv_wr_reconv));
+    end
+end
+
+// Learner write that ends an open region on the fetch side. A kill in the
+// cycle after the region's p2 open is counted apart, and so is a jumper whose
+// flag the kill drops, by region type: the jumper of the p2 block written at
+// the same edge, or a cleared FTQ row outside a guard block.
+localparam KILL_ANY      = 0;
+localparam KILL_AFTER    = 1;
+localparam KILL_AFTER_J2 = 2;
+localparam KILL_AFTER_J3 = 3;
+localparam KILL_JUMPER   = 4;
+
+reg     opened_last;
+reg     kill_row_jumper;
+integer row;
+
+always @(*) begin
+    kill_row_jumper = 1'b0;
+    for (row = 0; row < LV_FTQ_N; row = row + 1) begin
+        if (u_pred.u_rgn.u_ftq.lv_a_jv_q[row] && !u_pred.u_rgn.u_ftq.lv_a_gv_q[row] &&
+            u_pred.u_rgn.lv_kill_q[u_pred.u_rgn.u_ftq.lv_a_entry_q[row]])
+            kill_row_jumper = 1'b1;
+    end
+end
+
+wire kill_open   = u_pred.u_rgn.lv_open_kill && !u_pred.u_rgn.lv_pd_act && !u_pred.lv_flush_all;
+wire kill_p2_jmp = u_pred.u_rgn.lv_live_p2 && u_pred.u_rgn.lv_upd && u_pred.u_rgn.lv_jump;
+
+always @(posedge clk) begin
+    if (!rst_n) begin
+        opened_last <= 1'b0;
+    end else begin
+        if (kill_open) begin
+            lv_dpi_cover_obs(POINT_KILL, KILL_ANY);
+            if (kill_p2_jmp || kill_row_jumper)
+                lv_dpi_cover_obs(POINT_KILL, KILL_JUMPER);
+            if (opened_last) begin
+                lv_dpi_cover_obs(POINT_KILL, KILL_AFTER);
+                if (kill_p2_jmp)
+                    lv_dpi_cover_obs(POINT_KILL, u_pred.u_rgn.lv_type3_q ? KILL_AFTER_J3 : KILL_AFTER_J2);
+            end
+        end
+        opened_last <= u_pred.u_rgn.lv_open_now;
     end
 end
 
