@@ -291,6 +291,14 @@ pred_diverge_vm   Candidates on three pages in S mode. Each of four rounds train
                   candidate whose taken path is on the page above, then unmaps both
                   pages and runs 300 passes in which both bodies are on the false
                   path (E3). The E2 shape of pred_diverge breaks in the same passes
+pred_race         Six loops of 600 passes, one per shape (type 1, type 2 and type 3      PC5
+                  each with a jump and with a branch as jumper, and a backward
+                  branch), run three times. A random branch before each guard leaves
+                  through an indirect jump, so half the instances of the guard follow
+                  a predecode or resolution redirect and are not flagged. They
+                  mispredict and the learner writes the entry again while other
+                  instances open regions. The type 2 jumpers start the block behind
+                  the guard's block
 pred_intr_t3      800 passes of one type 3 hammock whose body stores raise msip at a     C5
                   random position of either path in five of sixteen passes. Runs only
                   under stepped Spike (``pred_intr_t3_stepped``), which takes each
@@ -320,6 +328,10 @@ Program          Counts required
 pred_diverge     CP29 E1, E2, E4 and E5, and C3
 pred_diverge_vm  CP29 E2 and E3, and C3
 ===============  ===================================================
+
+pred_race runs with the same two settings, so that the short loops keep their type 3
+candidates. After each of its runs, including the stress and reset runs,
+``dv/scripts/require_cover.py`` fails a pass whose CP35 misses K, K1 or KJ (section Cover points).
 
 In its run with the reset value of CTL_EPOCH_LEN, pred_flush opens no region (CP22 counts none),
 so that run exercises neither C3 nor PC3. Its first loop ends inside the first off epoch of the
@@ -580,6 +592,8 @@ CP33   Flush that meets a fetch in flight, per flush kind and      flush_walk, p
        what it meets                                               pred_diverge_vm, vm_fetch_fault
 CP34   Flushes in two consecutive cycles, per pair of kinds        flush_pair, indirect_calls,
                                                                    kern_redirect
+CP35   Learner write that ends an open region, in the cycle after  pred_race
+       its open, and with a jumper flag dropped
 =====  ==========================================================  ==============================
 
 The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
@@ -641,6 +655,24 @@ CP30 counts the predecode redirects at the ports of ``lv_pred`` that adopt the j
 (``lv_pd_valid_f2`` with ``lv_pd_jumper_f2``), in cycles without ``lv_flush_all``, because a
 redirect in a flush cycle is dropped. CP31 is taken from ``lv_thr_state_q`` of the throttle. No
 region opens in pred_btb, so its BTB-missed jumpers are never adopted there.
+
+CP35 is taken in the same monitor from ``u_pred.u_rgn``. It counts the cycles in which a learner
+write ends the open region of its entry on the fetch side (``lv_open_kill``), without a predecode
+replay or a flush in the cycle. The keys are listed below.
+
+=====  =========================================================================================
+Key    Kill counted
+=====  =========================================================================================
+K      Every such kill
+K1     The region was opened by the p2 block of the previous cycle (``lv_open_now``)
+KJ     A jumper flag is dropped. The p2 block of that edge chose a jumper, or an FTQ entry without
+       a guard flag that names the entry holds one
+K1J2   K1, and the p2 block of that edge chose the jumper of a type 2 region
+K1J3   The same for a type 3 region
+=====  =========================================================================================
+
+The KJ count also takes FTQ entries of older regions of the same entry whose blocks have already
+gone to the aligner, because the monitor does not follow the FTQ pointers.
 
 Flushes against fetch in flight
 -------------------------------
@@ -831,7 +863,7 @@ Predication cases
 =================
 
 The cases below test rules of the predication chapter. Each runs as a program (pred_vm,
-pred_fencei, pred_flush and pred_indirect in that order), which passes against Spike in the
+pred_fencei, pred_flush, pred_indirect and pred_race in that order), which passes against Spike in the
 shipped build, where no region opens.
 
 =====  ==============================================================================================
@@ -847,6 +879,9 @@ PC3    A region closes and its guard resolves while a body micro-op waits on a m
 PC4    The not-taken path of a type 2 candidate ends in an indirect jump whose target is the
        reconvergence point. The learner must reject it, and a forced jumper mark on an indirect jump
        must end the region as diverged
+PC5    A learner write reaches the entry of a region that is open on the fetch side, also in the
+       cycle after the region opened and while a jumper block of the region is cleared (pred_race).
+       Every instance must retire as Spike does, and the run must reach CP35 K, K1 and KJ
 =====  ==============================================================================================
 
 Predication measurements and sweeps

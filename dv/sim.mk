@@ -285,6 +285,16 @@ $(foreach p,$(DIVERGE_PROGS),$(foreach t,$(p) $(p)_stress $(p)_reset,\
     $(eval TEST_ARGS_$(t) += $(DIVERGE_ARGS_$(p))) \
     $(eval TEST_POST_$(t) := $(REQUIRE_ENDS) $(DIVERGE_ENDS_$(p)))))
 
+# Relearned hammocks. Each run must see a learner write end an open region
+# (K), one in the cycle after the region opened (K1), and one that drops the
+# jumper flag of a jumper block (KJ). Epochs of 4,096 instructions let
+# regions open from the first on epoch, and a learner window of 8 keeps the
+# type 3 candidates of the short passes from rule W2.
+RACE_ARGS := +ctl_epoch_len=0 +ctl_learn_win=8
+$(foreach t,pred_race pred_race_stress pred_race_reset,\
+    $(eval TEST_ARGS_$(t) += $(RACE_ARGS)) \
+    $(eval TEST_POST_$(t) := $(REQUIRE_COVER) CP35 'K,K1,KJ'))
+
 # The hot-code programs under backpressure, with a reset inside their hot
 # loops and from a random initial state of the block
 UCACHE_STRESS      := $(addsuffix _stress,$(UCACHE_TESTS))
