@@ -494,6 +494,16 @@ history bit for it. Without its flag the guard would reach de as an ordinary bra
 missing from the speculative history. Region marking checks the region against the new
 descriptor as below.
 
+A body block that holds a jumper loses its jumper flag with the rest, although p2 has replaced
+the jumper's target. The block in p2 at the end of *W* + 1 is written this way too. Such a block
+reaches predecode without the flag and without adoption, so predecode finds a taken slot whose
+target differs from the encoded one and redirects to *R*. The replay restores the cleared state,
+in which no region is open. The guard still opens its region in de. The first body micro-op
+from a cleared block carries no region fields, so the fetch-region check (K6 in the region
+marking datasheet) fails and the region ends diverged, unless region marking has already ended it
+at the new reconvergence PC with every check passed. A diverged guard flushes every younger
+micro-op when it resolves. A body without a jumper ends the same way.
+
 When that state is not an open region of *e*, the write changes no region state. This is the case
 for a region of *e* that closed in a block in p2 in cycle *W* or earlier. Its blocks keep their
 fields and reach de with the new descriptor of *e*. Region marking checks every region against
