@@ -674,6 +674,14 @@ K1J3   The same for a type 3 region
 The KJ count also takes FTQ entries of older regions of the same entry whose blocks have already
 gone to the aligner, because the monitor does not follow the FTQ pointers.
 
+pred_race, pred_race_stress and pred_race_reset, and the stress run on seeds 2 to 4, counted 14 to
+18 kills each, 2 to 9 of them in the cycle after the open (K1) and 5 to 11 with a dropped jumper
+flag (KJ). None of them reached K1J2 or K1J3. In every K1 cycle that was traced the p2 stage held
+no live block, so the jumper block of the new region was not yet in p2. In the traced KJ kills
+with the jumper block in p2 at the edge of the kill, predecode redirected at the jumper 3 cycles
+later without adopting it, region marking ended the region diverged 7 cycles after that, and the
+guard's divergence flush followed in the next cycle.
+
 Flushes against fetch in flight
 -------------------------------
 

@@ -36,7 +36,7 @@ COV_CI_TOP     := ras_hints pred_intr pred_btb pred_vm pred_edges sweep_body8_ke
                   pred_straddle_reset pred_vm_reset
 
 # Runs written for one cover value, added after the pick
-COV_CI_TOP     += pred_intr_t3_stepped kern_throttle_flip flush_walk flush_pair
+COV_CI_TOP     += pred_intr_t3_stepped kern_throttle_flip flush_walk flush_pair pred_race
 COV_CI_UNIT    := unit_thr_lowipc unit_thr_rand1
 
 # The whole set is every top-level test except those listed as failing, which
