@@ -237,10 +237,10 @@ their RTL has not changed since (`doc/synthesis.rst`, Unit layouts).
 | `lv_csr` | 11,517 | yes, 0 | +751.7 / +15.6 | +779.0 / +20.8 | proved | yes |
 | `lv_csr_evt` | 847 | yes, 0 | +730.6 / +43.1 | +768.0 / +29.2 | proved | yes |
 
-Started from X in the simulator, the synthesized block netlist leaves reset with every handshake
-output known (`make gl-xreset`). It also retires all 4,995 instructions of `isa_csr` equal to
-Spike (`make gl-test`), without the transaction-level model, whose observation points do not
-exist in the netlist. Release 1.0 is not declared, because `lv_ftq` is not signed off.
+Started from X in the simulator, the synthesized block netlist of the current RTL leaves reset
+with every handshake output known (`make gl-xreset`). It also retires all 4,995 instructions of
+`isa_csr` equal to Spike (`make gl-test`), without the transaction-level model, whose observation
+points do not exist in the netlist.
 
 ## Known issues
 
