@@ -364,6 +364,23 @@ Each set has a tree pseudo-LRU of seven bits. The root chooses between ways 0 to
 and each bit points away from the most recent use. A hit marks its ways, and a write marks its
 way. When a hit and a write mark the same set in one cycle, only the write is applied.
 
+The bits are numbered as in the table. A set bit points to the upper half of its ways. The
+victim follows the bits from the root, and marking a way sets every bit on its path to point to
+the other half. A hit of a two-line block marks part 1 first and part 0 second. The state is
+zero after reset, so way 0 is the first victim.
+
+=====  ==================================
+Bit    Chooses between
+=====  ==================================
+0      Ways 0 to 3 and ways 4 to 7
+1      Ways 0 and 1 and ways 2 and 3
+2      Ways 4 and 5 and ways 6 and 7
+3      Way 0 and way 1
+4      Way 2 and way 3
+5      Way 4 and way 5
+6      Way 6 and way 7
+=====  ==================================
+
 Invalidation and enable
 =======================
 
