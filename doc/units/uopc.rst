@@ -357,6 +357,15 @@ part 1. A lookup between the two writes finds the old part 0, whose ``end`` limi
 taken from the new part 1. The tag, valid bit and information of a line change at the end of its
 data write, and the write updates the pseudo-LRU state.
 
+A valid part 1 line with the key of the block is reused for part 1 in every row of the table,
+also when part 0 is not present, so that a set never holds two part 1 lines of one key. Part 1
+is otherwise placed in the lowest invalid way other than the way of part 0, or else in the way
+that the pseudo-LRU names. A new part 0 never takes the way of such a part 1 line. When the
+pseudo-LRU names a way that a part may not take, the other way of its pair (way XOR 1) is used.
+
+SELECT lasts one cycle and is entered in the cycle after an entry reaches the head. PART1 and
+PART0 each last until their write is done. The state is IDLE exactly while the queue is empty.
+
 Replacement
 -----------
 
