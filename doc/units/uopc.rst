@@ -164,7 +164,8 @@ room when
     count + 8 * lines + 16 <= 48
 
 where count is the number of queued micro-ops and lines is the number of lines in u1 and u2 in
-this cycle. A hit that finds no room waits in f0. It does not move to the fetch path. No hit is
+this cycle. u1 holds one line while it reads. u2 holds one line, except in the second cycle of a
+two-line block, when it holds both. A hit that finds no room waits in f0. It does not move to the fetch path. No hit is
 accepted while u1 reads part 0 of a two-line block.
 
 With the accepted hit, ``lv_uc_hit_f0`` is high and ``lv_uc_end_f0`` and ``lv_uc_strad_f0`` give
@@ -187,7 +188,9 @@ u2
 --
 
 u2 holds the block for one cycle, or for two cycles when part 1 is read. It works from the RAM
-outputs and registered state only.
+outputs and registered state only. In the first cycle of a two-line block part 0 is registered,
+and the whole block is checked and leaves u2 in the second cycle, so the micro-ops of a block
+always leave u2 together.
 
 The kept range is the first ``min(F, end + strad)`` halfwords, where F is the predicted end from
 ``lv_ubi_end_u1``. Records whose offset lies at or beyond F are dropped. When F exceeds
@@ -202,10 +205,22 @@ and the reported one becomes the last micro-op of its block with the reported di
 target. Matched slots give each micro-op its branch slot, and the ending slot its predicted
 direction and target, exactly as the aligner does.
 
+The check is given the line's ``end`` as its limit, so a straddler held at ``end`` - 1 lies
+outside the checked halfwords exactly as a straddler at a page end does on the fetch path. Its
+own check is done in u2. When F equals ``end`` + 1, the block ends predicted taken and the
+ending slot lies at ``end`` - 1, the straddler ends the block taken with that slot and the
+predicted target.
+
 Each micro-op leaves u2 with its PC (block start + 2 * ``off``), its FTQ index, block end and
 segment end, prediction fields, region fields and the record fields. In the same cycle
-``lv_uc_done_u2`` reports that the cache part of the block has left u2. u2 raises no redirect
-for a block that the registered flush mask drops in this cycle.
+``lv_uc_done_u2`` reports that the cache part of the block has left u2. u2 raises neither a
+redirect nor ``lv_uc_done_u2`` for a block that the registered flush mask drops in this cycle.
+
+The region fields of each micro-op follow those of the aligner. ``rgn_valid`` and ``rgn_entry``
+come from the region fields of the block. The micro-op at ``goff`` is the guard when it is a
+conditional branch and not the reported one, and otherwise that micro-op has ``rgn_valid`` low.
+The micro-op at ``joff`` is the jumper unless it is the reported one, and a reported jump that
+the check adopts is the jumper.
 
 Redirect order
 --------------
