@@ -243,8 +243,9 @@ from the queue head.
 The group on ``lv_uq_*`` is contiguous from slot 0 and follows the rules of the instruction
 buffer. Slot *k* is valid when a micro-op is available for it and slot *k* - 1 is valid, unless
 slot *k* is a second micro-op with ``ckpt`` set or a segment end in slots 0 to *k* - 1 is the
-last segment of the run of cache-path segments at the head of the order FIFO. Decode takes the
-whole group when ``lv_uq_ready`` is high.
+last segment of the run of cache-path segments at the head of the order FIFO. The run is taken
+after the registered flush mask has removed its entries, and ``lv_uq_valid`` is low while the
+head is not a cache-path entry. Decode takes the whole group when ``lv_uq_ready`` is high.
 
 p2 result
 ---------
@@ -256,12 +257,22 @@ block (the FTQ datasheet, section Overrides). Two fix registers hold a change fr
 p2 cycle until it has been applied.
 
 A change is applied in the first cycle after it is registered in which the block is no longer in
-u2. It is applied to queued micro-ops of that FTQ index, and ``lv_uq_fix_*`` gives it to decode,
-which applies it to the micro-ops of that index in the decode register. In that cycle the
-micro-ops at or beyond the new end are dropped, the last kept micro-op becomes the block end with
-the new direction and target, and the guard, jumper and region fields are replaced. The group on
-``lv_uq_*`` already shows the change, and the queue entries are rewritten at the end of the cycle.
-A redirect from u2 for the block drops its change, because the redirect rewrites the entry again.
+u1 or u2, one change in a cycle and in the order of arrival. It is applied to queued micro-ops of
+that FTQ index, and ``lv_uq_fix_*`` gives it to decode, which applies it to the micro-ops of that
+index in the decode register. In that cycle the micro-ops at or beyond the new end are dropped,
+the last kept micro-op becomes the block end with the new direction and target, and the guard,
+jumper and region fields are replaced. The group on ``lv_uq_*`` already shows the change, and the
+queue entries are rewritten at the end of the cycle. A redirect from u2 for the block drops its
+change, because the redirect rewrites the entry again, and so do the flush mask and a full flush.
+
+The last kept micro-op becomes the block end only when it reaches the new end (``off`` plus its
+length in halfwords at least the new end). Otherwise the rest of the block is still to come, and
+only the region fields change. The guard and jumper flags are given to the micro-ops at ``goff``
+and ``joff``, and ``rgn_valid`` and ``rgn_entry`` to every micro-op of the index.
+
+The dropped micro-ops must be the youngest in the queue, which holds because a change that
+shortens a block is sent with a flush mask that removes every younger block. The queue removes
+the dropped entries from its tail.
 
 Order FIFO
 ==========
@@ -277,9 +288,12 @@ sources in one group. ``lv_uo_pop`` gives the number of segment ends in the grou
 takes, and the FIFO head advances by it.
 
 ``lv_uo_src`` gives the path of the head entry and ``lv_uo_fetch_run`` the number of fetch-path
-entries at the head before the first cache-path entry (0 when the head is a cache entry, 7 for
-seven or more, including an empty FIFO). The aligner uses the run to end its group (section
-Changes at the other units).
+entries at the head before the first cache-path entry (0 when the head is a cache entry). It is 7
+when none of the first seven entries is a cache-path entry, which includes a FIFO of fewer
+entries and an empty FIFO. The run is read from the entries before the registered flush mask
+removes any, so a cache-path entry that the mask removes in this cycle still ends it. The aligner
+uses the run to end its group (section Changes at the other units). ``lv_uo_src`` is the fetch
+path while the FIFO is empty.
 
 The oldest block is always in its own path, and each path delivers in order, so the head can
 always drain. A cache-path block that is ahead of an older fetch-path block waits in the queue.
