@@ -354,7 +354,14 @@ build queue when all of the following hold.
   cache path is already present.
 * No micro-op of the block carries a fault (``lv_de_flt`` not ``LV_FLT_NONE``). An illegal
   instruction counts as a fault.
-* The collector saw every micro-op of the block from its first one.
+* The collector saw every micro-op of the block from its first one, which it takes to be so when
+  the first micro-op it collected has ``lv_de_off`` equal to ``lv_de_tail`` (0, or 1 for a block
+  that starts with a straddler's second half) and every later one has the same FTQ index.
+* The block holds at most 16 micro-ops.
+
+At most one block completes in a cycle. It is the open block when a group ends it. A further
+block that starts and ends within the same group is not built and is not counted, and the
+micro-ops after the last block end of the group open the next block.
 
 The line's ``end`` and ``strad`` follow from the last micro-op as in section Line range. A block
 that the registered flush mask names, or that ``lv_flush_all`` or an invalidation meets before it
