@@ -491,7 +491,10 @@ lv_evt_uc_inval        1      CNT_UC_INVAL        Invalidation
 =====================  =====  ==================  ===============================================
 
 A lookup counts only when it is made, so blocks that are not eligible are neither hits nor
-misses. A block with a rest is counted on the fetch path.
+misses. A miss is counted when the instruction cache accepts the looked-up fetch.
+``lv_evt_uc_blk_cache`` counts the block ends in the group that decode takes from the queue, and
+``lv_evt_uc_blk_fetch`` is ``lv_uo_pop`` while the FIFO head is a fetch-path entry and no full
+flush is raised. A block with a rest is counted on the fetch path.
 
 Ports
 =====
@@ -606,8 +609,16 @@ lv_uq_rgn_entry           out    6x5    u2/q   Region entry
 lv_uq_rgn_guard           out    6      u2/q   Guard
 lv_uq_rgn_jumper          out    6      u2/q   Jumper
 lv_uq_fix_valid           out    1      de     Apply a p2 change to the decode register
-lv_uq_fix_*               out    \-     de     Index, end, taken, target and region fields of
-                                               the change, widths as ``lv_ufix_*_p2``
+lv_uq_fix_idx             out    6      de     FTQ index of the change
+lv_uq_fix_end             out    5      de     New end
+lv_uq_fix_taken           out    1      de     The block ends taken at its new end
+lv_uq_fix_target          out    64     de     Next PC after the block
+lv_uq_fix_rgn_valid       out    1      de     Region valid (``lv_rgn_valid_p2``)
+lv_uq_fix_rgn_entry       out    5      de     Region entry
+lv_uq_fix_rgn_guard       out    1      de     The block holds the guard
+lv_uq_fix_rgn_goff        out    4      de     Guard offset
+lv_uq_fix_rgn_jumper      out    1      de     The block holds a jumper
+lv_uq_fix_rgn_joff        out    4      de     Jumper offset
 lv_uo_src                 out    1      de     Path of the order FIFO head (LV_UC_PATH_*)
 lv_uo_fetch_run           out    3      ib     Fetch-path entries at the FIFO head, 0 to 7
 lv_uo_pop                 in     3      de     Segment ends taken into the decode register
