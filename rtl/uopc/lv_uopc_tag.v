@@ -88,10 +88,14 @@ module lv_uopc_tag (
 
   wire [LV_UC_ROW_ADDR_W-1:0] lv_tw_row = {lv_tw_set, lv_tw_way};
 
+  // Written row by row so that the array stays in flops for the f0 compare
+  integer r;
   always @(posedge clk) begin
-    if (lv_tw_en) begin
-      lv_key_q[lv_tw_row]  <= lv_tw_key;
-      lv_info_q[lv_tw_row] <= lv_tw_info;
+    for (r = 0; r < LV_UC_ROWS; r = r + 1) begin
+      if (lv_tw_en && (lv_tw_row == r[LV_UC_ROW_ADDR_W-1:0])) begin
+        lv_key_q[r]  <= lv_tw_key;
+        lv_info_q[r] <= lv_tw_info;
+      end
     end
   end
 
