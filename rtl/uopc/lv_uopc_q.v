@@ -296,12 +296,21 @@ module lv_uopc_q (
 
   wire [PTR_W-1:0] lv_wr_n = count48({{(N - UOPS) {1'b0}}, lv_uop_valid_u2});
 
-  // Entry e takes input (e - tail) mod 16, because 16 divides the depth
+  // Entry e takes bank e mod 16, because 16 divides the depth, so each bank
+  // picks its input once for its three entries
+  wire [E_W-1:0] lv_bank[0:UOPS-1];
+  generate
+    for (gi = 0; gi < UOPS; gi = gi + 1) begin : g_bank
+      wire [OFF_W-1:0] lv_pick = gi[OFF_W-1:0] - lv_tail_v[OFF_W-1:0];
+      assign lv_bank[gi] = lv_in[lv_pick];
+    end
+  endgenerate
+
   integer e;
   always @(posedge clk) begin
     for (e = 0; e < N; e = e + 1) begin
       if (ptr_dist(lv_tail_v, e[PTR_W-1:0]) < lv_wr_n) begin
-        lv_mem_q[e] <= lv_in[e[OFF_W-1:0]-lv_tail_v[OFF_W-1:0]];
+        lv_mem_q[e] <= lv_bank[e[OFF_W-1:0]];
       end else begin
         lv_mem_q[e] <= lv_view[e];
       end

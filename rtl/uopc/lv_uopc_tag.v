@@ -81,31 +81,43 @@ module lv_uopc_tag (
   // Tag, valid, line information and pseudo-LRU flops
   // ===========================================================================
 
-  reg [KEY_W-1:0] lv_key_q[0:LV_UC_ROWS-1];
-  reg [INFO_W-1:0] lv_info_q[0:LV_UC_ROWS-1];
-  reg [LV_UC_ROWS-1:0] lv_valid_q;
+  // One entry per set holds the eight ways, so every read is indexed by the
+  // set alone
+  reg [WAYS*KEY_W-1:0] lv_key_q[0:LV_UC_SETS-1];
+  reg [WAYS*INFO_W-1:0] lv_info_q[0:LV_UC_SETS-1];
+  reg [WAYS-1:0] lv_valid_q[0:LV_UC_SETS-1];
   reg [LV_UC_PLRU_W-1:0] lv_plru_q[0:LV_UC_SETS-1];
 
-  wire [LV_UC_ROW_ADDR_W-1:0] lv_tw_row = {lv_tw_set, lv_tw_way};
-
-  // Written row by row so that the array stays in flops for the f0 compare
-  integer r;
+  integer s;
+  integer w;
   always @(posedge clk) begin
-    for (r = 0; r < LV_UC_ROWS; r = r + 1) begin
-      if (lv_tw_en && (lv_tw_row == r[LV_UC_ROW_ADDR_W-1:0])) begin
-        lv_key_q[r]  <= lv_tw_key;
-        lv_info_q[r] <= lv_tw_info;
+    for (s = 0; s < LV_UC_SETS; s = s + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (lv_tw_en && (lv_tw_set == s[SET_W-1:0]) && (lv_tw_way == w[WAY_W-1:0])) begin
+          lv_key_q[s][w*KEY_W+:KEY_W]    <= lv_tw_key;
+          lv_info_q[s][w*INFO_W+:INFO_W] <= lv_tw_info;
+        end
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_valid_q <= {LV_UC_ROWS{1'b0}};
+      for (s = 0; s < LV_UC_SETS; s = s + 1) begin
+        lv_valid_q[s] <= {WAYS{1'b0}};
+      end
     end else if (lv_inval) begin
-      lv_valid_q <= {LV_UC_ROWS{1'b0}};
-    end else if (lv_tw_en) begin
-      lv_valid_q[lv_tw_row] <= 1'b1;
+      for (s = 0; s < LV_UC_SETS; s = s + 1) begin
+        lv_valid_q[s] <= {WAYS{1'b0}};
+      end
+    end else begin
+      for (s = 0; s < LV_UC_SETS; s = s + 1) begin
+        for (w = 0; w < WAYS; w = w + 1) begin
+          if (lv_tw_en && (lv_tw_set == s[SET_W-1:0]) && (lv_tw_way == w[WAY_W-1:0])) begin
+            lv_valid_q[s][w] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -155,24 +167,24 @@ module lv_uopc_tag (
 
   // The way that the build writes in this cycle changes at the edge, so it
   // takes part in no hit
+  wire [WAYS*KEY_W-1:0] lv_lkey_f0 = lv_key_q[lv_look_set_f0];
+  wire [WAYS*INFO_W-1:0] lv_linfo_f0 = lv_info_q[lv_look_set_f0];
+  wire [WAYS-1:0] lv_lvalid_f0 = lv_valid_q[lv_look_set_f0];
   reg [WAYS-1:0] lv_m0_f0;
   reg [WAYS-1:0] lv_m1_f0;
   reg [INFO_W-1:0] lv_info_f0;
-  integer w;
   always @(*) begin
     lv_info_f0 = {INFO_W{1'b0}};
     lv_look_way0_f0 = {WAY_W{1'b0}};
     lv_look_way1_f0 = {WAY_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin : way_cmp
-      reg [LV_UC_ROW_ADDR_W-1:0] row;
       reg same;
       reg busy;
-      row = {lv_look_set_f0, w[WAY_W-1:0]};
-      same = lv_valid_q[row] && (lv_key_q[row][KEY_W-1:1] == lv_look_key_f0);
+      same = lv_lvalid_f0[w] && (lv_lkey_f0[w*KEY_W+1+:KEY_W-1] == lv_look_key_f0);
       busy = lv_tw_en && (lv_tw_set == lv_look_set_f0) && (lv_tw_way == w[WAY_W-1:0]);
-      lv_m0_f0[w] = same && !busy && (lv_key_q[row][LV_UC_KEY_PART] == 1'b0);
-      lv_m1_f0[w] = same && !busy && (lv_key_q[row][LV_UC_KEY_PART] == 1'b1);
-      lv_info_f0 = lv_info_f0 | ({INFO_W{lv_m0_f0[w]}} & lv_info_q[row]);
+      lv_m0_f0[w] = same && !busy && (lv_lkey_f0[w*KEY_W+LV_UC_KEY_PART] == 1'b0);
+      lv_m1_f0[w] = same && !busy && (lv_lkey_f0[w*KEY_W+LV_UC_KEY_PART] == 1'b1);
+      lv_info_f0 = lv_info_f0 | ({INFO_W{lv_m0_f0[w]}} & lv_linfo_f0[w*INFO_W+:INFO_W]);
       lv_look_way0_f0 = lv_look_way0_f0 | ({WAY_W{lv_m0_f0[w]}} & w[WAY_W-1:0]);
       lv_look_way1_f0 = lv_look_way1_f0 | ({WAY_W{lv_m1_f0[w]}} & w[WAY_W-1:0]);
     end
@@ -187,25 +199,26 @@ module lv_uopc_tag (
   // Way choice for a build
   // ===========================================================================
 
-  reg [  WAYS-1:0] lv_s0;
-  reg [  WAYS-1:0] lv_s1;
-  reg [  WAYS-1:0] lv_sinv;
+  wire [WAYS*KEY_W-1:0] lv_skey = lv_key_q[lv_sel_set];
+  wire [WAYS*INFO_W-1:0] lv_sinfo_all = lv_info_q[lv_sel_set];
+  wire [WAYS-1:0] lv_svalid = lv_valid_q[lv_sel_set];
+  reg [WAYS-1:0] lv_s0;
+  reg [WAYS-1:0] lv_s1;
+  reg [WAYS-1:0] lv_sinv;
   reg [INFO_W-1:0] lv_sinfo;
-  reg [ WAY_W-1:0] lv_sway0_old;
-  reg [ WAY_W-1:0] lv_sway1_old;
+  reg [WAY_W-1:0] lv_sway0_old;
+  reg [WAY_W-1:0] lv_sway1_old;
   always @(*) begin
     lv_sinfo = {INFO_W{1'b0}};
     lv_sway0_old = {WAY_W{1'b0}};
     lv_sway1_old = {WAY_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin : way_sel
-      reg [LV_UC_ROW_ADDR_W-1:0] row;
       reg same;
-      row = {lv_sel_set, w[WAY_W-1:0]};
-      same = lv_valid_q[row] && (lv_key_q[row][KEY_W-1:1] == lv_sel_key);
-      lv_s0[w] = same && (lv_key_q[row][LV_UC_KEY_PART] == 1'b0);
-      lv_s1[w] = same && (lv_key_q[row][LV_UC_KEY_PART] == 1'b1);
-      lv_sinv[w] = !lv_valid_q[row];
-      lv_sinfo = lv_sinfo | ({INFO_W{lv_s0[w]}} & lv_info_q[row]);
+      same = lv_svalid[w] && (lv_skey[w*KEY_W+1+:KEY_W-1] == lv_sel_key);
+      lv_s0[w] = same && (lv_skey[w*KEY_W+LV_UC_KEY_PART] == 1'b0);
+      lv_s1[w] = same && (lv_skey[w*KEY_W+LV_UC_KEY_PART] == 1'b1);
+      lv_sinv[w] = !lv_svalid[w];
+      lv_sinfo = lv_sinfo | ({INFO_W{lv_s0[w]}} & lv_sinfo_all[w*INFO_W+:INFO_W]);
       lv_sway0_old = lv_sway0_old | ({WAY_W{lv_s0[w]}} & w[WAY_W-1:0]);
       lv_sway1_old = lv_sway1_old | ({WAY_W{lv_s1[w]}} & w[WAY_W-1:0]);
     end
@@ -253,7 +266,6 @@ module lv_uopc_tag (
 
   // A write and a hit in one set apply the write alone. A hit marks part 1
   // and then part 0.
-  integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (s = 0; s < LV_UC_SETS; s = s + 1) begin
