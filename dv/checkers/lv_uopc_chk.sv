@@ -272,7 +272,7 @@ module lv_uopc_ord_chk (
   int         lv_size;
   logic [6:0] lv_front;
 
-  assign lv_size  = lv_model_q.size();
+  assign lv_size = lv_model_q.size();
   always_comb lv_front = (lv_model_q.size() > 0) ? lv_model_q[0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
