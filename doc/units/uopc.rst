@@ -604,39 +604,49 @@ problems of an instruction that lies wholly in the block, the selection of the f
 reported fields and jumper adoption. The aligner keeps its straddle cases (joined and held
 instructions) outside the module and merges them in program order.
 
-=====================  =====  =====  ==============================================================
-Port                   Dir    Width  Description
-=====================  =====  =====  ==============================================================
-lv_pdc_pc              in     64     Block start PC
-lv_pdc_start           in     16     An instruction starts at halfword *h* and is kept
-lv_pdc_rvc             in     16     The instruction at *h* is 16 bits long
-lv_pdc_cfi             in     16x3   Its control-flow type
-lv_pdc_dofs            in     16x21  Its direct offset (JAL and branches)
-lv_pdc_limit           in     5      Halfwords that may hold checked instructions (page limit,
-                                     first fault, line cover)
-lv_pdc_end             in     5      Predicted end
-lv_pdc_taken           in     1      The block ends predicted taken
-lv_pdc_tslot           in     1      Ending slot
-lv_pdc_target          in     64     Predicted target
-lv_pdc_slot            in     18     Slot descriptors
-lv_pdc_adopt           in     1      A jump to the reconvergence point may be adopted
-lv_pdc_adopt_lo        in     5      Lowest offset of an adopted jump
-lv_pdc_adopt_hi        in     5      Offset below which a jump can be adopted
-lv_pdc_reconv          in     64     Reconvergence PC
-lv_pdc_other           in     64     Start of the other path, the adopted jumper's target
-lv_pdc_valid           out    1      A problem is found
-lv_pdc_off             out    4      Offset of the reported instruction
-lv_pdc_rep_rvc         out    1      It is 16 bits long
-lv_pdc_rep_cfi         out    3      Reported type
-lv_pdc_rep_target      out    64     Reported next PC
-lv_pdc_jumper          out    1      The reported jump is adopted
-lv_pdc_keep            out    16     Starts kept (at or before the reported instruction)
-lv_pdc_br_slot         out    16x2   Matching slot of each start, LV_SLOT_NONE when none
-lv_pdc_pred_taken      out    16     The instruction at *h* ends the block taken
-=====================  =====  =====  ==============================================================
+=======================  =====  =====  ============================================================
+Port                     Dir    Width  Description
+=======================  =====  =====  ============================================================
+lv_pdc_pc                in     64     Block start PC
+lv_pdc_start             in     16     An instruction that lies wholly in the block starts at
+                                       halfword *h*
+lv_pdc_open              in     16     Instructions and slots at *h* are checked (below the page
+                                       limit and the first fault, inside the line)
+lv_pdc_rvc               in     16     The instruction at *h* is 16 bits long
+lv_pdc_cfi               in     16x3   Its control-flow type
+lv_pdc_enc               in     16x64  Its encoded target (JAL and branches)
+lv_pdc_end               in     5      Predicted end
+lv_pdc_taken             in     1      The block ends predicted taken
+lv_pdc_tslot             in     1      Ending slot
+lv_pdc_target            in     64     Predicted target
+lv_pdc_slot              in     18     Slot descriptors
+lv_pdc_subst             in     1      The ending slot is a flagged jumper's, with the substituted
+                                       target
+lv_pdc_adopt             in     1      A jump to the reconvergence point may be adopted
+lv_pdc_adopt_lo          in     5      Lowest offset of an adopted jump
+lv_pdc_adopt_hi          in     5      Offset below which a jump can be adopted
+lv_pdc_reconv            in     64     Reconvergence PC
+lv_pdc_other             in     64     Start of the other path, the adopted jumper's target
+lv_pdc_valid             out    1      A problem is found
+lv_pdc_report            out    16     The reported instruction starts at *h*
+lv_pdc_keep              out    16     No problem is found below *h*
+lv_pdc_off               out    4      Offset of the reported instruction
+lv_pdc_rep_rvc           out    1      It is 16 bits long
+lv_pdc_rep_cfi           out    3      Reported type
+lv_pdc_rep_target        out    64     Reported next PC
+lv_pdc_jumper            out    16     The reported instruction at *h* is an adopted jump
+lv_pdc_br_slot           out    16x2   Matching slot of each start, LV_SLOT_NONE when none
+lv_pdc_pred_taken        out    16     The ending slot matches the instruction at *h*
+lv_pdc_redirect_taken    out    16     The type reported for *h* is not NONE
+lv_pdc_redirect_target   out    16x64  The next PC reported for *h*
+lv_pdc_bad_target        out    1      The encoded target at the ending slot differs from
+                                       ``lv_pdc_target``
+=======================  =====  =====  ============================================================
 
-The predicted target of a taken instruction is ``lv_pdc_rep_target`` when it is the reported one
-and ``lv_pdc_target`` otherwise.
+The instruction at *h* is written with ``lv_pdc_redirect_taken`` and ``lv_pdc_redirect_target``
+when it is the reported one, and with ``lv_pdc_pred_taken`` and ``lv_pdc_target`` otherwise.
+``lv_pdc_bad_target`` serves the aligner's check of a joined instruction that ended its own block
+taken.
 
 Timing
 ======
