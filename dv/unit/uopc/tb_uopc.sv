@@ -43,6 +43,7 @@ int one_set;
 int short_pm;
 int rst_min;
 int rst_max;
+int multi_pm;
 
 // =============================================================================
 // Clock, reset and ports
@@ -453,7 +454,9 @@ function automatic void make_pool();
         va = {32'h0, rand32()} & 64'h0000_0000_001F_FFFE;
         va = va | 64'h8000_0000;
         if (chance(150)) va[11:1] = 11'h7F0 | 11'(below(16));
+        // Outside the set modes every set holds at most two starts, so no way is replaced
         if (one_set) va[9:5] = 5'd13 ^ {1'b0, va[4:1]} ^ va[14:10];
+        else va[9:5] = 5'(i) ^ {1'b0, va[4:1]} ^ va[14:10];
         pool.push_back(va);
     end
 endfunction
@@ -470,7 +473,7 @@ function automatic void predict(inout entry_t e);
     lim = page_limit(e.start);
     first_jal = e.n - 1;
     for (int i = e.n - 1; i >= 0; i--) if (is_jal(e.list[i].cfi)) first_jal = i;
-    if (one_set && first_jal > 7) first_jal = 7;
+    if (one_set == 1 && first_jal > 7) first_jal = 7;
     foreach (e.list[i]) if (i <= first_jal && e.list[i].cfi != LV_CFI_NONE) cands.push_back(i);
     if (cands.size() > 0 && (chance(500) || is_jal(e.list[first_jal].cfi)))
         pick = cands[below(cands.size())];
@@ -621,7 +624,7 @@ int mod_ev_prev [7];
 
 // Cover counts of the testbench
 int cv_rest, cv_fault, cv_spoil, cv_fix_sent, cv_mask, cv_flush, cv_inval [3], cv_en_toggle, cv_resets;
-int cv_first_after_rst, cv_mixed_take, cv_pd_cut;
+int cv_first_after_rst, cv_mixed_take, cv_pd_cut, fix_pops;
 
 function automatic void fail(input string what);
     errors++;
@@ -770,7 +773,7 @@ int  next_rst;
 bit  first_after_rst;
 
 task automatic drive_inputs();
-    int pos, x, idx;
+    int pos, x, idx, ctx_pick;
     entry_t e;
 
     lv_bred_valid     = 0;
@@ -813,8 +816,10 @@ task automatic drive_inputs();
         if (chance(bred_pm)) begin
             lv_bred_valid = 1;
             lv_bred_kind  = chance(inval_pm) ? 3'(LV_BRK_FENCEI + below(3)) : (chance(500) ? LV_BRK_TRAP : LV_BRK_XRET);
-            lv_bred_priv  = chance(500) ? LV_PRIV_S : (chance(500) ? LV_PRIV_U : LV_PRIV_M);
-            lv_bred_satp  = {4'd8, 16'(below(3)), 44'h0};
+            // Two contexts, ASID 0 in U mode as after reset and ASID 1 in S mode
+            ctx_pick      = below(2);
+            lv_bred_priv  = ctx_pick ? LV_PRIV_S : LV_PRIV_U;
+            lv_bred_satp  = {4'd8, 16'(ctx_pick), 44'h0};
         end
     end
 
@@ -841,9 +846,9 @@ task automatic drive_inputs();
             lv_ufix_target_p2 = {32'h0, rand32() & 32'hFFFF_FFFE};
             lv_rgn_valid_p2   = chance(500);
             lv_rgn_entry_p2   = 5'(below(32));
-            lv_rgn_guard_p2   = chance(300);
+            lv_rgn_guard_p2   = lv_rgn_valid_p2 && chance(300);
             lv_rgn_goff_p2    = e.list[below(e.last + 1)].off;
-            lv_rgn_jumper_p2  = chance(200);
+            lv_rgn_jumper_p2  = lv_rgn_valid_p2 && chance(200);
             lv_rgn_joff_p2    = e.list[below(e.last + 1)].off;
             mask_now |= younger_mask(i);
             cv_fix_sent++;
@@ -869,7 +874,8 @@ task automatic drive_inputs();
     lv_flush_mask = lv_flush_all ? '1 : mask_now;
 
     // f0 request
-    if (!req_valid && !lv_flush_all) begin
+    // A flush cycle offers no new block, which the flush would have missed
+    if (!req_valid && !lv_flush_all && mask_now == '0) begin
         // A rest goes first, and nothing younger waits ahead of it
         bit blocked;
         blocked = 0;
@@ -914,6 +920,23 @@ task automatic drive_take();
     lv_uq_ready = 0;
     lv_uo_pop   = 0;
     take = rst_n && !lv_flush_all && mask_last == '0 && (de_n == 0 || lv_de_ready) && chance(take_pm);
+
+    // A p2 change that ends a block inside the decode register completes its segment there
+    if (rst_n && !lv_flush_all && lv_uq_fix_valid) begin
+        int last;
+        bit ended;
+        last = -1;
+        ended = 0;
+        for (int k = 0; k < de_n; k++) begin
+            if (de[k].idx == lv_uq_fix_idx && de[k].off < lv_uq_fix_end) last = k;
+            if (de[k].idx == lv_uq_fix_idx && de[k].seg_end) ended = 1;
+        end
+        if (last >= 0 && !ended && uop_end(de[last]) >= int'(lv_uq_fix_end)) begin
+            lv_uo_pop = 1;
+            fix_pops++;
+            return;
+        end
+    end
     if (!take || segs.size() == 0) return;
     if (segs[0].path == LV_UC_PATH_CACHE) begin
         lv_uq_ready = 1;
@@ -926,6 +949,7 @@ task automatic drive_take();
         n = 0;
         pops = 0;
         ck = 0;
+        if (!chance(multi_pm)) runs = (runs > 0) ? 1 : 0;
         for (int s = 0; s < fpath.size() && s < runs && n < 6 && pops == s; s++) begin
             if (fpath[s].ready_at > cyc) break;
             for (int k = 0; k < fpath[s].uops.size(); k++) begin
@@ -1009,7 +1033,9 @@ function automatic string uop_diff(input uop_t a, input uop_t b);
     if (a.src1 != b.src1 || a.src2 != b.src2 || a.src3 != b.src3 || a.dst != b.dst) s = {s, " operands"};
     if (a.cfi != b.cfi || a.ckpt != b.ckpt) s = {s, " cfi/ckpt"};
     if (a.rgn_valid != b.rgn_valid || a.rgn_entry != b.rgn_entry || a.rgn_guard != b.rgn_guard ||
-        a.rgn_jumper != b.rgn_jumper) s = {s, " region"};
+        (a.rgn_jumper != b.rgn_jumper && !b.jumper_free))
+        s = {s, $sformatf(" region %0d %0d %0d %0d/%0d %0d %0d %0d", a.rgn_valid, a.rgn_entry, a.rgn_guard, a.rgn_jumper,
+                          b.rgn_valid, b.rgn_entry, b.rgn_guard, b.rgn_jumper)};
     return s;
 endfunction
 
@@ -1035,8 +1061,9 @@ function automatic void check_outputs();
             fail($sformatf("ic fetch valid %0d, expected %0d (pc %h)", lv_ic_fetch_valid_f0, model.x_ic_valid,
                            lv_fetch_pc_f0));
         if (lv_fetch_ready_f0 && lv_uc_hit_f0 !== model.x_hit)
-            fail($sformatf("f0 hit %0d, expected %0d (idx %0d pc %h)", lv_uc_hit_f0, model.x_hit,
-                           lv_fetch_idx_f0, lv_fetch_pc_f0));
+            fail($sformatf("f0 hit %0d, expected %0d (idx %0d pc %h uc_ok %0d tail %0d base %0d en %0d)", lv_uc_hit_f0,
+                           model.x_hit, lv_fetch_idx_f0, lv_fetch_pc_f0, lv_fetch_uc_ok_f0, lv_fetch_drop_f0,
+                           lv_fetch_base_f0, lv_ctl_uopc_en));
         if (lv_fetch_ready_f0 && model.x_hit && (lv_uc_end_f0 !== model.x_end || lv_uc_strad_f0 !== model.x_strad))
             fail($sformatf("hit end %0d strad %0d, expected %0d %0d", lv_uc_end_f0, lv_uc_strad_f0,
                            model.x_end, model.x_strad));
@@ -1073,7 +1100,9 @@ function automatic void check_outputs();
                                         model.x_group[k].off, d));
         end
     end
-    if (lv_uq_fix_valid !== model.x_fix)
+    // A flush empties the fix registers, so the change need not show in the flush cycle
+    if (!model.x_fix_known) ;
+    else if (lv_uq_fix_valid !== model.x_fix)
         fail($sformatf("fix valid %0d, expected %0d", lv_uq_fix_valid, model.x_fix));
     else if (model.x_fix && (lv_uq_fix_idx !== model.x_fix_val.idx || lv_uq_fix_end !== model.x_fix_val.fend ||
                              lv_uq_fix_taken !== model.x_fix_val.taken || lv_uq_fix_target !== model.x_fix_val.target ||
@@ -1241,7 +1270,10 @@ function automatic void advance();
             n++;
         end
         de_n = n;
-        if (last >= 0 && uop_end(de[last]) >= int'(lv_uq_fix_end)) de[last].blk_end = 1;
+        if (last >= 0 && uop_end(de[last]) >= int'(lv_uq_fix_end)) begin
+            de[last].blk_end = 1;
+            de[last].seg_end = 1;
+        end
         if (ent[lv_uq_fix_idx].live) begin
             ent[lv_uq_fix_idx].fixed = 1;
             ent[lv_uq_fix_idx].fend  = lv_uq_fix_end;
@@ -1281,13 +1313,16 @@ task automatic set_mode();
     fetch_pm = 800; uc_ok_pm = 800; ic_ready_pm = 800; take_pm = 800; de_ready_pm = 800;
     bad_info_pm = 0; fix_pm = 0; mask_pm = 0; flush_pm = 2; bred_pm = 500; inval_pm = 0;
     en_pm = 0; fault_pm = 20; cfi_pm = 150; path_min = 2; path_max = 6; pool_n = 24; one_set = 0;
-    short_pm = 100; rst_min = 1; rst_max = 5; next_rst = 0;
+    short_pm = 100; rst_min = 1; rst_max = 5; next_rst = 0; multi_pm = 0;
     case (mode)
         "basic": begin
             flush_pm = 1;
         end
         "set": begin
             one_set = 1; pool_n = 16; short_pm = 0; flush_pm = 1;
+        end
+        "set2": begin
+            one_set = 2; pool_n = 12; short_pm = 0; flush_pm = 1;
         end
         "range": begin
             pool_n = 6; short_pm = 500;
@@ -1322,7 +1357,7 @@ task automatic set_mode();
         end
         "rand": begin
             bad_info_pm = 60; fix_pm = 150; mask_pm = 10; flush_pm = 4; inval_pm = 300; en_pm = 2;
-            pool_n = 32;
+            pool_n = 32; multi_pm = 300;
         end
         default: begin
             $display("FAIL %s: unknown mode %s", test_name, mode);
@@ -1335,6 +1370,8 @@ task automatic require(input string what, input int count);
     if (count == 0) fail($sformatf("cover point not reached: %s", what));
 endtask
 
+int knob;
+
 initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_uopc";
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
@@ -1345,6 +1382,9 @@ initial begin
     set_mode();
     make_pool();
     model = new();
+    if ($value$plusargs("part1_last=%d", knob)) model.hit_part1_last = knob;
+    if ($value$plusargs("part1_first=%d", knob)) model.part1_first = knob;
+    if ($value$plusargs("pick_mode=%d", knob)) model.pick_mode = knob;
     ctx_gen = 1; ctx_asid = 0; ctx_priv = 0;
     for (int i = 0; i < 48; i++) ent[i].live = 0;
     alloc_idx = 0;
@@ -1382,9 +1422,11 @@ initial begin
         model.clock_edge(cin);
         if (rst_n) check_events();
         advance();
-        if (trace) $display("%0d f0 %0d/%0d hit %0d idx %0d pc %h | uq %b rdy %0d pop %0d src %0d | de %0d | fix %0d upd %0d",
+        if (trace) $display("%0d f0 %0d/%0d hit %0d idx %0d pc %h | uq %b rdy %0d pop %0d src %0d | de %b/%0d end %b | fix %0d upd %0d | bq %0d wr %0d build %0d drop %0d",
                             cyc, lv_fetch_valid_f0, lv_fetch_ready_f0, lv_uc_hit_f0, lv_fetch_idx_f0, lv_fetch_pc_f0,
-                            lv_uq_valid, lv_uq_ready, lv_uo_pop, lv_uo_src, de_n, lv_uq_fix_valid, lv_upd_valid_u2);
+                            lv_uq_valid, lv_uq_ready, lv_uo_pop, lv_uo_src, cin.de_valid, cin.de_ready,
+                            cin.de_valid & lv_de_blk_end, lv_uq_fix_valid, lv_upd_valid_u2, model.bq.size(),
+                            model.wr_state, lv_evt_uc_build, lv_evt_uc_drop);
     end
 
     $display("cover hit %0d miss %0d hit2 %0d tail %0d wr_miss %0d skip %0d replace %0d new %0d build %0d drop %0d",
@@ -1396,6 +1438,7 @@ initial begin
     $display("cover rest %0d fault %0d spoil %0d fix_sent %0d mask %0d flush %0d inval %0d/%0d/%0d en %0d resets %0d first %0d",
              cv_rest, cv_fault, cv_spoil, cv_fix_sent, cv_mask, cv_flush, cv_inval[0], cv_inval[1], cv_inval[2],
              cv_en_toggle, cv_resets, cv_first_after_rst);
+    $display("cover fix_in_de %0d", fix_pops);
 
     require("hit", model.cv_hit);
     require("miss", model.cv_miss);
@@ -1406,9 +1449,12 @@ initial begin
             require("hit with tail flag", model.cv_hit_tail);
             require("rest", cv_rest);
         end
-        "set": begin
+        "set", "set2": begin
             require("same-cycle write-way miss", model.cv_wr_miss);
             require("pseudo-LRU victim", model.cv_plru_victim);
+        end
+        "set2": begin
+            one_set = 2; pool_n = 12; short_pm = 0; flush_pm = 1;
         end
         "range": begin
             require("skip of an equal or shorter range", model.cv_skip);

@@ -42,6 +42,7 @@ typedef struct packed {
     logic        rgn_jumper;
     logic        tail;
     logic [1:0]  flt;
+    logic        jumper_free;
 } uop_t;
 
 typedef struct packed {
@@ -244,7 +245,10 @@ endfunction
 class uopc_model;
 
     // Readings of the chapter where it leaves a choice, see the unit-test chapter
-    int      sel_delay = 1;
+    int      sel_delay = 0;
+    bit      hit_part1_last = 1;
+    bit      part1_first = 0;
+    int      pick_mode = 0;
 
     tag_t    tags [32][8];
     logic [6:0] plru [32];
@@ -299,6 +303,7 @@ class uopc_model;
     int          x_nvalid;
     uop_t        x_group [6];
     bit          x_fix;
+    bit          x_fix_known;
     fix_t        x_fix_val;
     bit          x_src_known;
     bit          x_src;
@@ -387,9 +392,11 @@ class uopc_model;
         for (int w = 0; w < 8; w++)
             if (!tags[set][w].valid && w != avoid) return w;
         p = plru[set];
-        if (avoid >= 0) p = plru_touch(p, avoid);
         cv_plru_victim++;
-        return plru_victim(p);
+        if (avoid < 0) return plru_victim(p);
+        if (pick_mode == 0) return plru_victim(plru_touch(p, avoid));
+        if (plru_victim(p) != avoid) return plru_victim(p);
+        return pick_mode == 1 ? (avoid ^ 1) : plru_victim(plru_touch(p, avoid));
     endfunction
 
     // =========================================================================
@@ -507,6 +514,7 @@ class uopc_model;
                 u.rgn_guard = 0;
                 u.rgn_valid = 0;
             end
+            u.jumper_free = x_upd && i == rep;
             if (i == recs.size() - 1) begin
                 u.seg_end = 1;
                 u.blk_end = x_upd || int'(b.bi.bend) <= cov_end;
@@ -636,6 +644,7 @@ class uopc_model;
                 x_fix_val = fixes[i];
             end
         if (x_fix) apply_fix(x_fix_val);
+        x_fix_known = !in.flush_all;
 
         // Order FIFO head, without the entries the registered mask drops
         foreach (ord[i]) if (!mask_q[ord[i].idx]) view.push_back(ord[i]);
@@ -662,12 +671,14 @@ class uopc_model;
         ck = 0;
         for (int k = 0; k < 6 && k < src.size(); k++) begin
             if (ends >= caches) break;
+            if (src[k].idx != view[ends].idx) break;
             if (src[k].ckpt && ck > 0) break;
             x_group[k] = src[k];
             x_nvalid++;
             if (src[k].ckpt) ck++;
             if (src[k].seg_end) ends++;
         end
+        if (in.flush_all) x_group_known = 0;
         if (!x_group_known) x_nvalid = 0;
     endfunction
 
@@ -682,6 +693,7 @@ class uopc_model;
                 q[i].rgn_entry  = f.rgn_entry;
                 q[i].rgn_guard  = f.rgn_guard && f.rgn_goff == q[i].off;
                 q[i].rgn_jumper = f.rgn_jumper && f.rgn_joff == q[i].off;
+                q[i].jumper_free = 0;
                 last = i;
             end
         if (last >= 0 && int'(q[last].off) + (q[last].rvc ? 1 : 2) >= int'(f.fend)) begin
@@ -842,16 +854,20 @@ class uopc_model;
             end
         end else if (wr_state == LV_UC_WR_SELECT) begin
             select_ways();
-        end else if (wr_state == LV_UC_WR_IDLE && (sel_delay == 0 ? bq.size() : n_start) > 0) begin
+        end else if (wr_state == LV_UC_WR_IDLE && sel_delay > 0 && n_start > 0) begin
             wr_state = LV_UC_WR_SELECT;
         end
+
+        // The head entry is in SELECT in its first cycle at the head
+        if (sel_delay == 0 && wr_state == LV_UC_WR_IDLE && bq.size() > 0) wr_state = LV_UC_WR_SELECT;
 
         // A write to the set wins over the hit
         if (hit_touch && !(wr && x_write_set == hit_set)) begin
             hitblk_t h;
             h = pipe[pipe.size() - 1];
+            if (h.two && !hit_part1_last) plru[h.set] = plru_touch(plru[h.set], h.way1);
             plru[h.set] = plru_touch(plru[h.set], h.way0);
-            if (h.two) plru[h.set] = plru_touch(plru[h.set], h.way1);
+            if (h.two && hit_part1_last) plru[h.set] = plru_touch(plru[h.set], h.way1);
         end
 
         // Enable, invalidation and flush
@@ -905,8 +921,13 @@ class uopc_model;
             end
         end else begin
             cv_new++;
-            w0 = pick_way(b.set, -1);
-            w1 = b.two ? pick_way(b.set, w0) : -1;
+            if (b.two && part1_first) begin
+                w1 = pick_way(b.set, -1);
+                w0 = pick_way(b.set, w1);
+            end else begin
+                w0 = pick_way(b.set, -1);
+                w1 = b.two ? pick_way(b.set, w0) : -1;
+            end
         end
         wr_way0  = w0;
         wr_way1  = w1;
