@@ -90,6 +90,8 @@ module lv_uopc_u2 (
   localparam OFF_W = LV_FB_HW_W;
   localparam END_W = LV_FB_END_W;
   localparam LOW_W = 6;
+  localparam OFS_W = 22;
+  localparam HI_W = LV_VA_W - OFS_W;
   localparam FIX_W = LV_FTQ_IDX_W + END_W + 1 + LV_VA_W + 1 + LV_PRED_IDX_W + 1 + OFF_W + 1 + OFF_W;
 
   // u2 states
@@ -306,24 +308,63 @@ module lv_uopc_u2 (
   // Predecode check inputs by halfword
   // ===========================================================================
 
+  // Base plus a short signed offset, upper part by carry select
+  function [LV_VA_W-1:0] add_short;
+    input [LV_VA_W-1:0] base;
+    input [HI_W-1:0] base_hi_inc;
+    input [HI_W-1:0] base_hi_dec;
+    input [OFS_W-1:0] offset;
+    reg [OFS_W:0] low;
+    begin
+      low = {1'b0, base[OFS_W-1:0]} + {1'b0, offset};
+      case ({
+        offset[OFS_W-1], low[OFS_W]
+      })
+        2'b01:   add_short = {base_hi_inc, low[OFS_W-1:0]};
+        2'b10:   add_short = {base_hi_dec, low[OFS_W-1:0]};
+        default: add_short = {base[LV_VA_W-1:OFS_W], low[OFS_W-1:0]};
+      endcase
+    end
+  endfunction
+
+  wire [HI_W-1:0] lv_hi_inc = lv_pc_u2[LV_VA_W-1:OFS_W] + 1'b1;
+  wire [HI_W-1:0] lv_hi_dec = lv_pc_u2[LV_VA_W-1:OFS_W] - 1'b1;
+
+  // Encoded target of each record
+  wire [LV_VA_W-1:0] lv_enc_rec[0:UOPS-1];
+  generate
+    for (gi = 0; gi < UOPS; gi = gi + 1) begin : g_enc
+      wire [LV_CFI_OFS_W-1:0] lv_dofs = lv_rec[gi][LV_UC_REC_IMM_LO+:LV_CFI_OFS_W];
+      wire [OFS_W-1:0] lv_step = {{(OFS_W - OFF_W - 1) {1'b0}}, lv_off[gi], 1'b0} +
+          {lv_dofs[LV_CFI_OFS_W-1], lv_dofs};
+      assign lv_enc_rec[gi] = add_short(lv_pc_u2, lv_hi_inc, lv_hi_dec, lv_step);
+    end
+  endgenerate
+
+  // A straddler held at the line end does not lie wholly in the block, and its
+  // halfword is left unchecked as at a page end on the fetch path
+  wire [OFF_W-1:0] lv_last_hw = lv_end_u2[OFF_W-1:0] - 1'b1;
+
   reg [HW-1:0] lv_start;
+  reg [HW-1:0] lv_open;
   reg [HW-1:0] lv_rvc;
   reg [HW*LV_CFI_W-1:0] lv_cfi;
-  reg [HW*LV_CFI_OFS_W-1:0] lv_dofs;
+  reg [HW*LV_VA_W-1:0] lv_enc;
   integer h;
   integer r;
   always @(*) begin
     lv_start = {HW{1'b0}};
     lv_rvc   = {HW{1'b0}};
     lv_cfi   = {HW * LV_CFI_W{1'b0}};
-    lv_dofs  = {HW * LV_CFI_OFS_W{1'b0}};
+    lv_enc   = {HW * LV_VA_W{1'b0}};
     for (h = 0; h < HW; h = h + 1) begin
+      lv_open[h] = (h < lv_end_u2) && !(lv_strad_u2 && (h[OFF_W-1:0] == lv_last_hw));
       for (r = 0; r < UOPS; r = r + 1) begin
         if (lv_in_end[r] && (lv_off[r] == h[OFF_W-1:0])) begin
-          lv_start[h] = 1'b1;
+          lv_start[h] = lv_open[h];
           lv_rvc[h] = lv_rec[r][LV_UC_REC_RVC];
           lv_cfi[h*LV_CFI_W+:LV_CFI_W] = lv_rec[r][LV_UC_REC_CFI_LO+:LV_CFI_W];
-          lv_dofs[h*LV_CFI_OFS_W+:LV_CFI_OFS_W] = lv_rec[r][LV_UC_REC_IMM_LO+:LV_CFI_OFS_W];
+          lv_enc[h*LV_VA_W+:LV_VA_W] = lv_enc_rec[r];
         end
       end
     end
@@ -334,43 +375,54 @@ module lv_uopc_u2 (
   wire [LV_VA_W-1:0] lv_other = lv_rtype3_u2 ? lv_gfall : lv_rtarget_u2;
 
   wire lv_pd_valid;
+  wire [HW-1:0] lv_pd_report;
+  wire [HW-1:0] lv_pd_keep;
   wire [OFF_W-1:0] lv_pd_off;
   wire lv_pd_rvc;
   wire [LV_CFI_W-1:0] lv_pd_cfi;
   wire [LV_VA_W-1:0] lv_pd_target;
-  wire lv_pd_jumper;
-  wire [HW-1:0] lv_pd_keep;
+  wire [HW-1:0] lv_pd_jumper;
   wire [HW*LV_SLOT_W-1:0] lv_pd_br_slot;
   wire [HW-1:0] lv_pd_pred_taken;
+  wire [HW-1:0] lv_pd_redir_taken;
+  wire [HW*LV_VA_W-1:0] lv_pd_redir_target;
 
-  // A straddler at the line end lies partly outside the checked halfwords,
-  // as at a page end on the fetch path
+  // The aligner alone checks a joined instruction against its target
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lv_pd_bad_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   lv_pd_check u_pd_check (
-      .lv_pdc_pc        (lv_pc_u2),
-      .lv_pdc_start     (lv_start),
-      .lv_pdc_rvc       (lv_rvc),
-      .lv_pdc_cfi       (lv_cfi),
-      .lv_pdc_dofs      (lv_dofs),
-      .lv_pdc_limit     (lv_end_u2),
-      .lv_pdc_end       (lv_bend_u2),
-      .lv_pdc_taken     (lv_btaken_u2),
-      .lv_pdc_tslot     (lv_btslot_u2),
-      .lv_pdc_target    (lv_btarget_u2),
-      .lv_pdc_slot      (lv_bslot_u2),
-      .lv_pdc_adopt     (lv_rvalid_u2 && lv_radopt_u2),
-      .lv_pdc_adopt_lo  (lv_radopt_lo_u2),
-      .lv_pdc_adopt_hi  (lv_radopt_hi_u2),
-      .lv_pdc_reconv    (lv_rreconv_u2),
-      .lv_pdc_other     (lv_other),
-      .lv_pdc_valid     (lv_pd_valid),
-      .lv_pdc_off       (lv_pd_off),
-      .lv_pdc_rep_rvc   (lv_pd_rvc),
-      .lv_pdc_rep_cfi   (lv_pd_cfi),
-      .lv_pdc_rep_target(lv_pd_target),
-      .lv_pdc_jumper    (lv_pd_jumper),
-      .lv_pdc_keep      (lv_pd_keep),
-      .lv_pdc_br_slot   (lv_pd_br_slot),
-      .lv_pdc_pred_taken(lv_pd_pred_taken)
+      .lv_pdc_pc             (lv_pc_u2),
+      .lv_pdc_start          (lv_start),
+      .lv_pdc_open           (lv_open),
+      .lv_pdc_rvc            (lv_rvc),
+      .lv_pdc_cfi            (lv_cfi),
+      .lv_pdc_enc            (lv_enc),
+      .lv_pdc_end            (lv_bend_u2),
+      .lv_pdc_taken          (lv_btaken_u2),
+      .lv_pdc_tslot          (lv_btslot_u2),
+      .lv_pdc_target         (lv_btarget_u2),
+      .lv_pdc_slot           (lv_bslot_u2),
+      .lv_pdc_subst          (lv_rvalid_u2 && lv_rjumper_u2),
+      .lv_pdc_adopt          (lv_rvalid_u2 && lv_radopt_u2),
+      .lv_pdc_adopt_lo       (lv_radopt_lo_u2),
+      .lv_pdc_adopt_hi       (lv_radopt_hi_u2),
+      .lv_pdc_reconv         (lv_rreconv_u2),
+      .lv_pdc_other          (lv_other),
+      .lv_pdc_valid          (lv_pd_valid),
+      .lv_pdc_report         (lv_pd_report),
+      .lv_pdc_keep           (lv_pd_keep),
+      .lv_pdc_off            (lv_pd_off),
+      .lv_pdc_rep_rvc        (lv_pd_rvc),
+      .lv_pdc_rep_cfi        (lv_pd_cfi),
+      .lv_pdc_rep_target     (lv_pd_target),
+      .lv_pdc_jumper         (lv_pd_jumper),
+      .lv_pdc_br_slot        (lv_pd_br_slot),
+      .lv_pdc_pred_taken     (lv_pd_pred_taken),
+      .lv_pdc_redirect_taken (lv_pd_redir_taken),
+      .lv_pdc_redirect_target(lv_pd_redir_target),
+      .lv_pdc_bad_target     (lv_pd_bad_target)
   );
 
   // ===========================================================================
@@ -385,7 +437,7 @@ module lv_uopc_u2 (
   wire [LV_SI_W-1:0] lv_tdesc = lv_btslot_u2 ? lv_bslot_u2[LV_SI_W+:LV_SI_W] :
       lv_bslot_u2[0+:LV_SI_W];
   wire lv_strad_taken = lv_strad_u2 && lv_btaken_u2 && lv_tdesc[LV_SI_VALID] &&
-      (lv_bend_u2 == lv_cover) && ({1'b0, lv_tdesc[LV_SI_OFF_LO+:OFF_W]} == lv_end_u2 - 5'd1);
+      (lv_bend_u2 == lv_cover) && (lv_tdesc[LV_SI_OFF_LO+:OFF_W] == lv_last_hw);
 
   wire [LV_VA_W-LOW_W-1:0] lv_pc_hi_inc = lv_pc_u2[LV_VA_W-1:LOW_W] + 1'b1;
   wire [UOPS-1:0] lv_keep_rec;
@@ -394,11 +446,10 @@ module lv_uopc_u2 (
   generate
     for (gi = 0; gi < UOPS; gi = gi + 1) begin : g_uop
       wire [OFF_W-1:0] lv_h = lv_off[gi];
-      wire lv_rep = lv_pd_valid && (lv_pd_off == lv_h);
-      wire lv_st = lv_strad_taken && !lv_rec[gi][LV_UC_REC_RVC] &&
-          ({1'b0, lv_h} == lv_end_u2 - 5'd1);
+      wire lv_rep = lv_pd_valid && lv_pd_report[lv_h];
+      wire lv_st = lv_strad_taken && !lv_rec[gi][LV_UC_REC_RVC] && (lv_h == lv_last_hw);
       wire lv_pt = lv_pd_pred_taken[lv_h] || lv_st;
-      wire lv_taken = lv_rep ? (lv_pd_cfi != LV_CFI_NONE) : lv_pt;
+      wire lv_taken = lv_rep ? lv_pd_redir_taken[lv_h] : lv_pt;
       wire lv_last;
       wire [LOW_W:0] lv_low = {1'b0, lv_pc_u2[LOW_W-1:0]} + {{(LOW_W - OFF_W) {1'b0}}, lv_h, 1'b0};
       wire lv_at_guard = lv_rguard_u2 && (lv_rgoff_u2 == lv_h);
@@ -420,7 +471,7 @@ module lv_uopc_u2 (
       assign lv_uop_blk_end_u2[gi] = lv_last && !lv_rest;
       assign lv_uop_taken_u2[gi] = lv_taken;
       assign lv_uop_target_u2[gi*LV_VA_W+:LV_VA_W] = !lv_taken ? {LV_VA_W{1'b0}} :
-          lv_rep ? lv_pd_target : lv_btarget_u2;
+          lv_rep ? lv_pd_redir_target[lv_h*LV_VA_W+:LV_VA_W] : lv_btarget_u2;
       assign lv_uop_br_slot_u2[gi*LV_SLOT_W+:LV_SLOT_W] = lv_st ? {1'b0, lv_btslot_u2} :
           lv_pd_br_slot[lv_h*LV_SLOT_W+:LV_SLOT_W];
       assign lv_uop_rgn_u2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] =
@@ -428,7 +479,7 @@ module lv_uopc_u2 (
       assign lv_uop_rgn_u2[gi*LV_PRED_RGN_W+LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W] = lv_rentry_u2;
       assign lv_uop_rgn_u2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_rvalid_u2 && lv_flag_guard;
       assign lv_uop_rgn_u2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_rvalid_u2 &&
-          ((lv_rjumper_u2 && (lv_rjoff_u2 == lv_h) && !lv_rep) || (lv_rep && lv_pd_jumper));
+          ((lv_rjumper_u2 && (lv_rjoff_u2 == lv_h) && !lv_rep) || (lv_rep && lv_pd_jumper[lv_h]));
     end
   endgenerate
 
@@ -444,7 +495,7 @@ module lv_uopc_u2 (
   assign lv_upd_rvc_u2     = lv_pd_rvc;
   assign lv_upd_cfi_u2     = lv_pd_cfi;
   assign lv_upd_target_u2  = lv_pd_target;
-  assign lv_upd_jumper_u2  = lv_pd_jumper;
+  assign lv_upd_jumper_u2  = |lv_pd_jumper;
   assign lv_uc_done_u2     = lv_emit_u2;
   assign lv_uc_done_idx_u2 = lv_idx_u2;
 
