@@ -205,11 +205,13 @@ and the reported one becomes the last micro-op of its block with the reported di
 target. Matched slots give each micro-op its branch slot, and the ending slot its predicted
 direction and target, exactly as the aligner does.
 
-The check is given the line's ``end`` as its limit, so a straddler held at ``end`` - 1 lies
-outside the checked halfwords exactly as a straddler at a page end does on the fetch path. Its
-own check is done in u2. When F equals ``end`` + 1, the block ends predicted taken and the
-ending slot lies at ``end`` - 1, the straddler ends the block taken with that slot and the
-predicted target.
+The halfwords below the line's ``end`` are open to the check, and every kept record there is a
+start. A straddler held at ``end`` - 1 does not lie wholly in the block, so its halfword is
+neither open nor a start, as for a straddler at a page end on the fetch path, and it is kept
+when ``lv_pdc_keep`` is set at its halfword. When F equals ``end`` + 1, the block ends predicted
+taken and the ending slot lies at ``end`` - 1, the straddler ends the block taken with that slot
+and the predicted target. The encoded target of a record is its PC plus the sign-extended low 21
+bits of ``imm``, and ``lv_pdc_subst`` is set for a block that holds a flagged jumper.
 
 Each micro-op leaves u2 with its PC (block start + 2 * ``off``), its FTQ index, block end and
 segment end, prediction fields, region fields and the record fields. In the same cycle
