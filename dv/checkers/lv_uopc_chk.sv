@@ -351,8 +351,7 @@ module lv_uopc_bld_chk (
     input logic       lv_flush_bq,
     input logic [1:0] lv_wr_state,
     input logic [1:0] lv_bq_count,
-    input logic       lv_push,
-    input logic       lv_full,
+    input logic [1:0] lv_push_n,
     input logic       lv_pop,
     input logic       lv_bw_req,
     input logic       lv_bw_go,
@@ -369,8 +368,11 @@ module lv_uopc_bld_chk (
   else $error("uopc build queue: count %0d", $sampled(lv_bq_count));
 
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lv_push |-> !lv_full)
-  else $error("uopc build queue: push while full");
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(lv_bq_count) + 3'(lv_push_n) <= 3'd2 + 3'(lv_pop))
+  else
+    $error(
+        "uopc build queue: %0d pushed with %0d held", $sampled(lv_push_n), $sampled(lv_bq_count)
+    );
 
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n) lv_pop |-> lv_bq_count != 2'd0)
@@ -383,26 +385,17 @@ module lv_uopc_bld_chk (
         "uopc build queue: state %0d with %0d entries", $sampled(lv_wr_state), $sampled(lv_bq_count)
     );
 
+  // Count after the pushes and the pop of the last cycle
+  logic [1:0] lv_expect_q;
+  always_ff @(posedge clk) lv_expect_q <= lv_bq_count + lv_push_n - 2'(lv_pop);
+
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !lv_flush_bq |=> lv_bq_count == $past(
-      lv_bq_count
-  ) + 2'($past(
-      lv_push
-  )) - 2'($past(
-      lv_pop
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      lv_flush_bq
+  ) |-> lv_bq_count == lv_expect_q)
   else
     $error(
-        "uopc build queue: count %0d after push %0d and pop %0d",
-        $sampled(
-            lv_bq_count
-        ),
-        $past(
-            lv_push
-        ),
-        $past(
-            lv_pop
-        )
+        "uopc build queue: count %0d, expected %0d", $sampled(lv_bq_count), $sampled(lv_expect_q)
     );
 
   a_write_in_part :
@@ -428,8 +421,7 @@ bind lv_uopc_bld lv_uopc_bld_chk u_lv_uopc_bld_chk (
     .lv_flush_bq(lv_flush_bq),
     .lv_wr_state(lv_wr_state),
     .lv_bq_count(lv_bq_count),
-    .lv_push    (lv_push),
-    .lv_full    (lv_full),
+    .lv_push_n  (lv_push_n),
     .lv_pop     (lv_pop),
     .lv_bw_req  (lv_bw_req),
     .lv_bw_go   (lv_bw_go),

@@ -73,6 +73,7 @@ module lv_uopc_bld (
   localparam KEY_W = LV_UC_KEY_W;
   localparam INFO_W = LV_UC_INFO_W;
   localparam SEG_W = 3;
+  localparam SEGS = 1 << SEG_W;
 
   // Block layout, in the collector and the build queue
   localparam B_REC = 0;
@@ -157,10 +158,9 @@ module lv_uopc_bld (
 
   reg [LV_UC_WR_W-1:0] lv_wr_state;
   reg [1:0] lv_bq_count;
-  wire lv_bld_offer;
 
   wire [DN-1:0] lv_take = (lv_de_ready && !lv_flush_all) ? lv_de_valid : {DN{1'b0}};
-  wire [REC_W-1:0] lv_srec[0:DN-1];
+  wire [REC_W-1:0] lv_slot_rec[0:DN-1];
   wire [LV_VA_W-1:0] lv_sstart[0:DN-1];
   wire [OFF_W-1:0] lv_soff[0:DN-1];
 
@@ -168,7 +168,7 @@ module lv_uopc_bld (
   generate
     for (gi = 0; gi < DN; gi = gi + 1) begin : g_slot
       assign lv_soff[gi] = lv_de_off[gi*OFF_W+:OFF_W];
-      assign lv_srec[gi] = {
+      assign lv_slot_rec[gi] = {
         lv_de_ckpt_valid[gi],
         lv_de_cfi[gi*LV_CFI_W+:LV_CFI_W],
         lv_de_dst_lreg[gi*LV_LREG_W+:LV_LREG_W],
@@ -195,22 +195,7 @@ module lv_uopc_bld (
     end
   endgenerate
 
-  // Segment of each slot, counted in block ends before it
-  reg [SEG_W-1:0] lv_seg[0:DN-1];
-  reg [SEG_W-1:0] lv_nseg;
-  integer s;
-  always @(*) begin
-    lv_nseg = {SEG_W{1'b0}};
-    for (s = 0; s < DN; s = s + 1) begin
-      lv_seg[s] = lv_nseg;
-      lv_nseg   = lv_nseg + {{(SEG_W - 1) {1'b0}}, lv_take[s] && lv_de_blk_end[s]};
-    end
-  end
-
-  // ===========================================================================
-  // Collector
-  // ===========================================================================
-
+  // Open block of the collector
   reg lv_open_q;
   reg [LV_FTQ_IDX_W-1:0] lv_idx_q;
   reg [LV_VA_W-1:0] lv_start_q;
@@ -218,150 +203,168 @@ module lv_uopc_bld (
   reg [END_W-1:0] lv_cnt_q;
   reg lv_fetch_q;
   reg lv_bad_q;
+  reg [OFF_W-1:0] lv_loff_q;
   reg [REC_W-1:0] lv_rec_q[0:UOPS-1];
 
-  // The open block and the group's first segment
-  reg [DN-1:0] lv_in0;
-  reg [END_W-1:0] lv_pos0[0:DN-1];
-  reg [END_W-1:0] lv_n0;
-  reg lv_first0_found;
-  reg [LV_FTQ_IDX_W-1:0] lv_idx0;
-  reg [LV_VA_W-1:0] lv_start0;
-  reg lv_tail0;
-  reg lv_fetch0;
-  reg lv_bad0;
-  reg [OFF_W-1:0] lv_loff0;
-  reg lv_lrvc0;
-  always @(*) begin
-    lv_n0 = {END_W{1'b0}};
-    lv_first0_found = lv_open_q;
-    lv_idx0 = lv_idx_q;
-    lv_start0 = lv_start_q;
-    lv_tail0 = lv_tail_q;
-    lv_fetch0 = lv_open_q && lv_fetch_q;
-    lv_bad0 = lv_open_q && lv_bad_q;
-    lv_loff0 = {OFF_W{1'b0}};
-    lv_lrvc0 = 1'b0;
+  integer s;
+
+  // A slot starts a new block after a block end, where the FTQ index changes
+  // and where the offset does not grow, and the block that it leaves open is
+  // abandoned. Records of a line are then always in program order.
+  reg [SEG_W-1:0] lv_seg[0:DN-1];
+  reg [SEG_W-1:0] lv_last_seg;
+  reg [DN-1:0] lv_brk;
+  reg lv_any;
+  always @(*) begin : segment
+    reg has_prev;
+    reg prev_end;
+    reg [LV_FTQ_IDX_W-1:0] prev_idx;
+    reg [OFF_W-1:0] prev_off;
+    has_prev = lv_open_q;
+    prev_end = 1'b0;
+    prev_idx = lv_idx_q;
+    prev_off = lv_loff_q;
+    lv_last_seg = {SEG_W{1'b0}};
+    lv_any = 1'b0;
     for (s = 0; s < DN; s = s + 1) begin
-      lv_in0[s]  = lv_take[s] && (lv_seg[s] == {SEG_W{1'b0}});
-      lv_pos0[s] = (lv_open_q ? lv_cnt_q : {END_W{1'b0}}) + lv_n0;
-      if (lv_in0[s]) begin
-        if (!lv_first0_found) begin
-          lv_idx0   = lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
-          lv_start0 = lv_sstart[s];
-          lv_tail0  = lv_de_tail[s];
-          lv_bad0   = (lv_soff[s] != {{(OFF_W - 1) {1'b0}}, lv_de_tail[s]});
-        end
-        lv_first0_found = 1'b1;
-        lv_bad0 = lv_bad0 || (lv_de_flt[s*LV_FLT_W+:LV_FLT_W] != LV_FLT_NONE) ||
-            (lv_pos0[s] >= UOPS[END_W-1:0]) ||
-            (lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] != lv_idx0);
-        lv_fetch0 = lv_fetch0 || (lv_de_src == LV_UC_PATH_FETCH);
-        lv_loff0 = lv_soff[s];
-        lv_lrvc0 = lv_de_rvc[s];
-        lv_n0 = lv_n0 + 1'b1;
+      lv_brk[s] = lv_take[s] && has_prev &&
+          (prev_end || (lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] != prev_idx) ||
+           (lv_soff[s] <= prev_off));
+      lv_seg[s] = lv_last_seg + {{(SEG_W - 1) {1'b0}}, lv_brk[s]};
+      if (lv_take[s]) begin
+        lv_last_seg = lv_seg[s];
+        lv_any = 1'b1;
+        has_prev = 1'b1;
+        prev_end = lv_de_blk_end[s];
+        prev_idx = lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
+        prev_off = lv_soff[s];
       end
     end
   end
 
-  // Records of the open block with the first segment appended
-  reg [REC_W-1:0] lv_mrec[0:UOPS-1];
+  // ===========================================================================
+  // Collector
+  // ===========================================================================
+
+  // The open block continues in segment 0 unless the first slot breaks it
+  wire lv_cont = lv_open_q && !(|(lv_brk & lv_take & ~((lv_take - 1'b1) & lv_take)));
+
+  // Blocks of the group: segment j holds the slots of its number, and segment
+  // 0 also the open block
+  reg [END_W-1:0] lv_sbase[0:SEGS-1];
+  reg [END_W-1:0] lv_scnt[0:SEGS-1];
+  reg [SEGS-1:0] lv_sdone;
+  reg [SEGS-1:0] lv_shave;
+  reg [SEGS-1:0] lv_sbad;
+  reg [SEGS-1:0] lv_sfetch;
+  reg [LV_FTQ_IDX_W-1:0] lv_sidx[0:SEGS-1];
+  reg [LV_VA_W-1:0] lv_sstart_pc[0:SEGS-1];
+  reg [SEGS-1:0] lv_stail;
+  reg [OFF_W-1:0] lv_sloff[0:SEGS-1];
+  reg [SEGS-1:0] lv_slrvc;
+  reg [END_W-1:0] lv_pos[0:DN-1];
+  integer j;
+  always @(*) begin
+    for (j = 0; j < SEGS; j = j + 1) begin
+      lv_sbase[j] = (j == 0 && lv_cont) ? lv_cnt_q : {END_W{1'b0}};
+      lv_scnt[j] = lv_sbase[j];
+      lv_sdone[j] = 1'b0;
+      lv_shave[j] = (j == 0) && lv_cont;
+      lv_sbad[j] = (j == 0) && lv_cont && lv_bad_q;
+      lv_sfetch[j] = (j == 0) && lv_cont && lv_fetch_q;
+      lv_sidx[j] = lv_idx_q;
+      lv_sstart_pc[j] = lv_start_q;
+      lv_stail[j] = lv_tail_q;
+      lv_sloff[j] = {OFF_W{1'b0}};
+      lv_slrvc[j] = 1'b0;
+    end
+    for (s = 0; s < DN; s = s + 1) begin
+      lv_pos[s] = {END_W{1'b0}};
+      for (j = 0; j < SEGS; j = j + 1) begin
+        if (lv_take[s] && (lv_seg[s] == j[SEG_W-1:0])) begin
+          if (!lv_shave[j]) begin
+            lv_sidx[j] = lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
+            lv_sstart_pc[j] = lv_sstart[s];
+            lv_stail[j] = lv_de_tail[s];
+            lv_sbad[j] = (lv_soff[s] != {{(OFF_W - 1) {1'b0}}, lv_de_tail[s]});
+          end
+          lv_shave[j] = 1'b1;
+          lv_pos[s] = lv_scnt[j];
+          lv_sbad[j] = lv_sbad[j] || (lv_de_flt[s*LV_FLT_W+:LV_FLT_W] != LV_FLT_NONE) ||
+              (lv_scnt[j] >= UOPS[END_W-1:0]);
+          lv_sfetch[j] = lv_sfetch[j] || (lv_de_src == LV_UC_PATH_FETCH);
+          lv_sloff[j] = lv_soff[s];
+          lv_slrvc[j] = lv_de_rvc[s];
+          lv_sdone[j] = lv_de_blk_end[s];
+          lv_scnt[j] = lv_scnt[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Records of each block, segment 0 with the open block in front
+  reg [REC_W-1:0] lv_srec[0:SEGS-1][0:UOPS-1];
   integer p;
   always @(*) begin
-    for (p = 0; p < UOPS; p = p + 1) begin
-      lv_mrec[p] = (lv_open_q && (p < lv_cnt_q)) ? lv_rec_q[p] : {REC_W{1'b0}};
-      for (s = 0; s < DN; s = s + 1) begin
-        if (lv_in0[s] && (lv_pos0[s] == p[END_W-1:0])) begin
-          lv_mrec[p] = lv_srec[s];
+    for (j = 0; j < SEGS; j = j + 1) begin
+      for (p = 0; p < UOPS; p = p + 1) begin
+        lv_srec[j][p] = (j == 0 && lv_cont && (p < lv_cnt_q)) ? lv_rec_q[p] : {REC_W{1'b0}};
+        for (s = 0; s < DN; s = s + 1) begin
+          if (lv_take[s] && (lv_seg[s] == j[SEG_W-1:0]) && (lv_pos[s] == p[END_W-1:0])) begin
+            lv_srec[j][p] = lv_slot_rec[s];
+          end
         end
       end
     end
   end
-
-  wire [END_W-1:0] lv_mcnt = (lv_open_q ? lv_cnt_q : {END_W{1'b0}}) + lv_n0;
-  wire lv_done = (lv_nseg != {SEG_W{1'b0}});
-  wire lv_masked = lv_first0_found && lv_mask_wide[lv_idx0];
 
   // Line range from the last micro-op, limited by the page end
-  wire [END_W-1:0] lv_lim = (&lv_start0[11:5]) ? (5'd16 - {1'b0, lv_start0[4:1]}) : 5'd16;
-  wire [END_W-1:0] lv_reach = {1'b0, lv_loff0} + (lv_lrvc0 ? 5'd1 : 5'd2);
-  wire lv_strad = (lv_reach > lv_lim);
-  wire [END_W-1:0] lv_end = lv_strad ? lv_lim : lv_reach;
-
-  assign lv_bld_offer = lv_done && lv_en && !lv_inval && !lv_masked && lv_fetch0 && !lv_bad0;
-
-  // The segment left open after the group
-  reg [DN-1:0] lv_inj;
-  reg [END_W-1:0] lv_posj[0:DN-1];
-  reg [END_W-1:0] lv_nj;
-  reg [REC_W-1:0] lv_jrec[0:UOPS-1];
-  reg [LV_FTQ_IDX_W-1:0] lv_idxj;
-  reg [LV_VA_W-1:0] lv_startj;
-  reg lv_tailj;
-  reg lv_badj;
+  reg [SEGS-1:0] lv_offer;
+  reg [ B_W-1:0] lv_sblk  [0:SEGS-1];
   always @(*) begin
-    lv_nj = {END_W{1'b0}};
-    lv_idxj = {LV_FTQ_IDX_W{1'b0}};
-    lv_startj = {LV_VA_W{1'b0}};
-    lv_tailj = 1'b0;
-    lv_badj = 1'b0;
-    for (s = 0; s < DN; s = s + 1) begin
-      lv_inj[s]  = lv_take[s] && (lv_seg[s] == lv_nseg);
-      lv_posj[s] = lv_nj;
-      if (lv_inj[s]) begin
-        if (lv_nj == {END_W{1'b0}}) begin
-          lv_idxj   = lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
-          lv_startj = lv_sstart[s];
-          lv_tailj  = lv_de_tail[s];
-          lv_badj   = (lv_soff[s] != {{(OFF_W - 1) {1'b0}}, lv_de_tail[s]});
-        end
-        lv_badj = lv_badj || (lv_de_flt[s*LV_FLT_W+:LV_FLT_W] != LV_FLT_NONE) ||
-            (lv_de_ftq_idx[s*LV_FTQ_IDX_W+:LV_FTQ_IDX_W] != lv_idxj);
-        lv_nj = lv_nj + 1'b1;
+    for (j = 0; j < SEGS; j = j + 1) begin : block
+      reg [END_W-1:0] lim;
+      reg [END_W-1:0] reach;
+      reg strad;
+      reg [UOPS*REC_W-1:0] flat;
+      lim   = (&lv_sstart_pc[j][11:5]) ? (5'd16 - {1'b0, lv_sstart_pc[j][4:1]}) : 5'd16;
+      reach = {1'b0, lv_sloff[j]} + (lv_slrvc[j] ? 5'd1 : 5'd2);
+      strad = (reach > lim);
+      for (p = 0; p < UOPS; p = p + 1) begin
+        flat[p*REC_W+:REC_W] = lv_srec[j][p];
       end
-    end
-    for (p = 0; p < UOPS; p = p + 1) begin
-      lv_jrec[p] = {REC_W{1'b0}};
-      for (s = 0; s < DN; s = s + 1) begin
-        if (lv_inj[s] && (lv_posj[s] == p[END_W-1:0])) begin
-          lv_jrec[p] = lv_srec[s];
-        end
-      end
+      lv_sblk[j] = {
+        strad, strad ? lim : reach, lv_priv, lv_asid, lv_stail[j], lv_sstart_pc[j], lv_scnt[j], flat
+      };
+      lv_offer[j] = lv_sdone[j] && lv_en && !lv_inval && lv_sfetch[j] && !lv_sbad[j];
     end
   end
+
+  // The block left open after the group
+  wire [SEG_W-1:0] lv_oseg = lv_any ? lv_last_seg : {SEG_W{1'b0}};
+  wire lv_ostay = lv_any ? (lv_shave[lv_oseg] && !lv_sdone[lv_oseg]) : lv_open_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_open_q <= 1'b0;
     end else if (lv_flush_all || lv_inval) begin
       lv_open_q <= 1'b0;
-    end else if (!lv_done) begin
-      lv_open_q <= lv_first0_found && !lv_masked;
     end else begin
-      lv_open_q <= (lv_nj != {END_W{1'b0}});
+      lv_open_q <= lv_ostay && !lv_mask_wide[lv_sidx[lv_oseg]];
     end
   end
 
   always @(posedge clk) begin
-    if (!lv_done) begin
-      lv_idx_q   <= lv_idx0;
-      lv_start_q <= lv_start0;
-      lv_tail_q  <= lv_tail0;
-      lv_cnt_q   <= lv_mcnt;
-      lv_fetch_q <= lv_fetch0;
-      lv_bad_q   <= lv_bad0;
+    if (lv_any) begin
+      lv_idx_q   <= lv_sidx[lv_oseg];
+      lv_start_q <= lv_sstart_pc[lv_oseg];
+      lv_tail_q  <= lv_stail[lv_oseg];
+      lv_cnt_q   <= lv_scnt[lv_oseg];
+      lv_fetch_q <= lv_sfetch[lv_oseg];
+      lv_bad_q   <= lv_sbad[lv_oseg];
+      lv_loff_q  <= lv_sloff[lv_oseg];
       for (p = 0; p < UOPS; p = p + 1) begin
-        lv_rec_q[p] <= lv_mrec[p];
-      end
-    end else begin
-      lv_idx_q   <= lv_idxj;
-      lv_start_q <= lv_startj;
-      lv_tail_q  <= lv_tailj;
-      lv_cnt_q   <= lv_nj;
-      lv_fetch_q <= (lv_de_src == LV_UC_PATH_FETCH);
-      lv_bad_q   <= lv_badj;
-      for (p = 0; p < UOPS; p = p + 1) begin
-        lv_rec_q[p] <= lv_jrec[p];
+        lv_rec_q[p] <= lv_srec[lv_oseg][p];
       end
     end
   end
@@ -375,25 +378,36 @@ module lv_uopc_bld (
   reg [WAY_W-1:0] lv_way0_q;
   reg [WAY_W-1:0] lv_way1_q;
 
+  // The queue takes the completed blocks in order while it has free entries
   wire lv_flush_bq = lv_inval || !lv_en;
-  wire lv_full = (lv_bq_count == LV_UC_BQ_N[1:0]);
-  wire lv_push = lv_bld_offer && !lv_full;
-  wire lv_tail_slot = lv_head_q ^ lv_bq_count[0];
-
-  reg [UOPS*REC_W-1:0] lv_mrec_flat;
+  reg [1:0] lv_push_n;
+  reg [B_W-1:0] lv_push_blk[0:LV_UC_BQ_N-1];
+  reg lv_drop;
   always @(*) begin
-    for (p = 0; p < UOPS; p = p + 1) begin
-      lv_mrec_flat[p*REC_W+:REC_W] = lv_mrec[p];
+    lv_push_n = 2'd0;
+    lv_drop = 1'b0;
+    lv_push_blk[0] = lv_sblk[0];
+    lv_push_blk[1] = lv_sblk[0];
+    for (j = 0; j < SEGS; j = j + 1) begin
+      if (lv_offer[j]) begin
+        if ({1'b0, lv_bq_count} + {1'b0, lv_push_n} < LV_UC_BQ_N[2:0]) begin
+          lv_push_blk[lv_push_n[0]] = lv_sblk[j];
+          lv_push_n = lv_push_n + 2'd1;
+        end else begin
+          lv_drop = 1'b1;
+        end
+      end
     end
   end
 
-  wire [B_W-1:0] lv_blk = {
-    lv_strad, lv_end, lv_priv, lv_asid, lv_tail0, lv_start0, lv_mcnt, lv_mrec_flat
-  };
+  wire lv_tail_slot = lv_head_q ^ lv_bq_count[0];
 
   always @(posedge clk) begin
-    if (lv_push) begin
-      lv_bq_q[lv_tail_slot] <= lv_blk;
+    if (lv_push_n != 2'd0) begin
+      lv_bq_q[lv_tail_slot] <= lv_push_blk[0];
+    end
+    if (lv_push_n == 2'd2) begin
+      lv_bq_q[!lv_tail_slot] <= lv_push_blk[1];
     end
   end
 
@@ -442,7 +456,7 @@ module lv_uopc_bld (
   wire lv_skip = (lv_wr_state == LV_UC_WR_SELECT) && lv_sel_skip;
   wire lv_built = (lv_wr_state == LV_UC_WR_PART0) && lv_bw_go;
   wire lv_pop = lv_skip || lv_built;
-  wire [1:0] lv_count_next = lv_bq_count - {1'b0, lv_pop} + {1'b0, lv_push};
+  wire [1:0] lv_count_next = lv_bq_count - {1'b0, lv_pop} + lv_push_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,6 +503,6 @@ module lv_uopc_bld (
   end
 
   assign lv_evt_build = lv_built;
-  assign lv_evt_drop  = lv_bld_offer && lv_full;
+  assign lv_evt_drop  = lv_drop;
 
 endmodule

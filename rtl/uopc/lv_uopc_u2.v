@@ -90,7 +90,7 @@ module lv_uopc_u2 (
   localparam OFF_W = LV_FB_HW_W;
   localparam END_W = LV_FB_END_W;
   localparam LOW_W = 6;
-  localparam OFS_W = 22;
+  localparam OFS_W = 34;
   localparam HI_W = LV_VA_W - OFS_W;
   localparam FIX_W = LV_FTQ_IDX_W + END_W + 1 + LV_VA_W + 1 + LV_PRED_IDX_W + 1 + OFF_W + 1 + OFF_W;
 
@@ -334,9 +334,9 @@ module lv_uopc_u2 (
   wire [LV_VA_W-1:0] lv_enc_rec[0:UOPS-1];
   generate
     for (gi = 0; gi < UOPS; gi = gi + 1) begin : g_enc
-      wire [LV_CFI_OFS_W-1:0] lv_dofs = lv_rec[gi][LV_UC_REC_IMM_LO+:LV_CFI_OFS_W];
+      wire [LV_IMM_W-1:0] lv_dofs = lv_rec[gi][LV_UC_REC_IMM_LO+:LV_IMM_W];
       wire [OFS_W-1:0] lv_step = {{(OFS_W - OFF_W - 1) {1'b0}}, lv_off[gi], 1'b0} +
-          {lv_dofs[LV_CFI_OFS_W-1], lv_dofs};
+          {{(OFS_W - LV_IMM_W) {lv_dofs[LV_IMM_W-1]}}, lv_dofs};
       assign lv_enc_rec[gi] = add_short(lv_pc_u2, lv_hi_inc, lv_hi_dec, lv_step);
     end
   endgenerate
@@ -433,11 +433,25 @@ module lv_uopc_u2 (
   wire [END_W-1:0] lv_cover = lv_end_u2 + {{(END_W - 1) {1'b0}}, lv_strad_u2};
   wire lv_rest = !lv_pd_valid && (lv_bend_u2 > lv_cover);
 
-  // A taken straddler held whole at the line end ends the block taken
-  wire [LV_SI_W-1:0] lv_tdesc = lv_btslot_u2 ? lv_bslot_u2[LV_SI_W+:LV_SI_W] :
-      lv_bslot_u2[0+:LV_SI_W];
-  wire lv_strad_taken = lv_strad_u2 && lv_btaken_u2 && lv_tdesc[LV_SI_VALID] &&
-      (lv_bend_u2 == lv_cover) && (lv_tdesc[LV_SI_OFF_LO+:OFF_W] == lv_last_hw);
+  // A straddler held whole at the line end takes the slot that matches it,
+  // and ends the block taken when that slot ends it
+  wire [LV_SI_W-1:0] lv_sdesc0 = lv_bslot_u2[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_sdesc1 = lv_bslot_u2[LV_SI_W+:LV_SI_W];
+  reg [LV_CFI_W-1:0] lv_scfi;
+  always @(*) begin
+    lv_scfi = {LV_CFI_W{1'b0}};
+    for (r = 0; r < UOPS; r = r + 1) begin
+      if (lv_in_end[r] && (lv_off[r] == lv_last_hw)) begin
+        lv_scfi = lv_rec[r][LV_UC_REC_CFI_LO+:LV_CFI_W];
+      end
+    end
+  end
+  wire lv_smatch0 = lv_strad_u2 && lv_sdesc0[LV_SI_VALID] && !lv_sdesc0[LV_SI_RVC] &&
+      (lv_sdesc0[LV_SI_OFF_LO+:OFF_W] == lv_last_hw) && (lv_sdesc0[LV_SI_CFI_LO+:LV_CFI_W] == lv_scfi);
+  wire lv_smatch1 = lv_strad_u2 && lv_sdesc1[LV_SI_VALID] && !lv_sdesc1[LV_SI_RVC] &&
+      (lv_sdesc1[LV_SI_OFF_LO+:OFF_W] == lv_last_hw) && (lv_sdesc1[LV_SI_CFI_LO+:LV_CFI_W] == lv_scfi);
+  wire [LV_SLOT_W-1:0] lv_sslot = lv_smatch0 ? LV_SLOT_0 : lv_smatch1 ? LV_SLOT_1 : LV_SLOT_NONE;
+  wire lv_strad_taken = lv_btaken_u2 && (lv_btslot_u2 ? lv_smatch1 : lv_smatch0);
 
   wire [LV_VA_W-LOW_W-1:0] lv_pc_hi_inc = lv_pc_u2[LV_VA_W-1:LOW_W] + 1'b1;
   wire [UOPS-1:0] lv_keep_rec;
@@ -447,7 +461,8 @@ module lv_uopc_u2 (
     for (gi = 0; gi < UOPS; gi = gi + 1) begin : g_uop
       wire [OFF_W-1:0] lv_h = lv_off[gi];
       wire lv_rep = lv_pd_valid && lv_pd_report[lv_h];
-      wire lv_st = lv_strad_taken && !lv_rec[gi][LV_UC_REC_RVC] && (lv_h == lv_last_hw);
+      wire lv_at_strad = lv_strad_u2 && !lv_rec[gi][LV_UC_REC_RVC] && (lv_h == lv_last_hw);
+      wire lv_st = lv_strad_taken && lv_at_strad;
       wire lv_pt = lv_pd_pred_taken[lv_h] || lv_st;
       wire lv_taken = lv_rep ? lv_pd_redir_taken[lv_h] : lv_pt;
       wire lv_last;
@@ -472,7 +487,7 @@ module lv_uopc_u2 (
       assign lv_uop_taken_u2[gi] = lv_taken;
       assign lv_uop_target_u2[gi*LV_VA_W+:LV_VA_W] = !lv_taken ? {LV_VA_W{1'b0}} :
           lv_rep ? lv_pd_redir_target[lv_h*LV_VA_W+:LV_VA_W] : lv_btarget_u2;
-      assign lv_uop_br_slot_u2[gi*LV_SLOT_W+:LV_SLOT_W] = lv_st ? {1'b0, lv_btslot_u2} :
+      assign lv_uop_br_slot_u2[gi*LV_SLOT_W+:LV_SLOT_W] = lv_at_strad ? lv_sslot :
           lv_pd_br_slot[lv_h*LV_SLOT_W+:LV_SLOT_W];
       assign lv_uop_rgn_u2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] =
           lv_rvalid_u2 && !(lv_at_guard && !lv_flag_guard);
