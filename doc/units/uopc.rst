@@ -357,17 +357,22 @@ build queue when all of the following hold.
 * No micro-op of the block carries a fault (``lv_de_flt`` not ``LV_FLT_NONE``). An illegal
   instruction counts as a fault.
 * The collector saw every micro-op of the block from its first one, which it takes to be so when
-  the first micro-op it collected has ``lv_de_off`` equal to ``lv_de_tail`` (0, or 1 for a block
-  that starts with a straddler's second half) and every later one has the same FTQ index.
+  the first micro-op of the block has ``lv_de_off`` equal to ``lv_de_tail`` (0, or 1 for a block
+  that starts with a straddler's second half).
 * The block holds at most 16 micro-ops.
 
-At most one block completes in a cycle. It is the open block when a group ends it. A further
-block that starts and ends within the same group is not built and is not counted, and the
-micro-ops after the last block end of the group open the next block.
+A micro-op opens a new block after a block end, when its FTQ index differs from that of the
+micro-op before it, and when its offset is not above that of the micro-op before it. A block
+left open by such a micro-op is discarded, so the records of a line are always in program order.
 
-The line's ``end`` and ``strad`` follow from the last micro-op as in section Line range. A block
-that the registered flush mask names, or that ``lv_flush_all`` or an invalidation meets before it
-is complete, is discarded.
+Every block that completes in a group is offered, in program order. The build queue takes as
+many as it has free entries at the start of the cycle, and the rest are dropped, which counts
+one event in the cycle.
+
+The line's ``end`` and ``strad`` follow from the last micro-op as in section Line range. The block
+left open at the end of a cycle is discarded when the registered flush mask names it, and
+``lv_flush_all`` and an invalidation discard it in any case. A block that completes in the cycle
+of the mask is still offered, because its micro-ops have left de.
 
 Build queue
 -----------
