@@ -208,10 +208,12 @@ direction and target, exactly as the aligner does.
 The halfwords below the line's ``end`` are open to the check, and every kept record there is a
 start. A straddler held at ``end`` - 1 does not lie wholly in the block, so its halfword is
 neither open nor a start, as for a straddler at a page end on the fetch path, and it is kept
-when ``lv_pdc_keep`` is set at its halfword. When F equals ``end`` + 1, the block ends predicted
-taken and the ending slot lies at ``end`` - 1, the straddler ends the block taken with that slot
-and the predicted target. The encoded target of a record is its PC plus the sign-extended low 21
-bits of ``imm``, and ``lv_pdc_subst`` is set for a block that holds a flagged jumper.
+when ``lv_pdc_keep`` is set at its halfword. A slot whose offset, type and length match the
+straddler is its branch slot (slot 0 first), and when that slot is the ending slot of a block
+that ends predicted taken, the straddler is predicted taken with the predicted target. The
+encoded target of a record is its PC plus the sign-extended 32-bit ``imm``, and
+``lv_pdc_subst`` is set for a block that holds a flagged jumper (region valid and ``jumper``), as
+in the aligner, so the target of its ending slot is not compared.
 
 Each micro-op leaves u2 with its PC (block start + 2 * ``off``), its FTQ index, block end and
 segment end, prediction fields, region fields and the record fields. In the same cycle
