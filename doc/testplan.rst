@@ -430,6 +430,7 @@ unit_uopc_basic        Builds and hits of one- and two-line blocks, with and wit
                        Every delivered micro-op equals the built one at its PC
 unit_uopc_set          Starts that share a set (16 live blocks for 8 ways), alternating hits and
                        builds. Victim choice, pseudo-LRU and the same-cycle write-way miss
+unit_uopc_set2         As unit_uopc_set with two-line blocks (12 starts for 8 ways)
 unit_uopc_range        Builds of a shorter, equal and longer range of one start. No rewrite for an
                        equal or shorter range, replacement for a longer one, part 1 written first
 unit_uopc_check        Random block information against the stored records. The u2 redirect and
@@ -445,12 +446,16 @@ unit_uopc_inval        FENCE.I, SFENCE.VMA and satp redirects with builds in the
                        queue and a write in the same cycle. No line is valid after them
 unit_uopc_bq           Builds offered faster than they can be written and while u1 reads in every
                        cycle. Drops counted, writes only in cycles without a read
+unit_uopc_qfull        Slow decode behind a run of hits. Hits wait in f0 for queue room and the
+                       queue never overflows
 unit_uopc_en           Enable cleared and set at random. No hit is accepted and no build written
                        while it is clear, and blocks in flight are delivered
 unit_uopc_rst          Resets of 1 to 5 cycles every 100 to 1,500 cycles under traffic, with the
                        outputs low during reset and no hit before a build after it
 unit_uopc_rinit        Random initial RAM contents. No hit before a build, no micro-op from an
                        unwritten row
+unit_uopc_rand1,       Every kind of traffic above on two fixed seeds, with decode groups that
+unit_uopc_rand2        complete several blocks
 =====================  ============================================================================
 
 Directed programs

@@ -29,6 +29,9 @@ Target                 Action
 ``unit-ftq``           The five FTQ tests in the simulator
 ``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
 ``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
+``unit-uopc``          The micro-op cache tests in the simulator
+``unit-uopc-cov``      The micro-op cache tests in Verilator with line coverage
+                       (``build/unit/vl_uopc``)
 ``test``               Every unit and top-level test, with the known-issue summary
 =====================  ====================================================================
 
@@ -803,6 +806,137 @@ unit_bpd_tage2    rand    3     30,000  2           15 and 2
 Both testbenches draw with ``$urandom`` from the simulator seed and run only in the simulator.
 The update handshake has a cycle watchdog that fails a test whose update waits more than 64
 (BTB) or 256 (predictor) cycles.
+
+Micro-op cache testbench
+========================
+
+Models
+------
+
+``dv/unit/uopc/tb_uopc.sv`` instantiates ``lv_uopc`` alone with the bound checkers of
+``dv/checkers/lv_uopc_chk.sv``. The reference model is the class ``uopc_model`` in
+``dv/unit/uopc/uopc_model.sv``, written from the lv_uopc Micro-op Cache Datasheet. It holds the
+tags, valid bits, line information and pseudo-LRU state of the 32 sets, the record image of every
+row, the context registers, the blocks in u1 and u2, the micro-op queue, the fix registers, the
+order FIFO, the collector, the build queue and the state of the write sequence. Stimulus comes
+from a xorshift generator seeded by ``+seed``. The testbench plays the units below.
+
+==============  ===================================================================================
+Unit            Behaviour
+==============  ===================================================================================
+Code            The instructions of a block are a hash of its start, its tail flag and a context
+                word (code generation, ASID, privilege). The generation moves on at every FENCE.I,
+                so a stale line delivers wrong records. Starts come from a pool, one in four with
+                the tail flag and some in the last 32 bytes of a page
+FTQ             Allocates entries in order modulo 48, at most 40 live. Predicts an end at a
+                taken control-flow instruction, at the first JAL or at the fall-through end, with
+                up to two slots. Offers each block on f0 with ``lv_fetch_uc_ok_f0`` at random,
+                and the rest of a cache-path block after ``lv_uc_done_u2`` and its p2 cycle.
+                Rewrites the block information of some hits at the u1 read (wrong target, a slot
+                of another type, a cut 32-bit instruction, a dropped taken slot). Sends a p2
+                change in the u1 or u2 cycle of some hits, with a shorter or equal end and new
+                region fields. Drives the partial flush mask for every u2 redirect and p2 change
+                and at random for blocks that decode has not started
+Fetch path      Delivers each accepted fetch-path block or rest in order after 1 to 30 cycles,
+                with the static fields of the code, and a fault on a few last micro-ops
+Decode          Takes groups from the source that its own copy of the order names, with random
+                readiness, pops the segment ends it takes, applies ``lv_uq_fix_*`` to its register
+                and presents the register on the build port with random ``lv_de_ready``
+Back end        Full flushes, most with a back-end redirect of a random kind and one of two
+                contexts (ASID 0 in U mode, ASID 1 in S mode)
+==============  ===================================================================================
+
+Outside the set modes the pool places at most two starts in a set, so that no line is replaced.
+
+Checks
+------
+
+The model is compared with the ports in every cycle. The checks are listed below.
+
+===============================================================  ==================================
+Check                                                            Datasheet section
+===============================================================  ==================================
+f0 ready, cache fetch valid and hit, the hit line's ``end`` and   Lookup in f0, Same-cycle events
+``strad``, including the miss of a way written in the same
+cycle
+``lv_uc_idx_u1`` in the first u1 cycle                           Read and check
+``lv_uc_done_u2`` and the u2 redirect with its fields, from a    Read and check, Predecode check
+model of the predecode check
+Valid slots and every field of the group on ``lv_uq_*`` where    Micro-op queue, Order FIFO
+the order FIFO head is a cache entry
+``lv_uq_fix_*`` and the applied change in the group              p2 result
+``lv_uo_src`` and ``lv_uo_fetch_run``                            Order FIFO
+Running totals of the seven events, each within one cycle of     Events
+the model
+Outputs low while ``rst_n`` is low                               Reset
+===============================================================  ==================================
+
+Where the datasheet leaves a choice open, the model takes the reading below.
+
+==============================================  ===================================================
+Subject                                         Reading
+==============================================  ===================================================
+Write sequence                                  The head entry is in SELECT in its first cycle at
+                                                the head, and each line is written in the next
+                                                cycle without a u1 read. The build event may come
+                                                in the PART0 cycle or the next
+Two-line block not yet present                  Part 0 takes the lowest invalid way or the
+                                                pseudo-LRU victim, part 1 the lowest other invalid
+                                                way or the victim once part 0 is marked
+Hit of a two-line block                         Part 0 is marked first, then part 1
+u2                                              A one-line hit accepted in cycle *t* leaves u2 in
+                                                *t* + 2, a two-line hit in *t* + 3
+Queue room                                      Lines are counted both with and without the part 1
+                                                line still to be read, and either answer is
+                                                accepted when they disagree
+Predecode problems                              Only for an instruction that lies wholly below the
+                                                page limit
+Jumper flag of the reported instruction         Not checked
+Cycle after a partial flush                     Decode takes nothing, and the group and order
+                                                outputs are not checked
+Fix output in a full-flush cycle                Not checked
+p2 change that ends a block in the decode       Decode pops the segment in that cycle
+register
+``lv_uo_fetch_run`` with no cache entry         The count of fetch entries or 7
+==============================================  ===================================================
+
+Tests
+-----
+
+The tests below run from ``dv/unit/uopc/unit.mk``. They join ``UNIT_TESTS`` once
+``rtl/uopc/lv_uopc.v`` is in the tree, and a source file named in ``rtl/uopc/lv_uopc.f`` that is
+missing fails every test.
+
+=================  ======  ====  ======  ==============================================================
+Test               Mode    Seed  Cycles  Content
+=================  ======  ====  ======  ==============================================================
+unit_uopc_basic    basic   1     20,000  Hits and misses of one- and two-line blocks, tail flags, rests
+unit_uopc_set      set     2     20,000  16 starts of one-line blocks in one set, alternating hits and
+                                         builds
+unit_uopc_set2     set2    16    20,000  12 starts in one set with two-line blocks
+unit_uopc_range    range   3     20,000  Six starts with short and long predicted ends, so lines are
+                                         skipped, lengthened and completed by rests
+unit_uopc_check    check   4     20,000  Block information rewritten at the u1 read, u2 redirects
+unit_uopc_order    order   5     20,000  Fetch path delays of 1 to 30 cycles, slow decode
+unit_uopc_fix      fix     6     20,000  p2 changes on half the hits, applied in the queue and in decode
+unit_uopc_flush    flush   7     20,000  Partial flushes of every age, full flushes, p2 changes
+unit_uopc_inval    inval   8     20,000  FENCE.I, SFENCE.VMA and satp redirects with builds in flight
+unit_uopc_bq       bq      9     20,000  Fast decode and many starts, so the build queue drops blocks
+unit_uopc_qfull    qfull   10    20,000  Slow decode, so hits wait for queue room
+unit_uopc_en       en      11    20,000  Enable cleared and set between blocks
+unit_uopc_rst      rst     12    30,000  Resets of 1 to 5 cycles every 100 to 1,500 cycles, a fetch in
+                                         the first cycle after each
+unit_uopc_rinit    basic   13    10,000  Random start state of the unit's flops
+unit_uopc_rand1    rand    14    40,000  Every kind of traffic, decode groups of several blocks
+unit_uopc_rand2    rand    15    40,000  As rand1
+=================  ======  ====  ======  ==============================================================
+
+Every mode needs hits, misses and builds. ``basic`` adds two-line hits, tail hits and rests,
+``set`` and ``set2`` a write-way miss and a pseudo-LRU victim, ``range`` a skip, a replacement and
+a rest, ``check`` a u2 redirect, ``fix`` an applied and a dropped change, ``flush`` partial and
+full flushes and a dropped order entry, ``inval`` each invalidation kind with a build in flight,
+``bq`` a drop, ``qfull`` a hit waiting for room, ``en`` a toggle and ``rst`` a reset and a fetch in
+the first cycle after it.
 
 Results
 =======

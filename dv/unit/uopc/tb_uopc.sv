@@ -462,7 +462,7 @@ function automatic void make_pool();
 endfunction
 
 function automatic bit start_tail(input logic [63:0] start);
-    return (mix64(start ^ 64'h5A5A) & 7) == 0;
+    return (mix64(start ^ 64'h5A5A) & 3) == 0;
 endfunction
 
 // Prediction of one block: end, direction, target and slots
