@@ -876,28 +876,12 @@ Where the datasheet leaves a choice open, the model takes the reading below.
 ==============================================  ===================================================
 Subject                                         Reading
 ==============================================  ===================================================
-Write sequence                                  The head entry is in SELECT in its first cycle at
-                                                the head, and each line is written in the next
-                                                cycle without a u1 read. The build event may come
-                                                in the PART0 cycle or the next
-Two-line block not yet present                  Part 0 takes the lowest invalid way or the
-                                                pseudo-LRU victim, part 1 the lowest other invalid
-                                                way or the victim once part 0 is marked
-Hit of a two-line block                         Part 0 is marked first, then part 1
-u2                                              A one-line hit accepted in cycle *t* leaves u2 in
-                                                *t* + 2, a two-line hit in *t* + 3
-Queue room                                      Lines are counted both with and without the part 1
-                                                line still to be read, and either answer is
-                                                accepted when they disagree
-Predecode problems                              Only for an instruction that lies wholly below the
-                                                page limit
-Jumper flag of the reported instruction         Not checked
-Cycle after a partial flush                     Decode takes nothing, and the group and order
-                                                outputs are not checked
+Build event                                     Raised in the PART0 write cycle or the next
+Cycle after a partial flush                     Decode takes nothing, and the group and
+                                                ``lv_uo_src`` are not checked
 Fix output in a full-flush cycle                Not checked
 p2 change that ends a block in the decode       Decode pops the segment in that cycle
 register
-``lv_uo_fetch_run`` with no cache entry         The count of fetch entries or 7
 ==============================================  ===================================================
 
 Tests

@@ -1370,8 +1370,6 @@ task automatic require(input string what, input int count);
     if (count == 0) fail($sformatf("cover point not reached: %s", what));
 endtask
 
-int knob;
-
 initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_uopc";
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
@@ -1382,9 +1380,7 @@ initial begin
     set_mode();
     make_pool();
     model = new();
-    if ($value$plusargs("part1_last=%d", knob)) model.hit_part1_last = knob;
-    if ($value$plusargs("part1_first=%d", knob)) model.part1_first = knob;
-    if ($value$plusargs("pick_mode=%d", knob)) model.pick_mode = knob;
+
     ctx_gen = 1; ctx_asid = 0; ctx_priv = 0;
     for (int i = 0; i < 48; i++) ent[i].live = 0;
     alloc_idx = 0;

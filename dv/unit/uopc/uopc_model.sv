@@ -244,11 +244,8 @@ endfunction
 
 class uopc_model;
 
-    // Readings of the chapter where it leaves a choice, see the unit-test chapter
+    // Cycles a new head entry spends in IDLE before SELECT
     int      sel_delay = 0;
-    bit      hit_part1_last = 1;
-    bit      part1_first = 0;
-    int      pick_mode = 0;
 
     tag_t    tags [32][8];
     logic [6:0] plru [32];
@@ -268,6 +265,7 @@ class uopc_model;
     bit      col_fetch;
     bit      col_fault;
     bit      col_first;
+    bit      col_done;
     uop_t    col_uops [$];
 
     // Build queue and writer
@@ -393,10 +391,8 @@ class uopc_model;
             if (!tags[set][w].valid && w != avoid) return w;
         p = plru[set];
         cv_plru_victim++;
-        if (avoid < 0) return plru_victim(p);
-        if (pick_mode == 0) return plru_victim(plru_touch(p, avoid));
-        if (plru_victim(p) != avoid) return plru_victim(p);
-        return pick_mode == 1 ? (avoid ^ 1) : plru_victim(plru_touch(p, avoid));
+        if (plru_victim(p) == avoid) return avoid ^ 1;
+        return plru_victim(p);
     endfunction
 
     // =========================================================================
@@ -436,7 +432,8 @@ class uopc_model;
         for (int j = 0; j < 2; j++) begin
             checked[j]  = s[j][LV_SI_VALID] && int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) < b.bi.bend &&
                           int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) < lim &&
-                          int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) < cov_end;
+                          int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) < int'(b.lend) &&
+                          !(b.strad && int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) == int'(b.lend) - 1);
             matched[j]  = 0;
             match_at[j] = -1;
             for (int i = 0; i < recs.size(); i++)
@@ -504,17 +501,23 @@ class uopc_model;
             end else if (!x_upd && b.bi.taken && match_at[b.bi.tslot] == i) begin
                 u.pred_taken  = 1;
                 u.pred_target = b.bi.target;
+            end else if (!x_upd && b.strad && int'(u.off) == int'(b.lend) - 1 && int'(b.bi.bend) == int'(b.lend) + 1 &&
+                         b.bi.taken && s[b.bi.tslot][LV_SI_VALID] &&
+                         int'(s[b.bi.tslot][LV_SI_OFF_HI:LV_SI_OFF_LO]) == int'(b.lend) - 1) begin
+                u.pred_taken  = 1;
+                u.pred_target = b.bi.target;
+                u.br_slot     = 2'(b.bi.tslot);
             end
             u.rgn_valid  = b.bi.rgn_valid;
             u.rgn_entry  = b.bi.rgn_entry;
             u.rgn_guard  = b.bi.rgn_guard && b.bi.rgn_goff == u.off;
-            u.rgn_jumper = b.bi.rgn_jumper && b.bi.rgn_joff == u.off;
-            // A guard on the reported instruction loses its region, as in the aligner
-            if (u.rgn_guard && x_upd && i == rep) begin
+            u.rgn_jumper = b.bi.rgn_jumper && b.bi.rgn_joff == u.off && !(x_upd && i == rep);
+            // A guard that is not a branch, or that is reported, loses its region
+            if (u.rgn_guard && ((x_upd && i == rep) || u.cfi != LV_CFI_BR)) begin
                 u.rgn_guard = 0;
                 u.rgn_valid = 0;
             end
-            u.jumper_free = x_upd && i == rep;
+            u.jumper_free = 0;
             if (i == recs.size() - 1) begin
                 u.seg_end = 1;
                 u.blk_end = x_upd || int'(b.bi.bend) <= cov_end;
@@ -583,14 +586,13 @@ class uopc_model;
         block2 = 0;
         u1_last = 1;
         foreach (pipe[i]) begin
-            lines_hi += pipe[i].two ? 2 : 1;
-            lines_lo += pipe[i].two ? 2 : 1;
-            if (pipe[i].two && cyc - pipe[i].t_hit == 1) begin
-                block2 = 1;
-                lines_lo--;
-            end
-            if (pipe[i].two && cyc - pipe[i].t_hit == 2) lines_hi++;
+            if (cyc - pipe[i].t_hit == 1) lines_lo++;
+            if (pipe[i].two && cyc - pipe[i].t_hit == 2) lines_lo += 2;
+            if (!pipe[i].two && cyc - pipe[i].t_hit == 2) lines_lo++;
+            if (pipe[i].two && cyc - pipe[i].t_hit == 3) lines_lo += 2;
+            if (pipe[i].two && cyc - pipe[i].t_hit == 1) block2 = 1;
         end
+        lines_hi = lines_lo;
         room_hi   = q.size() + 8 * lines_lo + 16 <= 48;
         room_lo   = q.size() + 8 * lines_hi + 16 <= 48;
         fifo_room = ord.size() < 16;
@@ -639,9 +641,12 @@ class uopc_model;
         // Fix applied in this cycle
         x_fix = 0;
         foreach (fixes[i])
-            if (!x_fix && !in_pipe(fixes[i].idx) && !mask_q[fixes[i].idx]) begin
-                x_fix     = 1;
-                x_fix_val = fixes[i];
+            if (!mask_q[fixes[i].idx]) begin
+                if (!in_pipe(fixes[i].idx)) begin
+                    x_fix     = 1;
+                    x_fix_val = fixes[i];
+                end
+                break;
             end
         if (x_fix) apply_fix(x_fix_val);
         x_fix_known = !in.flush_all;
@@ -651,21 +656,18 @@ class uopc_model;
         x_src_known = view.size() > 0 && mask_q == '0;
         x_src = view.size() > 0 ? view[0].path : LV_UC_PATH_FETCH;
         x_run = 0;
-        while (x_run < view.size() && view[x_run].path == LV_UC_PATH_FETCH) x_run++;
+        while (x_run < ord.size() && ord[x_run].path == LV_UC_PATH_FETCH) x_run++;
+        if (x_run == ord.size() || x_run > 7) x_run = 7;
         x_run_alt = x_run;
-        if (x_run == view.size()) x_run_alt = 7;
-        if (x_run > 7) x_run = 7;
-        if (mask_q != '0) begin
-            x_run = -1;
-            x_run_alt = -1;
-        end
+        if (ord.size() == 0) x_src_known = 1;
 
         // Decode group
         caches = 0;
         while (caches < view.size() && view[caches].path == LV_UC_PATH_CACHE) caches++;
         if (q.size() > 0) src = q;
         else if (x_u2_out) src = x_u2_uops;
-        x_group_known = mask_q == '0 && x_u2_known && view.size() > 0 && view[0].path == LV_UC_PATH_CACHE;
+        x_group_known = mask_q == '0 && x_u2_known;
+        if (view.size() == 0 || view[0].path != LV_UC_PATH_CACHE) caches = 0;
         x_nvalid = 0;
         ends = 0;
         ck = 0;
@@ -826,6 +828,7 @@ class uopc_model;
             if (cyc - pipe[i].t_hit >= (pipe[i].two ? 3 : 2)) pipe.delete(i);
 
         // Collector
+        col_done = 0;
         if (in.de_ready && !in.flush_all)
             for (int k = 0; k < 6; k++)
                 if (in.de_valid[k]) collect(in, in.de[k]);
@@ -865,9 +868,8 @@ class uopc_model;
         if (hit_touch && !(wr && x_write_set == hit_set)) begin
             hitblk_t h;
             h = pipe[pipe.size() - 1];
-            if (h.two && !hit_part1_last) plru[h.set] = plru_touch(plru[h.set], h.way1);
+            if (h.two) plru[h.set] = plru_touch(plru[h.set], h.way1);
             plru[h.set] = plru_touch(plru[h.set], h.way0);
-            if (h.two && hit_part1_last) plru[h.set] = plru_touch(plru[h.set], h.way1);
         end
 
         // Enable, invalidation and flush
@@ -901,6 +903,8 @@ class uopc_model;
         int w0, w1, cover_old, cover_new;
         tag_t k1;
         b = bq[0];
+        k1 = b.key;
+        k1.part = 1;
         cover_new = int'(b.lend) + int'(b.strad);
         w0 = find_way(b.set, b.key);
         if (w0 >= 0) begin
@@ -914,20 +918,15 @@ class uopc_model;
             cv_replace++;
             w1 = -1;
             if (b.two) begin
-                k1 = b.key;
-                k1.part = 1;
                 w1 = find_way(b.set, k1);
                 if (w1 < 0) w1 = pick_way(b.set, w0);
             end
         end else begin
             cv_new++;
-            if (b.two && part1_first) begin
-                w1 = pick_way(b.set, -1);
-                w0 = pick_way(b.set, w1);
-            end else begin
-                w0 = pick_way(b.set, -1);
-                w1 = b.two ? pick_way(b.set, w0) : -1;
-            end
+            // A valid part 1 line of the key is reused and never taken by part 0
+            w1 = b.two ? find_way(b.set, k1) : -1;
+            w0 = pick_way(b.set, find_way(b.set, k1));
+            if (b.two && w1 < 0) w1 = pick_way(b.set, w0);
         end
         wr_way0  = w0;
         wr_way1  = w1;
@@ -951,6 +950,8 @@ class uopc_model;
         col_uops.push_back(u);
         if (!u.blk_end) return;
         col_open = 0;
+        if (col_done) return;
+        col_done = 1;
         if (!in.en || !col_fetch || col_fault || !col_first || col_uops.size() > 16) return;
 
         start = col_uops[0].pc - 64'(2 * col_uops[0].off);
