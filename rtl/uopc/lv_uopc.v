@@ -404,9 +404,8 @@ module lv_uopc (
   wire lv_u1_room = !lv_u1_read || lv_u1_last;
 
   wire lv_hit_acc = lv_hit_f0 && lv_u1_room && lv_q_room && lv_ord_room && !lv_stop_f0;
-  wire lv_ord_ok = lv_ord_room || lv_fetch_join_f0;
 
-  assign lv_ic_fetch_valid_f0 = rst_n && lv_fetch_valid_f0 && !lv_hit_f0 && lv_ord_ok && !lv_stop_f0;
+  assign lv_ic_fetch_valid_f0 = rst_n && lv_fetch_valid_f0 && !lv_hit_f0 && lv_ord_room && !lv_stop_f0;
   wire lv_miss_acc = lv_ic_fetch_valid_f0 && lv_ic_fetch_ready_f0;
 
   assign lv_fetch_ready_f0 = rst_n && (lv_hit_acc || lv_miss_acc);
