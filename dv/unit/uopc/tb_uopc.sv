@@ -44,6 +44,7 @@ int short_pm;
 int rst_min;
 int rst_max;
 int multi_pm;
+int steer_pm;
 
 // =============================================================================
 // Clock, reset and ports
@@ -562,6 +563,10 @@ function automatic int alloc_block();
     e = ent[idx];
     e.live = 1;
     e.start = pool[below(pool.size())];
+    // Fetch the block whose longer line is half written, to hit between the two writes
+    if (steer_pm > 0 && model.wr_state == LV_UC_WR_PART0 && model.bq.size() > 0 && model.bq[0].two &&
+        chance(steer_pm))
+        e.start = model.bq[0].start;
     e.tail = start_tail(e.start);
     e.n = gen_block(e.start, e.tail, ctx_word(), cfi_pm, e.list);
     for (int i = 0; i < e.n; i++) e.list[i].idx = 6'(idx);
@@ -783,10 +788,11 @@ task automatic drive_inputs();
     lv_fetch_valid_f0 = 0;
     lv_fetch_join_f0  = 0;
 
-    // Reset schedule
+    // Reset schedule. The decode register is reset too, so the build port stays idle.
     if (rst_left > 0) begin
         rst_n = 0;
         rst_left--;
+        de_n = 0;
         lv_flush_mask = '0;
         drive_de();
         return;
@@ -798,6 +804,7 @@ task automatic drive_inputs();
         next_rst = cyc + span(100, 1500);
         rst_n = 0;
         rst_left--;
+        de_n = 0;
         cv_resets++;
         lv_flush_mask = '0;
         drive_de();
@@ -913,6 +920,24 @@ task automatic drive_inputs();
     drive_de();
 endtask
 
+// p2 change in the decode register
+function automatic void fix_de(input logic [5:0] idx, input logic [4:0] fend);
+    int n, last;
+    n = 0;
+    last = -1;
+    for (int k = 0; k < de_n; k++) begin
+        if (de[k].idx == idx && de[k].off >= fend) continue;
+        de[n] = de[k];
+        if (de[k].idx == idx) last = n;
+        n++;
+    end
+    de_n = n;
+    if (last >= 0 && uop_end(de[last]) >= int'(fend)) begin
+        de[last].blk_end = 1;
+        de[last].seg_end = 1;
+    end
+endfunction
+
 // Decode takes a group once the cache outputs of the cycle have settled
 task automatic drive_take();
     int n, pops, runs, ck;
@@ -931,6 +956,11 @@ task automatic drive_take();
             if (de[k].idx == lv_uq_fix_idx && de[k].off < lv_uq_fix_end) last = k;
             if (de[k].idx == lv_uq_fix_idx && de[k].seg_end) ended = 1;
         end
+
+        // The register shows the change in this cycle, also to rename
+        fix_de(lv_uq_fix_idx, lv_uq_fix_end);
+        drive_de();
+
         if (last >= 0 && !ended && uop_end(de[last]) >= int'(lv_uq_fix_end)) begin
             lv_uo_pop = 1;
             fix_pops++;
@@ -939,6 +969,8 @@ task automatic drive_take();
     end
     if (!take || segs.size() == 0) return;
     if (segs[0].path == LV_UC_PATH_CACHE) begin
+        // A partial flush never reaches the decode register, so decode holds off a masked block
+        for (int k = 0; k < 6; k++) if (lv_uq_valid[k] && mask_now[lv_uq_ftq_idx[k*6 +: 6]]) return;
         lv_uq_ready = 1;
         pops = 0;
         for (int k = 0; k < 6; k++) if (lv_uq_valid[k] && lv_uq_seg_end[k]) pops++;
@@ -960,6 +992,7 @@ task automatic drive_take();
             end
             if (n < 6 && pops == s && ck > 0) break;
         end
+        for (int s = 0; s < fpath.size() && s <= pops && n > 0; s++) if (mask_now[fpath[s].idx]) return;
         lv_uo_pop = 3'(pops);
         fetch_take_n = n;
     end
@@ -1260,20 +1293,7 @@ function automatic void advance();
 
     // p2 change reaches the decode register when the cache applies it
     if (lv_uq_fix_valid) begin
-        int last;
-        n = 0;
-        last = -1;
-        for (int k = 0; k < de_n; k++) begin
-            if (de[k].idx == lv_uq_fix_idx && de[k].off >= lv_uq_fix_end) continue;
-            de[n] = de[k];
-            if (de[k].idx == lv_uq_fix_idx) last = n;
-            n++;
-        end
-        de_n = n;
-        if (last >= 0 && uop_end(de[last]) >= int'(lv_uq_fix_end)) begin
-            de[last].blk_end = 1;
-            de[last].seg_end = 1;
-        end
+        fix_de(lv_uq_fix_idx, lv_uq_fix_end);
         if (ent[lv_uq_fix_idx].live) begin
             ent[lv_uq_fix_idx].fixed = 1;
             ent[lv_uq_fix_idx].fend  = lv_uq_fix_end;
@@ -1313,7 +1333,7 @@ task automatic set_mode();
     fetch_pm = 800; uc_ok_pm = 800; ic_ready_pm = 800; take_pm = 800; de_ready_pm = 800;
     bad_info_pm = 0; fix_pm = 0; mask_pm = 0; flush_pm = 2; bred_pm = 500; inval_pm = 0;
     en_pm = 0; fault_pm = 20; cfi_pm = 150; path_min = 2; path_max = 6; pool_n = 24; one_set = 0;
-    short_pm = 100; rst_min = 1; rst_max = 5; next_rst = 0; multi_pm = 0;
+    short_pm = 100; rst_min = 1; rst_max = 5; next_rst = 0; multi_pm = 0; steer_pm = 0;
     case (mode)
         "basic": begin
             flush_pm = 1;
@@ -1354,6 +1374,11 @@ task automatic set_mode();
         end
         "rst": begin
             next_rst = 200; mask_pm = 10; fix_pm = 100; bad_info_pm = 50;
+        end
+        "grow": begin
+            fetch_pm = 1000; uc_ok_pm = 500; take_pm = 1000; de_ready_pm = 1000; ic_ready_pm = 1000;
+            pool_n = 6; short_pm = 300; cfi_pm = 40; fault_pm = 0; flush_pm = 6; bred_pm = 1000; inval_pm = 800;
+            path_min = 1; path_max = 2; steer_pm = 800;
         end
         "rand": begin
             bad_info_pm = 60; fix_pm = 150; mask_pm = 10; flush_pm = 4; inval_pm = 300; en_pm = 2;
@@ -1434,7 +1459,7 @@ initial begin
     $display("cover rest %0d fault %0d spoil %0d fix_sent %0d mask %0d flush %0d inval %0d/%0d/%0d en %0d resets %0d first %0d",
              cv_rest, cv_fault, cv_spoil, cv_fix_sent, cv_mask, cv_flush, cv_inval[0], cv_inval[1], cv_inval[2],
              cv_en_toggle, cv_resets, cv_first_after_rst);
-    $display("cover fix_in_de %0d", fix_pops);
+    $display("cover fix_in_de %0d hit_between %0d", fix_pops, model.cv_hit_between);
 
     require("hit", model.cv_hit);
     require("miss", model.cv_miss);
@@ -1448,9 +1473,6 @@ initial begin
         "set", "set2": begin
             require("same-cycle write-way miss", model.cv_wr_miss);
             require("pseudo-LRU victim", model.cv_plru_victim);
-        end
-        "set2": begin
-            one_set = 2; pool_n = 12; short_pm = 0; flush_pm = 1;
         end
         "range": begin
             require("skip of an equal or shorter range", model.cv_skip);
@@ -1473,6 +1495,7 @@ initial begin
             require("satp with a build in flight", cv_inval[2]);
         end
         "bq": require("build queue drop", model.cv_drop);
+        "grow": require("hit between the part 1 and part 0 writes of its key", model.cv_hit_between);
         "qfull": require("hit waiting for queue room", model.cv_room_wait);
         "en": require("enable toggled", cv_en_toggle);
         "rst": begin

@@ -26,7 +26,8 @@ UOPC_UNIT_CASES := unit_uopc_basic   basic  1     20000 \
                    unit_uopc_rst     rst    12    30000 \
                    unit_uopc_rinit   basic  13    10000 \
                    unit_uopc_rand1   rand   14    40000 \
-                   unit_uopc_rand2   rand   15    40000
+                   unit_uopc_rand2   rand   15    40000 \
+                   unit_uopc_grow    grow   17    20000
 
 UOPC_ROWS := $(shell seq 1 4 $(words $(UOPC_UNIT_CASES)))
 uopc_field = $(word $(2),$(wordlist $(1),$(words $(UOPC_UNIT_CASES)),$(UOPC_UNIT_CASES)))

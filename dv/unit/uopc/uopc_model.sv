@@ -137,6 +137,7 @@ typedef struct {
 } hitblk_t;
 
 typedef struct {
+    logic [63:0] start;
     int          set;
     tag_t        key;
     bit          two;
@@ -265,8 +266,9 @@ class uopc_model;
     bit      col_fetch;
     bit      col_fault;
     bit      col_first;
-    bit      col_done;
+    logic [3:0] col_last_off;
     uop_t    col_uops [$];
+    build_t  col_offers [$];
 
     // Build queue and writer
     build_t  bq [$];
@@ -316,7 +318,7 @@ class uopc_model;
     // Cover counts
     int cv_hit, cv_miss, cv_hit2, cv_hit_tail, cv_rest_hit, cv_wr_miss, cv_skip, cv_replace, cv_new;
     int cv_build, cv_drop, cv_inval_inflight, cv_room_wait, cv_fix_applied, cv_fix_dropped, cv_upd;
-    int cv_q_max, cv_mask_drop, cv_plru_victim;
+    int cv_q_max, cv_mask_drop, cv_plru_victim, cv_hit_between;
 
     function new();
         reset();
@@ -413,7 +415,9 @@ class uopc_model;
         bit matched [2];
         int match_at [2];
         bit ending_ok;
+        bit subst;
         bit prob;
+        int strad_slot;
         logic [2:0] rcfi;
         logic [63:0] rtgt;
 
@@ -443,13 +447,17 @@ class uopc_model;
                 end
         end
 
+        // The ending slot of a block with a flagged jumper carries the substituted target
+        subst = b.bi.rgn_valid && b.bi.rgn_jumper;
+
         rep = -1;
         for (int i = 0; i < recs.size() && rep < 0; i++) begin
             u = recs[i];
             ending_ok = b.bi.taken && matched[b.bi.tslot] && match_at[b.bi.tslot] == i;
             prob = 0;
             if (is_jal(u.cfi) && !ending_ok) prob = 1;
-            if (ending_ok && (u.cfi == LV_CFI_BR || is_jal(u.cfi)) && b.bi.target != enc_target(u)) prob = 1;
+            if (ending_ok && !subst && (u.cfi == LV_CFI_BR || is_jal(u.cfi)) && b.bi.target != enc_target(u))
+                prob = 1;
             for (int j = 0; j < 2; j++)
                 if (checked[j] && !matched[j] && int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) >= int'(u.off) &&
                     int'(s[j][LV_SI_OFF_HI:LV_SI_OFF_LO]) < int'(u.off) + (u.rvc ? 1 : 2))
@@ -501,12 +509,17 @@ class uopc_model;
             end else if (!x_upd && b.bi.taken && match_at[b.bi.tslot] == i) begin
                 u.pred_taken  = 1;
                 u.pred_target = b.bi.target;
-            end else if (!x_upd && b.strad && int'(u.off) == int'(b.lend) - 1 && int'(b.bi.bend) == int'(b.lend) + 1 &&
-                         b.bi.taken && s[b.bi.tslot][LV_SI_VALID] &&
-                         int'(s[b.bi.tslot][LV_SI_OFF_HI:LV_SI_OFF_LO]) == int'(b.lend) - 1) begin
-                u.pred_taken  = 1;
-                u.pred_target = b.bi.target;
-                u.br_slot     = 2'(b.bi.tslot);
+            end
+            // The held straddler is outside the check but takes its matching slot
+            if (b.strad && int'(u.off) == int'(b.lend) - 1 && !u.rvc) begin
+                strad_slot = -1;
+                for (int j = 1; j >= 0; j--)
+                    if (s[j][LV_SI_VALID] && slot_ok(s[j], u)) strad_slot = j;
+                if (strad_slot >= 0) u.br_slot = 2'(strad_slot);
+                if (b.bi.taken && s[b.bi.tslot][LV_SI_VALID] && slot_ok(s[b.bi.tslot], u)) begin
+                    u.pred_taken  = 1;
+                    u.pred_target = b.bi.target;
+                end
             end
             u.rgn_valid  = b.bi.rgn_valid;
             u.rgn_entry  = b.bi.rgn_entry;
@@ -761,6 +774,10 @@ class uopc_model;
                 h.t_hit = cyc;
                 if (h.two) cv_hit2++;
                 if (h.tail) cv_hit_tail++;
+                if (wr_state == LV_UC_WR_PART0 && h.two && bq.size() > 0 && bq[0].set == set &&
+                    key_eq(bq[0].key, key_of(in.fetch_pc, in.drop, 0)) &&
+                    int'(bq[0].lend) + int'(bq[0].strad) > int'(h.lend) + int'(h.strad))
+                    cv_hit_between++;
                 pipe.push_back(h);
                 hit_touch = 1;
                 hit_set = set;
@@ -828,11 +845,21 @@ class uopc_model;
             if (cyc - pipe[i].t_hit >= (pipe[i].two ? 3 : 2)) pipe.delete(i);
 
         // Collector
-        col_done = 0;
+        col_offers.delete();
         if (in.de_ready && !in.flush_all)
             for (int k = 0; k < 6; k++)
                 if (in.de_valid[k]) collect(in, in.de[k]);
         if (col_open && mask_q[col_idx]) col_open = 0;
+
+        // Blocks of the group go in order while the queue had room at the start of the cycle
+        foreach (col_offers[i]) begin
+            if (n_start + i < 2) begin
+                bq.push_back(col_offers[i]);
+            end else begin
+                ev_drop = 1;
+                cv_drop++;
+            end
+        end
 
         // Build writer
         if (wr) begin
@@ -937,7 +964,7 @@ class uopc_model;
         build_t b;
         logic [63:0] start;
         int lim, last_end;
-        if (!col_open || col_idx != u.idx) begin
+        if (!col_open || col_idx != u.idx || u.off <= col_last_off) begin
             col_open  = 1;
             col_idx   = u.idx;
             col_fetch = 0;
@@ -948,14 +975,14 @@ class uopc_model;
         if (in.de_src == LV_UC_PATH_FETCH) col_fetch = 1;
         if (u.flt != LV_FLT_NONE) col_fault = 1;
         col_uops.push_back(u);
+        col_last_off = u.off;
         if (!u.blk_end) return;
         col_open = 0;
-        if (col_done) return;
-        col_done = 1;
         if (!in.en || !col_fetch || col_fault || !col_first || col_uops.size() > 16) return;
 
         start = col_uops[0].pc - 64'(2 * col_uops[0].off);
         lim = page_limit(start);
+        b.start = start;
         b.set   = set_of(start);
         b.key   = key_of(start, col_uops[0].tail, 0);
         b.two   = col_uops.size() > 8;
@@ -980,12 +1007,7 @@ class uopc_model;
                 b.l1.n++;
             end
         end
-        if (bq.size() >= 2) begin
-            ev_drop = 1;
-            cv_drop++;
-        end else begin
-            bq.push_back(b);
-        end
+        col_offers.push_back(b);
     endfunction
 
 endclass
