@@ -406,6 +406,7 @@ typedef struct {
     bit          done_seen;
 } entry_t;
 
+uopc_model   model;
 entry_t      ent [48];
 int          live [$];
 int          alloc_idx;
@@ -615,7 +616,6 @@ bit          col_closed;
 logic [47:0] mask_now;
 logic [47:0] mask_last;
 
-uopc_model   model;
 cyc_in_t     cin;
 longint      cyc;
 int          errors;
