@@ -836,12 +836,17 @@ FTQ             Allocates entries in order modulo 48, at most 40 live. Predicts 
                 of another type, a cut 32-bit instruction, a dropped taken slot). Sends a p2
                 change in the u1 or u2 cycle of some hits, with a shorter or equal end and new
                 region fields. Drives the partial flush mask for every u2 redirect and p2 change
-                and at random for blocks that decode has not started
+                and at random for blocks that decode has not started. In the grow mode most new
+                blocks start where the build queue has written part 1 of a longer line and not
+                yet part 0
 Fetch path      Delivers each accepted fetch-path block or rest in order after 1 to 30 cycles,
                 with the static fields of the code, and a fault on a few last micro-ops
 Decode          Takes groups from the source that its own copy of the order names, with random
-                readiness, pops the segment ends it takes, applies ``lv_uq_fix_*`` to its register
-                and presents the register on the build port with random ``lv_de_ready``
+                readiness, and pops the segment ends it takes. A group that holds a block named
+                by the partial flush of the same cycle is not taken. Applies ``lv_uq_fix_*`` to
+                its register in the cycle it is given, so rename already sees the change, and
+                presents the register on the build port with random ``lv_de_ready``. The
+                register is empty during reset
 Back end        Full flushes, most with a back-end redirect of a random kind and one of two
                 contexts (ASID 0 in U mode, ASID 1 in S mode)
 ==============  ===================================================================================
@@ -913,14 +918,17 @@ unit_uopc_rst      rst     12    30,000  Resets of 1 to 5 cycles every 100 to 1,
 unit_uopc_rinit    basic   13    10,000  Random start state of the unit's flops
 unit_uopc_rand1    rand    14    40,000  Every kind of traffic, decode groups of several blocks
 unit_uopc_rand2    rand    15    40,000  As rand1
+unit_uopc_grow     grow    17    20,000  Six starts whose lines are cleared often and grow again, hits
+                                         between the two writes of a longer two-line block
 =================  ======  ====  ======  ==============================================================
 
 Every mode needs hits, misses and builds. ``basic`` adds two-line hits, tail hits and rests,
 ``set`` and ``set2`` a write-way miss and a pseudo-LRU victim, ``range`` a skip, a replacement and
 a rest, ``check`` a u2 redirect, ``fix`` an applied and a dropped change, ``flush`` partial and
 full flushes and a dropped order entry, ``inval`` each invalidation kind with a build in flight,
-``bq`` a drop, ``qfull`` a hit waiting for room, ``en`` a toggle and ``rst`` a reset and a fetch in
-the first cycle after it.
+``bq`` a drop, ``qfull`` a hit waiting for room, ``en`` a toggle, ``rst`` a reset and a fetch in
+the first cycle after it, and ``grow`` a two-line hit on an old part 0 after part 1 of a longer
+line of its key has been written.
 
 Results
 =======
