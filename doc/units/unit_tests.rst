@@ -894,7 +894,7 @@ Tests
 
 The tests below run from ``dv/unit/uopc/unit.mk``. They join ``UNIT_TESTS`` once
 ``rtl/uopc/lv_uopc.v`` is in the tree, and a source file named in ``rtl/uopc/lv_uopc.f`` that is
-missing fails every test.
+missing fails every test. ``UOPC_SEED_OFFSET`` is added to every seed, for a run on other seeds.
 
 =================  ======  ====  ======  ==============================================================
 Test               Mode    Seed  Cycles  Content

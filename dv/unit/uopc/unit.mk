@@ -10,6 +10,9 @@ UOPC_UNIT_RTL  = $(abspath $(addprefix $(abspath $(RTL_ROOT))/uopc/, \
                  $(wildcard $(ROOT)/dv/models/asap7/*.v)
 UNIT_TIMEOUT ?= 300
 
+# Added to every test's seed, for a run on other seeds
+UOPC_SEED_OFFSET ?= 0
+
 # Test              mode   seed  cycles
 UOPC_UNIT_CASES := unit_uopc_basic   basic  1     20000 \
                    unit_uopc_set     set    2     20000 \
@@ -56,9 +59,10 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(UOPC_UNIT_TESTS))): $(TEST_OUT)/%
 	    echo "FAIL $*: missing source $$missing" > $@; cat $@; exit 1; fi
 	@if [ "$*" = unit_uopc_rinit ] && [ -z "$(UOPC_INIT_$*)" ]; then \
 	    echo "FAIL $*: no random-start option for the simulator" > $@; cat $@; exit 1; fi
-	@cd $(@D) && timeout $(UNIT_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(UOPC_INIT_$*) \
-	    -I$(abspath $(INC)) $(UOPC_UNIT_RTL) $(UOPC_UNIT_SV) $(SIM_TOP) tb $(SIM_SEED) $(UOPC_SEED_$*) \
-	    +test=$* +mode=$(UOPC_MODE_$*) +seed=$(UOPC_SEED_$*) +cycles=$(UOPC_CYCLES_$*) \
+	@seed=$$(( $(UOPC_SEED_$*) + $(UOPC_SEED_OFFSET) )); \
+	cd $(@D) && timeout $(UNIT_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_TB_FLAGS) $(UOPC_INIT_$*) \
+	    -I$(abspath $(INC)) $(UOPC_UNIT_RTL) $(UOPC_UNIT_SV) $(SIM_TOP) tb $(SIM_SEED) $$seed \
+	    +test=$* +mode=$(UOPC_MODE_$*) +seed=$$seed +cycles=$(UOPC_CYCLES_$*) \
 	    > $(@D)/sim.log 2>&1; \
 	sh $(ROOT)/dv/tb/result.sh $* $(@D)/sim.log $$? > $@; \
 	status=$$?; cat $@; exit $$status
