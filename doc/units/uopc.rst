@@ -164,7 +164,8 @@ room when
     count + 8 * lines + 16 <= 48
 
 where count is the number of queued micro-ops and lines is the number of lines in u1 and u2 in
-this cycle. A hit that finds no room waits in f0. It does not move to the fetch path. No hit is
+this cycle. u1 holds one line while it reads. u2 holds one line, except in the second cycle of a
+two-line block, when it holds both. A hit that finds no room waits in f0. It does not move to the fetch path. No hit is
 accepted while u1 reads part 0 of a two-line block.
 
 With the accepted hit, ``lv_uc_hit_f0`` is high and ``lv_uc_end_f0`` and ``lv_uc_strad_f0`` give
@@ -187,7 +188,9 @@ u2
 --
 
 u2 holds the block for one cycle, or for two cycles when part 1 is read. It works from the RAM
-outputs and registered state only.
+outputs and registered state only. In the first cycle of a two-line block part 0 is registered,
+and the whole block is checked and leaves u2 in the second cycle, so the micro-ops of a block
+always leave u2 together.
 
 The kept range is the first ``min(F, end + strad)`` halfwords, where F is the predicted end from
 ``lv_ubi_end_u1``. Records whose offset lies at or beyond F are dropped. When F exceeds
@@ -202,10 +205,26 @@ and the reported one becomes the last micro-op of its block with the reported di
 target. Matched slots give each micro-op its branch slot, and the ending slot its predicted
 direction and target, exactly as the aligner does.
 
+The halfwords below the line's ``end`` are open to the check, and every kept record there is a
+start. A straddler held at ``end`` - 1 does not lie wholly in the block, so its halfword is
+neither open nor a start, as for a straddler at a page end on the fetch path, and it is kept
+when ``lv_pdc_keep`` is set at its halfword. A slot whose offset, type and length match the
+straddler is its branch slot (slot 0 first), and when that slot is the ending slot of a block
+that ends predicted taken, the straddler is predicted taken with the predicted target. The
+encoded target of a record is its PC plus the sign-extended 32-bit ``imm``, and
+``lv_pdc_subst`` is set for a block that holds a flagged jumper (region valid and ``jumper``), as
+in the aligner, so the target of its ending slot is not compared.
+
 Each micro-op leaves u2 with its PC (block start + 2 * ``off``), its FTQ index, block end and
 segment end, prediction fields, region fields and the record fields. In the same cycle
-``lv_uc_done_u2`` reports that the cache part of the block has left u2. u2 raises no redirect
-for a block that the registered flush mask drops in this cycle.
+``lv_uc_done_u2`` reports that the cache part of the block has left u2. u2 raises neither a
+redirect nor ``lv_uc_done_u2`` for a block that the registered flush mask drops in this cycle.
+
+The region fields of each micro-op follow those of the aligner. ``rgn_valid`` and ``rgn_entry``
+come from the region fields of the block. The micro-op at ``goff`` is the guard when it is a
+conditional branch and not the reported one, and otherwise that micro-op has ``rgn_valid`` low.
+The micro-op at ``joff`` is the jumper unless it is the reported one, and a reported jump that
+the check adopts is the jumper.
 
 Redirect order
 --------------
@@ -228,8 +247,9 @@ from the queue head.
 The group on ``lv_uq_*`` is contiguous from slot 0 and follows the rules of the instruction
 buffer. Slot *k* is valid when a micro-op is available for it and slot *k* - 1 is valid, unless
 slot *k* is a second micro-op with ``ckpt`` set or a segment end in slots 0 to *k* - 1 is the
-last segment of the run of cache-path segments at the head of the order FIFO. Decode takes the
-whole group when ``lv_uq_ready`` is high.
+last segment of the run of cache-path segments at the head of the order FIFO. The run is taken
+after the registered flush mask has removed its entries, and ``lv_uq_valid`` is low while the
+head is not a cache-path entry. Decode takes the whole group when ``lv_uq_ready`` is high.
 
 p2 result
 ---------
@@ -241,12 +261,22 @@ block (the FTQ datasheet, section Overrides). Two fix registers hold a change fr
 p2 cycle until it has been applied.
 
 A change is applied in the first cycle after it is registered in which the block is no longer in
-u2. It is applied to queued micro-ops of that FTQ index, and ``lv_uq_fix_*`` gives it to decode,
-which applies it to the micro-ops of that index in the decode register. In that cycle the
-micro-ops at or beyond the new end are dropped, the last kept micro-op becomes the block end with
-the new direction and target, and the guard, jumper and region fields are replaced. The group on
-``lv_uq_*`` already shows the change, and the queue entries are rewritten at the end of the cycle.
-A redirect from u2 for the block drops its change, because the redirect rewrites the entry again.
+u1 or u2, one change in a cycle and in the order of arrival. It is applied to queued micro-ops of
+that FTQ index, and ``lv_uq_fix_*`` gives it to decode, which applies it to the micro-ops of that
+index in the decode register. In that cycle the micro-ops at or beyond the new end are dropped,
+the last kept micro-op becomes the block end with the new direction and target, and the guard,
+jumper and region fields are replaced. The group on ``lv_uq_*`` already shows the change, and the
+queue entries are rewritten at the end of the cycle. A redirect from u2 for the block drops its
+change, because the redirect rewrites the entry again, and so do the flush mask and a full flush.
+
+The last kept micro-op becomes the block end only when it reaches the new end (``off`` plus its
+length in halfwords at least the new end). Otherwise the rest of the block is still to come, and
+only the region fields change. The guard and jumper flags are given to the micro-ops at ``goff``
+and ``joff``, and ``rgn_valid`` and ``rgn_entry`` to every micro-op of the index.
+
+The dropped micro-ops must be the youngest in the queue, which holds because a change that
+shortens a block is sent with a flush mask that removes every younger block. The queue removes
+the dropped entries from its tail.
 
 Order FIFO
 ==========
@@ -262,9 +292,12 @@ sources in one group. ``lv_uo_pop`` gives the number of segment ends in the grou
 takes, and the FIFO head advances by it.
 
 ``lv_uo_src`` gives the path of the head entry and ``lv_uo_fetch_run`` the number of fetch-path
-entries at the head before the first cache-path entry (0 when the head is a cache entry, 7 for
-seven or more, including an empty FIFO). The aligner uses the run to end its group (section
-Changes at the other units).
+entries at the head before the first cache-path entry (0 when the head is a cache entry). It is 7
+when none of the first seven entries is a cache-path entry, which includes a FIFO of fewer
+entries and an empty FIFO. The run is read from the entries before the registered flush mask
+removes any, so a cache-path entry that the mask removes in this cycle still ends it. The aligner
+uses the run to end its group (section Changes at the other units). ``lv_uo_src`` is the fetch
+path while the FIFO is empty.
 
 The oldest block is always in its own path, and each path delivers in order, so the head can
 always drain. A cache-path block that is ahead of an older fetch-path block waits in the queue.
@@ -325,11 +358,23 @@ build queue when all of the following hold.
   cache path is already present.
 * No micro-op of the block carries a fault (``lv_de_flt`` not ``LV_FLT_NONE``). An illegal
   instruction counts as a fault.
-* The collector saw every micro-op of the block from its first one.
+* The collector saw every micro-op of the block from its first one, which it takes to be so when
+  the first micro-op of the block has ``lv_de_off`` equal to ``lv_de_tail`` (0, or 1 for a block
+  that starts with a straddler's second half).
+* The block holds at most 16 micro-ops.
 
-The line's ``end`` and ``strad`` follow from the last micro-op as in section Line range. A block
-that the registered flush mask names, or that ``lv_flush_all`` or an invalidation meets before it
-is complete, is discarded.
+A micro-op opens a new block after a block end, when its FTQ index differs from that of the
+micro-op before it, and when its offset is not above that of the micro-op before it. A block
+left open by such a micro-op is discarded, so the records of a line are always in program order.
+
+Every block that completes in a group is offered, in program order. The build queue takes as
+many as it has free entries at the start of the cycle, and the rest are dropped, which counts
+one event in the cycle.
+
+The line's ``end`` and ``strad`` follow from the last micro-op as in section Line range. The block
+left open at the end of a cycle is discarded when the registered flush mask names it, and
+``lv_flush_all`` and an invalidation discard it in any case. A block that completes in the cycle
+of the mask is still offered, because its micro-ops have left de.
 
 Build queue
 -----------
@@ -357,12 +402,38 @@ part 1. A lookup between the two writes finds the old part 0, whose ``end`` limi
 taken from the new part 1. The tag, valid bit and information of a line change at the end of its
 data write, and the write updates the pseudo-LRU state.
 
+A valid part 1 line with the key of the block is reused for part 1 in every row of the table,
+also when part 0 is not present, so that a set never holds two part 1 lines of one key. Part 1
+is otherwise placed in the lowest invalid way other than the way of part 0, or else in the way
+that the pseudo-LRU names. A new part 0 never takes the way of such a part 1 line. When the
+pseudo-LRU names a way that a part may not take, the other way of its pair (way XOR 1) is used.
+
+SELECT lasts one cycle and is entered in the cycle after an entry reaches the head. PART1 and
+PART0 each last until their write is done. The state is IDLE exactly while the queue is empty.
+
 Replacement
 -----------
 
 Each set has a tree pseudo-LRU of seven bits. The root chooses between ways 0 to 3 and 4 to 7,
 and each bit points away from the most recent use. A hit marks its ways, and a write marks its
 way. When a hit and a write mark the same set in one cycle, only the write is applied.
+
+The bits are numbered as in the table. A set bit points to the upper half of its ways. The
+victim follows the bits from the root, and marking a way sets every bit on its path to point to
+the other half. A hit of a two-line block marks part 1 first and part 0 second. The state is
+zero after reset, so way 0 is the first victim.
+
+=====  ==================================
+Bit    Chooses between
+=====  ==================================
+0      Ways 0 to 3 and ways 4 to 7
+1      Ways 0 and 1 and ways 2 and 3
+2      Ways 4 and 5 and ways 6 and 7
+3      Way 0 and way 1
+4      Way 2 and way 3
+5      Way 4 and way 5
+6      Way 6 and way 7
+=====  ==================================
 
 Invalidation and enable
 =======================
@@ -429,7 +500,10 @@ lv_evt_uc_inval        1      CNT_UC_INVAL        Invalidation
 =====================  =====  ==================  ===============================================
 
 A lookup counts only when it is made, so blocks that are not eligible are neither hits nor
-misses. A block with a rest is counted on the fetch path.
+misses. A miss is counted when the instruction cache accepts the looked-up fetch.
+``lv_evt_uc_blk_cache`` counts the block ends in the group that decode takes from the queue, and
+``lv_evt_uc_blk_fetch`` is ``lv_uo_pop`` while the FIFO head is a fetch-path entry and no full
+flush is raised. A block with a rest is counted on the fetch path.
 
 Ports
 =====
@@ -544,8 +618,16 @@ lv_uq_rgn_entry           out    6x5    u2/q   Region entry
 lv_uq_rgn_guard           out    6      u2/q   Guard
 lv_uq_rgn_jumper          out    6      u2/q   Jumper
 lv_uq_fix_valid           out    1      de     Apply a p2 change to the decode register
-lv_uq_fix_*               out    \-     de     Index, end, taken, target and region fields of
-                                               the change, widths as ``lv_ufix_*_p2``
+lv_uq_fix_idx             out    6      de     FTQ index of the change
+lv_uq_fix_end             out    5      de     New end
+lv_uq_fix_taken           out    1      de     The block ends taken at its new end
+lv_uq_fix_target          out    64     de     Next PC after the block
+lv_uq_fix_rgn_valid       out    1      de     Region valid (``lv_rgn_valid_p2``)
+lv_uq_fix_rgn_entry       out    5      de     Region entry
+lv_uq_fix_rgn_guard       out    1      de     The block holds the guard
+lv_uq_fix_rgn_goff        out    4      de     Guard offset
+lv_uq_fix_rgn_jumper      out    1      de     The block holds a jumper
+lv_uq_fix_rgn_joff        out    4      de     Jumper offset
 lv_uo_src                 out    1      de     Path of the order FIFO head (LV_UC_PATH_*)
 lv_uo_fetch_run           out    3      ib     Fetch-path entries at the FIFO head, 0 to 7
 lv_uo_pop                 in     3      de     Segment ends taken into the decode register
@@ -604,39 +686,49 @@ problems of an instruction that lies wholly in the block, the selection of the f
 reported fields and jumper adoption. The aligner keeps its straddle cases (joined and held
 instructions) outside the module and merges them in program order.
 
-=====================  =====  =====  ==============================================================
-Port                   Dir    Width  Description
-=====================  =====  =====  ==============================================================
-lv_pdc_pc              in     64     Block start PC
-lv_pdc_start           in     16     An instruction starts at halfword *h* and is kept
-lv_pdc_rvc             in     16     The instruction at *h* is 16 bits long
-lv_pdc_cfi             in     16x3   Its control-flow type
-lv_pdc_dofs            in     16x21  Its direct offset (JAL and branches)
-lv_pdc_limit           in     5      Halfwords that may hold checked instructions (page limit,
-                                     first fault, line cover)
-lv_pdc_end             in     5      Predicted end
-lv_pdc_taken           in     1      The block ends predicted taken
-lv_pdc_tslot           in     1      Ending slot
-lv_pdc_target          in     64     Predicted target
-lv_pdc_slot            in     18     Slot descriptors
-lv_pdc_adopt           in     1      A jump to the reconvergence point may be adopted
-lv_pdc_adopt_lo        in     5      Lowest offset of an adopted jump
-lv_pdc_adopt_hi        in     5      Offset below which a jump can be adopted
-lv_pdc_reconv          in     64     Reconvergence PC
-lv_pdc_other           in     64     Start of the other path, the adopted jumper's target
-lv_pdc_valid           out    1      A problem is found
-lv_pdc_off             out    4      Offset of the reported instruction
-lv_pdc_rep_rvc         out    1      It is 16 bits long
-lv_pdc_rep_cfi         out    3      Reported type
-lv_pdc_rep_target      out    64     Reported next PC
-lv_pdc_jumper          out    1      The reported jump is adopted
-lv_pdc_keep            out    16     Starts kept (at or before the reported instruction)
-lv_pdc_br_slot         out    16x2   Matching slot of each start, LV_SLOT_NONE when none
-lv_pdc_pred_taken      out    16     The instruction at *h* ends the block taken
-=====================  =====  =====  ==============================================================
+=======================  =====  =====  ============================================================
+Port                     Dir    Width  Description
+=======================  =====  =====  ============================================================
+lv_pdc_pc                in     64     Block start PC
+lv_pdc_start             in     16     An instruction that lies wholly in the block starts at
+                                       halfword *h*
+lv_pdc_open              in     16     Instructions and slots at *h* are checked (below the page
+                                       limit and the first fault, inside the line)
+lv_pdc_rvc               in     16     The instruction at *h* is 16 bits long
+lv_pdc_cfi               in     16x3   Its control-flow type
+lv_pdc_enc               in     16x64  Its encoded target (JAL and branches)
+lv_pdc_end               in     5      Predicted end
+lv_pdc_taken             in     1      The block ends predicted taken
+lv_pdc_tslot             in     1      Ending slot
+lv_pdc_target            in     64     Predicted target
+lv_pdc_slot              in     18     Slot descriptors
+lv_pdc_subst             in     1      The ending slot is a flagged jumper's, with the substituted
+                                       target
+lv_pdc_adopt             in     1      A jump to the reconvergence point may be adopted
+lv_pdc_adopt_lo          in     5      Lowest offset of an adopted jump
+lv_pdc_adopt_hi          in     5      Offset below which a jump can be adopted
+lv_pdc_reconv            in     64     Reconvergence PC
+lv_pdc_other             in     64     Start of the other path, the adopted jumper's target
+lv_pdc_valid             out    1      A problem is found
+lv_pdc_report            out    16     The reported instruction starts at *h*
+lv_pdc_keep              out    16     No problem is found below *h*
+lv_pdc_off               out    4      Offset of the reported instruction
+lv_pdc_rep_rvc           out    1      It is 16 bits long
+lv_pdc_rep_cfi           out    3      Reported type
+lv_pdc_rep_target        out    64     Reported next PC
+lv_pdc_jumper            out    16     The reported instruction at *h* is an adopted jump
+lv_pdc_br_slot           out    16x2   Matching slot of each start, LV_SLOT_NONE when none
+lv_pdc_pred_taken        out    16     The ending slot matches the instruction at *h*
+lv_pdc_redirect_taken    out    16     The type reported for *h* is not NONE
+lv_pdc_redirect_target   out    16x64  The next PC reported for *h*
+lv_pdc_bad_target        out    1      The encoded target at the ending slot differs from
+                                       ``lv_pdc_target``
+=======================  =====  =====  ============================================================
 
-The predicted target of a taken instruction is ``lv_pdc_rep_target`` when it is the reported one
-and ``lv_pdc_target`` otherwise.
+The instruction at *h* is written with ``lv_pdc_redirect_taken`` and ``lv_pdc_redirect_target``
+when it is the reported one, and with ``lv_pdc_pred_taken`` and ``lv_pdc_target`` otherwise.
+``lv_pdc_bad_target`` serves the aligner's check of a joined instruction that ended its own block
+taken.
 
 Timing
 ======
