@@ -5,7 +5,6 @@ common/lv_ram_1r1w.v
 common/lv_ram_1r1w_macro.v
 common/lv_ram_sp.v
 common/lv_ram_sp_macro.v
-common/lv_pd_check.v
 ftq/lv_ftq.v
 ftq/lv_ftq_cmt.v
 ftq/lv_ftq_core.v

@@ -13,19 +13,17 @@ writes up to 16 instructions into the instruction buffer. Decode reads up to six
 cycle from the buffer. The block information that the FTQ presents for the cache's f1 block is
 registered together with the bytes, so f2 works only from registered state.
 
-The unit is split into the seven modules below. ``lv_pd_check`` is placed in ``rtl/common``,
-because the micro-op cache runs the same check on its cached blocks.
+The unit is split into six modules.
 
 =============  ==================================================================
 Module         Contents
 =============  ==================================================================
 lv_align       f2 block register, straddle and fault state, fetch handshake
-lv_align_f2    Instruction starts, kept range, faults, straddle checks, write data
-lv_pd_check    Predecode check of the instructions that lie wholly in the block
+lv_align_f2    Instruction starts, kept range, faults, predecode check, write data
 lv_align_rvc   RV64C expansion of one halfword
 lv_align_pd    Control-flow type and direct offset of one instruction
 lv_align_ib    Instruction buffer, banked write and decode group select
-lv_align_rgn   Region fields of each instruction, adoption fields of the region
+lv_align_rgn   Region fields of each instruction and jumper adoption
 =============  ==================================================================
 
 Ports
@@ -301,15 +299,6 @@ with the reported target. A redirect for a joined instruction carries the FTQ in
 the older block, so the FTQ rewrites that entry and squashes the new block. A block that
 contributes no instruction of its own would never release its FTQ entry, which is why the empty
 case is reported.
-
-The check is split in two. ``lv_pd_check`` matches the slots and looks for the first four
-problems of the table at the instructions that start in the block and lie wholly in it, selects
-the first one and forms its reported fields, jumper adoption included (section 13). Its open
-vector marks the halfwords below the page limit and the first fault, without the joined and the
-straddling instruction. ``lv_align_f2`` checks those two itself, together with the slots that lie
-on them. The joined instruction comes first in program order and the straddling instruction
-last, so a problem of the joined instruction is reported ahead of the shared check, and one of
-the straddling instruction only when the shared check finds none.
 
 Faults
 ======

@@ -487,16 +487,14 @@ module lv_align (
   wire [             LV_FB_HW-1:0] lv_wr_ckpt_f2;
 
   // Region fields and the adopted jumper
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_wr_raw_target_f2;
   wire [             WR_RGN_W-1:0] lv_wr_rgn_f2;
+  wire [              LV_VA_W-1:0] lv_pd_raw_target_f2;
   wire                             lv_rgn_jumper_f2;
-  wire                             lv_rgn_adopt_f2;
-  wire [          LV_FB_END_W-1:0] lv_rgn_adopt_lo_f2;
-  wire [          LV_FB_END_W-1:0] lv_rgn_adopt_hi_f2;
-  wire [              LV_VA_W-1:0] lv_rgn_reconv_f2;
-  wire [              LV_VA_W-1:0] lv_rgn_other_f2;
   wire [             LV_FB_HW-1:0] lv_pos_cause_f2;
-  wire [             LV_FB_HW-1:0] lv_pos_jumper_f2;
+  wire [             LV_FB_HW-1:0] lv_pos_jal_f2;
   wire [             LV_FB_HW-1:0] lv_pos_br_f2;
+  wire [     LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
 
   // A block that cuts a held taken straddler writes nothing of its own
   wire                             lv_run_f2 = lv_active_f2 && !lv_miss_f2;
@@ -513,7 +511,7 @@ module lv_align (
   assign lv_pd_off_f2 = lv_cut_f2 ? lv_pend_off_f2 : lv_f2_pd_off_f2;
   assign lv_pd_rvc_f2 = lv_cut_f2 || lv_f2_pd_rvc_f2;
   assign lv_pd_cfi_f2 = lv_cut_f2 ? LV_CFI_NONE : lv_f2_pd_cfi_f2;
-  assign lv_pd_target_f2 = lv_cut_f2 ? lv_pend_next_f2 : lv_f2_pd_target_f2;
+  assign lv_pd_raw_target_f2 = lv_cut_f2 ? lv_pend_next_f2 : lv_f2_pd_target_f2;
 
   lv_align_f2 u_f2 (
       .lv_active_f2             (lv_run_f2),
@@ -528,11 +526,6 @@ module lv_align (
       .lv_target_f2             (lv_target_f2),
       .lv_slot_f2               (lv_slot_f2),
       .lv_rgn_jumper_f2         (lv_rgn_jumper_f2),
-      .lv_rgn_adopt_f2          (lv_rgn_adopt_f2),
-      .lv_rgn_adopt_lo_f2       (lv_rgn_adopt_lo_f2),
-      .lv_rgn_adopt_hi_f2       (lv_rgn_adopt_hi_f2),
-      .lv_rgn_reconv_f2         (lv_rgn_reconv_f2),
-      .lv_rgn_other_f2          (lv_rgn_other_f2),
       .lv_join_f2               (lv_join_f2),
       .lv_pend_pc_f2            (lv_pend_pc_f2),
       .lv_pend_idx_f2           (lv_pend_idx_f2),
@@ -548,7 +541,6 @@ module lv_align (
       .lv_pd_rvc_f2             (lv_f2_pd_rvc_f2),
       .lv_pd_cfi_f2             (lv_f2_pd_cfi_f2),
       .lv_pd_target_f2          (lv_f2_pd_target_f2),
-      .lv_pd_jumper_f2          (lv_pd_jumper_f2),
       .lv_wr_valid_f2           (lv_wr_valid_f2),
       .lv_wr_order_f2           (lv_wr_order_f2),
       .lv_wr_pc_f2              (lv_wr_pc_f2),
@@ -557,13 +549,14 @@ module lv_align (
       .lv_wr_ftq_idx_f2         (lv_wr_ftq_idx_f2),
       .lv_wr_blk_end_f2         (lv_wr_blk_end_f2),
       .lv_wr_pred_taken_f2      (lv_wr_pred_taken_f2),
-      .lv_wr_pred_target_f2     (lv_wr_pred_target_f2),
+      .lv_wr_pred_target_f2     (lv_wr_raw_target_f2),
       .lv_wr_br_slot_f2         (lv_wr_br_slot_f2),
       .lv_wr_flt_f2             (lv_wr_flt_f2),
       .lv_wr_ckpt_f2            (lv_wr_ckpt_f2),
       .lv_pos_cause_f2          (lv_pos_cause_f2),
-      .lv_pos_jumper_f2         (lv_pos_jumper_f2),
+      .lv_pos_jal_f2            (lv_pos_jal_f2),
       .lv_pos_br_f2             (lv_pos_br_f2),
+      .lv_pos_target_f2         (lv_pos_target_f2),
       .lv_stop_set_f2           (lv_stop_set_f2),
       .lv_pend_set_f2           (lv_pend_set_f2),
       .lv_pend_pc_set_f2        (lv_pend_pc_set_f2),
@@ -582,35 +575,36 @@ module lv_align (
   wire [LV_DISP_N*LV_PRED_RGN_W-1:0] lv_ib_rgn;
 
   lv_align_rgn u_rgn (
-      .clk               (clk),
-      .lv_load_f1        (lv_load_f1),
-      .lv_rgn_valid_f1   (lv_rgn_valid_f1),
-      .lv_rgn_entry_f1   (lv_rgn_entry_f1),
-      .lv_rgn_guard_f1   (lv_rgn_guard_f1),
-      .lv_rgn_goff_f1    (lv_rgn_goff_f1),
-      .lv_rgn_jumper_f1  (lv_rgn_jumper_f1 && !lv_tail_f1),
-      .lv_rgn_joff_f1    (lv_rgn_joff_f1),
-      .lv_rgn_adopt_f1   (lv_rgn_adopt_f1),
-      .lv_rgn_adopt_lo_f1(lv_rgn_adopt_lo_f1),
-      .lv_rgn_adopt_hi_f1(lv_rgn_adopt_hi_f1),
-      .lv_rgn_reconv_f1  (lv_rgn_reconv_f1),
-      .lv_rgn_target_f1  (lv_rgn_target_f1),
-      .lv_rgn_gpc_f1     (lv_rgn_gpc_f1),
-      .lv_rgn_type3_f1   (lv_rgn_type3_f1),
-      .lv_rgn_grvc_f1    (lv_rgn_grvc_f1),
-      .lv_join_f2        (lv_join_f2),
-      .lv_join_guard_f2  (lv_pend_guard_f2),
-      .lv_guard_at_f2    (lv_guard_at_f2),
-      .lv_rgn_jumper_f2  (lv_rgn_jumper_f2),
-      .lv_rgn_adopt_f2   (lv_rgn_adopt_f2),
-      .lv_rgn_adopt_lo_f2(lv_rgn_adopt_lo_f2),
-      .lv_rgn_adopt_hi_f2(lv_rgn_adopt_hi_f2),
-      .lv_rgn_reconv_f2  (lv_rgn_reconv_f2),
-      .lv_rgn_other_f2   (lv_rgn_other_f2),
-      .lv_pos_cause_f2   (lv_pos_cause_f2),
-      .lv_pos_jumper_f2  (lv_pos_jumper_f2),
-      .lv_pos_br_f2      (lv_pos_br_f2),
-      .lv_wr_rgn_f2      (lv_wr_rgn_f2)
+      .clk                 (clk),
+      .lv_load_f1          (lv_load_f1),
+      .lv_rgn_valid_f1     (lv_rgn_valid_f1),
+      .lv_rgn_entry_f1     (lv_rgn_entry_f1),
+      .lv_rgn_guard_f1     (lv_rgn_guard_f1),
+      .lv_rgn_goff_f1      (lv_rgn_goff_f1),
+      .lv_rgn_jumper_f1    (lv_rgn_jumper_f1 && !lv_tail_f1),
+      .lv_rgn_joff_f1      (lv_rgn_joff_f1),
+      .lv_rgn_adopt_f1     (lv_rgn_adopt_f1),
+      .lv_rgn_adopt_lo_f1  (lv_rgn_adopt_lo_f1),
+      .lv_rgn_adopt_hi_f1  (lv_rgn_adopt_hi_f1),
+      .lv_rgn_reconv_f1    (lv_rgn_reconv_f1),
+      .lv_rgn_target_f1    (lv_rgn_target_f1),
+      .lv_rgn_gpc_f1       (lv_rgn_gpc_f1),
+      .lv_rgn_type3_f1     (lv_rgn_type3_f1),
+      .lv_rgn_grvc_f1      (lv_rgn_grvc_f1),
+      .lv_join_f2          (lv_join_f2),
+      .lv_join_guard_f2    (lv_pend_guard_f2),
+      .lv_guard_at_f2      (lv_guard_at_f2),
+      .lv_rgn_jumper_f2    (lv_rgn_jumper_f2),
+      .lv_pos_cause_f2     (lv_pos_cause_f2),
+      .lv_pos_jal_f2       (lv_pos_jal_f2),
+      .lv_pos_br_f2        (lv_pos_br_f2),
+      .lv_pos_target_f2    (lv_pos_target_f2),
+      .lv_pd_raw_target_f2 (lv_pd_raw_target_f2),
+      .lv_pd_target_f2     (lv_pd_target_f2),
+      .lv_pd_jumper_f2     (lv_pd_jumper_f2),
+      .lv_wr_raw_target_f2 (lv_wr_raw_target_f2),
+      .lv_wr_pred_target_f2(lv_wr_pred_target_f2),
+      .lv_wr_rgn_f2        (lv_wr_rgn_f2)
   );
 
   // =========================================================================

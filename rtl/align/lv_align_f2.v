@@ -15,11 +15,6 @@ module lv_align_f2 (
     lv_target_f2,
     lv_slot_f2,
     lv_rgn_jumper_f2,
-    lv_rgn_adopt_f2,
-    lv_rgn_adopt_lo_f2,
-    lv_rgn_adopt_hi_f2,
-    lv_rgn_reconv_f2,
-    lv_rgn_other_f2,
     lv_join_f2,
     lv_pend_pc_f2,
     lv_pend_idx_f2,
@@ -35,7 +30,6 @@ module lv_align_f2 (
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
     lv_pd_target_f2,
-    lv_pd_jumper_f2,
     lv_wr_valid_f2,
     lv_wr_order_f2,
     lv_wr_pc_f2,
@@ -49,8 +43,9 @@ module lv_align_f2 (
     lv_wr_flt_f2,
     lv_wr_ckpt_f2,
     lv_pos_cause_f2,
-    lv_pos_jumper_f2,
+    lv_pos_jal_f2,
     lv_pos_br_f2,
+    lv_pos_target_f2,
     lv_stop_set_f2,
     lv_pend_set_f2,
     lv_pend_pc_set_f2,
@@ -85,13 +80,6 @@ module lv_align_f2 (
   input wire [LV_FB_SLOTS*LV_SI_W-1:0] lv_slot_f2;
   input wire lv_rgn_jumper_f2;
 
-  // Jumper adoption fields of the block's region
-  input wire lv_rgn_adopt_f2;
-  input wire [LV_FB_END_W-1:0] lv_rgn_adopt_lo_f2;
-  input wire [LV_FB_END_W-1:0] lv_rgn_adopt_hi_f2;
-  input wire [LV_VA_W-1:0] lv_rgn_reconv_f2;
-  input wire [LV_VA_W-1:0] lv_rgn_other_f2;
-
   // Straddling instruction left over from the previous block
   input wire lv_join_f2;
   input wire [LV_VA_W-1:0] lv_pend_pc_f2;
@@ -110,7 +98,6 @@ module lv_align_f2 (
   output reg lv_pd_rvc_f2;
   output reg [LV_CFI_W-1:0] lv_pd_cfi_f2;
   output reg [LV_VA_W-1:0] lv_pd_target_f2;
-  output wire lv_pd_jumper_f2;
 
   // Buffer write, one entry for each halfword position
   output wire [LV_FB_HW-1:0] lv_wr_valid_f2;
@@ -126,10 +113,11 @@ module lv_align_f2 (
   output wire [LV_FB_HW*LV_FLT_W-1:0] lv_wr_flt_f2;
   output wire [LV_FB_HW-1:0] lv_wr_ckpt_f2;
 
-  // Redirect cause, adopted jumper and branches by position
+  // Redirect cause, direct jumps and encoded targets by position
   output wire [LV_FB_HW-1:0] lv_pos_cause_f2;
-  output wire [LV_FB_HW-1:0] lv_pos_jumper_f2;
+  output wire [LV_FB_HW-1:0] lv_pos_jal_f2;
   output wire [LV_FB_HW-1:0] lv_pos_br_f2;
+  output wire [LV_FB_HW*LV_VA_W-1:0] lv_pos_target_f2;
 
   // State for the next block
   output wire lv_stop_set_f2;
@@ -181,10 +169,7 @@ module lv_align_f2 (
   wire [   HW-1:0] lv_one_f2;
   wire [HW*32-1:0] lv_insn_f2;
   wire [ HW*3-1:0] lv_cfi_f2;
-  // The check takes the types, and only the joined position reads its flag
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   HW-1:0] lv_direct_f2;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [   HW-1:0] lv_branch_f2;
   wire [   HW-1:0] lv_ckpt_f2;
   wire [HW*64-1:0] lv_ipc_f2;
@@ -336,77 +321,14 @@ module lv_align_f2 (
   wire [HW-1:0] lv_own_start_f2 = lv_start_f2 & lv_own_f2;
 
   // =========================================================================
-  // Predecode check
+  // Branch slot check
   // =========================================================================
 
-  // A straddler and a joined instruction are checked here, the instructions
-  // that lie wholly in the block by the shared check
-  wire [HW-1:0] lv_open_f2;
-  wire [HW-1:0] lv_lim_below_f2;
-
-  generate
-    for (gi = 0; gi < HW; gi = gi + 1) begin : g_open
-      assign lv_lim_below_f2[gi] = (gi < lv_lim_f2);
-    end
-  endgenerate
-
-  assign lv_open_f2 = lv_lim_below_f2 & lv_region_f2 & ~lv_split_f2 & lv_own_f2;
-
-  wire                    lv_chk_valid_f2;
-  wire [          HW-1:0] lv_chk_report_f2;
-  wire [          HW-1:0] lv_chk_keep_f2;
-  wire [  LV_FB_HW_W-1:0] lv_chk_off_f2;
-  wire                    lv_chk_rvc_f2;
-  wire [    LV_CFI_W-1:0] lv_chk_cfi_f2;
-  wire [     LV_VA_W-1:0] lv_chk_target_f2;
-  wire [          HW-1:0] lv_chk_jumper_f2;
-  wire [HW*LV_SLOT_W-1:0] lv_chk_br_slot_f2;
-  wire [          HW-1:0] lv_chk_taken_f2;
-  wire [          HW-1:0] lv_chk_redirect_taken_f2;
-  wire [  HW*LV_VA_W-1:0] lv_chk_redirect_target_f2;
-  wire                    lv_tgt_bad_f2;
-
-  lv_pd_check u_check (
-      .lv_pdc_pc             (lv_pc_f2),
-      .lv_pdc_start          (lv_own_start_f2 & ~lv_split_f2),
-      .lv_pdc_open           (lv_open_f2),
-      .lv_pdc_rvc            (lv_is16_f2),
-      .lv_pdc_cfi            (lv_cfi_f2),
-      .lv_pdc_enc            (lv_enc_f2),
-      .lv_pdc_end            (lv_end_f2),
-      .lv_pdc_taken          (lv_taken_f2),
-      .lv_pdc_tslot          (lv_tslot_f2),
-      .lv_pdc_target         (lv_target_f2),
-      .lv_pdc_slot           (lv_slot_f2),
-      .lv_pdc_subst          (lv_rgn_jumper_f2),
-      .lv_pdc_adopt          (lv_rgn_adopt_f2),
-      .lv_pdc_adopt_lo       (lv_rgn_adopt_lo_f2),
-      .lv_pdc_adopt_hi       (lv_rgn_adopt_hi_f2),
-      .lv_pdc_reconv         (lv_rgn_reconv_f2),
-      .lv_pdc_other          (lv_rgn_other_f2),
-      .lv_pdc_valid          (lv_chk_valid_f2),
-      .lv_pdc_report         (lv_chk_report_f2),
-      .lv_pdc_keep           (lv_chk_keep_f2),
-      .lv_pdc_off            (lv_chk_off_f2),
-      .lv_pdc_rep_rvc        (lv_chk_rvc_f2),
-      .lv_pdc_rep_cfi        (lv_chk_cfi_f2),
-      .lv_pdc_rep_target     (lv_chk_target_f2),
-      .lv_pdc_jumper         (lv_chk_jumper_f2),
-      .lv_pdc_br_slot        (lv_chk_br_slot_f2),
-      .lv_pdc_pred_taken     (lv_chk_taken_f2),
-      .lv_pdc_redirect_taken (lv_chk_redirect_taken_f2),
-      .lv_pdc_redirect_target(lv_chk_redirect_target_f2),
-      .lv_pdc_bad_target     (lv_tgt_bad_f2)
-  );
-
-  // =========================================================================
-  // Straddling instruction
-  // =========================================================================
-
+  reg [HW-1:0] lv_match_f2[0:LV_FB_SLOTS-1];
+  reg [HW-1:0] lv_slot_prob_f2;
   reg [LV_FB_SLOTS-1:0] lv_defer_f2;
   reg [LV_FB_SLOTS-1:0] lv_defer_taken_f2;
   reg [LV_FB_SLOTS-1:0] lv_special_f2;
-  reg [LV_FB_SLOTS-1:0] lv_slot_zero_f2;
   integer j;
 
   // The FTQ fetches the rest of a block whose taken slot straddles its last
@@ -414,122 +336,145 @@ module lv_align_f2 (
   wire lv_tail_next_f2 = (lv_end_f2 == LV_FB_HW[4:0] + 5'd1);
 
   always @(*) begin
+    lv_slot_prob_f2 = {HW{1'b0}};
     for (j = 0; j < LV_FB_SLOTS; j = j + 1) begin : slot_check
-      reg       lv_slot_valid_f2;
-      reg [3:0] lv_slot_off_f2;
-      reg       lv_slot_rvc_f2;
+      reg       lv_chk_valid_f2;
+      reg [3:0] lv_chk_off_f2;
+      reg [2:0] lv_chk_cfi_f2;
+      reg       lv_chk_rvc_f2;
       reg       lv_checked_f2;
       reg       lv_at_split_f2;
+      reg       lv_at_start_f2;
       reg       lv_ends_f2;
+      reg       lv_bad_f2;
+      reg [3:0] lv_cover_f2;
 
-      lv_slot_valid_f2 = lv_slot_f2[j*LV_SI_W+LV_SI_VALID];
-      lv_slot_off_f2 = lv_slot_f2[j*LV_SI_W+LV_SI_OFF_LO+:4];
-      lv_slot_rvc_f2 = lv_slot_f2[j*LV_SI_W+LV_SI_RVC];
+      lv_chk_valid_f2 = lv_slot_f2[j*LV_SI_W+LV_SI_VALID];
+      lv_chk_off_f2   = lv_slot_f2[j*LV_SI_W+LV_SI_OFF_LO+:4];
+      lv_chk_cfi_f2   = lv_slot_f2[j*LV_SI_W+LV_SI_CFI_LO+:3];
+      lv_chk_rvc_f2   = lv_slot_f2[j*LV_SI_W+LV_SI_RVC];
 
-      lv_checked_f2 = lv_slot_valid_f2 && ({1'b0, lv_slot_off_f2} < lv_end_f2) &&
-          ({1'b0, lv_slot_off_f2} < lv_lim_f2) && lv_region_f2[lv_slot_off_f2];
-      lv_at_split_f2 = lv_split_f2[lv_slot_off_f2];
+      for (i = 0; i < HW; i = i + 1) begin
+        lv_match_f2[j][i] = lv_chk_valid_f2 && (lv_chk_off_f2 == i[3:0]) &&
+            lv_own_start_f2[i] && !lv_split_f2[i] && (lv_cfi_f2[3*i+:3] == lv_chk_cfi_f2) &&
+            (lv_is16_f2[i] == lv_chk_rvc_f2);
+      end
+
+      lv_checked_f2 = lv_chk_valid_f2 && ({1'b0, lv_chk_off_f2} < lv_end_f2) &&
+          ({1'b0, lv_chk_off_f2} < lv_lim_f2) && lv_region_f2[lv_chk_off_f2];
+      lv_at_split_f2 = lv_split_f2[lv_chk_off_f2];
+      lv_at_start_f2 = lv_own_start_f2[lv_chk_off_f2];
       lv_ends_f2 = lv_taken_f2 && (lv_tslot_f2 == j[0]);
 
       // A short slot on a straddling instruction, or a taken one whose rest
       // is not fetched, can not be checked until the next block, so the block
       // is cut at the straddle instead.
       lv_special_f2[j] = lv_checked_f2 && lv_at_split_f2 &&
-          ((lv_ends_f2 && !lv_tail_next_f2) || lv_slot_rvc_f2);
-      lv_defer_f2[j] = lv_checked_f2 && lv_at_split_f2 && !lv_slot_rvc_f2 &&
+          ((lv_ends_f2 && !lv_tail_next_f2) || lv_chk_rvc_f2);
+      lv_defer_f2[j] = lv_checked_f2 && lv_at_split_f2 && !lv_chk_rvc_f2 &&
           (!lv_ends_f2 || lv_tail_next_f2);
       lv_defer_taken_f2[j] = lv_defer_f2[j] && lv_ends_f2;
+      lv_bad_f2 = lv_checked_f2 && !lv_at_split_f2 && !(|lv_match_f2[j]);
 
-      // A slot on the second half of a joined instruction matches nothing
-      lv_slot_zero_f2[j] = lv_checked_f2 && (lv_slot_off_f2 == 4'd0);
+      lv_cover_f2 = (lv_at_start_f2 || (lv_chk_off_f2 == 4'd0)) ? lv_chk_off_f2 :
+          lv_chk_off_f2 - 4'd1;
+      if (lv_bad_f2 || lv_special_f2[j]) begin
+        lv_slot_prob_f2[lv_cover_f2] = 1'b1;
+      end
     end
   end
 
-  wire [HW-1:0] lv_split_at_f2 = lv_good_f2 & lv_split_f2;
-  wire lv_split_prob_f2 = (|lv_special_f2) ||
-      ((|lv_split_at_f2) && lv_taken_f2 && !(|lv_defer_taken_f2));
-
-  // Held straddler, reported one halfword long up to the page or block limit
-  wire [OFS_W-1:0] lv_split_step_f2 = {{(OFS_W - 6) {1'b0}}, lv_lim_f2, 1'b0};
-  wire [LV_VA_W-1:0] lv_split_target_f2 = add_short(
-      lv_pc_f2, lv_pc_hi_inc_f2, lv_pc_hi_dec_f2, lv_split_step_f2
-  );
-  wire [LV_FB_HW_W-1:0] lv_split_off_f2 = lv_lim_f2[3:0] - 4'd1;
-
-  // =========================================================================
-  // Joined instruction
-  // =========================================================================
-
-  // A joined straddler that ended its own block is taken when it still has
-  // the held slot's type
+  // Predicted-taken instruction and its target. A joined straddler that
+  // ended its own block is taken when it still has the held slot's type.
   wire lv_pt_join_f2 = lv_join_f2 && lv_pend_taken_f2 && lv_pend_slot_valid_f2 &&
       (lv_cfi_f2[2:0] == lv_pend_slot_cfi_f2);
+  wire [HW-1:0] lv_pt_f2 = (lv_taken_f2 ? (lv_tslot_f2 ? lv_match_f2[1] : lv_match_f2[0]) :
+      {HW{1'b0}}) | {{(HW - 1) {1'b0}}, lv_pt_join_f2};
+  wire [3:0] lv_toff_f2 = lv_tslot_f2 ? lv_slot_f2[LV_SI_W+LV_SI_OFF_LO+:4] :
+      lv_slot_f2[LV_SI_OFF_LO+:4];
+  // The taken slot of a flagged jumper carries its substituted target
+  wire lv_tgt_bad_f2 = !lv_rgn_jumper_f2 && (lv_enc_f2[64*lv_toff_f2+:64] != lv_target_f2);
+
+  // =========================================================================
+  // First problem of the block
+  // =========================================================================
+
+  reg [HW-1:0] lv_prob_f2;
+  reg [HW-1:0] lv_upto_f2;
+  reg [HW-1:0] lv_later_f2;
+  reg [HW*3-1:0] lv_rep_cfi_f2;
+  reg [HW*64-1:0] lv_rep_tgt_f2;
+  reg [HW-1:0] lv_rep_rvc_f2;
 
   // The rest of a taken straddler's block keeps nothing of its own
   wire lv_first_extra_f2 = lv_join_f2 && lv_good_f2[0] &&
       ((lv_pend_slot_valid_f2 && (lv_cfi_f2[2:0] != lv_pend_slot_cfi_f2)) ||
        (!(|lv_kept_f2[HW-1:1]) && !lv_pend_taken_f2));
 
-  wire lv_join_prob_f2 = lv_join_f2 && ((|lv_slot_zero_f2) || lv_first_extra_f2 ||
-      (lv_good_f2[0] && lv_direct_f2[0] && !lv_pt_join_f2) ||
-      (lv_good_f2[0] && lv_pt_join_f2 && (lv_direct_f2[0] || lv_branch_f2[0]) && lv_tgt_bad_f2));
-
-  wire [2:0] lv_join_cfi_f2 = (lv_direct_f2[0] || lv_pt_join_f2) ? lv_cfi_f2[2:0] : LV_CFI_NONE;
-  wire [OFS_W-1:0] lv_join_step_f2 = 22'd2;
-  wire [LV_VA_W-1:0] lv_join_target_f2 = (lv_direct_f2[0] || (lv_pt_join_f2 && lv_branch_f2[0])) ?
-      lv_enc_f2[63:0] : lv_pt_join_f2 ? lv_target_f2 :
-      add_short(
-      lv_pc_f2, lv_pc_hi_inc_f2, lv_pc_hi_dec_f2, lv_join_step_f2
-  );
-
-  // =========================================================================
-  // First problem of the block
-  // =========================================================================
-
-  // The joined instruction comes first in program order and the held
-  // straddler last, and the reported fields are zero without a live block,
-  // whose payload may be stale
-  wire lv_sel_join_f2 = lv_active_f2 && lv_join_prob_f2;
-  wire lv_sel_check_f2 = lv_active_f2 && !lv_join_prob_f2 && lv_chk_valid_f2;
-  wire lv_sel_split_f2 = lv_active_f2 && !lv_join_prob_f2 && !lv_chk_valid_f2 && lv_split_prob_f2;
-
-  wire lv_join_taken_f2 = lv_sel_join_f2 ? (lv_join_cfi_f2 != LV_CFI_NONE) : lv_pt_join_f2;
-
-  wire [HW-1:0] lv_cause_f2 = {{(HW - 1) {1'b0}}, lv_sel_join_f2} |
-      ({HW{lv_sel_check_f2}} & lv_chk_report_f2) | ({HW{lv_sel_split_f2}} & lv_split_at_f2);
-  wire [HW-1:0] lv_upto_f2 = lv_join_prob_f2 ? {{(HW - 1) {1'b0}}, 1'b1} : lv_chk_keep_f2;
-  reg [HW-1:0] lv_later_f2;
-
-  // Kept instructions after each position, as ORs over the other positions
   always @(*) begin
+    for (i = 0; i < HW; i = i + 1) begin : position
+      reg             lv_whole_f2;
+      reg             lv_use_enc_f2;
+      reg [     63:0] lv_fall_f2;
+      reg [OFS_W-1:0] lv_fall_step_f2;
+
+      lv_whole_f2 = lv_good_f2[i] && !lv_split_f2[i];
+      lv_prob_f2[i] = lv_slot_prob_f2[i] ||
+          (lv_good_f2[i] && lv_split_f2[i] && lv_taken_f2 && !(|lv_defer_taken_f2)) ||
+          (lv_whole_f2 && lv_direct_f2[i] && !lv_pt_f2[i]) ||
+          (lv_whole_f2 && lv_pt_f2[i] && (lv_direct_f2[i] || lv_branch_f2[i]) && lv_tgt_bad_f2) ||
+          (lv_whole_f2 && !lv_one_f2[i] && (i + 2 > lv_end_f2)) ||
+          ((i == 0) && lv_first_extra_f2);
+
+
+      // Report fields of the instruction at this position
+      lv_fall_step_f2 = {{(OFS_W - 5) {1'b0}}, i[3:0], 1'b0} +
+          ((lv_one_f2[i] || lv_split_f2[i]) ? 22'd2 : 22'd4);
+      lv_fall_f2 = add_short(lv_pc_f2, lv_pc_hi_inc_f2, lv_pc_hi_dec_f2, lv_fall_step_f2);
+      lv_use_enc_f2 = !lv_split_f2[i] && (lv_direct_f2[i] || (lv_pt_f2[i] && lv_branch_f2[i]));
+      if (!lv_split_f2[i] && (lv_direct_f2[i] || lv_pt_f2[i])) begin
+        lv_rep_cfi_f2[3*i+:3] = lv_cfi_f2[3*i+:3];
+      end else begin
+        lv_rep_cfi_f2[3*i+:3] = LV_CFI_NONE;
+      end
+      if (lv_use_enc_f2) begin
+        lv_rep_tgt_f2[64*i+:64] = lv_enc_f2[64*i+:64];
+      end else if (!lv_split_f2[i] && lv_pt_f2[i]) begin
+        lv_rep_tgt_f2[64*i+:64] = lv_target_f2;
+      end else begin
+        lv_rep_tgt_f2[64*i+:64] = lv_fall_f2;
+      end
+
+      // A straddler cut at the block end is reported one halfword long
+      lv_rep_rvc_f2[i] = lv_own_f2[i] && (lv_is16_f2[i] || lv_split_f2[i]);
+    end
+
+    // Positions before the first problem, and kept instructions after each
+    // position, as ORs over the other positions
+    for (i = 0; i < HW; i = i + 1) begin
+      lv_upto_f2[i] = !(|(lv_prob_f2 & ((1 << i) - 1)));
+    end
     for (i = 0; i < HW; i = i + 1) begin
       lv_later_f2[i] = |(lv_cut_f2 & lv_upto_f2 & ~((2 << i) - 1));
     end
   end
 
+  // Reported fields are zero without a live block, whose payload may be stale
+  wire [HW-1:0] lv_cause_f2 = lv_active_f2 ? (lv_prob_f2 & lv_upto_f2) : {HW{1'b0}};
+  wire          lv_any_prob_f2 = |lv_prob_f2;
   wire [HW-1:0] lv_final_f2 = lv_cut_f2 & lv_upto_f2;
   wire [HW-1:0] lv_hold_f2 = lv_final_f2 & lv_split_f2 & ~lv_fault_f2;
   wire [HW-1:0] lv_emit_f2 = lv_active_f2 ? (lv_final_f2 & ~lv_hold_f2) : {HW{1'b0}};
 
-  assign lv_pd_valid_f2 = lv_active_f2 && (lv_join_prob_f2 || lv_chk_valid_f2 || lv_split_prob_f2);
-  assign lv_pd_idx_f2 = lv_sel_join_f2 ? lv_pend_idx_f2 : lv_idx_f2;
-  assign lv_pd_jumper_f2 = lv_sel_check_f2 && (|lv_chk_jumper_f2);
+  assign lv_pd_valid_f2   = lv_active_f2 && lv_any_prob_f2;
 
-  always @(*) begin
-    lv_pd_off_f2 = ({4{lv_sel_join_f2}} & lv_pend_off_f2) | ({4{lv_sel_check_f2}} & lv_chk_off_f2) |
-        ({4{lv_sel_split_f2}} & lv_split_off_f2);
-    lv_pd_rvc_f2 = (lv_sel_check_f2 && lv_chk_rvc_f2) || lv_sel_split_f2;
-    lv_pd_cfi_f2 = ({3{lv_sel_join_f2}} & lv_join_cfi_f2) | ({3{lv_sel_check_f2}} & lv_chk_cfi_f2);
-    lv_pd_target_f2 = ({64{lv_sel_join_f2}} & lv_join_target_f2) |
-        ({64{lv_sel_check_f2}} & lv_chk_target_f2) | ({64{lv_sel_split_f2}} & lv_split_target_f2);
-  end
-
-  // Region fields need the cause, the adopted jumper and the branches by
-  // position
+  // Jumper adoption is decided by position, next to the predecode
   assign lv_pos_cause_f2  = lv_cause_f2;
-  assign lv_pos_jumper_f2 = lv_chk_jumper_f2;
+  assign lv_pos_target_f2 = lv_enc_f2;
   generate
-    for (gi = 0; gi < HW; gi = gi + 1) begin : g_br
+    for (gi = 0; gi < HW; gi = gi + 1) begin : g_jal
+      assign lv_pos_jal_f2[gi] = lv_own_f2[gi] && !lv_split_f2[gi] &&
+          (lv_cfi_f2[3*gi+:3] == LV_CFI_JAL);
       assign lv_pos_br_f2[gi] = lv_own_f2[gi] && !lv_split_f2[gi] && lv_branch_f2[gi];
     end
   endgenerate
@@ -537,6 +482,23 @@ module lv_align_f2 (
   // The emitted instructions are the first ones of the cut vector, because
   // the first problem and a held straddler only ever remove its tail
   assign lv_wr_order_f2 = lv_cut_f2;
+  assign lv_pd_idx_f2   = (lv_cause_f2[0] && lv_join_f2) ? lv_pend_idx_f2 : lv_idx_f2;
+
+  // At most one position causes the redirect, so its fields are ORed in
+  // rather than chained through priority selects
+  always @(*) begin
+    lv_pd_off_f2 = 4'd0;
+    lv_pd_rvc_f2 = 1'b0;
+    lv_pd_cfi_f2 = LV_CFI_NONE;
+    lv_pd_target_f2 = 64'd0;
+    for (i = 0; i < HW; i = i + 1) begin
+      lv_pd_off_f2 = lv_pd_off_f2 |
+          ({4{lv_cause_f2[i]}} & (((i == 0) && lv_join_f2) ? lv_pend_off_f2 : i[3:0]));
+      lv_pd_rvc_f2 = lv_pd_rvc_f2 | (lv_cause_f2[i] && lv_rep_rvc_f2[i]);
+      lv_pd_cfi_f2 = lv_pd_cfi_f2 | ({3{lv_cause_f2[i]}} & lv_rep_cfi_f2[3*i+:3]);
+      lv_pd_target_f2 = lv_pd_target_f2 | ({64{lv_cause_f2[i]}} & lv_rep_tgt_f2[64*i+:64]);
+    end
+  end
 
   // =========================================================================
   // Buffer write
@@ -546,9 +508,8 @@ module lv_align_f2 (
     for (gi = 0; gi < HW; gi = gi + 1) begin : g_wr
       wire lv_joined_f2 = (gi == 0) && lv_join_f2;
       wire lv_pend_hit_f2 = lv_pend_slot_valid_f2 && (lv_cfi_f2[2:0] == lv_pend_slot_cfi_f2);
-      wire lv_taken_out_f2 = !lv_fault_f2[gi] && (lv_joined_f2 ? lv_join_taken_f2 :
-          lv_cause_f2[gi] ? (!lv_split_f2[gi] && lv_chk_redirect_taken_f2[gi]) :
-          lv_chk_taken_f2[gi]);
+      wire lv_taken_out_f2 = !lv_fault_f2[gi] && (lv_cause_f2[gi] ?
+          (lv_rep_cfi_f2[3*gi+:3] != LV_CFI_NONE) : lv_pt_f2[gi]);
 
       assign lv_wr_valid_f2[gi] = lv_emit_f2[gi];
       assign lv_wr_pc_f2[64*gi+:64] = lv_ipc_f2[64*gi+:64];
@@ -565,11 +526,11 @@ module lv_align_f2 (
       );
 
       assign lv_wr_pred_target_f2[64*gi+:64] = lv_fault_f2[gi] ? lv_tval_f2 :
-          !lv_taken_out_f2 ? 64'd0 : !lv_cause_f2[gi] ? lv_target_f2 :
-          lv_joined_f2 ? lv_join_target_f2 : lv_chk_redirect_target_f2[64*gi+:64];
+          !lv_taken_out_f2 ? 64'd0 :
+          lv_cause_f2[gi] ? lv_rep_tgt_f2[64*gi+:64] : lv_target_f2;
       assign lv_wr_br_slot_f2[2*gi+:2] = lv_fault_f2[gi] ? LV_SLOT_NONE : lv_joined_f2 ?
           (lv_pend_hit_f2 ? {1'b0, lv_pend_slot_f2} : LV_SLOT_NONE) :
-          lv_chk_br_slot_f2[2*gi+:2];
+          lv_match_f2[0][gi] ? LV_SLOT_0 : lv_match_f2[1][gi] ? LV_SLOT_1 : LV_SLOT_NONE;
       assign lv_wr_flt_f2[2*gi+:2] = lv_fault_f2[gi] ? lv_flt_f2 : LV_FLT_NONE;
       assign lv_wr_ckpt_f2[gi] = lv_ckpt_f2[gi] && !lv_fault_f2[gi];
     end

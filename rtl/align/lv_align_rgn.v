@@ -23,14 +23,15 @@ module lv_align_rgn (
     lv_join_guard_f2,
     lv_guard_at_f2,
     lv_rgn_jumper_f2,
-    lv_rgn_adopt_f2,
-    lv_rgn_adopt_lo_f2,
-    lv_rgn_adopt_hi_f2,
-    lv_rgn_reconv_f2,
-    lv_rgn_other_f2,
     lv_pos_cause_f2,
-    lv_pos_jumper_f2,
+    lv_pos_jal_f2,
     lv_pos_br_f2,
+    lv_pos_target_f2,
+    lv_pd_raw_target_f2,
+    lv_pd_target_f2,
+    lv_pd_jumper_f2,
+    lv_wr_raw_target_f2,
+    lv_wr_pred_target_f2,
     lv_wr_rgn_f2
 );
 
@@ -68,14 +69,15 @@ module lv_align_rgn (
   input wire lv_join_guard_f2;
   output wire [HW-1:0] lv_guard_at_f2;
   output wire lv_rgn_jumper_f2;
-  output wire lv_rgn_adopt_f2;
-  output wire [END_W-1:0] lv_rgn_adopt_lo_f2;
-  output wire [END_W-1:0] lv_rgn_adopt_hi_f2;
-  output wire [LV_VA_W-1:0] lv_rgn_reconv_f2;
-  output wire [LV_VA_W-1:0] lv_rgn_other_f2;
   input wire [HW-1:0] lv_pos_cause_f2;
-  input wire [HW-1:0] lv_pos_jumper_f2;
+  input wire [HW-1:0] lv_pos_jal_f2;
   input wire [HW-1:0] lv_pos_br_f2;
+  input wire [HW*LV_VA_W-1:0] lv_pos_target_f2;
+  input wire [LV_VA_W-1:0] lv_pd_raw_target_f2;
+  output wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_jumper_f2;
+  input wire [HW*LV_VA_W-1:0] lv_wr_raw_target_f2;
+  output wire [HW*LV_VA_W-1:0] lv_wr_pred_target_f2;
   output wire [HW*LV_PRED_RGN_W-1:0] lv_wr_rgn_f2;
 
   // ===========================================================================
@@ -151,14 +153,17 @@ module lv_align_rgn (
   wire [LV_VA_W-1:0] lv_other = lv_type3_q ? lv_fall : lv_target_q;
 
   // ===========================================================================
-  // Adoption fields for the predecode check
+  // Adoption of a direct jump to the reconvergence point
   // ===========================================================================
 
-  assign lv_rgn_adopt_f2    = lv_valid_q && lv_adopt_q;
-  assign lv_rgn_adopt_lo_f2 = lv_lo_q;
-  assign lv_rgn_adopt_hi_f2 = lv_hi_q;
-  assign lv_rgn_reconv_f2   = lv_reconv_q;
-  assign lv_rgn_other_f2    = lv_other;
+  // Each position compares its own encoded target with the reconvergence
+  // point, so only the redirect cause remains behind the predecode.
+  wire [HW-1:0] lv_fit;
+  wire [HW-1:0] lv_adopt_at = lv_fit & lv_pos_cause_f2;
+  wire lv_adopt = |lv_adopt_at;
+
+  assign lv_pd_jumper_f2 = lv_adopt;
+  assign lv_pd_target_f2 = lv_adopt ? lv_other : lv_pd_raw_target_f2;
 
   // ===========================================================================
   // Fields of each instruction
@@ -170,7 +175,6 @@ module lv_align_rgn (
       wire lv_joined = (gi == 0) && lv_join_f2;
       wire lv_redirect = lv_pos_cause_f2[gi] && !lv_joined;
       wire lv_flag_jumper = lv_jumper_q && (lv_joff_q == gi[OFF_W-1:0]) && !lv_redirect;
-      wire lv_adopt_at = lv_pos_cause_f2[gi] && lv_pos_jumper_f2[gi];
 
       // The guard slot is dropped when predecode finds no conditional branch
       // there (code rewritten under FENCE.I), or redirects at it, because the
@@ -184,6 +188,13 @@ module lv_align_rgn (
       wire lv_flag_joined = lv_joined && lv_join_guard_f2 && !lv_pos_cause_f2[gi];
       assign lv_guard_at_f2[gi] = lv_valid_q && lv_at_guard;
 
+      assign lv_fit[gi] = lv_valid_q && lv_adopt_q && lv_pos_jal_f2[gi] &&
+          ({1'b0, gi[OFF_W-1:0]} >= lv_lo_q) && ({1'b0, gi[OFF_W-1:0]} < lv_hi_q) &&
+          (lv_pos_target_f2[gi*LV_VA_W+:LV_VA_W] == lv_reconv_q);
+
+      assign lv_wr_pred_target_f2[gi*LV_VA_W+:LV_VA_W] = lv_adopt_at[gi] ? lv_other :
+          lv_wr_raw_target_f2[gi*LV_VA_W+:LV_VA_W];
+
       // A joined straddler belongs to the older block and carries no flag but
       // its held guard flag
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_VALID] = lv_valid_q && !lv_drop_guard;
@@ -191,7 +202,7 @@ module lv_align_rgn (
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_GUARD] = lv_valid_q &&
           ((!lv_joined && lv_flag_guard) || lv_flag_joined);
       assign lv_wr_rgn_f2[gi*LV_PRED_RGN_W+LV_PRED_RGN_JUMPER] = lv_valid_q && !lv_joined &&
-          (lv_flag_jumper || lv_adopt_at);
+          (lv_flag_jumper || lv_adopt_at[gi]);
     end
   endgenerate
 
