@@ -29,7 +29,8 @@ include dv/formal/formal.mk
 
 # The checks and the regression share one pool of jobs, and the regression's
 # closing count is the last line printed
-CI_CHECKS := coverage formal mutants checker-faults lint-verilator lint-slang elab formal-sim
+CI_CHECKS := coverage formal mutants checker-faults lint-verilator lint-slang elab formal-sim \
+             lint-uopc elab-uopc
 CI_DONE   := $(BUILD)/ci
 
 # Both make calls run in one shell, whose times(1) then holds the CPU time of
