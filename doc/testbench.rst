@@ -621,34 +621,40 @@ time file, so every process of the run is counted once.
 Cost
 ----
 
-The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
-other work on the eight-core machine, used 3,871 CPU-seconds (64.5 CPU-minutes) by its summary
-line, in about 12 minutes of wall time with the installation steps. The aim is 70
-CPU-minutes. Its summary divides the time as below, and ``dv/scripts/test_times.py table``
-divides the timed runs by kind.
+The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME``, ran on a
+machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo`` names an Intel(R) Xeon(R) Processor @
+2.00GHz. Other work shared the machine and kept its load between 6 and 15, so each run took more
+CPU time than on an idle machine. It used 8,891 CPU-seconds (148.2 CPU-minutes) by its summary
+line, in about 26 minutes of wall time with the installation steps, against the aim of 70
+CPU-minutes, which is missed. Its summary divides the time as below, and
+``dv/scripts/test_times.py table`` divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     54     768
-Random predication programs (prand)               30     519
-Backpressure variants (``_stress``)               22     365
-Reset variants (``_reset``)                       18     335
-Sweep points                                      16     316
-Random programs (rand)                            20     186
-Stepped-interrupt, bursty and random-start runs   8      120
-All top-level runs with a time file               168    2,609
-``coverage``                                             534
-``formal``                                               350
-``mutants``                                              107
-``test-build``                                           104
-``checker-faults``                                       49
-Both lints, ``elab`` and ``formal-sim``                  28
-Unit tests without a time file, make itself              90
-Whole run                                                3,871
+Directed programs and kernels                     61     2,011
+Random predication programs (prand)               30     1,098
+Backpressure variants (``_stress``)               26     1,058
+Reset variants (``_reset``)                       21     1,024
+Sweep points                                      16     657
+Random programs (rand)                            20     348
+Stepped-interrupt, bursty and random-start runs   9      273
+All top-level runs with a time file               183    6,468
+``coverage``                                             1,036
+``formal``                                               707
+``mutants``                                              207
+``test-build``                                           156
+``checker-faults``                                       91
+Both lints, ``elab`` and ``formal-sim``                  57
+Unit tests without a time file, make itself              169
+Whole run                                                8,891
 ================================================  =====  =======
 
-A clean-clone run of the same RTL shortly before, with two equivalence checks of two threads
+An earlier run of fewer tests on the same kind of machine with no other work used 3,871
+CPU-seconds (64.5 CPU-minutes) in about 12 minutes, and a run on another eight-core machine
+132.9 CPU-minutes, so the figure depends on the machine and its load.
+
+Among the earlier runs, a clean-clone run with two equivalence checks of two threads
 each still running, used 62.8 CPU-minutes, so repeated runs differ by a few percent. The same
 make target on a working copy whose programs and Spike logs were already built, while a block
 synthesis and a layout shared the machine, took 66.4 CPU-minutes with six jobs. An

@@ -1243,8 +1243,11 @@ lv_pred_table  Branches 38 of 44           Allocation into a full table (low-con
                                            than 32 candidates
 =============  ==========================  ====================================================
 
-All 34 cover points reach their goals, and ``dv/known_issues.txt`` names none. The target fails
-when a point misses a value that the list does not name.
+The 35 cover points that the shipped build can reach (CP1 to CP34 and CP48) reach their goals.
+The points of the micro-op cache, CP35 to CP47, have goals in ``dv/coverage/cover_points.txt``
+and stand in ``dv/known_issues.txt`` as not collected, because the cache is not yet in the
+shipped build. The target fails when a point misses a value that the list does not name, or is
+not collected without a line that names it so.
 
 CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 under 3N), and
 types 1, 2 and backward in pred_intr. CP31 reaches LB>N in kern_throttle_flip only, once, and

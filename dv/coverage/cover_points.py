@@ -8,8 +8,9 @@ the test plan against the goal in cover_points.txt.
 A run log without a COVER line, a point that no run collected, a point of the
 test plan without a goal and a goal that is not reached all fail. A point whose
 goal is missed only in values that the known-issue list names for it is
-reported as a known issue and does not fail, and a listed point that is reached is reported
-so that the list can be trimmed.
+reported as a known issue and does not fail, and so is a point that no run
+collected when its known-issue line names the value "uncollected". A listed
+point that is reached is reported so that the list can be trimmed.
 """
 
 import argparse
@@ -108,6 +109,10 @@ def main():
         form, required = goals[point]
         entry = merged.get(point)
         if entry is None or not entry["collected"]:
+            if point in known and "uncollected" in known[point][0]:
+                listed += 1
+                print(f"KNOWN  {point:<5} not collected  [known issue: {known[point][1]}]")
+                continue
             print(f"FAIL   {point:<5} not collected")
             missed += 1
             continue

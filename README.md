@@ -102,8 +102,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `make measure-pred`: `kern_hammock_pred_on`, `kern_hammock_pred_off` |
 | Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `make measure-pred`: `kern_throttle_pred_on`, `kern_throttle_pred_off` |
 
-In the last `make ci` run, 91 top-level runs opened 120,938 predicated regions, of which 191 ended
-diverged. 307,169 false-path micro-ops retired as moves or invalidated accesses, and 125
+In the last `make ci` run, 103 top-level runs opened 147,707 predicated regions, of which 217
+ended diverged. 344,505 false-path micro-ops retired as moves or invalidated accesses, and 125
 interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
 its entry's confidence, which keeps divergences rare outside the divergence programs, which break
 trained entries on purpose.
@@ -151,7 +151,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 38 top-level and 2 unit tests: 98.8% of lines and 98.2% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 34 cover points of the test plan, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage) |
+| `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.9% of lines and 98.4% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
@@ -262,7 +262,7 @@ authors.
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last `.ci/run` on a clean clone (`make -j8 ci` on this eight-core machine, nothing else running) used 64.5 CPU-minutes (3,871 s by its summary line) in about 12 minutes, within the aim of 70. The 168 timed top-level runs took 2,609 s of it, `coverage` 534 s, `formal` 350 s and the build 104 s. A two-core machine would need about 32 minutes and the installation, against the half-hour aim. The split is in `doc/testbench.rst`, section CI run |
+| CI run time | The last `.ci/run` on a clean clone with an empty HOME (`make -j8 ci`) ran on a machine whose `nproc` gives 8 and whose /proc/cpuinfo names an Intel(R) Xeon(R) Processor @ 2.00GHz, while other work kept its load between 6 and 15. It took about 26 minutes and 148.2 CPU-minutes (8,891 s by its summary line): the 183 timed top-level runs 6,468 s, `coverage` 1,036 s, `formal` 707 s, `mutants` 207 s and the build 156 s. An earlier clean run of fewer tests with nothing else running used 64.5 CPU-minutes, and another eight-core machine 132.9, so the figure depends on the machine and its load and is not a property of the suite. By either figure the run misses the team's aim of 70 CPU-minutes, and a two-core machine would need well over the half-hour aim. The split is in `doc/testbench.rst`, section CI run |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
