@@ -201,6 +201,7 @@ module lv_uopc_u2 (
   reg lv_strad_u2;
   reg lv_two_u2;
   reg [END_W-1:0] lv_bend_u2;
+  reg [END_W-1:0] lv_kept_u2;
   reg lv_btaken_u2;
   reg lv_btslot_u2;
   reg [LV_VA_W-1:0] lv_btarget_u2;
@@ -221,6 +222,12 @@ module lv_uopc_u2 (
   reg lv_rgrvc_u2;
   reg [LV_UC_ROW_W-1:0] lv_hold_u2;
   wire lv_busy_u2;
+
+  // Limit the kept range by the line as f0 looked it up. A hit between the part 1 and part 0
+  // writes of a longer line reads the new part 1, and its records past the old end come from
+  // the fetch path as the rest of the block.
+  wire [END_W-1:0] lv_cover_u1 = lv_end_u1 + {{(END_W - 1) {1'b0}}, lv_strad_u1};
+  wire [END_W-1:0] lv_kept_u1 = (lv_ubi_end_u1 < lv_cover_u1) ? lv_ubi_end_u1 : lv_cover_u1;
 
   wire lv_drop_u2 = (lv_state_u2 != U2_IDLE) && lv_mask_wide[lv_idx_u2];
   wire lv_emit_u2 = (lv_state_u2 == U2_EMIT) && !lv_drop_u2;
@@ -247,6 +254,7 @@ module lv_uopc_u2 (
       lv_strad_u2     <= lv_strad_u1;
       lv_two_u2       <= lv_two_u1;
       lv_bend_u2      <= lv_ubi_end_u1;
+      lv_kept_u2      <= lv_kept_u1;
       lv_btaken_u2    <= lv_ubi_taken_u1;
       lv_btslot_u2    <= lv_ubi_tslot_u1;
       lv_btarget_u2   <= lv_ubi_target_u1;
@@ -300,7 +308,7 @@ module lv_uopc_u2 (
         assign lv_exist[gi] = (lv_cnt1 > gi - LINE);
       end
       assign lv_off[gi] = lv_rec[gi][LV_UC_REC_OFF_LO+:OFF_W];
-      assign lv_in_end[gi] = lv_exist[gi] && ({1'b0, lv_off[gi]} < lv_bend_u2);
+      assign lv_in_end[gi] = lv_exist[gi] && ({1'b0, lv_off[gi]} < lv_kept_u2);
     end
   endgenerate
 
