@@ -193,7 +193,7 @@ and the whole block is checked and leaves u2 in the second cycle, so the micro-o
 always leave u2 together.
 
 The kept range is the first ``min(F, end + strad)`` halfwords, where F is the predicted end from
-``lv_ubi_end_u1``. Records whose offset lies at or beyond F are dropped. When F exceeds
+``lv_ubi_end_u1``. Records whose offset lies beyond the kept range are dropped. When F exceeds
 ``end + strad``, the micro-ops from ``end`` to F are missing and are fetched on the fetch path as
 the rest of the block (section Rest of a block). The last micro-op of the cache part then has
 its segment end set, but not its block end.
