@@ -76,9 +76,13 @@ Spike, the four target figures of the specification are met in simulation (secti
 results), and all fourteen units are laid out at full size and signed off (section Physical
 design). No item of the known-issues list is a data corruption or a hang.
 
-The micro-op cache, the first item of the later work, is specified but not built. Its datasheet is
-`doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section Micro-op cache path) gives the
-changes that it needs in the other units. Its enable bit (CTL_UOPC_EN) and its seven counters are
+The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
+shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
+Micro-op cache path) gives the changes that it needs in the other units. The unit itself
+(`rtl/uopc`, with the predecode check `rtl/common/lv_pd_check.v`) is written and passes its own
+unit testbench (`make unit-uopc`, 17 tests against a model written from the datasheet) and its
+lint and elaboration checks, which CI runs. It is not yet wired into the top level, and it does not
+yet meet the clock (section Known issues). Its enable bit (CTL_UOPC_EN) and its seven counters are
 already in the register map. The enable bit can be written and read and has no effect, and the
 counters read zero until software writes them, because their events are held at zero.
 
@@ -137,12 +141,13 @@ Bound checkers hold the port and reset rules, register conservation, guard-tag o
 training delay, the history-repair invariant and the committed and restored return stack, the
 order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy and
 training queues and the cache fill buffers, and the ITLB walk, training-update and
-control-register handshakes. Each of the newer checkers has a planted fault, applied to a copy
-of the RTL, that `make checker-faults` runs and that must fail by that checker's assertion. Every
+control-register handshakes. Each of the newer checkers of the shipped build has a planted fault, applied to a copy
+of the RTL, that `make checker-faults` runs and that must fail by that checker's assertion. The
+checker of the micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every
 bound file refuses implicit nets, so a bind that names a missing signal fails the build. The
 cache, the FTQ, the target buffers, the direction predictor, decode with rename, region marking,
-the learner, the predication table, the critical table, the throttle and the control registers
-have unit testbenches with models written from their documents, and lv_pred and region marking
+the learner, the predication table, the critical table, the throttle, the control registers
+and the micro-op cache unit have unit testbenches with models written from their documents, and lv_pred and region marking
 also have an independent testbench (`doc/units/unit_tests.rst`). The control-register requester
 checks every response against a model of the register map, and `make regs-check` holds the
 register header and the RTL to the map.
@@ -266,6 +271,10 @@ authors.
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
+| Micro-op cache not integrated | `lv_uopc` is not in the shipped build. The FTQ, cache, aligner, decode and predication changes of `doc/microarchitecture.rst` (section Micro-op cache path) are not built, no top-level test runs the cache path, its cover points CP35 to CP47 are not collected, and the cache targets (7-cycle hit redirect, 90% of blocks from the cache) are not measured |
+| Micro-op cache timing | `make synth-unit UNIT=lv_uopc` misses 2.5 ns by 1,250 ps by the synthesis estimate. The worst paths run from the line RAM through the predecode check of u2 and the group select of the bypassed queue, and the f0 tag compare is about 1.3 ns of logic. u2 as specified does not fit one cycle, so its pipeline must change before the unit is integrated |
+| Shared predecode check | `lv_pd_check` was factored from the aligner's f2 check, but the shipped aligner still holds its own copy of that logic, because the aligner with the shared module was not proved equivalent to the signed-off one. The two must be kept equal until the aligner instantiates the module with the cache path |
+| Micro-op cache datasheet | Points found loose by the unit testbench: the substitution rule that spares a flagged jumper's target is not tied to the jumper's offset, a straddler at a line end is not checked on the cache path as it is on the fetch path, one drop event per cycle undercounts CNT_UC_DROP when two blocks are dropped together, and the guard flag of a p2 change and the u2 rule for a non-branch at the guard offset disagree |
 
 ## Layout
 
