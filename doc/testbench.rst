@@ -621,38 +621,39 @@ time file, so every process of the run is counted once.
 Cost
 ----
 
-The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME``, ran on a
-machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo`` names an Intel(R) Xeon(R) Processor @
-2.00GHz. Other work shared the machine and kept its load between 6 and 15, so each run took more
-CPU time than on an idle machine. It used 8,891 CPU-seconds (148.2 CPU-minutes) by its summary
-line, in about 26 minutes of wall time with the installation steps, against the aim of 70
-CPU-minutes, which is missed. Its summary divides the time as below, and
+The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
+other work on the machine, ran on a machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo``
+names an Intel(R) Xeon(R) Processor @ 2.00GHz. It used 8,008 CPU-seconds (133.5 CPU-minutes) by
+its summary line, and ``make ci`` took 17 minutes of wall time after the installation steps. The
+aim of 70 CPU-minutes is missed. Its summary divides the time as below, and
 ``dv/scripts/test_times.py table`` divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     61     2,011
-Random predication programs (prand)               30     1,098
-Backpressure variants (``_stress``)               26     1,058
-Reset variants (``_reset``)                       21     1,024
-Sweep points                                      16     657
-Random programs (rand)                            20     348
-Stepped-interrupt, bursty and random-start runs   9      273
-All top-level runs with a time file               183    6,468
-``coverage``                                             1,036
-``formal``                                               707
-``mutants``                                              207
-``test-build``                                           156
-``checker-faults``                                       91
-Both lints, ``elab`` and ``formal-sim``                  57
-Unit tests without a time file, make itself              169
-Whole run                                                8,891
+Directed programs and kernels                     61     1,692
+Random predication programs (prand)               30     1,001
+Backpressure variants (``_stress``)               26     901
+Reset variants (``_reset``)                       21     860
+Sweep points                                      16     661
+Random programs (rand)                            20     330
+Stepped-interrupt, bursty and random-start runs   9      265
+All top-level runs with a time file               183    5,710
+``coverage``                                             881
+``formal``                                               580
+``test-build``                                           207
+``mutants``                                              196
+``checker-faults``                                       75
+Lints, elaborations and ``formal-sim``                   62
+Unit tests without a time file, make itself              297
+Whole run                                                8,008
 ================================================  =====  =======
 
-An earlier run of fewer tests on the same kind of machine with no other work used 3,871
-CPU-seconds (64.5 CPU-minutes) in about 12 minutes, and a run on another eight-core machine
-132.9 CPU-minutes, so the figure depends on the machine and its load.
+A run of the same tests on the same machine one commit earlier, while other work kept its load
+between 6 and 15, used 148.2 CPU-minutes. An earlier run of fewer tests with no other work used
+3,871 CPU-seconds (64.5 CPU-minutes) in about 12 minutes, and a run on another eight-core machine
+132.9 CPU-minutes, so the figure depends on the machine and its load and is not a property of the
+suite.
 
 Among the earlier runs, a clean-clone run with two equivalence checks of two threads
 each still running, used 62.8 CPU-minutes, so repeated runs differ by a few percent. The same
