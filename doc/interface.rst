@@ -57,6 +57,7 @@ Control-register request                        Refused, ``lv_csr_req_ready`` is
 AXI R beat, walk response                       Not allowed, no burst or walk is outstanding
 Resolution, retirement                          Not allowed, no micro-op has been dispatched
 ``lv_csr_resp_valid``                           Low
+``lv_axi_rready``                               Low
 ==============================================  ==============================================
 
 AXI4 read master
@@ -85,13 +86,14 @@ lv_axi_rlast    in         1      Last beat of the burst
 ==============  =========  =====  ==========================================================
 
 At most one burst is outstanding on each ID, so at most eight in all. Bursts of different IDs
-can return in any order and their beats can interleave. ``lv_axi_rready`` can be low only while
-the cache writes a completed line, and never for more than one cycle in four. A burst with
+can return in any order and their beats can interleave. ``lv_axi_rready`` is low while ``rst_n`` is
+low and in the first cycle after it rises, and high in every later cycle. A burst with
 SLVERR or DECERR on any beat installs nothing. When the fill was demanded by fetch, the first
 instruction that needs a byte of the line is delivered with an instruction access fault.
 
 A FENCE.I redirect invalidates the whole cache in one cycle. Bursts outstanding at that moment
-complete on AXI but are not installed. A flush or redirect never cancels a burst and never waits
+complete on AXI but are not installed. A request still waiting for ``lv_axi_arready`` is issued,
+and its line is not installed either. A flush or redirect never cancels a burst and never waits
 for one. A fetch that a predecode redirect or a predictor override drops can still miss and
 request its line in the cycle in which it is dropped. That line is installed like any other.
 
@@ -121,7 +123,9 @@ The walker returns the leaf as found in memory and does not check permissions. T
 X, V, A and U against the privilege of the fetch (a U-mode fetch needs U set, an S-mode fetch
 needs U clear), and also checks that a superpage PPN is aligned and that a writable leaf is
 also readable. A failed check is a page fault.
-Page and access faults are not cached. A non-canonical virtual address faults without a walk. In
+A walk that answers a page or access fault, or a leaf with V clear, W without R or a misaligned
+superpage, fills nothing. A valid leaf that fails the X, A or U check is cached and faults on each
+hit until an SFENCE.VMA removes it. A non-canonical virtual address faults without a walk. In
 M mode and in Bare mode addresses are not translated, and an address with any of bits 63:56 set
 is an access fault.
 
@@ -436,7 +440,8 @@ Every counter is 64 bits, resets to zero, wraps at 2^64 and can be written by so
 event in cycle *t* is counted at the end of cycle *t* + 1, so a read accepted in cycle *a*
 includes the events of every cycle up to *a* - 1. A write accepted in cycle *a* sets the counter
 to the written value and the counter goes on with the events of cycle *a* + 1. The events of
-cycle *a* are dropped, so the software write wins over the hardware update. The counters run
+cycle *a* are dropped, so the software write wins over the hardware update. For the three
+misprediction counters these are the resolutions of cycle *a* − 1. The counters run
 whatever the values of ``CTL_PRED_EN`` and ``CTL_UOPC_EN``.
 
 =======  ================  ======  ==============================================================
@@ -448,7 +453,7 @@ Address  Name              Access  Counts
 0x103    CNT_FETCH         RW      Fetch blocks sent to the instruction cache
 0x104    CNT_MIS_COND      RW      Mispredicted conditional branches (counted resolutions)
 0x105    CNT_MIS_IND       RW      Mispredicted indirect jumps and indirect calls
-0x106    CNT_MIS_RET       RW      Mispredicted returns
+0x106    CNT_MIS_RET       RW      Mispredicted returns and swaps (LV_CFI_SWAP)
 0x107    CNT_RDR_BE        RW      Back-end redirects
 0x108    CNT_RDR_RES       RW      Redirects by a flushing resolution
 0x109    CNT_RDR_PD        RW      Redirects by the predecode check

@@ -146,7 +146,8 @@ The body size *S* is the value in the last column of the success table. It count
 instructions of both paths, the jumper included and the guard excluded. The code written is
 (*S* - 1) / 8 saturated at 3, as the predication chapter requires, so bodies of 1 to 8, 9 to 16,
 17 to 24 and 25 or more instructions take codes 0 to 3. An empty body (*S* = 0, a type 1 branch
-to its own fall-through) takes code 0.
+to its own fall-through) takes code 0. The learner does not check the body against the body
+limit. A region whose body passes it ends diverged (E4), which clears the entry's confidence.
 
 Redirects and lifetime
 ----------------------

@@ -38,13 +38,13 @@ its two override events one cycle after the override, from a flop of its own.
 Input                Width  Counter       Source
 ===================  =====  ============  =====================================================
 lv_evt_dispatch      3      DISPATCHED    ``lv_csr_evt``, valid slots when ``lv_dis_valid`` and
-                                          ``lv_dis_ready``
+                                          ``lv_dis_ready`` and no flush in the cycle
 lv_evt_retire        3      RETIRED       ``lv_csr_evt``, valid slots of the retirement port
 lv_evt_fetch         1      FETCH         ``lv_csr_evt``, ``lv_ic_fetch_valid_f0`` and
                                           ``lv_ic_fetch_ready_f0``
 lv_evt_mis_cond      1      MIS_COND      ``lv_csr_evt``, counted misprediction of a branch
 lv_evt_mis_ind       1      MIS_IND       ``lv_csr_evt``, of a JALR or indirect call
-lv_evt_mis_ret       1      MIS_RET       ``lv_csr_evt``, of a return
+lv_evt_mis_ret       1      MIS_RET       ``lv_csr_evt``, of a return or a swap
 lv_evt_rdr_be        1      RDR_BE        ``lv_csr_evt``, ``lv_bred_valid``
 lv_evt_rdr_res       1      RDR_RES       ``lv_csr_evt``, a flushing resolution without a
                                           back-end redirect
@@ -64,8 +64,10 @@ lv_evt_stall_preg    1      STALL_PREG    ``lv_ren``, group held in r2 for free 
 lv_evt_stall_ckpt    1      STALL_CKPT    ``lv_dec``, group held in de for a checkpoint
 lv_evt_stall_gtag    1      STALL_GTAG    ``lv_dec``, group held in de for a guard tag
 lv_evt_rgn_open      1      RGN_OPEN      ``lv_dec``, group with a guard leaves de
-lv_evt_rgn_close     1      RGN_CLOSE     ``lv_csr_evt``, region-status transfer, closed
-lv_evt_rgn_div       1      RGN_DIV       ``lv_csr_evt``, region-status transfer, diverged
+lv_evt_rgn_close     1      RGN_CLOSE     ``lv_csr_evt``, region-status transfer, closed,
+                                          and no flush in the cycle
+lv_evt_rgn_div       1      RGN_DIV       ``lv_csr_evt``, region-status transfer, diverged,
+                                          and no flush in the cycle
 lv_evt_false_path    3      FALSE_PATH    ``lv_csr_evt``, valid retirement slots with
                                           ``lv_ret_false_path``
 lv_evt_flush_avoid   1      FLUSH_AVOID   ``lv_pred_flush_avoid``, trained guard of a

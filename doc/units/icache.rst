@@ -155,7 +155,8 @@ Each buffer issues one read burst on its own ID (``arid`` equals the buffer numb
 The address channel is registered, so ``arvalid`` and the address stay stable until
 ``arready``. Buffers that wait for the address channel are served lowest number first. Beats
 are matched to buffers by ``rid`` and written in arrival order, beat *k* holding bytes 16\ *k*
-to 16\ *k* + 15. ``lv_axi_rready`` is high in every cycle after reset.
+to 16\ *k* + 15. ``lv_axi_rready`` is low while ``rst_n`` is low and in the first cycle after it rises, and
+high in every later cycle.
 
 The buffer rules are listed below.
 
