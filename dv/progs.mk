@@ -29,7 +29,7 @@ SPIKE_LIMIT ?= 120
 # Directed programs by category
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
-FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair
+FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair edge_loop edge_jal
 FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
@@ -46,7 +46,7 @@ UCACHE_TESTS   := uc_fencei uc_remap uc_straddle uc_lengthen uc_sets uc_target
 SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 
 # Target kernels
-KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
+KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_redirect_page kern_taken \
                   kern_hammock kern_throttle
 KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
 
@@ -125,6 +125,12 @@ THROTTLE_LONG_STEPS ?= 12000
 $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+# Straddling jumps with the cache invalidated before every pass
+$(PROGS_DIR)/edge_jal_cold.elf: $(CASES_DIR)/edge_jal.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DCOLD $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

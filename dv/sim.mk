@@ -270,6 +270,18 @@ REQUIRE_COVER         := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py
 TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf,PD.flt'
 TEST_POST_flush_pair  := $(REQUIRE_COVER) CP34 'RES>BE,P2>BE'
 
+# Redirects to the straddling jumps on the last halfword of a page in
+# kern_redirect_page, timed from the port trace against the bound of the
+# interface specification. Each target needs 100 samples.
+TEST_ARGS_kern_redirect_page := +trace_start=1 +trace_end=100000000
+TEST_POST_kern_redirect_page := $(PYTHON) $(ROOT)/dv/scripts/require_redirects.py 9 \
+                                80007ffe,80009ffe 100
+
+# edge_jal with the cache invalidated before every pass and slow fills, so
+# that the block after each jump's target runs into a line being filled
+EDGE_TESTS              := edge_jal_cold
+TEST_ARGS_edge_jal_cold := +l2_latency=100
+
 # Divergence programs, with their stress and reset runs. Epochs of 4,096
 # instructions let regions open from the first on epoch, and the learner's
 # window of 8 lets pred_diverge_vm's type 3 candidate fail its first watch
@@ -310,7 +322,7 @@ $(foreach t,$(UCACHE_RINIT:_rinit=),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval T
 
 TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(UCACHE_STRESS) $(UCACHE_RESET) \
-             $(UCACHE_RINIT) $(SWEEP_TESTS)
+             $(UCACHE_RINIT) $(SWEEP_TESTS) $(EDGE_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
