@@ -109,6 +109,14 @@ $(PROGS_DIR)/gen/prand_%.S: $(GEN_SCRIPT)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --output $@
 
+$(PROGS_DIR)/gen/rand_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --mode s --output $@
+
+$(PROGS_DIR)/gen/prand_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --mode s --output $@
+
 $(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
@@ -127,10 +135,10 @@ $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
-# Straddling jumps with the cache invalidated before every pass
+# Straddling jumps with the cache invalidated before each of eight passes
 $(PROGS_DIR)/edge_jal_cold.elf: $(CASES_DIR)/edge_jal.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
-	$(RV_CC) $(RV_CFLAGS) -DCOLD $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_CC) $(RV_CFLAGS) -DCOLD -DPASSES=8 $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

@@ -39,6 +39,7 @@ class Program:
         self.tables = []
         self.label_count = 0
         self.scratch = SCRATCH_OFFSET
+        self.mode = "m"
 
     def label(self, stem):
         self.label_count += 1
@@ -59,6 +60,39 @@ class Program:
     def comment(self, text):
         self.lines.append("")
         self.lines.append("# " + text)
+
+
+# =============================================================================
+# Privilege mode
+# =============================================================================
+
+def entry(name, mode):
+    """test_main, which runs the body in S mode through lv_enter for mode s."""
+    lines = ["        .globl  test_main", "test_main:"]
+    if mode == "s":
+        lines += [
+            "        addi sp, sp, -16",
+            "        sd ra, 8(sp)",
+            "        la a0, %s" % name,
+            "        li a1, 1",
+            "        li a2, 0",
+            "        li a3, 0",
+            "        mv a4, sp",
+            "        call lv_enter",
+            "        bnez a0, lv_fail",
+            "        ld ra, 8(sp)",
+            "        addi sp, sp, 16",
+            "        li a0, 0",
+            "        ret",
+            "%s:" % name,
+        ]
+    return lines
+
+
+def leave(prog):
+    """Return to the boot code, or end the S-mode run with an ECALL."""
+    prog.emit("li a0, 0")
+    prog.emit("ecall" if prog.mode == "s" else "ret")
 
 
 # =============================================================================
@@ -543,7 +577,7 @@ def pred_blocker(prog, functions):
     elif kind == 1:
         prog.emit(rng.choice(["fence", "fence rw, rw", "fence.i"]))
     elif kind == 2:
-        prog.emit("csrr %s, mscratch" % rng.choice(POOL))
+        prog.emit("csrr %s, %sscratch" % (rng.choice(POOL), prog.mode))
     elif kind == 3:
         prog.emit("lui t4, %d" % (prog.scratch >> 12))
         prog.emit("add t4, t4, s0")
@@ -658,23 +692,23 @@ def pred_segment(prog, functions):
         straddle(prog)
 
 
-def pred_generate(seed, scale=1):
+def pred_generate(seed, scale=1, mode="m"):
     rng = random.Random(seed)
     prog = Program(rng)
     prog.scratch = PRED_SCRATCH
+    prog.mode = mode
 
     leaves = ["leaf_%d" % i for i in range(3)]
 
     head = [
         "# " + "=" * 77,
-        "# prand_%d%s.S : random predication candidates, seed %d"
-        % (seed, "" if scale == 1 else "_x%d" % scale, seed),
+        "# prand_%s%d%s.S : random predication candidates, seed %d"
+        % ("s_" if mode == "s" else "", seed, "" if scale == 1 else "_x%d" % scale, seed),
         "# " + "=" * 77,
         "",
         "        .option norvc",
         "        .text",
-        "        .globl  test_main",
-        "test_main:",
+    ] + entry("pred_body_main", mode) + [
         "        addi sp, sp, -16",
         "        sd ra, 8(sp)",
         "        la s0, rand_data",
@@ -722,8 +756,7 @@ def pred_generate(seed, scale=1):
     prog.comment("Exit")
     prog.emit("ld ra, 8(sp)")
     prog.emit("addi sp, sp, 16")
-    prog.emit("li a0, 0")
-    prog.emit("ret")
+    leave(prog)
     main_lines = prog.lines + prog.cold
     prog.cold = []
 
@@ -747,22 +780,23 @@ def pred_generate(seed, scale=1):
 # Program
 # =============================================================================
 
-def generate(seed):
+def generate(seed, mode="m"):
     rng = random.Random(seed)
     prog = Program(rng)
+    prog.mode = mode
 
     leaves = ["leaf_%d" % i for i in range(3)]
     mids = ["mid_%d" % i for i in range(2)]
 
     head = [
         "# " + "=" * 77,
-        "# rand_%d.S : random branch-rich program, seed %d" % (seed, seed),
+        "# rand_%s%d.S : random branch-rich program, seed %d"
+        % ("s_" if mode == "s" else "", seed, seed),
         "# " + "=" * 77,
         "",
         "        .option norvc",
         "        .text",
-        "        .globl  test_main",
-        "test_main:",
+    ] + entry("body_main", mode) + [
         "        addi sp, sp, -16",
         "        sd ra, 8(sp)",
         "        la s0, rand_data",
@@ -794,8 +828,7 @@ def generate(seed):
     prog.comment("Exit")
     prog.emit("ld ra, 8(sp)")
     prog.emit("addi sp, sp, 16")
-    prog.emit("li a0, 0")
-    prog.emit("ret")
+    leave(prog)
     main_lines = prog.lines + prog.cold
     prog.cold = []
 
@@ -832,11 +865,13 @@ def main():
     parser.add_argument("--profile", choices=["base", "pred"], default="base")
     parser.add_argument("--pass-scale", type=int, default=1,
                         help="multiply the outer passes of the pred profile")
+    parser.add_argument("--mode", choices=["m", "s"], default="m",
+                        help="privilege mode of the program body")
     args = parser.parse_args()
     if args.profile == "pred":
-        text = pred_generate(args.seed, args.pass_scale)
+        text = pred_generate(args.seed, args.pass_scale, args.mode)
     else:
-        text = generate(args.seed)
+        text = generate(args.seed, args.mode)
     if args.output == "-":
         sys.stdout.write(text)
     else:
