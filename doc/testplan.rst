@@ -200,20 +200,19 @@ flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with
                 call's return address to the block 32 bytes further on, which
                 reuses the FTQ index of the dropped block and starts at its end.
                 Must reach CP34 RES>BE and P2>BE
-edge_loop       48 counted loops of 1 to 8 trips, 24 passes, whose 32-bit back edge   R1
-                is the last halfword of the block that starts at the loop head.
-                Heads at every even offset of a line, and 16 loops whose exit
-                jumps over the next block. A random branch just before each head
-                mispredicts about half of the entries, and the loops are too many
-                for the L0 BTB, so p1 often turns the back edge taken after the
-                fall-through block was fetched and dropped, and the index of the
-                dropped block is taken again by the loop head
-edge_jal        32 jumps on the last halfword of the block that starts at their       R1
-                site, each landing on the block after the one it straddles into,
-                40 passes. Sites at 32 offsets of a line, eight to a main BTB set,
-                so every pass runs the jumps unpredicted and each predecode
-                redirect drops the block after the jump and fetches its target
-                under the same FTQ index
+edge_loop       48 counted loops of 1 to 8 trips, 24 passes, whose 32-bit back edge    R1
+                is the last halfword of the block that starts at the loop head. Heads
+                at every even offset of a line, and 16 loops whose exit jumps over
+                the next block. A random branch just before each head mispredicts
+                about half of the entries, and the loops are too many for the L0 BTB,
+                so p1 often turns the back edge taken after the fall-through block
+                was fetched and dropped, and the index of the dropped block is taken
+                again by the loop head
+edge_jal        32 jumps on the last halfword of the block that starts at their site,  R1
+                each landing on the block after the one it straddles into, 40 passes.
+                Sites at 32 offsets of a line, eight to a main BTB set, so every pass
+                runs the jumps unpredicted and each predecode redirect drops the
+                block after the jump and fetches its target under the same FTQ index
 ==============  =====================================================================  ==========
 
 edge_jal also runs as edge_jal_cold, built with eight passes and a FENCE.I before each, and run
@@ -481,10 +480,10 @@ kern_redirect       1,000 passes of three xorshift branches. Taken targets strad
 kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a short-  R2, 9 cycles (DR-1)
                     block loop with a random branch, so the ROB and FTQ fill while
                     mispredicts resolve
-kern_redirect_page  1,500 passes of two xorshift branches whose taken targets are the   R2, 9 cycles
-                    32-bit taken branch at 0x80007ffe and the return at 0x80009ffe,
-                    each across a page end, with both lines warm and the jumps
-                    trained. At least 100 redirects to each target
+kern_redirect_page  1,500 passes of two xorshift branches whose taken targets are     R2, 9 cycles
+                    the 32-bit taken branch at 0x80007ffe and the return at
+                    0x80009ffe, each across a page end, with both lines warm and the
+                    jumps trained. At least 100 redirects to each target
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block. One run measures the
                     first chain (L0 hits, bound 0) and the second (main BTB hits,
