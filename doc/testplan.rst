@@ -29,6 +29,10 @@ RANDOM_SEEDS        Seeds of the random programs, 1 to RANDOM_COUNT (default 20)
 RANDOM_TESTS        Random program names, ``rand_<seed>``
 PRAND_SEEDS         Seeds of the random predication programs, 1 to PRAND_COUNT (default 30)
 PRAND_TESTS         Random predication program names, ``prand_<seed>``
+RANDOM_S_SEEDS      Seeds of the random programs run in S mode
+RANDOM_S_TESTS      Their names, ``rand_s_<seed>``
+PRAND_S_SEEDS       Seeds of the random predication programs run in S mode
+PRAND_S_TESTS       Their names, ``prand_s_<seed>``
 PROG_TESTS          Every program name
 SPIKE_DIR           Spike package folder holding ``bin/spike`` and ``lib/``
 PROGS_DIR           Output folder, default ``build/progs``
@@ -718,6 +722,22 @@ of the ROB. Each static candidate thus meets 120 or more instances. The segments
 
 Seeds 1 to 30 pass under Spike. The generator has no paging, so page faults on a false path
 are left to pred_diverge_vm and pred_vm.
+
+S mode
+------
+
+With ``--mode s`` either profile runs its body in S mode without translation. ``test_main``
+enters the body through ``lv_enter``, the body ends with an ECALL whose a0 must be 0, and the
+CSR read of the predication profile reads sscratch. The programs are named ``rand_s_<seed>``
+and ``prand_s_<seed>``, and seeds 1 to 4 of each are in the set. The output without the option
+is unchanged.
+
+Slow fills
+----------
+
+The runs rand_2_slowfill and prand_2_slowfill take their programs with fills of 100 to 150
+cycles (``+l2_latency=100 +l2_jitter=50``), so that taken branches often meet a line that is
+still being filled.
 
 Cover points
 ============

@@ -60,8 +60,14 @@ PRAND_COUNT    ?= 30
 PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
 PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
 
+# Both random profiles with the body in S mode
+RANDOM_S_SEEDS := 1 2 3 4
+RANDOM_S_TESTS := $(addprefix rand_s_,$(RANDOM_S_SEEDS))
+PRAND_S_SEEDS  := 1 2 3 4
+PRAND_S_TESTS  := $(addprefix prand_s_,$(PRAND_S_SEEDS))
+
 PROG_TESTS     := $(DIRECTED_TESTS) $(UCACHE_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) \
-                  $(RANDOM_TESTS) $(PRAND_TESTS)
+                  $(RANDOM_TESTS) $(PRAND_TESTS) $(RANDOM_S_TESTS) $(PRAND_S_TESTS)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -76,8 +82,8 @@ prog_category = $(strip \
     $(if $(filter $(1),$(UCACHE_TESTS)),ucache) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
-    $(if $(filter $(1),$(RANDOM_TESTS)),random) \
-    $(if $(filter $(1),$(PRAND_TESTS)),prand))
+    $(if $(filter $(1),$(RANDOM_TESTS) $(RANDOM_S_TESTS)),random) \
+    $(if $(filter $(1),$(PRAND_TESTS) $(PRAND_S_TESTS)),prand))
 
 # =============================================================================
 # Targets

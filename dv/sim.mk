@@ -134,6 +134,8 @@ TEST_ARGS_pred_straddle_reset  += $(STRADDLE_GUARDS)
 # Random programs run on their own seed
 $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
 $(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))
+$(foreach n,$(RANDOM_S_SEEDS),$(eval TEST_SEED_rand_s_$(n) := $(n)))
+$(foreach n,$(PRAND_S_SEEDS),$(eval TEST_SEED_prand_s_$(n) := $(n)))
 
 # Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
 # and its chain of 64 jumps (main BTB hits) second. The first window lies in
@@ -277,10 +279,16 @@ TEST_ARGS_kern_redirect_page := +trace_start=1 +trace_end=100000000
 TEST_POST_kern_redirect_page := $(PYTHON) $(ROOT)/dv/scripts/require_redirects.py 9 \
                                 80007ffe,80009ffe 100
 
-# edge_jal with the cache invalidated before every pass and slow fills, so
-# that the block after each jump's target runs into a line being filled
-EDGE_TESTS              := edge_jal_cold
+# edge_jal and two random programs with slow fills. edge_jal_cold also
+# invalidates the cache before every pass, so that the block after each jump's
+# target runs into a line being filled.
+SLOW_FILL_ARGS          := +l2_latency=100 +l2_jitter=50
+SLOW_FILL_PROGS         := rand_2 prand_2
+FILL_TESTS              := edge_jal_cold $(addsuffix _slowfill,$(SLOW_FILL_PROGS))
 TEST_ARGS_edge_jal_cold := +l2_latency=100
+$(foreach t,$(SLOW_FILL_PROGS),$(eval TEST_PROG_$(t)_slowfill := $(t)) \
+    $(eval TEST_SEED_$(t)_slowfill := $(TEST_SEED_$(t))) \
+    $(eval TEST_ARGS_$(t)_slowfill := $(SLOW_FILL_ARGS)))
 
 # Divergence programs, with their stress and reset runs. Epochs of 4,096
 # instructions let regions open from the first on epoch, and the learner's
@@ -322,7 +330,7 @@ $(foreach t,$(UCACHE_RINIT:_rinit=),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval T
 
 TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(UCACHE_STRESS) $(UCACHE_RESET) \
-             $(UCACHE_RINIT) $(SWEEP_TESTS) $(EDGE_TESTS)
+             $(UCACHE_RINIT) $(SWEEP_TESTS) $(FILL_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
