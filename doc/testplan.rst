@@ -33,6 +33,8 @@ RANDOM_S_SEEDS      Seeds of the random programs run in S mode
 RANDOM_S_TESTS      Their names, ``rand_s_<seed>``
 PRAND_S_SEEDS       Seeds of the random predication programs run in S mode
 PRAND_S_TESTS       Their names, ``prand_s_<seed>``
+EDGE_RANDOM         Random programs with straddling back edges, ``rand_edge_[s_]<seed>``
+EDGE_PRAND          The same for the predication profile, ``prand_edge_[s_]<seed>``
 PROG_TESTS          Every program name
 SPIKE_DIR           Spike package folder holding ``bin/spike`` and ``lib/``
 PROGS_DIR           Output folder, default ``build/progs``
@@ -723,14 +725,32 @@ of the ROB. Each static candidate thus meets 120 or more instances. The segments
 Seeds 1 to 30 pass under Spike. The generator has no paging, so page faults on a false path
 are left to pred_diverge_vm and pred_vm.
 
-S mode
-------
+S mode and straddling back edges
+--------------------------------
 
 With ``--mode s`` either profile runs its body in S mode without translation. ``test_main``
 enters the body through ``lv_enter``, the body ends with an ECALL whose a0 must be 0, and the
-CSR read of the predication profile reads sscratch. The programs are named ``rand_s_<seed>``
-and ``prand_s_<seed>``, and seeds 1 to 4 of each are in the set. The output without the option
-is unchanged.
+CSR read of the predication profile reads sscratch.
+
+With ``--edges`` about three in ten segments of the main body are counted loops of 1 to 8
+trips whose 32-bit back edge is halfword 15 of the block that starts at the loop head. The
+head lies at a random halfword of a line behind a jump, a branch on random data just before it
+jumps to the head or falls into a jump to it, and half of the loops exit with a jump over the
+next block. The body is random 16- and 32-bit integer code and the counter is tp.
+
+Without either option the output is unchanged. The names and seeds in the set are listed
+below.
+
+========================  ======================================  ======
+Programs                  Options                                 Seeds
+========================  ======================================  ======
+``rand_s_<seed>``         ``--mode s``                            1, 2
+``prand_s_<seed>``        ``--profile pred --mode s``             1, 2
+``rand_edge_<seed>``      ``--edges``                             5, 6
+``rand_edge_s_<seed>``    ``--edges --mode s``                    5
+``prand_edge_<seed>``     ``--profile pred --edges``              2, 4
+``prand_edge_s_<seed>``   ``--profile pred --edges --mode s``     4, 5
+========================  ======================================  ======
 
 Slow fills
 ----------

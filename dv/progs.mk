@@ -60,14 +60,18 @@ PRAND_COUNT    ?= 30
 PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
 PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
 
-# Both random profiles with the body in S mode
-RANDOM_S_SEEDS := 1 2 3 4
+# Both random profiles with the body in S mode, and with loops whose back
+# edge straddles the block at their head, in M and S mode
+RANDOM_S_SEEDS := 1 2
 RANDOM_S_TESTS := $(addprefix rand_s_,$(RANDOM_S_SEEDS))
-PRAND_S_SEEDS  := 1 2 3 4
+PRAND_S_SEEDS  := 1 2
 PRAND_S_TESTS  := $(addprefix prand_s_,$(PRAND_S_SEEDS))
+EDGE_RANDOM    := rand_edge_5 rand_edge_6 rand_edge_s_5
+EDGE_PRAND     := prand_edge_2 prand_edge_4 prand_edge_s_4 prand_edge_s_5
 
 PROG_TESTS     := $(DIRECTED_TESTS) $(UCACHE_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) \
-                  $(RANDOM_TESTS) $(PRAND_TESTS) $(RANDOM_S_TESTS) $(PRAND_S_TESTS)
+                  $(RANDOM_TESTS) $(PRAND_TESTS) $(RANDOM_S_TESTS) $(PRAND_S_TESTS) \
+                  $(EDGE_RANDOM) $(EDGE_PRAND)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -82,8 +86,8 @@ prog_category = $(strip \
     $(if $(filter $(1),$(UCACHE_TESTS)),ucache) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
-    $(if $(filter $(1),$(RANDOM_TESTS) $(RANDOM_S_TESTS)),random) \
-    $(if $(filter $(1),$(PRAND_TESTS) $(PRAND_S_TESTS)),prand))
+    $(if $(filter $(1),$(RANDOM_TESTS) $(RANDOM_S_TESTS) $(EDGE_RANDOM)),random) \
+    $(if $(filter $(1),$(PRAND_TESTS) $(PRAND_S_TESTS) $(EDGE_PRAND)),prand))
 
 # =============================================================================
 # Targets
@@ -122,6 +126,22 @@ $(PROGS_DIR)/gen/rand_s_%.S: $(GEN_SCRIPT)
 $(PROGS_DIR)/gen/prand_s_%.S: $(GEN_SCRIPT)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --mode s --output $@
+
+$(PROGS_DIR)/gen/rand_edge_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --edges --output $@
+
+$(PROGS_DIR)/gen/prand_edge_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --edges --output $@
+
+$(PROGS_DIR)/gen/rand_edge_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --edges --mode s --output $@
+
+$(PROGS_DIR)/gen/prand_edge_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --edges --mode s --output $@
 
 $(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)

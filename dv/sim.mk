@@ -136,6 +136,7 @@ $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
 $(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))
 $(foreach n,$(RANDOM_S_SEEDS),$(eval TEST_SEED_rand_s_$(n) := $(n)))
 $(foreach n,$(PRAND_S_SEEDS),$(eval TEST_SEED_prand_s_$(n) := $(n)))
+$(foreach t,$(EDGE_RANDOM) $(EDGE_PRAND),$(eval TEST_SEED_$(t) := $(lastword $(subst _, ,$(t)))))
 
 # Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
 # and its chain of 64 jumps (main BTB hits) second. The first window lies in

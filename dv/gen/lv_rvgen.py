@@ -40,6 +40,7 @@ class Program:
         self.label_count = 0
         self.scratch = SCRATCH_OFFSET
         self.mode = "m"
+        self.edges = False
 
     def label(self, stem):
         self.label_count += 1
@@ -363,6 +364,41 @@ def straddle(prog):
         else:
             size += compressed_alu(prog)
     full_alu(prog)
+
+
+def edge_loop(prog, next_word):
+    """A counted loop whose 32-bit back edge is halfword 15 of the head block."""
+    rng = prog.rng
+    head = prog.label("edge")
+    over = prog.label("eover")
+    reg = rng.choice(["t0", "t1", "t2"])
+    prog.emit("li tp, %d" % rng.randint(1, 8))
+    next_word(prog, reg)
+    prog.emit("andi %s, %s, 1" % (reg, reg))
+    prog.emit("bnez %s, %s" % (reg, head))
+    compressed_alu(prog)
+    prog.emit("j %s" % head)
+
+    # Head at a random halfword of a line, behind the jump
+    prog.align(64)
+    pad = rng.randrange(0, 64, 2)
+    if pad:
+        prog.emit(".fill %d, 2, 0x0001" % (pad // 2))
+    prog.put_label(head)
+    prog.emit_c("c.addi tp, -1")
+    size = 2
+    while size < 30:
+        if 30 - size >= 4 and rng.random() < 0.3:
+            size += full_alu(prog)
+        else:
+            size += compressed_alu(prog)
+    prog.emit("bnez tp, %s" % head)
+
+    # Exit over the next block half of the time
+    if rng.random() < 0.5:
+        prog.emit("j %s" % over)
+        prog.emit(".fill 16, 2, 0x0001")
+        prog.put_label(over)
 
 
 def page_straddle(prog):
@@ -692,11 +728,12 @@ def pred_segment(prog, functions):
         straddle(prog)
 
 
-def pred_generate(seed, scale=1, mode="m"):
+def pred_generate(seed, scale=1, mode="m", edges=False):
     rng = random.Random(seed)
     prog = Program(rng)
     prog.scratch = PRED_SCRATCH
     prog.mode = mode
+    prog.edges = edges
 
     leaves = ["leaf_%d" % i for i in range(3)]
 
@@ -741,6 +778,8 @@ def pred_generate(seed, scale=1, mode="m"):
     top = prog.label("outer")
     prog.put_label(top)
     for _ in range(segments):
+        if prog.edges and rng.random() < 0.3:
+            edge_loop(prog, pred_next)
         pred_segment(prog, leaves)
         if prog.cold:
             over = prog.label("over")
@@ -780,10 +819,11 @@ def pred_generate(seed, scale=1, mode="m"):
 # Program
 # =============================================================================
 
-def generate(seed, mode="m"):
+def generate(seed, mode="m", edges=False):
     rng = random.Random(seed)
     prog = Program(rng)
     prog.mode = mode
+    prog.edges = edges
 
     leaves = ["leaf_%d" % i for i in range(3)]
     mids = ["mid_%d" % i for i in range(2)]
@@ -813,7 +853,9 @@ def generate(seed, mode="m"):
     # Main body inside an outer loop
     prog.comment("Main body")
     outer = rng.randint(20, 40)
-    counted = lambda: [segment(prog, leaves + mids, 0)
+    counted = lambda: [edge_loop(prog, next_random)
+                       if prog.edges and rng.random() < 0.3
+                       else segment(prog, leaves + mids, 0)
                        for _ in range(rng.randint(10, 18))]
     prog.emit("li s2, %d" % outer)
     top = prog.label("outer")
@@ -867,11 +909,13 @@ def main():
                         help="multiply the outer passes of the pred profile")
     parser.add_argument("--mode", choices=["m", "s"], default="m",
                         help="privilege mode of the program body")
+    parser.add_argument("--edges", action="store_true",
+                        help="add counted loops whose back edge straddles the head block")
     args = parser.parse_args()
     if args.profile == "pred":
-        text = pred_generate(args.seed, args.pass_scale, args.mode)
+        text = pred_generate(args.seed, args.pass_scale, args.mode, args.edges)
     else:
-        text = generate(args.seed, args.mode)
+        text = generate(args.seed, args.mode, args.edges)
     if args.output == "-":
         sys.stdout.write(text)
     else:
