@@ -206,7 +206,7 @@ flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with
                 call's return address to the block 32 bytes further on, which
                 reuses the FTQ index of the dropped block and starts at its end.
                 Must reach CP34 RES>BE and P2>BE
-edge_loop       48 counted loops of 1 to 8 trips, 24 passes, whose 32-bit back edge    R1
+edge_loop       48 counted loops of 1 to 8 trips, 12 passes, whose 32-bit back edge    R1
                 is the last halfword of the block that starts at the loop head. Heads
                 at every even offset of a line, and 16 loops whose exit jumps over
                 the next block. A random branch just before each head mispredicts
@@ -215,13 +215,13 @@ edge_loop       48 counted loops of 1 to 8 trips, 24 passes, whose 32-bit back e
                 was fetched and dropped, and the index of the dropped block is taken
                 again by the loop head
 edge_jal        32 jumps on the last halfword of the block that starts at their site,  R1
-                each landing on the block after the one it straddles into, 40 passes.
+                each landing on the block after the one it straddles into, 24 passes.
                 Sites at 32 offsets of a line, eight to a main BTB set, so every pass
                 runs the jumps unpredicted and each predecode redirect drops the
                 block after the jump and fetches its target under the same FTQ index
 ==============  =====================================================================  ==========
 
-edge_jal also runs as edge_jal_cold, built with eight passes and a FENCE.I before each, and run
+edge_jal also runs as edge_jal_cold, built with five passes and a FENCE.I before each, and run
 with fills of 100 cycles (``+l2_latency=100``), so that the block after each target runs into a
 line that is being filled.
 

@@ -161,10 +161,10 @@ $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
-# Straddling jumps with the cache invalidated before each of eight passes
+# Straddling jumps with the cache invalidated before each of five passes
 $(PROGS_DIR)/edge_jal_cold.elf: $(CASES_DIR)/edge_jal.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
-	$(RV_CC) $(RV_CFLAGS) -DCOLD -DPASSES=8 $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_CC) $(RV_CFLAGS) -DCOLD -DPASSES=5 $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

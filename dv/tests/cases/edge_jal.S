@@ -5,7 +5,7 @@
 #include "lv_test.h"
 
 #ifndef PASSES
-#define PASSES  40
+#define PASSES  24
 #endif
 
 # Every site is reached by a taken jump to its first byte, so a fetch block

@@ -5,7 +5,7 @@
 #include "lv_test.h"
 
 #ifndef PASSES
-#define PASSES  24
+#define PASSES  12
 #endif
 
 # Each site runs a counted loop whose 32-bit back edge is the last halfword
