@@ -29,7 +29,7 @@ SPIKE_LIMIT ?= 120
 # Directed programs by category
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
-FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair
+FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair edge_loop edge_jal
 FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
@@ -46,7 +46,7 @@ UCACHE_TESTS   := uc_fencei uc_remap uc_straddle uc_lengthen uc_sets uc_target
 SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 
 # Target kernels
-KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_taken \
+KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_redirect_page kern_taken \
                   kern_hammock kern_throttle
 KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
 
@@ -60,8 +60,18 @@ PRAND_COUNT    ?= 30
 PRAND_SEEDS    := $(shell seq 1 $(PRAND_COUNT))
 PRAND_TESTS    := $(addprefix prand_,$(PRAND_SEEDS))
 
+# Both random profiles with the body in S mode, and with loops whose back
+# edge straddles the block at their head, in M and S mode
+RANDOM_S_SEEDS := 1 2
+RANDOM_S_TESTS := $(addprefix rand_s_,$(RANDOM_S_SEEDS))
+PRAND_S_SEEDS  := 1 2
+PRAND_S_TESTS  := $(addprefix prand_s_,$(PRAND_S_SEEDS))
+EDGE_RANDOM    := rand_edge_5 rand_edge_6 rand_edge_s_5
+EDGE_PRAND     := prand_edge_2 prand_edge_4 prand_edge_s_4 prand_edge_s_5
+
 PROG_TESTS     := $(DIRECTED_TESTS) $(UCACHE_TESTS) $(SYNC_TESTS) $(KERNEL_TESTS) \
-                  $(RANDOM_TESTS) $(PRAND_TESTS)
+                  $(RANDOM_TESTS) $(PRAND_TESTS) $(RANDOM_S_TESTS) $(PRAND_S_TESTS) \
+                  $(EDGE_RANDOM) $(EDGE_PRAND)
 PROG_ELFS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(PROG_TESTS)))
 PROG_LOGS      := $(addprefix $(PROGS_DIR)/,$(addsuffix .spike.log,$(PROG_TESTS)))
 
@@ -76,8 +86,8 @@ prog_category = $(strip \
     $(if $(filter $(1),$(UCACHE_TESTS)),ucache) \
     $(if $(filter $(1),$(SYNC_TESTS)),sync) \
     $(if $(filter $(1),$(KERNEL_TESTS)),kernel) \
-    $(if $(filter $(1),$(RANDOM_TESTS)),random) \
-    $(if $(filter $(1),$(PRAND_TESTS)),prand))
+    $(if $(filter $(1),$(RANDOM_TESTS) $(RANDOM_S_TESTS) $(EDGE_RANDOM)),random) \
+    $(if $(filter $(1),$(PRAND_TESTS) $(PRAND_S_TESTS) $(EDGE_PRAND)),prand))
 
 # =============================================================================
 # Targets
@@ -109,6 +119,30 @@ $(PROGS_DIR)/gen/prand_%.S: $(GEN_SCRIPT)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --output $@
 
+$(PROGS_DIR)/gen/rand_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --mode s --output $@
+
+$(PROGS_DIR)/gen/prand_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --mode s --output $@
+
+$(PROGS_DIR)/gen/rand_edge_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --edges --output $@
+
+$(PROGS_DIR)/gen/prand_edge_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --edges --output $@
+
+$(PROGS_DIR)/gen/rand_edge_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --edges --mode s --output $@
+
+$(PROGS_DIR)/gen/prand_edge_s_%.S: $(GEN_SCRIPT)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(GEN_SCRIPT) --seed $* --profile pred --edges --mode s --output $@
+
 $(PROGS_DIR)/prand_%.elf: $(PROGS_DIR)/gen/prand_%.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
@@ -125,6 +159,12 @@ THROTTLE_LONG_STEPS ?= 12000
 $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+# Straddling jumps with the cache invalidated before each of five passes
+$(PROGS_DIR)/edge_jal_cold.elf: $(CASES_DIR)/edge_jal.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DCOLD -DPASSES=5 $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 $(PROGS_DIR)/%.elf: $(CASES_DIR)/%.S $(BOOT_DEPS)

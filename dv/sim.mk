@@ -134,6 +134,9 @@ TEST_ARGS_pred_straddle_reset  += $(STRADDLE_GUARDS)
 # Random programs run on their own seed
 $(foreach n,$(RANDOM_SEEDS),$(eval TEST_SEED_rand_$(n) := $(n)))
 $(foreach n,$(PRAND_SEEDS),$(eval TEST_SEED_prand_$(n) := $(n)))
+$(foreach n,$(RANDOM_S_SEEDS),$(eval TEST_SEED_rand_s_$(n) := $(n)))
+$(foreach n,$(PRAND_S_SEEDS),$(eval TEST_SEED_prand_s_$(n) := $(n)))
+$(foreach t,$(EDGE_RANDOM) $(EDGE_PRAND),$(eval TEST_SEED_$(t) := $(lastword $(subst _, ,$(t)))))
 
 # Target measurements. kern_taken runs its chain of 8 jumps (L0 hits) first
 # and its chain of 64 jumps (main BTB hits) second. The first window lies in
@@ -270,6 +273,24 @@ REQUIRE_COVER         := $(PYTHON) $(ROOT)/dv/scripts/require_cover.py
 TEST_POST_flush_walk  := $(REQUIRE_COVER) CP33 'RES.walk,RES.wpf,RES.latepf,BE.walk,BE.wpf,BE.latepf,PD.flt'
 TEST_POST_flush_pair  := $(REQUIRE_COVER) CP34 'RES>BE,P2>BE'
 
+# Redirects to the straddling jumps on the last halfword of a page in
+# kern_redirect_page, timed from the port trace against the bound of the
+# interface specification. Each target needs 100 samples.
+TEST_ARGS_kern_redirect_page := +trace_start=1 +trace_end=100000000
+TEST_POST_kern_redirect_page := $(PYTHON) $(ROOT)/dv/scripts/require_redirects.py 9 \
+                                80007ffe,80009ffe 100
+
+# edge_jal and two random programs with slow fills. edge_jal_cold also
+# invalidates the cache before every pass, so that the block after each jump's
+# target runs into a line being filled.
+SLOW_FILL_ARGS          := +l2_latency=100 +l2_jitter=50
+SLOW_FILL_PROGS         := rand_2 prand_2
+FILL_TESTS              := edge_jal_cold $(addsuffix _slowfill,$(SLOW_FILL_PROGS))
+TEST_ARGS_edge_jal_cold := +l2_latency=100
+$(foreach t,$(SLOW_FILL_PROGS),$(eval TEST_PROG_$(t)_slowfill := $(t)) \
+    $(eval TEST_SEED_$(t)_slowfill := $(TEST_SEED_$(t))) \
+    $(eval TEST_ARGS_$(t)_slowfill := $(SLOW_FILL_ARGS)))
+
 # Divergence programs, with their stress and reset runs. Epochs of 4,096
 # instructions let regions open from the first on epoch, and the learner's
 # window of 8 lets pred_diverge_vm's type 3 candidate fail its first watch
@@ -310,7 +331,7 @@ $(foreach t,$(UCACHE_RINIT:_rinit=),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval T
 
 TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(UCACHE_STRESS) $(UCACHE_RESET) \
-             $(UCACHE_RINIT) $(SWEEP_TESTS)
+             $(UCACHE_RINIT) $(SWEEP_TESTS) $(FILL_TESTS)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))

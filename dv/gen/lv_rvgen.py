@@ -39,6 +39,8 @@ class Program:
         self.tables = []
         self.label_count = 0
         self.scratch = SCRATCH_OFFSET
+        self.mode = "m"
+        self.edges = False
 
     def label(self, stem):
         self.label_count += 1
@@ -59,6 +61,39 @@ class Program:
     def comment(self, text):
         self.lines.append("")
         self.lines.append("# " + text)
+
+
+# =============================================================================
+# Privilege mode
+# =============================================================================
+
+def entry(name, mode):
+    """test_main, which runs the body in S mode through lv_enter for mode s."""
+    lines = ["        .globl  test_main", "test_main:"]
+    if mode == "s":
+        lines += [
+            "        addi sp, sp, -16",
+            "        sd ra, 8(sp)",
+            "        la a0, %s" % name,
+            "        li a1, 1",
+            "        li a2, 0",
+            "        li a3, 0",
+            "        mv a4, sp",
+            "        call lv_enter",
+            "        bnez a0, lv_fail",
+            "        ld ra, 8(sp)",
+            "        addi sp, sp, 16",
+            "        li a0, 0",
+            "        ret",
+            "%s:" % name,
+        ]
+    return lines
+
+
+def leave(prog):
+    """Return to the boot code, or end the S-mode run with an ECALL."""
+    prog.emit("li a0, 0")
+    prog.emit("ecall" if prog.mode == "s" else "ret")
 
 
 # =============================================================================
@@ -331,6 +366,41 @@ def straddle(prog):
     full_alu(prog)
 
 
+def edge_loop(prog, next_word):
+    """A counted loop whose 32-bit back edge is halfword 15 of the head block."""
+    rng = prog.rng
+    head = prog.label("edge")
+    over = prog.label("eover")
+    reg = rng.choice(["t0", "t1", "t2"])
+    prog.emit("li tp, %d" % rng.randint(1, 8))
+    next_word(prog, reg)
+    prog.emit("andi %s, %s, 1" % (reg, reg))
+    prog.emit("bnez %s, %s" % (reg, head))
+    compressed_alu(prog)
+    prog.emit("j %s" % head)
+
+    # Head at a random halfword of a line, behind the jump
+    prog.align(64)
+    pad = rng.randrange(0, 64, 2)
+    if pad:
+        prog.emit(".fill %d, 2, 0x0001" % (pad // 2))
+    prog.put_label(head)
+    prog.emit_c("c.addi tp, -1")
+    size = 2
+    while size < 30:
+        if 30 - size >= 4 and rng.random() < 0.3:
+            size += full_alu(prog)
+        else:
+            size += compressed_alu(prog)
+    prog.emit("bnez tp, %s" % head)
+
+    # Exit over the next block half of the time
+    if rng.random() < 0.5:
+        prog.emit("j %s" % over)
+        prog.emit(".fill 16, 2, 0x0001")
+        prog.put_label(over)
+
+
 def page_straddle(prog):
     """Jump over a pad to a 32-bit instruction across a 4 KiB page."""
     rng = prog.rng
@@ -543,7 +613,7 @@ def pred_blocker(prog, functions):
     elif kind == 1:
         prog.emit(rng.choice(["fence", "fence rw, rw", "fence.i"]))
     elif kind == 2:
-        prog.emit("csrr %s, mscratch" % rng.choice(POOL))
+        prog.emit("csrr %s, %sscratch" % (rng.choice(POOL), prog.mode))
     elif kind == 3:
         prog.emit("lui t4, %d" % (prog.scratch >> 12))
         prog.emit("add t4, t4, s0")
@@ -658,23 +728,24 @@ def pred_segment(prog, functions):
         straddle(prog)
 
 
-def pred_generate(seed, scale=1):
+def pred_generate(seed, scale=1, mode="m", edges=False):
     rng = random.Random(seed)
     prog = Program(rng)
     prog.scratch = PRED_SCRATCH
+    prog.mode = mode
+    prog.edges = edges
 
     leaves = ["leaf_%d" % i for i in range(3)]
 
     head = [
         "# " + "=" * 77,
-        "# prand_%d%s.S : random predication candidates, seed %d"
-        % (seed, "" if scale == 1 else "_x%d" % scale, seed),
+        "# prand_%s%d%s.S : random predication candidates, seed %d"
+        % ("s_" if mode == "s" else "", seed, "" if scale == 1 else "_x%d" % scale, seed),
         "# " + "=" * 77,
         "",
         "        .option norvc",
         "        .text",
-        "        .globl  test_main",
-        "test_main:",
+    ] + entry("pred_body_main", mode) + [
         "        addi sp, sp, -16",
         "        sd ra, 8(sp)",
         "        la s0, rand_data",
@@ -707,6 +778,8 @@ def pred_generate(seed, scale=1):
     top = prog.label("outer")
     prog.put_label(top)
     for _ in range(segments):
+        if prog.edges and rng.random() < 0.3:
+            edge_loop(prog, pred_next)
         pred_segment(prog, leaves)
         if prog.cold:
             over = prog.label("over")
@@ -722,8 +795,7 @@ def pred_generate(seed, scale=1):
     prog.comment("Exit")
     prog.emit("ld ra, 8(sp)")
     prog.emit("addi sp, sp, 16")
-    prog.emit("li a0, 0")
-    prog.emit("ret")
+    leave(prog)
     main_lines = prog.lines + prog.cold
     prog.cold = []
 
@@ -747,22 +819,24 @@ def pred_generate(seed, scale=1):
 # Program
 # =============================================================================
 
-def generate(seed):
+def generate(seed, mode="m", edges=False):
     rng = random.Random(seed)
     prog = Program(rng)
+    prog.mode = mode
+    prog.edges = edges
 
     leaves = ["leaf_%d" % i for i in range(3)]
     mids = ["mid_%d" % i for i in range(2)]
 
     head = [
         "# " + "=" * 77,
-        "# rand_%d.S : random branch-rich program, seed %d" % (seed, seed),
+        "# rand_%s%d.S : random branch-rich program, seed %d"
+        % ("s_" if mode == "s" else "", seed, seed),
         "# " + "=" * 77,
         "",
         "        .option norvc",
         "        .text",
-        "        .globl  test_main",
-        "test_main:",
+    ] + entry("body_main", mode) + [
         "        addi sp, sp, -16",
         "        sd ra, 8(sp)",
         "        la s0, rand_data",
@@ -779,7 +853,9 @@ def generate(seed):
     # Main body inside an outer loop
     prog.comment("Main body")
     outer = rng.randint(20, 40)
-    counted = lambda: [segment(prog, leaves + mids, 0)
+    counted = lambda: [edge_loop(prog, next_random)
+                       if prog.edges and rng.random() < 0.3
+                       else segment(prog, leaves + mids, 0)
                        for _ in range(rng.randint(10, 18))]
     prog.emit("li s2, %d" % outer)
     top = prog.label("outer")
@@ -794,8 +870,7 @@ def generate(seed):
     prog.comment("Exit")
     prog.emit("ld ra, 8(sp)")
     prog.emit("addi sp, sp, 16")
-    prog.emit("li a0, 0")
-    prog.emit("ret")
+    leave(prog)
     main_lines = prog.lines + prog.cold
     prog.cold = []
 
@@ -832,11 +907,15 @@ def main():
     parser.add_argument("--profile", choices=["base", "pred"], default="base")
     parser.add_argument("--pass-scale", type=int, default=1,
                         help="multiply the outer passes of the pred profile")
+    parser.add_argument("--mode", choices=["m", "s"], default="m",
+                        help="privilege mode of the program body")
+    parser.add_argument("--edges", action="store_true",
+                        help="add counted loops whose back edge straddles the head block")
     args = parser.parse_args()
     if args.profile == "pred":
-        text = pred_generate(args.seed, args.pass_scale)
+        text = pred_generate(args.seed, args.pass_scale, args.mode, args.edges)
     else:
-        text = generate(args.seed)
+        text = generate(args.seed, args.mode, args.edges)
     if args.output == "-":
         sys.stdout.write(text)
     else:
