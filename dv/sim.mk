@@ -144,6 +144,16 @@ TEST_ARGS_kern_bw17  := +perf_warmup=2000
 TEST_ARGS_kern_taken := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
                         +max_taken_bubbles2=1.01 +perf2_warmup=18000 +perf2_end=40000
 
+# Cold straight-line code with every fill taking PF_LATENCY cycles. Probes
+# must be counted, more than three fills be in flight at once, and a line be
+# dispatched every PF_LATENCY / 3 cycles on average. Random control-register
+# requests are off, so that no write reaches CNT_IC_PREFETCH.
+PF_LATENCY            := 200
+TEST_ARGS_pf_straight := +l2_latency=$(PF_LATENCY) +csr_rate=0
+TEST_SIM_pf_straight  := $(ROOT)/dv/scripts/prefetch_probe.sv
+TEST_POST_pf_straight := $(PYTHON) $(ROOT)/dv/scripts/require_prefetch.py $(PF_LATENCY) \
+                         $(PROGS_PATH)/pf_straight.dump
+
 # =============================================================================
 # Predication sweeps and measurements
 # =============================================================================
