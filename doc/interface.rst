@@ -456,7 +456,7 @@ Address  Name              Access  Counts
 0x10B    CNT_RDR_P1        RW      Overrides of the predictor in p1
 0x10C    CNT_FLUSH         RW      Flushes of the back end, by a redirect or a resolution
 0x10D    CNT_IC_MISS       RW      Instruction-cache line fills requested on AXI
-0x10E    CNT_IC_PREFETCH   RW      Prefetch probes sent to the instruction cache
+0x10E    CNT_IC_PREFETCH   RW      Prefetch probes accepted by the instruction cache
 0x10F    CNT_ITLB_MISS     RW      Walks requested on the page-table walker port
 0x110    CNT_STALL_BE      RW      Cycles with a dispatch group waiting for ``lv_dis_ready``
 0x111    CNT_STALL_PREG    RW      Cycles rename waits for free physical registers

@@ -200,6 +200,12 @@ flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with
                 call's return address to the block 32 bytes further on, which
                 reuses the FTQ index of the dropped block and starts at its end.
                 Must reach CP34 RES>BE and P2>BE
+pf_straight     256 lines of cold straight-line code, run once with every fill taking   R1
+                200 cycles (``+l2_latency=200``). A probe bound into the block
+                (``dv/scripts/prefetch_probe.sv``) reports CNT_IC_PREFETCH, the
+                fills in flight and the dispatch cycle of each line, and
+                ``require_prefetch.py`` needs a nonzero CNT_IC_PREFETCH, more than
+                three fills in flight at once and at most 200 / 3 cycles per line
 ==============  =====================================================================  ==========
 
 Traps, interrupts and fences

@@ -40,7 +40,7 @@ their next-state logic are kept in ``lv_icache_f1``, and the decisions that driv
 Module             Contents
 =================  ==================================================================
 lv_icache          f0 slot and RAM addresses, f1 lookup, miss handling, delivery
-lv_icache_f1       f1 head with its state machine, second entry, output register
+lv_icache_f1       f1 head with its state machine, second entry, output register, probe
 lv_icache_tag      Tag arrays, valid bits, pseudo-LRU and victim choice
 lv_icache_data     Data macros, way select and byte rotate
 lv_icache_fill     Line fill buffers and the AXI4 read master
@@ -99,14 +99,25 @@ Priority  User                                                          Arrays
 
 A fetch is accepted (``lv_fetch_ready_f0`` high) when no install or replay takes the slot, the
 second f1 entry is empty, and the head of f1 does not wait for an ITLB answer. An entry that the
-registered flush mask drops in this cycle counts as empty and neither replays nor waits. A probe is
-accepted under the same conditions when no fetch is requested and f1 holds no demand fetch.
-Both ready outputs are low while ``rst_n`` is low and in the first cycle after it rises. Every
-accepted fetch or probe, and nothing else, is sent to the ITLB in the same cycle. A replay is
-never sent to the ITLB, because the answer is kept in f1.
+registered flush mask drops in this cycle counts as empty and neither replays nor waits.
 
-f1 has three places: the head, a second entry and an output register. The head is looked up in
-the cycle after its own array read. In that cycle the cache compares the tags of the line that
+A probe reads only the tag arrays. It is accepted (``lv_pf_ready`` high) when all of the following
+hold:
+
+* No install or replay takes the slot.
+* No fetch reads the arrays, because ``lv_fetch_valid_f0`` is low or the second f1 entry is full.
+* Neither the head nor the second entry waits for an ITLB answer.
+* More fill buffers are free than the two that probes leave to demand misses, counting one more
+  as taken when the head or a probe is looked up in this cycle.
+
+A probe is therefore accepted in every free slot while a fetch waits in the second entry behind a
+held miss, and it waits in the FTQ while the buffers that it may use are busy. Both ready outputs
+are low while ``rst_n`` is low and in the first cycle after it rises. Every accepted fetch or
+probe, and nothing else, is sent to the ITLB in the same cycle. A replay is never sent to the
+ITLB, because the answer is kept in f1.
+
+f1 has four places: the head, a second entry, an output register and a probe register. The head
+is looked up in the cycle after its own array read. In that cycle the cache compares the tags of the line that
 holds the PC and, when the block runs into the next line of the same page, of that line too.
 A line hits when it is valid in the arrays or complete in a fill buffer (next section). When
 the ITLB has answered and every needed line hits, the block is delivered. It is offered
@@ -119,6 +130,11 @@ and reads the arrays again when it becomes the head.
 With every lookup hitting and the aligner always ready, one block is delivered per cycle, in
 the cycle after the fetch was accepted. Blocks are always delivered in the order the fetches
 were accepted.
+
+A probe is looked up in the cycle after its tag read, with the ITLB answer of that cycle, and then
+leaves f1. The head is never looked up in that cycle, because a head lookup follows a fetch or
+replay read in the cycle before, and such a read keeps the probe out. The tag compare and the
+buffer match therefore serve one lookup per cycle.
 
 Misses and fill buffers
 =======================
@@ -164,14 +180,17 @@ Event                                          Outcome
 =============================================  ===================================================
 Demand miss, no live buffer for the line       Lowest free buffer allocated
 Demand miss, no free buffer                    Fetch reads again until a buffer is free
-Probe miss, no live buffer for the line        Buffer allocated only when two or more are free
+Probe miss, no live buffer for the line        Buffer allocated only when three or more are free
 Probe hit, probe matching a live buffer        Nothing
 Probe missing in the ITLB or with a fault      Dropped, nothing allocated
 SLVERR or DECERR on any beat                   Nothing installed, buffer freed after the last beat
 All beats OKAY                                 Line installed (next section)
 =============================================  ===================================================
 
-A probe never takes the last free buffer, which is kept for a demand miss. A demand fetch that
+A probe never takes either of the last two free buffers. One is kept for a demand miss and one
+for a fetch that a partial flush drops in the cycle of its lookup (section Flush, FENCE.I and
+reset), so that such a fetch does not leave the demand miss after the flush without a buffer.
+With cold straight-line code, six fills therefore run ahead of fetch. A demand fetch that
 waits for a buffer that ends with an error is delivered with ``LV_FLT_IAF``, whichever lookup
 allocated the buffer. A buffer that ends with an error is freed in the cycle of its last beat and
 never becomes complete, so its line is never forwarded. A fetch that matched it before the last
@@ -209,8 +228,9 @@ in the cycle after the mask is kept. The effects are listed below.
 ================================  ==========================================================
 Event                             Effect
 ================================  ==========================================================
-``lv_flush_all``                  Fetch and probe in f0, head, second entry and output
-                                  register dropped. Fills continue and are installed
+``lv_flush_all``                  Fetch and probe in f0, head, second entry, output
+                                  register and probe in f1 dropped. Fills continue and
+                                  are installed
 ``lv_flush_mask``                 In the next cycle, the head, second entry and output
                                   register whose index bit was set are dropped. A fetch
                                   accepted in f0 in the cycle of the mask enters f1 and is
@@ -263,9 +283,14 @@ Timing
 ======
 
 Signals on the f0 address path come from registers and from ``lv_fetch_valid_f0``,
-``lv_fetch_pc_f0`` and ``lv_pf_vaddr`` only. ``lv_fetch_ready_f0`` depends on
-``lv_tlb_resp_valid_f1`` in the same cycle. The longest path runs from ``lv_tlb_resp_ppn_f1``
-through the tag compare, the way select and the byte rotate to ``lv_ic_data_f1``.
+``lv_fetch_pc_f0`` and ``lv_pf_vaddr`` only. The address select for a probe beside a waiting
+fetch comes from registers and is applied ahead of the two selects driven by
+``lv_fetch_valid_f0``. ``lv_fetch_ready_f0`` and ``lv_pf_ready`` depend on
+``lv_tlb_resp_valid_f1`` in the same cycle, and ``lv_pf_ready`` also on ``lv_fetch_valid_f0``.
+The longest path runs from ``lv_tlb_resp_ppn_f1`` through the tag compare, the way select and
+the byte rotate to ``lv_ic_data_f1``. The compare takes either the head's kept ITLB answer or the
+answer of the cycle, by a select from a flop of its own (``lv_ppn_held_q``) that is loaded a cycle
+ahead, so the probe adds no gate to that path.
 
 Forwarding is split over the two stages to keep it off that path. In f0 each buffer registers
 whether it is complete and whether its set equals the set of the first line and of the next
@@ -284,10 +309,11 @@ have to be held.
 The flush mask comes from the FTQ about 1,885 ps into the cycle and goes only to
 ``lv_flush_mask_q`` (section Flush, FENCE.I and reset), so no f1 select, ITLB kill or
 replacement update waits for it. Under the port budgets derived from the block,
-``make synth-unit UNIT=lv_icache`` estimates a worst setup slack of +12.9 ps, from
-``lv_out_valid_q`` into ``lv_ic_pc_f1``. In that estimate ``lv_ic_valid_f1`` is ready at 1,674 ps,
-on a path from ``lv_fencei``, and the replacement state keeps 115.9 ps. The routed unit meets
-2.5 ns at both corners (Synthesis and Layout, section Unit layouts).
+``make synth-unit UNIT=lv_icache`` estimates a worst setup slack of +0.2 ps, from
+``lv_out_valid_q`` into bit 2 of ``lv_ic_pc_f1``, where the select fans out to the whole output
+register. The tag compare keeps +30.7 ps into ``lv_ic_data_f1`` and the replacement state
+86.6 ps. The unit layout in Synthesis and Layout, section Unit layouts, was made before the probe
+register was added.
 
 Verification status
 ===================

@@ -123,6 +123,9 @@ a_tlb_req_*           Every accepted fetch or probe, and nothing else, goes to t
 a_flush_slot1         A fetch in the first cycle after ``lv_flush_all`` is accepted
 a_flush_slot2         A fetch in the second cycle is accepted when the first fetch has
                       its ITLB answer (no install in the two cycles after the flush)
+a_probe_alone         No probe is looked up in the cycle of a head lookup
+a_ppn_held            A head lookup compares with its kept ITLB answer exactly when it
+                      holds one
 ====================  ==================================================================
 
 Directed cases
@@ -131,8 +134,9 @@ Directed cases
 Mode ``dir`` keeps translations resident and every line clean unless a case names it. It runs a
 miss followed by hits, a line-crossing block, both translation faults, a probe that misses in
 the ITLB (no burst may follow), a demand miss held in f1 and flushed by ``lv_flush_all`` (its
-line must then hit), a held miss flushed by the mask with its index reused, nine probes and a
-demand miss (all eight buffers busy), a failed probe fill (the demand fetch must send a new
+line must then hit), a held miss flushed by the mask with its index reused, six probes and a
+block across two lines (all eight buffers busy) followed by three probes that wait for free
+buffers, a failed probe fill (the demand fetch must send a new
 burst), a failed demand fill on the first and on the second line of a block, and FENCE.I with
 five fills in flight followed by fetches of the same lines and of a synonym, which must return
 the new memory generation.

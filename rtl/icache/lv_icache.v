@@ -59,6 +59,9 @@ module lv_icache (
   localparam SET_LO = 6;
   localparam SET_HI = SET_LO + LV_IC_SET_W - 1;
 
+  // Fill buffers that a probe leaves free
+  localparam [LV_AXI_ID_W:0] PF_KEEP = 2;
+
   input wire clk;
   input wire rst_n;
 
@@ -117,14 +120,13 @@ module lv_icache (
 
   // The head is the oldest fetch in f1. The second entry holds a fetch that
   // was accepted while the head turned out to miss. The output register holds
-  // a block that the aligner has not yet taken.
+  // a block that the aligner has not yet taken. A probe has its own register.
   wire lv_run_q;
   wire lv_flush_d1_q;
   wire lv_flush_d2_q;
   wire lv_f0_killed_q;
 
   wire lv_head_valid_q;
-  wire lv_head_probe_q;
   wire [LV_VA_W-1:0] lv_head_pc_q;
   wire [LV_FTQ_IDX_W-1:0] lv_head_idx_q;
   wire [LV_IC_F1_STATE_W-1:0] lv_head_state_q;
@@ -147,12 +149,16 @@ module lv_icache (
   wire [LV_FLT_W-1:0] lv_out_flt_q;
   wire [LV_FB_HW_W-1:0] lv_out_flt_hw_q;
 
+  wire lv_probe_valid_q;
+  wire [LV_IC_SET_W-1:0] lv_probe_set_q;
+  wire lv_ppn_held_q;
+
   // ===========================================================================
   // Fill buffer signals
   // ===========================================================================
 
   wire lv_free_one_f1;
-  wire lv_free_two_f1;
+  wire [LV_AXI_ID_W:0] lv_free_n_f1;
   wire [LV_IC_MSHR_N-1:0] lv_match_first_f1;
   wire [LV_IC_MSHR_N-1:0] lv_match_next_f1;
   wire lv_fwd_first_f1;
@@ -189,7 +195,7 @@ module lv_icache (
 
   assign lv_dead_mask_full = {{((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_flush_mask_q};
 
-  assign lv_head_dead_f1 = !lv_head_probe_q && lv_dead_mask_full[lv_head_idx_q];
+  assign lv_head_dead_f1 = lv_dead_mask_full[lv_head_idx_q];
   assign lv_second_dead_f1 = lv_dead_mask_full[lv_second_idx_q];
   assign lv_out_dead_f1 = lv_dead_mask_full[lv_out_idx_q];
 
@@ -205,29 +211,48 @@ module lv_icache (
   // first two fetches of the new path keep their slots.
   wire lv_inst_go_f0;
   wire lv_replay_go_f0;
+  wire lv_open_f0;
+  wire lv_second_busy_f1;
   wire lv_slot_f0;
   wire lv_head_tlb_wait_f1;
+  wire lv_tlb_busy_f1;
+  wire lv_pf_lookup_f1;
+  wire lv_pf_room_f1;
   wire lv_fetch_go_f0;
   wire lv_pf_go_f0;
   wire lv_fetch_read_f0;
   wire lv_pf_read_f0;
   wire lv_look_go_f0;
   wire lv_read_go_f0;
+  wire [SET_HI:1] lv_look_fetch_f0;
+  wire [SET_HI:1] lv_look_req_f0;
   wire [SET_HI:1] lv_look_pc_f0;
 
   assign lv_inst_go_f0 = lv_inst_pending && !lv_flush_d1_q && !lv_flush_d2_q;
   // An entry that the registered mask drops leaves its slot to the new path
-  assign lv_replay_go_f0 = lv_head_valid_q && !lv_head_probe_q && !lv_head_dead_f1 &&
+  assign lv_replay_go_f0 = lv_head_valid_q && !lv_head_dead_f1 &&
       (lv_head_state_q == LV_IC_F1_REPLAY) && !lv_out_valid_q && !lv_inst_go_f0;
-  assign lv_slot_f0 = lv_run_q && !lv_inst_go_f0 && !lv_replay_go_f0 &&
-      !(lv_second_valid_q && !lv_second_dead_f1);
+  assign lv_open_f0 = lv_run_q && !lv_inst_go_f0 && !lv_replay_go_f0;
+  assign lv_second_busy_f1 = lv_second_valid_q && !lv_second_dead_f1;
+  assign lv_slot_f0 = lv_open_f0 && !lv_second_busy_f1;
 
   // No lookup may reach the ITLB while the head still waits for its answer
-  assign lv_head_tlb_wait_f1 = lv_head_valid_q && !lv_head_probe_q && !lv_head_dead_f1 &&
-      !lv_head_tlb_q && !lv_tlb_resp_valid_f1;
+  assign lv_head_tlb_wait_f1 = lv_head_valid_q && !lv_head_dead_f1 && !lv_head_tlb_q &&
+      !lv_tlb_resp_valid_f1;
+  assign lv_tlb_busy_f1 = lv_head_tlb_wait_f1 ||
+      (lv_second_busy_f1 && !lv_second_tlb_q && !lv_tlb_resp_valid_f1);
+
+  // A probe reads only the tags, so it also goes while a fetch waits in the
+  // second entry behind a held miss. Its f1 cycle never meets a head lookup,
+  // because that needs a fetch or replay read in this cycle. It is taken only
+  // when its fill would find a buffer, counting one for a lookup in f1 now.
+  assign lv_pf_lookup_f1 = (lv_head_valid_q && (lv_head_state_q == LV_IC_F1_LOOKUP)) ||
+      lv_probe_valid_q;
+  assign lv_pf_room_f1 = (lv_free_n_f1 > PF_KEEP + {{LV_AXI_ID_W{1'b0}}, lv_pf_lookup_f1});
 
   assign lv_fetch_ready_f0 = lv_slot_f0 && !lv_head_tlb_wait_f1;
-  assign lv_pf_ready = lv_slot_f0 && !lv_fetch_valid_f0 && (!lv_head_valid_q || lv_head_probe_q);
+  assign lv_pf_ready = lv_open_f0 && (lv_second_busy_f1 || !lv_fetch_valid_f0) &&
+      !lv_tlb_busy_f1 && lv_pf_room_f1;
   assign lv_fetch_go_f0 = lv_fetch_valid_f0 && lv_fetch_ready_f0;
   assign lv_pf_go_f0 = lv_pf_valid && lv_pf_ready;
 
@@ -238,8 +263,11 @@ module lv_icache (
   assign lv_pf_read_f0 = lv_pf_ready && lv_pf_valid;
   assign lv_look_go_f0 = lv_replay_go_f0 || lv_fetch_read_f0 || lv_pf_read_f0;
   assign lv_read_go_f0 = lv_replay_go_f0 || lv_fetch_read_f0;
-  assign lv_look_pc_f0 = lv_replay_go_f0 ? lv_head_pc_q[SET_HI:1] :
-      lv_fetch_valid_f0 ? lv_fetch_pc_f0[SET_HI:1] : lv_pf_vaddr[SET_HI:1];
+  // The probe's select beside a waiting fetch goes ahead of the late
+  // lv_fetch_valid_f0, which keeps its two selects
+  assign lv_look_fetch_f0 = lv_second_busy_f1 ? lv_pf_vaddr[SET_HI:1] : lv_fetch_pc_f0[SET_HI:1];
+  assign lv_look_req_f0 = lv_fetch_valid_f0 ? lv_look_fetch_f0 : lv_pf_vaddr[SET_HI:1];
+  assign lv_look_pc_f0 = lv_replay_go_f0 ? lv_head_pc_q[SET_HI:1] : lv_look_req_f0;
 
   assign lv_tlb_req_valid_f0 = lv_fetch_go_f0 || lv_pf_go_f0;
   assign lv_tlb_req_vaddr_f0 = lv_fetch_go_f0 ? lv_fetch_pc_f0 : lv_pf_vaddr;
@@ -313,9 +341,9 @@ module lv_icache (
   assign lv_need_next_f1 = lv_off_f1[OFF_W-1] && (lv_off_f1[OFF_W-2:0] != 0) &&
       !(&lv_set_first_f1[LV_IC_SET_W-2:0]);
 
-  assign lv_demand_f1 = lv_head_valid_q && !lv_head_probe_q;
+  assign lv_demand_f1 = lv_head_valid_q;
   assign lv_tlb_ok_f1 = lv_head_tlb_q || lv_tlb_resp_valid_f1;
-  assign lv_ppn_f1 = lv_head_tlb_q ? lv_head_ppn_q : lv_tlb_resp_ppn_f1;
+  assign lv_ppn_f1 = lv_ppn_held_q ? lv_head_ppn_q : lv_tlb_resp_ppn_f1;
   assign lv_tlb_flt_f1 = lv_head_tlb_q ? lv_head_flt_q : lv_tlb_resp_flt_f1;
   assign lv_tlb_fault_f1 = (lv_tlb_flt_f1 != LV_FLT_NONE);
 
@@ -351,8 +379,7 @@ module lv_icache (
   assign lv_out_free_f1 = !lv_out_valid_q || lv_ic_ready_f1 || lv_kill_out_f1;
   assign lv_head_leave_f1 = lv_deliver_f1 && lv_out_free_f1;
   assign lv_head_to_out_f1 = lv_head_leave_f1 && (lv_out_valid_q || !lv_ic_ready_f1);
-  assign lv_head_free_f1 = !lv_head_valid_q || lv_head_probe_q || lv_head_leave_f1 ||
-      lv_kill_head_f1;
+  assign lv_head_free_f1 = !lv_head_valid_q || lv_head_leave_f1 || lv_kill_head_f1;
   assign lv_touch_f1 = lv_head_leave_f1 && !lv_kill_head_f1 && !lv_tlb_fault_f1;
 
   assign lv_ic_valid_f1 = lv_out_valid_q ? !lv_kill_out_f1 : (lv_deliver_f1 && !lv_kill_head_f1);
@@ -364,7 +391,7 @@ module lv_icache (
 
   // The ITLB is told when the lookup it holds in f1 is no longer wanted
   assign lv_tlb_kill_f1 = lv_f0_killed_q ||
-      (lv_head_valid_q && !lv_head_probe_q && !lv_head_tlb_q && lv_kill_head_f1) ||
+      (lv_head_valid_q && !lv_head_tlb_q && lv_kill_head_f1) ||
       (lv_second_valid_q && !lv_second_tlb_q && lv_kill_second_f1);
 
   // ===========================================================================
@@ -380,6 +407,7 @@ module lv_icache (
   wire lv_probe_ok_f1;
   wire lv_probe_alloc_f1;
   wire lv_alloc_valid_f1;
+  wire [LV_IC_SET_W-1:0] lv_look_set_f1;
   wire [LV_IC_SET_W-1:0] lv_alloc_set_f1;
   wire [LV_IC_MSHR_N-1:0] lv_wait_first_f1;
   wire [LV_IC_MSHR_N-1:0] lv_wait_next_f1;
@@ -398,14 +426,16 @@ module lv_icache (
   assign lv_demand_alloc_f1 = lv_miss_f1 && !lv_kill_head_f1 &&
       !(lv_cover_first_f1 && lv_cover_next_f1) && lv_free_one_f1;
 
-  // A probe never takes the last free buffer, which is kept for a demand miss.
+  // A probe leaves PF_KEEP buffers free for demand misses. One of them can go
+  // to a fetch that the registered flush mask drops a cycle late.
   assign lv_probe_ok_f1 = lv_tlb_resp_valid_f1 && !lv_tlb_resp_miss_f1 &&
       (lv_tlb_resp_flt_f1 == LV_FLT_NONE);
-  assign lv_probe_alloc_f1 = lv_head_valid_q && lv_head_probe_q && !lv_flush_all &&
-      lv_probe_ok_f1 && !lv_hit_first_f1 && !(|lv_match_first_f1) && lv_free_two_f1;
+  assign lv_probe_alloc_f1 = lv_probe_valid_q && !lv_flush_all && lv_probe_ok_f1 &&
+      !lv_hit_first_f1 && !(|lv_match_first_f1) && (lv_free_n_f1 > PF_KEEP);
 
+  assign lv_look_set_f1 = lv_probe_valid_q ? lv_probe_set_q : lv_set_first_f1;
   assign lv_alloc_valid_f1 = lv_demand_alloc_f1 || lv_probe_alloc_f1;
-  assign lv_alloc_set_f1 = (lv_probe_alloc_f1 || !lv_cover_first_f1) ? lv_set_first_f1 :
+  assign lv_alloc_set_f1 = (lv_probe_alloc_f1 || !lv_cover_first_f1) ? lv_look_set_f1 :
       lv_set_next_f1;
 
   // Buffers still to wait for, and failures seen. A complete buffer is no
@@ -449,7 +479,7 @@ module lv_icache (
       .lv_fetch_pc_f0       (lv_fetch_pc_f0),
       .lv_fetch_idx_f0      (lv_fetch_idx_f0),
       .lv_pf_go_f0          (lv_pf_go_f0),
-      .lv_pf_vaddr          (lv_pf_vaddr),
+      .lv_pf_set_f0         (lv_pf_vaddr[SET_HI:SET_LO]),
       .lv_replay_go_f0      (lv_replay_go_f0),
       .lv_head_free_f1      (lv_head_free_f1),
       .lv_fetch_to_head_f0  (lv_fetch_to_head_f0),
@@ -477,7 +507,6 @@ module lv_icache (
       .lv_f0_killed_q       (lv_f0_killed_q),
       .lv_flush_mask_q      (lv_flush_mask_q),
       .lv_head_valid_q      (lv_head_valid_q),
-      .lv_head_probe_q      (lv_head_probe_q),
       .lv_head_pc_q         (lv_head_pc_q),
       .lv_head_idx_q        (lv_head_idx_q),
       .lv_head_state_q      (lv_head_state_q),
@@ -496,7 +525,10 @@ module lv_icache (
       .lv_out_idx_q         (lv_out_idx_q),
       .lv_out_data_q        (lv_out_data_q),
       .lv_out_flt_q         (lv_out_flt_q),
-      .lv_out_flt_hw_q      (lv_out_flt_hw_q)
+      .lv_out_flt_hw_q      (lv_out_flt_hw_q),
+      .lv_probe_valid_q     (lv_probe_valid_q),
+      .lv_probe_set_q       (lv_probe_set_q),
+      .lv_ppn_held_q        (lv_ppn_held_q)
   );
 
   // ===========================================================================
@@ -548,9 +580,9 @@ module lv_icache (
       .lv_alloc_tag_f1     (lv_ppn_f1),
       .lv_alloc_set_f1     (lv_alloc_set_f1),
       .lv_free_one_f1      (lv_free_one_f1),
-      .lv_free_two_f1      (lv_free_two_f1),
+      .lv_free_n_f1        (lv_free_n_f1),
       .lv_look_tag_f1      (lv_ppn_f1),
-      .lv_look_set_first_f1(lv_set_first_f1),
+      .lv_look_set_first_f1(lv_look_set_f1),
       .lv_look_set_next_f1 (lv_set_next_f1),
       .lv_match_first_f1   (lv_match_first_f1),
       .lv_match_next_f1    (lv_match_next_f1),

@@ -1,5 +1,5 @@
 // =============================================================================
-// lv_icache_f1.v : f1 head, second entry and output register
+// lv_icache_f1.v : f1 head, second entry, output register and probe
 // =============================================================================
 
 module lv_icache_f1 (
@@ -13,7 +13,7 @@ module lv_icache_f1 (
     lv_fetch_pc_f0,
     lv_fetch_idx_f0,
     lv_pf_go_f0,
-    lv_pf_vaddr,
+    lv_pf_set_f0,
     lv_replay_go_f0,
     lv_head_free_f1,
     lv_fetch_to_head_f0,
@@ -41,7 +41,6 @@ module lv_icache_f1 (
     lv_f0_killed_q,
     lv_flush_mask_q,
     lv_head_valid_q,
-    lv_head_probe_q,
     lv_head_pc_q,
     lv_head_idx_q,
     lv_head_state_q,
@@ -60,7 +59,10 @@ module lv_icache_f1 (
     lv_out_idx_q,
     lv_out_data_q,
     lv_out_flt_q,
-    lv_out_flt_hw_q
+    lv_out_flt_hw_q,
+    lv_probe_valid_q,
+    lv_probe_set_q,
+    lv_ppn_held_q
 );
 
   `include "lv_params.vh"
@@ -83,7 +85,7 @@ module lv_icache_f1 (
   input wire [LV_VA_W-1:0] lv_fetch_pc_f0;
   input wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx_f0;
   input wire lv_pf_go_f0;
-  input wire [LV_VA_W-1:0] lv_pf_vaddr;
+  input wire [LV_IC_SET_W-1:0] lv_pf_set_f0;
   input wire lv_replay_go_f0;
 
   // Moves between entries
@@ -121,7 +123,6 @@ module lv_icache_f1 (
 
   // Head
   output reg lv_head_valid_q;
-  output reg lv_head_probe_q;
   output reg [LV_VA_W-1:0] lv_head_pc_q;
   output reg [LV_FTQ_IDX_W-1:0] lv_head_idx_q;
   output reg [LV_IC_F1_STATE_W-1:0] lv_head_state_q;
@@ -146,6 +147,11 @@ module lv_icache_f1 (
   output reg [LV_FLT_W-1:0] lv_out_flt_q;
   output reg [LV_FB_HW_W-1:0] lv_out_flt_hw_q;
 
+  // Probe
+  output reg lv_probe_valid_q;
+  output reg [LV_IC_SET_W-1:0] lv_probe_set_q;
+  output reg lv_ppn_held_q;
+
   // Fields of the second entry used only here
   reg [ LV_VA_W-1:0] lv_second_pc_q;
   reg [LV_PPN_W-1:0] lv_second_ppn_q;
@@ -159,7 +165,6 @@ module lv_icache_f1 (
       lv_f0_killed_q       <= 1'b0;
       lv_flush_mask_q      <= {LV_FTQ_N{1'b0}};
       lv_head_valid_q      <= 1'b0;
-      lv_head_probe_q      <= 1'b0;
       lv_head_pc_q         <= {LV_VA_W{1'b0}};
       lv_head_idx_q        <= {LV_FTQ_IDX_W{1'b0}};
       lv_head_state_q      <= LV_IC_F1_LOOKUP;
@@ -182,7 +187,6 @@ module lv_icache_f1 (
         // New head
         if (lv_second_to_head_f1) begin
           lv_head_valid_q      <= 1'b1;
-          lv_head_probe_q      <= 1'b0;
           lv_head_pc_q         <= lv_second_pc_q;
           lv_head_idx_q        <= lv_second_idx_q;
           lv_head_state_q      <= LV_IC_F1_REPLAY;
@@ -193,19 +197,12 @@ module lv_icache_f1 (
           lv_head_fail_next_q  <= 1'b0;
         end else if (lv_fetch_to_head_f0) begin
           lv_head_valid_q      <= 1'b1;
-          lv_head_probe_q      <= 1'b0;
           lv_head_pc_q         <= lv_fetch_pc_f0;
           lv_head_idx_q        <= lv_fetch_idx_f0;
           lv_head_state_q      <= LV_IC_F1_LOOKUP;
           lv_head_tlb_q        <= 1'b0;
           lv_head_fail_first_q <= 1'b0;
           lv_head_fail_next_q  <= 1'b0;
-        end else if (lv_pf_go_f0 && !lv_flush_all) begin
-          lv_head_valid_q <= 1'b1;
-          lv_head_probe_q <= 1'b1;
-          lv_head_pc_q    <= lv_pf_vaddr;
-          lv_head_state_q <= LV_IC_F1_LOOKUP;
-          lv_head_tlb_q   <= 1'b0;
         end else begin
           lv_head_valid_q <= 1'b0;
         end
@@ -301,6 +298,31 @@ module lv_icache_f1 (
       end else if (lv_out_free_f1) begin
         lv_out_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Probe
+  // ===========================================================================
+
+  // A probe is looked up in the cycle after its tag read and never waits,
+  // because the ITLB answers a probe at once. The tag compare takes the head's
+  // kept answer only when lv_ppn_held_q is set. It equals lv_head_tlb_q in
+  // every head lookup and is clear for a probe, and it comes from its own flop
+  // so that the compare select does not pass a gate.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_probe_valid_q <= 1'b0;
+      lv_probe_set_q   <= {LV_IC_SET_W{1'b0}};
+      lv_ppn_held_q    <= 1'b0;
+    end else begin
+      lv_probe_valid_q <= lv_pf_go_f0 && !lv_flush_all;
+      if (lv_pf_go_f0) begin
+        lv_probe_set_q <= lv_pf_set_f0;
+      end
+      lv_ppn_held_q <= !(lv_pf_go_f0 && !lv_flush_all) && (lv_head_free_f1 ?
+          (lv_second_to_head_f1 && (lv_second_tlb_q || lv_tlb_resp_valid_f1)) :
+          (lv_head_tlb_q || lv_tlb_resp_valid_f1));
     end
   end
 

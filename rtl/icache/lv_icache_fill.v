@@ -9,7 +9,7 @@ module lv_icache_fill (
     lv_alloc_tag_f1,
     lv_alloc_set_f1,
     lv_free_one_f1,
-    lv_free_two_f1,
+    lv_free_n_f1,
     lv_look_tag_f1,
     lv_look_set_first_f1,
     lv_look_set_next_f1,
@@ -64,7 +64,7 @@ module lv_icache_fill (
   input wire [LV_PPN_W-1:0] lv_alloc_tag_f1;
   input wire [LV_IC_SET_W-1:0] lv_alloc_set_f1;
   output wire lv_free_one_f1;
-  output wire lv_free_two_f1;
+  output wire [LV_AXI_ID_W:0] lv_free_n_f1;
 
   // Buffer match for the lines of the f1 lookup
   input wire [LV_PPN_W-1:0] lv_look_tag_f1;
@@ -275,7 +275,7 @@ module lv_icache_fill (
   end
 
   assign lv_free_one_f1 = |lv_free;
-  assign lv_free_two_f1 = (lv_free_count > 1);
+  assign lv_free_n_f1   = lv_free_count;
 
   // The next line to install is chosen a cycle ahead, which keeps the
   // buffer choice off the path through victim choice into the arrays.

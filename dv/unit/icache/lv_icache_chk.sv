@@ -37,7 +37,12 @@ module lv_icache_chk (
     input wire         lv_axi_rvalid,
     input wire         lv_axi_rready,
     input wire [2:0]   lv_axi_rid,
-    input wire         lv_axi_rlast
+    input wire         lv_axi_rlast,
+    input wire         lv_head_valid_q,
+    input wire [1:0]   lv_head_state_q,
+    input wire         lv_head_tlb_q,
+    input wire         lv_probe_valid_q,
+    input wire         lv_ppn_held_q
 );
 
 // =============================================================================
@@ -168,6 +173,19 @@ a_flush_slot2: assert property (@(posedge clk) disable iff (!rst_n)
     (lv_fetch_valid_f0 && lv_tlb_resp_valid_f1) |-> lv_fetch_ready_f0)
     else $error("fetch refused in the second cycle after lv_flush_all");
 
+// =============================================================================
+// Probe lookup
+// =============================================================================
+
+// The tag compare and the buffer match serve one lookup per cycle, and the
+// compare takes the head's kept answer exactly when the head holds one
+a_probe_alone: assert property (@(posedge clk) disable iff (!rst_n)
+    lv_probe_valid_q |-> !(lv_head_valid_q && lv_head_state_q == 2'd0))
+    else $error("probe looked up together with the head");
+
+a_ppn_held: assert property (@(posedge clk) disable iff (!rst_n)
+    lv_head_valid_q && lv_head_state_q == 2'd0 |-> lv_ppn_held_q == lv_head_tlb_q)
+    else $error("head looked up with the wrong translation select");
 
 endmodule
 

@@ -1204,9 +1204,12 @@ task automatic run_directed();
     dir_flush(0, 0);
     dir_fetch_and_wait({page_vpn[0], 12'h100});
 
-    // Nine prefetches and a demand miss: every fill buffer busy
-    for (int i = 0; i < 9; i++) dir_prefetch({page_vpn[4], 6'(i + 8), 6'd0});
-    dir_fetch_and_wait({page_vpn[4], 12'h700});
+    // Six prefetches take the buffers open to probes and a block across two
+    // lines the last two: every fill buffer busy. Three more prefetches wait
+    // for free buffers.
+    for (int i = 0; i < 6; i++) dir_prefetch({page_vpn[4], 6'(i + 8), 6'd0});
+    dir_fetch_and_wait({page_vpn[4], 12'h7f0});
+    for (int i = 6; i < 9; i++) dir_prefetch({page_vpn[4], 6'(i + 8), 6'd0});
 
     // Prefetch fill with an error installs nothing, and demand fetches again
     count = ar_count;
