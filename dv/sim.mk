@@ -110,7 +110,7 @@ RESET_EVENT_isa_ldst := csr:600:dis,ret,csr:first:+csr_rate=30
 RESET_EVENT_rvc_mix  := res:40:dis,ret,res
 RESET_EVENT_fence_i  := bred:3:dis,ret,bred
 RESET_EVENT_vm_sv39  := walk:2:dis,ret,ptw
-RESET_EVENT_rand_5   := fill:20:dis,ret,axi
+RESET_EVENT_rand_5   := fill:22:dis,ret,axi
 
 reset_field = $(word $(2),$(subst :, ,$(RESET_EVENT_$(1))))
 $(foreach t,$(RESET_PROGS),\
