@@ -107,8 +107,8 @@ hold:
 * No install or replay takes the slot.
 * No fetch reads the arrays, because ``lv_fetch_valid_f0`` is low or the second f1 entry is full.
 * Neither the head nor the second entry waits for an ITLB answer.
-* More fill buffers are free than the two that probes leave to demand misses, counting one more
-  as taken when the head or a probe is looked up in this cycle.
+* More than two fill buffers are free (section Misses and fill buffers), counting one more as
+  taken when the head or a probe is looked up in this cycle.
 
 A probe is therefore accepted in every free slot while a fetch waits in the second entry behind a
 held miss, and it waits in the FTQ while the buffers that it may use are busy. Both ready outputs
@@ -117,8 +117,9 @@ probe, and nothing else, is sent to the ITLB in the same cycle. A replay is neve
 ITLB, because the answer is kept in f1.
 
 f1 has four places: the head, a second entry, an output register and a probe register. The head
-is looked up in the cycle after its own array read. In that cycle the cache compares the tags of the line that
-holds the PC and, when the block runs into the next line of the same page, of that line too.
+is looked up in the cycle after its own array read. In that cycle the cache compares the tags of
+the line that holds the PC and, when the block runs into the next line of the same page, of that
+line too.
 A line hits when it is valid in the arrays or complete in a fill buffer (next section). When
 the ITLB has answered and every needed line hits, the block is delivered. It is offered
 to the aligner at once, or, when the aligner is not ready, moved into the output register,
