@@ -263,7 +263,7 @@ authors.
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Timing margin | `make synth` meets 2.5 ns with +23.6 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
-| Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when demand misses hold the others. This costs performance only and was found by reasoning, not measured |
+| Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
