@@ -364,7 +364,8 @@ so that the fetches of cycles 1 and 2 after a redirect never lose the f0 slot.
 The cache takes a probe in a cycle in which no fetch reads its arrays, which includes every cycle
 in which a fetch waits behind a held miss, and holds it off while the fill buffers open to probes
 are busy (``lv_icache`` datasheet, section Fetch pipeline). Probes therefore run ahead of fetch
-while a demand miss waits, and the prefetch pointer does not move while its probe waits.
+while a demand miss waits. While a probe waits, the prefetch pointer moves only to stay ahead of
+the fetch pointer.
 
 Block information
 =================
