@@ -361,7 +361,7 @@ register when the register is free and offered from there until ``lv_pf_ready``,
 flush drops it. ``lv_pf_valid`` is low in the cycle of a full flush and the two cycles after it,
 so that the fetches of cycles 1 and 2 after a redirect never lose the f0 slot.
 
-The cache takes a probe in a cycle in which no fetch reads its arrays, which includes every cycle
+The cache takes a probe in a cycle in which no fetch reads its arrays, which includes the cycles
 in which a fetch waits behind a held miss, and holds it off while the fill buffers open to probes
 are busy (``lv_icache`` datasheet, section Fetch pipeline). Probes therefore run ahead of fetch
 while a demand miss waits. While a probe waits, the prefetch pointer moves only to stay ahead of
