@@ -110,8 +110,8 @@ hold:
 * More than two fill buffers are free (section Misses and fill buffers), counting one more as
   taken when the head or a probe is looked up in this cycle.
 
-A probe is therefore accepted in every free slot while a fetch waits in the second entry behind a
-held miss, and it waits in the FTQ while the buffers that it may use are busy. Both ready outputs
+A probe can therefore be accepted while a fetch waits in the second entry behind a held miss,
+and it waits in the FTQ while the buffers that it may use are busy. Both ready outputs
 are low while ``rst_n`` is low and in the first cycle after it rises. Every accepted fetch or
 probe, and nothing else, is sent to the ITLB in the same cycle. A replay is never sent to the
 ITLB, because the answer is kept in f1.
