@@ -219,6 +219,12 @@ edge_jal        32 jumps on the last halfword of the block that starts at their 
                 Sites at 32 offsets of a line, eight to a main BTB set, so every pass
                 runs the jumps unpredicted and each predecode redirect drops the
                 block after the jump and fetches its target under the same FTQ index
+pf_straight     256 lines of cold straight-line code, run once with every fill taking   R1
+                200 cycles (``+l2_latency=200``). A probe bound into the block
+                (``dv/scripts/prefetch_probe.sv``) reports CNT_IC_PREFETCH, the
+                fills in flight and the dispatch cycle of each line, and
+                ``require_prefetch.py`` needs a nonzero CNT_IC_PREFETCH, more than
+                three fills in flight at once and at most 200 / 3 cycles per line
 ==============  =====================================================================  ==========
 
 edge_jal also runs as edge_jal_cold, built with five passes and a FENCE.I before each, and run

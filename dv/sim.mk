@@ -110,7 +110,7 @@ RESET_EVENT_isa_ldst := csr:600:dis,ret,csr:first:+csr_rate=30
 RESET_EVENT_rvc_mix  := res:40:dis,ret,res
 RESET_EVENT_fence_i  := bred:3:dis,ret,bred
 RESET_EVENT_vm_sv39  := walk:2:dis,ret,ptw
-RESET_EVENT_rand_5   := fill:20:dis,ret,axi
+RESET_EVENT_rand_5   := fill:22:dis,ret,axi
 
 reset_field = $(word $(2),$(subst :, ,$(RESET_EVENT_$(1))))
 $(foreach t,$(RESET_PROGS),\
@@ -146,6 +146,16 @@ TEST_ARGS_kern_bw16  := +min_dispatch_bw=4.5 +perf_warmup=2000
 TEST_ARGS_kern_bw17  := +perf_warmup=2000
 TEST_ARGS_kern_taken := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
                         +max_taken_bubbles2=1.01 +perf2_warmup=18000 +perf2_end=40000
+
+# Cold straight-line code with every fill taking PF_LATENCY cycles. Probes
+# must be counted, more than three fills be in flight at once, and a line be
+# dispatched every PF_LATENCY / 3 cycles on average. Random control-register
+# requests are off, so that no write reaches CNT_IC_PREFETCH.
+PF_LATENCY            := 200
+TEST_ARGS_pf_straight := +l2_latency=$(PF_LATENCY) +csr_rate=0
+TEST_SIM_pf_straight  := $(ROOT)/dv/scripts/prefetch_probe.sv
+TEST_POST_pf_straight := $(PYTHON) $(ROOT)/dv/scripts/require_prefetch.py $(PF_LATENCY) \
+                         $(PROGS_PATH)/pf_straight.dump
 
 # =============================================================================
 # Predication sweeps and measurements
