@@ -347,6 +347,12 @@ that block and not a refetch. A rest that waits is dropped by a full flush and b
 that does not keep its block. When p1 rewrites the block fetched last to an end of 17 and no rest
 waits for it, the rest is asked for after the fetch. The fetch pointer does not move for a rest.
 
+The block fetched last is recorded with its index and its start PC plus 32 only when a partial
+flush in the same cycle keeps its fetch, by the rule above for a block fetched in that cycle. A
+partial flush that drops the recorded index clears the record, and so does a full flush. A p0
+block that takes a dropped index again therefore never finds the next address of the dropped
+block in the record.
+
 The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
 asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
 second. A p1 request behind a waiting rest is loaded into the register that the waiting rest

@@ -138,6 +138,12 @@ module lv_ftq_tail (
       (((lv_blk_dist + 1'b1) == lv_part_dist) && !lv_part_self);
   wire lv_p1_kept = !lv_part_valid || ((lv_p1_dist + 1'b1) <= lv_part_dist);
 
+  // The record of the last fetch follows the flush like the fetch itself, so
+  // that a reused index never meets the next address of a dropped block
+  wire [PTR_W-1:0] lv_last_dist = ptr_dist(lv_head, ptr_of(lv_last_idx_q, lv_head));
+  wire lv_last_kept = !lv_part_valid || ((lv_last_dist + 1'b1) < lv_part_dist) ||
+      (((lv_last_dist + 1'b1) == lv_part_dist) && !lv_part_self);
+
   // The rest is fetched at the block start plus 32 bytes, where the second
   // half of the straddler lies
   wire [LV_VA_W-1:0] lv_blk_next = {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
@@ -174,7 +180,9 @@ module lv_ftq_tail (
         lv_rest_sel_q <= 1'b1;
       end
       if (lv_blk_go) begin
-        lv_last_valid_q <= 1'b1;
+        lv_last_valid_q <= lv_blk_kept;
+      end else if (!lv_last_kept) begin
+        lv_last_valid_q <= 1'b0;
       end
     end
   end

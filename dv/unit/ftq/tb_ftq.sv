@@ -1783,10 +1783,14 @@ always @(posedge clk) begin
                     rest_seq   = blk_seq;
                     rest_pc    = blk_pc + 64'd32;
                 end
+                // Only a kept fetch is recorded, and a flush that drops the
+                // recorded block forgets it, because its index comes back
                 if (blk_go) begin
-                    last_valid = 1;
+                    last_valid = blk_kept;
                     last_seq   = blk_seq;
                     last_next  = blk_pc + 64'd32;
+                end else if (part && !(last_seq < win_seq || (last_seq == win_seq && !refetch2))) begin
+                    last_valid = 0;
                 end
             end
         end
