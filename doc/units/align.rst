@@ -127,9 +127,10 @@ and squashed by the FTQ. The aligner does not register it, even if ``lv_al_take_
 The cache drops the entries of a partial flush one cycle after ``lv_flush_mask``, so it can still
 offer a block whose index bit is set in the cycle of the mask. Such a block is taken as usual
 (``lv_al_take_f1`` stays independent of the mask) but f2 does not become valid. Only the f2
-valid bit sees the mask, through a read of one bit by ``lv_ic_idx_f1``. The FTQ can therefore
-see a take of an entry that it drops in the same cycle, which only sets the entry's information
-flag until the entry is allocated again.
+valid bit and the valid bit of the record of the block before (section Rest of a block with a
+taken straddler) see the mask, each through a read of one bit by ``lv_ic_idx_f1``, ``lv_idx_f2``
+or the recorded index. The FTQ can therefore see a take of an entry that it drops in the same
+cycle, which only sets the entry's information flag until the entry is allocated again.
 
 Instruction boundaries
 ======================
@@ -186,12 +187,19 @@ that follow the block start a second time, under the same FTQ index, right after
 repeats the FTQ index of the block before it, starts at that block's end and follows a part of
 16 halfwords (PC bits 4:1 equal). The last rule is needed because the second part of a block
 that a cache miss splits at a line end also repeats the index and starts where the first part
-ends, and that part must never be dropped. The rest is joined
-with the held instruction and keeps nothing else. Its own block information, which is that of
-the older block, is replaced by an end of 1 and no slots. The joined instruction keeps its FTQ
-index, offset and slot, and it is written as predicted taken with the older block's target when
-it still has the slot's type. A direct jump or branch whose encoded target differs is reported
-as in section 8, with the FTQ index and offset of the older block.
+ends, and that part must never be dropped.
+
+The block before is recorded from every f2 block with its FTQ index, its end and PC bits 4:1. An
+f2 block whose index bit is set in ``lv_flush_mask`` in its f2 cycle is dropped and leaves the
+record invalid, which covers a redirect that the block raises for an older joined instruction
+and a withdrawal. A mask that names the recorded index clears the record, because the FTQ
+allocates that index again to another block.
+
+The rest is joined with the held instruction and keeps nothing else. Its own block information,
+which is that of the older block, is replaced by an end of 1 and no slots. The joined instruction
+keeps its FTQ index, offset and slot, and it is written as predicted taken with the older block's
+target when it still has the slot's type. A direct jump or branch whose encoded target differs is
+reported as in section 8, with the FTQ index and offset of the older block.
 
 A straddling guard that predication forced is held with its guard flag, taken from the block's
 region fields when the held offset equals the guard offset. The flag is set on the joined
@@ -432,10 +440,11 @@ selects the adoption.
 Flush and reset
 ===============
 
-``lv_flush_all`` and ``rst_n`` clear the f2 valid bit, the straddle register, the fault stop and
-the buffer pointers. The block in f1 in a flush cycle is not taken. A predecode redirect from the
-f2 block never flushes the buffer, so older instructions stay. Block data, the straddle payload
-and buffer entries are not reset, and are only read behind a valid bit or the buffer count.
+``lv_flush_all`` and ``rst_n`` clear the f2 valid bit, the straddle register, the record of the
+block before, the fault stop and the buffer pointers. The block in f1 in a flush cycle is not
+taken. A predecode redirect from the f2 block never flushes the buffer, so older instructions
+stay. Block data, the straddle payload and buffer entries are not reset, and are only read behind
+a valid bit or the buffer count.
 
 Limitations
 ===========

@@ -410,6 +410,8 @@ module lv_align (
   // on the rest when it fetches the block, from a prediction that p1 may still
   // change. A rest that the held straddler does not expect is dropped, and a
   // held taken straddler that meets any other block is cut with a redirect.
+  // The record is left invalid by an f2 block that a partial flush drops and
+  // is cleared by a flush that drops its index, because the index is reused.
   reg lv_prev_valid_q;
   reg [LV_FTQ_IDX_W-1:0] lv_prev_idx_q;
   reg [LV_VA_W-1:0] lv_prev_next_q;
@@ -457,7 +459,9 @@ module lv_align (
       if (lv_flush_all) begin
         lv_prev_valid_q <= 1'b0;
       end else if (lv_active_f2) begin
-        lv_prev_valid_q <= 1'b1;
+        lv_prev_valid_q <= !lv_flush_mask_full[lv_idx_f2];
+      end else if (lv_flush_mask_full[lv_prev_idx_q]) begin
+        lv_prev_valid_q <= 1'b0;
       end
     end
   end
