@@ -329,6 +329,10 @@ lv_tq_chk      lv_ftq_tq         Blocks end at retirement in training-queue orde
                                  the head pointer counts the loads
 lv_trn_chk     lv_ftq_tq         Training update offered within 256 counted cycles after its
                                  block retires (``doc/units/ftq.rst``)
+lv_rec_chk     lv_ftq_core,      The record of the block fetched last and the waiting rest in
+               lv_align          ``lv_ftq_tail`` and the aligner's record of the block before
+                                 never name an FTQ index that the flush mask of the cycle before
+                                 set, one instance each
 lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a
                                  live buffer fetches. Buffers in use equal allocations not yet
                                  ended. One address per fill, holding the buffer's line address.
@@ -403,6 +407,10 @@ F12    lv_rgn_chk          a_stat_ready     Status offered before its       kern
                                             region ended
 F13    lv_hs_chk           a_stable         Training register reloaded      kern_bp_loops   Caught
                                             while a direction update waits
+F14    lv_rec_chk          a_rec_dropped    Every fetch recorded as the     flush_reuse     Caught
+                                            last, kept or dropped
+F15    lv_rec_chk          a_rec_dropped    Every f2 block recorded as the  flush_reuse     Caught
+                                            block before, kept or dropped
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

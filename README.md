@@ -140,8 +140,8 @@ design writes through documented observation points in every top-level test run 
 Bound checkers hold the port and reset rules, register conservation, guard-tag ownership, the
 training delay, the history-repair invariant and the committed and restored return stack, the
 order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy and
-training queues and the cache fill buffers, and the ITLB walk, training-update and
-control-register handshakes. Each of the newer checkers of the shipped build has a planted fault, applied to a copy
+training queues and the cache fill buffers, the records of fetched blocks that a partial flush
+must clear, and the ITLB walk, training-update and control-register handshakes. Each of the newer checkers of the shipped build has a planted fault, applied to a copy
 of the RTL, that `make checker-faults` runs and that must fail by that checker's assertion. The
 checker of the micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every
 bound file refuses implicit nets, so a bind that names a missing signal fails the build. The
