@@ -200,6 +200,12 @@ flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with
                 call's return address to the block 32 bytes further on, which
                 reuses the FTQ index of the dropped block and starts at its end.
                 Must reach CP34 RES>BE and P2>BE
+flush_reuse     Six passes over eight counted loops whose 32-bit back edge lies on     R1
+                the last halfword of the block that starts at the loop head, then 32
+                cold jumps on the last halfword of a block whose target starts 32
+                bytes after the block that completes them. The p1 override of each
+                loop head and the predecode redirect of each jump drop a block
+                whose FTQ index the next block takes again
 ==============  =====================================================================  ==========
 
 Traps, interrupts and fences
