@@ -225,6 +225,12 @@ pf_straight     256 lines of cold straight-line code, run once with every fill t
                 fills in flight and the dispatch cycle of each line, and
                 ``require_prefetch.py`` needs a nonzero CNT_IC_PREFETCH, more than
                 three fills in flight at once and at most 200 / 3 cycles per line
+flush_reuse     Six passes over eight counted loops whose 32-bit back edge lies on     R1
+                the last halfword of the block that starts at the loop head, then 32
+                cold jumps on the last halfword of a block whose target starts 32
+                bytes after the block that completes them. The p1 override of each
+                loop head and the predecode redirect of each jump drop a block
+                whose FTQ index the next block takes again
 ==============  =====================================================================  ==========
 
 edge_jal also runs as edge_jal_cold, built with five passes and a FENCE.I before each, and run
