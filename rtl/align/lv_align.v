@@ -406,7 +406,8 @@ module lv_align (
   // that block's end is the rest of a taken straddler's block. The second part
   // of a block that a cache miss split at a line end has the same index and
   // starts where the first part ends, so a rest is also told by the part
-  // before it being a whole block of 16 halfwords. The FTQ decides
+  // before it being a whole block of 16 halfwords or ending at the page end,
+  // where no block is split. The FTQ decides
   // on the rest when it fetches the block, from a prediction that p1 may still
   // change. A rest that the held straddler does not expect is dropped, and a
   // held taken straddler that meets any other block is cut with a redirect.
@@ -417,13 +418,19 @@ module lv_align (
   reg lv_tail_f2;
 
   wire [LV_VA_W-1:0] lv_next_ref_f2 = lv_tail_f2 ? lv_pc_f2 : lv_split_next_f2;
+  wire [4:1] lv_rest_low_f2 = (!lv_tail_f2 && (&lv_pc_f2[11:5])) ? 4'd0 : lv_pc_f2[4:1];
+
+  // A block that a redirect for its joined instruction drops in its own f2
+  // cycle keeps its own PC bits in the record. Its index comes back at once
+  // for the page end, which must not look like its rest.
+  wire lv_self_drop_f2 = lv_pd_valid_f2 && (lv_pd_idx_f2 != lv_idx_f2);
   wire lv_join_f1 = lv_active_f2 ? (lv_pend_set_f2 && (lv_ic_pc_f1 == lv_split_next_f2)) :
       (lv_pend_valid_f2 && !lv_fix_now && (lv_ic_pc_f1 == lv_pend_next_f2));
   wire lv_held_taken_f1 = lv_active_f2 ? (lv_pend_set_f2 && lv_pend_taken_set_f2) :
       (lv_pend_valid_f2 && !lv_fix_now && lv_pend_taken_f2);
   wire lv_rest_f1 = (lv_active_f2 ?
       ((lv_ic_idx_f1 == lv_idx_f2) && (lv_ic_pc_f1 == lv_next_ref_f2) &&
-       (lv_ic_pc_f1[4:1] == lv_pc_f2[4:1])) :
+       (lv_ic_pc_f1[4:1] == lv_rest_low_f2)) :
       (lv_prev_valid_q && (lv_ic_idx_f1 == lv_prev_idx_q) && (lv_ic_pc_f1 == lv_prev_next_q) &&
        (lv_ic_pc_f1[4:1] == lv_prev_low_q)));
   assign lv_tail_f1 = lv_rest_f1 && lv_held_taken_f1 && lv_join_f1;
@@ -466,7 +473,7 @@ module lv_align (
     if (lv_active_f2) begin
       lv_prev_idx_q  <= lv_idx_f2;
       lv_prev_next_q <= lv_next_ref_f2;
-      lv_prev_low_q  <= lv_pc_f2[4:1];
+      lv_prev_low_q  <= lv_self_drop_f2 ? lv_pc_f2[4:1] : lv_rest_low_f2;
     end
   end
 

@@ -332,8 +332,9 @@ module lv_align_f2 (
   integer j;
 
   // The FTQ fetches the rest of a block whose taken slot straddles its last
-  // halfword, so such a slot is held like a not-taken one
-  wire lv_tail_next_f2 = (lv_end_f2 == LV_FB_HW[4:0] + 5'd1);
+  // halfword, also where the page cuts the block short, so such a slot is
+  // held like a not-taken one
+  wire lv_tail_next_f2 = (lv_end_f2 == lv_lim_f2 + 5'd1);
 
   always @(*) begin
     lv_slot_prob_f2 = {HW{1'b0}};

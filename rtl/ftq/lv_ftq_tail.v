@@ -114,6 +114,7 @@ module lv_ftq_tail (
   reg lv_last_valid_q;
   reg [LV_FTQ_IDX_W-1:0] lv_last_idx_q;
   reg [LV_VA_W-1:0] lv_last_next_q;
+  reg [LV_FB_END_W-1:0] lv_last_straddle_q;
 
   wire [LV_FTQ_IDX_W-1:0] lv_rest_idx = lv_rest_sel_q ? lv_rest1_idx_q : lv_rest0_idx_q;
   wire [LV_VA_W-1:0] lv_rest_pc = lv_rest_sel_q ? lv_rest1_pc_q : lv_rest0_pc_q;
@@ -138,15 +139,20 @@ module lv_ftq_tail (
       (((lv_blk_dist + 1'b1) == lv_part_dist) && !lv_part_self);
   wire lv_p1_kept = !lv_part_valid || ((lv_p1_dist + 1'b1) <= lv_part_dist);
 
-  // The rest is fetched at the block start plus 32 bytes, where the second
-  // half of the straddler lies
-  wire [LV_VA_W-1:0] lv_blk_next = {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
-  wire lv_blk_ask = lv_blk_go && (lv_end_f0 == STRADDLE_END);
+  // The rest is fetched where the second half of the straddler lies, at the
+  // block start plus 32 bytes. A block that the page cuts short straddles
+  // one halfword past the page end instead, and its rest starts there.
+  wire lv_blk_short = &lv_blk_pc_f0[11:5];
+  wire [LV_FB_END_W-1:0] lv_blk_straddle = lv_blk_short ?
+      (STRADDLE_END - {1'b0, lv_blk_pc_f0[4:1]}) : STRADDLE_END;
+  wire [LV_VA_W-1:0] lv_blk_next = lv_blk_short ? {lv_blk_pc_f0[LV_VA_W-1:12] + 1'b1, 12'h000} :
+      {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
+  wire lv_blk_ask = lv_blk_go && (lv_end_f0 == lv_blk_straddle);
   wire lv_blk_rest = lv_blk_ask && lv_blk_kept;
 
   // A p1 override that makes the last fetched block straddle asks for its
   // rest after the fetch, unless the rest is already waiting for that block
-  wire lv_p1_ask = lv_live_p1 && (lv_p1_end == STRADDLE_END) && lv_last_valid_q &&
+  wire lv_p1_ask = lv_live_p1 && (lv_p1_end == lv_last_straddle_q) && lv_last_valid_q &&
       (lv_last_idx_q == lv_idx_p1) && !(lv_rest_q && (lv_rest_idx == lv_idx_p1));
   wire lv_p1_rest = lv_p1_ask && lv_p1_kept;
 
@@ -194,6 +200,12 @@ module lv_ftq_tail (
     if (lv_blk_go) begin
       lv_last_idx_q  <= lv_blk_idx_f0;
       lv_last_next_q <= lv_blk_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lv_blk_go) begin
+      lv_last_straddle_q <= lv_blk_straddle;
     end
   end
 

@@ -729,16 +729,27 @@ longint tail_seq;
 longint fetch_seq;
 
 // Second fetch of a block whose taken slot straddles its last halfword, and
-// the last block fetched, whose p1 rewrite can ask for one after its fetch
-localparam STRADDLE_END = 17;
+// the last block fetched, whose p1 rewrite can ask for one after its fetch.
+// The last halfword is the last one before the page end in a block that the
+// page cuts short, and the rest starts at the page end.
 bit          rest_valid;
 longint      rest_seq;
 logic [63:0] rest_pc;
 bit          last_valid;
 longint      last_seq;
 logic [63:0] last_next;
+int          last_straddle;
+
+function automatic int straddle_end(input logic [63:0] pc);
+    return fall_end(pc) + 1;
+endfunction
+
+function automatic logic [63:0] rest_start(input logic [63:0] pc);
+    return pc + 64'(2 * fall_end(pc));
+endfunction
 int          cv_rest;
 int          cv_rest_p1;
+int          cv_rest_page;
 
 bit          p1_live;
 bit          p1_fresh;
@@ -1765,7 +1776,7 @@ always @(posedge clk) begin
             part      = !exp_all && (win == WIN_PD || win == WIN_P2 || win == WIN_P1);
             blk_kept  = !part || blk_seq < win_seq || (blk_seq == win_seq && !refetch2);
             rest_kept = !part || rest_seq < win_seq;
-            p1_rest   = p1_live && (!part || p1_seq <= win_seq) && p1_pred.end_hw == STRADDLE_END &&
+            p1_rest   = p1_live && (!part || p1_seq <= win_seq) && p1_pred.end_hw == last_straddle &&
                         last_valid && last_seq == p1_seq && !(rest_valid && rest_seq == p1_seq);
             if (exp_all) begin
                 rest_valid = 0;
@@ -1778,15 +1789,17 @@ always @(posedge clk) begin
                     cv_rest_p1++;
                 end else if (rest_go || (rest_valid && !rest_kept)) begin
                     rest_valid = 0;
-                end else if (blk_go && blk_kept && blk_end == STRADDLE_END) begin
+                end else if (blk_go && blk_kept && blk_end == straddle_end(blk_pc)) begin
                     rest_valid = 1;
                     rest_seq   = blk_seq;
-                    rest_pc    = blk_pc + 64'd32;
+                    rest_pc    = rest_start(blk_pc);
+                    if (fall_end(blk_pc) < 16) cv_rest_page++;
                 end
                 if (blk_go) begin
-                    last_valid = 1;
-                    last_seq   = blk_seq;
-                    last_next  = blk_pc + 64'd32;
+                    last_valid    = 1;
+                    last_seq      = blk_seq;
+                    last_next     = rest_start(blk_pc);
+                    last_straddle = straddle_end(blk_pc);
                 end
             end
         end
@@ -2489,8 +2502,8 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
-    $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d", cv_edge_first,
-             cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1);
+    $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d rest_page %0d",
+             cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
              cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
     $display("cover untrained_after_flush %0d", cv_drop_skip);
@@ -2516,6 +2529,7 @@ initial begin
     if (mode != "full") need("repair replaying an older slot", cv_fix_res_older);
     need("block information with a p1 rewrite", cv_info_p1);
     need("rest of a block with a taken straddling slot", cv_rest);
+    if (mode == "guard") need("rest of a block cut short by the page", cv_rest_page);
     need("training-queue head move", cv_tq_move);
     need("direction update", cv_bpd_upd);
     if (mode == "full") need("FTQ full", cv_full);
