@@ -121,7 +121,9 @@ module lv_ftq_tail (
 
   assign lv_fetch_valid_f0 = lv_rest_q || lv_blk_valid_f0;
   assign lv_fetch_pc_f0 = lv_rest_q ? lv_rest_pc : lv_blk_pc_f0;
-  assign lv_fetch_idx_f0 = lv_rest_q ? lv_rest_idx : lv_blk_idx_f0;
+  wire lv_p1_join;
+  wire [LV_FTQ_IDX_W-1:0] lv_idx_p1_join = lv_p1_join ? lv_idx_p1 : lv_blk_idx_f0;
+  assign lv_fetch_idx_f0 = lv_rest_q ? lv_rest_idx : lv_idx_p1_join;
   assign lv_blk_ready_f0 = lv_fetch_ready_f0 && !lv_rest_q;
 
   wire lv_blk_go = lv_blk_valid_f0 && lv_blk_ready_f0;
@@ -151,9 +153,17 @@ module lv_ftq_tail (
   wire lv_blk_rest = lv_blk_ask && lv_blk_kept;
 
   // A p1 override that makes the last fetched block straddle asks for its
-  // rest after the fetch, unless the rest is already waiting for that block
-  wire lv_p1_ask = lv_live_p1 && (lv_p1_end == lv_last_straddle_q) && lv_last_valid_q &&
-      (lv_last_idx_q == lv_idx_p1) && !(lv_rest_q && (lv_rest_idx == lv_idx_p1));
+  // rest after the fetch, unless the rest is already waiting for that block.
+  // A block offered in the same cycle at the rest address is the fall-through
+  // of the old prediction, and it is fetched as the rest instead. It carries
+  // the index of the rewritten block, which the partial flush of the override
+  // keeps, so the first block after a redirect keeps the two-cycle straddle.
+  wire lv_p1_straddle = lv_live_p1 && (lv_p1_end == lv_last_straddle_q) && lv_last_valid_q &&
+      (lv_last_idx_q == lv_idx_p1);
+  assign lv_p1_join = lv_p1_straddle && !lv_rest_q && lv_blk_valid_f0 &&
+      (lv_blk_pc_f0 == lv_last_next_q);
+  wire lv_p1_ask = lv_p1_straddle && !(lv_rest_q && (lv_rest_idx == lv_idx_p1)) &&
+      !(lv_p1_join && lv_fetch_ready_f0);
   wire lv_p1_rest = lv_p1_ask && lv_p1_kept;
 
   // With no rest waiting, a p1 request loads register 0 and a block request

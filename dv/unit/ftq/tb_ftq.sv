@@ -750,6 +750,13 @@ endfunction
 int          cv_rest;
 int          cv_rest_p1;
 int          cv_rest_page;
+int          cv_rest_join;
+
+// A p1 rewrite that makes the last fetched block straddle takes the block
+// offered in the same cycle at the rest address as its rest, under its own
+// index, and then asks for no rest
+bit          p1_straddle;
+bit          p1_join;
 
 bit          p1_live;
 bit          p1_fresh;
@@ -1514,6 +1521,8 @@ always @(posedge clk) begin
         // -------------------------------------------------------------------
         // Fetch, prefetch and block information
         // -------------------------------------------------------------------
+        p1_straddle = p1_live && last_valid && last_seq == p1_seq && p1_pred.end_hw == last_straddle;
+        p1_join     = 0;
         if (!exp_all) begin
             if (rest_valid) begin
                 if (!lv_fetch_valid_f0 || lv_fetch_pc_f0 !== rest_pc || int'(lv_fetch_idx_f0) != idx_of(rest_seq))
@@ -1522,19 +1531,29 @@ always @(posedge clk) begin
                                    rest_pc));
             end else if (fetch_seq < tail_seq) begin
                 entry_t e;
-                e = ent[idx_of(fetch_seq)];
-                if (!lv_fetch_valid_f0 || lv_fetch_pc_f0 !== e.pc ||
-                    int'(lv_fetch_idx_f0) != idx_of(fetch_seq))
+                int     want_idx;
+                e        = ent[idx_of(fetch_seq)];
+                p1_join  = p1_straddle && e.pc == last_next;
+                want_idx = p1_join ? idx_of(p1_seq) : idx_of(fetch_seq);
+                if (!lv_fetch_valid_f0 || lv_fetch_pc_f0 !== e.pc || int'(lv_fetch_idx_f0) != want_idx)
                     fail($sformatf("fetch valid %b pc %h idx %0d, expected waiting entry pc %h idx %0d",
                                    lv_fetch_valid_f0, lv_fetch_pc_f0, lv_fetch_idx_f0, e.pc,
-                                   idx_of(fetch_seq)));
-            end else if (win == WIN_NONE) begin
-                if (lv_fetch_valid_f0 !== p0_valid ||
-                    (p0_valid && (lv_fetch_pc_f0 !== lv_bp_pc_p0 ||
-                                  int'(lv_fetch_idx_f0) != idx_of(tail_seq))))
+                                   want_idx));
+            end else begin
+                int want_idx;
+                p1_join  = p1_straddle && p0_valid && lv_bp_pc_p0 == last_next;
+                want_idx = p1_join ? idx_of(p1_seq) : idx_of(tail_seq);
+                if (p1_join && win == WIN_NONE)
+                    fail("testbench: p1 made the last fetched block straddle without a redirect");
+                if (win == WIN_NONE &&
+                    (lv_fetch_valid_f0 !== p0_valid ||
+                     (p0_valid && (lv_fetch_pc_f0 !== lv_bp_pc_p0 || int'(lv_fetch_idx_f0) != want_idx))))
                     fail($sformatf("fetch bypass valid %b pc %h idx %0d, expected %b pc %h idx %0d",
                                    lv_fetch_valid_f0, lv_fetch_pc_f0, lv_fetch_idx_f0, p0_valid,
-                                   lv_bp_pc_p0, idx_of(tail_seq)));
+                                   lv_bp_pc_p0, want_idx));
+                if (p1_join && lv_fetch_valid_f0 && int'(lv_fetch_idx_f0) != want_idx)
+                    fail($sformatf("fetch bypass idx %0d, expected the rest of idx %0d", lv_fetch_idx_f0,
+                                   want_idx));
             end
         end
         if (lv_pf_valid && (exp_all || full_flush_age < 2))
@@ -1777,7 +1796,9 @@ always @(posedge clk) begin
             blk_kept  = !part || blk_seq < win_seq || (blk_seq == win_seq && !refetch2);
             rest_kept = !part || rest_seq < win_seq;
             p1_rest   = p1_live && (!part || p1_seq <= win_seq) && p1_pred.end_hw == last_straddle &&
-                        last_valid && last_seq == p1_seq && !(rest_valid && rest_seq == p1_seq);
+                        last_valid && last_seq == p1_seq && !(rest_valid && rest_seq == p1_seq) &&
+                        !(p1_join && blk_go);
+            if (p1_join && blk_go) cv_rest_join++;
             if (exp_all) begin
                 rest_valid = 0;
                 last_valid = 0;
@@ -2502,8 +2523,8 @@ initial begin
              cv_bred, cv_bred_res, cv_pd_under_res, cv_fix_pd, cv_fix_res, cv_fix_res_older);
     $display("cover full %0d info_p1 %0d info_p2 %0d tq_move %0d bpd_upd %0d steal %0d page_end %0d",
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
-    $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d rest_page %0d",
-             cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page);
+    $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d rest_page %0d rest_join %0d",
+             cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page, cv_rest_join);
     $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
              cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
     $display("cover untrained_after_flush %0d", cv_drop_skip);
@@ -2518,8 +2539,8 @@ initial begin
     need("p2 change of a fetched block", cv_refetch);
     need("fetched block ended not taken at its p1 slot", cv_split);
     need("first block after a full flush changed by p2", cv_second_refetch);
-    // Rare enough to be required only of the full-length runs
-    if ((mode == "full" || mode == "redir") && run_cycles >= 60000)
+    // Rare enough to be required only of the full-length redirect run
+    if (mode == "redir" && run_cycles >= 60000)
         need("second block changed after a redirect to a page's last halfword", cv_edge_kept);
     need("predecode redirect", cv_pd);
     need("flushing resolution", cv_res_flush);
@@ -2530,6 +2551,7 @@ initial begin
     need("block information with a p1 rewrite", cv_info_p1);
     need("rest of a block with a taken straddling slot", cv_rest);
     if (mode == "guard") need("rest of a block cut short by the page", cv_rest_page);
+    need("rest taken from the block offered with a p1 rewrite", cv_rest_join);
     need("training-queue head move", cv_tq_move);
     need("direction update", cv_bpd_upd);
     if (mode == "full") need("FTQ full", cv_full);
