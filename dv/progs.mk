@@ -29,7 +29,8 @@ SPIKE_LIMIT ?= 120
 # Directed programs by category
 ISA_TESTS      := isa_alu isa_muldiv isa_amo isa_ldst isa_csr isa_fp_s isa_fp_d \
                   rvc_mix
-FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair page_straddle_jump
+FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair page_straddle_jump \
+                  page_straddle_cold
 FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer

@@ -12,7 +12,9 @@
 # counts the entries, s6 the same bits without branching and s7 the other
 # paths.
 
+#ifndef WARM
 #define WARM        8
+#endif
 #define ROUNDS      300
 #define EDGE_ROUNDS 200
 #define EDGE_TRIPS  6
@@ -60,10 +62,12 @@ test_main:
 
 # Return at 0x80009ffe
         TEST_CASE(2)
+#if WARM
         li      s5, WARM
 1:      call    warm_return
         addi    s5, s5, -1
         bnez    s5, 1b
+#endif
         li      s5, ROUNDS
 1:      call    site_return
         addi    s5, s5, -1
@@ -71,10 +75,12 @@ test_main:
 
 # Conditional branch at 0x80007ffe, always taken
         TEST_CASE(3)
+#if WARM
         li      s5, WARM
 1:      call    warm_branch
         addi    s5, s5, -1
         bnez    s5, 1b
+#endif
         li      s5, ROUNDS
 1:      call    site_branch
         addi    s5, s5, -1
@@ -82,10 +88,12 @@ test_main:
 
 # Jump at 0x80005ffe
         TEST_CASE(4)
+#if WARM
         li      s5, WARM
 1:      call    warm_jump
         addi    s5, s5, -1
         bnez    s5, 1b
+#endif
         li      s5, ROUNDS
 1:      call    site_jump
         addi    s5, s5, -1
