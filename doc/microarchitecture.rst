@@ -49,9 +49,10 @@ cross a 64-byte line but never a 4 KiB page. Its fall-through length is 16 halfw
 when the page ends first. A predicted-taken branch ends it after the branch's last byte. An
 instruction belongs to the block in which its first halfword lies, so a 32-bit instruction in the
 last halfword of a fall-through block straddles into the next block, which then starts exactly 32
-bytes (or at the page boundary) after it. A taken 32-bit branch on that halfword ends its block at
-halfword 17, and the FTQ fetches the 32 bytes after the block start a second time under the same
-index, so that the aligner can complete the branch without a redirect.
+bytes (or at the page boundary) after it. A taken 32-bit branch on that halfword ends its block
+one halfword past its fall-through length, and the FTQ fetches the 32 bytes that follow the
+fall-through length as a second fetch under the same index, so that the aligner can complete the
+branch without a redirect.
 
 A block has two branch slots. A slot descriptor (``LV_SI_*`` in ``lv_params.vh``) holds a valid
 bit, the halfword offset of the branch from the block start, its control-flow type and a
@@ -203,8 +204,7 @@ predicted slot that is not the start of a control-flow instruction of that type,
 ``lv_pd_*_f2``: the FTQ index, the halfword offset and length of the last instruction kept, its
 control-flow type (NONE when the block just continues) and the next fetch PC. The aligner also reports
 a 32-bit instruction that ends past the predicted end, a straddling instruction whose slot is
-compressed or whose taken block is cut short by the page, a held taken straddler that the rest of
-its block does not follow, and a joined instruction whose block keeps no instruction of its own. The aligner keeps
+compressed, a held taken straddler that the rest of its block does not follow, and a joined instruction whose block keeps no instruction of its own. The aligner keeps
 the block up to that instruction, and the FTQ rewrites the entry, squashes younger entries and
 fetches, and repairs history and return stack from the entry's checkpoint. Fetch stops after a
 block with a fault until the next flush.

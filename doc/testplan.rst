@@ -166,41 +166,48 @@ Fetch and control flow
 
 The table lists the programs aimed at the fetch path and the predictors.
 
-==============  =====================================================================  ==========
-Program         Covers                                                                 Label
-==============  =====================================================================  ==========
-straddle_m      32-bit instructions across a 32-byte block end, a line end inside a    R1, DR-9
-                block, a block and line end together, a page end, a block cut short
-                by a page end, runs at odd halfwords, branch and indirect targets
-                that straddle a line or page end, a straddling jump and a straddling
-                loop branch
-straddle_br     32-bit conditional branch on the last halfword of a block, once in     R1
-                the middle of a line and once across a line end, never, always and
-                every second time taken, three passes of which the last two must
-                raise no predecode redirect at a straddling instruction
-                (``+max_pd_straddle=0``)
-block_edge      Compressed jumper and compressed branch on the last halfword of a      C1
-                block, two slots in one block, a compressed jump to the next block,
-                loop exit on the last halfword of a page, random directions
-branch_loops    Every branch condition both ways, counted, triangular and three-deep   R1, C2
-                nests, if-else hammocks, early exit, a data-dependent do-while
-call_deep       Linear recursion 100 deep, depths 30 to 41 in turn, mutual recursion,  R1, DR-4
-                tree recursion, Ackermann, return-stack overflow and repair
-indirect_calls  Function-pointer calls on random and cyclic targets, a dense switch    R1, DR-4
-                jump table, indirect tail calls
-ras_hints       Every JAL and JALR return-stack hint form, each return reached from    R1
-                two call sites in turn, coroutine swaps through ``jalr x1, 0(x5)``,
-                ``jalr x5, 0(x1)`` and C.JALR inside a call. Run with
-                ``+max_ras_mispredicts=0``
-flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with a     R1
-                taken branch behind it that has no BTB slot. The branch redirects
-                into a ring of calls to one shared return, which p2 corrects every
-                time, so the trap falls in the cycle after the branch's flush and
-                after a p2 override. Then 200 returns that p2 moves from the first
-                call's return address to the block 32 bytes further on, which
-                reuses the FTQ index of the dropped block and starts at its end.
-                Must reach CP34 RES>BE and P2>BE
-==============  =====================================================================  ==========
+====================  =====================================================================  ==========
+Program               Covers                                                                 Label
+====================  =====================================================================  ==========
+straddle_m            32-bit instructions across a 32-byte block end, a line end inside a    R1, DR-9
+                      block, a block and line end together, a page end, a block cut short
+                      by a page end, runs at odd halfwords, branch and indirect targets
+                      that straddle a line or page end, a straddling jump and a straddling
+                      loop branch
+straddle_br           32-bit conditional branch on the last halfword of a block, once in     R1
+                      the middle of a line and once across a line end, never, always and
+                      every second time taken, three passes of which the last two must
+                      raise no predecode redirect at a straddling instruction
+                      (``+max_pd_straddle=0``)
+page_straddle_jump    Redirects by mispredicted random branches into a return, an always-    R2
+                      taken branch and a jump on the last halfword of a page, each first
+                      reached through a jump so that the L0 BTB holds its block, and a loop
+                      closed across a page end by a block that the page cuts short. Each
+                      redirect sample must meet the bound of 9 cycles
+page_straddle_cold    The same program without the jumps, so that the first redirects into   R2
+                      each instruction find its block in the main BTB only
+block_edge            Compressed jumper and compressed branch on the last halfword of a      C1
+                      block, two slots in one block, a compressed jump to the next block,
+                      loop exit on the last halfword of a page, random directions
+branch_loops          Every branch condition both ways, counted, triangular and three-deep   R1, C2
+                      nests, if-else hammocks, early exit, a data-dependent do-while
+call_deep             Linear recursion 100 deep, depths 30 to 41 in turn, mutual recursion,  R1, DR-4
+                      tree recursion, Ackermann, return-stack overflow and repair
+indirect_calls        Function-pointer calls on random and cyclic targets, a dense switch    R1, DR-4
+                      jump table, indirect tail calls
+ras_hints             Every JAL and JALR return-stack hint form, each return reached from    R1
+                      two call sites in turn, coroutine swaps through ``jalr x1, 0(x5)``,
+                      ``jalr x5, 0(x1)`` and C.JALR inside a call. Run with
+                      ``+max_ras_mispredicts=0``
+flush_pair            24 runs in S mode of an ECALL after 0 to 23 dependent adds, with a     R1
+                      taken branch behind it that has no BTB slot. The branch redirects
+                      into a ring of calls to one shared return, which p2 corrects every
+                      time, so the trap falls in the cycle after the branch's flush and
+                      after a p2 override. Then 200 returns that p2 moves from the first
+                      call's return address to the block 32 bytes further on, which
+                      reuses the FTQ index of the dropped block and starts at its end.
+                      Must reach CP34 RES>BE and P2>BE
+====================  =====================================================================  ==========
 
 Traps, interrupts and fences
 ----------------------------

@@ -158,17 +158,16 @@ A held instruction that meets a block at any other PC is dropped.
 
 A slot on a straddling instruction can not be checked in its own block. A 32-bit slot is kept
 with the held instruction and checked against its type after the join, whether it is predicted
-taken or not. The cases that remain are cut at once, as the table shows, so that the FTQ fetches
-the sequential block next.
+taken or not. A compressed slot is cut at once, as the table shows, so that the FTQ fetches the
+sequential block next.
 
 =============================================  ===========================================
 Straddling instruction in block A              Action in A's f2 cycle
 =============================================  ===========================================
 No slot on it, A not predicted taken           Held
 Not-taken slot marked 32 bits                  Held, slot checked after the join
-Taken slot marked 32 bits, A ends at 17        Held with its slot and direction, joined
+Taken slot marked 32 bits                      Held with its slot and direction, joined
                                                with the rest of A (below)
-Taken slot marked 32 bits, A cut by the page   Redirect, instruction held
 Slot marked compressed                         Redirect, instruction held
 =============================================  ===========================================
 
@@ -179,19 +178,26 @@ second half.
 Rest of a block with a taken straddler
 --------------------------------------
 
-A taken 32-bit slot on the last halfword of a block of 16 halfwords ends the block at halfword
-17, one halfword past the bytes that the cache returns. The FTQ therefore fetches the 32 bytes
-that follow the block start a second time, under the same FTQ index, right after the block
-(the FTQ datasheet, section Fetch and prefetch). The aligner recognises this rest because it
-repeats the FTQ index of the block before it, starts at that block's end and follows a part of
-16 halfwords (PC bits 4:1 equal). The last rule is needed because the second part of a block
-that a cache miss splits at a line end also repeats the index and starts where the first part
-ends, and that part must never be dropped. The rest is joined
-with the held instruction and keeps nothing else. Its own block information, which is that of
-the older block, is replaced by an end of 1 and no slots. The joined instruction keeps its FTQ
-index, offset and slot, and it is written as predicted taken with the older block's target when
-it still has the slot's type. A direct jump or branch whose encoded target differs is reported
-as in section 8, with the FTQ index and offset of the older block.
+A taken 32-bit slot on the last halfword before the page limit ends the block one halfword past
+the bytes that the cache returns, at halfword 17 for a block of 16 halfwords or at the page limit
+plus one for a block that the page cuts short. The FTQ therefore fetches the 32 bytes that start
+at the page limit (the block start plus 32, or the page end) under the same FTQ index, right
+after the block (the FTQ datasheet, section Fetch and prefetch). The aligner recognises this
+rest because it repeats the FTQ index of the block before it, starts at that block's end, and
+follows either a part of 16 halfwords (PC bits 4:1 equal) or a block that ends at the page end
+(PC bits 4:1 zero). The last rule is needed because the second part of a block that a cache miss
+splits at a line end also repeats the index and starts where the first part ends, and that part
+must never be dropped. A block that the redirect for its joined instruction drops in its own f2
+cycle is recorded with the rule of equal PC bits, because its index comes back at once for the
+block at the page end.
+
+The rest is joined with the held instruction and keeps nothing else. Its own block information,
+which is that of the older block, is replaced by an end of 1 and no slots. The joined instruction
+keeps its FTQ index, offset and slot, and it is written as predicted taken with the older
+block's target when it still has the slot's type. A direct jump or branch whose encoded target
+differs is reported as in section 8, with the FTQ index and offset of the older block. The rest
+is translated like any fetch, so a fault on the next page applies to the joined instruction as
+section 9 gives, and the trap is taken only when that instruction is on the true path.
 
 A straddling guard that predication forced is held with its guard flag, taken from the block's
 region fields when the held offset equals the guard offset. The flag is set on the joined

@@ -336,16 +336,27 @@ entry's start PC and index, or otherwise when p0 issues, with ``lv_bp_pc_p0`` an
 The second case is the bypass that puts the first block after a redirect in f0 in cycle 1. The
 fetch pointer advances on ``lv_fetch_ready_f0``.
 
-A block whose end is 17 halfwords holds a taken 32-bit slot on its last halfword, and its
-instruction ends in the next 32 bytes. ``lv_ftq_tail`` fetches these bytes right after the block,
-at the block start plus 32 with the block's own index, before any other fetch. The end is taken
-as the aligner will read it one cycle later: the p0 end for the bypass, and otherwise the p2 or
-p1 end when the entry is in that stage, or the stored end. The rest is asked for when the block
-is fetched. A partial flush in the same cycle keeps it only for a block older than the
-redirecting one, or for the redirecting block itself when the redirect is a p1 or p2 rewrite of
-that block and not a refetch. A rest that waits is dropped by a full flush and by a partial flush
-that does not keep its block. When p1 rewrites the block fetched last to an end of 17 and no rest
-waits for it, the rest is asked for after the fetch. The fetch pointer does not move for a rest.
+A block whose end lies one halfword past its fall-through end holds a taken 32-bit slot on its
+last halfword, and the instruction ends in the bytes that follow. The fall-through end is 16
+halfwords, or the halfwords left before the page end when the page cuts the block short, so the
+straddling end is 17 or that count plus one. ``lv_ftq_tail`` fetches the 32 bytes that follow
+right after the block, at the block start plus 32 or at the page end, with the block's own index,
+before any other fetch. The end is taken as the aligner will read it one cycle later: the p0 end
+for the bypass, and otherwise the p2 or p1 end when the entry is in that stage, or the stored
+end. The rest is asked for when the block is fetched. A partial flush in the same cycle keeps it
+only for a block older than the redirecting one, or for the redirecting block itself when the
+redirect is a p1 or p2 rewrite of that block and not a refetch. A rest that waits is dropped by a
+full flush and by a partial flush that does not keep its block. The fetch pointer does not move
+for a rest.
+
+When p1 rewrites the block fetched last to its straddling end and no rest waits for it, the
+rest is asked for after the fetch. The block offered in that cycle is, however, taken as the
+rest when it starts at the rest address, which is the case for the fall-through block of the
+old prediction. It is then offered with the index of the rewritten block and no rest is asked
+for. The override's partial flush keeps that index, and every redirect that wins over the
+override drops it. The first block after a redirect to a taken 32-bit instruction on the last
+halfword of a page therefore has its rest in f0 in cycle 2, also when only the main BTB holds
+the slot.
 
 The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
 asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
