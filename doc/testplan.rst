@@ -370,6 +370,11 @@ vm_fetch_fault  Page faults for X clear, V clear, no table, U set or clear again
                 page is missing, which must not trap
 vm_data_fault   A load from a missing page and a store to a read-only page from S      R1
                 mode under Sv39
+vm_page_jump    A loop closed by a taken 32-bit jump on the last halfword of a page,   R1, C4
+                in a block that the page cuts short, trained with the next page
+                mapped. With the next page removed, the jump is fetched on the false
+                path of a slow exit branch, which must not trap, and then reached on
+                the true path, which traps with the next page as tval
 flush_walk      20 jumps at the end of a page, none predicted, each waiting for its    R1, C4
                 target for 0 to 19 moves, and 20 ECALLs at the end of a page after 0
                 to 19 dependent adds. The page after each is unmapped, so fetch walks

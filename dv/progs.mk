@@ -34,7 +34,7 @@ FETCH_TESTS    := straddle_m block_edge straddle_br flush_pair page_straddle_jum
 FLOW_TESTS     := branch_loops call_deep indirect_calls ras_hints
 FLOW_TESTS     += hist_deep
 TRAP_TESTS     := trap_basic trap_deleg fetch_fault fence_i intr_soft intr_timer
-VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault vm_data_fault flush_walk
+VM_TESTS       := vm_sv39 vm_sv48 vm_asid vm_fetch_fault vm_data_fault flush_walk vm_page_jump
 PRED_TESTS     := pred_types pred_edges pred_btb pred_flush pred_fencei pred_indirect pred_vm \
                   pred_straddle pred_diverge pred_diverge_vm pred_race
 DIRECTED_TESTS := $(ISA_TESTS) $(FETCH_TESTS) $(FLOW_TESTS) $(TRAP_TESTS) $(VM_TESTS) \
