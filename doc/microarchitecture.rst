@@ -50,9 +50,9 @@ when the page ends first. A predicted-taken branch ends it after the branch's la
 instruction belongs to the block in which its first halfword lies, so a 32-bit instruction in the
 last halfword of a fall-through block straddles into the next block, which then starts exactly 32
 bytes (or at the page boundary) after it. A taken 32-bit branch on that halfword ends its block
-one halfword past its fall-through length, and the FTQ fetches the 32 bytes that follow the
-fall-through length as a second fetch under the same index, so that the aligner can complete the
-branch without a redirect.
+one halfword past its fall-through length, and the FTQ fetches the 32 bytes that start where the
+fall-through length ends as a second fetch under the same index, so that the aligner can complete
+the branch without a redirect.
 
 A block has two branch slots. A slot descriptor (``LV_SI_*`` in ``lv_params.vh``) holds a valid
 bit, the halfword offset of the branch from the block start, its control-flow type and a
