@@ -172,68 +172,6 @@ Fetch and control flow
 
 The table lists the programs aimed at the fetch path and the predictors.
 
-<<<<<<< HEAD
-==============  =====================================================================  ==========
-Program         Covers                                                                 Label
-==============  =====================================================================  ==========
-straddle_m      32-bit instructions across a 32-byte block end, a line end inside a    R1, DR-9
-                block, a block and line end together, a page end, a block cut short
-                by a page end, runs at odd halfwords, branch and indirect targets
-                that straddle a line or page end, a straddling jump and a straddling
-                loop branch
-straddle_br     32-bit conditional branch on the last halfword of a block, once in     R1
-                the middle of a line and once across a line end, never, always and
-                every second time taken, three passes of which the last two must
-                raise no predecode redirect at a straddling instruction
-                (``+max_pd_straddle=0``)
-block_edge      Compressed jumper and compressed branch on the last halfword of a      C1
-                block, two slots in one block, a compressed jump to the next block,
-                loop exit on the last halfword of a page, random directions
-branch_loops    Every branch condition both ways, counted, triangular and three-deep   R1, C2
-                nests, if-else hammocks, early exit, a data-dependent do-while
-call_deep       Linear recursion 100 deep, depths 30 to 41 in turn, mutual recursion,  R1, DR-4
-                tree recursion, Ackermann, return-stack overflow and repair
-indirect_calls  Function-pointer calls on random and cyclic targets, a dense switch    R1, DR-4
-                jump table, indirect tail calls
-ras_hints       Every JAL and JALR return-stack hint form, each return reached from    R1
-                two call sites in turn, coroutine swaps through ``jalr x1, 0(x5)``,
-                ``jalr x5, 0(x1)`` and C.JALR inside a call. Run with
-                ``+max_ras_mispredicts=0``
-flush_pair      24 runs in S mode of an ECALL after 0 to 23 dependent adds, with a     R1
-                taken branch behind it that has no BTB slot. The branch redirects
-                into a ring of calls to one shared return, which p2 corrects every
-                time, so the trap falls in the cycle after the branch's flush and
-                after a p2 override. Then 200 returns that p2 moves from the first
-                call's return address to the block 32 bytes further on, which
-                reuses the FTQ index of the dropped block and starts at its end.
-                Must reach CP34 RES>BE and P2>BE
-edge_loop       48 counted loops of 1 to 8 trips, 12 passes, whose 32-bit back edge    R1
-                is the last halfword of the block that starts at the loop head. Heads
-                at every even offset of a line, and 16 loops whose exit jumps over
-                the next block. A random branch just before each head mispredicts
-                about half of the entries, and the loops are too many for the L0 BTB,
-                so p1 often turns the back edge taken after the fall-through block
-                was fetched and dropped, and the index of the dropped block is taken
-                again by the loop head
-edge_jal        32 jumps on the last halfword of the block that starts at their site,  R1
-                each landing on the block after the one it straddles into, 24 passes.
-                Sites at 32 offsets of a line, eight to a main BTB set, so every pass
-                runs the jumps unpredicted and each predecode redirect drops the
-                block after the jump and fetches its target under the same FTQ index
-pf_straight     256 lines of cold straight-line code, run once with every fill taking   R1
-                200 cycles (``+l2_latency=200``). A probe bound into the block
-                (``dv/scripts/prefetch_probe.sv``) reports CNT_IC_PREFETCH, the
-                fills in flight and the dispatch cycle of each line, and
-                ``require_prefetch.py`` needs a nonzero CNT_IC_PREFETCH, more than
-                three fills in flight at once and at most 200 / 3 cycles per line
-flush_reuse     Six passes over eight counted loops whose 32-bit back edge lies on     R1
-                the last halfword of the block that starts at the loop head, then 32
-                cold jumps on the last halfword of a block whose target starts 32
-                bytes after the block that completes them. The p1 override of each
-                loop head and the predecode redirect of each jump drop a block
-                whose FTQ index the next block takes again
-==============  =====================================================================  ==========
-=======
 ====================  =====================================================================  ==========
 Program               Covers                                                                 Label
 ====================  =====================================================================  ==========
@@ -275,8 +213,32 @@ flush_pair            24 runs in S mode of an ECALL after 0 to 23 dependent adds
                       call's return address to the block 32 bytes further on, which
                       reuses the FTQ index of the dropped block and starts at its end.
                       Must reach CP34 RES>BE and P2>BE
+edge_loop             48 counted loops of 1 to 8 trips, 12 passes, whose 32-bit back edge    R1
+                      is the last halfword of the block that starts at the loop head. Heads
+                      at every even offset of a line, and 16 loops whose exit jumps over
+                      the next block. A random branch just before each head mispredicts
+                      about half of the entries, and the loops are too many for the L0 BTB,
+                      so p1 often turns the back edge taken after the fall-through block
+                      was fetched and dropped, and the index of the dropped block is taken
+                      again by the loop head
+edge_jal              32 jumps on the last halfword of the block that starts at their site,  R1
+                      each landing on the block after the one it straddles into, 24 passes.
+                      Sites at 32 offsets of a line, eight to a main BTB set, so every pass
+                      runs the jumps unpredicted and each predecode redirect drops the
+                      block after the jump and fetches its target under the same FTQ index
+pf_straight           256 lines of cold straight-line code, run once with every fill taking   R1
+                      200 cycles (``+l2_latency=200``). A probe bound into the block
+                      (``dv/scripts/prefetch_probe.sv``) reports CNT_IC_PREFETCH, the
+                      fills in flight and the dispatch cycle of each line, and
+                      ``require_prefetch.py`` needs a nonzero CNT_IC_PREFETCH, more than
+                      three fills in flight at once and at most 200 / 3 cycles per line
+flush_reuse           Six passes over eight counted loops whose 32-bit back edge lies on     R1
+                      the last halfword of the block that starts at the loop head, then 32
+                      cold jumps on the last halfword of a block whose target starts 32
+                      bytes after the block that completes them. The p1 override of each
+                      loop head and the predecode redirect of each jump drop a block
+                      whose FTQ index the next block takes again
 ====================  =====================================================================  ==========
->>>>>>> wt-page
 
 edge_jal also runs as edge_jal_cold, built with five passes and a FENCE.I before each, and run
 with fills of 100 cycles (``+l2_latency=100``), so that the block after each target runs into a
