@@ -129,7 +129,10 @@ unit_csr_evt      M25       ``lv_csr_evt`` alone under a back end that dispatche
                             at most one checkpoint, resolves two a cycle, flushes younger
                             checkpoints and reuses the lowest free index after three cycles.
                             The three misprediction events are compared every cycle with the
-                            type each checkpoint was dispatched with
+                            type each checkpoint was dispatched with, a swap counting as a
+                            return. Groups and region statuses are also offered in flush
+                            cycles with the back end ready, and the dispatch and status events
+                            are compared with the transfers of the interface
 unit_btb_dir      M12, M13  ``lv_btb`` with one main BTB set filled past its four ways twice,
                             with lookups between the allocations, and 20 L0 writes followed by
                             16 rewrites. Every lookup is compared with a model of the L0 and

@@ -113,9 +113,13 @@ module lv_csr_evt (
   // Handshakes
   // ===========================================================================
 
-  wire lv_evt_dis_go = lv_dis_valid && lv_dis_ready;
   wire lv_evt_flush0 = lv_res_valid[0] && (lv_res_mispredict[0] || lv_res_diverged[0]);
   wire lv_evt_flush1 = lv_res_valid[1] && (lv_res_mispredict[1] || lv_res_diverged[1]);
+  wire lv_evt_flush_any = lv_bred_valid || lv_evt_flush0 || lv_evt_flush1;
+
+  // Nothing transfers on dispatch or region status in a flush cycle
+  wire lv_evt_dis_go = lv_dis_valid && lv_dis_ready && !lv_evt_flush_any;
+  wire lv_evt_rgn_go = lv_rgn_valid && lv_rgn_ready && !lv_evt_flush_any;
 
   assign lv_evt_fetch     = lv_fetch_valid_f0 && lv_fetch_ready_f0;
   assign lv_evt_rdr_be    = lv_bred_valid;
@@ -126,16 +130,18 @@ module lv_csr_evt (
   assign lv_evt_ic_pf     = lv_pf_valid && lv_pf_ready;
   assign lv_evt_itlb_miss = lv_ptw_req_valid && lv_ptw_req_ready;
   assign lv_evt_stall_be  = lv_dis_valid && !lv_dis_ready;
-  assign lv_evt_rgn_close = lv_rgn_valid && lv_rgn_ready && !lv_rgn_diverged;
-  assign lv_evt_rgn_div   = lv_rgn_valid && lv_rgn_ready && lv_rgn_diverged;
+  assign lv_evt_rgn_close = lv_evt_rgn_go && !lv_rgn_diverged;
+  assign lv_evt_rgn_div   = lv_evt_rgn_go && lv_rgn_diverged;
 
   always @(*) begin
     lv_evt_dispatch   = {CNT_W{1'b0}};
     lv_evt_retire     = {CNT_W{1'b0}};
     lv_evt_false_path = {CNT_W{1'b0}};
     for (i = 0; i < LV_DISP_N; i = i + 1) begin
-      lv_evt_dispatch = lv_evt_dispatch + {{(CNT_W - 1) {1'b0}}, lv_evt_dis_go && lv_dis_slot_valid[i]};
+      lv_evt_dispatch = lv_evt_dispatch + {{(CNT_W - 1) {1'b0}}, lv_dis_slot_valid[i]};
     end
+    // Gate the sum, not each slot, to keep the late port terms off the adder
+    if (!lv_evt_dis_go) lv_evt_dispatch = {CNT_W{1'b0}};
     for (i = 0; i < LV_RET_N; i = i + 1) begin
       lv_evt_retire = lv_evt_retire + {{(CNT_W - 1) {1'b0}}, lv_ret_valid[i]};
       lv_evt_false_path = lv_evt_false_path + {{(CNT_W - 1) {1'b0}}, lv_ret_valid[i] && lv_ret_false_path[i]};
@@ -182,6 +188,6 @@ module lv_csr_evt (
 
   assign lv_evt_mis_cond = lv_evt_mis_q && (lv_evt_mis_kind == LV_CFI_BR);
   assign lv_evt_mis_ind  = lv_evt_mis_q && ((lv_evt_mis_kind == LV_CFI_JALR) || (lv_evt_mis_kind == LV_CFI_ICALL));
-  assign lv_evt_mis_ret = lv_evt_mis_q && (lv_evt_mis_kind == LV_CFI_RET);
+  assign lv_evt_mis_ret  = lv_evt_mis_q && ((lv_evt_mis_kind == LV_CFI_RET) || (lv_evt_mis_kind == LV_CFI_SWAP));
 
 endmodule

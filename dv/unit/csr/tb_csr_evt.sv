@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_csr_evt.sv : misprediction classes of lv_csr_evt
+// tb_csr_evt.sv : transfer counts and misprediction classes of lv_csr_evt
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -34,6 +34,9 @@ reg  [R*LV_CKPT_IDX_W-1:0]   res_ckpt;
 reg  [R-1:0]                 res_mispredict;
 reg  [R-1:0]                 res_diverged;
 reg                          bred_valid;
+reg                          rgn_valid;
+reg                          rgn_ready;
+reg                          rgn_diverged;
 
 wire [CNT_W-1:0]             evt_dispatch;
 wire [CNT_W-1:0]             evt_retire;
@@ -41,7 +44,9 @@ wire                         evt_mis_cond;
 wire                         evt_mis_ind;
 wire                         evt_mis_ret;
 wire [CNT_W-1:0]             evt_false_path;
-wire [10:0]                  evt_other;
+wire                         evt_rgn_close;
+wire                         evt_rgn_div;
+wire [8:0]                   evt_other;
 
 lv_csr_evt dut (
     .clk              (clk),
@@ -69,9 +74,9 @@ lv_csr_evt dut (
     .lv_pf_ready      (1'b0),
     .lv_ptw_req_valid (1'b0),
     .lv_ptw_req_ready (1'b0),
-    .lv_rgn_valid     (1'b0),
-    .lv_rgn_ready     (1'b0),
-    .lv_rgn_diverged  (1'b0),
+    .lv_rgn_valid     (rgn_valid),
+    .lv_rgn_ready     (rgn_ready),
+    .lv_rgn_diverged  (rgn_diverged),
     .lv_evt_dispatch  (evt_dispatch),
     .lv_evt_retire    (evt_retire),
     .lv_evt_fetch     (evt_other[0]),
@@ -86,8 +91,8 @@ lv_csr_evt dut (
     .lv_evt_ic_pf     (evt_other[6]),
     .lv_evt_itlb_miss (evt_other[7]),
     .lv_evt_stall_be  (evt_other[8]),
-    .lv_evt_rgn_close (evt_other[9]),
-    .lv_evt_rgn_div   (evt_other[10]),
+    .lv_evt_rgn_close (evt_rgn_close),
+    .lv_evt_rgn_div   (evt_rgn_div),
     .lv_evt_false_path(evt_false_path)
 );
 
@@ -124,6 +129,10 @@ int cover_ret;
 int cover_bred;
 int cover_slot1;
 int cover_zero;
+int cover_swap;
+int cover_dis_flush;
+int cover_dis_bred;
+int cover_rgn_flush;
 
 function automatic int urand(input int range);
     return int'($urandom % range);
@@ -134,12 +143,18 @@ function automatic bit chance(input int per_mille);
 endfunction
 
 function automatic logic [2:0] ckpt_kind();
-    case (urand(5))
+    case (urand(6))
         0: return LV_CFI_JALR;
         1: return LV_CFI_ICALL;
         2: return LV_CFI_RET;
+        3: return LV_CFI_SWAP;
         default: return LV_CFI_BR;
     endcase
+endfunction
+
+// Returns and swaps take their target from the return stack
+function automatic bit ras_kind(input logic [2:0] kind);
+    return kind == LV_CFI_RET || kind == LV_CFI_SWAP;
 endfunction
 
 function automatic logic [2:0] plain_kind();
@@ -207,6 +222,8 @@ task automatic step();
     int  pick[R];
     int  count;
     bit  flush0;
+    bit  flush_now;
+    int  dispatched;
     int  c;
 
     // Outputs of this cycle against the resolution of the last
@@ -214,14 +231,35 @@ task automatic step();
         report_error($sformatf("mis_cond %b, expected type %0d", evt_mis_cond, expect_mis ? expect_kind : 0));
     if (evt_mis_ind !== (expect_mis && (expect_kind == LV_CFI_JALR || expect_kind == LV_CFI_ICALL)))
         report_error($sformatf("mis_ind %b, expected type %0d", evt_mis_ind, expect_mis ? expect_kind : 0));
-    if (evt_mis_ret !== (expect_mis && expect_kind == LV_CFI_RET))
+    if (evt_mis_ret !== (expect_mis && ras_kind(expect_kind)))
         report_error($sformatf("mis_ret %b, expected type %0d", evt_mis_ret, expect_mis ? expect_kind : 0));
 
-    // Transfer at the end of this cycle
-    if (dis_valid && dis_ready) begin
+    // No dispatch or status transfer in a cycle with a flush on the ports
+    flush_now = bred_valid || (res_valid & (res_mispredict | res_diverged)) != '0;
+    dispatched = 0;
+    if (dis_valid && dis_ready && !flush_now) dispatched = $countones(dis_slot_valid);
+    if (evt_dispatch !== CNT_W'(dispatched))
+        report_error($sformatf("dispatch %0d, expected %0d (flush %b)", evt_dispatch, dispatched, flush_now));
+    if (evt_rgn_close !== (rgn_valid && rgn_ready && !flush_now && !rgn_diverged))
+        report_error($sformatf("rgn_close %b, flush %b", evt_rgn_close, flush_now));
+    if (evt_rgn_div !== (rgn_valid && rgn_ready && !flush_now && rgn_diverged))
+        report_error($sformatf("rgn_div %b, flush %b", evt_rgn_div, flush_now));
+    if (dis_valid && dis_ready && flush_now) begin
+        cover_dis_flush++;
+        if (bred_valid) cover_dis_bred++;
+    end
+    if (rgn_valid && rgn_ready && flush_now) cover_rgn_flush++;
+
+    // Transfer at the end of this cycle. A group on offer in a flush cycle is
+    // younger than the flush, so both sides drop it.
+    if (dis_valid && dis_ready && !flush_now) begin
         if (offered_ckpt) live.push_back(offered_index);
         dis_valid = 1'b0;
+    end else if (dis_valid && flush_now) begin
+        if (offered_ckpt) free_ckpt(offered_index);
+        dis_valid = 1'b0;
     end
+    if (bred_valid) flush_after(0);
 
     // Resolutions of the next cycle, oldest first in slot 0
     res_valid = '0;
@@ -259,6 +297,7 @@ task automatic step();
     if (expect_mis && expect_kind == LV_CFI_BR) cover_cond++;
     if (expect_mis && (expect_kind == LV_CFI_JALR || expect_kind == LV_CFI_ICALL)) cover_ind++;
     if (expect_mis && expect_kind == LV_CFI_RET) cover_ret++;
+    if (expect_mis && expect_kind == LV_CFI_SWAP) cover_swap++;
 
     // Free resolved checkpoints, and the younger ones of a flushing slot
     if (flush0) begin
@@ -278,13 +317,11 @@ task automatic step();
         end
     end
 
-    // A flushing resolution also removes the group on offer
-    if (dis_valid && (flush0 || (res_valid[1] && (res_mispredict[1] || res_diverged[1])))) begin
-        if (offered_ckpt) free_ckpt(offered_index);
-        dis_valid = 1'b0;
-    end
     if (!dis_valid && chance(800)) offer_group();
     dis_ready = chance(600);
+    rgn_valid = chance(500);
+    rgn_ready = chance(700);
+    rgn_diverged = chance(300);
 endtask
 
 initial begin
@@ -300,6 +337,10 @@ initial begin
     cover_bred = 0;
     cover_slot1 = 0;
     cover_zero = 0;
+    cover_swap = 0;
+    cover_dis_flush = 0;
+    cover_dis_bred = 0;
+    cover_rgn_flush = 0;
     for (int c = 0; c < CKPT_N; c++) begin
         kind_of[c] = LV_CFI_NONE;
         free_at[c] = 0;
@@ -322,6 +363,9 @@ initial begin
     res_mispredict = '0;
     res_diverged = '0;
     bred_valid = 1'b0;
+    rgn_valid = 1'b0;
+    rgn_ready = 1'b0;
+    rgn_diverged = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -332,10 +376,12 @@ initial begin
         step();
     end
 
-    $display("COVER cond=%0d ind=%0d ret=%0d bred=%0d slot1=%0d zero=%0d", cover_cond, cover_ind,
-             cover_ret, cover_bred, cover_slot1, cover_zero);
-    if (cover_cond < 100 || cover_ind < 50 || cover_ret < 30 || cover_bred < 10 ||
-        cover_slot1 < 20 || cover_zero < 50) begin
+    $display("COVER cond=%0d ind=%0d ret=%0d swap=%0d bred=%0d slot1=%0d zero=%0d dis_flush=%0d dis_bred=%0d rgn_flush=%0d",
+             cover_cond, cover_ind, cover_ret, cover_swap, cover_bred, cover_slot1, cover_zero,
+             cover_dis_flush, cover_dis_bred, cover_rgn_flush);
+    if (cover_cond < 100 || cover_ind < 50 || cover_ret < 30 || cover_swap < 30 || cover_bred < 10 ||
+        cover_slot1 < 20 || cover_zero < 50 || cover_dis_flush < 100 || cover_dis_bred < 20 ||
+        cover_rgn_flush < 100) begin
         $display("FAIL %s: cover point not reached", test_name);
     end else if (errors == 0) begin
         $display("PASS %s", test_name);
