@@ -100,7 +100,13 @@ high in every later one, an error with read data zero for an unmapped address, z
 a write, and for a control register its reset value or its last write after clamping. The
 counters whose events the ports show are predicted exactly from the events that the harness sees
 in each cycle, with the timing of the specification. These are CYCLES, DISPATCHED, RETIRED,
-RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE, RGN_DIV and FALSE_PATH.
+MIS_COND, MIS_IND, MIS_RET, RDR_BE, RDR_RES, FLUSH, IC_MISS, ITLB_MISS, STALL_BE, RGN_CLOSE,
+RGN_DIV and FALSE_PATH. A dispatch group or region status counts only when it transfers, so not in
+a cycle with a back-end redirect or a flushing resolution. A misprediction counts when it takes
+effect and goes to the counter of the type that its checkpoint had at its dispatch transfer
+(conditional branch, indirect jump or call, return or swap). The harness learns that type a cycle
+after the resolution and adds the event with the next cycle's, which gives the specification's
+timing.
 The seven micro-op cache counters (UC_HIT to UC_INVAL) are also exact. ``lv_fe_top`` holds their
 event inputs at zero while ``lv_uopc`` is not in the build, so at the top level they must read zero
 after reset and the last written value after a write.
@@ -113,7 +119,10 @@ registers (``dv/harness/be_model.cpp``) is below 24 in either class. A stall nee
 registers in r2 than the group has destinations, at most six, and r2's count can trail the back
 end's by three groups of six: the group in the dispatch register, a group in transfer and one
 cycle of retirement pushes. A ``CSR`` line at the end of the run gives the number of reads,
-writes, unmapped requests and exact checks.
+writes, unmapped requests and exact checks, the groups and statuses that a flush kept from
+transferring while the back end was ready (``dropped_groups``, ``dropped_statuses``), the
+mispredicted swaps counted, and for each counter the exact reads made after an event had changed
+it since the last write or reset (``event_checks``).
 
 ``make regs-check`` regenerates the register header from the tables of the interface
 specification and compares it with ``sw/lv_fe_regs.h``, and compares the addresses, reset values

@@ -960,6 +960,27 @@ regs_check                  No program. The register header and the RTL include 
                             the register map
 ================  ========  ===================================================================
 
+Two more runs check the counters whose events meet a flush. Their program, csr_counts, makes
+4,000 turns between two coroutines, entering the one picked by a random bit through
+``jalr ra, 0(t0)`` and returning through ``jalr t0, 0(ra)``. Both are swaps, and the return-stack
+entry that the entry swap pops points into the alignment padding after the last return swap, so
+every entry swap mispredicts. A five-instruction hammock on another random bit precedes each
+swap, and epochs of 4,096 instructions let its regions open early. Neither run writes the
+control registers or sweeps the map. Each reads the counters at a 40% request rate and must
+pass ``dv/scripts/require_csr.py``: groups valid with ``lv_dis_ready`` high and statuses valid with
+``lv_rgn_ready`` high in flush cycles must both have occurred, swaps must have been counted as
+mispredicted, and DISPATCHED, MIS_RET and RGN_CLOSE must each have been read exactly after an event
+had changed it.
+
+=================  ==========  ===================================================================
+Run                Program     Back-end settings
+=================  ==========  ===================================================================
+csr_counts         csr_counts  Dispatch never stalls, the region-status port stalls in bursts
+                               (50%)
+csr_counts_bursty  csr_counts  Dispatch stalls in bursts, the region-status port holds for 20
+                               cycles at a time
+=================  ==========  ===================================================================
+
 Performance counters
 --------------------
 
@@ -975,18 +996,22 @@ control-register port against a model of the register map.
 ==========================================  =====================================================
 Counters                                    Check at the top level
 ==========================================  =====================================================
-CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports
-RDR_RES, FLUSH, IC_MISS, ITLB_MISS,
-STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH
+CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports. A group or
+RDR_RES, FLUSH, IC_MISS, ITLB_MISS,         status offered in a flush cycle does not transfer
+STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH    and is not counted
+MIS_COND, MIS_IND, MIS_RET                  Exact, from the mispredictions that take effect,
+                                            classed by the type that the checkpoint had at its
+                                            dispatch transfer. Returns and swaps count in
+                                            MIS_RET
 UC_HIT, UC_MISS, UC_BLK_CACHE,              Exact. Zero apart from writes while the event
 UC_BLK_FETCH, UC_BUILD, UC_DROP, UC_INVAL   inputs are held at zero
 STALL_PREG                                  At most the cycles in which the back end's free
                                             registers allow a stall (``doc/testbench.rst``)
 FLUSH_AVOID                                 Exact, from the flush-avoided pulses of the
                                             predication-table model
-FETCH, MIS_COND, MIS_IND, MIS_RET, RDR_PD,  Never below its last read or write
-RDR_P2, RDR_P1, IC_PREFETCH, STALL_CKPT,
-STALL_GTAG, RGN_OPEN, THR_MOVE
+FETCH, RDR_PD, RDR_P2, RDR_P1,              Never below its last read or write
+IC_PREFETCH, STALL_CKPT, STALL_GTAG,
+RGN_OPEN, THR_MOVE
 ==========================================  =====================================================
 
 Reset runs

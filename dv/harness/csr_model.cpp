@@ -67,6 +67,7 @@ void CsrRequester::reset(bool first_access)
         write_now[index] = false;
         write_last[index] = false;
         written[index]   = 0;
+        moved[index]     = false;
     }
 
     for (const auto& entry : setup_writes) {
@@ -207,6 +208,7 @@ void CsrRequester::accept(const Request& request)
     expect.value = 0;
     expect.ceiling = 0;
     expect.stamp = 0;
+    expect.moved = false;
     expect.setup = setup_accepts != 0;
     if (setup_accepts)
         setup_accepts--;
@@ -224,6 +226,7 @@ void CsrRequester::accept(const Request& request)
             ceiling[index]   = request.wdata;
             write_now[index] = true;
             written[index]++;
+            moved[index]     = false;
         }
     } else {
         reads++;
@@ -235,6 +238,7 @@ void CsrRequester::accept(const Request& request)
             expect.value = expect.exact ? counter[index] : floor[index];
             expect.ceiling = ceiling[index];
             expect.stamp = written[index];
+            expect.moved = moved[index];
         }
     }
     expects.push_back(expect);
@@ -254,6 +258,8 @@ void CsrRequester::check(const Expect& expect, const CsrPort& port)
     }
     if (expect.exact) {
         exact_checks++;
+        if (is_counter(expect.addr) && expect.moved)
+            event_checks[expect.addr - CNT_BASE]++;
         if (port.resp_rdata != expect.value)
             fail(what + ": " + hex(port.resp_rdata) + ", expected " + hex(expect.value));
         return;
@@ -273,8 +279,9 @@ void CsrRequester::check(const Expect& expect, const CsrPort& port)
 bool CsrRequester::exact_counter(unsigned index) const
 {
     switch (index) {
-    case CYCLES: case DISPATCHED: case RETIRED: case RDR_BE: case RDR_RES: case FLUSH:
-    case IC_MISS: case ITLB_MISS: case STALL_BE: case RGN_CLOSE: case RGN_DIV: case FALSE_PATH:
+    case CYCLES: case DISPATCHED: case RETIRED: case MIS_COND: case MIS_IND: case MIS_RET:
+    case RDR_BE: case RDR_RES: case FLUSH: case IC_MISS: case ITLB_MISS: case STALL_BE:
+    case RGN_CLOSE: case RGN_DIV: case FALSE_PATH:
         return true;
     case FLUSH_AVOID:
         return flush_avoid_known;
@@ -294,6 +301,9 @@ void CsrRequester::add_events(const CsrEvents& events)
     count[CYCLES]     = 1;
     count[DISPATCHED] = events.dispatched;
     count[RETIRED]    = events.retired;
+    count[MIS_COND]   = events.mis_cond;
+    count[MIS_IND]    = events.mis_ind;
+    count[MIS_RET]    = events.mis_ret;
     count[RDR_BE]     = events.rdr_be;
     count[RDR_RES]    = events.rdr_res;
     count[FLUSH]      = events.flush;
@@ -303,6 +313,10 @@ void CsrRequester::add_events(const CsrEvents& events)
     count[RGN_CLOSE]  = events.rgn_close;
     count[RGN_DIV]    = events.rgn_div;
     count[FALSE_PATH] = events.false_path;
+
+    dropped_groups   += events.dropped_groups;
+    dropped_statuses += events.dropped_statuses;
+    swap_mispredicts += events.swap_mispredicts;
 
     uc_known            = events.uc_known;
     count[UC_HIT]       = events.uc_hit;
@@ -316,6 +330,7 @@ void CsrRequester::add_events(const CsrEvents& events)
     for (unsigned index = 0; index < CNT_N; index++) {
         if (!write_now[index]) {
             counter[index] += count[index];
+            moved[index] = moved[index] || count[index] != 0;
             ceiling[index] += index == STALL_PREG ? events.stall_preg_possible : count[index];
         }
         write_last[index] = write_now[index];
@@ -328,8 +343,10 @@ void CsrRequester::add_events(const CsrEvents& events)
 void CsrRequester::add_late(const CsrEvents& events)
 {
     flush_avoid_known = events.flush_avoid_known;
-    if (!write_last[FLUSH_AVOID])
+    if (!write_last[FLUSH_AVOID]) {
         counter[FLUSH_AVOID] += events.flush_avoid_late;
+        moved[FLUSH_AVOID] = moved[FLUSH_AVOID] || events.flush_avoid_late != 0;
+    }
     for (bool& last : write_last)
         last = false;
 }
@@ -371,6 +388,15 @@ void CsrRequester::fail(const std::string& text)
 
 std::string CsrRequester::report() const
 {
+    std::string checked;
+    for (unsigned index = 0; index < CNT_N; index++)
+        if (event_checks[index])
+            checked += (checked.empty() ? "" : ",") + std::string(COUNTER_NAME[index]) + ":" +
+                       std::to_string(event_checks[index]);
     return "CSR reads=" + std::to_string(reads) + " writes=" + std::to_string(writes) +
-           " unmapped=" + std::to_string(errors) + " exact_checks=" + std::to_string(exact_checks);
+           " unmapped=" + std::to_string(errors) + " exact_checks=" + std::to_string(exact_checks) +
+           " dropped_groups=" + std::to_string(dropped_groups) +
+           " dropped_statuses=" + std::to_string(dropped_statuses) +
+           " swap_mispredicts=" + std::to_string(swap_mispredicts) +
+           " event_checks=" + (checked.empty() ? "-" : checked);
 }

@@ -19,10 +19,16 @@ struct CsrPort {
     uint64_t resp_rdata = 0;
 };
 
+// Misprediction counter that a checkpoint's control-flow type selects
+enum class CsrMispredict { NONE, COND, IND, RET };
+
 // Events of one cycle that the testbench sees at the ports, one field a counter
 struct CsrEvents {
     unsigned dispatched = 0;
     unsigned retired    = 0;
+    unsigned mis_cond   = 0;
+    unsigned mis_ind    = 0;
+    unsigned mis_ret    = 0;
     unsigned rdr_be     = 0;
     unsigned rdr_res    = 0;
     unsigned flush      = 0;
@@ -35,6 +41,12 @@ struct CsrEvents {
 
     // The back end's free-register counts allow a rename stall
     unsigned stall_preg_possible = 0;
+
+    // Offers that a flush keeps from transferring, and counted mispredicted
+    // swaps, reported so that a run can show it met them
+    unsigned dropped_groups   = 0;
+    unsigned dropped_statuses = 0;
+    unsigned swap_mispredicts = 0;
 
     // Flush-avoided pulse of the previous cycle, known a cycle late from the
     // predication-table model
@@ -142,6 +154,7 @@ private:
         uint64_t value;
         uint64_t ceiling;
         uint64_t stamp;
+        bool     moved;
         bool     setup;
     };
 
@@ -174,7 +187,10 @@ private:
     bool     flush_avoid_known = false;
     bool     uc_known = false;
     uint64_t written[csr_map::CNT_N]   = {};
+    bool     moved[csr_map::CNT_N]     = {};   // events since the last write or reset
 
     // Statistics
     uint64_t reads = 0, writes = 0, errors = 0, exact_checks = 0;
+    uint64_t event_checks[csr_map::CNT_N] = {};   // exact reads after an event
+    uint64_t dropped_groups = 0, dropped_statuses = 0, swap_mispredicts = 0;
 };

@@ -2,10 +2,12 @@
 // dpi.cpp : DPI entry points of the top-level testbench
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <random>
@@ -14,6 +16,7 @@
 
 #include "svdpi.h"
 
+#include "be_decode.h"
 #include "be_model.h"
 #include "cover_monitor.h"
 #include "csr_model.h"
@@ -181,6 +184,11 @@ struct Harness {
     bool          csr_resp_valid = false;
     bool          csr_resp_err   = false;
     uint64_t      csr_resp_rdata = 0;
+
+    // Control-flow type of each checkpoint at its dispatch transfer, and the
+    // class of the misprediction counted in the cycle before
+    uint8_t       ckpt_cfi[16] = {};
+    CsrMispredict mis_late     = CsrMispredict::NONE;
 
     // Reset and progress
     bool     rst_sampled    = false;
@@ -399,21 +407,39 @@ void csr_uc_events(CsrEvents& seen)
     seen.uc_known = true;
 }
 
+// Misprediction class of a checkpoint's control-flow type. Returns and swaps
+// take their target from the return stack.
+CsrMispredict mispredict_class(uint8_t cfi)
+{
+    switch (cfi) {
+    case CFI_BR:    return CsrMispredict::COND;
+    case CFI_JALR:
+    case CFI_ICALL: return CsrMispredict::IND;
+    case CFI_RET:
+    case CFI_SWAP:  return CsrMispredict::RET;
+    default:        return CsrMispredict::NONE;
+    }
+}
+
 // Counted events that the ports show in this cycle
 CsrEvents csr_events(const PortCycle& port, bool walk_request)
 {
-    const Harness&       h      = *harness;
+    Harness&             h      = *harness;
     const RetireOut&     retire = h.backend->retirement();
+    const ResolutionOut& res    = *port.resolution;
     CsrEvents            seen;
-    bool                 flush = false;
+
+    // Dispatch and region statuses transfer only outside a flush
+    const bool flush0   = res.slot[0].valid && (res.slot[0].mispredict || res.slot[0].diverged);
+    const bool flush1   = res.slot[1].valid && (res.slot[1].mispredict || res.slot[1].diverged);
+    const bool flush    = flush0 || flush1;
+    const bool quiet    = !port.redirect->valid && !flush;
+    const bool transfer = h.group.valid && port.dis_ready && quiet;
+    const bool rgn_go   = h.rgn_valid && h.backend->rgn_ready() && quiet;
     for (unsigned index = 0; index < DISP_N; index++)
-        seen.dispatched += h.group.valid && port.dis_ready && h.group.slot[index].valid;
+        seen.dispatched += transfer && h.group.slot[index].valid;
     for (unsigned index = 0; index < RET_N; index++)
         seen.false_path += retire.slot[index].valid && retire.slot[index].false_path;
-    for (unsigned index = 0; index < RES_N; index++) {
-        const ResolutionSlot& slot = port.resolution->slot[index];
-        flush = flush || (slot.valid && (slot.mispredict || slot.diverged));
-    }
     seen.retired   = port.retired;
     seen.rdr_be    = port.redirect->valid;
     seen.rdr_res   = !port.redirect->valid && flush;
@@ -421,9 +447,33 @@ CsrEvents csr_events(const PortCycle& port, bool walk_request)
     seen.ic_miss   = port.ar_fired;
     seen.itlb_miss = walk_request;
     seen.stall_be  = h.group.valid && !port.dis_ready;
-    seen.rgn_close = h.rgn_valid && h.backend->rgn_ready() && !h.rgn_diverged;
-    seen.rgn_div   = h.rgn_valid && h.backend->rgn_ready() && h.rgn_diverged;
+    seen.rgn_close = rgn_go && !h.rgn_diverged;
+    seen.rgn_div   = rgn_go && h.rgn_diverged;
+    seen.dropped_groups   = h.group.valid && port.dis_ready && !quiet;
+    seen.dropped_statuses = h.rgn_valid && h.backend->rgn_ready() && !quiet;
     csr_uc_events(seen);
+
+    // A misprediction counts when it takes effect, classed a cycle later by
+    // its checkpoint's type, so the counter takes it with the next cycle
+    seen.mis_cond = h.mis_late == CsrMispredict::COND;
+    seen.mis_ind  = h.mis_late == CsrMispredict::IND;
+    seen.mis_ret  = h.mis_late == CsrMispredict::RET;
+    h.mis_late    = CsrMispredict::NONE;
+    int counted   = -1;
+    if (!port.redirect->valid && res.slot[0].valid && res.slot[0].mispredict)
+        counted = 0;
+    else if (!port.redirect->valid && !flush0 && res.slot[1].valid && res.slot[1].mispredict)
+        counted = 1;
+    if (counted >= 0) {
+        const uint8_t cfi     = h.ckpt_cfi[res.slot[counted].ckpt & 15];
+        h.mis_late            = mispredict_class(cfi);
+        seen.swap_mispredicts = cfi == CFI_SWAP;
+    }
+    for (unsigned index = 0; index < DISP_N; index++) {
+        const DispatchSlot& slot = h.group.slot[index];
+        if (transfer && slot.valid && slot.ckpt_valid)
+            h.ckpt_cfi[slot.ckpt & 15] = slot.cfi;
+    }
 
     // r2 stalls on registers only with fewer free than its group's
     // destinations (six), and its count can trail the back end's by the group
@@ -745,6 +795,8 @@ extern "C" int lv_dpi_step()
         h.l2->reset();
         h.ptw->reset();
         h.csr.reset(true);
+        std::fill(std::begin(h.ckpt_cfi), std::end(h.ckpt_cfi), uint8_t(CFI_NONE));
+        h.mis_late = CsrMispredict::NONE;
         h.backend->reset(h.image.entry);
         h.last_retire = h.cycle;
         return RUNNING;

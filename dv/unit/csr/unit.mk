@@ -6,7 +6,7 @@ CSR_CTL_ARGS := +ctl_pred_en=0 +ctl_body_max=40 +ctl_learn_win=3 +ctl_crit_win=1
                 +ctl_epoch_len=7 +ctl_thr_shift=0 +ctl_thr_period=4
 
 # Test         program    plusargs
-CSR_TOP_TESTS := csr_map csr_map_stress csr_map_reset
+CSR_TOP_TESTS := csr_map csr_map_stress csr_map_reset csr_counts csr_counts_bursty
 
 TEST_PROG_csr_map        := isa_alu
 TEST_ARGS_csr_map        := +csr_sweep=1 +csr_rate=20 +csr_ctl_writes=1 $(CSR_CTL_ARGS)
@@ -14,6 +14,19 @@ TEST_PROG_csr_map_stress := rand_1
 TEST_ARGS_csr_map_stress := +csr_sweep=1 +csr_rate=50 $(CSR_CTL_ARGS) $(STRESS_ARGS)
 TEST_PROG_csr_map_reset  := isa_ldst
 TEST_ARGS_csr_map_reset  := +csr_sweep=1 +csr_rate=30 +csr_ctl_writes=1 +reset_at=400 $(CSR_CTL_ARGS)
+
+# Frequent reads of every counter against the transfers and resolutions on
+# the ports. Each run must meet groups and statuses offered in flush cycles
+# with the back end ready, and mispredicted swaps, and read the counters of
+# both after they happened. Statuses meet a flush only when they wait, so the
+# region-status port stalls in bursts or holds.
+CSR_COUNT_CASES := dropped_groups,dropped_statuses,swap_mispredicts,CNT_DISPATCHED,CNT_MIS_RET,CNT_RGN_CLOSE
+CSR_COUNT_ARGS  := +csr_rate=40 +ctl_epoch_len=0
+TEST_ARGS_csr_counts        := $(CSR_COUNT_ARGS) +be_rgn_mode=bursty +be_rgn_percent=50
+TEST_PROG_csr_counts_bursty := csr_counts
+TEST_ARGS_csr_counts_bursty := $(CSR_COUNT_ARGS) +be_stall_mode=bursty +be_rgn_mode=hold +be_rgn_hold=20
+TEST_POST_csr_counts        := $(PYTHON) $(ROOT)/dv/scripts/require_csr.py $(CSR_COUNT_CASES)
+TEST_POST_csr_counts_bursty := $(TEST_POST_csr_counts)
 
 UNIT_TESTS += regs_check $(CSR_TOP_TESTS)
 
@@ -34,6 +47,7 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(CSR_TOP_TESTS))): $(TEST_OUT)/%/r
     $(PROGS_DIR)/$$(call test_prog,$$*).elf $(PROGS_DIR)/$$(call test_prog,$$*).spike.log \
     $(HARNESS_LIB).so $(TB_SV) $(TB_SVH)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
+	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)
 
 # =============================================================================
 # Event unit testbench
