@@ -99,7 +99,7 @@ elab:
 # Regression
 # =============================================================================
 
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MEASURE_TESTS)
 
 # Runs start longest first by the CPU times in dv/scripts/test_cost.txt, so
 # that a run on few cores does not end on one long test. The programs, Spike
@@ -139,9 +139,10 @@ sweep:
 	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(SWEEP_TESTS) $(SWEEP_SHIPPED)
 
 measure-pred:
-	rm -rf $(addprefix $(TEST_OUT)/,$(PRED_MEASURE))
-	-$(MAKE) -k $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(PRED_MEASURE)))
-	$(PYTHON) dv/scripts/pred_measure.py $(TEST_OUT) $(PRED_MEASURE)
+	rm -rf $(addprefix $(TEST_OUT)/,$(MEASURE_TESTS))
+	-$(MAKE) -k $(call test_results,$(PRED_CHECKS))
+	@cat $(addsuffix /sim.log,$(addprefix $(TEST_OUT)/,$(PRED_CHECKS))) 2>/dev/null | grep '^MEASURE' || true
+	$(PYTHON) dv/scripts/summarize.py $(TEST_OUT) dv/known_issues.txt $(MEASURE_TESTS)
 
 # Direction mispredictions of the two accuracy kernels by branch and cause
 measure-bp:

@@ -587,7 +587,9 @@ trace_end              0           Last cycle of the port trace (0 turns it off)
 Running
 =======
 
-``make test`` runs every top-level test in the list of ``dv/sim.mk``. A single program runs with
+``make test`` runs every top-level test in the list of ``dv/sim.mk``, the four predication
+measurement runs and the two checks of their targets (Test Programs, section Predication
+measurements and sweeps) included. A single program runs with
 ``make sim TEST=<program> SEED=<n> PLUSARGS="..." NAME=<name>``, and ``make vl-sim`` runs it
 with the Verilator build of the same testbench. Each run leaves ``build/tests/<name>/`` with the
 simulator log, a ``result`` file holding the verdict line and a ``time`` file with the start and

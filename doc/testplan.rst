@@ -1087,18 +1087,24 @@ PC5    A learner write reaches the entry of a region that is open on the fetch s
 Predication measurements and sweeps
 ===================================
 
-``make measure-pred`` runs kern_hammock and kern_throttle_long (kern_throttle with 12,000 steps)
-with ``+ctl_pred_en=1`` and ``+ctl_pred_en=0`` and compares the flushes and cycles of the
-measured windows. A run with predication enabled that opens no region, or a disabled run that
-opens one, fails the target, because the control field then did not take effect.
+Four runs measure the predication targets. kern_hammock and kern_throttle_long (kern_throttle
+with 12,000 steps) each run with ``+ctl_pred_en=1`` (``kern_hammock_pred_on``,
+``kern_throttle_pred_on``) and with ``+ctl_pred_en=0`` (``_pred_off``), and the flushes and cycles
+of their measured windows are compared by a test of its own for each target
+(``dv/scripts/pred_measure.py``). A check runs once both runs of its pair have passed, so a failed
+run leaves the check without a result, which counts as a failure. The check also fails when the
+enabled run opens no region or the disabled run opens one, because the control field then did
+not take effect, and when the bound is missed. The runs and the checks are part of ``make test``
+and ``make ci``, and ``make measure-pred`` runs them alone.
 
-================  ===============================  ==========================================
-Target            Window (retired instructions)    Pass criterion
-================  ===============================  ==========================================
-Benefit           kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer cycles
-Throttle          kern_throttle_long, 40,000 to    Cycles at most 3% above the disabled run
-protection        196,000 (the hammock walk)
-================  ===============================  ==========================================
+=====================  ===============================  =======================================
+Check                  Window (retired instructions)    Pass criterion
+=====================  ===============================  =======================================
+measure_pred_benefit   kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer
+                                                        cycles than the disabled run
+measure_throttle       kern_throttle_long, 40,000 to    Cycles at most 3% above the disabled run
+                       196,000 (the hammock walk)
+=====================  ===============================  =======================================
 
 ``make flush-causes`` runs the kern_hammock pair again with the port trace and a probe of the p2
 guard conditions bound into the block. It traces every flush of the benefit window back to the

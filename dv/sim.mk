@@ -215,6 +215,16 @@ TEST_ARGS_kern_throttle_pred_on  := +ctl_pred_en=1 $(THROTTLE_WINDOW) +max_cycle
 TEST_PROG_kern_throttle_pred_off := kern_throttle_long
 TEST_ARGS_kern_throttle_pred_off := +ctl_pred_en=0 $(THROTTLE_WINDOW) +max_cycles=4000000
 
+# Each target is a test of the regression, checked once both runs of its pair
+# have passed. The bounds are the requirements' targets, as fractions: at least
+# 40% fewer flushes (and fewer cycles), and at most 3% more cycles.
+PRED_CHECKS   := measure_pred_benefit measure_throttle
+MEASURE_TESTS := $(PRED_MEASURE) $(PRED_CHECKS)
+PRED_CHECK_measure_pred_benefit := benefit 0.40
+PRED_PAIR_measure_pred_benefit  := kern_hammock_pred_on kern_hammock_pred_off
+PRED_CHECK_measure_throttle     := throttle 0.03
+PRED_PAIR_measure_throttle      := kern_throttle_pred_on kern_throttle_pred_off
+
 # Causes of the flushes left on kern_hammock, from the port trace and a probe
 # of the p2 guard conditions. The epoch is the reset epoch length.
 CAUSE_TESTS  := kern_hammock_causes_on kern_hammock_causes_off
@@ -341,6 +351,14 @@ $(addprefix $(TEST_OUT)/,$(addsuffix /result,$(RUN_TESTS))): $(TEST_OUT)/%/resul
     $(HARNESS_LIB).so $(TB_SV) $(TB_SVH)
 	$(call run_test,$*,$(call test_elf,$*),$(call test_log,$*),$(call test_seed,$*),$(TEST_ARGS_$*),$(TEST_SIM_$*))
 	$(if $(TEST_POST_$*),@$(TEST_POST_$*) $* $(TEST_OUT)/$*)
+
+$(addprefix $(TEST_OUT)/,$(addsuffix /result,$(PRED_CHECKS))): $(TEST_OUT)/%/result: \
+    $$(addprefix $(TEST_OUT)/,$$(addsuffix /result,$$(PRED_PAIR_$$*))) $(ROOT)/dv/scripts/pred_measure.py
+	@mkdir -p $(@D)
+	@$(PYTHON) $(ROOT)/dv/scripts/pred_measure.py $* $(PRED_CHECK_$*) $(TEST_OUT) $(PRED_PAIR_$*) \
+	    > $(@D)/sim.log 2>&1; \
+	$(RESULT) $* $(@D)/sim.log $$? > $@; \
+	status=$$?; grep '^MEASURE' $(@D)/sim.log; cat $@; exit $$status
 
 # =============================================================================
 # One test from the command line

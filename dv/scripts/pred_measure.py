@@ -2,21 +2,24 @@
 # =============================================================================
 # pred_measure.py : predication benefit and throttle protection
 # =============================================================================
-"""Compare kernel runs with predication enabled and disabled.
+"""Compare a kernel run with predication enabled against one with it disabled.
 
-Usage: pred_measure.py TEST_OUT BENEFIT_ON BENEFIT_OFF THROTTLE_ON THROTTLE_OFF
+Usage: pred_measure.py NAME KIND BOUND TEST_OUT ON OFF
 
-Each run must have passed its Spike comparison. The enabled runs must have
-opened at least one region and the disabled runs none, because otherwise the
-control register did not take effect and the comparison means nothing.
+KIND benefit: the enabled run must have at least BOUND (a fraction) fewer
+flushes and fewer cycles in its measured window than the disabled run.
+KIND throttle: the enabled run may take at most BOUND (a fraction) more
+cycles than the disabled run.
+
+Each run must have passed its Spike comparison. The enabled run must have
+opened at least one region and the disabled run none, because otherwise the
+control register did not take effect and the comparison means nothing. The
+last line is the verdict, PASS NAME or FAIL NAME with the reason.
 """
 
 import pathlib
 import re
 import sys
-
-FLUSH_REDUCTION_MIN = 0.40
-THROTTLE_LOSS_MAX   = 0.03
 
 
 class RunError(Exception):
@@ -58,45 +61,63 @@ def check_pair(on, off, on_name, off_name):
     return problems
 
 
-def main():
-    if len(sys.argv) != 6:
-        print(__doc__.strip().splitlines()[2])
-        return 2
-    build = pathlib.Path(sys.argv[1])
-    names = sys.argv[2:]
-    try:
-        benefit_on, benefit_off, throttle_on, throttle_off = (load(build, name) for name in names)
-    except RunError as error:
-        print(f"MEASURE FAIL {error}")
-        return 1
-
-    failed = False
-
-    # Benefit
-    reduction = 1.0 - benefit_on["flushes"] / benefit_off["flushes"] if benefit_off["flushes"] else 0.0
-    ratio = benefit_on["cycles"] / benefit_off["cycles"]
-    problems = check_pair(benefit_on, benefit_off, names[0], names[1])
-    if reduction < FLUSH_REDUCTION_MIN:
-        problems.append(f"flush reduction {reduction:.1%} below {FLUSH_REDUCTION_MIN:.0%}")
+def benefit(on, off, bound):
+    problems = []
+    if off["flushes"] == 0:
+        problems.append("no flush in the disabled run")
+        reduction = 0.0
+    else:
+        reduction = 1.0 - on["flushes"] / off["flushes"]
+    ratio = on["cycles"] / off["cycles"]
+    if reduction < bound:
+        problems.append(f"flush reduction {reduction:.1%} below {bound:.0%}")
     if ratio >= 1.0:
         problems.append(f"cycle ratio {ratio:.3f} not below 1")
-    print(f"MEASURE benefit flushes on={benefit_on['flushes']} off={benefit_off['flushes']} "
-          f"reduction={reduction:.1%} (target {FLUSH_REDUCTION_MIN:.0%}) cycles on={benefit_on['cycles']} "
-          f"off={benefit_off['cycles']} ratio={ratio:.3f} (target below 1) regions={benefit_on['regions']}")
-    print("MEASURE benefit " + ("PASS" if not problems else "FAIL: " + "; ".join(problems)))
-    failed = failed or bool(problems)
+    figures = (f"flushes on={on['flushes']} off={off['flushes']} reduction={reduction:.1%} "
+               f"(bound {bound:.0%}) cycles on={on['cycles']} off={off['cycles']} ratio={ratio:.3f} "
+               f"(bound below 1) regions={on['regions']}")
+    return figures, problems
 
-    # Throttle protection
-    loss = throttle_on["cycles"] / throttle_off["cycles"] - 1.0
-    problems = check_pair(throttle_on, throttle_off, names[2], names[3])
-    if loss > THROTTLE_LOSS_MAX:
-        problems.append(f"cycle loss {loss:.1%} above {THROTTLE_LOSS_MAX:.0%}")
-    print(f"MEASURE throttle cycles on={throttle_on['cycles']} off={throttle_off['cycles']} "
-          f"loss={loss:+.1%} (target at most {THROTTLE_LOSS_MAX:.0%}) flushes on={throttle_on['flushes']} "
-          f"off={throttle_off['flushes']} regions={throttle_on['regions']}")
-    print("MEASURE throttle " + ("PASS" if not problems else "FAIL: " + "; ".join(problems)))
-    failed = failed or bool(problems)
-    return 1 if failed else 0
+
+def throttle(on, off, bound):
+    problems = []
+    loss = on["cycles"] / off["cycles"] - 1.0
+    if loss > bound:
+        problems.append(f"cycle loss {loss:.1%} above {bound:.0%}")
+    figures = (f"cycles on={on['cycles']} off={off['cycles']} loss={loss:+.1%} (bound at most "
+               f"{bound:.0%}) flushes on={on['flushes']} off={off['flushes']} regions={on['regions']}")
+    return figures, problems
+
+
+KINDS = {"benefit": benefit, "throttle": throttle}
+
+
+def main():
+    if len(sys.argv) != 7 or sys.argv[2] not in KINDS:
+        print(__doc__.strip().splitlines()[2])
+        return 2
+    name, kind = sys.argv[1], sys.argv[2]
+    try:
+        bound = float(sys.argv[3])
+    except ValueError:
+        print(f"FAIL {name}: unparsed bound {sys.argv[3]}")
+        return 1
+    build = pathlib.Path(sys.argv[4])
+    on_name, off_name = sys.argv[5], sys.argv[6]
+    try:
+        on, off = load(build, on_name), load(build, off_name)
+    except RunError as error:
+        print(f"FAIL {name}: {error}")
+        return 1
+
+    figures, problems = KINDS[kind](on, off, bound)
+    problems = check_pair(on, off, on_name, off_name) + problems
+    print(f"MEASURE {kind} {figures}")
+    if problems:
+        print(f"FAIL {name}: " + "; ".join(problems))
+        return 1
+    print(f"PASS {name}")
+    return 0
 
 
 if __name__ == "__main__":
