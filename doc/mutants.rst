@@ -83,7 +83,7 @@ M21     align    Killed    rvc_mix
 M22     thr      Killed    unit_thr_rand1
 M23     thr      Killed    unit_thr_rand1
 M24     crit     Killed    unit_crit_rand1
-M25     csr      Killed    csr_map              Survives its test, killed by ``unit_csr_evt``
+M25     csr      Killed    csr_map              Also killed by ``unit_csr_evt``
 M26     pred     Killed    unit_pred_rgn
 M27     pred     Killed    unit_pred_rgn
 M29     conv     Killed    unit_conv_mix
@@ -148,7 +148,8 @@ place by ``draw.py pred 1 31 unit_pred_rgn data``, with the next free number. M3
 for a block that is not live or not final, which ``unit_pred_rgn`` does not check and the
 independent region testbench (``unit_predrgn_dead``) finds at once. M25 makes every slot of a transferred group write the
 type table, and a slot without a checkpoint carries index 0, so the type of checkpoint 0 is
-lost. The top-level tests check the misprediction counters only as lower bounds.
+lost. The top-level tests predict the misprediction counters exactly, so csr_map reads the
+mispredictions in the wrong counter.
 
 M12 inverts the update of the second pseudo-LRU bit of the main BTB, and M13 applies the L0's
 random replacement also to writes that hit or find a free entry. Both change only which entries

@@ -118,8 +118,9 @@ module lv_csr_evt (
   wire lv_evt_flush_any = lv_bred_valid || lv_evt_flush0 || lv_evt_flush1;
 
   // Nothing transfers on dispatch or region status in a flush cycle
-  wire lv_evt_dis_go = lv_dis_valid && lv_dis_ready && !lv_evt_flush_any;
-  wire lv_evt_rgn_go = lv_rgn_valid && lv_rgn_ready && !lv_evt_flush_any;
+  wire lv_evt_dis_go = lv_dis_valid && lv_dis_ready;
+  wire lv_evt_dis_xfer = lv_evt_dis_go && !lv_evt_flush_any;
+  wire lv_evt_rgn_xfer = lv_rgn_valid && lv_rgn_ready && !lv_evt_flush_any;
 
   assign lv_evt_fetch     = lv_fetch_valid_f0 && lv_fetch_ready_f0;
   assign lv_evt_rdr_be    = lv_bred_valid;
@@ -130,8 +131,8 @@ module lv_csr_evt (
   assign lv_evt_ic_pf     = lv_pf_valid && lv_pf_ready;
   assign lv_evt_itlb_miss = lv_ptw_req_valid && lv_ptw_req_ready;
   assign lv_evt_stall_be  = lv_dis_valid && !lv_dis_ready;
-  assign lv_evt_rgn_close = lv_evt_rgn_go && !lv_rgn_diverged;
-  assign lv_evt_rgn_div   = lv_evt_rgn_go && lv_rgn_diverged;
+  assign lv_evt_rgn_close = lv_evt_rgn_xfer && !lv_rgn_diverged;
+  assign lv_evt_rgn_div   = lv_evt_rgn_xfer && lv_rgn_diverged;
 
   always @(*) begin
     lv_evt_dispatch   = {CNT_W{1'b0}};
@@ -141,7 +142,7 @@ module lv_csr_evt (
       lv_evt_dispatch = lv_evt_dispatch + {{(CNT_W - 1) {1'b0}}, lv_dis_slot_valid[i]};
     end
     // Gate the sum, not each slot, to keep the late port terms off the adder
-    if (!lv_evt_dis_go) lv_evt_dispatch = {CNT_W{1'b0}};
+    if (!lv_evt_dis_xfer) lv_evt_dispatch = {CNT_W{1'b0}};
     for (i = 0; i < LV_RET_N; i = i + 1) begin
       lv_evt_retire = lv_evt_retire + {{(CNT_W - 1) {1'b0}}, lv_ret_valid[i]};
       lv_evt_false_path = lv_evt_false_path + {{(CNT_W - 1) {1'b0}}, lv_ret_valid[i] && lv_ret_false_path[i]};
@@ -152,7 +153,10 @@ module lv_csr_evt (
   // Misprediction classes
   // ===========================================================================
 
-  // Type of the branch that holds each checkpoint, from its dispatch
+  // Type of the branch that holds each checkpoint, from its dispatch. The table
+  // is written on the handshake without the flush term to keep the port path
+  // short. A group dropped by a flush holds only free checkpoints, and their
+  // next holder writes them again.
   reg [CKPT_N*LV_CFI_W-1:0] lv_evt_kind_q;
   reg [CKPT_N*LV_CFI_W-1:0] lv_evt_kind;
 
