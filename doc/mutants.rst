@@ -83,7 +83,7 @@ M21     align    Killed    rvc_mix
 M22     thr      Killed    unit_thr_rand1
 M23     thr      Killed    unit_thr_rand1
 M24     crit     Killed    unit_crit_rand1
-M25     csr      Killed    csr_map              Survives its test, killed by ``unit_csr_evt``
+M25     csr      Killed    csr_map              Also killed by ``unit_csr_evt``
 M26     pred     Killed    unit_pred_rgn
 M27     pred     Killed    unit_pred_rgn
 M29     conv     Killed    unit_conv_mix
@@ -129,7 +129,10 @@ unit_csr_evt      M25       ``lv_csr_evt`` alone under a back end that dispatche
                             at most one checkpoint, resolves two a cycle, flushes younger
                             checkpoints and reuses the lowest free index after three cycles.
                             The three misprediction events are compared every cycle with the
-                            type each checkpoint was dispatched with
+                            type each checkpoint was dispatched with, a swap counting as a
+                            return. Groups and region statuses are also offered in flush
+                            cycles with the back end ready, and the dispatch and status events
+                            are compared with the transfers of the interface
 unit_btb_dir      M12, M13  ``lv_btb`` with one main BTB set filled past its four ways twice,
                             with lookups between the allocations, and 20 L0 writes followed by
                             16 rewrites. Every lookup is compared with a model of the L0 and
@@ -145,7 +148,8 @@ place by ``draw.py pred 1 31 unit_pred_rgn data``, with the next free number. M3
 for a block that is not live or not final, which ``unit_pred_rgn`` does not check and the
 independent region testbench (``unit_predrgn_dead``) finds at once. M25 makes every slot of a transferred group write the
 type table, and a slot without a checkpoint carries index 0, so the type of checkpoint 0 is
-lost. The top-level tests check the misprediction counters only as lower bounds.
+lost. The top-level tests predict the misprediction counters exactly, so csr_map reads the
+mispredictions in the wrong counter.
 
 M12 inverts the update of the second pseudo-LRU bit of the main BTB, and M13 applies the L0's
 random replacement also to writes that hit or find a free entry. Both change only which entries

@@ -1050,6 +1050,27 @@ regs_check                  No program. The register header and the RTL include 
                             the register map
 ================  ========  ===================================================================
 
+Two more runs check the counters whose events meet a flush. Their program, csr_counts, makes
+4,000 turns between two coroutines, entering the one picked by a random bit through
+``jalr ra, 0(t0)`` and returning through ``jalr t0, 0(ra)``. Both are swaps, and the return-stack
+entry that the entry swap pops points into the alignment padding after the last return swap, so
+every entry swap mispredicts. A five-instruction hammock on another random bit precedes each
+swap, and epochs of 4,096 instructions let its regions open early. Neither run writes the
+control registers or sweeps the map. Each reads the counters at a 40% request rate and must
+pass ``dv/scripts/require_csr.py``: groups valid with ``lv_dis_ready`` high and statuses valid with
+``lv_rgn_ready`` high in flush cycles must both have occurred, swaps must have been counted as
+mispredicted, and DISPATCHED, MIS_RET and RGN_CLOSE must each have been read exactly after an event
+had changed it.
+
+=================  ==========  ===================================================================
+Run                Program     Back-end settings
+=================  ==========  ===================================================================
+csr_counts         csr_counts  Dispatch never stalls, the region-status port stalls in bursts
+                               (50%)
+csr_counts_bursty  csr_counts  Dispatch stalls in bursts, the region-status port holds for 20
+                               cycles at a time
+=================  ==========  ===================================================================
+
 Performance counters
 --------------------
 
@@ -1065,18 +1086,22 @@ control-register port against a model of the register map.
 ==========================================  =====================================================
 Counters                                    Check at the top level
 ==========================================  =====================================================
-CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports
-RDR_RES, FLUSH, IC_MISS, ITLB_MISS,
-STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH
+CYCLES, DISPATCHED, RETIRED, RDR_BE,        Exact, from the events at the ports. A group or
+RDR_RES, FLUSH, IC_MISS, ITLB_MISS,         status offered in a flush cycle does not transfer
+STALL_BE, RGN_CLOSE, RGN_DIV, FALSE_PATH    and is not counted
+MIS_COND, MIS_IND, MIS_RET                  Exact, from the mispredictions that take effect,
+                                            classed by the type that the checkpoint had at its
+                                            dispatch transfer. Returns and swaps count in
+                                            MIS_RET
 UC_HIT, UC_MISS, UC_BLK_CACHE,              Exact. Zero apart from writes while the event
 UC_BLK_FETCH, UC_BUILD, UC_DROP, UC_INVAL   inputs are held at zero
 STALL_PREG                                  At most the cycles in which the back end's free
                                             registers allow a stall (``doc/testbench.rst``)
 FLUSH_AVOID                                 Exact, from the flush-avoided pulses of the
                                             predication-table model
-FETCH, MIS_COND, MIS_IND, MIS_RET, RDR_PD,  Never below its last read or write
-RDR_P2, RDR_P1, IC_PREFETCH, STALL_CKPT,
-STALL_GTAG, RGN_OPEN, THR_MOVE
+FETCH, RDR_PD, RDR_P2, RDR_P1,              Never below its last read or write
+IC_PREFETCH, STALL_CKPT, STALL_GTAG,
+RGN_OPEN, THR_MOVE
 ==========================================  =====================================================
 
 Reset runs
@@ -1152,18 +1177,24 @@ PC5    A learner write reaches the entry of a region that is open on the fetch s
 Predication measurements and sweeps
 ===================================
 
-``make measure-pred`` runs kern_hammock and kern_throttle_long (kern_throttle with 12,000 steps)
-with ``+ctl_pred_en=1`` and ``+ctl_pred_en=0`` and compares the flushes and cycles of the
-measured windows. A run with predication enabled that opens no region, or a disabled run that
-opens one, fails the target, because the control field then did not take effect.
+Four runs measure the predication targets. kern_hammock and kern_throttle_long (kern_throttle
+with 12,000 steps) each run with ``+ctl_pred_en=1`` (``kern_hammock_pred_on``,
+``kern_throttle_pred_on``) and with ``+ctl_pred_en=0`` (``_pred_off``), and the flushes and cycles
+of their measured windows are compared by a test of its own for each target
+(``dv/scripts/pred_measure.py``). A check runs once both runs of its pair have passed, so a failed
+run leaves the check without a result, which counts as a failure. The check also fails when the
+enabled run opens no region or the disabled run opens one, because the control field then did
+not take effect, and when the bound is missed. The runs and the checks are part of ``make test``
+and ``make ci``, and ``make measure-pred`` runs them alone.
 
-================  ===============================  ==========================================
-Target            Window (retired instructions)    Pass criterion
-================  ===============================  ==========================================
-Benefit           kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer cycles
-Throttle          kern_throttle_long, 40,000 to    Cycles at most 3% above the disabled run
-protection        196,000 (the hammock walk)
-================  ===============================  ==========================================
+=====================  ===============================  =======================================
+Check                  Window (retired instructions)    Pass criterion
+=====================  ===============================  =======================================
+measure_pred_benefit   kern_hammock, 15,000 to the end  At least 40% fewer flushes and fewer
+                                                        cycles than the disabled run
+measure_throttle       kern_throttle_long, 40,000 to    Cycles at most 3% above the disabled run
+                       196,000 (the hammock walk)
+=====================  ===============================  =======================================
 
 ``make flush-causes`` runs the kern_hammock pair again with the port trace and a probe of the p2
 guard conditions bound into the block. It traces every flush of the benefit window back to the
