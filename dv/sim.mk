@@ -241,6 +241,12 @@ TEST_ARGS_kern_bp_periodic := +perf_warmup=$(BP_WARMUP_kern_bp_periodic) +max_co
 TEST_ARGS_kern_bp_loops    := +perf_warmup=$(BP_WARMUP_kern_bp_loops) +max_cond_mpki=10
 TEST_ARGS_kern_bp_corr     := +perf_warmup=$(BP_WARMUP_kern_bp_corr) +max_cond_mpki=5.6
 
+# Loop back edges in the block of the program end, whose jump never retires
+BP_WARMUP_kern_loop_edge := 6800
+BP_WARMUP_kern_loop_nest := 4400
+TEST_ARGS_kern_loop_edge := +perf_warmup=$(BP_WARMUP_kern_loop_edge) +max_cond_mpki=10
+TEST_ARGS_kern_loop_nest := +perf_warmup=$(BP_WARMUP_kern_loop_nest) +max_cond_mpki=10
+
 # The same kernels with a probe of every trained conditional slot, for the
 # breakdown of their mispredictions by branch and cause
 BP_CAUSE_PROGS := kern_bp_periodic kern_bp_corr
