@@ -162,6 +162,7 @@ lv_pd_off_f2            in         4      Its halfword offset
 lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
+lv_pd_win_f2            out        1      The predecode redirect is taken (section Priority)
 lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer)
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
@@ -230,7 +231,7 @@ Meta-data          409     RAM of 48 words            p2 (direction meta-data, m
 
 One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
 both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 428
-bits) and the training queue (64 words of 492 bits) are also ``lv_ram_1r1w`` RAMs. The queue
+bits) and the training queue (64 words of 494 bits) are also ``lv_ram_1r1w`` RAMs. The queue
 pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
 
 Prediction
@@ -280,6 +281,12 @@ The override squashes only the younger blocks and their fetches, so the change c
 two cycles as for a block not yet fetched, and the first micro-ops at a redirect target are not
 delayed. The FTQ sends the change on ``lv_fix_*_p2`` in the p2 cycle, and the aligner applies it
 as the lv_align Aligner Datasheet describes (section p2 change of a fetched block).
+
+A predecode redirect can arrive in the p2 cycle of its own block, which the aligner then holds
+in f2. The redirect leaves the slots before its offset in place. When p2 ends the block at one of
+those slots and the change is applied in place, the redirected instruction lies past the new
+end. The p2 override is then taken instead of the redirect, so those slots keep their p2
+direction. In every other case the redirect wins and the block keeps its p1 direction.
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2
@@ -384,14 +391,17 @@ Order  Source                                    Effect on the FTQ
 2      Flushing resolution, slot 0 before 1      Every entry released, copy queue cleared,
        (``lv_res_mispredict`` or                 repair from the snapshot table
        ``lv_res_diverged``)
-3      Predecode redirect (``lv_pd_valid_f2``)   Entry rewritten, younger entries dropped,
+3      Predecode redirect (``lv_pd_win_f2``)     Entry rewritten, younger entries dropped,
                                                  repair from the entry checkpoint
 4      p2 override                               Entry rewritten, younger entries dropped
 5      p1 override                               Entry rewritten, younger entries dropped
 =====  ========================================  ===========================================
 
-The winning target is loaded into the PC register at the end of the redirect cycle (cycle 0). The
-PC register idles after reset until the first back-end redirect.
+``lv_pd_win_f2`` is ``lv_pd_valid_f2`` when no back-end redirect or flushing resolution is
+taken and p2 does not take the redirect's place (section Overrides). The predication unit and
+the counters take it in place of ``lv_pd_valid_f2``. The winning target is loaded into the PC
+register at the end of the redirect cycle (cycle 0). The PC register idles after reset until the
+first back-end redirect.
 
 Flush outputs
 -------------
@@ -480,8 +490,10 @@ Copy into the training queue
 
 Every ``lv_r2_tq_new`` pushes the pair of FTQ index and training-queue index into a 64-entry copy
 queue, up to six a cycle. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
-later, writes the training-queue RAM with the start PC, the slot descriptors, the meta-data and
-the flag that predecode rewrote the slots.
+later, writes the training-queue RAM with the start PC, the slot descriptors, the meta-data, the
+flag that predecode rewrote the slots and the entry's taken slot. When predecode rewrote the
+slots or the main BTB missed, the meta-data holds no target for the taken slot, so the entry
+target is written there instead.
 An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
 pending copy rather than from the head. A full flush empties the copy queue, and the
 training-queue entries that were still waiting are released untrained.
@@ -510,8 +522,11 @@ Update       Content
 ===========  =========================================================================================
 BTB          Sent when the main BTB entry would change: the block has a slot and missed in the
              main BTB, predecode rewrote its slots, a slot must be inserted, or a taken slot other
-             than a return resolved to a target that differs from the predicted one. Targets are the
-             predicted ones, with the resolved target in the taken slot. A taken branch or jump
+             than a return resolved to a target that differs from the predicted one. A slot is
+             written only with a target that was predicted or resolved for it: the main BTB target
+             on a hit, the entry target for the entry's taken slot, and the resolved target for the
+             retired taken slot, which wins. A slot with none of these is left out. A taken branch
+             or jump
              without a slot is inserted with its offset, type and length, after slot 0 when slot 0
              lies below it, before a valid slot 0 that lies above it, and otherwise after or before
              slot 1 by the same rule. A hit whose slots predecode removed is sent with no valid slot

@@ -116,7 +116,7 @@ lv_pred_jtarget_p2        out        64     Substituted target of the jumper
 lv_pred_noshift_p2        out        2      Slot is a predicated guard and shifts no history
 lv_pred_meta_p2           out        16     Match of each slot, stored for training
 lv_flush_all              in         1      Back-end redirect or flushing resolution
-lv_pd_valid_f2            in         1      Predecode redirect
+lv_pd_valid_f2            in         1      Predecode redirect taken by the FTQ (``lv_pd_win_f2``)
 lv_pd_idx_f2              in         6      Its FTQ index
 lv_pd_off_f2              in         4      Halfword offset of the reported instruction
 lv_pd_rvc_f2              in         1      The instruction is one halfword long

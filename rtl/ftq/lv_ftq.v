@@ -107,6 +107,7 @@ module lv_ftq (
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
     lv_pd_target_f2,
+    lv_pd_win_f2,
     lv_r2_valid,
     lv_r2_ftq_idx,
     lv_r2_blk_end,
@@ -301,6 +302,7 @@ module lv_ftq (
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_win_f2;
 
   // Rename
   input wire [LV_DISP_N-1:0] lv_r2_valid;
@@ -393,6 +395,8 @@ module lv_ftq (
   wire [LV_VA_W-1:0] lv_rd_copy_start;
   wire [SLOTS_W-1:0] lv_rd_copy_slot;
   wire lv_rd_copy_fixed;
+  wire [LV_FB_SLOTS-1:0] lv_rd_copy_tslot;
+  wire [LV_VA_W-1:0] lv_rd_copy_target;
 
   lv_ftq_core u_core (
       .clk                   (clk),
@@ -469,6 +473,7 @@ module lv_ftq (
       .lv_pd_rvc_f2          (lv_pd_rvc_f2),
       .lv_pd_cfi_f2          (lv_pd_cfi_f2),
       .lv_pd_target_f2       (lv_pd_target_f2),
+      .lv_pd_win_f2          (lv_pd_win_f2),
       .lv_r2_valid           (lv_r2_valid),
       .lv_r2_ftq_idx         (lv_r2_ftq_idx),
       .lv_r2_blk_end         (lv_r2_blk_end),
@@ -514,6 +519,8 @@ module lv_ftq (
       .lv_rd_copy_start      (lv_rd_copy_start),
       .lv_rd_copy_slot       (lv_rd_copy_slot),
       .lv_rd_copy_fixed      (lv_rd_copy_fixed),
+      .lv_rd_copy_tslot      (lv_rd_copy_tslot),
+      .lv_rd_copy_target     (lv_rd_copy_target),
       .lv_fix_valid_p2       (lv_fix_valid_p2),
       .lv_fix_end_p2         (lv_fix_end_p2),
       .lv_fix_taken_p2       (lv_fix_taken_p2),
@@ -542,6 +549,8 @@ module lv_ftq (
       .lv_copy_start      (lv_rd_copy_start),
       .lv_copy_slot       (lv_rd_copy_slot),
       .lv_copy_fixed      (lv_rd_copy_fixed),
+      .lv_copy_tslot      (lv_rd_copy_tslot),
+      .lv_copy_target     (lv_rd_copy_target),
       .lv_copy_busy       (lv_copy_busy),
       .lv_copy_ptr        (lv_copy_ptr),
       .lv_tq_head         (lv_tq_head),

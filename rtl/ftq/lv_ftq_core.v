@@ -81,6 +81,7 @@ module lv_ftq_core (
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
     lv_pd_target_f2,
+    lv_pd_win_f2,
     lv_r2_valid,
     lv_r2_ftq_idx,
     lv_r2_blk_end,
@@ -125,7 +126,9 @@ module lv_ftq_core (
     lv_copy_ptr,
     lv_rd_copy_start,
     lv_rd_copy_slot,
-    lv_rd_copy_fixed
+    lv_rd_copy_fixed,
+    lv_rd_copy_tslot,
+    lv_rd_copy_target
 );
 
   // Shared constants, of which each module uses only some
@@ -235,6 +238,7 @@ module lv_ftq_core (
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_win_f2;
 
   // Rename
   input wire [LV_DISP_N-1:0] lv_r2_valid;
@@ -288,6 +292,8 @@ module lv_ftq_core (
   output wire [LV_VA_W-1:0] lv_rd_copy_start;
   output wire [SLOTS_W-1:0] lv_rd_copy_slot;
   output wire lv_rd_copy_fixed;
+  output wire [LV_FB_SLOTS-1:0] lv_rd_copy_tslot;
+  output wire [LV_VA_W-1:0] lv_rd_copy_target;
 
   // Pointer state that the bound proof checker reads in full
   /* verilator lint_off UNUSEDSIGNAL */
@@ -303,6 +309,8 @@ module lv_ftq_core (
   wire lv_live_p1;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   wire lv_pd_win;
+
+  assign lv_pd_win_f2 = lv_pd_win;
   wire lv_res_win;
   wire lv_res_win_taken;
   wire [LV_VA_W-1:0] lv_res_win_target;
@@ -377,6 +385,7 @@ module lv_ftq_core (
       .lv_drop_f2           (lv_drop_f2),
       .lv_pd_valid_f2       (lv_pd_valid_f2),
       .lv_pd_idx_f2         (lv_pd_idx_f2),
+      .lv_pd_off_f2         (lv_pd_off_f2),
       .lv_pd_target_f2      (lv_pd_target_f2),
       .lv_res_valid         (lv_res_valid),
       .lv_res_ckpt          (lv_res_ckpt),
@@ -540,7 +549,9 @@ module lv_ftq_core (
       .lv_copy_ptr           (lv_copy_ptr),
       .lv_rd_copy_start      (lv_rd_copy_start),
       .lv_rd_copy_slot       (lv_rd_copy_slot),
-      .lv_rd_copy_fixed      (lv_rd_copy_fixed)
+      .lv_rd_copy_fixed      (lv_rd_copy_fixed),
+      .lv_rd_copy_tslot      (lv_rd_copy_tslot),
+      .lv_rd_copy_target     (lv_rd_copy_target)
   );
 
 endmodule

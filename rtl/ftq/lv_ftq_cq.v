@@ -19,6 +19,8 @@ module lv_ftq_cq (
     lv_copy_start,
     lv_copy_slot,
     lv_copy_fixed,
+    lv_copy_tslot,
+    lv_copy_target,
     lv_copy_busy,
     lv_copy_ptr,
     lv_cp_write,
@@ -37,7 +39,7 @@ module lv_ftq_cq (
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
   localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam META_W = PRED_W + LV_BPD_META_W + LV_PRED_META_W;
-  localparam TQ_W = 1 + META_W + SLOTS_W + LV_VA_W;
+  localparam TQ_W = LV_FB_SLOTS + 1 + META_W + SLOTS_W + LV_VA_W;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
   localparam CQ_N = 64;
   localparam CQ_IDX_W = 6;
@@ -64,6 +66,8 @@ module lv_ftq_cq (
   input wire [LV_VA_W-1:0] lv_copy_start;
   input wire [SLOTS_W-1:0] lv_copy_slot;
   input wire lv_copy_fixed;
+  input wire [LV_FB_SLOTS-1:0] lv_copy_tslot;
+  input wire [LV_VA_W-1:0] lv_copy_target;
   output wire lv_copy_busy;
   output wire [PTR_W-1:0] lv_copy_ptr;
 
@@ -165,6 +169,8 @@ module lv_ftq_cq (
   reg [LV_VA_W-1:0] lv_cp_start_q;
   reg [SLOTS_W-1:0] lv_cp_slot_q;
   reg lv_cp_fixed_q;
+  reg [LV_FB_SLOTS-1:0] lv_cp_tslot_q;
+  reg [LV_VA_W-1:0] lv_cp_target_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,10 +185,28 @@ module lv_ftq_cq (
     lv_cp_start_q <= lv_copy_start;
     lv_cp_slot_q  <= lv_copy_slot;
     lv_cp_fixed_q <= lv_copy_fixed;
+    lv_cp_tslot_q <= lv_copy_tslot;
+    lv_cp_target_q <= lv_copy_target;
   end
 
   assign lv_cp_write = lv_cp_valid_q && !lv_bred_valid;
   assign lv_cp_tq    = lv_cp_tq_q;
-  assign lv_cp_wdata = {lv_cp_fixed_q, lv_meta_rdata, lv_cp_slot_q, lv_cp_start_q};
+  // The taken slot takes the entry target when predecode wrote that slot or
+  // the main BTB missed, because the meta-data then holds no target for it
+  wire lv_cp_hit = lv_meta_rdata[PRED_W-1];
+  wire lv_cp_own = lv_cp_fixed_q || !lv_cp_hit;
+
+  reg [META_W-1:0] lv_cp_meta;
+
+  always @(*) begin
+    lv_cp_meta = lv_meta_rdata;
+    for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
+      if (lv_cp_own && lv_cp_tslot_q[slot]) begin
+        lv_cp_meta[LV_BTB_META_W+slot*LV_VA_W+:LV_VA_W] = lv_cp_target_q;
+      end
+    end
+  end
+
+  assign lv_cp_wdata = {lv_cp_tslot_q, lv_cp_fixed_q, lv_cp_meta, lv_cp_slot_q, lv_cp_start_q};
 
 endmodule

@@ -61,6 +61,8 @@ module lv_ftq_entry (
     lv_rd_copy_start,
     lv_rd_copy_slot,
     lv_rd_copy_fixed,
+    lv_rd_copy_tslot,
+    lv_rd_copy_target,
     lv_rd_fix_start,
     lv_rd_info_p2,
     lv_fbi_end_f1,
@@ -151,6 +153,8 @@ module lv_ftq_entry (
   output reg [LV_VA_W-1:0] lv_rd_copy_start;
   output reg [SLOTS_W-1:0] lv_rd_copy_slot;
   output reg lv_rd_copy_fixed;
+  output reg [LV_FB_SLOTS-1:0] lv_rd_copy_tslot;
+  output reg [LV_VA_W-1:0] lv_rd_copy_target;
   output reg [LV_VA_W-1:0] lv_rd_fix_start;
   output reg lv_rd_info_p2;
 
@@ -364,6 +368,8 @@ module lv_ftq_entry (
     lv_rd_copy_start  = {LV_VA_W{1'b0}};
     lv_rd_copy_slot   = {SLOTS_W{1'b0}};
     lv_rd_copy_fixed  = 1'b0;
+    lv_rd_copy_tslot  = {LV_FB_SLOTS{1'b0}};
+    lv_rd_copy_target = {LV_VA_W{1'b0}};
     lv_rd_fix_start   = {LV_VA_W{1'b0}};
     lv_rd_info_p2     = 1'b0;
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
@@ -387,9 +393,11 @@ module lv_ftq_entry (
         lv_rd_pf_end   = lv_end_q[entry];
       end
       if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_copy_start = lv_start_q[entry];
-        lv_rd_copy_slot  = lv_slot_q[entry];
-        lv_rd_copy_fixed = lv_fixed_q[entry];
+        lv_rd_copy_start  = lv_start_q[entry];
+        lv_rd_copy_slot   = lv_slot_q[entry];
+        lv_rd_copy_fixed  = lv_fixed_q[entry];
+        lv_rd_copy_tslot  = {lv_taken_q[entry] && lv_tslot_q[entry], lv_taken_q[entry] && !lv_tslot_q[entry]};
+        lv_rd_copy_target = lv_target_q[entry];
       end
       if (lv_fix_idx == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_fix_start = lv_start_q[entry];

@@ -50,6 +50,7 @@ module lv_ftq_front (
     lv_fix_target_p2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
+    lv_pd_off_f2,
     lv_pd_target_f2,
     lv_res_valid,
     lv_res_ckpt,
@@ -184,6 +185,7 @@ module lv_ftq_front (
   output wire [LV_VA_W-1:0] lv_fix_target_p2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
 
   // Back end
@@ -263,6 +265,7 @@ module lv_ftq_front (
   wire lv_over_p1;
   wire lv_over_p2;
   wire lv_refetch_p2;
+  wire lv_pd_yield;
   wire lv_ext_valid;
   wire [LV_VA_W-1:0] lv_ext_target;
 
@@ -281,6 +284,7 @@ module lv_ftq_front (
       .lv_pd_valid_f2     (lv_pd_valid_f2),
       .lv_pd_idx_f2       (lv_pd_idx_f2),
       .lv_pd_target_f2    (lv_pd_target_f2),
+      .lv_pd_yield        (lv_pd_yield),
       .lv_over_p1         (lv_over_p1),
       .lv_idx_p1          (lv_idx_p1),
       .lv_over_p2         (lv_over_p2),
@@ -342,6 +346,10 @@ module lv_ftq_front (
       .lv_alloc_idx_p0      (lv_alloc_idx_p0),
       .lv_flush_all         (lv_flush_all),
       .lv_sent_p2           (lv_sent_p2),
+      .lv_pd_valid_f2       (lv_pd_valid_f2),
+      .lv_pd_idx_f2         (lv_pd_idx_f2),
+      .lv_pd_off_f2         (lv_pd_off_f2),
+      .lv_pd_yield          (lv_pd_yield),
       .lv_bp_valid_p0       (lv_bp_valid_p0),
       .lv_bp_pc_p0          (lv_bp_pc_p0),
       .lv_bp_path_p0        (lv_bp_path_p0),

@@ -14,6 +14,10 @@ module lv_ftq_pred (
     lv_alloc_idx_p0,
     lv_flush_all,
     lv_sent_p2,
+    lv_pd_valid_f2,
+    lv_pd_idx_f2,
+    lv_pd_off_f2,
+    lv_pd_yield,
     lv_bp_valid_p0,
     lv_bp_pc_p0,
     lv_bp_path_p0,
@@ -105,6 +109,12 @@ module lv_ftq_pred (
   input wire [LV_FTQ_IDX_W-1:0] lv_alloc_idx_p0;
   input wire lv_flush_all;
   input wire lv_sent_p2;
+
+  // Predecode redirect, and its yield to a p2 change of the same block
+  input wire lv_pd_valid_f2;
+  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
+  input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
+  output wire lv_pd_yield;
 
   // Tables
   output wire lv_bp_valid_p0;
@@ -450,6 +460,17 @@ module lv_ftq_pred (
   // as the next block.
   wire lv_split_p2 = lv_inplace_p2 && lv_q_taken_p2 &&
       (!lv_f_taken_p2 || (lv_f_tslot_p2 && !lv_q_tslot_p2));
+
+  // A predecode redirect in the p2 cycle of its own block leaves the slots
+  // before its offset in place. When p2 ends the block at one of them, the
+  // redirected instruction lies past the new end, so the p2 change is taken
+  // instead and applied where the block is.
+  wire lv_pd_here_p2 = lv_live_p2 && lv_pd_valid_f2 && (lv_pd_idx_f2 == lv_idx_p2);
+  wire lv_early0_p2 = lv_first_p2[LV_SI_VALID] && (lv_first_p2[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
+  wire lv_early1_p2 = lv_second_p2[LV_SI_VALID] && (lv_second_p2[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
+
+  assign lv_pd_yield = lv_pd_here_p2 && lv_inplace_p2 &&
+      ((lv_f_end0_p2 && lv_early0_p2) || (lv_f_end1_p2 && lv_early1_p2));
 
   assign lv_p2_taken  = lv_keep_p2 ? lv_q_taken_p2 : (lv_f_taken_p2 && !lv_split_p2);
   assign lv_p2_tslot  = (lv_split_p2 || lv_keep_p2) ? lv_q_tslot_p2 : lv_f_tslot_p2;

@@ -94,7 +94,9 @@ module lv_ftq_store (
     lv_copy_ptr,
     lv_rd_copy_start,
     lv_rd_copy_slot,
-    lv_rd_copy_fixed
+    lv_rd_copy_fixed,
+    lv_rd_copy_tslot,
+    lv_rd_copy_target
 );
 
   // Shared constants, of which each module uses only some
@@ -215,6 +217,8 @@ module lv_ftq_store (
   output wire [LV_VA_W-1:0] lv_rd_copy_start;
   output wire [SLOTS_W-1:0] lv_rd_copy_slot;
   output wire lv_rd_copy_fixed;
+  output wire [LV_FB_SLOTS-1:0] lv_rd_copy_tslot;
+  output wire [LV_VA_W-1:0] lv_rd_copy_target;
 
   // Pointer state read by the bound proof checker
   output wire [PTR_W-1:0] lv_fetch_ptr;
@@ -340,6 +344,8 @@ module lv_ftq_store (
       .lv_rd_copy_start (lv_rd_copy_start),
       .lv_rd_copy_slot  (lv_rd_copy_slot),
       .lv_rd_copy_fixed (lv_rd_copy_fixed),
+      .lv_rd_copy_tslot (lv_rd_copy_tslot),
+      .lv_rd_copy_target(lv_rd_copy_target),
       .lv_rd_fix_start  (lv_rd_fix_start),
       .lv_rd_info_p2    (lv_rd_info_p2),
       .lv_fbi_end_f1    (lv_fbi_end_f1),

@@ -20,6 +20,8 @@ module lv_ftq_tq (
     lv_copy_start,
     lv_copy_slot,
     lv_copy_fixed,
+    lv_copy_tslot,
+    lv_copy_target,
     lv_copy_busy,
     lv_copy_ptr,
     lv_tq_head,
@@ -79,7 +81,7 @@ module lv_ftq_tq (
   localparam TGTS_W = LV_FB_SLOTS * LV_VA_W;
   localparam PRED_W = LV_BTB_META_W + TGTS_W + LV_PATH_W + 1;
   localparam META_W = PRED_W + LV_BPD_META_W + LV_PRED_META_W;
-  localparam TQ_W = 1 + META_W + SLOTS_W + LV_VA_W;
+  localparam TQ_W = LV_FB_SLOTS + 1 + META_W + SLOTS_W + LV_VA_W;
   localparam PTR_W = LV_FTQ_IDX_W + 1;
 
   // Fields of the training-queue word
@@ -92,6 +94,7 @@ module lv_ftq_tq (
   localparam W_BPDM_LO = W_HIT + 1;
   localparam W_PMETA_LO = W_BPDM_LO + LV_BPD_META_W;
   localparam W_FIXED = W_PMETA_LO + LV_PRED_META_W;
+  localparam W_TSLOT_LO = W_FIXED + 1;
 
   input wire clk;
   input wire rst_n;
@@ -116,6 +119,8 @@ module lv_ftq_tq (
   input wire [LV_VA_W-1:0] lv_copy_start;
   input wire [SLOTS_W-1:0] lv_copy_slot;
   input wire lv_copy_fixed;
+  input wire [LV_FB_SLOTS-1:0] lv_copy_tslot;
+  input wire [LV_VA_W-1:0] lv_copy_target;
   output wire lv_copy_busy;
   output wire [PTR_W-1:0] lv_copy_ptr;
   output wire [LV_TQ_IDX_W:0] lv_tq_head;
@@ -224,6 +229,8 @@ module lv_ftq_tq (
       .lv_copy_start   (lv_copy_start),
       .lv_copy_slot    (lv_copy_slot),
       .lv_copy_fixed   (lv_copy_fixed),
+      .lv_copy_tslot   (lv_copy_tslot),
+      .lv_copy_target  (lv_copy_target),
       .lv_copy_busy    (lv_copy_busy),
       .lv_copy_ptr     (lv_copy_ptr),
       .lv_cp_write     (lv_cp_write),
@@ -325,8 +332,28 @@ module lv_ftq_tq (
   wire [LV_VA_W-1:0] lv_t_start = lv_tq_rdata[W_START_LO+:LV_VA_W];
   wire [SLOTS_W-1:0] lv_t_slot = lv_tq_rdata[W_SLOT_LO+:SLOTS_W];
   wire [TGTS_W-1:0] lv_t_tgts = lv_tq_rdata[W_TGTS_LO+:TGTS_W];
-  wire [LV_SI_W-1:0] lv_t_first = lv_t_slot[0+:LV_SI_W];
-  wire [LV_SI_W-1:0] lv_t_second = lv_t_slot[LV_SI_W+:LV_SI_W];
+  wire [LV_FB_SLOTS-1:0] lv_t_tslot = lv_tq_rdata[W_TSLOT_LO+:LV_FB_SLOTS];
+  wire lv_t_hit = lv_tq_rdata[W_HIT];
+  wire lv_t_fixed = lv_tq_rdata[W_FIXED];
+
+  // A slot is written only with a target that was predicted or resolved for
+  // it. Without a main BTB hit only the taken slot was given one.
+  wire [LV_FB_SLOTS-1:0] lv_t_resolved = {
+    lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_1), lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_0)
+  };
+  wire [LV_FB_SLOTS-1:0] lv_t_known = {LV_FB_SLOTS{lv_t_hit}} | lv_t_tslot | lv_t_resolved;
+
+  reg [SLOTS_W-1:0] lv_t_kept;
+
+  always @(*) begin
+    lv_t_kept = lv_t_slot;
+    for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
+      lv_t_kept[slot*LV_SI_W+LV_SI_VALID] = lv_t_slot[slot*LV_SI_W+LV_SI_VALID] && lv_t_known[slot];
+    end
+  end
+
+  wire [LV_SI_W-1:0] lv_t_first = lv_t_kept[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_t_second = lv_t_kept[LV_SI_W+:LV_SI_W];
 
   // Offset of the ending instruction, from the low PC bits
   wire [LV_FB_END_W-1:0] lv_t_off = lv_s1_end_hw_q - lv_t_start[LV_FB_END_W:1];
@@ -340,7 +367,7 @@ module lv_ftq_tq (
   reg [TGTS_W-1:0] lv_u_tgts;
 
   always @(*) begin
-    lv_u_slot = lv_t_slot;
+    lv_u_slot = lv_t_kept;
     lv_u_tgts = lv_t_tgts;
     if (lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_0)) begin
       lv_u_tgts[0+:LV_VA_W] = lv_s1_end_target_q;
@@ -370,8 +397,6 @@ module lv_ftq_tq (
   // A main BTB hit is written again only when the entry would change. Every
   // write needs a p0 cycle without a lookup, so training each hit would steal
   // every other cycle from a loop that fetches one block a cycle.
-  wire lv_t_hit = lv_tq_rdata[W_HIT];
-  wire lv_t_fixed = lv_tq_rdata[W_FIXED];
   wire lv_t_slots = lv_t_first[LV_SI_VALID] || lv_t_second[LV_SI_VALID];
   wire lv_t_moved = lv_s1_end_taken_q && (lv_s1_end_cfi_q != LV_CFI_RET) &&
       (lv_s1_end_cfi_q != LV_CFI_SWAP) && (lv_u_tgts != lv_t_tgts);
