@@ -282,18 +282,18 @@ Tests
 
 The tests below run from ``dv/unit/ftq/unit.mk``.
 
-=================  =====  ====  ======  ===========================================================
-Test               Mode   Seed  Cycles  Content
-=================  =====  ====  ======  ===========================================================
-unit_ftq_s1        s1     1     60,000  Mixed traffic
-unit_ftq_full      full   2     60,000  Slow rename, so the FTQ stays full
-unit_ftq_redir     redir  3     60,000  Frequent predecode redirects, mispredictions, divergence
-                                        and back-end redirects, two flushing resolutions a cycle
-unit_ftq_rst       rst    4     40,000  Resets of 1 to 4 cycles every 200 to 3,000 cycles
-unit_ftq_rinit     s1     5     30,000  Random start state of the FTQ
-unit_ftq_guard     guard  6     60,000  Redirect traffic as in redir, with random guard flags in p2
-                                        and guard roles at rename and retirement
-=================  =====  ====  ======  ===========================================================
+=================  =====  ====  =======  ===========================================================
+Test               Mode   Seed  Cycles   Content
+=================  =====  ====  =======  ===========================================================
+unit_ftq_s1        s1     1     60,000   Mixed traffic
+unit_ftq_full      full   2     150,000  Slow rename, so the FTQ stays full
+unit_ftq_redir     redir  3     60,000   Frequent predecode redirects, mispredictions, divergence
+                                         and back-end redirects, two flushing resolutions a cycle
+unit_ftq_rst       rst    4     40,000   Resets of 1 to 4 cycles every 200 to 3,000 cycles
+unit_ftq_rinit     s1     5     30,000   Random start state of the FTQ
+unit_ftq_guard     guard  6     60,000   Redirect traffic as in redir, with random guard flags in p2
+                                         and guard roles at rename and retirement
+=================  =====  ====  =======  ===========================================================
 
 Cover points
 ------------
@@ -305,8 +305,9 @@ fetched blocks sent to the aligner, a fetched block ended not taken at its p1 sl
 block after a full flush changed by p2 and a second fetch of the rest of a block with a taken
 straddling slot. The model expects that second fetch right after the block, by the rules of the
 FTQ datasheet, and its aligner takes no rest. Modes other than ``full`` need a resolution repair
-that replays an older slot. ``full`` and ``redir`` need, in their runs of 60,000 cycles, a second
-block changed by p2 after a redirect to the last halfword of a page.
+that replays an older slot. ``full`` and ``redir`` need a second block changed by p2 after a
+redirect to the last halfword of a page. The count of predecode redirects that yield to a p2
+change of their own block is reported and not required.
 ``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.

@@ -904,6 +904,7 @@ int cv_edge_first;
 int cv_edge_kept;
 int cv_second_refetch;
 int cv_refetch;
+int cv_pd_yield;
 int cv_split;
 int cv_drop_skip;
 int cv_past;
@@ -1186,6 +1187,7 @@ always @(posedge clk) begin
         bit                  sent2;
         bit                  inplace2;
         bit                  refetch2;
+        bit                  pd_yield;
         bit                  p0_valid;
         bit                  rest_go;
         bit                  blk_go;
@@ -1280,6 +1282,17 @@ always @(posedge clk) begin
             p2_ras_id  = ras_id(lv_ras_ckpt_p2);
         end
 
+        // A predecode redirect of the p2 block yields to a change made in
+        // place that ends the block at a slot before the redirect offset
+        pd_yield = 0;
+        if (lv_pd_valid_f2 && p2_live && override2 && inplace2 && p2_pred.taken &&
+            seq_of(int'(lv_pd_idx_f2)) == p2_seq) begin
+            logic [8:0] s;
+            s = slot_of(p2_pred, int'(p2_pred.tslot));
+            pd_yield = s[7:4] < lv_pd_off_f2;
+        end
+        if (pd_yield) cv_pd_yield++;
+
         // -------------------------------------------------------------------
         // Redirect arbitration
         // -------------------------------------------------------------------
@@ -1296,7 +1309,7 @@ always @(posedge clk) begin
         end else if (res_flush[1]) begin
             win = WIN_RES1;
             win_target = lv_res_target[127:64];
-        end else if (lv_pd_valid_f2) begin
+        end else if (lv_pd_valid_f2 && !pd_yield) begin
             win = WIN_PD;
             win_target = lv_pd_target_f2;
             win_seq = seq_of(int'(lv_pd_idx_f2));
@@ -2491,8 +2504,8 @@ initial begin
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
     $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d", cv_edge_first,
              cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1);
-    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
-             cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
+    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d pd_yield %0d",
+             cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep, cv_pd_yield);
     $display("cover untrained_after_flush %0d", cv_drop_skip);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
              cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_pd_own_guard,

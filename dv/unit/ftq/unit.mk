@@ -12,7 +12,7 @@ UNIT_TIMEOUT ?= 300
 
 # Test            mode   seed  cycles
 FTQ_UNIT_CASES := unit_ftq_s1     s1     1     60000 \
-                  unit_ftq_full   full   2     60000 \
+                  unit_ftq_full   full   2     150000 \
                   unit_ftq_redir  redir  3     60000 \
                   unit_ftq_rst    rst    4     40000  \
                   unit_ftq_rinit  s1     5     30000 \
