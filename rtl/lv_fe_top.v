@@ -401,7 +401,7 @@ module lv_fe_top #(
 
   // Predecode redirect
   wire                               lv_pd_valid_f2;
-  wire                               lv_pd_win_f2;
+  wire                               lv_pd_keep_q;
   wire [           LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   wire [             LV_FB_HW_W-1:0] lv_pd_off_f2;
   wire                               lv_pd_rvc_f2;
@@ -679,7 +679,7 @@ module lv_fe_top #(
       .lv_pd_rvc_f2          (lv_pd_rvc_f2),
       .lv_pd_cfi_f2          (lv_pd_cfi_f2),
       .lv_pd_target_f2       (lv_pd_target_f2),
-      .lv_pd_win_f2          (lv_pd_win_f2),
+      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_r2_valid           (lv_r2_valid),
       .lv_r2_ftq_idx         (lv_r2_ftq_idx),
       .lv_r2_blk_end         (lv_r2_blk_end),
@@ -1020,7 +1020,8 @@ module lv_fe_top #(
       .lv_pred_noshift_p2  (lv_pred_noshift_p2),
       .lv_pred_meta_p2     (lv_pred_meta_p2),
       .lv_flush_all        (lv_flush_all),
-      .lv_pd_valid_f2      (lv_pd_win_f2),
+      .lv_pd_valid_f2      (lv_pd_valid_f2),
+      .lv_pd_keep_q       (lv_pd_keep_q),
       .lv_pd_idx_f2        (lv_pd_idx_f2),
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),
@@ -1380,7 +1381,7 @@ module lv_fe_top #(
       .lv_res_mispredict(lv_res_mispredict),
       .lv_res_diverged  (lv_res_diverged),
       .lv_bred_valid    (lv_bred_valid),
-      .lv_pd_valid_f2   (lv_pd_win_f2),
+      .lv_pd_valid_f2   (lv_pd_valid_f2),
       .lv_ret_valid     (lv_ret_valid),
       .lv_ret_false_path(lv_ret_false_path),
       .lv_fetch_valid_f0(lv_ic_fetch_valid_f0),

@@ -522,7 +522,7 @@ Build                                                  kern_bp_periodic    kern_
 First block after a full flush keeps its p1 direction  72.0                7.0
 Every block takes its p2 direction                     56.2                4.7
 Second allocation on half of the updates              48.2                4.5
-Shipped block, with the other units' final RTL         47.4                4.5
+Shipped block, with the other units' final RTL         47.4                5.2
 Bound                                                  10                  5.6
 =====================================================  ==================  ==============
 
@@ -560,7 +560,7 @@ Periodic    p2 always  531    0        121       21    228      161
 Periodic    Shipped    456    0        94        18    215      129
 Correlated  p1 kept    244    0        0         9     93       142
 Correlated  p2 always  289    0        18        31    123      117
-Correlated  Shipped    288    0        15        31    137      105
+Correlated  Shipped    304    0        24        40    127      113
 ==========  =========  =====  =======  ========  ====  =======  ======
 
 In ``kern_bp_periodic`` the pattern branch of period 28 (0x800005E8) gives about a third of the

@@ -48,7 +48,7 @@ lv_evt_mis_ret       1      MIS_RET       ``lv_csr_evt``, of a return
 lv_evt_rdr_be        1      RDR_BE        ``lv_csr_evt``, ``lv_bred_valid``
 lv_evt_rdr_res       1      RDR_RES       ``lv_csr_evt``, a flushing resolution without a
                                           back-end redirect
-lv_evt_rdr_pd        1      RDR_PD        ``lv_csr_evt``, ``lv_pd_win_f2`` without either
+lv_evt_rdr_pd        1      RDR_PD        ``lv_csr_evt``, ``lv_pd_valid_f2`` without either
 lv_evt_rdr_p2        1      RDR_P2        ``lv_ftq``, p2 override wins (below)
 lv_evt_rdr_p1        1      RDR_P1        ``lv_ftq``, p1 override wins (below)
 lv_evt_flush         1      FLUSH         ``lv_csr_evt``, ``lv_flush_all``

@@ -162,7 +162,7 @@ lv_pd_off_f2            in         4      Its halfword offset
 lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
-lv_pd_win_f2            out        1      The predecode redirect is taken (section Priority)
+lv_pd_keep_q            out        1      The predecode redirect of the last cycle kept the p2 end of its block
 lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer)
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
@@ -283,10 +283,14 @@ delayed. The FTQ sends the change on ``lv_fix_*_p2`` in the p2 cycle, and the al
 as the lv_align Aligner Datasheet describes (section p2 change of a fetched block).
 
 A predecode redirect can arrive in the p2 cycle of its own block, which the aligner then holds
-in f2. The redirect leaves the slots before its offset in place. When p2 ends the block at one of
-those slots and the change is applied in place, the redirected instruction lies past the new
-end. The p2 override is then taken instead of the redirect, so those slots keep their p2
-direction. In every other case the redirect wins and the block keeps its p1 direction.
+in f2. The redirect wins that cycle and leaves the slots before its offset in place. When p2
+changes the block in place, ends it at one of those slots and flags no guard, the redirected
+instruction lies past the p2 end, so the redirect keeps that end. The entry takes the p2
+prediction with its slots unchanged, the next PC is the p2 target, the repair replays the block
+as p2 predicted it (section Repair), and the change goes to the aligner on ``lv_fix_*_p2`` as for
+an override. ``lv_pd_keep_q`` is high in the next cycle, so that the predication unit does not
+replay the redirect. In every other case the redirect rewrites the entry as described under
+Repair.
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2
@@ -391,17 +395,14 @@ Order  Source                                    Effect on the FTQ
 2      Flushing resolution, slot 0 before 1      Every entry released, copy queue cleared,
        (``lv_res_mispredict`` or                 repair from the snapshot table
        ``lv_res_diverged``)
-3      Predecode redirect (``lv_pd_win_f2``)     Entry rewritten, younger entries dropped,
+3      Predecode redirect (``lv_pd_valid_f2``)   Entry rewritten, younger entries dropped,
                                                  repair from the entry checkpoint
 4      p2 override                               Entry rewritten, younger entries dropped
 5      p1 override                               Entry rewritten, younger entries dropped
 =====  ========================================  ===========================================
 
-``lv_pd_win_f2`` is ``lv_pd_valid_f2`` when no back-end redirect or flushing resolution is
-taken and p2 does not take the redirect's place (section Overrides). The predication unit and
-the counters take it in place of ``lv_pd_valid_f2``. The winning target is loaded into the PC
-register at the end of the redirect cycle (cycle 0). The PC register idles after reset until the
-first back-end redirect.
+The winning target is loaded into the PC register at the end of the redirect cycle (cycle 0). The
+PC register idles after reset until the first back-end redirect.
 
 Flush outputs
 -------------
@@ -445,6 +446,10 @@ return stack pushes the address after the instruction for a call, pops for a ret
 both, pop first, for a swap. That address lies the new end, in halfwords, past the entry's start
 PC. Cycle 0 registers only the index and the new end, and the start PC is read and added
 in cycle 1. The start PC of a live entry never changes, so both cycles read the same value.
+
+A redirect that keeps the p2 end (section Overrides) replays the p2 slot instead. A conditional
+slot before it replays a zero, the slot appends a one when it is a conditional branch, the path
+is updated with the p2 target and the return stack follows the slot's type.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
 ``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction

@@ -116,10 +116,11 @@ lv_pred_jtarget_p2        out        64     Substituted target of the jumper
 lv_pred_noshift_p2        out        2      Slot is a predicated guard and shifts no history
 lv_pred_meta_p2           out        16     Match of each slot, stored for training
 lv_flush_all              in         1      Back-end redirect or flushing resolution
-lv_pd_valid_f2            in         1      Predecode redirect taken by the FTQ (``lv_pd_win_f2``)
+lv_pd_valid_f2            in         1      Predecode redirect
 lv_pd_idx_f2              in         6      Its FTQ index
 lv_pd_off_f2              in         4      Halfword offset of the reported instruction
 lv_pd_rvc_f2              in         1      The instruction is one halfword long
+lv_pd_keep_q              in         1      The redirect of the last cycle kept the p2 end of its block
 lv_pd_jumper_f2           in         1      The reported jump is adopted as the jumper
 lv_al_idx_f1              in         6      FTQ index of the block the aligner reads
 lv_rgn_valid_f1           out        1      Block fetched in a region or opening one
@@ -176,7 +177,8 @@ f1     The region fields of ``lv_al_idx_f1`` are read (those of entry 0 for an i
 f2     ``lv_align_rgn`` computes the other path's start from registered fields and adopts a
        jump. A predecode redirect is registered
 f2+1   The replay rewrites the region register and the entry's fields, and reloads the
-       descriptor. The other path's start follows a cycle later
+       descriptor. The other path's start follows a cycle later. A redirect that kept the
+       p2 end of its block (``lv_pd_keep_q``) is not replayed
 =====  ===================================================================================
 
 A diverged guard's resolution is selected in ``lv_pred`` from the two resolution slots by the

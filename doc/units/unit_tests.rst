@@ -306,8 +306,8 @@ block after a full flush changed by p2 and a second fetch of the rest of a block
 straddling slot. The model expects that second fetch right after the block, by the rules of the
 FTQ datasheet, and its aligner takes no rest. Modes other than ``full`` need a resolution repair
 that replays an older slot. ``full`` and ``redir`` need a second block changed by p2 after a
-redirect to the last halfword of a page. The count of predecode redirects that yield to a p2
-change of their own block is reported and not required.
+redirect to the last halfword of a page. The count of predecode redirects that keep the p2 end of
+their own block is reported and not required.
 ``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.

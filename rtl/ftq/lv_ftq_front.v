@@ -52,6 +52,8 @@ module lv_ftq_front (
     lv_pd_idx_f2,
     lv_pd_off_f2,
     lv_pd_target_f2,
+    lv_pd_keep,
+    lv_pd_keep_q,
     lv_res_valid,
     lv_res_ckpt,
     lv_res_taken,
@@ -187,6 +189,8 @@ module lv_ftq_front (
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
+  output wire lv_pd_keep;
+  output wire lv_pd_keep_q;
 
   // Back end
   input wire [LV_RES_N-1:0] lv_res_valid;
@@ -265,7 +269,6 @@ module lv_ftq_front (
   wire lv_over_p1;
   wire lv_over_p2;
   wire lv_refetch_p2;
-  wire lv_pd_yield;
   wire lv_ext_valid;
   wire [LV_VA_W-1:0] lv_ext_target;
 
@@ -284,7 +287,6 @@ module lv_ftq_front (
       .lv_pd_valid_f2     (lv_pd_valid_f2),
       .lv_pd_idx_f2       (lv_pd_idx_f2),
       .lv_pd_target_f2    (lv_pd_target_f2),
-      .lv_pd_yield        (lv_pd_yield),
       .lv_over_p1         (lv_over_p1),
       .lv_idx_p1          (lv_idx_p1),
       .lv_over_p2         (lv_over_p2),
@@ -349,7 +351,8 @@ module lv_ftq_front (
       .lv_pd_valid_f2       (lv_pd_valid_f2),
       .lv_pd_idx_f2         (lv_pd_idx_f2),
       .lv_pd_off_f2         (lv_pd_off_f2),
-      .lv_pd_yield          (lv_pd_yield),
+      .lv_pd_keep           (lv_pd_keep),
+      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_bp_valid_p0       (lv_bp_valid_p0),
       .lv_bp_pc_p0          (lv_bp_pc_p0),
       .lv_bp_path_p0        (lv_bp_path_p0),

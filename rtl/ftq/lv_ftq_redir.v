@@ -17,7 +17,6 @@ module lv_ftq_redir (
     lv_pd_valid_f2,
     lv_pd_idx_f2,
     lv_pd_target_f2,
-    lv_pd_yield,
     lv_over_p1,
     lv_idx_p1,
     lv_over_p2,
@@ -67,7 +66,6 @@ module lv_ftq_redir (
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
-  input wire lv_pd_yield;
   input wire lv_over_p1;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   input wire lv_over_p2;
@@ -123,7 +121,7 @@ module lv_ftq_redir (
   wire lv_res_sel = !lv_res_flush[0];
 
   assign lv_res_win = !lv_bred_valid && (lv_res_flush != {LV_RES_N{1'b0}});
-  assign lv_pd_win = !lv_bred_valid && !lv_res_win && lv_pd_valid_f2 && !lv_pd_yield;
+  assign lv_pd_win = !lv_bred_valid && !lv_res_win && lv_pd_valid_f2;
   assign lv_ext_valid = lv_bred_valid || lv_res_win || lv_pd_win;
 
   assign lv_res_win_taken = lv_res_taken[lv_res_sel];

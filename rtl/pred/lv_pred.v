@@ -56,6 +56,7 @@ module lv_pred (
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_jumper_f2,
+    lv_pd_keep_q,
     lv_al_idx_f1,
     lv_rgn_valid_f1,
     lv_rgn_entry_f1,
@@ -176,6 +177,7 @@ module lv_pred (
   input wire [OFF_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire lv_pd_jumper_f2;
+  input wire lv_pd_keep_q;
 
   // Aligner
   input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
@@ -396,6 +398,7 @@ module lv_pred (
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),
       .lv_pd_jumper_f2     (lv_pd_jumper_f2),
+      .lv_pd_keep_q       (lv_pd_keep_q),
       .lv_al_idx_f1        (lv_al_idx_f1),
       .lv_rgn_valid_f1     (lv_rgn_valid_f1),
       .lv_rgn_entry_f1     (lv_rgn_entry_f1),

@@ -100,7 +100,7 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.975 | `make test`: `kern_bw17` |
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest` |
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 47.4 (missed) | `make test`: `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.5 | `make test`: `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 5.2 | `make test`: `kern_bp_corr` |
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (55 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `make test`: `hist_deep` |
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `make measure-pred`: `kern_hammock_pred_on`, `kern_hammock_pred_off` |
