@@ -52,6 +52,7 @@ set reset    [setting SYN_RESET rst_n]
 set effort   [setting SYN_EFFORT high]
 set keep     [setting SYN_KEEP]
 set stages   [setting SYN_STAGES]
+set boxes    [setting SYN_BOXES]
 file mkdir $out
 
 set_thread_count [setting SYN_THREADS 1]
@@ -97,6 +98,9 @@ for {set i 0} {$i < [llength $words]} {incr i} {
 set read_options [list -top $top]
 foreach dir $includes {
   lappend read_options -include $dir
+}
+foreach module $boxes {
+  lappend read_options -blackbox $module
 }
 if {$reset ne ""} {
   set_reset_inputs $reset

@@ -25,6 +25,9 @@ SYNTH_SCRIPT ?= $(SYNTH) $(SYNTH_TOOLS)/synth.tcl
 # Layout, run by the open flow's make files
 PNR_EXE      ?= /usr/local/bin/laypnr
 
+# A Tcl script of OpenROAD commands in the router, without its start-up file
+PNR_RUN_TCL  ?= $(PNR_EXE) -no_init -exit
+
 # Equivalence of a routed unit netlist with its RTL
 EQ_SCRIPT    ?= $(SYNTH_TOOLS)/eq.sh
 
