@@ -7,6 +7,8 @@ set input_max    1000
 set input_min    50
 set output_max   1000
 set output_min   50
+set reset_max    1000
+set reset_min    50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
@@ -22,3 +24,10 @@ set_input_delay  -clock clk_io -max $input_max  $data_inputs
 set_input_delay  -clock clk_io -min $input_min  $data_inputs
 set_output_delay -clock clk_io -max $output_max [all_outputs]
 set_output_delay -clock clk_io -min $output_min [all_outputs]
+
+# The reset tree is buffered only by placement, so rst_n is timed only where the timing
+# reads the unit layouts. It keeps the budget of a data input.
+if {[info exists ::env(LV_RESET_TREE)]} {
+  set_input_delay -clock clk_io -max $reset_max [get_ports rst_n]
+  set_input_delay -clock clk_io -min $reset_min [get_ports rst_n]
+}

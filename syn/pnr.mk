@@ -136,3 +136,60 @@ budget-early:
 	$(BUDGET_RUN) LV_CHECK=min LV_LIBS="$(FF_LIBS)" LV_OUT=$(BUDGET_DIR)/early.txt \
 	    openroad -no_init -threads $(NUM_CORES) -exit $(SYN_ROOT)/syn/budgets.tcl > $(BUDGET_DIR)/early.log 2>&1
 	grep -q "^budgets: [0-9]* unit pins" $(BUDGET_DIR)/early.log
+
+# =============================================================================
+# Timing of the assembled unit layouts
+# =============================================================================
+
+BLOCK_DIR      = $(PNR_BUILD)/lv_fe_top
+BLOCK_CORNERS  = WC BC
+BLOCK_PATHS   ?= 3
+BLOCK_LIBS_WC  = $(SS_LIBS)
+BLOCK_LIBS_BC  = $(FF_LIBS)
+BLOCK_UNIT_RTL = $(SYN_ROOT)/rtl/$(word 2,$(subst _, ,$(1)))/$(1).v
+BLOCK_SOURCES  = $(SYN_ROOT)/rtl/lv_fe_top.v $(foreach unit,$(SYN_UNITS),$(call BLOCK_UNIT_RTL,$(unit)))
+BLOCK_RUN      = LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_PNR_BUILD=$(PNR_BUILD) \
+                 LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
+                 LV_UNITS="$(SYN_UNITS)" LV_STUBS=$(BLOCK_DIR)/stubs LV_TOP=$(BLOCK_DIR)/lv_fe_top.v \
+                 LV_PATHS=$(BLOCK_PATHS) LV_THREADS=$(NUM_CORES) LV_RESET_TREE=1
+
+.PHONY: pnr-block pnr-block-top pnr-block-check $(addprefix pnr-block-,$(BLOCK_CORNERS))
+
+# Both corners one after the other, each run holding the whole block
+pnr-block:
+	-@$(MAKE) --no-print-directory pnr-block-top
+	-@$(foreach corner,$(BLOCK_CORNERS),$(MAKE) --no-print-directory pnr-block-$(corner);)
+	$(MAKE) --no-print-directory pnr-block-check
+
+# The top joins the units by name and holds a little logic of its own, so it is built
+# with the units as black boxes. Synthesis guesses the times at the boxes, so its slack is
+# not checked here; the assembled timing times that logic between the unit layouts. A
+# module of ports alone stands in for a unit that has no layout yet.
+pnr-block-top:
+	rm -rf $(BLOCK_DIR)/top $(BLOCK_DIR)/stubs $(BLOCK_DIR)/lv_fe_top.v
+	mkdir -p $(BLOCK_DIR)/top
+	SYN_TOP=lv_fe_top SYN_OUT=$(BLOCK_DIR)/top SYN_SOURCES="$(BLOCK_SOURCES)" SYN_SDC="$(SYN_SDC)" \
+	SYN_INCLUDE="$(SYN_INCLUDE)" SYN_LIBS="$(SYN_LIBS)" SYN_LEFS="$(SYN_LEFS)" \
+	SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) \
+	SYN_BOXES="$(SYN_UNITS)" LV_ROOT=$(SYN_ROOT) LV_SYNTHESIS=1 \
+	    $(SYNTH_SCRIPT) > $(BLOCK_DIR)/top/synth.log 2>&1 \
+	    || { tail -40 $(BLOCK_DIR)/top/synth.log; exit 1; }
+	mkdir -p $(BLOCK_DIR)/stubs
+	for unit in $(SYN_UNITS); do \
+	    yosys -q -p "read_verilog -I $(SYN_INCLUDE) -lib $(SYN_ROOT)/rtl/$$(echo $$unit | cut -d_ -f2)/$$unit.v; \
+	        write_verilog -noattr -blackboxes $(BLOCK_DIR)/stubs/$$unit.v" > $(BLOCK_DIR)/stubs/$$unit.log 2>&1 \
+	        || { cat $(BLOCK_DIR)/stubs/$$unit.log; exit 1; }; \
+	done
+	$(PNR_REPORT) block-top $(BLOCK_DIR)/top/lv_fe_top.v $(BLOCK_DIR)/lv_fe_top.v \
+	    $(foreach unit,$(SYN_UNITS),$(call BLOCK_UNIT_RTL,$(unit)))
+
+$(addprefix pnr-block-,$(BLOCK_CORNERS)): pnr-block-%:
+	mkdir -p $(BLOCK_DIR)
+	rm -f $(BLOCK_DIR)/$*.rpt
+	$(BLOCK_RUN) LV_CORNER=$* LV_LIBS="$(BLOCK_LIBS_$*)" LV_OUT=$(BLOCK_DIR)/$*.rpt \
+	    /usr/bin/time -f "elapsed %e s, peak memory %M KB" -o $(BLOCK_DIR)/$*.time \
+	    $(PNR_RUN_TCL) $(SYN_ROOT)/syn/block_timing.tcl > $(BLOCK_DIR)/$*.log 2>&1 \
+	    || { tail -20 $(BLOCK_DIR)/$*.log; exit 1; }
+
+pnr-block-check:
+	$(PNR_REPORT) block $(BLOCK_DIR) $(BLOCK_CORNERS) -- $(SYN_UNITS)

@@ -306,6 +306,247 @@ def budgets(budget_dir, out_file):
     out_file.write_text("\n".join(lines) + "\n")
 
 
+# =============================================================================
+# Assembled unit layouts
+# =============================================================================
+
+BLOCK_SECTIONS = ("parasitics", "clock", "setup", "setup failing", "hold", "hold failing",
+                  "recovery", "recovery failing", "removal", "removal failing",
+                  "crossing setup", "crossing hold", "end")
+BLOCK_CHECKS = (("setup", "max"), ("hold", "min"), ("recovery", "max"), ("removal", "min"))
+PATH_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+[\^v]\s+(\S+)")
+
+
+def verilog_number(text):
+    """Value of a Verilog integer such as 8 or 32'sh00000008."""
+    found = re.fullmatch(r"(?:\d*'s?([bodh]))?([0-9a-fA-F_]+)", text.strip())
+    if not found:
+        return None
+    base = {"b": 2, "o": 8, "d": 10, "h": 16, None: 10}[found.group(1)]
+    return int(found.group(2).replace("_", ""), base)
+
+
+def block_top(netlist, out_file, unit_files):
+    """Block top netlist without instance parameters, each checked against the unit default.
+
+    The timer reads no parameters, and every unit is laid out with its defaults, so the
+    block must give exactly those values."""
+    defaults = {}
+    for path in unit_files:
+        text = read_text(Path(path))
+        module = number(text, r"^\s*module\s+(\w+)", str)
+        if text is None or module is None:
+            raise SystemExit(f"pnr_report: no unit module in {path}")
+        defaults[module] = {name: verilog_number(value) for name, value in
+                            re.findall(r"\bparameter\s+(\w+)\s*=\s*([^;,\s]+)\s*;", text)}
+
+    def strip(match):
+        indent, module, assignments, rest = match.groups()
+        for name, value in re.findall(r"\.(\w+)\(([^)]*)\)", assignments):
+            given = verilog_number(value)
+            default = defaults.get(module, {}).get(name)
+            if given is None or default is None or given != default:
+                raise SystemExit(f"pnr_report: {module} is given {name} = {value} in the block, "
+                                 f"but laid out with {default}")
+        return f"{indent}{module} {rest}"
+
+    text = read_text(Path(netlist))
+    if text is None:
+        raise SystemExit(f"pnr_report: no block top netlist {netlist}")
+    text = re.sub(r"^(\s*)(\w+)\s+#\((.*?)\)\s+(\w+\s*\()", strip, text, flags=re.M | re.S)
+    if "#(" in text:
+        raise SystemExit("pnr_report: parameters left in the block top netlist")
+    Path(out_file).write_text(text)
+
+
+def block_sections(text):
+    """Sections of a block report by name, in order."""
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    return {k: "\n".join(v) for k, v in sections.items()}
+
+
+def path_reports(text):
+    """Start, end, slack and the delay of the data path by unit of each full path report."""
+    paths = []
+    for chunk in text.split("Startpoint: ")[1:]:
+        start = chunk.split()[0]
+        end = re.search(r"Endpoint: (\S+)", chunk)
+        slack = re.search(r"(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", chunk)
+        if not end or not slack:
+            return None
+        shares = {}
+        arrival, _, required = chunk.partition("data arrival time")
+        capture = re.search(r"^\s*(-?\d+\.\d+)\s+-?\d+\.\d+\s+clock network delay", required, re.M)
+        for line in arrival.splitlines():
+            row = PATH_LINE.match(line)
+            if row:
+                where = row.group(3).split("/")[0] if "/" in row.group(3) else "port"
+                shares[where] = shares.get(where, 0.0) + float(row.group(1))
+            elif "clock network delay" in line:
+                shares["launch clock"] = shares.get("launch clock", 0.0) + float(line.split()[0])
+            elif "input external delay" in line:
+                shares["port"] = shares.get("port", 0.0) + float(line.split()[0])
+        paths.append({"start": start, "end": end.group(1), "slack": float(slack.group(1)),
+                      "shares": {k: round(v, 1) for k, v in shares.items() if v},
+                      "capture_clock": float(capture.group(1)) if capture else None})
+    return paths
+
+
+def end_list(text):
+    """Slacks of an endpoint report, None when a line is neither header nor endpoint."""
+    ends = []
+    for line in text.splitlines():
+        row = END_REPORT_ROW.match(line)
+        if row:
+            ends.append(float(row.group(1)))
+        elif not END_REPORT_TEXT.match(line):
+            return None
+    return ends
+
+
+def owner(pin):
+    return pin.split("/")[0] if "/" in pin else "port"
+
+
+def block_corner(block_dir, corner, units):
+    """Figures of one corner, with a note for each part that is missing or unread."""
+    result = {"corner": corner, "missing": [], "failing": []}
+    text = read_text(block_dir / f"{corner}.rpt")
+    if text is None:
+        result["missing"].append(f"report {corner}.rpt")
+        return result
+    sections = block_sections(text)
+    for name in (f"block {corner}",) + BLOCK_SECTIONS:
+        if name not in sections:
+            result["missing"].append(f"section {name}")
+    if result["missing"]:
+        return result
+
+    # Every unit read with its routed netlist and parasitics, once
+    listed = {}
+    for line in sections[f"block {corner}"].splitlines():
+        words = line.split()
+        if len(words) >= 3 and words[0] == "unit":
+            listed[words[1]] = words[2:]
+    for unit in units:
+        words = listed.get(unit)
+        if not words or len(words) != 4 or words[1] != "read":
+            result["missing"].append(f"layout of {unit} ({' '.join(words or ['not listed'])})")
+
+    parasitics = sections["parasitics"]
+    inside = number(parasitics, r"^unannotated drivers in unit layouts (\d+)$")
+    result["unannotated"] = number(parasitics, r"^unannotated drivers (\d+)$")
+    result["partial"] = number(parasitics, r"^partially annotated drivers (\d+)$")
+    if inside is None or result["unannotated"] is None or result["partial"] is None:
+        result["missing"].append("parasitic annotation counts")
+    elif inside:
+        result["missing"].append(f"parasitics of {inside} drivers in the unit layouts")
+    result["latency"] = re.findall(r"^clk latency (-?[\d.]+) early (-?[\d.]+) late$",
+                                   sections["clock"], re.M)
+    result["trees"] = {inst: (float(low), float(high)) for inst, low, high in
+                       re.findall(r"^tree (\S+) (-?[\d.]+) early (-?[\d.]+) late$",
+                                  sections["clock"], re.M)}
+    if not result["latency"] or not result["trees"]:
+        result["missing"].append("clock latency")
+
+    # Worst and total negative slack of each check
+    for check, _ in BLOCK_CHECKS:
+        paths = path_reports(sections[check])
+        ends = end_list(sections[f"{check} failing"])
+        if not paths or ends is None:
+            result["missing"].append(f"{check} paths")
+            continue
+        worst = min([p["slack"] for p in paths] + ends)
+        total = sum(e for e in ends if e < 0)
+        if check in ("setup", "hold"):
+            stated = number(sections[check], r"^worst slack (-?\d+\.\d+)$", float)
+            stated_total = number(sections[check], r"^total negative slack (-?\d+\.\d+)$", float)
+            if stated is None or stated_total is None:
+                result["missing"].append(f"{check} worst and total slack")
+                continue
+            worst, total = min(worst, stated), min(total, stated_total)
+        if check in ("recovery", "removal") and not number(sections[check], r"^reset pins (\d+)$"):
+            result["missing"].append(f"{check} pins")
+        if worst < 0 and not ends and total == 0:
+            result["missing"].append(f"{check} failing endpoints")
+        result[check] = {"worst": worst, "total": round(total, 1), "path": min(paths, key=lambda p: p["slack"])}
+        if worst < 0:
+            result["failing"].append(f"{check} {worst:.1f}")
+
+    # Paths from one unit into another
+    for check in ("setup", "hold"):
+        crossing = []
+        for chunk in sections[f"crossing {check}"].split("-- into ")[1:]:
+            into, _, body = chunk.partition("\n")
+            paths = path_reports(body)
+            if paths is None or ("Startpoint: " in body) != bool(paths):
+                result["missing"].append(f"crossing {check} paths into {into}")
+                continue
+            for path in paths:
+                path["into"] = into
+                path["from_unit"] = owner(path["start"])
+                path["to_unit"] = owner(path["end"])
+            crossing += paths
+        if not crossing:
+            result["missing"].append(f"crossing {check} paths")
+        crossing.sort(key=lambda p: p["slack"])
+        result[f"crossing_{check}"] = crossing
+        for path in crossing:
+            if path["slack"] < 0:
+                result["failing"].append(f"crossing {check} {path['start']} -> {path['end']} "
+                                         f"{path['slack']:.1f}")
+
+    # Cost of the run
+    cost = read_text(block_dir / f"{corner}.time") or ""
+    result["seconds"] = number(cost, r"elapsed ([\d.]+) s", float)
+    memory = number(cost, r"peak memory (\d+) KB")
+    result["memory_mb"] = memory // 1024 if memory is not None else None
+    if result["seconds"] is None:
+        result["missing"].append("run time")
+    return result
+
+
+def print_block(results):
+    for result in results:
+        corner = result["corner"]
+        for what in result["missing"]:
+            print(f"pnr_report: {corner}: no {what}", file=sys.stderr)
+        if not all(check in result for check, _ in BLOCK_CHECKS):
+            continue
+        print(f"{corner}: setup {result['setup']['worst']:.1f} / {result['setup']['total']:.1f}, "
+              f"hold {result['hold']['worst']:.1f} / {result['hold']['total']:.1f}, "
+              f"recovery {result['recovery']['worst']:.1f}, removal {result['removal']['worst']:.1f}, "
+              f"clk latency {' to '.join(result['latency'][0]) if result['latency'] else '-'}, "
+              f"{cell(result['seconds'])} s, {cell(result['memory_mb'])} MB")
+        print("  trees   " + ", ".join(f"{inst} {low:.1f}-{high:.1f}"
+                                      for inst, (low, high) in result["trees"].items()))
+        for check, _ in BLOCK_CHECKS:
+            path = result[check]["path"]
+            print(f"  {check:9} {path['start']} -> {path['end']}  {path['slack']:.1f}")
+        for check in ("setup", "hold"):
+            for path in result.get(f"crossing_{check}", [])[:5]:
+                shares = ", ".join(f"{k} {v:.1f}" for k, v in path["shares"].items())
+                print(f"  crossing {check:5} {path['from_unit']} -> {path['to_unit']}  "
+                      f"{path['start']} -> {path['end']}  {path['slack']:.1f}  ({shares}, "
+                      f"capture clock {cell(path['capture_clock'])})")
+        for what in result["failing"]:
+            print(f"pnr_report: {corner}: failing {what}", file=sys.stderr)
+
+
+def block(block_dir, corners, units):
+    results = [block_corner(block_dir, corner, units) for corner in corners]
+    (block_dir / "result.json").write_text(json.dumps(results, indent=1) + "\n")
+    print_block(results)
+    return 0 if all(not r["missing"] and not r["failing"] for r in results) else 1
+
+
 def main(argv):
     command = argv[1]
     if command == "unit":
@@ -329,6 +570,12 @@ def main(argv):
                     if path:
                         print(f"{unit}  {corner} {check}  {path[0]} -> {path[1]}  {path[2]:.1f}")
         return 0
+    if command == "block-top":
+        block_top(argv[2], argv[3], argv[4:])
+        return 0
+    if command == "block":
+        split = argv.index("--")
+        return block(Path(argv[2]), argv[3:split], argv[split + 1:])
     if command == "budgets":
         budgets(Path(argv[2]), Path(argv[3]))
         return 0
