@@ -33,6 +33,8 @@ Target                              Result
 ``make pnr-eq UNIT=<module>``       Equivalence check of the routed netlist alone
 ``make pnr-report UNIT=<module>``   Final report of the last layout of one unit again
 ``make pnr-summary``                Table of results and worst path of each check, from the last runs
+``make pnr-block``                  The unit layouts timed together as the block at WC and BC, results
+                                    in ``build/pnr/lv_fe_top``
 ``make gl-test``                    One top-level test on the block netlist, against Spike
 ``make gl-xreset``                  The block netlist from unknown state through reset
 ==================================  ====================================================================
@@ -75,7 +77,8 @@ Input delay, maximum    1000      40% of the cycle, every data input
 Input delay, minimum    50
 Output delay, maximum   1000      40% of the cycle, every output
 Output delay, minimum   50
-``rst_n``               None      The reset tree is unbuffered before placement
+``rst_n``               1000, 50  Only in the timing of the unit layouts, because the reset
+                                  tree is unbuffered before placement
 ======================  ========  ============================================================
 
 Port delays are placed on a virtual clock ``clk_io`` of the same period, so that a budget counts

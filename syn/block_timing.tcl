@@ -77,6 +77,52 @@ read_sdc $::env(LV_ROOT)/syn/lv_fe_top.sdc
 set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 set_propagated_clock [get_clocks clk]
 
+# Earliest and latest clock arrival at the registers of each unit
+proc tree_arrivals {} {
+  set trees [dict create]
+  foreach pin [all_registers -clock_pins] {
+    set instance [lindex [split [get_full_name $pin] /] 0]
+    set low  [get_property $pin arrival_min_rise]
+    set high [get_property $pin arrival_max_rise]
+    if {[dict exists $trees $instance]} {
+      lassign [dict get $trees $instance] was_low was_high
+      set low  [expr {min($low, $was_low)}]
+      set high [expr {max($high, $was_high)}]
+    }
+    dict set trees $instance [list $low $high]
+  }
+  return $trees
+}
+
+# The block port reaches every unit's clock pin without a wire. With balanced clocks, the
+# clock root of each unit is delayed so that its latest arrival meets the latest of the
+# block, as a block clock tree would balance the units.
+set clock_mode $::env(LV_CLOCK)
+set offsets [dict create]
+if {$clock_mode eq "balanced"} {
+  set trees  [tree_arrivals]
+  set target 0.0
+  dict for {instance range} $trees {
+    set target [expr {max($target, [lindex $range 1])}]
+  }
+  set roots [dict create]
+  foreach pin [get_pins -of_objects [get_nets -of_objects [get_ports clk]]] {
+    if {![get_property $pin is_hierarchical]} {
+      dict lappend roots [lindex [split [get_full_name $pin] /] 0] $pin
+    }
+  }
+  dict for {instance range} $trees {
+    set offset [expr {$target - [lindex $range 1]}]
+    if {$offset > 0 && [dict exists $roots $instance]} {
+      set_assigned_delay -net -from [get_ports clk] -to [dict get $roots $instance] $offset
+    }
+    dict set offsets $instance $offset
+  }
+} elseif {$clock_mode ne "direct"} {
+  error "block_timing.tcl: unknown clock mode $clock_mode"
+}
+set trees [tree_arrivals]
+
 # The block port delays count from the edge at the registers, so the port clock takes the
 # range of the clock arrivals over every unit's tree
 sta::redirect_string_begin
@@ -109,14 +155,33 @@ foreach line $unit_lines {
   puts $handle $line
 }
 
-# Drivers without parasitics inside the laid-out units, and in all
+# Drivers without parasitics inside the laid-out units, and in all. A driver whose net has no
+# load has no wire, and no time depends on it.
+proc has_load {name} {
+  set net [get_nets -quiet -of_objects [get_pins $name]]
+  if {$net eq ""} {
+    return 0
+  }
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq "input"} {
+      return 1
+    }
+  }
+  return [expr {[llength [get_ports -quiet -of_objects $net]] > 0}]
+}
+
 set text [captured {report_parasitic_annotation -report_unannotated}]
-set inside 0
+set inside {}
+set listing ""
 foreach line [split $text "\n"] {
-  if {[regexp {^\s*(u_[A-Za-z0-9_]+)/\S+} $line -> instance]} {
+  if {[regexp {^Found \d+ (unannotated|partially)} $line -> listing]} {
+    continue
+  }
+  if {$listing eq "unannotated" && [regexp {^\s*(u_[A-Za-z0-9_]+)/\S+} $line -> instance]} {
     foreach unit [dict keys $instances] {
-      if {$instance in [dict get $instances $unit] && [dict get $layouts $unit] ne ""} {
-        incr inside
+      if {$instance in [dict get $instances $unit] && [dict get $layouts $unit] ne ""
+          && [has_load [string trim $line]]} {
+        lappend inside [string trim $line]
       }
     }
   }
@@ -126,24 +191,18 @@ regexp {Found (\d+) unannotated drivers} $text -> unannotated
 regexp {Found (\d+) partially unannotated drivers} $text -> partial
 puts $handle "unannotated drivers $unannotated"
 puts $handle "partially annotated drivers $partial"
-puts $handle "unannotated drivers in unit layouts $inside"
-
-# Clock arrival at the registers of each unit, whose trees the block port drives unbalanced
-section "clock"
-puts $handle "clk latency $early early $late late"
-set trees [dict create]
-foreach pin [all_registers -clock_pins] {
-  set instance [lindex [split [get_full_name $pin] /] 0]
-  set arrivals [list [get_property $pin arrival_min_rise] [get_property $pin arrival_max_rise]]
-  if {[dict exists $trees $instance]} {
-    lassign [dict get $trees $instance] low high
-    set arrivals [list [expr {min($low, [lindex $arrivals 0])}] [expr {max($high, [lindex $arrivals 1])}]]
-  }
-  dict set trees $instance $arrivals
+puts $handle "unannotated drivers in unit layouts [llength $inside]"
+foreach pin [lrange $inside 0 19] {
+  puts $handle "unannotated $pin"
 }
+
+section "clock"
+puts $handle "clock $clock_mode"
+puts $handle "clk latency $early early $late late"
 foreach instance [lsort [dict keys $trees]] {
   lassign [dict get $trees $instance] low high
-  puts $handle [format "tree %s %.1f early %.1f late" $instance $low $high]
+  set offset [expr {[dict exists $offsets $instance] ? [dict get $offsets $instance] : 0.0}]
+  puts $handle [format "tree %s %.1f early %.1f late %.1f root delay" $instance $low $high $offset]
 }
 
 # Every check, with the recovery and removal checks among them

@@ -144,6 +144,8 @@ budget-early:
 BLOCK_DIR      = $(PNR_BUILD)/lv_fe_top
 BLOCK_CORNERS  = WC BC
 BLOCK_PATHS   ?= 3
+BLOCK_CLOCK   ?= direct
+BLOCK_OUT      = $(BLOCK_DIR)/$(BLOCK_CLOCK)
 BLOCK_LIBS_WC  = $(SS_LIBS)
 BLOCK_LIBS_BC  = $(FF_LIBS)
 BLOCK_UNIT_RTL = $(SYN_ROOT)/rtl/$(word 2,$(subst _, ,$(1)))/$(1).v
@@ -151,7 +153,7 @@ BLOCK_SOURCES  = $(SYN_ROOT)/rtl/lv_fe_top.v $(foreach unit,$(SYN_UNITS),$(call 
 BLOCK_RUN      = LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_PNR_BUILD=$(PNR_BUILD) \
                  LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))" \
                  LV_UNITS="$(SYN_UNITS)" LV_STUBS=$(BLOCK_DIR)/stubs LV_TOP=$(BLOCK_DIR)/lv_fe_top.v \
-                 LV_PATHS=$(BLOCK_PATHS) LV_THREADS=$(NUM_CORES) LV_RESET_TREE=1
+                 LV_PATHS=$(BLOCK_PATHS) LV_CLOCK=$(BLOCK_CLOCK) LV_THREADS=$(NUM_CORES) LV_RESET_TREE=1
 
 .PHONY: pnr-block pnr-block-top pnr-block-check $(addprefix pnr-block-,$(BLOCK_CORNERS))
 
@@ -184,12 +186,12 @@ pnr-block-top:
 	    $(foreach unit,$(SYN_UNITS),$(call BLOCK_UNIT_RTL,$(unit)))
 
 $(addprefix pnr-block-,$(BLOCK_CORNERS)): pnr-block-%:
-	mkdir -p $(BLOCK_DIR)
-	rm -f $(BLOCK_DIR)/$*.rpt
-	$(BLOCK_RUN) LV_CORNER=$* LV_LIBS="$(BLOCK_LIBS_$*)" LV_OUT=$(BLOCK_DIR)/$*.rpt \
-	    /usr/bin/time -f "elapsed %e s, peak memory %M KB" -o $(BLOCK_DIR)/$*.time \
-	    $(PNR_RUN_TCL) $(SYN_ROOT)/syn/block_timing.tcl > $(BLOCK_DIR)/$*.log 2>&1 \
-	    || { tail -20 $(BLOCK_DIR)/$*.log; exit 1; }
+	mkdir -p $(BLOCK_OUT)
+	rm -f $(BLOCK_OUT)/$*.rpt $(BLOCK_OUT)/$*.time
+	$(BLOCK_RUN) LV_CORNER=$* LV_LIBS="$(BLOCK_LIBS_$*)" LV_OUT=$(BLOCK_OUT)/$*.rpt \
+	    /usr/bin/time -f "elapsed %e s, peak memory %M KB" -o $(BLOCK_OUT)/$*.time \
+	    $(PNR_RUN_TCL) $(SYN_ROOT)/syn/block_timing.tcl > $(BLOCK_OUT)/$*.log 2>&1 \
+	    || { tail -20 $(BLOCK_OUT)/$*.log; exit 1; }
 
 pnr-block-check:
-	$(PNR_REPORT) block $(BLOCK_DIR) $(BLOCK_CORNERS) -- $(SYN_UNITS)
+	$(PNR_REPORT) block $(BLOCK_OUT) $(BLOCK_CORNERS) -- $(SYN_UNITS)

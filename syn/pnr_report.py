@@ -450,10 +450,11 @@ def block_corner(block_dir, corner, units):
         result["missing"].append(f"parasitics of {inside} drivers in the unit layouts")
     result["latency"] = re.findall(r"^clk latency (-?[\d.]+) early (-?[\d.]+) late$",
                                    sections["clock"], re.M)
-    result["trees"] = {inst: (float(low), float(high)) for inst, low, high in
-                       re.findall(r"^tree (\S+) (-?[\d.]+) early (-?[\d.]+) late$",
+    result["clock"] = number(sections["clock"], r"^clock (\w+)$", str)
+    result["trees"] = {inst: (float(low), float(high), float(delay)) for inst, low, high, delay in
+                       re.findall(r"^tree (\S+) (-?[\d.]+) early (-?[\d.]+) late (-?[\d.]+) root delay$",
                                   sections["clock"], re.M)}
-    if not result["latency"] or not result["trees"]:
+    if not result["latency"] or not result["trees"] or not result["clock"]:
         result["missing"].append("clock latency")
 
     # Worst and total negative slack of each check
@@ -525,8 +526,9 @@ def print_block(results):
               f"recovery {result['recovery']['worst']:.1f}, removal {result['removal']['worst']:.1f}, "
               f"clk latency {' to '.join(result['latency'][0]) if result['latency'] else '-'}, "
               f"{cell(result['seconds'])} s, {cell(result['memory_mb'])} MB")
-        print("  trees   " + ", ".join(f"{inst} {low:.1f}-{high:.1f}"
-                                      for inst, (low, high) in result["trees"].items()))
+        print(f"  {result['clock']} clocks: " + ", ".join(
+            f"{inst} {low:.1f}-{high:.1f} (+{delay:.1f})"
+            for inst, (low, high, delay) in result["trees"].items()))
         for check, _ in BLOCK_CHECKS:
             path = result[check]["path"]
             print(f"  {check:9} {path['start']} -> {path['end']}  {path['slack']:.1f}")
