@@ -77,7 +77,7 @@ Input delay, maximum    1000      40% of the cycle, every data input
 Input delay, minimum    50
 Output delay, maximum   1000      40% of the cycle, every output
 Output delay, minimum   50
-``rst_n``               1000, 50  Only in the timing of the unit layouts, because the reset
+``rst_n``               1000, 50  Only in the assembled timing (section 5), because the reset
                                   tree is unbuffered before placement
 ======================  ========  ============================================================
 
@@ -120,8 +120,8 @@ latency of each corner from that corner's tree and writes the values used to
 Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
 the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
 an early port clock that neither corner has (section 4.3), and only the final report checked each
-corner with its own tree. Of the layouts in section 4.1, only that of ``lv_ftq`` was run with a
-mode for each corner.
+corner with its own tree. Of the layouts in section 4.1, those of ``lv_icache`` and ``lv_align``
+were run in that way.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -195,14 +195,12 @@ Results
 -------
 
 Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size on the current RTL. The rows of ``lv_ftq``, ``lv_pred`` and ``lv_csr`` come from layouts
-with a mode for each corner (section 2.2), run by ``make pnr UNIT=<module>`` with ``NUM_CORES``
-and ``SYN_THREADS`` of 4 for ``lv_ftq``, 3 for ``lv_pred`` and 2 for ``lv_csr``. ``lv_pred`` and
-``lv_csr`` were laid out again because their RTL changed. The other eleven rows are the sign-off
-figures of earlier layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose layout steps timed
-both corners in one mode. The RTL of these units has not changed since, and they were not laid
-out again. The results
-are given in the following table. Cells are those of the unit synthesis and of the layout (taps
+size. Every row but those of ``lv_icache`` and ``lv_align`` comes from a layout with a mode for
+each corner (section 2.2), run by ``make pnr UNIT=<module>`` with ``NUM_CORES`` and
+``SYN_THREADS`` of 4 for ``lv_ftq`` and of 2 for the other units. The rows of ``lv_icache`` and
+``lv_align`` are the sign-off figures of earlier layouts by ``make pnr UNIT=<module>
+NUM_CORES=2``, whose layout steps timed both corners in one mode. The results are given in the
+following table. Cells are those of the unit synthesis and of the layout (taps
 and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
 
@@ -210,35 +208,50 @@ worst slack, each corner with the port clock of its own tree (section 2.2).
 Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setup     BC hold  Equivalence  Signed
                 cells      cells                 WNS / TNS               WNS / TNS                          off
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
-``lv_ren``      83,488     127,533  Yes     0    +150.6 / 0     +51.4    +307.6 / 0   +12.5    Proved       Yes
-``lv_dec``      15,776     22,226   Yes     0    +183.6 / 0     +61.0    +441.8 / 0   +17.3    Proved       Yes
-``lv_bpd``      175,757    210,382  Yes     0    +2.0 / 0       +45.9    +378.4 / 0   +9.1     Proved       Yes
-``lv_btb``      75,545     104,157  Yes     0    +142.1 / 0     +59.4    +331.7 / 0   +15.9    Proved       Yes
+``lv_ren``      83,488     100,927  Yes     0    +259.8 / 0     +15.2    +363.6 / 0   +10.5    Proved       Yes
+``lv_dec``      15,776     21,384   Yes     0    +246.0 / 0     +44.7    +440.6 / 0   +17.6    Proved       Yes
+``lv_bpd``      175,757    204,618  Yes     0    +156.6 / 0     +22.0    +445.0 / 0   +10.3    Proved       Yes
+``lv_btb``      75,545     92,529   Yes     0    +227.8 / 0     +20.8    +373.3 / 0   +13.3    Proved       Yes
 ``lv_ftq``      103,087    125,677  Yes     0    +72.8 / 0      +10.9    +226.8 / 0   +10.1    Proved       Yes
 ``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
-``lv_itlb``     31,369     35,083   Yes     0    +277.3 / 0     +56.2    +778.6 / 0   +15.0    Proved       Yes
+``lv_itlb``     31,369     33,986   Yes     0    +290.7 / 0     +30.5    +789.4 / 0   +14.8    Proved       Yes
 ``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
 ``lv_pred``     69,129     79,768   Yes     0    +254.3 / 0     +28.5    +399.2 / 0   +9.2     Proved       Yes
-``lv_crit``     9,657      11,096   Yes     0    +848.3 / 0     +60.7    +985.7 / 0   +17.2    Proved       Yes
-``lv_conv``     8,219      11,838   Yes     0    +285.4 / 0     +63.4    +801.7 / 0   +19.0    Proved       Yes
-``lv_thr``      2,118      2,323    Yes     0    +1117.9 / 0    +60.8    +1273.3 / 0  +19.5    Proved       Yes
+``lv_crit``     9,657      10,829   Yes     0    +885.5 / 0     +54.2    +1003.9 / 0  +17.0    Proved       Yes
+``lv_conv``     8,219      10,398   Yes     0    +280.0 / 0     +31.8    +810.0 / 0   +19.2    Proved       Yes
+``lv_thr``      2,118      2,303    Yes     0    +1122.0 / 0    +25.4    +1275.4 / 0  +19.5    Proved       Yes
 ``lv_csr``      10,365     11,517   Yes     0    +751.7 / 0     +15.6    +779.0 / 0   +20.8    Proved       Yes
-``lv_csr_evt``  717        847      Yes     0    +730.6 / 0     +43.1    +768.0 / 0   +29.2    Proved       Yes
+``lv_csr_evt``  717        846      Yes     0    +729.0 / 0     +27.2    +767.4 / 0   +27.6    Proved       Yes
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-Every unit is signed off, eleven of them under the earlier layout settings. The layout of
-``lv_ftq`` took 90 s of synthesis (192 CPU-seconds), 563 s of layout (1,439 CPU-seconds) and 78 s
-of equivalence check (167 CPU-seconds), with a peak of 3.0 GB. That of ``lv_pred`` took 52 s,
-490 s and 65 s of wall time with a peak of 2.1 GB, and that of ``lv_csr`` 8 s, 128 s and 6 s, on
-a machine shared with other work. As a check of the flow,
-``lv_csr_evt`` was also laid out again with a mode for each corner. It was signed off with 846
-cells, setup slack of +729.0 at WC and +767.4 at BC, and hold slack of +27.2 at WC and +27.6 at
-BC. Its row keeps the earlier figures. On the earlier layout of ``lv_csr_evt`` the final report
-gave the same paths and slacks with a mode for each corner as with one mode for both.
+Every unit is signed off, ``lv_icache`` and ``lv_align`` under the earlier layout settings. On
+the earlier layout of ``lv_csr_evt`` the final report gave the same paths and slacks with a mode
+for each corner as with one mode for both. The wall time of each step and the peak memory of
+each layout are given in the following table. The runs shared the machine with other work, two
+layouts at a time, and the equivalence checks ran on two threads.
 
-The equivalence checks of the table were run on the current RTL. The check of ``lv_bpd`` is the
-longest, 1,607 s on two threads, because the next state of its folded histories is an XOR of up
-to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
+==============  =========  ======  ===========  =======
+Unit            Synthesis  Layout  Equivalence  Peak
+                s          s       s            MB
+==============  =========  ======  ===========  =======
+``lv_bpd``      77         1,190   693          4,536
+``lv_btb``      29         796     346          3,108
+``lv_ren``      31         320     55           2,377
+``lv_pred``     24         390     133          2,046
+``lv_itlb``     14         120     11           898
+``lv_dec``      15         95      10           643
+``lv_conv``     12         63      5            432
+``lv_crit``     6          70      4            433
+``lv_csr``      3          66      4            444
+``lv_thr``      2          39      1            388
+``lv_csr_evt``  1          40      1            382
+==============  =========  ======  ===========  =======
+
+The layout of ``lv_ftq``, on four threads, took 90 s of synthesis, 563 s of layout and 78 s of
+equivalence check, with a peak of 3.0 GB.
+
+The check of ``lv_bpd`` is the longest, because the next state of its folded histories is an XOR
+of up to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
 checker's stages (``tools/README.rst``, Equivalence check).
 
 The BTB places its macros in columns with a channel kept clear of cells in front of each pin edge
@@ -254,20 +267,20 @@ The paths with the least setup slack at WC in each unit are given in the followi
 ==============  ==============================  ============================================  =======
 Unit            Start                           End                                           Slack
 ==============  ==============================  ============================================  =======
-``lv_ren``      ``lv_flush_all`` (port)         ``lv_r2_tq_new[0]`` (port)                    +150.6
-``lv_dec``      ``lv_insn_de_q[66]``            ``lv_shadow_ckpt_q[0]``                       +183.6
-``lv_bpd``      ``lv_hist_fix_valid`` (port)    ``u_hist.lv_spec_fold_q[187]``                +2.0
-``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[25][24]``                   +142.1
+``lv_ren``      ``lv_flush_all`` (port)         ``lv_r2_tq_new[0]`` (port)                    +259.8
+``lv_dec``      ``lv_insn_de_q[162]``           ``u_rgn.lv_div_q``                            +246.0
+``lv_bpd``      ``lv_hist_shift_p2[1]`` (port)  ``u_hist.lv_spec_ghr_q[1153]``                +156.6
+``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[29][43]``                   +227.8
 ``lv_ftq``      ``lv_pd_target_f2[59]`` (port)  ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8
 ``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
-``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_ppn_q[38]``                         +277.3
+``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_flt_q[1]``                          +290.7
 ``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
 ``lv_pred``     ``lv_blk_end_p2[0]`` (port)     ``u_rgn.lv_open_q``                           +254.3
-``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[8]``                           +848.3
-``lv_conv``     ``lv_cand_pc_q[1]``             ``lv_conv_wr_reconv[63]``                     +285.4
-``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1117.9
+``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[27]``                          +885.5
+``lv_conv``     ``lv_cand_pc_q[3]``             ``lv_conv_wr_size[1]``                        +280.0
+``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1122.0
 ``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +751.7
-``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +730.6
+``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +729.0
 ==============  ==============================  ============================================  =======
 
 Misses
@@ -307,6 +320,132 @@ rename checkpoint valid through a register before the snapshot write and moved t
 target to the last multiplexer in front of the fetch PC. Unit synthesis improved from +17.0 to
 +54.7, but the layout gave +50.5 of setup slack and -0.2 of hold slack at WC, so the change was
 not kept and the RTL of the signed-off layout is unchanged.
+
+Assembled timing
+================
+
+Method
+------
+
+``make pnr-block`` times the unit layouts together as the block, so that the paths from one unit
+into another, the load that each unit's inputs put on its neighbours' outputs and the reset tree
+from the block port into every unit are timed. Each corner is timed in a run of its own, with the
+SS libraries at WC and the FF libraries at BC and the macro views at both.
+
+A run reads the routed netlist (``6_final.v``) of every unit and the parasitics
+(``6_final.spef``) that the final step of the unit flow extracts, and a top that joins the unit
+instances by name. The RTL top decodes FENCE.I for the cache and ties the micro-op cache events
+of the counters to zero, so it is synthesized with every unit a black box. The parasitics of each
+unit are read under its instance, and on a net between two units the parasitics of both are
+summed at the port. A unit that has no layout is read as a module of ports alone, so that the
+rest of the block is still timed.
+
+The constraints are those of the block (``syn/lv_fe_top.sdc``, section 2.1), with the clock
+propagated through the tree of every unit. ``rst_n`` keeps the budget of a data input, and the
+recovery and removal checks of the library's set and reset flip-flop are timed. The hold
+uncertainty is 20, as in the units. The latency of ``clk_io`` at each corner spans the earliest
+to the latest clock arrival at a register of the block, because the port budgets count from the
+edge at the registers.
+
+The block has no clock tree of its own. ``BLOCK_CLOCK`` selects how the block clock port reaches
+the units, as given in the following table.
+
+===============  ===============================================================================
+``BLOCK_CLOCK``  Clock at the units
+===============  ===============================================================================
+``direct``       The port drives the clock pin of every unit with no wire and no buffer, so two
+                 units differ by the insertion delays of their own trees. This is the default
+``balanced``     The clock root of each unit is delayed so that its latest register clock meets
+                 the latest of the block, as a block clock tree that balances the units would
+===============  ===============================================================================
+
+The report of each corner (``build/pnr/lv_fe_top/<mode>/<corner>.rpt``) holds the sections
+given in the following table.
+
+=================================  =============================================================
+Section                            Content
+=================================  =============================================================
+``block``                          The netlist and parasitics read for each unit, or ``missing``
+``parasitics``                     Drivers without parasitics in all and inside the unit
+                                   layouts, and drivers of nets between two units
+``clock``                          Latency of ``clk_io``, and the earliest and latest clock
+                                   arrival and the root delay of each unit
+``setup``, ``hold``                Worst and total negative slack over every check, recovery and
+                                   removal included, the worst paths of each path group and
+                                   every failing endpoint
+``recovery``, ``removal``          The same for the asynchronous set and reset pins
+``crossing setup``,                The worst paths into each unit that leave another unit
+``crossing hold``
+=================================  =============================================================
+
+``syn/pnr_report.py`` reads both reports and prints the figures and the worst crossing paths,
+each with the delay in each unit. ``make pnr-block`` fails when a unit has no layout or
+parasitics, when a driver with a load inside a unit layout has no parasitics, when a section is
+missing or a line of it cannot be read, and when any slack is negative. With eleven units of
+569,000 cells a corner took 20 to 25 s on two threads, with a peak of 2.0 GB.
+
+Limits
+------
+
+The block has no floorplan, so the wires between units are not timed. A net between two units
+carries the wires of both layouts and the input pins of the receiving unit, and no wire between
+the two ports. The wire on the receiving side is counted as load, but it is not joined to the
+driver by resistors, so its resistance is left out. The wires from the block ports to the clock
+and reset pins of the units are not timed either. The only allowance for them is the clock
+uncertainty of 50 for setup and 20 for hold, the same as within a unit, so the slack of the
+crossing paths is what is left for the wires between units and for the skew of a block clock
+tree. Each unit's parasitics come from the one extraction corner of the platform and serve at
+both corners. The block ports carry no load and no driving cell.
+
+Results
+-------
+
+``lv_ftq``, ``lv_align`` and ``lv_icache`` have no layout of their current RTL and were read as
+ports alone, so the paths through them are not timed, and ``make pnr-block`` fails on them. The
+other eleven units were timed from the layouts of section 4.1. The results are given in the
+following table.
+
+========  ======  ===========  ==================  ========  ========  ========  ========
+Clock     Corner  Setup        Hold                Recovery  Removal   Crossing  Crossing
+                  WNS / TNS    WNS / TNS                               setup     hold
+========  ======  ===========  ==================  ========  ========  ========  ========
+direct    WC      +132.1 / 0   -131.0 / -314,501   +356.5    -131.0    +187.1    -15.4
+direct    BC      +797.3 / 0   -68.2 / -144,814    +882.3    -68.2     +850.8    +1.1
+balanced  WC      +182.0 / 0   -47.0 / -4,944      +527.2    -47.0     +300.4    +25.0
+balanced  BC      +877.7 / 0   -14.3 / -1,223      +969.1    -14.3     +994.6    +18.4
+========  ======  ===========  ==================  ========  ========  ========  ========
+
+With direct clocks the unit trees reach their registers from 34.1 (``lv_csr_evt``) to 405.0
+(``lv_btb``) at WC and from 19.9 to 225.0 at BC. Removal fails at WC in every unit but
+``lv_csr_evt``, whose tree sets the earliest arrival, the worst in ``lv_btb``. Hold fails from
+the block inputs into ``lv_ren``, ``lv_itlb``, ``lv_csr``, ``lv_pred`` and ``lv_dec``, whose
+trees are later than the earliest arrival, and at the block outputs, whose hold time follows the
+latest arrival. The crossing paths that fail hold at WC run from block inputs through
+``lv_csr_evt`` into ``lv_csr``, whose trees differ by about 110.
+
+With balanced clocks every path from one unit into another meets setup and hold at both corners.
+Removal still fails in ``lv_csr_evt``, ``lv_crit``, ``lv_thr`` and ``lv_itlb``, and hold fails from
+the block inputs into ``lv_csr``, ``lv_itlb`` and ``lv_csr_evt``. These units clock their
+registers 60 to 80 later than the earliest register of the block (in ``lv_ren``), from which
+``rst_n`` and the block inputs may change.
+
+The crossing paths with the least slack at WC are given in the following table, with the delay in
+each unit.
+
+========  =====  ============================================  ==================================  ======  ========================
+Clock     Check  Start                                         End                                 Slack   Delay
+========  =====  ============================================  ==================================  ======  ========================
+direct    setup  ``u_ren/u_map.u_int_fl.lv_head_q[0]``         ``u_dec/u_rgn.lv_gpred_q[52]``      +187.1  1,403.6 in ``lv_ren``,
+                                                                                                           716.2 in ``lv_dec``
+direct    hold   ``lv_bred_valid`` (port)                      ``u_csr/lv_csr_inc_q[42]``          -15.4   58.4 in ``lv_csr_evt``,
+                                                                                                           36.6 in ``lv_csr``
+direct    hold   ``u_thr/lv_thr_allow[23]``                    ``u_pred/u_match.lv_ok_p2[23]``     +47.9   124.6 in ``lv_thr``,
+                                                                                                           94.2 in ``lv_pred``
+balanced  setup  ``u_ren/u_map.u_int_fl.lv_head_q[0]``         ``u_dec/u_rgn.lv_gpred_q[52]``      +300.4  1,403.6 in ``lv_ren``,
+                                                                                                           716.2 in ``lv_dec``
+balanced  hold   ``u_pred/u_table.lv_pred_new_entry[4]``       ``u_thr/lv_thr_new_entry_q[4]``     +112.2  124.7 in ``lv_pred``,
+                                                                                                           65.3 in ``lv_thr``
+========  =====  ============================================  ==================================  ======  ========================
 
 Netlist checks
 ==============
@@ -361,9 +500,12 @@ The items below were not done on the current RTL.
 * The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
   its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
   budget. Their events are held at zero in the block until the micro-op cache is built.
-* The eleven units other than ``lv_ftq``, ``lv_pred`` and ``lv_csr`` were not laid out again
-  with a mode for each corner, so their rows in section 4.1 come from layout steps that timed
-  both corners in one mode (section 2.2). Only ``lv_csr_evt`` was laid out again, as a check of
-  the flow.
+* ``lv_icache`` and ``lv_align`` were not laid out again with a mode for each corner, so their
+  rows in section 4.1 come from layout steps that timed both corners in one mode (section 2.2).
+* The assembled timing (section 5) has not read ``lv_ftq``, ``lv_align`` and ``lv_icache``, so
+  the paths through them, among them most of the paths between units, are not timed, and it
+  fails on reset removal and on hold at the block ports with either clock mode.
+* The block has no floorplan and no clock tree, so the wires between units and from the block
+  ports to the units are not timed (section 5.2).
 * The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them
   (section 4.3).
