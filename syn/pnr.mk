@@ -165,8 +165,8 @@ pnr-block:
 
 # The top joins the units by name and holds a little logic of its own, so it is built
 # with the units as black boxes. Synthesis guesses the times at the boxes, so its slack is
-# not checked here; the assembled timing times that logic between the unit layouts. A
-# module of ports alone stands in for a unit that has no layout yet.
+# not checked here, and the assembled timing times that logic between the unit layouts.
+# A module of ports alone stands in for a unit that has no layout yet.
 pnr-block-top:
 	rm -rf $(BLOCK_DIR)/top $(BLOCK_DIR)/stubs $(BLOCK_DIR)/lv_fe_top.v
 	mkdir -p $(BLOCK_DIR)/top
