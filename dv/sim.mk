@@ -203,6 +203,10 @@ EPOCH_LONG_SCALE  := 4
 TEST_PROG_sweep_epoch64k_kern_hammock := kern_hammock_long
 TEST_PROG_sweep_epoch64k_prand_1      := prand_1_x$(EPOCH_LONG_SCALE)
 
+# With five tagged components the plain prand_1 ends before any entry gets the
+# confidence to open a region, so that point runs the longer build as well
+TEST_PROG_sweep_tage5_prand_1         := prand_1_x$(EPOCH_LONG_SCALE)
+
 $(PROGS_DIR)/kern_hammock_long.elf: $(CASES_DIR)/kern_hammock.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) -DPASSES=$(EPOCH_LONG_PASSES) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
