@@ -143,9 +143,10 @@ both states of its first position (a start or the second half of an instruction)
 entries then select among them, one select per group.
 
 An instruction is kept when its first halfword lies below both the predicted end
-(``lv_fbi_end_f1``) and the end of the page. The page limit is 16 halfwords, or fewer when the page
-ends inside the block. Halfwords at or beyond the page limit are never used, because the cache
-returns bytes of the wrong page there.
+(``lv_fbi_end_f1``, or the p2 end for a block taken in its p2 cycle as section p2 change of a
+fetched block gives) and the end of the page. The page limit is 16 halfwords, or fewer when the
+page ends inside the block. Halfwords at or beyond the page limit are never used, because the
+cache returns bytes of the wrong page there.
 
 Straddling instructions
 =======================
@@ -386,12 +387,15 @@ buffer write, from registered state only.
   When instructions were dropped, the fault stop returns to its value from before the block.
 
 A block in f2 in its own p2 cycle writes the buffer at the end of that cycle, and the change is
-applied in the next. A block taken in its p2 cycle is in f2 when the change arrives, so the
-change waits one more cycle. A block taken later reads the rewritten prediction and gets no
-change. A predecode redirect raised by the block in f2 drops a waiting change, because the
-redirect rewrites the block again. The FTQ squashes the younger fetches in the p2 cycle, so f2
-never writes the buffer in the cycle of a change, and a block taken in that cycle does not join
-the cleared straddler.
+applied in the next. A block taken in its p2 cycle still reads its p1 prediction. It registers
+``lv_fix_end_p2`` as its end in place of ``lv_fbi_end_f1``, so f2 keeps, checks and writes only the
+instructions before the new end, and the instructions that the change drops raise no predecode
+redirect. Its direction and target wait one more cycle and are applied after the write. A block
+taken later reads the rewritten prediction and gets no change. A predecode redirect raised by the
+block in f2, which then lies before the new end, drops a waiting change, because the redirect
+rewrites the block again. The FTQ squashes the younger fetches in the p2 cycle, so f2 never writes
+the buffer in the cycle of a change, and a block taken in that cycle does not join the cleared
+straddler.
 
 The new end comes from the FTQ and is never past the p1 end of a block already written, so the
 buffer holds every instruction that the change keeps. The change is applied after the write

@@ -289,8 +289,10 @@ instruction lies past the p2 end, so the redirect keeps that end. The entry take
 prediction with its slots unchanged, the next PC is the p2 target, the repair replays the block
 as p2 predicted it (section Repair), and the change goes to the aligner on ``lv_fix_*_p2`` as for
 an override. ``lv_pd_keep_q`` is high in the next cycle, so that the predication unit does not
-replay the redirect. In every other case the redirect rewrites the entry as described under
-Repair.
+replay the redirect. A block that the aligner takes in its p2 cycle is checked against the p2
+end, so a predecode redirect that it raises one cycle later lies before that end (lv_align
+Aligner Datasheet, section p2 change of a fetched block). In every other case the redirect
+rewrites the entry as described under Repair.
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2

@@ -200,13 +200,18 @@ module lv_align (
   // information it reads is that of the older block, so its slots are dropped.
   wire lv_tail_f1;
 
+  // A block taken in its own p2 cycle still reads its p1 end. It is checked
+  // against the p2 end instead, so that the instructions which the p2 change
+  // drops raise no predecode redirect.
+  wire lv_fix_f1 = lv_fix_valid_p2 && (lv_fix_idx_p2 == lv_ic_idx_f1);
+
   always @(posedge clk) begin
     if (lv_load_f1) begin
       lv_pc_f2     <= lv_ic_pc_f1;
       lv_data_f2   <= lv_ic_data_f1;
       lv_flt_f2    <= lv_ic_flt_f1;
       lv_flt_hw_f2 <= lv_ic_flt_hw_f1;
-      lv_end_f2    <= lv_tail_f1 ? 5'd1 : lv_fbi_end_f1;
+      lv_end_f2    <= lv_tail_f1 ? 5'd1 : lv_fix_f1 ? lv_fix_end_p2 : lv_fbi_end_f1;
       lv_taken_f2  <= lv_fbi_taken_f1 && !lv_tail_f1;
       lv_tslot_f2  <= lv_fbi_tslot_f1;
       lv_target_f2 <= lv_fbi_target_f1;
