@@ -528,6 +528,10 @@ kern_throttle       1,000 steps of a pointer chase in the slow range whose hammo
 kern_throttle_flip  2,450 steps of a pointer chase in a ring of 16 nodes in the       CP31, LG>N and LB>N
                     slow range, whose guard reads the node's flag and whose arms
                     each load one of the two next pointers
+kern_loop_late      300 rounds of a 13-trip loop whose block also holds the round's   Loop figure, under 10
+                    exit branch and a jump that never retires, entered by a 32-bit    mispredictions per
+                    jump on the last halfword of a block. The back edge shares its    thousand conditional
+                    bimodal set with a block whose branches fall through              branches
 ==================  ================================================================  =========================
 
 kern_throttle_flip runs with epochs of 4,096 instructions (``+ctl_epoch_len=0``) and a slow-load
@@ -544,6 +548,12 @@ kern_redirect_page runs with the port trace on, and ``dv/scripts/require_redirec
 every flush to either page-end target to the first dispatch group. A sample is left out when an
 AXI transfer, a walk or another flush comes first. The run fails when a group starts elsewhere or later
 than 9 cycles, or when a target has fewer than 100 samples.
+
+kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
+entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in
+its own p2 cycle with the not-taken quick direction of its back edge, and p2 takes the back edge.
+``dv/scripts/require_late_p2.py`` fails the run when p2 cut fewer than 100 blocks that the
+aligner took in their p2 cycle.
 
 Micro-op cache
 ==============

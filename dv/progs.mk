@@ -50,7 +50,7 @@ SYNC_TESTS     := intr_region pred_intr pred_intr_pos
 KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_redirect_page kern_taken \
                   kern_hammock kern_throttle
 KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
-KERNEL_TESTS   += kern_loop_edge kern_loop_nest
+KERNEL_TESTS   += kern_loop_edge kern_loop_nest kern_loop_late
 
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20

@@ -271,6 +271,13 @@ BP_WARMUP_kern_loop_nest := 4400
 TEST_ARGS_kern_loop_edge := +perf_warmup=$(BP_WARMUP_kern_loop_edge) +max_cond_mpki=10
 TEST_ARGS_kern_loop_nest := +perf_warmup=$(BP_WARMUP_kern_loop_nest) +max_cond_mpki=10
 
+# A loop block that the aligner takes in its own p2 cycle, after a rest fetch.
+# The run must see p2 cut such a block at least 100 times.
+BP_WARMUP_kern_loop_late := 2000
+TEST_ARGS_kern_loop_late := +perf_warmup=$(BP_WARMUP_kern_loop_late) +max_cond_mpki=10
+TEST_SIM_kern_loop_late  := $(ROOT)/dv/scripts/late_p2_probe.sv
+TEST_POST_kern_loop_late := $(PYTHON) $(ROOT)/dv/scripts/require_late_p2.py 100
+
 # The same kernels with a probe of every trained conditional slot, for the
 # breakdown of their mispredictions by branch and cause
 BP_CAUSE_PROGS := kern_bp_periodic kern_bp_corr

@@ -98,7 +98,7 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.975 | `make test`: `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.975 | `make test`: `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late` |
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 47.4 (missed) | `make test`: `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 5.2 | `make test`: `kern_bp_corr` |
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (55 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
