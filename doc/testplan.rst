@@ -514,12 +514,14 @@ kern_redirect_page  1,500 passes of two xorshift branches whose taken targets ar
                     the 32-bit taken branch at 0x80007ffe and the return at
                     0x80009ffe, each across a page end, with both lines warm and the
                     jumps trained. At least 100 redirects to each target
-kern_loop_edge      40 rounds of eight counted loops of 16, 32, 7, 32, 5, 6, 52 and   10 mispredictions per
-                    13 trips, predication off. The last inner back edge, the outer    thousand branches
-                    back edge and the program's final jump, which never retires,
-                    share one fetch block
-kern_loop_nest      400 rounds of a 13-trip inner loop whose back edge shares one     10 mispredictions per
-                    fetch block with the outer back edge and the final jump           thousand branches
+kern_loop_edge      40 rounds of eight counted loops of 16, 32, 7, 32, 5, 6, 52 and   Loop figure, under 10
+                    13 trips, predication off. The last inner back edge, the outer    mispredictions per
+                    back edge and the program's final jump, which never retires,      thousand conditional
+                    share one fetch block                                             branches
+kern_loop_nest      400 rounds of a 13-trip inner loop whose back edge shares one     Loop figure, under 10
+                    fetch block with the outer back edge and the final jump           mispredictions per
+                                                                                      thousand conditional
+                                                                                      branches
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block. One run measures the
                     first chain (L0 hits, bound 0) and the second (main BTB hits,
