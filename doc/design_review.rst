@@ -274,6 +274,42 @@ CR-27  The router left spacing faults at the pin edges   Layout        The macro
        them where pin edges faced the pins of the die                  files), at least 40 um from the die edge,
        edge. The register files have a pin on every M4                 at a core utilization of 20%
        track of one edge
+CR-28  After p1 turned a straddling back edge taken,     Data          The tail records a fetch only when the       ``edge_loop``, ``rand_edge_*``,
+       the partial flush dropped the fall-through fetch  corruption    flush keeps it, and drops the record when a  ``prand_edge_*``, ``unit_ftq_redir``,
+       in the cycle in which the FTQ tail recorded it                  partial flush drops its index                ``lv_rec_chk`` (planted fault F14)
+       as the last fetch. The loop head took its index
+       again, matched the stale record, and a rest was
+       fetched at the dropped block's next address
+CR-29  A predecode redirect for an unpredicted           Data          A dropped f2 block leaves the record         ``edge_jal``, ``edge_jal_cold``,
+       straddling JAL dropped the f2 block while the     corruption    invalid, and a flush mask that names the     ``flush_reuse``, ``lv_rec_chk`` (planted
+       aligner recorded it as the block before. The                    recorded index clears it                     fault F15)
+       target block took its index and next address
+       again and was dropped as a rest
+CR-30  A taken 32-bit slot straddling the end of a       Missed        The FTQ fetches the rest at the page end     ``kern_redirect_page``,
+       block that the page cuts short was cut with a     requirement   under the same index, and a fall-through     ``page_straddle_jump``,
+       predecode redirect, so a redirect to 0x80009ffe                 fetch of the same bytes becomes that rest    ``page_straddle_cold``, ``vm_page_jump``
+       reached dispatch in 11 cycles
+CR-31  The cache took a prefetch probe only when no      Missed        Probes have an f1 register of their own,     ``pf_straight`` (more than three fills in
+       fetch was requested, and the FTQ offered one      requirement   are taken beside a fetch held behind a       flight), ``unit_icache_*``
+       only while a fetch was requested, so no probe                   miss, wait in the FTQ while no buffer is
+       was sent and cold code took one fill latency per                free and leave two fill buffers free
+       line
+CR-32  Training wrote a jump that predecode had          Missed        A slot without a predicted or resolved       ``kern_loop_edge``, ``kern_loop_nest``,
+       inserted and that never retires into the BTB      target        target is not written. A predecode redirect  ``kern_loop_late``
+       with a target of 0. The predecode redirect at                   behind the p2 end keeps the p2 prediction,
+       every later fetch of the block dropped the p2                   in the FTQ in the block's p2 cycle and in
+       direction of the loop back edge before it, 33                   the aligner when the block is fetched later
+       mispredictions per thousand
+CR-33  CNT_DISPATCHED, CNT_RGN_CLOSE and CNT_RGN_DIV     Counter       The three events are gated with the flush,   ``unit_csr_evt``, ``csr_counts``,
+       counted handshakes in flush cycles, in which                    and swaps count in CNT_MIS_RET               ``csr_counts_bursty`` and the counter model
+       nothing transfers, and a mispredicted swap                                                                   of every run
+       counted in no misprediction counter
+CR-34  The port budgets of ``make budgets`` gave each    Layout        The routed units are timed together with     ``make pnr-block`` (the synthesis datasheet,
+       side of a net between units the whole slack of                  their parasitics under the block             section Assembled timing)
+       the block, so two signed-off units could                        constraints at WC and BC
+       together use more than a cycle. The paths
+       between units, the port loads and the reset tree
+       were never timed
 =====  ================================================  ============  ===========================================  =============================================
 
 Micro-op cache review
