@@ -117,8 +117,8 @@ latency of each corner from that corner's tree and writes the values used to
 Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
 the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
 an early port clock that neither corner has (section 4.3), and only the final report checked each
-corner with its own tree. Of the layouts in section 4.1, only that of ``lv_ftq`` was run with a
-mode for each corner.
+corner with its own tree. Of the layouts in section 4.1, those of ``lv_ftq``, ``lv_icache``,
+``lv_pred``, ``lv_csr`` and ``lv_csr_evt`` were run with a mode for each corner.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -192,13 +192,14 @@ Results
 -------
 
 Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size on the current RTL. The rows of ``lv_ftq``, ``lv_pred`` and ``lv_csr`` come from layouts
-with a mode for each corner (section 2.2), run by ``make pnr UNIT=<module>`` with ``NUM_CORES``
-and ``SYN_THREADS`` of 4 for ``lv_ftq``, 3 for ``lv_pred`` and 2 for ``lv_csr``. ``lv_pred`` and
-``lv_csr`` were laid out again because their RTL changed. The other eleven rows are the sign-off
-figures of earlier layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose layout steps timed
-both corners in one mode. The RTL of these units has not changed since, and they were not laid
-out again. The results
+size. The rows of ``lv_ftq``, ``lv_icache``, ``lv_pred`` and ``lv_csr_evt`` come from layouts of
+the current RTL with a mode for each corner (section 2.2), run by
+``make pnr UNIT=<module> NUM_CORES=2 SYN_THREADS=2``. The row of ``lv_csr`` comes from an earlier
+layout with a mode for each corner and ``NUM_CORES`` and ``SYN_THREADS`` of 2, and its RTL has
+not changed since. The row of ``lv_align`` comes from a layout of its RTL before the current
+change, which has not been laid out. The other eight rows are the sign-off figures of earlier
+layouts by ``make pnr UNIT=<module> NUM_CORES=2``, whose layout steps timed both corners in one
+mode. The RTL of these units has not changed since, and they were not laid out again. The results
 are given in the following table. Cells are those of the unit synthesis and of the layout (taps
 and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
@@ -211,31 +212,35 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_dec``      15,776     22,226   Yes     0    +183.6 / 0     +61.0    +441.8 / 0   +17.3    Proved       Yes
 ``lv_bpd``      175,757    210,382  Yes     0    +2.0 / 0       +45.9    +378.4 / 0   +9.1     Proved       Yes
 ``lv_btb``      75,545     104,157  Yes     0    +142.1 / 0     +59.4    +331.7 / 0   +15.9    Proved       Yes
-``lv_ftq``      103,087    125,677  Yes     0    +72.8 / 0      +10.9    +226.8 / 0   +10.1    Proved       Yes
-``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
+``lv_ftq``      106,101    128,991  Yes     0    +83.4 / 0      +4.4     +229.9 / 0   +9.0     Proved       Yes
+``lv_icache``   235,099    265,263  Yes     0    +191.4 / 0     +46.4    +310.0 / 0   +16.3    Proved       Yes
 ``lv_itlb``     31,369     35,083   Yes     0    +277.3 / 0     +56.2    +778.6 / 0   +15.0    Proved       Yes
 ``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
-``lv_pred``     69,129     79,768   Yes     0    +254.3 / 0     +28.5    +399.2 / 0   +9.2     Proved       Yes
+``lv_pred``     69,683     80,134   Yes     0    +253.5 / 0     +23.6    +402.2 / 0   +9.8     Proved       Yes
 ``lv_crit``     9,657      11,096   Yes     0    +848.3 / 0     +60.7    +985.7 / 0   +17.2    Proved       Yes
 ``lv_conv``     8,219      11,838   Yes     0    +285.4 / 0     +63.4    +801.7 / 0   +19.0    Proved       Yes
 ``lv_thr``      2,118      2,323    Yes     0    +1117.9 / 0    +60.8    +1273.3 / 0  +19.5    Proved       Yes
 ``lv_csr``      10,365     11,517   Yes     0    +751.7 / 0     +15.6    +779.0 / 0   +20.8    Proved       Yes
-``lv_csr_evt``  717        847      Yes     0    +730.6 / 0     +43.1    +768.0 / 0   +29.2    Proved       Yes
+``lv_csr_evt``  675        803      Yes     0    +725.9 / 0     +25.4    +768.8 / 0   +26.1    Proved       Yes
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-Every unit is signed off, eleven of them under the earlier layout settings. The layout of
-``lv_ftq`` took 90 s of synthesis (192 CPU-seconds), 563 s of layout (1,439 CPU-seconds) and 78 s
-of equivalence check (167 CPU-seconds), with a peak of 3.0 GB. That of ``lv_pred`` took 52 s,
-490 s and 65 s of wall time with a peak of 2.1 GB, and that of ``lv_csr`` 8 s, 128 s and 6 s, on
-a machine shared with other work. As a check of the flow,
-``lv_csr_evt`` was also laid out again with a mode for each corner. It was signed off with 846
-cells, setup slack of +729.0 at WC and +767.4 at BC, and hold slack of +27.2 at WC and +27.6 at
-BC. Its row keeps the earlier figures. On the earlier layout of ``lv_csr_evt`` the final report
-gave the same paths and slacks with a mode for each corner as with one mode for both.
+Every row is a sign-off, nine of them under the earlier layout settings. The run times of the
+layouts of the current RTL are given in the following table, in wall seconds on a machine shared
+with other work, with the CPU time and the peak memory of the whole run. The layout of ``lv_csr``
+took 8 s of synthesis, 128 s of layout and 6 s of equivalence check.
 
-The equivalence checks of the table were run on the current RTL. The check of ``lv_bpd`` is the
-longest, 1,607 s on two threads, because the next state of its folded histories is an XOR of up
-to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
+==============  =========  ======  ===========  ===========  ========
+Unit            Synthesis  Layout  Equivalence  CPU-seconds  Peak MB
+==============  =========  ======  ===========  ===========  ========
+``lv_ftq``      67         492     62           864          3,098
+``lv_icache``   42         731     117          1,543        5,827
+``lv_pred``     35         301     53           504          2,048
+``lv_csr_evt``  1          60      2            44           382
+==============  =========  ======  ===========  ===========  ========
+
+Each equivalence check of the table was run on the RTL of its layout. The check of ``lv_bpd`` is
+the longest, 1,607 s on two threads, because the next state of its folded histories is an XOR of
+up to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
 checker's stages (``tools/README.rst``, Equivalence check).
 
 The BTB places its macros in columns with a channel kept clear of cells in front of each pin edge
@@ -255,16 +260,16 @@ Unit            Start                           End                             
 ``lv_dec``      ``lv_insn_de_q[66]``            ``lv_shadow_ckpt_q[0]``                       +183.6
 ``lv_bpd``      ``lv_hist_fix_valid`` (port)    ``u_hist.lv_spec_fold_q[187]``                +2.0
 ``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[25][24]``                   +142.1
-``lv_ftq``      ``lv_pd_target_f2[59]`` (port)  ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8
-``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
+``lv_ftq``      ``lv_pd_valid_f2`` (port)       ``u_core.u_store.u_tail.lv_rest_sel_q``       +83.4
+``lv_icache``   ``lv_pf_valid`` (port)          ``lv_tlb_req_valid_f0`` (port)                +191.4
 ``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_ppn_q[38]``                         +277.3
 ``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
-``lv_pred``     ``lv_blk_end_p2[0]`` (port)     ``u_rgn.lv_open_q``                           +254.3
+``lv_pred``     ``lv_blk_final_p2`` (port)      ``lv_pred_force_p2[1]`` (port)                +253.5
 ``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[8]``                           +848.3
 ``lv_conv``     ``lv_cand_pc_q[1]``             ``lv_conv_wr_reconv[63]``                     +285.4
 ``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1117.9
 ``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +751.7
-``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +730.6
+``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +725.9
 ==============  ==============================  ============================================  =======
 
 Misses
@@ -279,25 +284,26 @@ The layout steps of those runs timed both corners in one mode, and the early lat
 clock at WC lay about 95 ps before the earliest arrival of the WC tree (128.4 against 222.9 in
 ``6_port_clock.rpt``).
 
-The fourth layout, with a mode for each corner, meets setup at WC by +72.8 with no failing
-endpoint. It has 125,677 cells against 153,996 in the third, 5,200 of them hold buffers. The
-paths from the same inputs still carry hold buffers. Their number and delay on the path with the
-least setup slack at WC from each input are given in the following table. The delay is that of
-the hold buffers and of the wires into them, at WC.
+The fourth layout, the first with a mode for each corner, met setup at WC by +72.8 with 125,677
+cells against 153,996 in the third. The layout of the current RTL meets it by +83.4 with no
+failing endpoint and has 128,991 cells, 3,946 of them hold buffers. The paths from the same
+inputs still carry hold buffers. Their number and delay on the path with the least setup slack at
+WC from each input are given in the following table. The delay is that of the hold buffers and of
+the wires into them, at WC.
 
 ==========================  ============================================  ========  =======  ==========
 Start                       End                                           WC setup  Hold     Hold delay
                                                                           slack     buffers
 ==========================  ============================================  ========  =======  ==========
-``lv_pd_target_f2[59]``     ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8     4        134.2
-``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[448]``  +124.9    2        67.2
+``lv_pd_target_f2[23]``     ``u_core.u_front.u_pred.lv_pc_q[23]``         +271.2    0        0
+``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[425]``  +149.9    2        56.7
 ==========================  ============================================  ========  =======  ==========
 
 Over the four paths with the least setup slack from each input, those from ``lv_pd_target_f2``
-carry three to five hold buffers (106.5 to 168.0) and those from ``lv_r2_ckpt_valid`` one or two
-(29.4 to 67.2). On the worst path three of the four sit between the last gate and the register,
-where they may serve a shorter path into the same register. Which path needs them was not
-examined.
+carry no hold buffer or one (up to 31.0) and those from ``lv_r2_ckpt_valid`` none to three (up to
+97.8). On the worst path from ``lv_r2_ckpt_valid`` both sit between the last gate and the
+register, where they may serve a shorter path into the same register. Which path needs them was
+not examined.
 
 An RTL change of the two input paths was also laid out with a mode for each corner. It took the
 rename checkpoint valid through a register before the snapshot write and moved the predecode
@@ -358,9 +364,10 @@ The items below were not done on the current RTL.
 * The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
   its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
   budget. Their events are held at zero in the block until the micro-op cache is built.
-* The eleven units other than ``lv_ftq``, ``lv_pred`` and ``lv_csr`` were not laid out again
-  with a mode for each corner, so their rows in section 4.1 come from layout steps that timed
-  both corners in one mode (section 2.2). Only ``lv_csr_evt`` was laid out again, as a check of
-  the flow.
+* The nine units other than ``lv_ftq``, ``lv_icache``, ``lv_pred``, ``lv_csr`` and
+  ``lv_csr_evt`` were not laid out again with a mode for each corner, so their rows in section
+  4.1 come from layout steps that timed both corners in one mode (section 2.2).
+* ``lv_align`` was not laid out on the current RTL, and its row in section 4.1 comes from the RTL
+  before its current change.
 * The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them
   (section 4.3).
