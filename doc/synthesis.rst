@@ -120,8 +120,7 @@ latency of each corner from that corner's tree and writes the values used to
 Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
 the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
 an early port clock that neither corner has (section 4.3), and only the final report checked each
-corner with its own tree. Of the layouts in section 4.1, those of ``lv_icache`` and ``lv_align``
-were run in that way.
+corner with its own tree. Every layout of section 4.1 was run with a mode for each corner.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -195,11 +194,8 @@ Results
 -------
 
 Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size. Every row but those of ``lv_icache`` and ``lv_align`` comes from a layout with a mode for
-each corner (section 2.2), run by ``make pnr UNIT=<module>`` with ``NUM_CORES`` and
-``SYN_THREADS`` of 4 for ``lv_ftq`` and of 2 for the other units. The rows of ``lv_icache`` and
-``lv_align`` are the sign-off figures of earlier layouts by ``make pnr UNIT=<module>
-NUM_CORES=2``, whose layout steps timed both corners in one mode. The results are given in the
+size on the current RTL with a mode for each corner (section 2.2), by ``make pnr UNIT=<module>``
+with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The results are given in the
 following table. Cells are those of the unit synthesis and of the layout (taps
 and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
@@ -212,21 +208,19 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_dec``      15,776     21,384   Yes     0    +246.0 / 0     +44.7    +440.6 / 0   +17.6    Proved       Yes
 ``lv_bpd``      175,757    204,618  Yes     0    +156.6 / 0     +22.0    +445.0 / 0   +10.3    Proved       Yes
 ``lv_btb``      75,545     92,529   Yes     0    +227.8 / 0     +20.8    +373.3 / 0   +13.3    Proved       Yes
-``lv_ftq``      103,087    125,677  Yes     0    +72.8 / 0      +10.9    +226.8 / 0   +10.1    Proved       Yes
-``lv_icache``   235,513    271,081  Yes     0    +14.7 / 0      +58.6    +224.5 / 0   +15.9    Proved       Yes
+``lv_ftq``      106,101    128,991  Yes     0    +83.4 / 0      +4.4     +229.9 / 0   +9.0     Proved       Yes
+``lv_icache``   235,099    265,263  Yes     0    +191.4 / 0     +46.4    +310.0 / 0   +16.3    Proved       Yes
 ``lv_itlb``     31,369     33,986   Yes     0    +290.7 / 0     +30.5    +789.4 / 0   +14.8    Proved       Yes
 ``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
-``lv_pred``     69,129     79,768   Yes     0    +254.3 / 0     +28.5    +399.2 / 0   +9.2     Proved       Yes
+``lv_pred``     69,683     80,134   Yes     0    +253.5 / 0     +23.6    +402.2 / 0   +9.8     Proved       Yes
 ``lv_crit``     9,657      10,829   Yes     0    +885.5 / 0     +54.2    +1003.9 / 0  +17.0    Proved       Yes
 ``lv_conv``     8,219      10,398   Yes     0    +280.0 / 0     +31.8    +810.0 / 0   +19.2    Proved       Yes
 ``lv_thr``      2,118      2,303    Yes     0    +1122.0 / 0    +25.4    +1275.4 / 0  +19.5    Proved       Yes
 ``lv_csr``      10,365     11,517   Yes     0    +751.7 / 0     +15.6    +779.0 / 0   +20.8    Proved       Yes
-``lv_csr_evt``  717        846      Yes     0    +729.0 / 0     +27.2    +767.4 / 0   +27.6    Proved       Yes
+``lv_csr_evt``  675        803      Yes     0    +725.9 / 0     +25.4    +768.8 / 0   +26.1    Proved       Yes
 ==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
 
-Every unit is signed off, ``lv_icache`` and ``lv_align`` under the earlier layout settings. On
-the earlier layout of ``lv_csr_evt`` the final report gave the same paths and slacks with a mode
-for each corner as with one mode for both. The wall time of each step and the peak memory of
+Every unit is signed off. The wall time of each step and the peak memory of
 each layout are given in the following table. The runs shared the machine with other work, two
 layouts at a time, and the equivalence checks ran on two threads.
 
@@ -235,20 +229,19 @@ Unit            Synthesis  Layout  Equivalence  Peak
                 s          s       s            MB
 ==============  =========  ======  ===========  =======
 ``lv_bpd``      77         1,190   693          4,536
+``lv_icache``   42         731     117          5,827
 ``lv_btb``      29         796     346          3,108
+``lv_ftq``      67         492     62           3,098
 ``lv_ren``      31         320     55           2,377
-``lv_pred``     24         390     133          2,046
+``lv_pred``     35         301     53           2,048
 ``lv_itlb``     14         120     11           898
 ``lv_dec``      15         95      10           643
 ``lv_conv``     12         63      5            432
 ``lv_crit``     6          70      4            433
 ``lv_csr``      3          66      4            444
 ``lv_thr``      2          39      1            388
-``lv_csr_evt``  1          40      1            382
+``lv_csr_evt``  1          60      2            382
 ==============  =========  ======  ===========  =======
-
-The layout of ``lv_ftq``, on four threads, took 90 s of synthesis, 563 s of layout and 78 s of
-equivalence check, with a peak of 3.0 GB.
 
 The check of ``lv_bpd`` is the longest, because the next state of its folded histories is an XOR
 of up to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
@@ -271,16 +264,16 @@ Unit            Start                           End                             
 ``lv_dec``      ``lv_insn_de_q[162]``           ``u_rgn.lv_div_q``                            +246.0
 ``lv_bpd``      ``lv_hist_shift_p2[1]`` (port)  ``u_hist.lv_spec_ghr_q[1153]``                +156.6
 ``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[29][43]``                   +227.8
-``lv_ftq``      ``lv_pd_target_f2[59]`` (port)  ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8
-``lv_icache``   ``lv_flush_all`` (port)         ``u_f1.lv_second_pc_q[10]``                   +14.7
+``lv_ftq``      ``lv_pd_valid_f2`` (port)       ``u_core.u_store.u_tail.lv_rest_sel_q``       +83.4
+``lv_icache``   ``lv_pf_valid`` (port)          ``lv_tlb_req_valid_f0`` (port)                +191.4
 ``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_flt_q[1]``                          +290.7
 ``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
-``lv_pred``     ``lv_blk_end_p2[0]`` (port)     ``u_rgn.lv_open_q``                           +254.3
+``lv_pred``     ``lv_blk_final_p2`` (port)      ``lv_pred_force_p2[1]`` (port)                +253.5
 ``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[27]``                          +885.5
 ``lv_conv``     ``lv_cand_pc_q[3]``             ``lv_conv_wr_size[1]``                        +280.0
 ``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1122.0
 ``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +751.7
-``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +729.0
+``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +725.9
 ==============  ==============================  ============================================  =======
 
 Misses
@@ -295,25 +288,26 @@ The layout steps of those runs timed both corners in one mode, and the early lat
 clock at WC lay about 95 ps before the earliest arrival of the WC tree (128.4 against 222.9 in
 ``6_port_clock.rpt``).
 
-The fourth layout, with a mode for each corner, meets setup at WC by +72.8 with no failing
-endpoint. It has 125,677 cells against 153,996 in the third, 5,200 of them hold buffers. The
-paths from the same inputs still carry hold buffers. Their number and delay on the path with the
-least setup slack at WC from each input are given in the following table. The delay is that of
-the hold buffers and of the wires into them, at WC.
+The fourth layout, the first with a mode for each corner, met setup at WC by +72.8 with 125,677
+cells against 153,996 in the third. The layout of the current RTL meets it by +83.4 with no
+failing endpoint and has 128,991 cells, 3,946 of them hold buffers. The paths from the same
+inputs still carry hold buffers. Their number and delay on the path with the least setup slack at
+WC from each input are given in the following table. The delay is that of the hold buffers and of
+the wires into them, at WC.
 
 ==========================  ============================================  ========  =======  ==========
 Start                       End                                           WC setup  Hold     Hold delay
                                                                           slack     buffers
 ==========================  ============================================  ========  =======  ==========
-``lv_pd_target_f2[59]``     ``u_core.u_front.u_pred.lv_pc_q[59]``         +72.8     4        134.2
-``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[448]``  +124.9    2        67.2
+``lv_pd_target_f2[23]``     ``u_core.u_front.u_pred.lv_pc_q[23]``         +271.2    0        0
+``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[425]``  +149.9    2        56.7
 ==========================  ============================================  ========  =======  ==========
 
 Over the four paths with the least setup slack from each input, those from ``lv_pd_target_f2``
-carry three to five hold buffers (106.5 to 168.0) and those from ``lv_r2_ckpt_valid`` one or two
-(29.4 to 67.2). On the worst path three of the four sit between the last gate and the register,
-where they may serve a shorter path into the same register. Which path needs them was not
-examined.
+carry no hold buffer or one (up to 31.0) and those from ``lv_r2_ckpt_valid`` none to three (up to
+97.8). On the worst path from ``lv_r2_ckpt_valid`` both sit between the last gate and the
+register, where they may serve a shorter path into the same register. Which path needs them was
+not examined.
 
 An RTL change of the two input paths was also laid out with a mode for each corner. It took the
 rename checkpoint valid through a register before the snapshot write and moved the predecode
@@ -500,8 +494,6 @@ The items below were not done on the current RTL.
 * The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
   its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
   budget. Their events are held at zero in the block until the micro-op cache is built.
-* ``lv_icache`` and ``lv_align`` were not laid out again with a mode for each corner, so their
-  rows in section 4.1 come from layout steps that timed both corners in one mode (section 2.2).
 * The assembled timing (section 5) has not read ``lv_ftq``, ``lv_align`` and ``lv_icache``, so
   the paths through them, among them most of the paths between units, are not timed, and it
   fails on reset removal and on hold at the block ports with either clock mode.

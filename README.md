@@ -161,7 +161,7 @@ Closure checks run in `make ci` (figures from its last run):
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
-| `checker-faults` | 13 planted checker faults, each caught by its named assertion |
+| `checker-faults` | 15 planted checker faults, each caught by its named assertion |
 
 ## Documents
 
@@ -187,7 +187,7 @@ top-level tests in the simulator, with the closing line `N passed, N failed`).
 These share one pool of jobs, the longest tests first, and a check that fails is listed above the
 closing count. `.ci/run` installs what these need and calls it. One top-level test runs with
 `make sim TEST=<program>`, `make synth` synthesizes the whole block, `make pnr` lays out the units
-(section Physical design), `make measure-pred` measures the two predication targets,
+(section Physical design), `make measure-pred` runs the two predication targets alone,
 `make measure-bp` sorts the direction mispredictions by branch and cause, and
 `make mutant-proofs` runs the equivalence proofs of the mutants.
 
@@ -261,7 +261,7 @@ authors.
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
-| Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated, and a taken straddling branch in such a block is still cut by predecode. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
+| Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Timing margin | `make synth` meets 2.5 ns with +23.6 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
