@@ -161,17 +161,17 @@ allowance for that.
 Block synthesis
 ===============
 
-``make synth`` on the current RTL gave the figures in the following table. The run took 1,772
-CPU-seconds on four threads, on a machine shared with other work, with a peak of 5.9 GB.
+``make synth`` on the current RTL gave the figures in the following table. The run took 861
+CPU-seconds on four threads, on a machine shared with other work, with a peak of 6.2 GB.
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Worst setup slack              +23.6
-Slack before buffering         -634.5
-Cells                          941,719
-Registers                      169,962
-Area                           240,358.1
+Worst setup slack              +15.0
+Slack before buffering         -747.4
+Cells                          943,960
+Registers                      170,044
+Area                           240,688.4
 =============================  ============
 
 The slack before buffering is set by the high-fanout nets that synthesis leaves for placement to
@@ -181,10 +181,10 @@ with the least slack are given in the following table.
 =================================================  ================================================  =====
 Start                                              End                                               Slack
 =================================================  ================================================  =====
-``u_align/u_ib.lv_rd_ptr_ib`` (buffer read index)  ``u_dec/u_rgn.lv_gfall_q`` (guard fall-through)   +23.6
-``u_conv/lv_cand_pc_q`` (candidate PC)             ``u_conv/lv_reconv_q`` (reconvergence PC)         +23.7
-``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +27.7
-``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_ppn_q``                          +38.8
+``lv_bred_valid`` (port, 40% input budget)         ``u_bpd/u_loop.lv_loop_spec_q`` (loop counts)     +15.0
+``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +17.7
+``u_conv/lv_cand_pc_q`` (candidate PC)             ``u_conv/lv_conv_wr_size`` (body-size code)       +18.5
+``lv_bred_valid`` (port, 40% input budget)         ``u_ftq/u_core.u_store.u_fix.lv_sn_fwd_q``        +34.6
 =================================================  ================================================  =====
 
 Unit layouts

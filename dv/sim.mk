@@ -181,11 +181,16 @@ sweep_value  = $(word 2,$(subst :, ,$(1)))
 SWEEP_POINTS := $(foreach p,$(SWEEP_PARAM_POINTS) $(SWEEP_ARG_POINTS),$(call sweep_name,$(p)))
 SWEEP_TESTS  := $(foreach p,$(SWEEP_POINTS),$(addprefix sweep_$(p)_,$(SWEEP_PROGS)))
 
+# With five tagged components prand_1 opens no region, so that point also runs
+# prand_2, which does
+SWEEP_PROGS_tage5 := prand_2
+SWEEP_TESTS  += $(addprefix sweep_tage5_,$(SWEEP_PROGS_tage5))
+
 # A sweep point that opened no region fails
 REQUIRE_REGIONS := $(PYTHON) $(ROOT)/dv/scripts/require_regions.py
 $(foreach t,$(SWEEP_TESTS) $(SWEEP_SHIPPED),$(eval TEST_POST_$(t) := $(REQUIRE_REGIONS)))
 
-$(foreach p,$(SWEEP_PARAM_POINTS),$(foreach t,$(SWEEP_PROGS),\
+$(foreach p,$(SWEEP_PARAM_POINTS),$(foreach t,$(SWEEP_PROGS) $(SWEEP_PROGS_$(call sweep_name,$(p))),\
     $(eval TEST_PROG_sweep_$(call sweep_name,$(p))_$(t) := $(t)) \
     $(eval TEST_SEED_sweep_$(call sweep_name,$(p))_$(t) := $(call test_seed,$(t))) \
     $(eval TEST_ARGS_sweep_$(call sweep_name,$(p))_$(t) := $(SWEEP_ENABLE)) \
@@ -202,10 +207,6 @@ EPOCH_LONG_PASSES := 10
 EPOCH_LONG_SCALE  := 4
 TEST_PROG_sweep_epoch64k_kern_hammock := kern_hammock_long
 TEST_PROG_sweep_epoch64k_prand_1      := prand_1_x$(EPOCH_LONG_SCALE)
-
-# With five tagged components the plain prand_1 ends before any entry gets the
-# confidence to open a region, so that point runs the longer build as well
-TEST_PROG_sweep_tage5_prand_1         := prand_1_x$(EPOCH_LONG_SCALE)
 
 $(PROGS_DIR)/kern_hammock_long.elf: $(CASES_DIR)/kern_hammock.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)

@@ -199,7 +199,7 @@ the shipped one writes `+ctl_pred_en=1` and its own setting after reset.
 |---|---|---|
 | `crit32`, `crit256` | Parameter CRIT_N = 32, 256 | `kern_hammock`, `prand_1` |
 | `tage2` | Parameter TAGE_NUM = 2 | `kern_hammock`, `prand_1` |
-| `tage5` | Parameter TAGE_NUM = 5 | `kern_hammock`, `prand_1_x4` (the longer build, because the plain run ends before any entry is confident enough to open a region) |
+| `tage5` | Parameter TAGE_NUM = 5 | `kern_hammock`, `prand_1`, `prand_2` (`prand_1` opens no region at this point and is a known failure) |
 | `body8`, `body20` | `+ctl_body_max` = 8, 20 | `kern_hammock`, `prand_1` |
 | `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
 | `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
