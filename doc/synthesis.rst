@@ -211,7 +211,7 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setu
 ``lv_ftq``      106,101    128,991  Yes     0    +83.4 / 0      +4.4     +229.9 / 0   +9.0     Proved       Yes
 ``lv_icache``   235,099    265,263  Yes     0    +191.4 / 0     +46.4    +310.0 / 0   +16.3    Proved       Yes
 ``lv_itlb``     31,369     33,986   Yes     0    +290.7 / 0     +30.5    +789.4 / 0   +14.8    Proved       Yes
-``lv_align``    107,731    135,048  Yes     0    +55.0 / 0      +56.1    +243.0 / 0   +15.0    Proved       Yes
+``lv_align``    106,568    133,850  Yes     0    +64.5 / 0      +42.3    +248.2 / 0   +15.2    Proved       Yes
 ``lv_pred``     69,683     80,134   Yes     0    +253.5 / 0     +23.6    +402.2 / 0   +9.8     Proved       Yes
 ``lv_crit``     9,657      10,829   Yes     0    +885.5 / 0     +54.2    +1003.9 / 0  +17.0    Proved       Yes
 ``lv_conv``     8,219      10,398   Yes     0    +280.0 / 0     +31.8    +810.0 / 0   +19.2    Proved       Yes
@@ -232,6 +232,7 @@ Unit            Synthesis  Layout  Equivalence  Peak
 ``lv_icache``   42         731     117          5,827
 ``lv_btb``      29         796     346          3,108
 ``lv_ftq``      67         492     62           3,098
+``lv_align``    84         495     384          3,222
 ``lv_ren``      31         320     55           2,377
 ``lv_pred``     35         301     53           2,048
 ``lv_itlb``     14         120     11           898
@@ -267,7 +268,7 @@ Unit            Start                           End                             
 ``lv_ftq``      ``lv_pd_valid_f2`` (port)       ``u_core.u_store.u_tail.lv_rest_sel_q``       +83.4
 ``lv_icache``   ``lv_pf_valid`` (port)          ``lv_tlb_req_valid_f0`` (port)                +191.4
 ``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_flt_q[1]``                          +290.7
-``lv_align``    ``lv_flush_mask[25]`` (port)    ``lv_valid_f2``                               +55.0
+``lv_align``    ``lv_data_f2[91]``              ``lv_pd_idx_f2[0]`` (port)                    +64.5
 ``lv_pred``     ``lv_blk_final_p2`` (port)      ``lv_pred_force_p2[1]`` (port)                +253.5
 ``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[27]``                          +885.5
 ``lv_conv``     ``lv_cand_pc_q[3]``             ``lv_conv_wr_size[1]``                        +280.0
@@ -347,10 +348,11 @@ the units, as given in the following table.
 ===============  ===============================================================================
 ``BLOCK_CLOCK``  Clock at the units
 ===============  ===============================================================================
-``direct``       The port drives the clock pin of every unit with no wire and no buffer, so two
-                 units differ by the insertion delays of their own trees. This is the default
 ``balanced``     The clock root of each unit is delayed so that its latest register clock meets
-                 the latest of the block, as a block clock tree that balances the units would
+                 the latest of the block, as a block clock tree that balances the units would.
+                 This is the default
+``direct``       The port drives the clock pin of every unit with no wire and no buffer, so two
+                 units differ by the insertion delays of their own trees
 ===============  ===============================================================================
 
 The report of each corner (``build/pnr/lv_fe_top/<mode>/<corner>.rpt``) holds the sections
@@ -375,8 +377,7 @@ Section                            Content
 ``syn/pnr_report.py`` reads both reports and prints the figures and the worst crossing paths,
 each with the delay in each unit. ``make pnr-block`` fails when a unit has no layout or
 parasitics, when a driver with a load inside a unit layout has no parasitics, when a section is
-missing or a line of it cannot be read, and when any slack is negative. With eleven units of
-569,000 cells a corner took 20 to 25 s on two threads, with a peak of 2.0 GB.
+missing or a line of it cannot be read, and when any slack is negative.
 
 Limits
 ------
@@ -394,52 +395,66 @@ both corners. The block ports carry no load and no driving cell.
 Results
 -------
 
-``lv_ftq``, ``lv_align`` and ``lv_icache`` have no layout of their current RTL and were read as
-ports alone, so the paths through them are not timed, and ``make pnr-block`` fails on them. The
-other eleven units were timed from the layouts of section 4.1. The results are given in the
+All fourteen units were timed from the layouts of section 4.1, of 1.13 million cells in all. A
+corner took 60 to 80 s on two threads, with a peak of 3.8 GB. The results are given in the
 following table.
 
-========  ======  ===========  ==================  ========  ========  ========  ========
-Clock     Corner  Setup        Hold                Recovery  Removal   Crossing  Crossing
-                  WNS / TNS    WNS / TNS                               setup     hold
-========  ======  ===========  ==================  ========  ========  ========  ========
-direct    WC      +132.1 / 0   -131.0 / -314,501   +356.5    -131.0    +187.1    -15.4
-direct    BC      +797.3 / 0   -68.2 / -144,814    +882.3    -68.2     +850.8    +1.1
-balanced  WC      +182.0 / 0   -47.0 / -4,944      +527.2    -47.0     +300.4    +25.0
-balanced  BC      +877.7 / 0   -14.3 / -1,223      +969.1    -14.3     +994.6    +18.4
-========  ======  ===========  ==================  ========  ========  ========  ========
+========  ======  =======================  =====================  ========  ========
+Clock     Corner  Setup                    Hold                   Recovery  Removal
+                  WNS / TNS                WNS / TNS
+========  ======  =======================  =====================  ========  ========
+balanced  WC      -645.0 / -1,037,188.1    -56.8 / -6,654.3       +400.4    -56.8
+balanced  BC      +636.4 / 0               -22.7 / -2,214.5       +945.9    -22.7
+direct    WC      -764.6 / -1,354,198.3    -312.0 / -1,708,903.2  +367.4    -155.4
+direct    BC      +515.7 / 0               -167.1 / -951,425.5    +910.9    -72.0
+========  ======  =======================  =====================  ========  ========
 
-With direct clocks the unit trees reach their registers from 34.1 (``lv_csr_evt``) to 405.0
-(``lv_btb``) at WC and from 19.9 to 225.0 at BC. Removal fails at WC in every unit but
-``lv_csr_evt``, whose tree sets the earliest arrival, the worst in ``lv_btb``. Hold fails from
-the block inputs into ``lv_ren``, ``lv_itlb``, ``lv_csr``, ``lv_pred`` and ``lv_dec``, whose
-trees are later than the earliest arrival, and at the block outputs, whose hold time follows the
-latest arrival. The crossing paths that fail hold at WC run from block inputs through
-``lv_csr_evt`` into ``lv_csr``, whose trees differ by about 110.
+The assembled block does not meet 2.5 ns at WC. With balanced clocks 8,984 endpoints fail setup,
+every one of them on a path that leaves one unit and ends in another or returns to the first. The
+port budgets let each unit spend the slack of the whole block on such a path, and a path through
+three units was budgeted as two crossings, so the units together spend up to 645 more than the
+cycle. Within each unit every path meets, as section 4.1 gives. The worst path into each unit that
+fails at WC with balanced clocks is given in the following table, with the delay spent in each
+unit. The unit delay of the start includes its clock-to-output time, and the hold buffers that
+the unit layouts placed on their outputs against the minimum port delays are counted in the
+driving unit.
 
-With balanced clocks every path from one unit into another meets setup and hold at both corners.
-Removal still fails in ``lv_csr_evt``, ``lv_crit``, ``lv_thr`` and ``lv_itlb``, and hold fails from
-the block inputs into ``lv_csr``, ``lv_itlb`` and ``lv_csr_evt``. These units clock their
-registers 60 to 80 later than the earliest register of the block (in ``lv_ren``), from which
-``rst_n`` and the block inputs may change.
+==============  =============================================  ==================================  ======  ==========================
+Into            Start                                          End                                 Slack   Delay
+==============  =============================================  ==================================  ======  ==========================
+``lv_dec``      ``u_align/u_ib.lv_rd_ptr_ib``                  ``u_dec/u_rgn.lv_desc_type1_q``     -645.0  1,161.4 in ``lv_align``,
+                                                                                                           876.8 in ``lv_pred``,
+                                                                                                           1,029.5 in ``lv_dec``
+``lv_ftq``      ``u_ftq/u_core.u_front.u_pred.lv_pc_q``        ``u_ftq/u_core.u_store.u_tail.``    -501.2  1,713.3 in ``lv_ftq``,
+                                                               ``lv_rest1_pc_q``                           1,202.4 in ``lv_btb``
+``lv_align``    ``u_ftq/u_core.u_front.u_pred.lv_tgts_p2``     ``u_align/lv_prev_valid_q``         -434.2  1,583.9 in ``lv_ftq``,
+                                                                                                           886.5 in ``lv_pred``,
+                                                                                                           379.1 in ``lv_align``
+``lv_bpd``      ``u_ftq/u_core.u_store.u_fix.lv_fix_res_q``    ``u_bpd/u_hist.lv_spec_fold_q``     -295.0  817.5 in ``lv_ftq``,
+                                                                                                           1,906.5 in ``lv_bpd``
+``lv_ren``      ``lv_res_valid`` (port, 1000)                  ``u_ftq/u_core.u_store.u_fix.``     -275.0  280.4 in ``lv_ren``,
+                                                               ``lv_sn_fields_q``                          1,419.5 in ``lv_ftq``
+``lv_icache``   ``u_ftq/u_core.u_front.u_pred.lv_tgts_p2``     ``u_icache/u_f1.lv_flush_mask_q``   -168.1  1,583.9 in ``lv_ftq``,
+                                                                                                           886.5 in ``lv_pred``,
+                                                                                                           106.2 in ``lv_icache``
+``lv_itlb``     ``u_ftq/u_tq.u_cq.lv_cq_rd_q``                 ``u_itlb/lv_resp_flt_q``            -114.7  1,166.1 in ``lv_ftq``,
+                                                                                                           417.6 in ``lv_icache``,
+                                                                                                           977.4 in ``lv_itlb``
+==============  =============================================  ==================================  ======  ==========================
 
-The crossing paths with the least slack at WC are given in the following table, with the delay in
-each unit.
+The paths into ``lv_conv``, ``lv_crit``, ``lv_csr``, ``lv_csr_evt`` and ``lv_thr`` meet setup at
+WC, the least by +376.4 into ``lv_conv``. At BC every setup path meets. These failures are fixed
+in the RTL, by registers at the unit boundaries of the paths above or by moving logic of the
+three-unit paths into one unit, and the port budgets derived again from that block. Neither was
+done, and the known-issues list of the README carries the miss.
 
-========  =====  ============================================  ==================================  ======  ========================
-Clock     Check  Start                                         End                                 Slack   Delay
-========  =====  ============================================  ==================================  ======  ========================
-direct    setup  ``u_ren/u_map.u_int_fl.lv_head_q[0]``         ``u_dec/u_rgn.lv_gpred_q[52]``      +187.1  1,403.6 in ``lv_ren``,
-                                                                                                           716.2 in ``lv_dec``
-direct    hold   ``lv_bred_valid`` (port)                      ``u_csr/lv_csr_inc_q[42]``          -15.4   58.4 in ``lv_csr_evt``,
-                                                                                                           36.6 in ``lv_csr``
-direct    hold   ``u_thr/lv_thr_allow[23]``                    ``u_pred/u_match.lv_ok_p2[23]``     +47.9   124.6 in ``lv_thr``,
-                                                                                                           94.2 in ``lv_pred``
-balanced  setup  ``u_ren/u_map.u_int_fl.lv_head_q[0]``         ``u_dec/u_rgn.lv_gpred_q[52]``      +300.4  1,403.6 in ``lv_ren``,
-                                                                                                           716.2 in ``lv_dec``
-balanced  hold   ``u_pred/u_table.lv_pred_new_entry[4]``       ``u_thr/lv_thr_new_entry_q[4]``     +112.2  124.7 in ``lv_pred``,
-                                                                                                           65.3 in ``lv_thr``
-========  =====  ============================================  ==================================  ======  ========================
+With balanced clocks, hold and removal fail only from the block ports: ``rst_n`` into
+``lv_csr_evt``, ``lv_crit``, ``lv_thr`` and ``lv_itlb``, and data inputs into ``lv_csr``,
+``lv_itlb`` and ``lv_csr_evt``, 311 endpoints at WC. These units clock their registers 60 to 80
+later than the earliest register of the block, from which the port clock ``clk_io`` starts. Every
+hold path from one unit into another meets. With direct clocks the unit trees differ by up to
+435 at WC, and hold also fails between units. A block clock tree and hold repair on the nets from
+the block ports, which a layout of the whole block would provide, are not part of the unit flow.
 
 Netlist checks
 ==============
@@ -494,9 +509,11 @@ The items below were not done on the current RTL.
 * The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
   its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
   budget. Their events are held at zero in the block until the micro-op cache is built.
-* The assembled timing (section 5) has not read ``lv_ftq``, ``lv_align`` and ``lv_icache``, so
-  the paths through them, among them most of the paths between units, are not timed, and it
-  fails on reset removal and on hold at the block ports with either clock mode.
+* The port budgets were not derived again for the RTL of section 4.1. The FTQ output
+  ``lv_pd_keep_q`` into ``lv_pred`` has no row in ``syn/budgets.tsv`` and takes the block budget
+  in both units.
+* The paths between units that fail in the assembled timing (section 5.3) were not fixed in the
+  RTL, and the block does not meet 2.5 ns at WC when its unit layouts are joined.
 * The block has no floorplan and no clock tree, so the wires between units and from the block
   ports to the units are not timed (section 5.2).
 * The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them

@@ -144,7 +144,7 @@ budget-early:
 BLOCK_DIR      = $(PNR_BUILD)/lv_fe_top
 BLOCK_CORNERS  = WC BC
 BLOCK_PATHS   ?= 3
-BLOCK_CLOCK   ?= direct
+BLOCK_CLOCK   ?= balanced
 BLOCK_OUT      = $(BLOCK_DIR)/$(BLOCK_CLOCK)
 BLOCK_LIBS_WC  = $(SS_LIBS)
 BLOCK_LIBS_BC  = $(FF_LIBS)
