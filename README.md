@@ -73,8 +73,10 @@ Spike.
 
 This is release 1.0. Every unit of the shipped build runs in the top-level regression against
 Spike, the four target figures of the specification are met in simulation (section Measured
-results), and all fourteen units are laid out at full size and signed off (section Physical
-design). No item of the known-issues list is a data corruption or a hang.
+results), and all fourteen units are laid out at full size on the current RTL and signed off
+(section Physical design). Timed together under the block constraints, the unit layouts miss
+2.5 ns at WC on paths between units, which the known-issues list carries. No item of that list
+is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
 shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
@@ -187,7 +189,7 @@ top-level tests in the simulator, with the closing line `N passed, N failed`).
 These share one pool of jobs, the longest tests first, and a check that fails is listed above the
 closing count. `.ci/run` installs what these need and calls it. One top-level test runs with
 `make sim TEST=<program>`, `make synth` synthesizes the whole block, `make pnr` lays out the units
-(section Physical design), `make measure-pred` runs the two predication targets alone,
+and `make pnr-block` times their layouts together (section Physical design), `make measure-pred` runs the two predication targets alone,
 `make measure-bp` sorts the direction mispredictions by branch and cause, and
 `make mutant-proofs` runs the equivalence proofs of the mutants.
 
@@ -217,32 +219,49 @@ signed off when every net is routed, the router reports no DRC violation, setup 
 are not negative at both corners and the routed netlist is proved equal to its RTL. The flow,
 constraints, paths and misses are given in `doc/synthesis.rst`.
 
-`make synth` of the current RTL gave 941,719 cells, 169,962 registers and 240,358 square microns,
-and met 2.5 ns at the slow corner with +23.6 ps by the synthesis layout estimate.
+The unit layouts are also timed together by `make pnr-block`, at WC and BC with the parasitics of
+every unit under the block constraints, so that the paths between units, the loads on the unit
+ports and the reset tree from the block port are timed. This was done in place of splitting the
+slack of each net between its two port budgets. The block has no floorplan, so the wires between
+units are not timed, and a delay at the clock root of each unit stands in for a block clock tree
+(`doc/synthesis.rst`, Assembled timing).
+
+`make synth` of the current RTL gave 943,960 cells, 170,044 registers and 240,688 square microns,
+and met 2.5 ns at the slow corner with +15.0 ps by the synthesis layout estimate.
 
 The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
-size on the current RTL with the derived port delays, and each corner is checked with the port
-clock of its own tree. The layout steps of `lv_ftq`, `lv_pred` and `lv_csr` time each corner in
-a mode of its own, so that hold repair also works against the port clock of its corner. The other
-eleven units keep the sign-off of earlier layouts, whose steps timed both corners in one mode, and
-their RTL has not changed since (`doc/synthesis.rst`, Unit layouts).
+size on the current RTL with the derived port delays, and its layout steps time each corner in a
+mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, Unit layouts).
 
 | Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
 |---|---|---|---|---|---|---|
-| `lv_ren` | 127,533 | yes, 0 | +150.6 / +51.4 | +307.6 / +12.5 | proved | yes |
-| `lv_dec` | 22,226 | yes, 0 | +183.6 / +61.0 | +441.8 / +17.3 | proved | yes |
-| `lv_bpd` | 210,382 | yes, 0 | +2.0 / +45.9 | +378.4 / +9.1 | proved | yes |
-| `lv_btb` | 104,157 | yes, 0 | +142.1 / +59.4 | +331.7 / +15.9 | proved | yes |
-| `lv_ftq` | 125,677 | yes, 0 | +72.8 / +10.9 | +226.8 / +10.1 | proved | yes |
-| `lv_icache` | 271,081 | yes, 0 | +14.7 / +58.6 | +224.5 / +15.9 | proved | yes |
-| `lv_itlb` | 35,083 | yes, 0 | +277.3 / +56.2 | +778.6 / +15.0 | proved | yes |
-| `lv_align` | 135,048 | yes, 0 | +55.0 / +56.1 | +243.0 / +15.0 | proved | yes |
-| `lv_pred` | 79,768 | yes, 0 | +254.3 / +28.5 | +399.2 / +9.2 | proved | yes |
-| `lv_crit` | 11,096 | yes, 0 | +848.3 / +60.7 | +985.7 / +17.2 | proved | yes |
-| `lv_conv` | 11,838 | yes, 0 | +285.4 / +63.4 | +801.7 / +19.0 | proved | yes |
-| `lv_thr` | 2,323 | yes, 0 | +1117.9 / +60.8 | +1273.3 / +19.5 | proved | yes |
+| `lv_ren` | 100,927 | yes, 0 | +259.8 / +15.2 | +363.6 / +10.5 | proved | yes |
+| `lv_dec` | 21,384 | yes, 0 | +246.0 / +44.7 | +440.6 / +17.6 | proved | yes |
+| `lv_bpd` | 204,618 | yes, 0 | +156.6 / +22.0 | +445.0 / +10.3 | proved | yes |
+| `lv_btb` | 92,529 | yes, 0 | +227.8 / +20.8 | +373.3 / +13.3 | proved | yes |
+| `lv_ftq` | 128,991 | yes, 0 | +83.4 / +4.4 | +229.9 / +9.0 | proved | yes |
+| `lv_icache` | 265,263 | yes, 0 | +191.4 / +46.4 | +310.0 / +16.3 | proved | yes |
+| `lv_itlb` | 33,986 | yes, 0 | +290.7 / +30.5 | +789.4 / +14.8 | proved | yes |
+| `lv_align` | 133,850 | yes, 0 | +64.5 / +42.3 | +248.2 / +15.2 | proved | yes |
+| `lv_pred` | 80,134 | yes, 0 | +253.5 / +23.6 | +402.2 / +9.8 | proved | yes |
+| `lv_crit` | 10,829 | yes, 0 | +885.5 / +54.2 | +1003.9 / +17.0 | proved | yes |
+| `lv_conv` | 10,398 | yes, 0 | +280.0 / +31.8 | +810.0 / +19.2 | proved | yes |
+| `lv_thr` | 2,303 | yes, 0 | +1122.0 / +25.4 | +1275.4 / +19.5 | proved | yes |
 | `lv_csr` | 11,517 | yes, 0 | +751.7 / +15.6 | +779.0 / +20.8 | proved | yes |
-| `lv_csr_evt` | 847 | yes, 0 | +730.6 / +43.1 | +768.0 / +29.2 | proved | yes |
+| `lv_csr_evt` | 803 | yes, 0 | +725.9 / +25.4 | +768.8 / +26.1 | proved | yes |
+
+Timed together by `make pnr-block`, the fourteen layouts give the figures below, in picoseconds,
+with the unit clock roots balanced. The check fails.
+
+| Corner | Setup WNS / TNS | Hold WNS / TNS | Removal | Failing endpoints, setup / hold and removal |
+|---|---|---|---|---|
+| WC | -645.0 / -1,037,188.1 | -56.8 / -6,654.3 | -56.8 | 8,984 / 311 |
+| BC | +636.4 / 0 | -22.7 / -2,214.5 | -22.7 | 0 / 144 |
+
+Every failing setup path leaves one unit and ends in another or returns to the first, the worst
+through `lv_align`, `lv_pred` and `lv_dec`. Hold and removal fail only from the block ports into
+units whose trees are later than the earliest register of the block. Every path inside a unit
+meets, and every hold path from one unit into another meets.
 
 Started from X in the simulator, the synthesized block netlist of the current RTL leaves reset
 with every handshake output known (`make gl-xreset`). It also retires all 4,995 instructions of
@@ -257,13 +276,15 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Direction accuracy | `kern_bp_periodic` gives 47.4 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (4.5 against 5.6) |
+| Direction accuracy | `kern_bp_periodic` gives 47.4 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (5.2 against 5.6) |
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Timing margin | `make synth` meets 2.5 ns with +23.6 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
+| Assembled timing | The fourteen unit layouts, each signed off against its own port budgets, miss 2.5 ns at WC by up to 645.0 ps when timed together (`make pnr-block`, 8,984 failing endpoints). The budgets let each unit spend the slack of a whole path between units, and a path through three units (`lv_align`, `lv_pred`, `lv_dec`) spends up to 3,068 ps in them. These paths must be cut by registers or moved into one unit in the RTL, and the budgets derived again. Hold and reset removal fail by up to 56.8 ps from the block ports, which a block clock tree and hold repair on the port nets must mend. Wires between units are not timed, because the block has no floorplan |
+| Sweep point `tage5` with `prand_1` | With five tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions |
+| Timing margin | `make synth` meets 2.5 ns with +15.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
