@@ -95,7 +95,7 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 8 cycles in every top-level test but `kern_redirect` (363 of 1,256 samples at 9) and `isa_fp_d` (1 of 421 at 9) | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq` |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (388 of 1,240 samples), `kern_redirect_page` (594 of 1,267), `page_straddle_jump` (225 of 632), `page_straddle_cold` (222 of 496), `uc_straddle` (33 of 828), `isa_fp_d` (1 of 467) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page` |
 | Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `make test`: `kern_taken`, first window (2,000 to 15,000 retired instructions) |
 | Bubbles per taken branch, main BTB hit | 1 | 0.980 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.975 | `make test`: `kern_bw16` |
@@ -103,14 +103,14 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late` |
 | Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 47.4 (missed) | `make test`: `kern_bp_periodic` |
 | Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 5.2 | `make test`: `kern_bp_corr` |
-| Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (55 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
+| Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (48 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `make test`: `hist_deep` |
 | Cold straight-line code with 200-cycle fills, cycles per 64-byte line | at most 66.7 (more than three fills in flight) | 36.2, with six fills in flight and 272 probes | `make test`: `pf_straight` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.0% fewer flushes (860 against 1,509) and 17.2% fewer cycles (25,014 against 30,200) | `make measure-pred`: `kern_hammock_pred_on`, `kern_hammock_pred_off` |
-| Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `make measure-pred`: `kern_throttle_pred_on`, `kern_throttle_pred_off` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.5% fewer flushes (877 against 1,551) and 18.2% fewer cycles (25,092 against 30,658) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
+| Throttle protection, cycles against predication disabled | within 3% | +1.8% (1,317,837 against 1,294,723 cycles, 4,412 against 4,914 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
 
-In the last `make ci` run, 103 top-level runs opened 147,707 predicated regions, of which 217
-ended diverged. 344,505 false-path micro-ops retired as moves or invalidated accesses, and 125
+In the last `make ci` run, 119 top-level runs opened 160,942 predicated regions, of which 223
+ended diverged. 377,368 false-path micro-ops retired as moves or invalidated accesses, and 120
 interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
 its entry's confidence, which keeps divergences rare outside the divergence programs, which break
 trained entries on purpose.
@@ -159,7 +159,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.9% of lines and 98.4% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
+| `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.7% of lines and 98.0% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
