@@ -642,37 +642,36 @@ Cost
 
 The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
 other work on the machine, ran on a machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo``
-names an Intel(R) Xeon(R) Processor @ 2.00GHz. It used 8,008 CPU-seconds (133.5 CPU-minutes) by
-its summary line, and ``make ci`` took 17 minutes of wall time after the installation steps. The
-aim of 70 CPU-minutes is missed. Its summary divides the time as below, and
+names an AMD EPYC. It used 4,760 CPU-seconds (79.3 CPU-minutes) by its summary line, and
+``make ci`` took 12.6 minutes of wall time after the installation steps. The aim of 70
+CPU-minutes is missed. Its summary divides the time as below, and
 ``dv/scripts/test_times.py table`` divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     61     1,692
-Random predication programs (prand)               30     1,001
-Backpressure variants (``_stress``)               26     901
-Reset variants (``_reset``)                       21     860
-Sweep points                                      16     661
-Random programs (rand)                            20     330
-Stepped-interrupt, bursty and random-start runs   9      265
-All top-level runs with a time file               183    5,710
-``coverage``                                             881
-``formal``                                               580
-``test-build``                                           207
-``mutants``                                              196
-``checker-faults``                                       75
-Lints, elaborations and ``formal-sim``                   62
-Unit tests without a time file, make itself              297
-Whole run                                                8,008
+Directed programs and kernels                     78     1,464
+Random predication programs (prand)               37     517
+Backpressure variants (``_stress``)               26     428
+Reset variants (``_reset``)                       21     391
+Sweep points                                      17     252
+Random programs (rand)                            26     211
+Stepped-interrupt, bursty and random-start runs   10     136
+All top-level runs with a time file               215    3,399
+``coverage``                                             521
+``formal``                                               351
+``test-build``                                           129
+``mutants``                                              111
+``checker-faults``                                       57
+Lints, elaborations and ``formal-sim``                   36
+Unit tests without a time file, make itself              156
+Whole run                                                4,760
 ================================================  =====  =======
 
-A run of the same tests on the same machine one commit earlier, while other work kept its load
-between 6 and 15, used 148.2 CPU-minutes. An earlier run of fewer tests with no other work used
-3,871 CPU-seconds (64.5 CPU-minutes) in about 12 minutes, and a run on another eight-core machine
-132.9 CPU-minutes, so the figure depends on the machine and its load and is not a property of the
-suite.
+The clean-clone run before it, of 183 timed runs on an eight-core Intel(R) Xeon(R) Processor @
+2.00GHz, used 133.5 CPU-minutes, and another run there under a load of 6 to 15 used 148.2. An
+earlier run of fewer tests with no other work used 3,871 CPU-seconds (64.5 CPU-minutes) in about
+12 minutes, so the figure depends on the machine and its load and is not a property of the suite.
 
 Among the earlier runs, a clean-clone run with two equivalence checks of two threads
 each still running, used 62.8 CPU-minutes, so repeated runs differ by a few percent. The same

@@ -290,7 +290,7 @@ authors.
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last `.ci/run` on a clean clone with an empty HOME (`make -j8 ci`, nothing else running) ran on a machine whose `nproc` gives 8 and whose /proc/cpuinfo names an Intel(R) Xeon(R) Processor @ 2.00GHz. `make ci` took 17 minutes after the installation and 133.5 CPU-minutes (8,008 s by its summary line): the 183 timed top-level runs 5,710 s, `coverage` 881 s, `formal` 580 s, the build 207 s and `mutants` 196 s. An earlier run of fewer tests used 64.5 CPU-minutes, and another eight-core machine 132.9, so the figure depends on the machine and is not a property of the suite. It misses the team's aim of 70 CPU-minutes, and by this figure a two-core machine would need about an hour, against the half-hour aim and within the two-hour limit. The split is in `doc/testbench.rst`, section CI run |
+| CI run time | The last `.ci/run` on a clean clone with an empty HOME (`make -j8 ci`, nothing else running) ran on a machine whose `nproc` gives 8 and whose /proc/cpuinfo names an AMD EPYC. `make ci` took 12.6 minutes after the installation and 79.3 CPU-minutes (4,760 s by its summary line): the 215 timed top-level runs 3,399 s, `coverage` 521 s, `formal` 351 s, the build 129 s and `mutants` 111 s. The run before it, on an eight-core Xeon @ 2.00GHz, used 133.5 CPU-minutes for fewer tests, so the figure depends on the machine and is not a property of the suite. It misses the team's aim of 70 CPU-minutes, and by this figure a two-core machine would need about 40 minutes, against the half-hour aim and within the two-hour limit. The split is in `doc/testbench.rst`, section CI run |
 | Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
