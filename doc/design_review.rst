@@ -20,10 +20,10 @@ The findings of the first review are listed below.
 =====  ================================================  ============  ===========================================  =============================================
 ID     Failing case                                      Severity      Fix                                          Covered by
 =====  ================================================  ============  ===========================================  =============================================
-DR-1   FTQ entries lived until retirement, so a          Missed        An FTQ entry ends when its last micro-op is  ``kern_redirect_ftq`` (latency check on every
-       mispredict behind a stalled ROB head left the     requirement   renamed. Branch state moves to a 16-entry    redirect with a full FTQ behind a long load),
-       FTQ full and the restart block waiting                          snapshot table, training data to a 64-entry  ``unit_ftq_full``
-                                                                       training queue that drops blocks when full
+DR-1   FTQ entries lived until retirement, so a          Missed        An FTQ entry ends when its last micro-op is  ``kern_redirect_full`` (latency check on
+       mispredict behind a stalled ROB head left the     requirement   renamed. Branch state moves to a 16-entry    every redirect, at least 20 of them with
+       FTQ full and the restart block waiting                          snapshot table, training data to a 64-entry  the FTQ full behind a long load),
+                                                                       training queue that drops blocks when full   ``unit_ftq_full``
 DR-2   A type 2 jumper's substituted target looked like  Data          Jumper flag and substituted target in the    ``pred_btb`` (type 2 and 3 regions with the
        a wrong direct target to predecode, which         corruption    FTQ entry, BTB-missed jumpers adopted,       jumper resident and missed in the BTB),
        skipped the other path                                          region closes only after the other path      ``pred_types``, ``unit_pred_rgn``,

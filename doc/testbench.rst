@@ -149,6 +149,11 @@ redirect_latency        Cycles from a back-end redirect or flushing resolution o
                         integer and FP destinations of that group in cycle *t*. When *t* + 2
                         lies past the bound, rename cannot take the group in time, so the
                         bound becomes *t* + 2 and the sample is counted as a register wait
+redirect_classes        Samples and longest latency of redirect_latency in each class below.
+                        A sample can fall in several classes
+redirect_ftq            Samples and longest latency of redirect_latency by the FTQ entries in
+                        use in cycle 0, in eighths of the queue, the last bucket being the
+                        full queue of 48. Printed when the FTQ monitor is bound
 dispatch_bandwidth      Micro-ops transferred per cycle in the window
 taken_bubbles           Window cycles per dispatched predicted-taken control-flow micro-op, minus one
 branch_resolution       Cycles from the dispatch of a conditional branch that is not a guard to its
@@ -161,6 +166,29 @@ predecode_redirects     Predecode redirects in the window and in the whole run, 
                         ``lv_pd_valid_f2`` outside the cycles of a full flush, and of these the
                         ones whose reported instruction straddles two fetch blocks
 ======================  ===========================================================================
+
+The redirect classes are taken from the ports. The table lists them.
+
+=======  ==========================================================================================
+Class    Sample
+=======  ==========================================================================================
+res      Started by a flushing resolution
+bred     Started by a back-end redirect
+m, s, u  Privilege in force at the target, from the last back-end redirect
+vm       Target fetched in S or U mode with translation on (satp mode not Bare)
+region   A guard dispatched at or before the flushing micro-op had not resolved in cycle 0
+held     The back end had held ``lv_dis_ready`` low on a valid group for 64 cycles or more up
+         to cycle 0
+rvc      First micro-op at the target is 16 bits long
+wide     First micro-op is 32 bits long and lies in one line
+line     First micro-op is 32 bits long and crosses a line end (target at line offset 62)
+page     First micro-op is 32 bits long at page offset 0xFFE
+=======  ==========================================================================================
+
+The FTQ monitor (``dv/harness/ftq_monitor.sv``) is bound into ``lv_ftq_core`` beside the cover
+monitor, in the same builds. In the middle of each cycle it passes the harness the entries from
+the keep pointer to the tail (``lv_keep_ptr``, ``lv_tail``), which the room check of the FTQ
+counts and which cover point CP10 reads.
 
 The window starts when ``perf_warmup`` true-path instructions have retired and ends when
 ``perf_end`` have, by default at the ``tohost`` store. False-path micro-ops that retire as moves

@@ -508,12 +508,17 @@ kern_redirect       1,000 passes of three xorshift branches. Taken targets strad
                     a page, a line and a block end, two fall-throughs straddle a
                     line and a page end
 kern_redirect_ftq   20 passes of a slow-range load followed by 80 passes of a short-  R2, 9 cycles (DR-1)
-                    block loop with a random branch, so the ROB and FTQ fill while
-                    mispredicts resolve
+                    block loop with a random branch. The back end never holds
+                    dispatch, and 719 of the 769 redirect samples find fewer than
+                    8 FTQ entries in use and none finds more than 39
 kern_redirect_page  1,500 passes of two xorshift branches whose taken targets are     R2, 9 cycles
                     the 32-bit taken branch at 0x80007ffe and the return at
                     0x80009ffe, each across a page end, with both lines warm and the
                     jumps trained. At least 100 redirects to each target
+kern_redirect_full  24 passes in M mode, then in S and U mode under Sv39, of two      R2, 9 cycles at any FTQ
+                    branches on slow-range loads, each followed by a 200-trip loop    occupancy
+                    that fills the FTQ before the branch resolves. The targets are
+                    16-bit instructions and 32-bit ones across a line end
 kern_loop_edge      40 rounds of eight counted loops of 16, 32, 7, 32, 5, 6, 52 and   Loop figure, under 10
                     13 trips, predication off. The last inner back edge, the outer    mispredictions per
                     back edge and the program's final jump, which never retires,      thousand conditional
@@ -526,6 +531,11 @@ kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (2
                     passes), one add and one jump per block. One run measures the
                     first chain (L0 hits, bound 0) and the second (main BTB hits,
                     bound 1), each in its own window
+kern_taken_mix      Chains of a compressed jump, always-taken branches of both        R2, bubbles per taken
+                    lengths, a call, its return, a block with a never-taken branch    block
+                    before its jump and a jump to a 32-bit target across a line end.
+                    One group of nine blocks (1,000 passes, L0 hits, bound 0), then
+                    eight groups (200 passes, main BTB hits, bound 1)
 kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
                     if-then (6), an if-else (7, the jump and 4), an out-of-line
                     taken path (6 and 4) and a backward branch repeating a
@@ -556,6 +566,19 @@ kern_redirect_page runs with the port trace on, and ``dv/scripts/require_redirec
 every flush to either page-end target to the first dispatch group. A sample is left out when an
 AXI transfer, a walk or another flush comes first. The run fails when a group starts elsewhere or later
 than 9 cycles, or when a target has fewer than 100 samples.
+
+kern_redirect_full runs with predication off, so that its branches stay predicted, and with
+slow loads of 400 cycles. The loop behind each branch uses up the free registers, rename stops
+and the FTQ fills while the branch waits for its load. The FTQ monitor (``doc/testbench.rst``,
+section Measurements) gives the occupancy of each redirect sample, and
+``dv/scripts/require_redirect_classes.py`` fails the run unless it has at least 20 samples in
+each of the classes m, s, u, rvc and line, 40 in vm and 20 with all 48 FTQ entries in use.
+Every sample must meet the bound of 8 cycles, as in every other test. The last run gave 880
+samples, all of 8 cycles, 37 of them with the queue full and 45 with 40 to 47 entries in use.
+
+kern_taken_mix measures taken_bubbles in two windows like kern_taken, from 2,000 to 15,000
+retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The last run gave
+0.000 and 0.982.
 
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in
@@ -1399,8 +1422,9 @@ CP26 reaches type 3 in pred_intr_t3_stepped only (35 interrupts under 3T and 22 
 types 1, 2 and backward in pred_intr. CP31 reaches LB>N in kern_throttle_flip only, once, and
 LG>N there and in pred_diverge.
 
-CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle and most prand programs, but
-not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing resolution.
+CP10 is reached by call_deep, hist_deep, kern_hammock, kern_throttle, kern_redirect_full and
+most prand programs, but not by kern_redirect_ftq, whose FTQ never holds 48 entries at a flushing
+resolution.
 
 CPU cost
 --------

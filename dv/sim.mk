@@ -36,8 +36,10 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/harness/flush_monitor.sv \
                $(ROOT)/dv/tb/lv_tb.sv
 
-# The throttle's observation point is probed in builds that have the unit
-COVER_OBS_SV := $(if $(wildcard $(ROOT)/rtl/thr/lv_thr.v),$(ROOT)/dv/harness/cover_monitor.sv)
+# The throttle's observation point is probed in builds that have the unit,
+# and so is the FTQ occupancy, from the same FTQ signals as cover point CP10
+COVER_OBS_SV := $(if $(wildcard $(ROOT)/rtl/thr/lv_thr.v),$(ROOT)/dv/harness/cover_monitor.sv \
+                    $(ROOT)/dv/harness/ftq_monitor.sv)
 TB_SV        += $(COVER_OBS_SV)
 TB_INC       := $(ROOT)/dv/tb
 TB_SVH       := $(TB_INC)/lv_fe_top_dut.svh
@@ -147,6 +149,13 @@ TEST_ARGS_kern_bw16  := +min_dispatch_bw=4.5 +perf_warmup=2000
 TEST_ARGS_kern_bw17  := +perf_warmup=2000
 TEST_ARGS_kern_taken := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
                         +max_taken_bubbles2=1.01 +perf2_warmup=18000 +perf2_end=40000
+
+# kern_taken_mix runs the same two bounds on chains of compressed jumps,
+# always-taken branches of both lengths, calls, returns, a block with a
+# never-taken branch before its jump and a 32-bit target across a line end.
+# Its first chain retires 18,000 instructions and its second 26,000.
+TEST_ARGS_kern_taken_mix := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
+                            +max_taken_bubbles2=1.01 +perf2_warmup=21000 +perf2_end=43000
 
 # Cold straight-line code with every fill taking PF_LATENCY cycles. Probes
 # must be counted, more than three fills be in flight at once, and a line be
@@ -318,6 +327,14 @@ TEST_POST_flush_pair  := $(REQUIRE_COVER) CP34 'RES>BE,P2>BE'
 TEST_ARGS_kern_redirect_page := +trace_start=1 +trace_end=100000000
 TEST_POST_kern_redirect_page := $(PYTHON) $(ROOT)/dv/scripts/require_redirects.py 9 \
                                 80007ffe,80009ffe 100
+
+# Redirects at a branch that waits for a slow load while the FTQ fills, in
+# M, S and U mode, to compressed and line-straddling targets. Predication is
+# off, so that no branch becomes a guard. Each class needs 20 samples, 40
+# with translation, and 20 must find the FTQ full.
+REQUIRE_CLASSES                := $(PYTHON) $(ROOT)/dv/scripts/require_redirect_classes.py
+TEST_ARGS_kern_redirect_full   := +ctl_pred_en=0 +slow_latency=400
+TEST_POST_kern_redirect_full   := $(REQUIRE_CLASSES) m:20 s:20 u:20 vm:40 rvc:20 line:20 ftq48:20
 
 # edge_jal and two random programs with slow fills. edge_jal_cold also
 # invalidates the cache before every pass, so that the block after each jump's

@@ -983,6 +983,11 @@ extern "C" void lv_dpi_pd_redirect(svBit probe, svBit straddle, long long target
     harness->perf->predecode_redirect(probe, straddle, uint64_t(target));
 }
 
+extern "C" void lv_dpi_ftq_occupancy(int entries)
+{
+    harness->perf->ftq_occupancy(unsigned(entries));
+}
+
 extern "C" void lv_dpi_get_be(svBit* dis_ready, svBit* rgn_ready, svBit* bred_valid, int* kind,
                               long long* target, int* priv, long long* satp, svBit* sf_vaddr_valid,
                               long long* sf_vaddr, svBit* sf_asid_valid, int* sf_asid)

@@ -42,6 +42,10 @@ void PerfMonitor::reset()
     retired = 0;
     tracked.clear();
     std::fill(std::begin(ckpt_cond), std::end(ckpt_cond), false);
+    open_guards.clear();
+    held_run = 0;
+    priv     = 3;
+    satp     = 0;
 }
 
 // Cycles from the flush to the first cycle whose free counts cover the
@@ -165,6 +169,22 @@ void PerfMonitor::cycle(const PortCycle& port)
             } else {
                 samples++;
                 hist[latency < HIST_N ? latency : HIST_N - 1]++;
+                unsigned classes = pending.classes;
+                classes |= 1u << (first.rvc ? RC_RVC
+                                  : straddle ? RC_PAGE
+                                  : (pending.target & 63) == 62 ? RC_LINE
+                                                                 : RC_WIDE);
+                for (unsigned index = 0; index < RC_N; index++) {
+                    if (!(classes >> index & 1))
+                        continue;
+                    class_samples[index]++;
+                    class_max[index] = std::max(class_max[index], latency);
+                }
+                if (pending.ftq >= 0) {
+                    const unsigned bucket = std::min(unsigned(pending.ftq) / 8, FTQ_BUCKETS - 1);
+                    ftq_samples[bucket]++;
+                    ftq_max[bucket] = std::max(ftq_max[bucket], latency);
+                }
                 if (latency > latency_max)
                     latency_max = latency;
                 if (pending.cond && in_window()) {
@@ -192,7 +212,38 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.active = false;
     }
 
+    // Dispatch held, and guards that a resolution ends
+    held_run = group.valid && !port.dis_ready ? held_run + 1 : 0;
+    int flush_slot = -1;
+    for (unsigned index = 0; index < RES_N && !port.redirect->valid; index++) {
+        const ResolutionSlot& slot = port.resolution->slot[index];
+        if (!slot.valid)
+            continue;
+        if (flush_slot < 0 && (slot.mispredict || slot.diverged))
+            flush_slot = int(index);
+    }
+
     if (flush) {
+        // A region is open when a guard at or before the flush point has
+        // not resolved
+        const uint64_t limit  = flush_slot >= 0 ? ckpt_seq[port.resolution->slot[flush_slot].ckpt & 15]
+                                                : UINT64_MAX;
+        bool           region = false;
+        for (const auto& guard : open_guards)
+            region |= guard.second <= limit;
+        if (port.redirect->valid) {
+            priv = port.redirect->priv;
+            satp = port.redirect->satp;
+        }
+        unsigned classes = 1u << (port.redirect->valid ? RC_BRED : RC_RES);
+        classes |= 1u << (priv == 3 ? RC_M : priv == 1 ? RC_S : RC_U);
+        if (priv != 3 && (satp >> 60) != 0)
+            classes |= 1u << RC_VM;
+        if (region)
+            classes |= 1u << RC_REGION;
+        if (held_run >= HELD_CYCLES)
+            classes |= 1u << RC_HELD;
+
         if (pending.active)
             superseded++;
         pending.active = true;
@@ -203,6 +254,8 @@ void PerfMonitor::cycle(const PortCycle& port)
         pending.beats  = 0;
         pending.kind   = kind;
         pending.cond   = false;
+        pending.classes = classes;
+        pending.ftq     = ftq_now;
         pending.free.clear();
         for (unsigned index = 0; index < RES_N && kind < 0; index++) {
             const ResolutionSlot& slot = port.resolution->slot[index];
@@ -214,6 +267,41 @@ void PerfMonitor::cycle(const PortCycle& port)
         }
     } else if (pending.active && port.free_known) {
         pending.free.push_back({port.int_free, port.fp_free});
+    }
+
+    // Guards leave at their resolution and at a flush that removes them
+    if (port.redirect->valid) {
+        open_guards.clear();
+    } else {
+        for (unsigned index = 0; index < RES_N; index++) {
+            const ResolutionSlot& slot = port.resolution->slot[index];
+            if (!slot.valid || (flush_slot >= 0 && int(index) > flush_slot))
+                continue;
+            const uint8_t ckpt = slot.ckpt & 15;
+            open_guards.erase(std::remove_if(open_guards.begin(), open_guards.end(),
+                                             [&](const std::pair<uint8_t, uint64_t>& guard) {
+                                                 return guard.first == ckpt;
+                                             }),
+                              open_guards.end());
+        }
+        if (flush_slot >= 0) {
+            const uint64_t limit = ckpt_seq[port.resolution->slot[flush_slot].ckpt & 15];
+            open_guards.erase(std::remove_if(open_guards.begin(), open_guards.end(),
+                                             [&](const std::pair<uint8_t, uint64_t>& guard) {
+                                                 return guard.second > limit;
+                                             }),
+                              open_guards.end());
+        }
+    }
+    if (group.valid && port.dis_ready && !flush) {
+        for (unsigned index = 0; index < DISP_N; index++) {
+            const DispatchSlot& slot = group.slot[index];
+            if (!slot.valid || !slot.ckpt_valid)
+                continue;
+            ckpt_seq[slot.ckpt & 15] = ++dispatch_seq;
+            if (slot.role == ROLE_GUARD)
+                open_guards.push_back({uint8_t(slot.ckpt & 15), dispatch_seq});
+        }
     }
 
     // A walk, the answer to a walk for the target's page, or a fill of a
@@ -286,6 +374,11 @@ void PerfMonitor::cycle(const PortCycle& port)
     }
     retired += true_path;
     now++;
+}
+
+void PerfMonitor::ftq_occupancy(unsigned entries)
+{
+    ftq_now = int(entries);
 }
 
 // A call with probe set announces the probe and counts nothing
@@ -416,6 +509,22 @@ std::vector<std::string> PerfMonitor::report() const
                   static_cast<unsigned long long>(over_bound), static_cast<unsigned long long>(register_waits),
                   register_wait_max, histogram.empty() ? "none" : histogram.c_str());
     lines.push_back(text);
+
+    // Samples and longest latency of each class, as samples/max
+    static const char* const class_names[RC_N] = {"res", "bred", "m",    "s",    "u",    "vm",
+                                                  "region", "held", "rvc", "wide", "line", "page"};
+    std::string classes = "METRIC redirect_classes";
+    for (unsigned index = 0; index < RC_N; index++)
+        classes += std::string(" ") + class_names[index] + "=" + std::to_string(class_samples[index]) + "/" +
+                   std::to_string(class_max[index]);
+    lines.push_back(classes);
+    if (ftq_now >= 0) {
+        std::string ftq = "METRIC redirect_ftq";
+        for (unsigned index = 0; index < FTQ_BUCKETS; index++)
+            ftq += " ftq" + std::to_string(index * 8) + "=" + std::to_string(ftq_samples[index]) + "/" +
+                   std::to_string(ftq_max[index]);
+        lines.push_back(ftq);
+    }
 
     const double bandwidth = window_cycles ? double(window_uops) / double(window_cycles) : 0.0;
     std::snprintf(text, sizeof text,

@@ -77,6 +77,7 @@ public:
     void reset();
     void cycle(const PortCycle& port);
     void predecode_redirect(bool probe, bool straddle, uint64_t target);
+    void ftq_occupancy(unsigned entries);
 
     // Parseable result lines and the verdict
     std::vector<std::string> report() const;
@@ -93,10 +94,19 @@ private:
         int      kind    = -1;
         bool     cond    = false;
         uint64_t dispatch = 0;
+        unsigned classes = 0;
+        int      ftq     = -1;
 
         // Free counts of each cycle after the flush
         std::vector<std::pair<unsigned, unsigned>> free;
     };
+
+    // Classes of a redirect sample, from the ports alone
+    enum RedirectClass {
+        RC_RES, RC_BRED, RC_M, RC_S, RC_U, RC_VM, RC_REGION, RC_HELD, RC_RVC, RC_WIDE, RC_LINE, RC_PAGE,
+        RC_N
+    };
+    static constexpr unsigned HELD_CYCLES = 64;
 
     bool     in_window() const;
     bool     in_second_window() const;
@@ -121,6 +131,27 @@ private:
     uint64_t   hist[HIST_N]  = {};
     std::string first_over;
     std::string wrong_start;
+
+    // Samples and longest latency of each redirect class
+    uint64_t   class_samples[RC_N] = {};
+    unsigned   class_max[RC_N]     = {};
+
+    // Privilege and satp in force, guards dispatched and not yet resolved
+    // (checkpoint and dispatch order), and cycles dispatch has been held
+    uint8_t    priv          = 3;
+    uint64_t   satp          = 0;
+    uint64_t   dispatch_seq  = 0;
+    uint64_t   ckpt_seq[16]  = {};
+    std::vector<std::pair<uint8_t, uint64_t>> open_guards;
+    uint64_t   held_run      = 0;
+
+    // FTQ entries in use, from a probe that only some tests bind, and the
+    // samples and longest latency of each eighth of the queue (the last
+    // bucket is the full queue)
+    static constexpr unsigned FTQ_BUCKETS = 7;
+    int        ftq_now       = -1;
+    uint64_t   ftq_samples[FTQ_BUCKETS] = {};
+    unsigned   ftq_max[FTQ_BUCKETS]     = {};
 
     // Window
     uint64_t   window_cycles = 0;
