@@ -536,6 +536,8 @@ kern_taken_mix      Chains of a compressed jump, always-taken branches of both  
                     before its jump and a jump to a 32-bit target across a line end.
                     One group of nine blocks (1,000 passes, L0 hits, bound 0), then
                     eight groups (200 passes, main BTB hits, bound 1)
+kern_taken_vm       The groups of kern_taken_mix in U mode under Sv39, with every     R2, bubbles per taken
+                    fetch translated by an ITLB hit                                   block
 kern_hammock        1,024 random words (256 new ones each pass), each with an         R4, benefit
                     if-then (6), an if-else (7, the jump and 4), an out-of-line
                     taken path (6 and 4) and a backward branch repeating a
@@ -578,7 +580,8 @@ samples, all of 8 cycles, 37 of them with the queue full and 45 with 40 to 47 en
 
 kern_taken_mix measures taken_bubbles in two windows like kern_taken, from 2,000 to 15,000
 retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The last run gave
-0.000 and 0.982.
+0.000 and 0.982. kern_taken_vm sets up its page table first, so its windows run from 4,000 to
+17,000 and from 23,000 to 44,000. It gave 0.000 and 0.982 as well.
 
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in

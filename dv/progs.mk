@@ -51,7 +51,7 @@ KERNEL_TESTS   := kern_bw16 kern_bw17 kern_redirect kern_redirect_ftq kern_redir
                   kern_hammock kern_throttle
 KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
 KERNEL_TESTS   += kern_loop_edge kern_loop_nest kern_loop_late
-KERNEL_TESTS   += kern_redirect_full kern_taken_mix
+KERNEL_TESTS   += kern_redirect_full kern_taken_mix kern_taken_vm
 
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20

@@ -157,6 +157,12 @@ TEST_ARGS_kern_taken := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=1500
 TEST_ARGS_kern_taken_mix := +max_taken_bubbles=0.01 +perf_warmup=2000 +perf_end=15000 \
                             +max_taken_bubbles2=1.01 +perf2_warmup=21000 +perf2_end=43000
 
+# kern_taken_vm runs the same groups in U mode under Sv39. Its first chain
+# retires from about 1,700 to 19,700 instructions and its second from
+# 19,900 to 45,900.
+TEST_ARGS_kern_taken_vm  := +max_taken_bubbles=0.01 +perf_warmup=4000 +perf_end=17000 \
+                            +max_taken_bubbles2=1.01 +perf2_warmup=23000 +perf2_end=44000
+
 # Cold straight-line code with every fill taking PF_LATENCY cycles. Probes
 # must be counted, more than three fills be in flight at once, and a line be
 # dispatched every PF_LATENCY / 3 cycles on average. Random control-register
