@@ -583,6 +583,33 @@ retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The la
 0.000 and 0.982. kern_taken_vm sets up its page table first, so its windows run from 4,000 to
 17,000 and from 23,000 to 44,000. It gave 0.000 and 0.982 as well.
 
+Every top-level run checks each redirect sample against the bound and prints its classes
+(``doc/testbench.rst``, section Measurements). The table gives the classes summed over the 218
+top-level runs of the last ``make test``, with the longest latency and the runs that had
+samples in the class. The samples of 9 cycles are all in class page, and no back end held
+dispatch for 64 cycles before a flush, so class held is empty.
+
+==================  =========  =======  ====  =============================================
+Class               Samples    Longest  Runs  Most samples
+==================  =========  =======  ====  =============================================
+res                 250,350    9        218   pred_race and its variants, pred_btb
+bred                3,060      8        216   intr_step_stepped, pred_intr_t3_stepped
+m                   230,601    9        218   pred_race, pred_btb
+s                   22,628     9        32    uc_remap, pred_vm
+u                   181        8        13    kern_redirect_full (51), kern_taken_vm (45)
+vm                  17,541     9        22    uc_remap, pred_vm
+region              6,283      8        90    csr_counts, intr_step_stepped, pred_intr
+rvc                 91,203     8        218   kern_throttle, csr_counts
+wide                158,831    8        218   pred_btb, pred_intr
+line                1,879      8        74    kern_redirect, prand_21, prand_9
+page                1,497      9        8     kern_redirect_page, kern_redirect,
+                                              page_straddle_jump, page_straddle_cold
+FTQ 0 to 39         233,750    9        218   pred_race, csr_counts
+FTQ 40 to 47        10,927     9        124   kern_throttle_pred_off, kern_throttle_pred_on
+FTQ full (48)       8,733      9        118   kern_throttle_pred_off, kern_throttle_pred_on,
+                                              sweep_epoch64k_prand_1
+==================  =========  =======  ====  =============================================
+
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in
 its own p2 cycle with the not-taken quick direction of its back edge, and p2 takes the back edge.

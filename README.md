@@ -95,9 +95,9 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (388 of 1,240 samples), `kern_redirect_page` (594 of 1,267), `page_straddle_jump` (225 of 632), `page_straddle_cold` (222 of 496), `uc_straddle` (33 of 828), `isa_fp_d` (1 of 467) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page` |
-| Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `make test`: `kern_taken`, first window (2,000 to 15,000 retired instructions) |
-| Bubbles per taken branch, main BTB hit | 1 | 0.980 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions) |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (388 of 1,240 samples), `kern_redirect_page` (594 of 1,267), `page_straddle_jump` (225 of 632), `page_straddle_cold` (222 of 496), `uc_straddle` (33 of 828), `isa_fp_d` (1 of 467) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page`, `kern_redirect_full` (at least 20 samples with the FTQ full, and in each of M, S and U mode) |
+| Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `make test`: `kern_taken`, first window (2,000 to 15,000 retired instructions), and the first windows of `kern_taken_mix` and `kern_taken_vm` (0.000 each) |
+| Bubbles per taken branch, main BTB hit | 1 | 0.980 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions), and the second windows of `kern_taken_mix` and `kern_taken_vm` (0.982 each) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.975 | `make test`: `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.975 | `make test`: `kern_bw17` |
 | Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late` |
