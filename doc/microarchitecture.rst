@@ -400,6 +400,7 @@ Rename and the FTQ
 ==================
 
 In r2, every micro-op is reported to the FTQ on ``lv_r2_*`` in the cycle it is renamed, which can be before its dispatch transfer. A group that is flushed while it waits in the dispatch register has already been reported, which is harmless because the flush also empties the FTQ entries, snapshots and training-queue entries that it named.
+The report depends only on registers of ``lv_ren``, so it is also made in a cycle with ``lv_flush_all``, in which r2 renames nothing. The FTQ drops a report made in such a cycle, and ``lv_pred`` only clears the predication flag of a free training-queue entry.
 A set ``lv_r2_blk_end`` releases the FTQ entry. ``lv_r2_tq_new`` marks the first micro-op of a
 block that was given a training-queue entry, and the FTQ copies the block's prediction data into
 that entry. ``lv_r2_ckpt_valid`` writes the branch snapshot table entry ``lv_r2_ckpt``.

@@ -163,7 +163,7 @@ lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
 lv_pd_keep_q            out        1      The predecode redirect of the last cycle kept the p2 end of its block
-lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer)
+lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer), dropped with lv_flush_all
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
 lv_r2_tq_new            in         6      First micro-op of a block given a training-queue entry

@@ -61,7 +61,7 @@ lv_flush_ckpt_valid    in         1      Flushing resolution, restore checkpoint
 lv_flush_ckpt          in         4      Checkpoint to restore
 lv_de_*                in         6x     Decoded group, see the decode unit's interface
 lv_de_ready            out        1      r1 takes the decoded group at this edge
-lv_r2_valid            out        6      Slot renamed in this cycle
+lv_r2_valid            out        6      Slot renamed in this cycle, or stopped in it by lv_flush_all
 lv_r2_ftq_idx          out        6x6    FTQ index of each renamed micro-op
 lv_r2_blk_end          out        6      Last micro-op of its fetch block
 lv_r2_tq_new           out        6      First micro-op of a block given a training-queue entry
@@ -223,7 +223,9 @@ Report to the FTQ
 ``lv_r2_valid`` and the other ``lv_r2_*`` fields describe the group in the cycle r2 renames it,
 which is no later than its dispatch transfer. A renamed group that a flush empties from the output
 registers before its transfer has therefore been reported, and the FTQ sees its report before the
-flush that removes it. No report is made in a cycle with ``lv_flush_all``.
+flush that removes it. The report leaves out ``lv_flush_all``, which reaches the unit late in the
+cycle, and depends only on registers of the unit. In a cycle with ``lv_flush_all`` the report
+names the group that r2 would have renamed, and the FTQ drops it.
 
 Stall summary
 =============

@@ -520,12 +520,14 @@ module lv_ren (
     end
   endgenerate
 
-  assign lv_r2_valid      = {N{lv_fire_r2}} & lv_valid_r2;
+  // The report leaves out lv_flush_all, which comes back from the FTQ late
+  // in the cycle. The FTQ drops a report made in a flush cycle itself.
+  assign lv_r2_valid      = {N{lv_go_r2}} & lv_valid_r2;
   assign lv_r2_ftq_idx    = lv_ftq_idx_r2;
   assign lv_r2_blk_end    = lv_blk_end_r2;
-  assign lv_r2_tq_new     = {N{lv_fire_r2}} & lv_tq_new_r2;
+  assign lv_r2_tq_new     = {N{lv_go_r2}} & lv_tq_new_r2;
   assign lv_r2_tq_idx     = lv_tq_idx_r2;
-  assign lv_r2_ckpt_valid = {N{lv_fire_r2}} & lv_ckpt_valid_r2;
+  assign lv_r2_ckpt_valid = {N{lv_go_r2}} & lv_ckpt_valid_r2;
   assign lv_r2_ckpt       = lv_ckpt_slot_r2;
   assign lv_r2_pc         = lv_pc_r2;
   assign lv_r2_rvc        = lv_rvc_r2;

@@ -1686,12 +1686,12 @@ task automatic end_of_cycle();
     hold_ckpt = lv_dis_ckpt;
     if (dis_prev_wait) cov_backpressure++;
 
-    // Reports to the FTQ come when r2 renames a group, no later than its transfer and never
-    // in a flush cycle. +r2_at_transfer demands them in the transfer cycle instead. The first
-    // miss is shown and the rest counted, so that the run goes on checking their contents.
-    if (flush && lv_r2_valid != 0) fail($sformatf("lv_r2_valid %b in a flush cycle", lv_r2_valid));
+    // Reports to the FTQ come when r2 renames a group, no later than its transfer.
+    // +r2_at_transfer demands them in the transfer cycle instead. The first miss is
+    // shown and the rest counted, so that the run goes on checking their contents. A
+    // report in a flush cycle is dropped by the FTQ, so it is not matched here.
     if (reports.size() > 2 * LV_DISP_N) fail($sformatf("%0d reports ahead of their transfer", reports.size()));
-    if (r2_at_transfer && lv_r2_valid != (transfer ? lv_dis_slot_valid : 6'd0)) begin
+    if (r2_at_transfer && !flush && lv_r2_valid != (transfer ? lv_dis_slot_valid : 6'd0)) begin
         if (r2_timing_errors == 0) begin
             fail($sformatf("lv_r2_valid %b in a cycle that transfers %b", lv_r2_valid,
                            transfer ? lv_dis_slot_valid : 6'd0));
@@ -1701,7 +1701,7 @@ task automatic end_of_cycle();
     if (lv_r2_valid != 0 && (lv_r2_valid & (lv_r2_valid + 6'd1)) != 0) fail($sformatf("lv_r2_valid %b not contiguous", lv_r2_valid));
     for (int slot = 0; slot < LV_DISP_N; slot++) begin
         report_t r;
-        if (!lv_r2_valid[slot]) continue;
+        if (!lv_r2_valid[slot] || flush) continue;
         r.pc = lv_r2_pc[slot*64+:64];
         r.ftq = lv_r2_ftq_idx[slot*6+:6];
         r.blk_end = lv_r2_blk_end[slot];
