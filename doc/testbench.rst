@@ -332,7 +332,10 @@ lv_cq_chk      lv_ftq_cq         Copy queue: at most 64 pairs, count equal to pu
                                  with a full flush emptying it, one pop in every cycle that holds
                                  a pair outside a full flush, pairs popped in push order with
                                  their FTQ pointer and training-queue index, and the training
-                                 queue written with that index in the next cycle
+                                 queue written with that index in the next cycle. The keep
+                                 pointer of the room check is the oldest pending copy, or the
+                                 head, of the cycle before, absent after a full flush, and never
+                                 past the oldest pending copy or the head
 lv_tq_chk      lv_ftq_tq         Blocks end at retirement in training-queue order, at most 64
                                  retired entries wait, the head loads only a retired entry, and
                                  the head pointer counts the loads

@@ -525,8 +525,11 @@ flag that predecode rewrote the slots and the entry's taken slot. When predecode
 slots or the main BTB missed, the meta-data holds no target for the taken slot, so the entry
 target is written there instead.
 An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
-pending copy rather than from the head. A full flush empties the copy queue, and the
-training-queue entries that were still waiting are released untrained.
+pending copy rather than from the head. The copy queue gives that pointer from a register, as the
+oldest pending copy, or the head when none is pending, at the start of the cycle before. The
+pointer only moves forward between full flushes, so the late value can free an entry a cycle late
+but never early. A full flush empties the copy queue, and in the next cycle the room check counts
+from the head. The training-queue entries that were still waiting are released untrained.
 
 Outcomes
 --------

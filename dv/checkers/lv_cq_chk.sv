@@ -19,11 +19,20 @@ module lv_cq_chk (
     input logic [ 6:0] lv_cq_wr_q,
     input logic [ 6:0] lv_cq_rd_q,
     input logic        lv_cp_write,
-    input logic [ 5:0] lv_cp_tq
+    input logic [ 5:0] lv_cp_tq,
+    input logic [ 6:0] lv_ftq_head,
+    input logic        lv_keep_valid,
+    input logic [ 6:0] lv_keep_ptr
 );
 
   localparam int CQ_N   = 64;
   localparam int DISP_N = 6;
+  localparam int FTQ_N  = 48;
+
+  // Entries from a to b, both FTQ pointers with their wrap bit
+  function automatic int ftq_dist(logic [6:0] a, logic [6:0] b);
+    return (a[6] == b[6]) ? int'(b[5:0]) - int'(a[5:0]) : int'(b[5:0]) + FTQ_N - int'(a[5:0]);
+  endfunction
 
   typedef struct packed {
     logic [6:0] ptr;
@@ -41,6 +50,8 @@ module lv_cq_chk (
   int    lv_pushes;
   logic  lv_popped_q;
   logic  [5:0] lv_popped_tq_q;
+  logic  lv_flushed_q;
+  logic  [6:0] lv_keep_q;
 
   always_comb begin
     lv_pushes = 0;
@@ -55,9 +66,13 @@ module lv_cq_chk (
       lv_peak_q      <= 0;
       lv_popped_q    <= 1'b0;
       lv_popped_tq_q <= '0;
+      lv_flushed_q   <= 1'b1;
+      lv_keep_q      <= '0;
     end else begin
       lv_popped_q    <= lv_cq_pop && !lv_bred_valid;
       lv_popped_tq_q <= lv_pop_tq;
+      lv_flushed_q   <= lv_flush_all;
+      lv_keep_q      <= (lv_model_q.size() > 0) ? lv_model_q[0].ptr : lv_ftq_head;
       if (lv_flush_all) begin
         lv_model_q.delete();
       end else begin
@@ -106,6 +121,23 @@ module lv_cq_chk (
   else $error("copy queue: training-queue write %b of entry %0d, pop of entry %0d", $sampled(lv_cp_write),
               $sampled(lv_cp_tq), $sampled(lv_popped_tq_q));
 
+  // The keep pointer is the oldest pending copy, or the head, of the cycle
+  // before, and never lies past a pending copy or the head
+  a_keep_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lv_keep_valid == !lv_flushed_q && (!lv_keep_valid || lv_keep_ptr == lv_keep_q))
+  else $error("copy queue: keep pointer %b %h, expected %b %h", $sampled(lv_keep_valid), $sampled(lv_keep_ptr),
+              !$sampled(lv_flushed_q), $sampled(lv_keep_q));
+
+  a_keep_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lv_keep_valid ? (ftq_dist(lv_keep_ptr, lv_ftq_head) >= 0 && ftq_dist(lv_keep_ptr, lv_ftq_head) <= FTQ_N &&
+                       (lv_held_q == 0 || (ftq_dist(lv_keep_ptr, lv_front_q.ptr) >= 0 &&
+                                           ftq_dist(lv_keep_ptr, lv_front_q.ptr) <= ftq_dist(lv_keep_ptr, lv_ftq_head))))
+                    : lv_held_q == 0)
+  else $error("copy queue: keep pointer %h past the oldest copy %h or the head %h", $sampled(lv_keep_ptr),
+              $sampled(lv_front_q.ptr), $sampled(lv_ftq_head));
+
   final $display("lv_cq_chk: at most %0d copies queued", lv_peak_q);
 
 endmodule
@@ -127,12 +159,15 @@ bind lv_ftq_cq lv_cq_chk u_lv_cq_chk (
         lv_cq_push_ptr[0]
     }),
     .lv_cq_pop    (lv_cq_pop),
-    .lv_copy_ptr  (lv_copy_ptr),
+    .lv_copy_ptr  (lv_cq_front),
     .lv_pop_tq    (lv_cq_tq_q[lv_cq_rd_idx]),
     .lv_cq_wr_q   (lv_cq_wr_q),
     .lv_cq_rd_q   (lv_cq_rd_q),
     .lv_cp_write  (lv_cp_write),
-    .lv_cp_tq     (lv_cp_tq)
+    .lv_cp_tq     (lv_cp_tq),
+    .lv_ftq_head  (lv_ftq_head),
+    .lv_keep_valid(lv_copy_busy),
+    .lv_keep_ptr  (lv_copy_ptr)
 );
 
 `default_nettype wire

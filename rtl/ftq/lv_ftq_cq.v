@@ -61,7 +61,7 @@ module lv_ftq_cq (
   input wire [LV_DISP_N-1:0] lv_r2_tq_new;
   input wire [LV_DISP_N*LV_TQ_IDX_W-1:0] lv_r2_tq_idx;
 
-  // Entry fields read for a copy, and the oldest entry still to copy
+  // Entry fields read for a copy, and the keep pointer of the room check
   output wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
   input wire [LV_VA_W-1:0] lv_copy_start;
   input wire [SLOTS_W-1:0] lv_copy_slot;
@@ -141,9 +141,34 @@ module lv_ftq_cq (
     end
   end
 
-  assign lv_copy_busy = !lv_cq_empty;
-  assign lv_copy_ptr  = lv_cq_ptr_q[lv_cq_rd_idx];
-  assign lv_copy_idx  = lv_copy_ptr[LV_FTQ_IDX_W-1:0];
+  wire [PTR_W-1:0] lv_cq_front = lv_cq_ptr_q[lv_cq_rd_idx];
+
+  assign lv_copy_idx = lv_cq_front[LV_FTQ_IDX_W-1:0];
+
+  // ===========================================================================
+  // Keep pointer for the room check, one cycle late
+  // ===========================================================================
+
+  // The room check takes the oldest pending copy, or the head, as it stood a
+  // cycle earlier, which keeps the queue read off the p0 issue path. That
+  // pointer only moves forward between full flushes, so entries are freed a
+  // cycle late and never early. After a full flush lv_copy_busy is low and
+  // the room check takes the exact head.
+  reg lv_keep_valid_q;
+  reg [PTR_W-1:0] lv_keep_ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_keep_valid_q <= 1'b0;
+      lv_keep_ptr_q   <= {PTR_W{1'b0}};
+    end else begin
+      lv_keep_valid_q <= !lv_flush_all;
+      lv_keep_ptr_q   <= lv_cq_empty ? lv_ftq_head : lv_cq_front;
+    end
+  end
+
+  assign lv_copy_busy = lv_keep_valid_q;
+  assign lv_copy_ptr  = lv_keep_ptr_q;
 
   // ===========================================================================
   // Meta-data table and copy into the training queue

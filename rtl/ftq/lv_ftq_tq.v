@@ -114,7 +114,7 @@ module lv_ftq_tq (
   input wire [LV_DISP_N-1:0] lv_r2_tq_new;
   input wire [LV_DISP_N*LV_TQ_IDX_W-1:0] lv_r2_tq_idx;
 
-  // Entry fields read for a copy, and the oldest entry still to copy
+  // Entry fields read for a copy, and the keep pointer of the room check
   output wire [LV_FTQ_IDX_W-1:0] lv_copy_idx;
   input wire [LV_VA_W-1:0] lv_copy_start;
   input wire [SLOTS_W-1:0] lv_copy_slot;
