@@ -72,7 +72,8 @@ Answer
 ------
 
 A request in f0 is looked up in the same cycle and answered from a register in the next cycle
-(f1). The answer stays on the outputs until the next request or a kill. The outcome of a lookup
+(f1). The answer stays on the outputs until the next request or a kill. The PPN, fault and miss
+outputs carry no meaning while ``lv_tlb_resp_valid_f1`` is low. The outcome of a lookup
 is given below. The page PPN of an entry is its leaf PPN with the low 9 x level bits replaced by
 the same bits of the VPN.
 
@@ -101,6 +102,10 @@ way. When a request and a kill come in the same cycle, the kill applies to the o
 the request is looked up. An abandoned lookup is never answered. A walk it started goes on and
 fills (section 5).
 
+The kill reaches the unit late in the cycle, because a full flush drives it, so it acts only on
+the valid bit, the waiting flag and the walk state. The answer fields also load for a retry or a
+walk answer that the kill abandons, with ``lv_tlb_resp_valid_f1`` cleared.
+
 The cache raises the kill for a partial flush one cycle after the flush mask, from a register.
 The lookup of a dropped fetch can therefore still be answered in the cycle of the mask, walk
 answers included. The cache never delivers that answer to an instruction, because it also
@@ -118,7 +123,9 @@ twice.
 
 ``lv_ptw_req_valid`` rises in the cycle after the lookup and stays high, with the address, satp
 and privilege unchanged, until ``lv_ptw_req_ready`` is seen. The satp and privilege are those in
-force at the lookup. A response is taken in any cycle in which a walk is outstanding. It is
+force at the lookup. While no walk is outstanding, the address, satp and privilege registers
+take those of every lookup, so that neither the array answer nor the kill reaches their enable,
+and the three outputs carry no meaning while ``lv_ptw_req_valid`` is low. A response is taken in any cycle in which a walk is outstanding. It is
 handled as listed below, in order of priority.
 
 ==========================================  ==========  ======  ============================

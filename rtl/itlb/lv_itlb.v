@@ -189,6 +189,7 @@ module lv_itlb (
 
   wire lv_retry_f0;
   wire lv_lk_valid_f0;
+  wire lv_lk_load_f0;
   wire [LV_VA_W-1:0] lv_lk_vaddr_f0;
   wire lv_lk_pf_f0;
   wire lv_lk_hit_f0;
@@ -216,6 +217,11 @@ module lv_itlb (
   assign lv_retry_f0 = lv_wait_f1_q && !lv_walk_busy_q && !lv_tlb_req_valid_f0 &&
       !lv_tlb_kill_f1 && !lv_bred_valid;
   assign lv_lk_valid_f0 = lv_tlb_req_valid_f0 || lv_retry_f0;
+
+  // The answer fields and the walk fields load on every lookup, the retry
+  // included, without the kill, which comes late from the flush. Only the
+  // valid, wait and walk state bits obey the kill.
+  assign lv_lk_load_f0 = lv_tlb_req_valid_f0 || (lv_wait_f1_q && !lv_walk_busy_q && !lv_bred_valid);
   assign lv_lk_vaddr_f0 = lv_tlb_req_valid_f0 ? lv_tlb_req_vaddr_f0 : lv_vaddr_f1_q;
   assign lv_lk_pf_f0 = lv_tlb_req_valid_f0 && lv_tlb_req_pf_f0;
 
@@ -316,27 +322,36 @@ module lv_itlb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_resp_valid_q <= 1'b0;
-      lv_resp_ppn_q   <= {LV_PPN_W{1'b0}};
-      lv_resp_flt_q   <= LV_FLT_NONE;
-      lv_resp_miss_q  <= 1'b0;
       lv_wait_f1_q    <= 1'b0;
-      lv_vaddr_f1_q   <= {LV_VA_W{1'b0}};
     end else if (lv_lk_valid_f0) begin
       lv_resp_valid_q <= lv_lk_answer_f0;
-      lv_resp_ppn_q   <= lv_lk_ans_ppn_f0;
-      lv_resp_flt_q   <= lv_lk_ans_flt_f0;
-      lv_resp_miss_q  <= lv_lk_ans_miss_f0;
       lv_wait_f1_q    <= !lv_lk_answer_f0;
-      lv_vaddr_f1_q   <= lv_lk_vaddr_f0;
     end else if (lv_tlb_kill_f1) begin
       lv_resp_valid_q <= 1'b0;
       lv_wait_f1_q    <= 1'b0;
     end else if (lv_resp_answer) begin
       lv_resp_valid_q <= 1'b1;
-      lv_resp_ppn_q   <= lv_resp_ppn;
-      lv_resp_flt_q   <= lv_resp_flt;
-      lv_resp_miss_q  <= 1'b0;
       lv_wait_f1_q    <= 1'b0;
+    end
+  end
+
+  // The fields mean nothing while lv_resp_valid_q is low, so a kill does not
+  // hold them. The address of a killed retry is its own.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_resp_ppn_q  <= {LV_PPN_W{1'b0}};
+      lv_resp_flt_q  <= LV_FLT_NONE;
+      lv_resp_miss_q <= 1'b0;
+      lv_vaddr_f1_q  <= {LV_VA_W{1'b0}};
+    end else if (lv_lk_load_f0) begin
+      lv_resp_ppn_q  <= lv_lk_ans_ppn_f0;
+      lv_resp_flt_q  <= lv_lk_ans_flt_f0;
+      lv_resp_miss_q <= lv_lk_ans_miss_f0;
+      lv_vaddr_f1_q  <= lv_lk_vaddr_f0;
+    end else if (lv_resp_answer) begin
+      lv_resp_ppn_q  <= lv_resp_ppn;
+      lv_resp_flt_q  <= lv_resp_flt;
+      lv_resp_miss_q <= 1'b0;
     end
   end
 
@@ -355,18 +370,12 @@ module lv_itlb (
       lv_walk_req_q   <= 1'b0;
       lv_walk_owner_q <= 1'b0;
       lv_walk_drop_q  <= 1'b0;
-      lv_walk_vaddr_q <= {LV_VA_W{1'b0}};
-      lv_walk_satp_q  <= {LV_XLEN{1'b0}};
-      lv_walk_priv_q  <= LV_PRIV_M;
     end else begin
       if (lv_lk_walk_f0) begin
         lv_walk_busy_q  <= 1'b1;
         lv_walk_req_q   <= 1'b1;
         lv_walk_owner_q <= 1'b1;
         lv_walk_drop_q  <= 1'b0;
-        lv_walk_vaddr_q <= lv_lk_vaddr_f0;
-        lv_walk_satp_q  <= lv_satp_q;
-        lv_walk_priv_q  <= lv_priv_q;
       end else begin
         if (lv_resp_take) begin
           lv_walk_busy_q <= 1'b0;
@@ -387,6 +396,20 @@ module lv_itlb (
           lv_walk_owner_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // The walk fields take every lookup while no walk is outstanding, so that
+  // neither the array answer nor the kill reaches their enable
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_walk_vaddr_q <= {LV_VA_W{1'b0}};
+      lv_walk_satp_q  <= {LV_XLEN{1'b0}};
+      lv_walk_priv_q  <= LV_PRIV_M;
+    end else if (lv_lk_load_f0 && !lv_walk_busy_q) begin
+      lv_walk_vaddr_q <= lv_lk_vaddr_f0;
+      lv_walk_satp_q  <= lv_satp_q;
+      lv_walk_priv_q  <= lv_priv_q;
     end
   end
 
