@@ -509,7 +509,8 @@ Older shifted    2     Shifted slots of the block at an offset below the micro-o
 ===============  ====  ======================================================================
 
 The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32.
-When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
+The PC is registered in r2 and the return address is added in the write cycle, so that the add
+lies on no path from rename. When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
 write, so a testbench may rename a block as early as its p2 cycle.
 
 Training

@@ -73,7 +73,8 @@ module lv_ftq_entry (
     lv_snap_valid,
     lv_snap_ftq,
     lv_snap_ckpt,
-    lv_snap_ret,
+    lv_snap_pc,
+    lv_snap_rvc,
     lv_snap_cfi,
     lv_snap_older,
     lv_snap_guard
@@ -169,7 +170,8 @@ module lv_ftq_entry (
   output wire lv_snap_valid;
   output reg [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
   output reg [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  output reg [LV_VA_W-1:0] lv_snap_ret;
+  output reg [LV_VA_W-1:0] lv_snap_pc;
+  output reg lv_snap_rvc;
   output reg [LV_CFI_W-1:0] lv_snap_cfi;
   output reg [LV_HIST_SHIFT_W-1:0] lv_snap_older;
   output reg lv_snap_guard;
@@ -278,7 +280,6 @@ module lv_ftq_entry (
   reg [LV_FB_SLOTS-1:0] lv_sl_shift;
   reg [LV_FB_END_W-1:0] lv_sl_off;
   reg [1:0] lv_sl_older[0:LV_DISP_N-1];
-  reg [LV_VA_W-1:0] lv_sl_ret[0:LV_DISP_N-1];
   reg [LV_DISP_N-1:0] lv_sl_take;
   reg [LV_DISP_N-1:0] lv_sl_pick;
 
@@ -304,11 +305,6 @@ module lv_ftq_entry (
       lv_sl_off = lv_r2_pc[slot*LV_VA_W+1+:LV_FB_END_W] - lv_sl_start[slot];
       lv_sl_older[slot] = {1'b0, lv_sl_shift[0] && ({1'b0, lv_sl_off0[slot]} < lv_sl_off)} +
           {1'b0, lv_sl_shift[1] && ({1'b0, lv_sl_off1[slot]} < lv_sl_off)};
-
-      // The return address is stored rather than the PC, to keep the add out
-      // of the repair path
-      lv_sl_ret[slot] = lv_r2_pc[slot*LV_VA_W+:LV_VA_W] +
-          (lv_r2_rvc[slot] ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
     end
   end
 
@@ -321,7 +317,8 @@ module lv_ftq_entry (
 
     lv_snap_ftq   = {LV_FTQ_IDX_W{1'b0}};
     lv_snap_ckpt  = {LV_CKPT_IDX_W{1'b0}};
-    lv_snap_ret   = {LV_VA_W{1'b0}};
+    lv_snap_pc    = {LV_VA_W{1'b0}};
+    lv_snap_rvc   = 1'b0;
     lv_snap_cfi   = {LV_CFI_W{1'b0}};
     lv_snap_older = 2'd0;
     lv_snap_guard = 1'b0;
@@ -330,7 +327,8 @@ module lv_ftq_entry (
           ({LV_FTQ_IDX_W{lv_sl_pick[slot]}} & lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W]);
       lv_snap_ckpt = lv_snap_ckpt |
           ({LV_CKPT_IDX_W{lv_sl_pick[slot]}} & lv_r2_ckpt[slot*LV_CKPT_IDX_W+:LV_CKPT_IDX_W]);
-      lv_snap_ret = lv_snap_ret | ({LV_VA_W{lv_sl_pick[slot]}} & lv_sl_ret[slot]);
+      lv_snap_pc = lv_snap_pc | ({LV_VA_W{lv_sl_pick[slot]}} & lv_r2_pc[slot*LV_VA_W+:LV_VA_W]);
+      lv_snap_rvc = lv_snap_rvc || (lv_sl_pick[slot] && lv_r2_rvc[slot]);
       lv_snap_cfi = lv_snap_cfi | ({LV_CFI_W{lv_sl_pick[slot]}} & lv_r2_cfi[slot*LV_CFI_W+:LV_CFI_W]);
       lv_snap_older = lv_snap_older | ({2{lv_sl_pick[slot]}} & lv_sl_older[slot]);
       lv_snap_guard = lv_snap_guard ||

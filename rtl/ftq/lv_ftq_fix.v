@@ -12,7 +12,8 @@ module lv_ftq_fix (
     lv_snap_valid_r2,
     lv_snap_ftq_r2,
     lv_snap_ckpt_r2,
-    lv_snap_ret_r2,
+    lv_snap_pc_r2,
+    lv_snap_rvc_r2,
     lv_snap_cfi_r2,
     lv_snap_older_r2,
     lv_snap_guard_r2,
@@ -72,7 +73,8 @@ module lv_ftq_fix (
   input wire lv_snap_valid_r2;
   input wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq_r2;
   input wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt_r2;
-  input wire [LV_VA_W-1:0] lv_snap_ret_r2;
+  input wire [LV_VA_W-1:0] lv_snap_pc_r2;
+  input wire lv_snap_rvc_r2;
   input wire [LV_CFI_W-1:0] lv_snap_cfi_r2;
   input wire [LV_HIST_SHIFT_W-1:0] lv_snap_older_r2;
   input wire lv_snap_guard_r2;
@@ -149,6 +151,7 @@ module lv_ftq_fix (
   reg lv_sn_wen_q;
   reg [LV_CKPT_IDX_W-1:0] lv_sn_waddr_q;
   reg [SN_W-1:CK_W] lv_sn_fields_q;
+  reg lv_sn_rvc_q;
   reg lv_sn_fwd_q;
   reg [CK_W-1:0] lv_sn_fwd_ck_q;
 
@@ -166,14 +169,21 @@ module lv_ftq_fix (
   always @(posedge clk) begin
     lv_sn_waddr_q <= lv_snap_ckpt_r2;
     lv_sn_fields_q[SN_W-1:CK_W] <= {
-      lv_snap_guard_r2, lv_snap_older_r2, lv_snap_cfi_r2, lv_snap_ret_r2
+      lv_snap_guard_r2, lv_snap_older_r2, lv_snap_cfi_r2, lv_snap_pc_r2
     };
+    lv_sn_rvc_q <= lv_snap_rvc_r2;
     lv_sn_fwd_q <= lv_sn_fwd;
     lv_sn_fwd_ck_q <= lv_ck_wdata;
   end
 
   wire [CK_W-1:0] lv_sn_ck = lv_sn_fwd_q ? lv_sn_fwd_ck_q : lv_ck_r2_rdata;
-  wire [SN_W-1:0] lv_sn_wdata = {lv_sn_fields_q[SN_W-1:CK_W], lv_sn_ck};
+
+  // The table holds the return address rather than the PC, to keep the add
+  // out of the repair path. It is formed here from the registered PC, which
+  // keeps it off the path from rename.
+  wire [LV_VA_W-1:0] lv_sn_ret = lv_sn_fields_q[SN_RET_LO+:LV_VA_W] +
+      (lv_sn_rvc_q ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
+  wire [SN_W-1:0] lv_sn_wdata = {lv_sn_fields_q[SN_W-1:SN_CFI_LO], lv_sn_ret, lv_sn_ck};
   wire [SN_W-1:0] lv_sn_rdata;
 
   lv_ram_1r1w #(

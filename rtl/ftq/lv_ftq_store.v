@@ -287,7 +287,8 @@ module lv_ftq_store (
   wire lv_snap_valid;
   wire [LV_FTQ_IDX_W-1:0] lv_snap_ftq;
   wire [LV_CKPT_IDX_W-1:0] lv_snap_ckpt;
-  wire [LV_VA_W-1:0] lv_snap_ret;
+  wire [LV_VA_W-1:0] lv_snap_pc;
+  wire lv_snap_rvc;
   wire [LV_CFI_W-1:0] lv_snap_cfi;
   wire [1:0] lv_snap_older;
   wire lv_snap_guard;
@@ -365,7 +366,8 @@ module lv_ftq_store (
       .lv_snap_valid    (lv_snap_valid),
       .lv_snap_ftq      (lv_snap_ftq),
       .lv_snap_ckpt     (lv_snap_ckpt),
-      .lv_snap_ret      (lv_snap_ret),
+      .lv_snap_pc       (lv_snap_pc),
+      .lv_snap_rvc      (lv_snap_rvc),
       .lv_snap_cfi      (lv_snap_cfi),
       .lv_snap_older    (lv_snap_older),
       .lv_snap_guard    (lv_snap_guard)
@@ -486,7 +488,8 @@ module lv_ftq_store (
       .lv_snap_valid_r2      (lv_snap_valid),
       .lv_snap_ftq_r2        (lv_snap_ftq),
       .lv_snap_ckpt_r2       (lv_snap_ckpt),
-      .lv_snap_ret_r2        (lv_snap_ret),
+      .lv_snap_pc_r2         (lv_snap_pc),
+      .lv_snap_rvc_r2        (lv_snap_rvc),
       .lv_snap_cfi_r2        (lv_snap_cfi),
       .lv_snap_older_r2      (lv_snap_older),
       .lv_snap_guard_r2      (lv_snap_guard),
