@@ -163,7 +163,7 @@ lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
 lv_pd_keep_q            out        1      The predecode redirect of the last cycle kept the p2 end of its block
-lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer)
+lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer), dropped with lv_flush_all
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
 lv_r2_tq_new            in         6      First micro-op of a block given a training-queue entry
@@ -509,7 +509,8 @@ Older shifted    2     Shifted slots of the block at an offset below the micro-o
 ===============  ====  ======================================================================
 
 The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32.
-When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
+The PC is registered in r2 and the return address is added in the write cycle, so that the add
+lies on no path from rename. When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
 write, so a testbench may rename a block as early as its p2 cycle.
 
 Training
@@ -525,8 +526,11 @@ flag that predecode rewrote the slots and the entry's taken slot. When predecode
 slots or the main BTB missed, the meta-data holds no target for the taken slot, so the entry
 target is written there instead.
 An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
-pending copy rather than from the head. A full flush empties the copy queue, and the
-training-queue entries that were still waiting are released untrained.
+pending copy rather than from the head. The copy queue gives that pointer from a register, as the
+oldest pending copy, or the head when none is pending, at the start of the cycle before. The
+pointer only moves forward between full flushes, so the late value can free an entry a cycle late
+but never early. A full flush empties the copy queue, and in the next cycle the room check counts
+from the head. The training-queue entries that were still waiting are released untrained.
 
 Outcomes
 --------
