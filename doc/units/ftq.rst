@@ -354,9 +354,12 @@ last halfword, and the instruction ends in the bytes that follow. The fall-throu
 halfwords, or the halfwords left before the page end when the page cuts the block short, so the
 straddling end is 17 or that count plus one. ``lv_ftq_tail`` fetches the 32 bytes that follow
 right after the block, at the block start plus 32 or at the page end, with the block's own index,
-before any other fetch. The end is taken as the aligner will read it one cycle later: the p0 end
-for the bypass, and otherwise the p2 or p1 end when the entry is in that stage, or the stored
-end. The rest is asked for when the block is fetched. A partial flush in the same cycle keeps it
+before any other fetch. A block fetched through the bypass straddles when the L0 slot that ends it
+is a 32-bit slot on the last halfword before the fall-through end, which is found from the slots
+without forming the end, because the L0 answer arrives late in the cycle. For any other block
+the end is taken as the aligner will read it one cycle later, which is the p2 or p1 end when the
+entry is in that stage and otherwise the stored end. The rest is asked for when the block is
+fetched. A partial flush in the same cycle keeps it
 only for a block older than the redirecting one, or for the redirecting block itself when the
 redirect is a p1 or p2 rewrite of that block and not a refetch. A rest that waits is dropped by a
 full flush and by a partial flush that does not keep its block. The fetch pointer does not move
@@ -380,8 +383,10 @@ block in the record.
 The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
 asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
 second. A p1 request behind a waiting rest is loaded into the register that the waiting rest
-does not use. Both registers are loaded by the request alone, whether or not a partial flush in
-the same cycle keeps the rest. The partial flush of a predecode redirect arrives late in the
+does not use. The first register is loaded by the request alone, whether or not a partial flush
+in the same cycle keeps the rest. The second register takes the address and index of the block
+offered to f0 in every cycle without a waiting rest, so that neither the fetch handshake nor the
+block end enters its enable. The partial flush of a predecode redirect arrives late in the
 cycle, so it sets only the valid bit and the register select.
 
 The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it

@@ -325,6 +325,7 @@ module lv_ftq_core (
   wire lv_p0_tslot;
   wire [LV_VA_W-1:0] lv_p0_target;
   wire [SLOTS_W-1:0] lv_p0_slot;
+  wire lv_p0_straddle;
   wire [LV_FB_END_W-1:0] lv_p1_end;
   wire lv_p1_taken;
   wire lv_p1_tslot;
@@ -437,6 +438,7 @@ module lv_ftq_core (
       .lv_p0_tslot          (lv_p0_tslot),
       .lv_p0_target         (lv_p0_target),
       .lv_p0_slot           (lv_p0_slot),
+      .lv_p0_straddle       (lv_p0_straddle),
       .lv_p1_end            (lv_p1_end),
       .lv_p1_taken          (lv_p1_taken),
       .lv_p1_tslot          (lv_p1_tslot),
@@ -536,6 +538,7 @@ module lv_ftq_core (
       .lv_p0_tslot           (lv_p0_tslot),
       .lv_p0_target          (lv_p0_target),
       .lv_p0_slot            (lv_p0_slot),
+      .lv_p0_straddle        (lv_p0_straddle),
       .lv_p1_end             (lv_p1_end),
       .lv_p1_taken           (lv_p1_taken),
       .lv_p1_tslot           (lv_p1_tslot),

@@ -103,6 +103,7 @@ module lv_ftq_front (
     lv_p0_tslot,
     lv_p0_target,
     lv_p0_slot,
+    lv_p0_straddle,
     lv_p1_end,
     lv_p1_taken,
     lv_p1_tslot,
@@ -244,6 +245,7 @@ module lv_ftq_front (
   output wire lv_p0_tslot;
   output wire [LV_VA_W-1:0] lv_p0_target;
   output wire [SLOTS_W-1:0] lv_p0_slot;
+  output wire lv_p0_straddle;
   output wire [LV_FB_END_W-1:0] lv_p1_end;
   output wire lv_p1_taken;
   output wire lv_p1_tslot;
@@ -375,6 +377,7 @@ module lv_ftq_front (
       .lv_p0_tslot          (lv_p0_tslot),
       .lv_p0_target         (lv_p0_target),
       .lv_p0_slot           (lv_p0_slot),
+      .lv_p0_straddle       (lv_p0_straddle),
       .lv_live_p1           (lv_live_p1),
       .lv_idx_p1            (lv_idx_p1),
       .lv_p1_end            (lv_p1_end),

@@ -41,6 +41,7 @@ module lv_ftq_pred (
     lv_p0_tslot,
     lv_p0_target,
     lv_p0_slot,
+    lv_p0_straddle,
     lv_live_p1,
     lv_idx_p1,
     lv_p1_end,
@@ -143,6 +144,7 @@ module lv_ftq_pred (
   output wire lv_p0_tslot;
   output wire [LV_VA_W-1:0] lv_p0_target;
   output wire [SLOTS_W-1:0] lv_p0_slot;
+  output wire lv_p0_straddle;
 
   // Entry rewritten in p1
   output reg lv_live_p1;
@@ -284,6 +286,18 @@ module lv_ftq_pred (
   ) : slot_end(
       lv_l0_second_p0
   ));
+
+  // The block straddles when it ends at a 32-bit slot on the last halfword
+  // before the fall-through end. Each slot is checked on its own, so that the
+  // end adder stays out of the fetch request.
+  wire [LV_FB_END_W-1:0] lv_ft_last_p0 = lv_ft_end_p0 - 1'b1;
+  wire lv_l0_cross0_p0 = !lv_l0_first_p0[LV_SI_RVC] &&
+      ({1'b0, lv_l0_first_p0[LV_SI_OFF_HI:LV_SI_OFF_LO]} == lv_ft_last_p0);
+  wire lv_l0_cross1_p0 = !lv_l0_second_p0[LV_SI_RVC] &&
+      ({1'b0, lv_l0_second_p0[LV_SI_OFF_HI:LV_SI_OFF_LO]} == lv_ft_last_p0);
+
+  assign lv_p0_straddle = lv_l0_hit_p0 &&
+      (lv_l0_end0_p0 ? lv_l0_cross0_p0 : (lv_l0_end1_p0 && lv_l0_cross1_p0));
 
   wire [LV_VA_W-1:0] lv_next_p0 = lv_p0_taken ? lv_p0_target : lv_ft_pc_p0;
 

@@ -80,6 +80,7 @@ module lv_ftq_store (
     lv_p0_tslot,
     lv_p0_target,
     lv_p0_slot,
+    lv_p0_straddle,
     lv_p1_end,
     lv_p1_taken,
     lv_p1_tslot,
@@ -201,6 +202,7 @@ module lv_ftq_store (
   input wire lv_p0_tslot;
   input wire [LV_VA_W-1:0] lv_p0_target;
   input wire [SLOTS_W-1:0] lv_p0_slot;
+  input wire lv_p0_straddle;
   input wire [LV_FB_END_W-1:0] lv_p1_end;
   input wire lv_p1_taken;
   input wire lv_p1_tslot;
@@ -455,7 +457,7 @@ module lv_ftq_store (
       .lv_tail          (lv_tail),
       .lv_fetch_ptr     (lv_fetch_ptr),
       .lv_rd_fetch_end  (lv_rd_fetch_end),
-      .lv_p0_end        (lv_p0_end),
+      .lv_p0_straddle   (lv_p0_straddle),
       .lv_live_p1       (lv_live_p1),
       .lv_idx_p1        (lv_idx_p1),
       .lv_p1_end        (lv_p1_end),

@@ -13,7 +13,7 @@ module lv_ftq_tail (
     lv_tail,
     lv_fetch_ptr,
     lv_rd_fetch_end,
-    lv_p0_end,
+    lv_p0_straddle,
     lv_live_p1,
     lv_idx_p1,
     lv_p1_end,
@@ -51,7 +51,7 @@ module lv_ftq_tail (
 
   // Block ends of the fetched entry and of the prediction stages
   input wire [LV_FB_END_W-1:0] lv_rd_fetch_end;
-  input wire [LV_FB_END_W-1:0] lv_p0_end;
+  input wire lv_p0_straddle;
   input wire lv_live_p1;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   input wire [LV_FB_END_W-1:0] lv_p1_end;
@@ -79,14 +79,13 @@ module lv_ftq_tail (
 
   // The aligner reads the block information one cycle after the fetch, with
   // p1 forwarded, so the end is taken as p0, p1 or p2 hold it in this cycle.
+  // The p0 block gives only whether it straddles.
   wire [LV_FTQ_IDX_W-1:0] lv_fetch_idx = lv_fetch_ptr[LV_FTQ_IDX_W-1:0];
   wire lv_unfetched = (lv_fetch_ptr != lv_tail);
   reg [LV_FB_END_W-1:0] lv_end_f0;
 
   always @(*) begin
-    if (!lv_unfetched) begin
-      lv_end_f0 = lv_p0_end;
-    end else if (lv_live_p2 && (lv_idx_p2 == lv_fetch_idx)) begin
+    if (lv_live_p2 && (lv_idx_p2 == lv_fetch_idx)) begin
       lv_end_f0 = lv_p2_end;
     end else if (lv_live_p1 && (lv_idx_p1 == lv_fetch_idx)) begin
       lv_end_f0 = lv_p1_end;
@@ -155,7 +154,10 @@ module lv_ftq_tail (
       (STRADDLE_END - {1'b0, lv_blk_pc_f0[4:1]}) : STRADDLE_END;
   wire [LV_VA_W-1:0] lv_blk_next = lv_blk_short ? {lv_blk_pc_f0[LV_VA_W-1:12] + 1'b1, 12'h000} :
       {lv_blk_pc_f0[LV_VA_W-1:5] + 1'b1, lv_blk_pc_f0[4:0]};
-  wire lv_blk_ask = lv_blk_go && (lv_end_f0 == lv_blk_straddle);
+  // The L0 answer arrives late in the cycle, so the predictor finds the p0
+  // straddle from the L0 slots without the end
+  wire lv_straddle_f0 = lv_unfetched ? (lv_end_f0 == lv_blk_straddle) : lv_p0_straddle;
+  wire lv_blk_ask = lv_blk_go && lv_straddle_f0;
   wire lv_blk_rest = lv_blk_ask && lv_blk_kept;
 
   // A p1 override that makes the last fetched block straddle asks for its
@@ -203,15 +205,20 @@ module lv_ftq_tail (
     end
   end
 
+  // Register 1 follows the offered block whenever no rest waits, because a
+  // block request loads it only in a cycle without a waiting rest. Its enable
+  // then needs neither the handshake nor the block end.
   always @(posedge clk) begin
     if (lv_p1_ask && !lv_p1_reg) begin
       lv_rest0_idx_q <= lv_idx_p1;
       lv_rest0_pc_q  <= lv_last_next_q;
     end
-    if (lv_p1_ask && lv_p1_reg) begin
-      lv_rest1_idx_q <= lv_idx_p1;
-      lv_rest1_pc_q  <= lv_last_next_q;
-    end else if (lv_blk_ask) begin
+    if (lv_rest_q) begin
+      if (lv_p1_ask && lv_p1_reg) begin
+        lv_rest1_idx_q <= lv_idx_p1;
+        lv_rest1_pc_q  <= lv_last_next_q;
+      end
+    end else begin
       lv_rest1_idx_q <= lv_blk_idx_f0;
       lv_rest1_pc_q  <= lv_blk_next;
     end
