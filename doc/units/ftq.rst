@@ -88,7 +88,7 @@ lv_ras_cmt_valid        out        6      Retiring call, return or swap, true pa
 lv_ras_cmt_push         out        6      The retiring micro-op is a call or swap (push)
 lv_ras_cmt_pop          out        6      The retiring micro-op is a return or swap (pop, before the push)
 lv_ras_cmt_addr         out        6x64   Return address of the retiring call
-lv_l0_wr_valid          out        1      L0 fill from p1
+lv_l0_wr_valid          out        1      L0 fill, one cycle after p1
 lv_l0_wr_pc             out        64     Block start PC
 lv_l0_wr_slot           out        2x9    Main BTB slot descriptors of the block
 lv_l0_wr_taken          out        2      p1 direction of each slot (jumps taken)
@@ -322,7 +322,8 @@ and return stack with it.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
-the p1 target. A live p1 block always rewrites its entry, also when nothing is overridden.
+the p1 target. It leaves from registers in the cycle after p1, so a p0 lookup in that cycle still
+finds the old entry. A live p1 block always rewrites its entry, also when nothing is overridden.
 
 History update
 --------------

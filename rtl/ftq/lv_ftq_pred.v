@@ -350,11 +350,19 @@ module lv_ftq_pred (
 
   wire [LV_VA_W-1:0] lv_next_p1 = lv_p1_taken ? lv_p1_target : lv_ft_pc_p1;
 
-  assign lv_l0_wr_valid  = lv_live_p1 && lv_diff_p1;
-  assign lv_l0_wr_pc     = lv_pc_p1;
-  assign lv_l0_wr_slot   = lv_btb_clean_p1;
-  assign lv_l0_wr_taken  = {lv_b_end1_p1, lv_b_end0_p1};
-  assign lv_l0_wr_target = lv_b_target_p1;
+  // The fill leaves from registers one cycle after p1, so that the main BTB
+  // answer and the L0 entry choice fall in different cycles
+  reg lv_fill_p2;
+  reg [LV_VA_W-1:0] lv_fill_pc_p2;
+  reg [SLOTS_W-1:0] lv_fill_slot_p2;
+  reg [LV_FB_SLOTS-1:0] lv_fill_taken_p2;
+  reg [LV_VA_W-1:0] lv_fill_target_p2;
+
+  assign lv_l0_wr_valid  = lv_fill_p2;
+  assign lv_l0_wr_pc     = lv_fill_pc_p2;
+  assign lv_l0_wr_slot   = lv_fill_slot_p2;
+  assign lv_l0_wr_taken  = lv_fill_taken_p2;
+  assign lv_l0_wr_target = lv_fill_target_p2;
 
   // ===========================================================================
   // p2, final direction, return stack and indirect target
@@ -581,6 +589,22 @@ module lv_ftq_pred (
       lv_idx_p1  <= lv_alloc_idx_p0;
       lv_idx_p2  <= lv_idx_p1;
     end
+  end
+
+  // L0 fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_fill_p2 <= 1'b0;
+    end else begin
+      lv_fill_p2 <= lv_live_p1 && lv_diff_p1;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_fill_pc_p2     <= lv_pc_p1;
+    lv_fill_slot_p2   <= lv_btb_clean_p1;
+    lv_fill_taken_p2  <= {lv_b_end1_p1, lv_b_end0_p1};
+    lv_fill_target_p2 <= lv_b_target_p1;
   end
 
   // Kept p2 end of the last cycle, for the predication replay
