@@ -141,7 +141,8 @@ Code  Target bits 63:21                   Stored when the target's bits are
 ====  ==================================  ================================
 
 A target more than one 2 MiB region away is stored with code 0 and is rebuilt wrongly. Predecode
-or resolution corrects it. Bit 0 of a rebuilt target is zero.
+or resolution corrects it. Bit 0 of a rebuilt target is zero. PC[63:21] + 1 and PC[63:21] - 1 are
+formed in p0 and registered with the lookup, so that in p1 the target is only selected.
 
 Lookup
 ------

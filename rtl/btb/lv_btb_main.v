@@ -315,8 +315,8 @@ module lv_btb_main (
   reg [2*SLOT_W-1:0] lv_entry_p1;
   wire [TAG_W-1:0] lv_tag_p1;
   wire [HI_W-1:0] lv_hi_same_p1;
-  wire [HI_W-1:0] lv_hi_next_p1;
-  wire [HI_W-1:0] lv_hi_prev_p1;
+  reg [HI_W-1:0] lv_hi_next_p1;
+  reg [HI_W-1:0] lv_hi_prev_p1;
   wire [SLOT_W-1:0] lv_slot0_p1;
   wire [SLOT_W-1:0] lv_slot1_p1;
 
@@ -335,6 +335,9 @@ module lv_btb_main (
       // of 1,024 sets must not wait for the RAM address select
       lv_set_p1       <= lv_look_set_p0;
       lv_set_valid_p1 <= lv_way_valid_q[lv_look_set_p0*LV_BTB_WAYS+:LV_BTB_WAYS];
+      // Neighbouring target regions are summed in p0, off the p1 target
+      lv_hi_next_p1   <= lv_bp_pc_p0[LV_VA_W-1:TLO_W+1] + 1'b1;
+      lv_hi_prev_p1   <= lv_bp_pc_p0[LV_VA_W-1:TLO_W+1] - 1'b1;
     end
   end
 
@@ -356,8 +359,6 @@ module lv_btb_main (
   end
 
   assign lv_hi_same_p1 = lv_pc_p1[LV_VA_W-1:TLO_W+1];
-  assign lv_hi_next_p1 = lv_hi_same_p1 + 1'b1;
-  assign lv_hi_prev_p1 = lv_hi_same_p1 - 1'b1;
   assign lv_slot0_p1   = lv_entry_p1[0+:SLOT_W];
   assign lv_slot1_p1   = lv_entry_p1[SLOT_W+:SLOT_W];
 
