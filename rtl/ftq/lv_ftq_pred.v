@@ -299,8 +299,6 @@ module lv_ftq_pred (
   assign lv_p0_straddle = lv_l0_hit_p0 &&
       (lv_l0_end0_p0 ? lv_l0_cross0_p0 : (lv_l0_end1_p0 && lv_l0_cross1_p0));
 
-  wire [LV_VA_W-1:0] lv_next_p0 = lv_p0_taken ? lv_p0_target : lv_ft_pc_p0;
-
   // ===========================================================================
   // p1, main BTB and bimodal
   // ===========================================================================
@@ -558,6 +556,29 @@ module lv_ftq_pred (
   assign lv_fix_target_p2 = lv_p2_target;
 
   // ===========================================================================
+  // Next PC
+  // ===========================================================================
+
+  // The L0 direction settles last, so it selects its target against a next PC
+  // chosen from everything else
+  wire lv_jump_p0 = lv_issue_p0 && lv_p0_taken && !lv_ext_valid && !lv_over_p2 && !lv_over_p1;
+  reg [LV_VA_W-1:0] lv_pc_other_p0;
+
+  always @(*) begin
+    if (lv_ext_valid) begin
+      lv_pc_other_p0 = (lv_pd_keep && !lv_flush_all) ? lv_p2_target : lv_ext_target;
+    end else if (lv_over_p2) begin
+      lv_pc_other_p0 = lv_next_p2;
+    end else if (lv_over_p1) begin
+      lv_pc_other_p0 = lv_next_p1;
+    end else if (lv_issue_p0) begin
+      lv_pc_other_p0 = lv_ft_pc_p0;
+    end else begin
+      lv_pc_other_p0 = lv_pc_q;
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -574,14 +595,10 @@ module lv_ftq_pred (
         lv_run_q <= 1'b1;
       end
 
-      if (lv_ext_valid) begin
-        lv_pc_q <= (lv_pd_keep && !lv_flush_all) ? lv_p2_target : lv_ext_target;
-      end else if (lv_over_p2) begin
-        lv_pc_q <= lv_next_p2;
-      end else if (lv_over_p1) begin
-        lv_pc_q <= lv_next_p1;
-      end else if (lv_issue_p0) begin
-        lv_pc_q <= lv_next_p0;
+      if (lv_jump_p0) begin
+        lv_pc_q <= lv_p0_target;
+      end else begin
+        lv_pc_q <= lv_pc_other_p0;
       end
 
       lv_live_p1 <= lv_issue_p0 && !lv_ext_valid && !lv_over_p2 && !lv_over_p1;
