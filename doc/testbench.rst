@@ -288,7 +288,8 @@ instantiates it. All of them are compiled into every top-level test run from the
 in ``dv/sim.mk``), and a failed property stops the run with the message of its action block. A
 checker that keeps a reference model of its queue prints its counts in a closing line, so a log
 shows whether the queue was used. The unit testbenches of the cache, the FTQ and region marking
-bind ``lv_fb_chk``, ``lv_cq_chk`` with ``lv_tq_chk``, and ``lv_tag_chk`` as well.
+bind ``lv_fb_chk``, ``lv_cq_chk`` with ``lv_tq_chk`` and ``lv_rest_chk``, and ``lv_tag_chk`` as
+well.
 
 The queue checkers model the queue from its own push and pop events and compare the module's
 count and popped data with the model. Their properties use implication and ``$stable`` only,
@@ -342,6 +343,10 @@ lv_rec_chk     lv_ftq_core,      The record of the block fetched last and the wa
                lv_align          ``lv_ftq_tail`` and the aligner's record of the block before
                                  never name an FTQ index that the flush mask of the cycle before
                                  set, one instance each
+lv_rest_chk    lv_ftq_core       The p0 straddle flag equals a p0 end one halfword past the
+                                 fall-through end. Rest register 1 holds the block request of
+                                 the cycle before when its rest starts to wait, and keeps it
+                                 while the rest waits
 lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a
                                  live buffer fetches. Buffers in use equal allocations not yet
                                  ended. One address per fill, holding the buffer's line address.
@@ -420,6 +425,11 @@ F14    lv_rec_chk          a_rec_dropped    Every fetch recorded as the     flus
                                             last, kept or dropped
 F15    lv_rec_chk          a_rec_dropped    Every f2 block recorded as the  flush_reuse     Caught
                                             block before, kept or dropped
+F16    lv_rest_chk         a_p0_straddle    Slot 0 of the L0 checked for a  straddle_br     Caught
+                                            straddle with the offset and
+                                            length of slot 1
+F17    lv_rest_chk         a_rest1_held     Rest register 1 reloaded while  straddle_br     Caught
+                                            its rest waits for fetch
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

@@ -4,7 +4,7 @@
 
 FTQ_UNIT_DIR := $(ROOT)/dv/unit/ftq
 FTQ_UNIT_SV  := $(ROOT)/dv/checkers/lv_cq_chk.sv $(ROOT)/dv/checkers/lv_tq_chk.sv \
-                $(FTQ_UNIT_DIR)/tb_ftq.sv
+                $(ROOT)/dv/checkers/lv_rest_chk.sv $(FTQ_UNIT_DIR)/tb_ftq.sv
 FTQ_UNIT_RTL  = $(wildcard $(abspath $(RTL_ROOT))/common/*.v) \
                 $(wildcard $(abspath $(RTL_ROOT))/ftq/*.v) \
                 $(wildcard $(ROOT)/dv/models/asap7/*.v)
