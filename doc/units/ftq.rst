@@ -360,11 +360,10 @@ is a 32-bit slot on the last halfword before the fall-through end, which is foun
 without forming the end, because the L0 answer arrives late in the cycle. For any other block
 the end is taken as the aligner will read it one cycle later, which is the p2 or p1 end when the
 entry is in that stage and otherwise the stored end. The rest is asked for when the block is
-fetched. A partial flush in the same cycle keeps it
-only for a block older than the redirecting one, or for the redirecting block itself when the
-redirect is a p1 or p2 rewrite of that block and not a refetch. A rest that waits is dropped by a
-full flush and by a partial flush that does not keep its block. The fetch pointer does not move
-for a rest.
+fetched. A partial flush in the same cycle keeps it only for a block older than the redirecting
+one, or for the redirecting block itself when the redirect is a p1 or p2 rewrite of that block and
+not a refetch. A rest that waits is dropped by a full flush and by a partial flush that does not
+keep its block. The fetch pointer does not move for a rest.
 
 When p1 rewrites the block fetched last to its straddling end and no rest waits for it, the
 rest is asked for after the fetch. The block offered in that cycle is, however, taken as the
