@@ -88,7 +88,7 @@ lv_ras_cmt_valid        out        6      Retiring call, return or swap, true pa
 lv_ras_cmt_push         out        6      The retiring micro-op is a call or swap (push)
 lv_ras_cmt_pop          out        6      The retiring micro-op is a return or swap (pop, before the push)
 lv_ras_cmt_addr         out        6x64   Return address of the retiring call
-lv_l0_wr_valid          out        1      L0 fill from p1
+lv_l0_wr_valid          out        1      L0 fill, one cycle after p1
 lv_l0_wr_pc             out        64     Block start PC
 lv_l0_wr_slot           out        2x9    Main BTB slot descriptors of the block
 lv_l0_wr_taken          out        2      p1 direction of each slot (jumps taken)
@@ -322,7 +322,8 @@ and return stack with it.
 
 The L0 is written whenever a live p1 block differs from its p0 prediction, even when a higher
 redirect takes the cycle. The write holds the main BTB slots, the p1 direction of each slot and
-the p1 target. A live p1 block always rewrites its entry, also when nothing is overridden.
+the p1 target. It leaves from registers in the cycle after p1, so a p0 lookup in that cycle still
+finds the old entry. A live p1 block always rewrites its entry, also when nothing is overridden.
 
 History update
 --------------
@@ -354,13 +355,15 @@ last halfword, and the instruction ends in the bytes that follow. The fall-throu
 halfwords, or the halfwords left before the page end when the page cuts the block short, so the
 straddling end is 17 or that count plus one. ``lv_ftq_tail`` fetches the 32 bytes that follow
 right after the block, at the block start plus 32 or at the page end, with the block's own index,
-before any other fetch. The end is taken as the aligner will read it one cycle later: the p0 end
-for the bypass, and otherwise the p2 or p1 end when the entry is in that stage, or the stored
-end. The rest is asked for when the block is fetched. A partial flush in the same cycle keeps it
-only for a block older than the redirecting one, or for the redirecting block itself when the
-redirect is a p1 or p2 rewrite of that block and not a refetch. A rest that waits is dropped by a
-full flush and by a partial flush that does not keep its block. The fetch pointer does not move
-for a rest.
+before any other fetch. A block fetched through the bypass straddles when the L0 slot that ends it
+is a 32-bit slot on the last halfword before the fall-through end, which is found from the slots
+without forming the end, because the L0 answer arrives late in the cycle. For any other block
+the end is taken as the aligner will read it one cycle later, which is the p2 or p1 end when the
+entry is in that stage and otherwise the stored end. The rest is asked for when the block is
+fetched. A partial flush in the same cycle keeps it only for a block older than the redirecting
+one, or for the redirecting block itself when the redirect is a p1 or p2 rewrite of that block and
+not a refetch. A rest that waits is dropped by a full flush and by a partial flush that does not
+keep its block. The fetch pointer does not move for a rest.
 
 When p1 rewrites the block fetched last to its straddling end and no rest waits for it, the
 rest is asked for after the fetch. The block offered in that cycle is, however, taken as the
@@ -380,8 +383,10 @@ block in the record.
 The address and index of a rest are kept in one of two registers. Without a waiting rest, a rest
 asked for after a p1 rewrite is loaded into the first and a rest asked for at a fetch into the
 second. A p1 request behind a waiting rest is loaded into the register that the waiting rest
-does not use. Both registers are loaded by the request alone, whether or not a partial flush in
-the same cycle keeps the rest. The partial flush of a predecode redirect arrives late in the
+does not use. The first register is loaded by the request alone, whether or not a partial flush
+in the same cycle keeps the rest. The second register takes the address and index of the block
+offered to f0 in every cycle without a waiting rest, so that neither the fetch handshake nor the
+block end enters its enable. The partial flush of a predecode redirect arrives late in the
 cycle, so it sets only the valid bit and the register select.
 
 The prefetch pointer stays ahead of the fetch pointer and below the tail. For each entry it

@@ -41,6 +41,7 @@ module lv_ftq_pred (
     lv_p0_tslot,
     lv_p0_target,
     lv_p0_slot,
+    lv_p0_straddle,
     lv_live_p1,
     lv_idx_p1,
     lv_p1_end,
@@ -143,6 +144,7 @@ module lv_ftq_pred (
   output wire lv_p0_tslot;
   output wire [LV_VA_W-1:0] lv_p0_target;
   output wire [SLOTS_W-1:0] lv_p0_slot;
+  output wire lv_p0_straddle;
 
   // Entry rewritten in p1
   output reg lv_live_p1;
@@ -285,7 +287,17 @@ module lv_ftq_pred (
       lv_l0_second_p0
   ));
 
-  wire [LV_VA_W-1:0] lv_next_p0 = lv_p0_taken ? lv_p0_target : lv_ft_pc_p0;
+  // The block straddles when it ends at a 32-bit slot on the last halfword
+  // before the fall-through end. Each slot is checked on its own, so that the
+  // end adder stays out of the fetch request.
+  wire [LV_FB_END_W-1:0] lv_ft_last_p0 = lv_ft_end_p0 - 1'b1;
+  wire lv_l0_cross0_p0 = !lv_l0_first_p0[LV_SI_RVC] &&
+      ({1'b0, lv_l0_first_p0[LV_SI_OFF_HI:LV_SI_OFF_LO]} == lv_ft_last_p0);
+  wire lv_l0_cross1_p0 = !lv_l0_second_p0[LV_SI_RVC] &&
+      ({1'b0, lv_l0_second_p0[LV_SI_OFF_HI:LV_SI_OFF_LO]} == lv_ft_last_p0);
+
+  assign lv_p0_straddle = lv_l0_hit_p0 &&
+      (lv_l0_end0_p0 ? lv_l0_cross0_p0 : (lv_l0_end1_p0 && lv_l0_cross1_p0));
 
   // ===========================================================================
   // p1, main BTB and bimodal
@@ -336,11 +348,19 @@ module lv_ftq_pred (
 
   wire [LV_VA_W-1:0] lv_next_p1 = lv_p1_taken ? lv_p1_target : lv_ft_pc_p1;
 
-  assign lv_l0_wr_valid  = lv_live_p1 && lv_diff_p1;
-  assign lv_l0_wr_pc     = lv_pc_p1;
-  assign lv_l0_wr_slot   = lv_btb_clean_p1;
-  assign lv_l0_wr_taken  = {lv_b_end1_p1, lv_b_end0_p1};
-  assign lv_l0_wr_target = lv_b_target_p1;
+  // The fill leaves from registers one cycle after p1, so that the main BTB
+  // answer and the L0 entry choice fall in different cycles
+  reg lv_fill_p2;
+  reg [LV_VA_W-1:0] lv_fill_pc_p2;
+  reg [SLOTS_W-1:0] lv_fill_slot_p2;
+  reg [LV_FB_SLOTS-1:0] lv_fill_taken_p2;
+  reg [LV_VA_W-1:0] lv_fill_target_p2;
+
+  assign lv_l0_wr_valid  = lv_fill_p2;
+  assign lv_l0_wr_pc     = lv_fill_pc_p2;
+  assign lv_l0_wr_slot   = lv_fill_slot_p2;
+  assign lv_l0_wr_taken  = lv_fill_taken_p2;
+  assign lv_l0_wr_target = lv_fill_target_p2;
 
   // ===========================================================================
   // p2, final direction, return stack and indirect target
@@ -536,6 +556,29 @@ module lv_ftq_pred (
   assign lv_fix_target_p2 = lv_p2_target;
 
   // ===========================================================================
+  // Next PC
+  // ===========================================================================
+
+  // The L0 direction settles last, so it selects its target against a next PC
+  // chosen from everything else
+  wire lv_jump_p0 = lv_issue_p0 && lv_p0_taken && !lv_ext_valid && !lv_over_p2 && !lv_over_p1;
+  reg [LV_VA_W-1:0] lv_pc_other_p0;
+
+  always @(*) begin
+    if (lv_ext_valid) begin
+      lv_pc_other_p0 = (lv_pd_keep && !lv_flush_all) ? lv_p2_target : lv_ext_target;
+    end else if (lv_over_p2) begin
+      lv_pc_other_p0 = lv_next_p2;
+    end else if (lv_over_p1) begin
+      lv_pc_other_p0 = lv_next_p1;
+    end else if (lv_issue_p0) begin
+      lv_pc_other_p0 = lv_ft_pc_p0;
+    end else begin
+      lv_pc_other_p0 = lv_pc_q;
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -552,14 +595,10 @@ module lv_ftq_pred (
         lv_run_q <= 1'b1;
       end
 
-      if (lv_ext_valid) begin
-        lv_pc_q <= (lv_pd_keep && !lv_flush_all) ? lv_p2_target : lv_ext_target;
-      end else if (lv_over_p2) begin
-        lv_pc_q <= lv_next_p2;
-      end else if (lv_over_p1) begin
-        lv_pc_q <= lv_next_p1;
-      end else if (lv_issue_p0) begin
-        lv_pc_q <= lv_next_p0;
+      if (lv_jump_p0) begin
+        lv_pc_q <= lv_p0_target;
+      end else begin
+        lv_pc_q <= lv_pc_other_p0;
       end
 
       lv_live_p1 <= lv_issue_p0 && !lv_ext_valid && !lv_over_p2 && !lv_over_p1;
@@ -567,6 +606,22 @@ module lv_ftq_pred (
       lv_idx_p1  <= lv_alloc_idx_p0;
       lv_idx_p2  <= lv_idx_p1;
     end
+  end
+
+  // L0 fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_fill_p2 <= 1'b0;
+    end else begin
+      lv_fill_p2 <= lv_live_p1 && lv_diff_p1;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_fill_pc_p2     <= lv_pc_p1;
+    lv_fill_slot_p2   <= lv_btb_clean_p1;
+    lv_fill_taken_p2  <= {lv_b_end1_p1, lv_b_end0_p1};
+    lv_fill_target_p2 <= lv_b_target_p1;
   end
 
   // Kept p2 end of the last cycle, for the predication replay
