@@ -422,9 +422,8 @@ module lv_fe_top #(
   wire                               lv_blk_upd_p2;
   wire                               lv_blk_final_p2;
   wire [           LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
-  wire [                LV_VA_W-1:0] lv_blk_pc_p2;
-  wire [              2*LV_SI_W-1:0] lv_blk_slot_p2;
-  wire [              2*LV_VA_W-1:0] lv_blk_tgts_p2;
+  wire [              2*LV_SI_W-1:0] lv_blk_slot_p1;
+  wire [              2*LV_VA_W-1:0] lv_blk_tgts_p1;
   wire                               lv_blk_taken_p2;
   wire                               lv_blk_tslot_p2;
   wire [            LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -728,9 +727,8 @@ module lv_fe_top #(
       .lv_blk_upd_p2         (lv_blk_upd_p2),
       .lv_blk_final_p2       (lv_blk_final_p2),
       .lv_blk_idx_p2         (lv_blk_idx_p2),
-      .lv_blk_pc_p2          (lv_blk_pc_p2),
-      .lv_blk_slot_p2        (lv_blk_slot_p2),
-      .lv_blk_tgts_p2        (lv_blk_tgts_p2),
+      .lv_blk_slot_p1        (lv_blk_slot_p1),
+      .lv_blk_tgts_p1        (lv_blk_tgts_p1),
       .lv_blk_taken_p2       (lv_blk_taken_p2),
       .lv_blk_tslot_p2       (lv_blk_tslot_p2),
       .lv_blk_end_p2         (lv_blk_end_p2),
@@ -1005,9 +1003,8 @@ module lv_fe_top #(
       .lv_blk_upd_p2       (lv_blk_upd_p2),
       .lv_blk_final_p2     (lv_blk_final_p2),
       .lv_blk_idx_p2       (lv_blk_idx_p2),
-      .lv_blk_pc_p2        (lv_blk_pc_p2),
-      .lv_blk_slot_p2      (lv_blk_slot_p2),
-      .lv_blk_tgts_p2      (lv_blk_tgts_p2),
+      .lv_blk_slot_p1      (lv_blk_slot_p1),
+      .lv_blk_tgts_p1      (lv_blk_tgts_p1),
       .lv_bpd_taken_p2     (lv_bpd_taken_p2),
       .lv_blk_taken_p2     (lv_blk_taken_p2),
       .lv_blk_tslot_p2     (lv_blk_tslot_p2),

@@ -97,13 +97,12 @@ lv_r2_tq_idx              in         6x6    Index of each allocated entry
 lv_bp_pc_p0               in         64     Start PC of the p0 block
 lv_blk_live_p1            in         1      A live block is in p1
 lv_blk_idx_p1             in         6      Its FTQ index
+lv_blk_slot_p1            in         2x9    Its slot descriptors as p1 predicts them
+lv_blk_tgts_p1            in         2x64   BTB target of each slot, as the FTQ registers it for p2
 lv_blk_live_p2            in         1      A live block is in p2
 lv_blk_upd_p2             in         1      Its p2 update is not cancelled by a higher redirect
 lv_blk_final_p2           in         1      Its information has not gone to the aligner
 lv_blk_idx_p2             in         6      Its FTQ index
-lv_blk_pc_p2              in         64     Its start PC
-lv_blk_slot_p2            in         2x9    Its slot descriptors
-lv_blk_tgts_p2            in         2x64   BTB target of each slot
 lv_bpd_taken_p2           in         2      Direction predictor's direction of each slot
 lv_blk_taken_p2           in         1      Final prediction ends taken
 lv_blk_tslot_p2           in         1      Slot that ends it
@@ -166,9 +165,12 @@ Stage  Work
 =====  ===================================================================================
 p0     Every valid entry compares bits 63 to 5 of its PC with the block's and with the
        block's plus one, and computes its halfword offset from the block start
-p1     Registered in-block bit and offset of every entry. Learner writes clear their entry
-p2     Registered in-block bit, offset, apply bit (confidence, allow, enable sampled in p1)
-       and taken-first bit. Each slot compares the offsets, selects the guard, drives the
+p1     Registered in-block bit and offset of every entry. Learner writes clear their entry.
+       Each slot compares its offset with every entry's offset. The block's start PC, slots
+       and targets are registered for p2 with the page cut, the slot lengths and the block
+       window's upper halves
+p2     Registered in-block bit, offset compare, apply bit (confidence, allow, enable sampled
+       in p1) and taken-first bit. Each slot masks the compare, selects the guard, drives the
        direction override, the jumper candidates and their targets, then updates the region
        register and writes the block's region fields from the FTQ's final prediction
 f1     The region fields of ``lv_al_idx_f1`` are read (those of entry 0 for an index past
@@ -213,7 +215,9 @@ Connections
 ===========
 
 ``lv_ftq`` drives the ``lv_blk_*`` ports from its prediction pipeline and takes the steering
-outputs into its p2 direction and target. ``lv_blk_upd_p2`` and ``lv_blk_final_p2`` are used only
+outputs into its p2 direction and target. The unit keeps its own p2 copy of the block from
+``lv_bp_pc_p0`` and the p1 ports, so the steering outputs start at flops of this unit and the
+only path through both units is the FTQ's final prediction into the region update. ``lv_blk_upd_p2`` and ``lv_blk_final_p2`` are used only
 together with ``lv_blk_live_p2``, so a block that is not live forces no slot, flags no jumper and
 leaves the region register unchanged, whatever the other two inputs carry. It stores ``lv_pred_meta_p2`` with the block's
 meta-data, carries it through the training queue, and sends one ``lv_pred_trn_*`` pulse for every

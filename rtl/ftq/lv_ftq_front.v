@@ -73,9 +73,8 @@ module lv_ftq_front (
     lv_blk_upd_p2,
     lv_blk_final_p2,
     lv_blk_idx_p2,
-    lv_blk_pc_p2,
-    lv_blk_slot_p2,
-    lv_blk_tgts_p2,
+    lv_blk_slot_p1,
+    lv_blk_tgts_p1,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
     lv_blk_end_p2,
@@ -214,9 +213,8 @@ module lv_ftq_front (
   output wire lv_blk_upd_p2;
   output wire lv_blk_final_p2;
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
-  output wire [LV_VA_W-1:0] lv_blk_pc_p2;
-  output wire [SLOTS_W-1:0] lv_blk_slot_p2;
-  output wire [TGTS_W-1:0] lv_blk_tgts_p2;
+  output wire [SLOTS_W-1:0] lv_blk_slot_p1;
+  output wire [TGTS_W-1:0] lv_blk_tgts_p1;
   output wire lv_blk_taken_p2;
   output wire lv_blk_tslot_p2;
   output wire [LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -412,9 +410,8 @@ module lv_ftq_front (
       .lv_pred_jtarget_p2   (lv_pred_jtarget_p2),
       .lv_blk_upd_p2        (lv_blk_upd_p2),
       .lv_blk_final_p2      (lv_blk_final_p2),
-      .lv_blk_pc_p2         (lv_blk_pc_p2),
-      .lv_blk_slot_p2       (lv_blk_slot_p2),
-      .lv_blk_tgts_p2       (lv_blk_tgts_p2),
+      .lv_blk_slot_p1       (lv_blk_slot_p1),
+      .lv_blk_tgts_p1       (lv_blk_tgts_p1),
       .lv_fix_valid_p2      (lv_fix_valid_p2),
       .lv_fix_end_p2        (lv_fix_end_p2),
       .lv_fix_taken_p2      (lv_fix_taken_p2),

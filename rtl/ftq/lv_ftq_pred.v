@@ -78,9 +78,8 @@ module lv_ftq_pred (
     lv_pred_jtarget_p2,
     lv_blk_upd_p2,
     lv_blk_final_p2,
-    lv_blk_pc_p2,
-    lv_blk_slot_p2,
-    lv_blk_tgts_p2,
+    lv_blk_slot_p1,
+    lv_blk_tgts_p1,
     lv_fix_valid_p2,
     lv_fix_end_p2,
     lv_fix_taken_p2,
@@ -190,9 +189,8 @@ module lv_ftq_pred (
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
   output wire lv_blk_upd_p2;
   output wire lv_blk_final_p2;
-  output wire [LV_VA_W-1:0] lv_blk_pc_p2;
-  output wire [SLOTS_W-1:0] lv_blk_slot_p2;
-  output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p2;
+  output wire [SLOTS_W-1:0] lv_blk_slot_p1;
+  output wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p1;
 
   // p2 change of a block that fetch has already taken, applied by the aligner
   output wire lv_fix_valid_p2;
@@ -336,6 +334,10 @@ module lv_ftq_pred (
 
   wire [LV_VA_W-1:0] lv_next_p1 = lv_p1_taken ? lv_p1_target : lv_ft_pc_p1;
 
+  // Slot targets that p2 starts from, also registered by the predication unit
+  wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p1 = lv_btb_hit_p1 ? {lv_btb_target1_p1, lv_btb_target0_p1} :
+      {2{lv_q_target_p1}};
+
   assign lv_l0_wr_valid  = lv_live_p1 && lv_diff_p1;
   assign lv_l0_wr_pc     = lv_pc_p1;
   assign lv_l0_wr_slot   = lv_btb_clean_p1;
@@ -381,58 +383,71 @@ module lv_ftq_pred (
   wire lv_f_tslot_p2 = !lv_f_end0_p2;
   // Each slot works out its target and its compare with the p1 target, and
   // the ending slot, which the forced direction can change late in the
-  // cycle, only selects among them.
+  // cycle, only selects among them. The jumper and guard targets of
+  // predication are compared with the p1 target beside the table targets, so
+  // that a late substitution only selects a compare result.
   function [LV_VA_W-1:0] slot_target;
     input [LV_CFI_W-1:0] cfi;
     input [LV_VA_W-1:0] btb_target;
-    input jumper;
-    input guard;
     input [LV_VA_W-1:0] ras_top;
     input ind_hit;
     input [LV_VA_W-1:0] ind_target;
-    input [LV_VA_W-1:0] jumper_target;
-    input [LV_VA_W-1:0] guard_target;
     begin
       case (cfi)
         LV_CFI_RET, LV_CFI_SWAP: slot_target = ras_top;
         LV_CFI_JALR, LV_CFI_ICALL: slot_target = ind_hit ? ind_target : btb_target;
         default: slot_target = btb_target;
       endcase
-      if (jumper) begin
-        slot_target = jumper_target;
-      end else if (guard) begin
-        slot_target = guard_target;
-      end
     end
   endfunction
 
-  wire [LV_VA_W-1:0] lv_target0_p2 = slot_target(
-      lv_cfi0_p2,
-      lv_tgts_p2[0+:LV_VA_W],
-      lv_pred_jcand_p2[0],
-      lv_pred_guard_dir_p2[0],
-      lv_ras_top_p2,
-      lv_ind_hit_p2,
-      lv_ind_target_p2,
-      lv_pred_jtarget_p2,
-      lv_pred_guard_tgt_p2
+  function slot_moved;
+    input [LV_CFI_W-1:0] cfi;
+    input btb_moved;
+    input ras_moved;
+    input ind_hit;
+    input ind_moved;
+    begin
+      case (cfi)
+        LV_CFI_RET, LV_CFI_SWAP: slot_moved = ras_moved;
+        LV_CFI_JALR, LV_CFI_ICALL: slot_moved = ind_hit ? ind_moved : btb_moved;
+        default: slot_moved = btb_moved;
+      endcase
+    end
+  endfunction
+
+  wire [LV_VA_W-1:0] lv_table0_p2 = slot_target(
+      lv_cfi0_p2, lv_tgts_p2[0+:LV_VA_W], lv_ras_top_p2, lv_ind_hit_p2, lv_ind_target_p2
   );
-  wire [LV_VA_W-1:0] lv_target1_p2 = slot_target(
-      lv_cfi1_p2,
-      lv_tgts_p2[LV_VA_W+:LV_VA_W],
-      lv_pred_jcand_p2[1],
-      lv_pred_guard_dir_p2[1],
-      lv_ras_top_p2,
-      lv_ind_hit_p2,
-      lv_ind_target_p2,
-      lv_pred_jtarget_p2,
-      lv_pred_guard_tgt_p2
+  wire [LV_VA_W-1:0] lv_table1_p2 = slot_target(
+      lv_cfi1_p2, lv_tgts_p2[LV_VA_W+:LV_VA_W], lv_ras_top_p2, lv_ind_hit_p2, lv_ind_target_p2
   );
-  wire lv_moved0_p2 = (lv_target0_p2 != lv_q_target_p2);
-  wire lv_moved1_p2 = (lv_target1_p2 != lv_q_target_p2);
+
+  // Compares with the p1 target
+  wire lv_btb0_moved_p2 = lv_tgts_p2[0+:LV_VA_W] != lv_q_target_p2;
+  wire lv_btb1_moved_p2 = lv_tgts_p2[LV_VA_W+:LV_VA_W] != lv_q_target_p2;
+  wire lv_ras_moved_p2 = lv_ras_top_p2 != lv_q_target_p2;
+  wire lv_ind_moved_p2 = lv_ind_target_p2 != lv_q_target_p2;
+  wire lv_jt_moved_p2 = lv_pred_jtarget_p2 != lv_q_target_p2;
+  wire lv_gt_moved_p2 = lv_pred_guard_tgt_p2 != lv_q_target_p2;
+  wire lv_table0_moved_p2 = slot_moved(
+      lv_cfi0_p2, lv_btb0_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
+  );
+  wire lv_table1_moved_p2 = slot_moved(
+      lv_cfi1_p2, lv_btb1_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
+  );
+
+  // A jumper takes the jumper target and a guard predicted taken the guard target
+  wire [LV_VA_W-1:0] lv_target0_p2 = lv_pred_jcand_p2[0] ? lv_pred_jtarget_p2 :
+      (lv_pred_guard_dir_p2[0] ? lv_pred_guard_tgt_p2 : lv_table0_p2);
+  wire [LV_VA_W-1:0] lv_target1_p2 = lv_pred_jcand_p2[1] ? lv_pred_jtarget_p2 :
+      (lv_pred_guard_dir_p2[1] ? lv_pred_guard_tgt_p2 : lv_table1_p2);
+  wire lv_moved0_p2 = lv_pred_jcand_p2[0] ? lv_jt_moved_p2 :
+      (lv_pred_guard_dir_p2[0] ? lv_gt_moved_p2 : lv_table0_moved_p2);
+  wire lv_moved1_p2 = lv_pred_jcand_p2[1] ? lv_jt_moved_p2 :
+      (lv_pred_guard_dir_p2[1] ? lv_gt_moved_p2 : lv_table1_moved_p2);
 
   wire [LV_VA_W-1:0] lv_f_target_p2 = lv_f_tslot_p2 ? lv_target1_p2 : lv_target0_p2;
-  wire lv_f_moved_p2 = lv_f_tslot_p2 ? lv_moved1_p2 : lv_moved0_p2;
 
   wire [LV_FB_END_W-1:0] lv_f_end_p2 = !lv_f_taken_p2 ? lv_ft_end_p2 : (lv_f_end0_p2 ? slot_end(
       lv_first_p2
@@ -440,8 +455,10 @@ module lv_ftq_pred (
       lv_second_p2
   ));
 
-  wire lv_diff_p2 = (lv_f_taken_p2 != lv_q_taken_p2) ||
-      (lv_f_taken_p2 && ((lv_f_tslot_p2 != lv_q_tslot_p2) || lv_f_moved_p2));
+  // The prediction differs from p1, worked out for each ending slot
+  wire lv_diff0_p2 = !lv_q_taken_p2 || lv_q_tslot_p2 || lv_moved0_p2;
+  wire lv_diff1_p2 = !lv_q_taken_p2 || !lv_q_tslot_p2 || lv_moved1_p2;
+  wire lv_diff_p2 = lv_f_end0_p2 ? lv_diff0_p2 : (lv_f_end1_p2 ? lv_diff1_p2 : lv_q_taken_p2);
 
   // The aligner read the region fields of a block already fetched before
   // predication decided on it in p2, so a guard or jumper there refetches it.
@@ -449,7 +466,9 @@ module lv_ftq_pred (
   // halfword, which the aligner holds for the next block and can not end the
   // block with. Any other change of a fetched block is applied where it is.
   wire lv_steer_p2 = (|lv_force_p2) || (|lv_pred_jcand_p2);
-  wire lv_past_p2 = (lv_f_taken_p2 && (lv_f_end_p2 > lv_ft_end_p2)) ||
+  wire lv_past0_p2 = slot_end(lv_first_p2) > lv_ft_end_p2;
+  wire lv_past1_p2 = slot_end(lv_second_p2) > lv_ft_end_p2;
+  wire lv_past_p2 = (lv_f_end0_p2 ? lv_past0_p2 : (lv_f_end1_p2 && lv_past1_p2)) ||
       (lv_q_taken_p2 && (lv_q_end_p2 > lv_ft_end_p2));
   wire lv_inplace_p2 = lv_sent_p2 && !lv_steer_p2 && !lv_past_p2;
 
@@ -515,9 +534,8 @@ module lv_ftq_pred (
 
   assign lv_blk_upd_p2 = lv_upd_p2;
   assign lv_blk_final_p2 = !lv_hold_p2;
-  assign lv_blk_pc_p2 = lv_pc_p2;
-  assign lv_blk_slot_p2 = lv_q_slot_p2;
-  assign lv_blk_tgts_p2 = lv_tgts_p2;
+  assign lv_blk_slot_p1 = lv_p1_slot;
+  assign lv_blk_tgts_p1 = lv_tgts_p1;
 
   // ===========================================================================
   // Overrides
@@ -619,7 +637,7 @@ module lv_ftq_pred (
     lv_q_tslot_p2  <= lv_p1_tslot;
     lv_q_target_p2 <= lv_p1_target;
     lv_q_slot_p2   <= lv_p1_slot;
-    lv_tgts_p2     <= lv_btb_hit_p1 ? {lv_btb_target1_p1, lv_btb_target0_p1} : {2{lv_q_target_p1}};
+    lv_tgts_p2     <= lv_tgts_p1;
     lv_btb_meta_p2 <= lv_btb_meta_p1;
     lv_path_p2     <= lv_path_p1;
     lv_btb_hit_p2  <= lv_btb_hit_p1;

@@ -147,35 +147,28 @@ module lv_ftq_redir (
   assign lv_part_self = lv_refetch_p2;
 
   // The mask of each source is built from its own index, and the late
-  // redirect and override valids only choose among them.
+  // redirect and override valids only gate them. Every valid already excludes
+  // the sources above it, so the terms are ORed rather than chained. A refetch
+  // comes only with a p2 override, so only the p2 term drops its own entry.
   reg [LV_FTQ_N-1:0] lv_drop_pd;
   reg [LV_FTQ_N-1:0] lv_drop_p2;
+  reg [LV_FTQ_N-1:0] lv_self_p2;
   reg [LV_FTQ_N-1:0] lv_drop_p1;
   reg [LV_FTQ_N-1:0] lv_mask;
 
   always @(*) begin
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
-      lv_drop_pd[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_pd_idx_f2) ||
-          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_pd_idx_f2));
-      lv_drop_p2[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p2) ||
-          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_idx_p2));
-      lv_drop_p1[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p1) ||
-          (lv_part_self && (entry[LV_FTQ_IDX_W-1:0] == lv_idx_p1));
+      lv_drop_pd[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_pd_idx_f2);
+      lv_drop_p2[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p2);
+      lv_self_p2[entry] = entry[LV_FTQ_IDX_W-1:0] == lv_idx_p2;
+      lv_drop_p1[entry] = !kept(entry[LV_FTQ_IDX_W-1:0], lv_head[LV_FTQ_IDX_W-1:0], lv_idx_p1);
     end
   end
 
   always @(*) begin
-    if (lv_flush_all) begin
-      lv_mask = {LV_FTQ_N{1'b1}};
-    end else if (lv_pd_win) begin
-      lv_mask = lv_drop_pd;
-    end else if (lv_over_p2) begin
-      lv_mask = lv_drop_p2;
-    end else if (lv_over_p1) begin
-      lv_mask = lv_drop_p1;
-    end else begin
-      lv_mask = {LV_FTQ_N{1'b0}};
-    end
+    lv_mask = {LV_FTQ_N{lv_flush_all}} | ({LV_FTQ_N{lv_pd_win}} & lv_drop_pd) |
+        ({LV_FTQ_N{lv_over_p2}} & lv_drop_p2) | ({LV_FTQ_N{lv_refetch_p2}} & lv_self_p2) |
+        ({LV_FTQ_N{lv_over_p1}} & lv_drop_p1);
   end
 
   assign lv_flush_mask = lv_mask;

@@ -32,13 +32,12 @@ module lv_pred (
     lv_bp_pc_p0,
     lv_blk_live_p1,
     lv_blk_idx_p1,
+    lv_blk_slot_p1,
+    lv_blk_tgts_p1,
     lv_blk_live_p2,
     lv_blk_upd_p2,
     lv_blk_final_p2,
     lv_blk_idx_p2,
-    lv_blk_pc_p2,
-    lv_blk_slot_p2,
-    lv_blk_tgts_p2,
     lv_bpd_taken_p2,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
@@ -151,13 +150,12 @@ module lv_pred (
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
   input wire lv_blk_live_p1;
   input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
+  input wire [SLOTS_W-1:0] lv_blk_slot_p1;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p1;
   input wire lv_blk_live_p2;
   input wire lv_blk_upd_p2;
   input wire lv_blk_final_p2;
   input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
-  input wire [LV_VA_W-1:0] lv_blk_pc_p2;
-  input wire [SLOTS_W-1:0] lv_blk_slot_p2;
-  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p2;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire lv_blk_taken_p2;
   input wire lv_blk_tslot_p2;
@@ -347,7 +345,7 @@ module lv_pred (
       .lv_kill       (lv_kill),
       .lv_thr_allow  (lv_thr_allow),
       .lv_ctl_pred_en(lv_ctl_pred_en),
-      .lv_slot_p2    (lv_blk_slot_p2),
+      .lv_slot_p1    (lv_blk_slot_p1),
       .lv_hit_p2     (lv_hit_p2),
       .lv_sel_p2     (lv_sel_p2),
       .lv_appl_p2    (lv_appl_p2),
@@ -375,9 +373,9 @@ module lv_pred (
       .lv_upd_p2           (lv_blk_upd_p2),
       .lv_final_p2         (lv_blk_final_p2),
       .lv_idx_p2           (lv_blk_idx_p2),
-      .lv_pc_p2            (lv_blk_pc_p2),
-      .lv_slot_p2          (lv_blk_slot_p2),
-      .lv_tgts_p2          (lv_blk_tgts_p2),
+      .lv_bp_pc_p0         (lv_bp_pc_p0),
+      .lv_slot_p1          (lv_blk_slot_p1),
+      .lv_tgts_p1          (lv_blk_tgts_p1),
       .lv_bpd_taken_p2     (lv_bpd_taken_p2),
       .lv_hit_p2           (lv_hit_p2),
       .lv_sel_p2           (lv_sel_p2),

@@ -13,7 +13,7 @@ module lv_pred_match (
     lv_kill,
     lv_thr_allow,
     lv_ctl_pred_en,
-    lv_slot_p2,
+    lv_slot_p1,
     lv_hit_p2,
     lv_sel_p2,
     lv_appl_p2,
@@ -45,8 +45,8 @@ module lv_pred_match (
   input wire [N-1:0] lv_thr_allow;
   input wire lv_ctl_pred_en;
 
-  // Slots of the p2 block, and the match of each slot as a one-hot entry vector
-  input wire [SLOTS_W-1:0] lv_slot_p2;
+  // Slots of the p1 block, and the match of each slot in p2 as a one-hot entry vector
+  input wire [SLOTS_W-1:0] lv_slot_p1;
   output wire [LV_FB_SLOTS-1:0] lv_hit_p2;
   output wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
   output wire [LV_FB_SLOTS-1:0] lv_appl_p2;
@@ -121,13 +121,36 @@ module lv_pred_match (
   end
 
   // ===========================================================================
+  // p1, slot compare
+  // ===========================================================================
+
+  // The slot offsets are compared with the guard offsets in p1, so that p2
+  // only masks the result with the window, kill and confidence bits.
+  reg [LV_FB_SLOTS*N-1:0] lv_same_off_p1;
+  reg [LV_FB_SLOTS-1:0] lv_cond_p1;
+  integer s1;
+  integer e1;
+
+  always @(*) begin
+    for (s1 = 0; s1 < LV_FB_SLOTS; s1 = s1 + 1) begin
+      lv_cond_p1[s1] = lv_slot_p1[s1*LV_SI_W+LV_SI_VALID] &&
+          (lv_slot_p1[s1*LV_SI_W+LV_SI_CFI_LO+:LV_CFI_W] == LV_CFI_BR);
+      for (e1 = 0; e1 < N; e1 = e1 + 1) begin
+        lv_same_off_p1[s1*N+e1] = lv_off_p1[e1*LV_FB_HW_W+:LV_FB_HW_W] ==
+            lv_slot_p1[s1*LV_SI_W+LV_SI_OFF_LO+:LV_FB_HW_W];
+      end
+    end
+  end
+
+  // ===========================================================================
   // p2 registers
   // ===========================================================================
 
   reg [N-1:0] lv_in_p2;
   reg [N-1:0] lv_ok_p2;
   reg [N-1:0] lv_tf_p2;
-  reg [N*LV_FB_HW_W-1:0] lv_off_p2;
+  reg [LV_FB_SLOTS*N-1:0] lv_same_off_p2;
+  reg [LV_FB_SLOTS-1:0] lv_cond_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,25 +163,20 @@ module lv_pred_match (
   end
 
   always @(posedge clk) begin
-    lv_off_p2 <= lv_off_p1;
-    lv_tf_p2  <= lv_tfirst;
+    lv_tf_p2       <= lv_tfirst;
+    lv_same_off_p2 <= lv_same_off_p1;
+    lv_cond_p2     <= lv_cond_p1;
   end
 
   // ===========================================================================
-  // p2, slot compare
+  // p2, slot match
   // ===========================================================================
 
   genvar s;
-  genvar e;
   generate
     for (s = 0; s < LV_FB_SLOTS; s = s + 1) begin : g_slot
-      wire [LV_SI_W-1:0] lv_sd = lv_slot_p2[s*LV_SI_W+:LV_SI_W];
-      wire lv_cond = lv_sd[LV_SI_VALID] && (lv_sd[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR);
-      wire [N-1:0] lv_eq;
-      for (e = 0; e < N; e = e + 1) begin : g_entry
-        assign lv_eq[e] = lv_in_p2[e] && !lv_kill_q[e] && (lv_off_p2[e*LV_FB_HW_W+:LV_FB_HW_W] ==
-            lv_sd[LV_SI_OFF_HI:LV_SI_OFF_LO]);
-      end
+      wire lv_cond = lv_cond_p2[s];
+      wire [N-1:0] lv_eq = lv_in_p2 & ~lv_kill_q & lv_same_off_p2[s*N+:N];
       assign lv_sel_p2[s*N+:N] = lv_cond ? lv_eq : {N{1'b0}};
       assign lv_hit_p2[s] = lv_cond && (|lv_eq);
       assign lv_appl_p2[s] = lv_cond && (|(lv_eq & lv_ok_p2));

@@ -19,9 +19,9 @@ module lv_pred_rgn (
     lv_upd_p2,
     lv_final_p2,
     lv_idx_p2,
-    lv_pc_p2,
-    lv_slot_p2,
-    lv_tgts_p2,
+    lv_bp_pc_p0,
+    lv_slot_p1,
+    lv_tgts_p1,
     lv_bpd_taken_p2,
     lv_hit_p2,
     lv_sel_p2,
@@ -99,11 +99,9 @@ module lv_pred_rgn (
   input wire lv_upd_p2;
   input wire lv_final_p2;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LV_VA_W-1:0] lv_pc_p2;
-  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [SLOTS_W-1:0] lv_slot_p2;
+  input wire [LV_VA_W-1:0] lv_bp_pc_p0;
+  input wire [SLOTS_W-1:0] lv_slot_p1;
+  input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hit_p2;
   input wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
@@ -285,6 +283,57 @@ module lv_pred_rgn (
   wire [LIM_W-1:0] lv_limit_hw = {lv_limit, 1'b0};
 
   // ===========================================================================
+  // p1, copy of the block for p2
+  // ===========================================================================
+
+  // The block start, slots and targets are registered here from p1 instead of
+  // read from the FTQ's p2 flops, and the page cut, slot lengths and window
+  // increments are worked out in p1, so that the steering starts at flops of
+  // this unit in p2.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LV_VA_W-1:0] lv_pc_p1;
+  reg [LV_VA_W-1:0] lv_pc_p2;
+  reg [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SLOTS_W-1:0] lv_slot_p2;
+  reg lv_page_tail;
+  reg [END_W-1:0] lv_ft_end;
+  reg lv_whole0;
+  reg lv_whole1;
+  reg [HI_W-1:0] lv_hi1_p2;
+  reg [HI_W-1:0] lv_hi2_p2;
+
+  wire [PAGE_HW_W-1:0] lv_page_hw_p1 = lv_pc_p1[PAGE_HW_W:1];
+  wire lv_page_tail_p1 = (&lv_page_hw_p1[PAGE_HW_W-1:OFF_W]) && (lv_page_hw_p1[OFF_W-1:0] != {OFF_W{1'b0}});
+  wire [END_W-1:0] lv_ft_end_p1 = lv_page_tail_p1 ?
+      (LV_FB_HW[END_W-1:0] - {1'b0, lv_page_hw_p1[OFF_W-1:0]}) : LV_FB_HW[END_W-1:0];
+  wire [LV_SI_W-1:0] lv_sd0_p1 = lv_slot_p1[0+:LV_SI_W];
+  wire [LV_SI_W-1:0] lv_sd1_p1 = lv_slot_p1[LV_SI_W+:LV_SI_W];
+  wire lv_whole0_p1 = lv_sd0_p1[LV_SI_RVC] ||
+      ({1'b0, lv_sd0_p1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end_p1);
+  wire lv_whole1_p1 = lv_sd1_p1[LV_SI_RVC] ||
+      ({1'b0, lv_sd1_p1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end_p1);
+
+  wire [HI_W-1:0] lv_hi_p1 = lv_pc_p1[LV_VA_W-1:OFF_W+1];
+  // The carry out of the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HI_W-1:0] lv_hi_half_p1 = inc_hi({1'b0, lv_hi_p1[HI_W-1:1]});
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    lv_pc_p1     <= lv_bp_pc_p0;
+    lv_pc_p2     <= lv_pc_p1;
+    lv_slot_p2   <= lv_slot_p1;
+    lv_tgts_p2   <= lv_tgts_p1;
+    lv_page_tail <= lv_page_tail_p1;
+    lv_ft_end    <= lv_ft_end_p1;
+    lv_whole0    <= lv_whole0_p1;
+    lv_whole1    <= lv_whole1_p1;
+    lv_hi1_p2    <= inc_hi(lv_hi_p1);
+    lv_hi2_p2    <= {lv_hi_half_p1[HI_W-2:0], lv_hi_p1[0]};
+  end
+
+  // ===========================================================================
   // p2, guard and steering
   // ===========================================================================
 
@@ -301,12 +350,6 @@ module lv_pred_rgn (
   // into the next block. The aligner carries a guard flag over to the joined
   // instruction when the block has 16 halfwords, but a straddling jumper or a
   // guard at the end of a page-cut block is never flagged.
-  wire [PAGE_HW_W-1:0] lv_page_hw = lv_pc_p2[PAGE_HW_W:1];
-  wire lv_page_tail = (&lv_page_hw[PAGE_HW_W-1:OFF_W]) && (lv_page_hw[OFF_W-1:0] != {OFF_W{1'b0}});
-  wire [END_W-1:0] lv_ft_end = lv_page_tail ? (LV_FB_HW[END_W-1:0] - {1'b0, lv_page_hw[OFF_W-1:0]}) :
-      LV_FB_HW[END_W-1:0];
-  wire lv_whole0 = lv_sd0[LV_SI_RVC] || ({1'b0, lv_sd0[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
-  wire lv_whole1 = lv_sd1[LV_SI_RVC] || ({1'b0, lv_sd1[LV_SI_OFF_HI:LV_SI_OFF_LO]} + 5'd2 <= lv_ft_end);
   wire lv_gok0 = lv_whole0 || !lv_page_tail;
   wire lv_gok1 = lv_whole1 || !lv_page_tail;
 
@@ -392,12 +435,6 @@ module lv_pred_rgn (
   // ===========================================================================
 
   wire [HI_W-1:0] lv_hi_p2 = lv_pc_p2[LV_VA_W-1:OFF_W+1];
-  wire [HI_W-1:0] lv_hi1_p2 = inc_hi(lv_hi_p2);
-  // The carry out of the top bit is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HI_W-1:0] lv_hi_half_p2 = inc_hi({1'b0, lv_hi_p2[HI_W-1:1]});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [HI_W-1:0] lv_hi2_p2 = {lv_hi_half_p2[HI_W-2:0], lv_hi_p2[0]};
   wire [OFF_W-1:0] lv_lo_p2 = lv_pc_p2[OFF_W:1];
 
   // Guard PC and fall-through of a guard in each slot, from the block start and

@@ -31,7 +31,7 @@ reg  [N*PC_W-1:0]            pc;
 reg  [N-1:0]                 kill;
 reg  [N-1:0]                 thr_allow;
 reg                          pred_en;
-reg  [SLOTS_W-1:0]           slot_p2;
+reg  [SLOTS_W-1:0]           slot_p1;
 
 wire [LV_FB_SLOTS-1:0]       hit_p2;
 wire [LV_FB_SLOTS*N-1:0]     sel_p2;
@@ -49,7 +49,7 @@ lv_pred_match dut (
     .lv_kill       (kill),
     .lv_thr_allow  (thr_allow),
     .lv_ctl_pred_en(pred_en),
-    .lv_slot_p2    (slot_p2),
+    .lv_slot_p1    (slot_p1),
     .lv_hit_p2     (hit_p2),
     .lv_sel_p2     (sel_p2),
     .lv_appl_p2    (appl_p2),
@@ -249,7 +249,7 @@ initial begin
     kill    = {N{1'b0}};
     thr_allow = {N{1'b0}};
     pred_en = 1'b0;
-    slot_p2 = {SLOTS_W{1'b0}};
+    slot_p1 = {SLOTS_W{1'b0}};
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -258,12 +258,12 @@ initial begin
         draw_table();
         for (b = 0; b < BLOCKS; b = b + 1) blk_drop[b] = {N{1'b0}};
 
-        // Block b is in p0 in step b and in p2 in step b + 2
+        // Block b is in p0 in step b, in p1 in step b + 1 and in p2 in step b + 2
         for (b = 0; b < BLOCKS + 2; b = b + 1) begin
             @(negedge clk);
             pc_p0 = (b < BLOCKS) ? LV_VA_W'(blk_hw[b] << 1) : {LV_VA_W{1'b0}};
             if (b < BLOCKS) blk_slots[b] = {draw_slot(b), draw_slot(b)};
-            slot_p2 = (b >= 2) ? blk_slots[b-2] : {SLOTS_W{1'b0}};
+            slot_p1 = (b >= 1 && b - 1 < BLOCKS) ? blk_slots[b-1] : {SLOTS_W{1'b0}};
             kill_now = {N{1'b0}};
             if (pick(5) == 0) kill_now[pick(N)] = 1'b1;
             kill = kill_now;
@@ -279,7 +279,7 @@ initial begin
 
         @(negedge clk);
         kill = {N{1'b0}};
-        slot_p2 = {SLOTS_W{1'b0}};
+        slot_p1 = {SLOTS_W{1'b0}};
     end
 
     $display("COVER same=%0d next=%0d carry=%0d apply=%0d drop=%0d miss=%0d other_cfi=%0d",

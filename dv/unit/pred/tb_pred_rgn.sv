@@ -40,9 +40,8 @@ reg                         live_p1;
 reg  [LV_FTQ_IDX_W-1:0]     idx_p1;
 reg                         live_p2;
 reg  [LV_FTQ_IDX_W-1:0]     idx_p2;
-reg  [LV_VA_W-1:0]          pc_p2;
-reg  [SLOTS_W-1:0]          slot_p2;
-reg  [2*LV_VA_W-1:0]        tgts_p2;
+reg  [SLOTS_W-1:0]          slot_p1;
+reg  [2*LV_VA_W-1:0]        tgts_p1;
 reg  [LV_FB_SLOTS-1:0]      bpd_p2;
 reg                         taken_p2;
 reg                         tslot_p2;
@@ -132,13 +131,12 @@ lv_pred dut (
     .lv_bp_pc_p0            (pc_p0),
     .lv_blk_live_p1         (live_p1),
     .lv_blk_idx_p1          (idx_p1),
+    .lv_blk_slot_p1         (slot_p1),
+    .lv_blk_tgts_p1         (tgts_p1),
     .lv_blk_live_p2         (live_p2),
     .lv_blk_upd_p2          (live_p2 && !flush_all && !pd_valid),
     .lv_blk_final_p2        (1'b1),
     .lv_blk_idx_p2          (idx_p2),
-    .lv_blk_pc_p2           (pc_p2),
-    .lv_blk_slot_p2         (slot_p2),
-    .lv_blk_tgts_p2         (tgts_p2),
     .lv_bpd_taken_p2        (bpd_p2),
     .lv_blk_taken_p2        (taken_p2),
     .lv_blk_tslot_p2        (tslot_p2),
@@ -263,13 +261,12 @@ task automatic run_block(input blk_t b, output res_t r);
     @(negedge clk);
     live_p1 = 1;
     idx_p1 = 6'(idx);
+    slot_p1 = slots_of(b);
+    tgts_p1 = {b.tgt1, b.tgt0};
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;
     idx_p2 = 6'(idx);
-    pc_p2 = b.pc;
-    slot_p2 = slots_of(b);
-    tgts_p2 = {b.tgt1, b.tgt0};
     bpd_p2 = b.bpd;
     #0.1;
     d0 = force_p2[0] ? force_taken_p2[0] : b.bpd[0];
@@ -414,8 +411,8 @@ initial begin
     pred_en = 1; thr_allow = '1;
     wr_valid = 0; wr_pc = 0; wr_type = 0; wr_back = 0; wr_target = 0; wr_reconv = 0;
     trn_valid = 0; trn_pc = 0; trn_slot = 0; trn_cond = 0; trn_taken = 0; trn_meta = 0;
-    pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; idx_p2 = 0; pc_p2 = 0; slot_p2 = 0;
-    tgts_p2 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
+    pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; idx_p2 = 0; slot_p1 = 0;
+    tgts_p1 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
     flush_all = 0; pd_valid = 0; pd_idx = 0; pd_off = 0; pd_rvc = 0; pd_jumper = 0; al_idx = 0;
     dis_valid = 0; dis_pc = 0; dis_ckpt = 0; bred_valid = 0;
     dis_tq_valid = 1; res_tq_idx = 0; tq_head = 0; r2_tq_new = 0; r2_tq_idx = 0;
@@ -665,13 +662,12 @@ initial begin
     @(negedge clk);
     live_p1 = 1;
     idx_p1 = 6'(first);
+    slot_p1 = slots_of(b);
+    tgts_p1 = {b.tgt1, b.tgt0};
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;
     idx_p2 = 6'(first);
-    pc_p2 = b.pc;
-    slot_p2 = slots_of(b);
-    tgts_p2 = {b.tgt1, b.tgt0};
     bpd_p2 = b.bpd;
     taken_p2 = 0;
     tslot_p2 = 0;

@@ -116,9 +116,8 @@ reg          blk_live_p2;
 reg          blk_upd_p2;
 reg          blk_final_p2;
 reg  [5:0]   blk_idx_p2;
-reg  [63:0]  blk_pc_p2;
-reg  [17:0]  blk_slot_p2;
-reg  [127:0] blk_tgts_p2;
+reg  [17:0]  blk_slot_p1;
+reg  [127:0] blk_tgts_p1;
 reg  [1:0]   bpd_taken_p2;
 reg          blk_taken_p2;
 reg          blk_tslot_p2;
@@ -160,13 +159,12 @@ lv_pred dut (
     .lv_bp_pc_p0          (bp_pc_p0),
     .lv_blk_live_p1       (blk_live_p1),
     .lv_blk_idx_p1        (blk_idx_p1),
+    .lv_blk_slot_p1       (blk_slot_p1),
+    .lv_blk_tgts_p1       (blk_tgts_p1),
     .lv_blk_live_p2       (blk_live_p2),
     .lv_blk_upd_p2        (blk_upd_p2),
     .lv_blk_final_p2      (blk_final_p2),
     .lv_blk_idx_p2        (blk_idx_p2),
-    .lv_blk_pc_p2         (blk_pc_p2),
-    .lv_blk_slot_p2       (blk_slot_p2),
-    .lv_blk_tgts_p2       (blk_tgts_p2),
     .lv_bpd_taken_p2      (bpd_taken_p2),
     .lv_blk_taken_p2      (blk_taken_p2),
     .lv_blk_tslot_p2      (blk_tslot_p2),
@@ -959,9 +957,8 @@ task automatic drive_p2();
     blk_upd_p2   = p2b.upd;
     blk_final_p2 = p2b.final_ok;
     blk_idx_p2   = 6'(p2b.idx);
-    blk_pc_p2    = p2b.pc;
-    blk_slot_p2  = p2b.slot;
-    blk_tgts_p2  = p2b.tgts;
+    blk_slot_p1  = p1b.slot;
+    blk_tgts_p1  = p1b.tgts;
     bpd_taken_p2 = p2b.bpd;
 endtask
 
