@@ -374,7 +374,9 @@ A block is taken from the cache with the prediction that the FTQ holds when the 
 which for the first blocks after a redirect is the p1 prediction. When p2 changes the
 prediction of such a block, the FTQ raises ``lv_fix_valid_p2`` in the p2 cycle with the new end,
 direction and target. The change is registered and applied in the cycle after the block's
-buffer write, from registered state only.
+buffer write, from registered state only. Its registers load in every cycle in which no change
+waits for its block, so the late valid gates only the valid flop. A change never arrives while
+one waits, because the waiting change squashed every younger block in the cycle before.
 
 * The instructions that start at or after the new end are dropped. The buffer count seen by the
   decode group and the tail return to the values they would have had with only the kept

@@ -13,7 +13,9 @@ module lv_copy_chk (
     input logic [127:0] lv_ftq_tgts_p2,
     input logic [ 63:0] lv_pred_pc_p2,
     input logic [ 17:0] lv_pred_slot_p2,
-    input logic [127:0] lv_pred_tgts_p2
+    input logic [127:0] lv_pred_tgts_p2,
+    input logic         lv_fix_valid_p2,
+    input logic         lv_fix_wait
 );
 
   // The predication unit steers the p2 block from its own copy of the block
@@ -30,6 +32,11 @@ module lv_copy_chk (
         $sampled(lv_ftq_slot_p2)
     );
 
+  // The aligner holds a waiting p2 change by its enables, so no other may arrive
+  a_fix_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lv_fix_valid_p2 && lv_fix_wait))
+  else $error("p2 change arrives while the aligner holds a waiting one");
+
 endmodule
 
 bind lv_fe_top lv_copy_chk u_lv_copy_chk (
@@ -41,7 +48,9 @@ bind lv_fe_top lv_copy_chk u_lv_copy_chk (
     .lv_ftq_tgts_p2 (u_ftq.u_core.u_front.u_pred.lv_tgts_p2),
     .lv_pred_pc_p2  (u_pred.u_rgn.lv_pc_p2),
     .lv_pred_slot_p2(u_pred.u_rgn.lv_slot_p2),
-    .lv_pred_tgts_p2(u_pred.u_rgn.lv_tgts_p2)
+    .lv_pred_tgts_p2(u_pred.u_rgn.lv_tgts_p2),
+    .lv_fix_valid_p2(u_align.lv_fix_valid_p2),
+    .lv_fix_wait    (u_align.lv_fix_wait)
 );
 
 `default_nettype wire

@@ -267,8 +267,11 @@ module lv_align (
     end
   end
 
+  // The change is loaded in every cycle in which none waits, to keep the late
+  // valid off the enables. A new change never meets a waiting one, because the
+  // change that waits squashed every younger block in the cycle before.
   always @(posedge clk) begin
-    if (lv_fix_valid_p2) begin
+    if (!lv_fix_wait) begin
       lv_fix_idx_q    <= lv_fix_idx_p2;
       lv_fix_end_q    <= lv_fix_end_p2;
       lv_fix_taken_q  <= lv_fix_taken_p2;
