@@ -488,7 +488,9 @@ Application
 jumper, and keeps the region state of every FTQ entry. The aligner carries the fields below with
 every instruction from the FTQ entry of its block through the instruction buffer into de. Region
 marking reads the entry's descriptor for the guard of a group in the ib cycle in which decode
-takes the group.
+takes the group. The aligner drives the entry from a register that holds the entry of the first
+guard in the instruction buffer, which is the guard of any group that holds one, and decode
+checks it against the guard's own entry.
 
 =====================  ================  =====  ============================================
 Signal                 Driver            Width  Meaning
@@ -498,7 +500,8 @@ lv_ib_rgn_valid        lv_align          6      The block was fetched under an o
 lv_ib_rgn_entry        lv_align          6x5    Predication-table entry of that region
 lv_ib_rgn_guard        lv_align          6      The instruction is the region's guard
 lv_ib_rgn_jumper       lv_align          6      The instruction is the region's jumper
-lv_pred_rd_entry_ib    lv_dec            5      Entry of the guard in the group on the ib port
+lv_pred_rd_entry_ib    lv_align          5      Entry of the first guard in the buffer,
+                                                registered
 lv_pred_rd_type_ib     lv_pred           2      Its convergence type
 lv_pred_rd_back_ib     lv_pred           1      Its backward flag
 lv_pred_rd_target_ib   lv_pred           64     Its guard target

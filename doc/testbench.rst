@@ -276,8 +276,9 @@ a back-end redirect it compares the speculative stack and pointer with the model
 the retirements of the redirect cycle.
 
 The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run when a guard flag
-reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or
-when the registered descriptor is not the guard's own entry.
+reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted),
+when the registered descriptor is not the guard's own entry, or when the aligner's register read
+the descriptor of another entry.
 
 Bound checkers
 ==============
@@ -363,7 +364,7 @@ lv_rgn_chk     lv_dec_tag        At most 16 tags held, status pointer among them
                                  offered only after its region ended and its guard transferred,
                                  and held until it transfers or a flush removes it
 lv_flag_chk    lv_dec_rgn        Guard flags only on conditional branches, descriptor of the
-                                 guard's own entry
+                                 guard's own entry, read by the guard's own entry
 lv_csr_chk     lv_csr            Request ready low in reset and in the first cycle after it and
                                  high in every later cycle. The request stage holds exactly the
                                  transfers. A response exactly two cycles after each request,
@@ -420,6 +421,8 @@ F14    lv_rec_chk          a_rec_dropped    Every fetch recorded as the     flus
                                             last, kept or dropped
 F15    lv_rec_chk          a_rec_dropped    Every f2 block recorded as the  flush_reuse     Caught
                                             block before, kept or dropped
+F16    lv_flag_chk         a_read_entry     Descriptor entry register       pred_types      Caught
+                                            loaded from the second guard
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

@@ -93,6 +93,8 @@ lv_ib_rgn_valid         out        6      The instruction's block lies in a regi
 lv_ib_rgn_entry         out        6x5    Predication-table entry of the region
 lv_ib_rgn_guard         out        6      The instruction is the guard
 lv_ib_rgn_jumper        out        6      The instruction is the jumper
+lv_pred_rd_entry_ib     out        5      Predication-table entry of the first guard in the buffer,
+                                          registered (section Instruction buffer)
 ======================  =========  =====  ===========================================================
 
 Timing
@@ -366,6 +368,28 @@ The decode group is formed from the six entries at the head. Slot *k* is valid w
 holds more than *k* instructions, slot *k* - 1 is valid, and slot *k* is not a second entry with
 ``ckpt`` set. When ``lv_ib_ready`` is high the whole group is removed. The group never waits for
 more instructions, so a partial group is offered whenever the buffer is not empty.
+
+The aligner also gives region marking the entry whose descriptor it reads in the ib cycle, from a
+register, so that the read does not wait for the group. The register holds the entry of the
+first guard at or after the head, a guard being an entry with its guard flag whose word decode
+takes for a conditional branch (opcode BRANCH, funct3 other than 010 and 011, no fault). The next
+group starts at most six entries past the head, so at the end of each cycle the register is
+loaded from the first two guards among the twelve buffered entries from the head, as the table
+below gives. The entry of a block that is written in the same cycle is the block's own region
+entry, which every instruction of the block carries. The register is cleared by ``lv_flush_all``.
+
+================================  ===================================================
+Case at the end of the cycle      Entry loaded
+================================  ===================================================
+Decode takes the first guard      That of the second guard, or of the block written
+                                  now when there is none
+Otherwise, a guard is buffered    That of the first guard
+Otherwise                         That of the block written now
+================================  ===================================================
+
+A group holds at most one conditional branch, so the guard of a group is always the first guard
+in the buffer. A withdrawn or cut block can leave the register on a guard that is no longer
+buffered, but then the next group holds no guard.
 
 p2 change of a fetched block
 ============================

@@ -233,7 +233,8 @@ Predication marking
 
 Every micro-op leaves decode with a role, a guard tag and a path set by region marking
 (``lv_dec_rgn``), and rename carries these fields unchanged to the dispatch port. Region marking
-reads the guard's descriptor from the group on the ib port and registers it with the group.
+registers the guard's descriptor with the group, read in the ib cycle by an entry that the aligner
+holds in a register.
 Without a guard flag from the instruction buffer no region opens, and every micro-op has role
 ``LV_ROLE_NONE``, guard tag 0 and path 0. The checkpoint record of every taken index also feeds the guard-tag pool
 (``lv_dec_tag``), so that a flushing resolution restores the pool with the checkpoint.

@@ -137,7 +137,7 @@ lv_rgn_target_f1          out        64     Guard target of the region
 lv_rgn_gpc_f1             out        64     Guard PC of the region
 lv_rgn_type3_f1           out        1      The region is of type 3
 lv_rgn_grvc_f1            out        1      The guard is 16 bits long
-lv_pred_rd_entry_ib       in         5      Entry read by region marking
+lv_pred_rd_entry_ib       in         5      Entry read for region marking, registered
 lv_pred_rd_type_ib        out        2      Its type
 lv_pred_rd_back_ib        out        1      Its backward flag
 lv_pred_rd_target_ib      out        64     Its target

@@ -52,7 +52,7 @@ lv_ib_rgn_valid        in         6      Instruction was fetched under an open r
 lv_ib_rgn_entry        in         6x5    Predication-table entry of that region
 lv_ib_rgn_guard        in         6      Instruction is flagged as the guard
 lv_ib_rgn_jumper       in         6      Instruction is flagged as the jumper
-lv_pred_rd_entry_ib    out        5      Entry of the guard in the group on the ib port
+lv_pred_rd_entry_ib    in         5      Entry that the aligner reads, from its register
 lv_pred_rd_type_ib     in         2      Its convergence type (LV_CONV_*)
 lv_pred_rd_back_ib     in         1      Its backward flag
 lv_pred_rd_target_ib   in         64     Its guard target
@@ -74,8 +74,8 @@ lv_evt_rgn_open        out        1      A group with a guard leaves de, so a re
 
 ``lv_ib_rgn_*`` are loaded into the decode register with the rest of the group. The three event
 outputs are combinational, high for one cycle per event, and feed the performance counters of
-``lv_csr``. ``lv_pred`` answers
-``lv_pred_rd_entry_ib`` combinationally in the same cycle, and decode registers the answer.
+``lv_csr``. ``lv_pred_rd_entry_ib`` comes from a register of the aligner, ``lv_pred`` answers it
+combinationally in the same cycle, and decode registers the answer.
 
 Constants
 =========
@@ -107,13 +107,16 @@ A guard that straddles two fetch blocks reaches decode as the joined instruction
 block, with its flag and with the region fields of that block, which name the same entry.
 Decode treats it as any other guard.
 
-The descriptor is read from the group on the ib port. ``lv_pred_rd_entry_ib`` carries
-``lv_ib_rgn_entry`` of the lowest slot that holds a conditional branch with ``lv_ib_rgn_guard``
+The guard of a group is the lowest slot that holds a conditional branch with ``lv_ib_rgn_guard``
 set. A slot holds a conditional branch when its word has opcode BRANCH with a funct3 other than
 010 and 011 and the slot has no fetch fault, which is the rule by which the slot decoder sets BR.
-The answer and the clamped ``lv_ctl_body_max`` are registered at the edge at which decode takes
-the group, so the guard found in de always has its own descriptor, and it is kept while the group
-waits.
+The aligner reads the descriptor of the first such guard in its buffer, which is the guard of the
+group whenever the group holds one, from a register (``lv_pred_rd_entry_ib``, aligner datasheet,
+section Instruction buffer). Decode compares that entry with ``lv_ib_rgn_entry`` of the guard's
+slot. When they differ, the descriptor is registered with type none, so the region fails K4. The
+answer, the guard's own entry and the clamped ``lv_ctl_body_max`` are registered at the edge at
+which decode takes the group, so the guard found in de always has its own descriptor, and it is
+kept while the group waits.
 
 The group is offered to rename in its first cycle in de. It leaves de only when a checkpoint is
 free, the tag pool is not full and no diverged region holds decode (section 5.1). The guard takes
@@ -440,6 +443,8 @@ lv_rgn_chk   A status is offered only when its region has ended and its guard ha
 lv_flag_chk  A guard flag reaches de only on a conditional branch. A slot with a fetch fault is
              exempt, because its trap or an older flush always follows
 lv_flag_chk  The descriptor registered in ib is that of the lowest guard found in de
+lv_flag_chk  The entry read for a group whose guard reaches de is the guard's own entry, so the
+             aligner's register never forces K4 in a top-level test
 ===========  =====================================================================================
 
 Unit testbench
@@ -447,7 +452,7 @@ Unit testbench
 
 The testbench in ``dv/unit/rgn`` drives ``lv_dec`` alone. It generates a fetched stream of plain
 code and of predicated regions of every shape, writes each region's descriptor into a table that
-answers ``lv_pred_rd_entry_ib``, and injects one fault into a share of the regions (a wrong
+answers ``lv_pred_rd_entry_ib``, which it drives by the rule of the aligner for the offered group, and injects one fault into a share of the regions (a wrong
 descriptor target, reconvergence PC or type, a guard predicted the wrong way, a jumper of the
 wrong kind, target or predicted target, a missing or extra jumper flag, a fetch fault, a body over
 the limit, too many body branches, a nested guard, a missing fetch-region flag, a guard flag on a

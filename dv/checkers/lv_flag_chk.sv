@@ -15,7 +15,11 @@ module lv_flag_chk (
     input logic [  5:0] lv_fault_de,
     input logic [  5:0] lv_guard_de,
     input logic [ 29:0] lv_rentry_de_q,
-    input logic [  4:0] lv_desc_entry_q
+    input logic [  4:0] lv_desc_entry_q,
+    input logic         lv_load_de,
+    input logic         lv_flush_all,
+    input logic [  5:0] lv_gflag_ib,
+    input logic         lv_rd_miss_ib
 );
 
   localparam CFI_BR = 3'd1;
@@ -61,6 +65,19 @@ module lv_flag_chk (
         $sampled(lv_guard_entry)
     );
 
+  // The aligner's registered read entry is that of the guard decode takes
+  logic lv_miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lv_miss_q <= 1'b0;
+    else if (lv_load_de && !lv_flush_all && (|lv_gflag_ib)) lv_miss_q <= lv_rd_miss_ib;
+  end
+
+  a_read_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |lv_guard_de |-> !lv_miss_q)
+  else $error("descriptor read for another entry than guard entry %0d", $sampled(lv_guard_entry));
+
 endmodule
 
 bind lv_dec_rgn lv_flag_chk u_lv_flag_chk (
@@ -74,7 +91,11 @@ bind lv_dec_rgn lv_flag_chk u_lv_flag_chk (
     .lv_fault_de    (lv_fault_de),
     .lv_guard_de    (lv_guard_de),
     .lv_rentry_de_q (lv_rentry_de_q),
-    .lv_desc_entry_q(lv_desc_entry_q)
+    .lv_desc_entry_q(lv_desc_entry_q),
+    .lv_load_de     (lv_load_de),
+    .lv_flush_all   (lv_flush_all),
+    .lv_gflag_ib    (lv_gflag_ib),
+    .lv_rd_miss_ib  (lv_rd_miss_ib)
 );
 
 `default_nettype wire

@@ -63,7 +63,8 @@ module lv_align (
     lv_ib_rgn_valid,
     lv_ib_rgn_entry,
     lv_ib_rgn_guard,
-    lv_ib_rgn_jumper
+    lv_ib_rgn_jumper,
+    lv_pred_rd_entry_ib
 );
 
   `include "lv_params.vh"
@@ -145,6 +146,9 @@ module lv_align (
   output wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
   output wire [LV_DISP_N-1:0] lv_ib_rgn_guard;
   output wire [LV_DISP_N-1:0] lv_ib_rgn_jumper;
+
+  // Descriptor read for the next guard
+  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
 
   // =========================================================================
   // f1 to f2 handshake
@@ -659,7 +663,8 @@ module lv_align (
       .lv_ib_br_slot       (lv_ib_br_slot),
       .lv_ib_flt           (lv_ib_flt),
       .lv_ib_tval          (lv_ib_tval),
-      .lv_ib_rgn           (lv_ib_rgn)
+      .lv_ib_rgn           (lv_ib_rgn),
+      .lv_pred_rd_entry_ib (lv_pred_rd_entry_ib)
   );
 
   genvar gs;

@@ -38,7 +38,8 @@ module lv_align_ib (
     lv_ib_br_slot,
     lv_ib_flt,
     lv_ib_tval,
-    lv_ib_rgn
+    lv_ib_rgn,
+    lv_pred_rd_entry_ib
 );
 
   `include "lv_params.vh"
@@ -65,6 +66,10 @@ module lv_align_ib (
   localparam E_W = E_RGN + LV_PRED_RGN_W;
 
   localparam RANK_W = LV_FB_HW_W + 1;
+
+  // Guard lookahead, two groups from the head
+  localparam LOOK_N = 2 * LV_DISP_N;
+  localparam [6:0] OPC_BRANCH = 7'b1100011;
 
   input wire clk;
   input wire rst_n;
@@ -111,6 +116,9 @@ module lv_align_ib (
   output wire [LV_DISP_N*LV_FLT_W-1:0] lv_ib_flt;
   output wire [LV_DISP_N*LV_VA_W-1:0] lv_ib_tval;
   output wire [LV_DISP_N*LV_PRED_RGN_W-1:0] lv_ib_rgn;
+
+  // Region entry of the first guard at or after the head, registered
+  output reg [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
 
   // =========================================================================
   // Pointers and occupancy
@@ -275,6 +283,7 @@ module lv_align_ib (
 
   // Head plus slot number, kept in registers to shorten the read path
   reg [IB_PTR_W-1:0] lv_rd_ptr_ib[0:LV_DISP_N-1];
+  reg [IB_PTR_W-1:0] lv_far_ptr_ib[0:LV_DISP_N-1];
   reg [LV_DISP_N-1:0] lv_rd_avail_ib;
   reg [LV_DISP_N-1:0] lv_grp_valid_ib;
   reg [IB_PTR_W-1:0] lv_grp_size_ib;
@@ -373,16 +382,99 @@ module lv_align_ib (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < LV_DISP_N; k = k + 1) begin
-        lv_rd_ptr_ib[k] <= k[IB_PTR_W-1:0];
+        lv_rd_ptr_ib[k]  <= k[IB_PTR_W-1:0];
+        lv_far_ptr_ib[k] <= k[IB_PTR_W-1:0] + LV_DISP_N[IB_PTR_W-1:0];
       end
     end else if (lv_flush_all) begin
       for (k = 0; k < LV_DISP_N; k = k + 1) begin
-        lv_rd_ptr_ib[k] <= k[IB_PTR_W-1:0];
+        lv_rd_ptr_ib[k]  <= k[IB_PTR_W-1:0];
+        lv_far_ptr_ib[k] <= k[IB_PTR_W-1:0] + LV_DISP_N[IB_PTR_W-1:0];
       end
     end else begin
       for (k = 0; k < LV_DISP_N; k = k + 1) begin
-        lv_rd_ptr_ib[k] <= ptr_add(lv_rd_ptr_ib[k], lv_rd_count_ib);
+        lv_rd_ptr_ib[k]  <= ptr_add(lv_rd_ptr_ib[k], lv_rd_count_ib);
+        lv_far_ptr_ib[k] <= ptr_add(lv_far_ptr_ib[k], lv_rd_count_ib);
       end
+    end
+  end
+
+  // =========================================================================
+  // Guard entry for the descriptor read
+  // =========================================================================
+
+  // A conditional branch by the slot decoder's rule, flagged as a guard
+  function is_guard;
+    input [E_W-1:0] ent;
+    begin
+      is_guard = (ent[E_INSN+:7] == OPC_BRANCH) && (ent[E_INSN+13+:2] != 2'b01) &&
+          (ent[E_FLT+:LV_FLT_W] == LV_FLT_NONE) && ent[E_RGN+LV_PRED_RGN_GUARD];
+    end
+  endfunction
+
+  reg [IB_N-1:0] lv_mem_guard_ib;
+  always @(*) begin
+    for (e = 0; e < IB_N; e = e + 1) begin
+      lv_mem_guard_ib[e] = is_guard(lv_mem_ib[e]);
+    end
+  end
+
+  // The next group starts at most six entries past the head, so its guard is
+  // among the first twelve entries or in the block written now
+  reg [IB_PTR_W-1:0] lv_look_ptr_ib[0:LOOK_N-1];
+  reg [LOOK_N-1:0] lv_look_guard_ib;
+  reg [LOOK_N*LV_PRED_IDX_W-1:0] lv_look_entry_ib;
+
+  always @(*) begin
+    for (k = 0; k < LOOK_N; k = k + 1) begin
+      lv_look_ptr_ib[k] = (k < LV_DISP_N) ? lv_rd_ptr_ib[k%LV_DISP_N] : lv_far_ptr_ib[k%LV_DISP_N];
+      lv_look_guard_ib[k] = (lv_count_ib > k[IB_CNT_W-1:0]) && lv_mem_guard_ib[lv_look_ptr_ib[k]];
+      lv_look_entry_ib[k*LV_PRED_IDX_W+:LV_PRED_IDX_W] =
+          lv_mem_ib[lv_look_ptr_ib[k]][E_RGN+LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W];
+    end
+  end
+
+  wire [LOOK_N-1:0] lv_first_ib = lv_look_guard_ib & (~lv_look_guard_ib + 1'b1);
+  wire [LOOK_N-1:0] lv_rest_ib = lv_look_guard_ib & ~lv_first_ib;
+  wire [LOOK_N-1:0] lv_second_ib = lv_rest_ib & (~lv_rest_ib + 1'b1);
+
+  reg [LV_PRED_IDX_W-1:0] lv_first_entry_ib;
+  reg [LV_PRED_IDX_W-1:0] lv_second_entry_ib;
+
+  always @(*) begin
+    lv_first_entry_ib  = {LV_PRED_IDX_W{1'b0}};
+    lv_second_entry_ib = {LV_PRED_IDX_W{1'b0}};
+    for (k = 0; k < LOOK_N; k = k + 1) begin
+      lv_first_entry_ib = lv_first_entry_ib |
+          ({LV_PRED_IDX_W{lv_first_ib[k]}} & lv_look_entry_ib[k*LV_PRED_IDX_W+:LV_PRED_IDX_W]);
+      lv_second_entry_ib = lv_second_entry_ib |
+          ({LV_PRED_IDX_W{lv_second_ib[k]}} & lv_look_entry_ib[k*LV_PRED_IDX_W+:LV_PRED_IDX_W]);
+    end
+  end
+
+  // A group holds at most one conditional branch, so a group that takes a
+  // guard takes the first one
+  reg lv_grp_guard_ib;
+  always @(*) begin
+    lv_grp_guard_ib = 1'b0;
+    for (k = 0; k < LV_DISP_N; k = k + 1) begin
+      lv_grp_guard_ib = lv_grp_guard_ib || (lv_grp_valid_ib[k] && lv_look_guard_ib[k]);
+    end
+  end
+
+  // Every instruction of the written block carries the block's entry
+  wire [LV_PRED_IDX_W-1:0] lv_wr_gentry_f2 = lv_wr_rgn_f2[LV_PRED_RGN_ENTRY_LO+:LV_PRED_IDX_W];
+  wire lv_take_first_ib = lv_ib_ready && lv_grp_guard_ib;
+  wire lv_keep_first_ib = !lv_take_first_ib && (|lv_first_ib);
+  wire lv_keep_second_ib = lv_take_first_ib && (|lv_second_ib);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_pred_rd_entry_ib <= {LV_PRED_IDX_W{1'b0}};
+    end else if (lv_flush_all) begin
+      lv_pred_rd_entry_ib <= {LV_PRED_IDX_W{1'b0}};
+    end else begin
+      lv_pred_rd_entry_ib <= lv_keep_first_ib ? lv_first_entry_ib :
+          lv_keep_second_ib ? lv_second_entry_ib : lv_wr_gentry_f2;
     end
   end
 

@@ -123,7 +123,7 @@ module lv_dec (
   input wire [LV_DISP_N*LV_PRED_IDX_W-1:0] lv_ib_rgn_entry;
   input wire [LV_DISP_N-1:0] lv_ib_rgn_guard;
   input wire [LV_DISP_N-1:0] lv_ib_rgn_jumper;
-  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
+  input wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
   input wire [LV_CONV_W-1:0] lv_pred_rd_type_ib;
   input wire lv_pred_rd_back_ib;
   input wire [LV_VA_W-1:0] lv_pred_rd_target_ib;

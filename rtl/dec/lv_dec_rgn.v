@@ -102,7 +102,7 @@ module lv_dec_rgn (
   input wire [LV_CKPT_IDX_W-1:0] lv_ck_idx_de;
 
   // Descriptor read
-  output wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
+  input wire [LV_PRED_IDX_W-1:0] lv_pred_rd_entry_ib;
   input wire [LV_CONV_W-1:0] lv_pred_rd_type_ib;
   input wire lv_pred_rd_back_ib;
   input wire [LV_VA_W-1:0] lv_pred_rd_target_ib;
@@ -205,9 +205,22 @@ module lv_dec_rgn (
   // ===========================================================================
 
   // ib picks the guard by the slot decoder's rule for BR (opcode BRANCH, a
-  // defined funct3, no fetch fault), so the entry read here is the one of the
+  // defined funct3, no fetch fault), so the entry found here is the one of the
   // guard that de finds
   wire [N-1:0] lv_gflag_ib;
+  wire [N*LV_VA_W-1:0] lv_fall_ib;
+
+  function [LV_VA_W-3:0] inc_up;
+    input [LV_VA_W-3:0] x;
+    reg [LV_VA_W-3:0] below;
+    integer k;
+    begin
+      for (k = 0; k < LV_VA_W - 2; k = k + 1) begin
+        below = ({{(LV_VA_W - 3) {1'b0}}, 1'b1} << k) - 1'b1;
+        inc_up[k] = x[k] ^ (&(x | ~below));
+      end
+    end
+  endfunction
 
   generate
     for (slot = 0; slot < N; slot = slot + 1) begin : g_ib
@@ -217,6 +230,17 @@ module lv_dec_rgn (
           (lv_ib_flt[slot*LV_FLT_W+:LV_FLT_W] == LV_FLT_NONE);
 
       assign lv_gflag_ib[slot] = lv_br && lv_ib_rgn_guard[slot];
+
+      // Fall-through of every slot, so the guard select is the last step. The
+      // incrementer is plain logic so that synthesis cannot share one adder
+      // behind the select.
+      wire [LV_VA_W-2:0] lv_hw = lv_ib_pc[slot*LV_VA_W+1+:LV_VA_W-1];
+      wire lv_carry = !lv_ib_rvc[slot] || lv_hw[0];
+      wire [LV_VA_W-3:0] lv_up = lv_carry ? inc_up(lv_hw[LV_VA_W-2:1]) : lv_hw[LV_VA_W-2:1];
+
+      assign lv_fall_ib[slot*LV_VA_W+:LV_VA_W] = {
+        lv_up, lv_ib_rvc[slot] ^ lv_hw[0], lv_ib_pc[slot*LV_VA_W]
+      };
     end
   endgenerate
 
@@ -232,12 +256,15 @@ module lv_dec_rgn (
     end
   end
 
-  wire [LV_VA_W-1:0] lv_gpc_ib = lv_ib_pc[lv_gslot_ib*LV_VA_W+:LV_VA_W];
-  wire [LV_VA_W-1:0] lv_gfall_ib = lv_gpc_ib + (lv_ib_rvc[lv_gslot_ib] ? 64'd2 : 64'd4);
+  wire [LV_VA_W-1:0] lv_gfall_ib = lv_fall_ib[lv_gslot_ib*LV_VA_W+:LV_VA_W];
   wire lv_rd_type3_ib = (lv_pred_rd_type_ib == LV_CONV_TYPE3);
   wire [CNT_W-1:0] lv_body_max_ib;
 
-  assign lv_pred_rd_entry_ib = lv_ib_rgn_entry[lv_gslot_ib*LV_PRED_IDX_W+:LV_PRED_IDX_W];
+  // The aligner reads the descriptor of the first guard in the buffer from a
+  // register. A different entry in the group makes the descriptor type none,
+  // so the region fails K4.
+  wire [LV_PRED_IDX_W-1:0] lv_gentry_ib = lv_ib_rgn_entry[lv_gslot_ib*LV_PRED_IDX_W+:LV_PRED_IDX_W];
+  wire lv_rd_miss_ib = (lv_gentry_ib != lv_pred_rd_entry_ib);
 
   // Clamp the programmed body to its legal range
   assign lv_body_max_ib =
@@ -280,11 +307,11 @@ module lv_dec_rgn (
           ((lv_pred_rd_type_ib == LV_CONV_TYPE2) || lv_rd_type3_ib);
       lv_desc_type1_q <= !lv_pred_rd_back_ib && (lv_pred_rd_type_ib == LV_CONV_TYPE1);
       lv_desc_back_q <= lv_pred_rd_back_ib;
-      lv_desc_none_q <= (lv_pred_rd_type_ib == LV_CONV_NONE);
+      lv_desc_none_q <= (lv_pred_rd_type_ib == LV_CONV_NONE) || lv_rd_miss_ib;
       lv_desc_target_q <= lv_pred_rd_target_ib;
       lv_desc_reconv_q <= lv_pred_rd_reconv_ib;
       lv_desc_type3_q <= lv_rd_type3_ib && !lv_pred_rd_back_ib;
-      lv_desc_entry_q <= lv_pred_rd_entry_ib;
+      lv_desc_entry_q <= lv_gentry_ib;
       lv_desc_limit_q <= lv_body_max_ib + LV_BODY_SLACK[CNT_W-1:0];
       lv_gfall_q <= lv_gfall_ib;
       lv_gtaken_q <= lv_ib_pred_taken[lv_gslot_ib];

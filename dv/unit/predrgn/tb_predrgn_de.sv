@@ -81,7 +81,7 @@ reg  [5:0]   ib_rgn_valid;
 reg  [29:0]  ib_rgn_entry;
 reg  [5:0]   ib_rgn_guard;
 reg  [5:0]   ib_rgn_jumper;
-wire [4:0]   rd_entry;
+reg  [4:0]   rd_entry;
 reg  [1:0]   rd_type;
 reg          rd_back;
 reg  [63:0]  rd_target;
@@ -111,6 +111,17 @@ wire [23:0]  de_gtag;
 wire [5:0]   de_path;
 
 always #1 clk = ~clk;
+
+// Read entry as the aligner gives it, that of the lowest slot holding a
+// conditional branch with its guard flag
+always_comb begin
+    rd_entry = '0;
+    for (int s = 5; s >= 0; s--) begin
+        if (ib_insn[s*32 +: 7] == 7'b1100011 && ib_insn[s*32+13 +: 2] != 2'b01 &&
+            ib_flt[s*2 +: 2] == 2'd0 && ib_rgn_guard[s])
+            rd_entry = ib_rgn_entry[s*5 +: 5];
+    end
+end
 
 lv_dec dut (
     .clk                  (clk),

@@ -265,7 +265,7 @@ lv_dec u_dec (
     .lv_ib_rgn_entry    (30'd0),
     .lv_ib_rgn_guard    (6'd0),
     .lv_ib_rgn_jumper   (6'd0),
-    .lv_pred_rd_entry_ib(),
+    .lv_pred_rd_entry_ib(5'd0),
     .lv_pred_rd_type_ib (2'd0),
     .lv_pred_rd_back_ib (1'b0),
     .lv_pred_rd_target_ib(64'd0),

@@ -85,7 +85,7 @@ logic [N-1:0]               lv_ib_rgn_valid;
 logic [N*5-1:0]             lv_ib_rgn_entry;
 logic [N-1:0]               lv_ib_rgn_guard;
 logic [N-1:0]               lv_ib_rgn_jumper;
-wire  [4:0]                 lv_pred_rd_entry_ib;
+logic [4:0]                 lv_pred_rd_entry_ib;
 wire  [1:0]                 lv_pred_rd_type_ib;
 wire                        lv_pred_rd_back_ib;
 wire  [63:0]                lv_pred_rd_target_ib;
@@ -118,6 +118,17 @@ logic [1:0]  tab_type   [32];
 logic        tab_back   [32];
 logic [63:0] tab_target [32];
 logic [63:0] tab_reconv [32];
+
+// Read entry as the aligner gives it, that of the lowest slot holding a
+// conditional branch with its guard flag
+always_comb begin
+    lv_pred_rd_entry_ib = '0;
+    for (int s = N - 1; s >= 0; s--) begin
+        if (lv_ib_insn[s*32 +: 7] == 7'b1100011 && lv_ib_insn[s*32+13 +: 2] != 2'b01 &&
+            lv_ib_flt[s*2 +: 2] == 2'd0 && lv_ib_rgn_guard[s])
+            lv_pred_rd_entry_ib = lv_ib_rgn_entry[s*5 +: 5];
+    end
+end
 
 assign lv_pred_rd_type_ib   = tab_type[lv_pred_rd_entry_ib];
 assign lv_pred_rd_back_ib   = tab_back[lv_pred_rd_entry_ib];
