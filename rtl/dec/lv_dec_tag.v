@@ -212,7 +212,17 @@ module lv_dec_tag (
   // ===========================================================================
 
   wire [PTR_W-1:0] lv_stat_dist = lv_stat_q - lv_head_q;
-  wire [PTR_W-1:0] lv_restore_dist = lv_restore_tail - lv_head_q;
+
+  // Status pointer past each checkpoint's tail, compared ahead of the flush
+  // so that the checkpoint index only selects
+  wire [LV_CKPT_N-1:0] lv_stat_past;
+
+  generate
+    for (ck = 0; ck < LV_CKPT_N; ck = ck + 1) begin : g_past
+      wire [PTR_W-1:0] lv_ck_dist = lv_ck_tail_q[ck] - lv_head_q;
+      assign lv_stat_past[ck] = lv_stat_dist > lv_ck_dist;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +238,7 @@ module lv_dec_tag (
       end
       if (lv_flush_ckpt_valid) begin
         lv_tail_q <= lv_restore_tail;
-        if (lv_stat_dist > lv_restore_dist) begin
+        if (lv_stat_past[lv_flush_ckpt]) begin
           lv_stat_q <= lv_restore_tail;
         end
       end else begin
