@@ -222,7 +222,7 @@ Guard flags        2       Flops                      Cleared in p0, p2 (``lv_pr
                                                       predecode (kept slots only)
 Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
 Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
-History and RAS    359     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
+History and RAS    388     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
 checkpoint
 Meta-data          409     RAM of 48 words            p2 (direction meta-data, main BTB hit,
                                                       BTB meta-data, both BTB targets, path
@@ -230,7 +230,7 @@ Meta-data          409     RAM of 48 words            p2 (direction meta-data, m
 =================  ======  =========================  ==========================================
 
 One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
-both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 428
+both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 460
 bits) and the training queue (64 words of 494 bits) are also ``lv_ram_1r1w`` RAMs. The queue
 pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
 
@@ -496,16 +496,23 @@ Branch snapshot table
 
 The table has one entry for each of the 16 checkpoints. In r2 the first micro-op with
 ``lv_r2_ckpt_valid`` reads its block's checkpoint RAM, and in the next cycle the entry
-``lv_r2_ckpt`` is written with the fields below.
+``lv_r2_ckpt`` is written with the fields below. The repair fields are decoded from the type,
+the guard role and the count of older shifted slots (the slots of the block at an offset below
+the micro-op's offset that shifted) before the write, so that the repair cycle only selects them.
 
 ===============  ====  ======================================================================
 Field            Bits  Content
 ===============  ====  ======================================================================
-History          290   Block checkpoint (``lv_bpd_hist_p2`` of the block)
+History          319   Block checkpoint (``lv_bpd_hist_p2`` of the block)
 Return stack     69    Block return-stack checkpoint
 Return address   64    ``lv_r2_pc`` plus 2 when ``lv_r2_rvc`` is set, else plus 4
-Type             3     ``lv_r2_cfi``
-Older shifted    2     Shifted slots of the block at an offset below the micro-op's offset
+Shift            2     Older shifted slots, plus one for a conditional branch that is not a
+                       guard
+Appended bit     3     For a conditional branch that is not a guard, the one-hot position of
+                       its bit (the count of older shifted slots), else zero
+Push             1     Call, indirect call or swap
+Pop              1     Return or swap
+Guard            1     The micro-op is a guard
 ===============  ====  ======================================================================
 
 The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32.

@@ -51,13 +51,17 @@ module lv_ftq_fix (
   `include "lv_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Entry checkpoint word and snapshot word, low fields first
+  // Entry checkpoint word, and snapshot word with its repair fields
+  // decoded on the write, low fields first
   localparam CK_W = LV_HIST_W + LV_RAS_CKPT_W;
   localparam SN_RET_LO = CK_W;
-  localparam SN_CFI_LO = SN_RET_LO + LV_VA_W;
-  localparam SN_OLD_LO = SN_CFI_LO + LV_CFI_W;
-  localparam SN_GUARD = SN_OLD_LO + 2;
+  localparam SN_SHIFT_LO = SN_RET_LO + LV_VA_W;
+  localparam SN_BIT_LO = SN_SHIFT_LO + LV_HIST_SHIFT_W;
+  localparam SN_PUSH = SN_BIT_LO + LV_FB_SLOTS + 1;
+  localparam SN_POP = SN_PUSH + 1;
+  localparam SN_GUARD = SN_POP + 1;
   localparam SN_W = SN_GUARD + 1;
+  localparam FIELD_W = LV_VA_W + LV_CFI_W + LV_HIST_SHIFT_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -148,7 +152,7 @@ module lv_ftq_fix (
 
   reg lv_sn_wen_q;
   reg [LV_CKPT_IDX_W-1:0] lv_sn_waddr_q;
-  reg [SN_W-1:CK_W] lv_sn_fields_q;
+  reg [CK_W+FIELD_W-1:CK_W] lv_sn_fields_q;
   reg lv_sn_fwd_q;
   reg [CK_W-1:0] lv_sn_fwd_ck_q;
 
@@ -165,15 +169,31 @@ module lv_ftq_fix (
 
   always @(posedge clk) begin
     lv_sn_waddr_q <= lv_snap_ckpt_r2;
-    lv_sn_fields_q[SN_W-1:CK_W] <= {
+    lv_sn_fields_q[CK_W+FIELD_W-1:CK_W] <= {
       lv_snap_guard_r2, lv_snap_older_r2, lv_snap_cfi_r2, lv_snap_ret_r2
     };
     lv_sn_fwd_q <= lv_sn_fwd;
     lv_sn_fwd_ck_q <= lv_ck_wdata;
   end
 
+  // Resolution repair fields. Older shifted slots replay as zeros and a
+  // branch appends, except a guard, which leaves the history and path alone.
+  wire [LV_VA_W-1:0] lv_sn_ret = lv_sn_fields_q[CK_W+:LV_VA_W];
+  wire [LV_CFI_W-1:0] lv_sn_cfi = lv_sn_fields_q[CK_W+LV_VA_W+:LV_CFI_W];
+  wire [1:0] lv_sn_older = lv_sn_fields_q[CK_W+LV_VA_W+LV_CFI_W+:LV_HIST_SHIFT_W];
+  wire lv_sn_guard = lv_sn_fields_q[CK_W+FIELD_W-1];
+  wire lv_sn_is_br = (lv_sn_cfi == LV_CFI_BR) && !lv_sn_guard;
+  wire [1:0] lv_sn_shift = lv_sn_older + {1'b0, lv_sn_is_br};
+  wire [LV_FB_SLOTS:0] lv_sn_bit = lv_sn_is_br ? ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_sn_older) :
+      {(LV_FB_SLOTS + 1) {1'b0}};
+  wire lv_sn_push = (lv_sn_cfi == LV_CFI_CALL) || (lv_sn_cfi == LV_CFI_ICALL) ||
+      (lv_sn_cfi == LV_CFI_SWAP);
+  wire lv_sn_pop = (lv_sn_cfi == LV_CFI_RET) || (lv_sn_cfi == LV_CFI_SWAP);
+
   wire [CK_W-1:0] lv_sn_ck = lv_sn_fwd_q ? lv_sn_fwd_ck_q : lv_ck_r2_rdata;
-  wire [SN_W-1:0] lv_sn_wdata = {lv_sn_fields_q[SN_W-1:CK_W], lv_sn_ck};
+  wire [SN_W-1:0] lv_sn_wdata = {
+    lv_sn_guard, lv_sn_pop, lv_sn_push, lv_sn_bit, lv_sn_shift, lv_sn_ret, lv_sn_ck
+  };
   wire [SN_W-1:0] lv_sn_rdata;
 
   lv_ram_1r1w #(
@@ -199,8 +219,10 @@ module lv_ftq_fix (
   wire lv_fwd_res = lv_res_win && lv_sn_wen_q && (lv_sn_waddr_q == lv_res_win_ckpt);
 
   reg lv_fix_q;
-  reg lv_fix_res_q;
-  reg lv_fix_fwd_q;
+  reg lv_fix_pd_q;
+  reg lv_sel_fwd_q;
+  reg lv_sel_sn_q;
+  reg lv_sel_ck_q;
   reg [SN_W-1:0] lv_fix_word_q;
   reg [LV_FB_SLOTS-1:0] lv_fix_cond_q;
   reg lv_fix_own_q;
@@ -221,8 +243,10 @@ module lv_ftq_fix (
   end
 
   always @(posedge clk) begin
-    lv_fix_res_q <= lv_res_win;
-    lv_fix_fwd_q <= lv_fwd_pd || lv_fwd_res;
+    lv_fix_pd_q <= !lv_res_win;
+    lv_sel_fwd_q <= lv_fwd_pd || lv_fwd_res;
+    lv_sel_sn_q <= lv_res_win && !lv_fwd_res;
+    lv_sel_ck_q <= !lv_res_win && !lv_fwd_pd;
     lv_fix_word_q <= lv_res_win ? lv_sn_wdata : {{(SN_W - CK_W) {1'b0}}, lv_ck_wdata};
     lv_fix_cond_q <= lv_pd_fix_cond;
     lv_fix_own_q <= lv_pd_fix_own;
@@ -235,22 +259,15 @@ module lv_ftq_fix (
     lv_fix_taken_q <= lv_res_win_taken;
   end
 
-  wire [SN_W-1:0] lv_word = lv_fix_fwd_q ? lv_fix_word_q :
-      (lv_fix_res_q ? lv_sn_rdata : {{(SN_W - CK_W) {1'b0}}, lv_ck_pd_rdata});
+  // One-hot source select. The snapshot fields of a predecode word are zero,
+  // so they need no select of their own.
+  wire [SN_W-1:0] lv_ck_pd_word = {{(SN_W - CK_W) {1'b0}}, lv_ck_pd_rdata};
+  wire [SN_W-1:0] lv_word = ({SN_W{lv_sel_fwd_q}} & lv_fix_word_q) |
+      ({SN_W{lv_sel_sn_q}} & lv_sn_rdata) | ({SN_W{lv_sel_ck_q}} & lv_ck_pd_word);
 
-  // Resolution, older shifted slots replay as zeros and a branch appends,
-  // except a guard, which leaves the history and path alone
-  wire [1:0] lv_res_older = lv_word[SN_OLD_LO+:2];
-  wire [LV_CFI_W-1:0] lv_res_cfi = lv_word[SN_CFI_LO+:LV_CFI_W];
   wire lv_res_guard = lv_word[SN_GUARD];
-  wire lv_res_is_br = (lv_res_cfi == LV_CFI_BR) && !lv_res_guard;
-  wire [1:0] lv_res_shift = lv_res_older + {1'b0, lv_res_is_br};
-  wire [LV_FB_SLOTS:0] lv_res_bits = (lv_res_is_br && lv_fix_taken_q) ?
-      ({{LV_FB_SLOTS{1'b0}}, 1'b1} << lv_res_older) : {(LV_FB_SLOTS + 1) {1'b0}};
-  wire lv_res_push = (lv_res_cfi == LV_CFI_CALL) || (lv_res_cfi == LV_CFI_ICALL) ||
-      (lv_res_cfi == LV_CFI_SWAP);
-  wire lv_res_pop = (lv_res_cfi == LV_CFI_RET) || (lv_res_cfi == LV_CFI_SWAP);
-  wire [LV_VA_W-1:0] lv_res_addr = lv_word[SN_RET_LO+:LV_VA_W];
+  wire [LV_FB_SLOTS:0] lv_res_bits = lv_word[SN_BIT_LO+:LV_FB_SLOTS+1] &
+      {(LV_FB_SLOTS + 1) {lv_fix_taken_q}};
 
   // Predecode, the count of older conditional slots is taken after the
   // register to keep the redirect path from f2 short
@@ -271,14 +288,15 @@ module lv_ftq_fix (
 
   assign lv_hist_fix_valid = lv_apply;
   assign lv_hist_fix_state = lv_word[0+:LV_HIST_W];
-  assign lv_hist_fix_shift = lv_fix_res_q ? lv_res_shift : lv_pd_shift;
-  assign lv_hist_fix_bits = lv_fix_res_q ? lv_res_bits : lv_pd_bits;
-  assign lv_hist_fix_path_valid = lv_fix_path_valid_q && !(lv_fix_res_q && lv_res_guard);
+  assign lv_hist_fix_shift = lv_word[SN_SHIFT_LO+:LV_HIST_SHIFT_W] |
+      ({LV_HIST_SHIFT_W{lv_fix_pd_q}} & lv_pd_shift);
+  assign lv_hist_fix_bits = lv_res_bits | ({(LV_FB_SLOTS + 1) {lv_fix_pd_q}} & lv_pd_bits);
+  assign lv_hist_fix_path_valid = lv_fix_path_valid_q && !lv_res_guard;
   assign lv_hist_fix_path_tgt = lv_fix_target_q;
   assign lv_ras_fix_valid = lv_apply;
   assign lv_ras_fix_ckpt = lv_word[LV_HIST_W+:LV_RAS_CKPT_W];
-  assign lv_ras_fix_push = lv_fix_res_q ? lv_res_push : lv_fix_push_q;
-  assign lv_ras_fix_pop = lv_fix_res_q ? lv_res_pop : lv_fix_pop_q;
-  assign lv_ras_fix_addr = lv_fix_res_q ? lv_res_addr : lv_fix_addr;
+  assign lv_ras_fix_push = lv_word[SN_PUSH] || (lv_fix_pd_q && lv_fix_push_q);
+  assign lv_ras_fix_pop = lv_word[SN_POP] || (lv_fix_pd_q && lv_fix_pop_q);
+  assign lv_ras_fix_addr = lv_word[SN_RET_LO+:LV_VA_W] | ({LV_VA_W{lv_fix_pd_q}} & lv_fix_addr);
 
 endmodule
