@@ -51,7 +51,7 @@ lv_bp_path_p0           out        16     Current speculative path history
 lv_bpd_taken_p1         out        2      Bimodal direction of each slot of the p1 block
 lv_bpd_taken_p2         out        2      Final direction of each slot of the p2 block
 lv_bpd_meta_p2          out        256    Meta-data of the p2 block
-lv_bpd_hist_p2          out        319    Speculative checkpoint, the state before the p2 block
+lv_bpd_hist_p2          out        343    Speculative checkpoint, the state before the p2 block
 lv_bpd_steal_p0         out        1      A write queue is full, p0 must not issue
 lv_flush_all            in         1      Full flush (resolution or back-end redirect) in this cycle
 lv_hist_shift_p2        in         2      Bits shifted by the p2 block (0 to 2)
@@ -59,7 +59,7 @@ lv_hist_bits_p2         in         2      Shifted bits, bit 0 older
 lv_hist_path_valid_p2   in         1      Path update by the p2 block
 lv_hist_path_tgt_p2     in         64     Its target
 lv_hist_fix_valid       in         1      Repair
-lv_hist_fix_state       in         319    Checkpoint to restore
+lv_hist_fix_state       in         343    Checkpoint to restore
 lv_hist_fix_shift       in         2      Bits shifted after the restore (0 to 3)
 lv_hist_fix_bits        in         3      Shifted bits, bit 0 older
 lv_hist_fix_path_valid  in         1      Path update after the restore
@@ -411,6 +411,12 @@ The global history is a circular buffer of 2,048 bits with an 11-bit pointer. A 
 new bit at the pointer minus one and then decrements the pointer, so the bit of age *a* (0 for
 the newest) is at the pointer plus *a*. Bits shifted in one cycle are taken in order from bit 0.
 
+The pointer moves at the end of the update cycle, but its bits are written into the buffer at the
+end of the next cycle, from a register that holds their count, position and values. This keeps
+the late shift count and repair out of the write decode of the 2,048 bits. Until the write, the
+registered bits are the newest of the state (ages 0 to the count minus one) and every read of
+the newest bits takes them from the register.
+
 Each tagged component *k* keeps three folded copies of widths 10 (index), 12 and 11 (tags). Bit
 *i* of a copy of width *W* is the XOR of every history bit of age *a* below *L(k)* with
 *a* mod *W* = *i*. A shift rotates the copy left by one, XORs the new bit into bit 0 and XORs the
@@ -418,10 +424,11 @@ bit that leaves the window (age *L(k)* - 1 before the shift) into bit *L(k)* mod
 
 The shifted copy is computed twice, from the speculative copy with the p2 shift and from the
 checkpointed copy with the repair shift, and ``lv_hist_fix_valid`` selects between them at the
-register. Each computes the copies for zero to three shifts and the shift count picks one. The
-repair valid and the p2 shift count both depend on the back-end redirect port, so neither lies
-in front of the XOR steps or the buffer reads. The bits that leave the window are read at the
-checkpoint's pointer for a repair, and from the rotated buffer of the full fold for the p2 shift.
+register. Each computes the copies for zero to three shifts and the shift count picks one, so
+neither the repair valid nor a shift count lies in front of the XOR steps or the buffer reads.
+For the p2 shift the bits that leave the window are read from the rotated buffer of the full
+fold. For a repair they come with the checkpoint, which holds the three bits at ages *L(k)* - 1
+to *L(k)* - 3 of every component, so a repair reads no buffer bit.
 
 The path history is 16 bits. A taken block with target *T* rotates it left by one and XORs in
 *T* bits 16:1.
@@ -430,11 +437,13 @@ Checkpoint
 ----------
 
 ``lv_bpd_hist_p2`` is the current speculative state, which is the state before the block in p2
-because p2 updates it at the end of the cycle. Its 319 bits are laid out as below.
+because p2 updates it at the end of the cycle. Its 343 bits are laid out as below.
 
 ==========  ====================================================================
 Bits        Content
 ==========  ====================================================================
+342:319     Leaving bits. Component *k* takes bits 319 + 3 *k* to 321 + 3 *k*,
+            the bit of age *L(k)* - 1 - *s* in bit 319 + 3 *k* + *s*
 318:291     Loop field
 290:280     Pointer
 279:264     Path history
@@ -442,7 +451,7 @@ Bits        Content
             index copy in the low 10 bits, then the 12-bit and the 11-bit tag copies
 ==========  ====================================================================
 
-The history bits themselves are not in the checkpoint. A restore is exact while fewer than
+The other history bits are not in the checkpoint. A restore is exact while fewer than
 1,408 bits (2,048 minus 640) have been shifted since the checkpoint was taken. With 320
 micro-ops in the back end and 48 blocks of two slots in the FTQ at most about 416 bits can be
 shifted, so every repair is exact.

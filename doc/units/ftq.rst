@@ -107,7 +107,7 @@ lv_btb_steal_p0         in         1      BTB writes its RAM this cycle, p0 must
 lv_bpd_taken_p1         in         2      Bimodal direction of each slot
 lv_bpd_taken_p2         in         2      Final direction of each slot
 lv_bpd_meta_p2          in         256    Direction meta-data, returned with training
-lv_bpd_hist_p2          in         290    History checkpoint before the p2 block
+lv_bpd_hist_p2          in         343    History checkpoint before the p2 block
 lv_pred_noshift_p2      in         2      Slot of the p2 block is a predicated guard and shifts nothing
 lv_bpd_steal_p0         in         1      Direction predictor writes its RAM this cycle
 lv_hist_shift_p2        out        2      Number of bits shifted by the p2 block (0 to 2)
@@ -115,7 +115,7 @@ lv_hist_bits_p2         out        2      Shifted bits, bit 0 older
 lv_hist_path_valid_p2   out        1      The p2 block ends taken and updates the path history
 lv_hist_path_tgt_p2     out        64     Its target
 lv_hist_fix_valid       out        1      History repair
-lv_hist_fix_state       out        290    Checkpoint restored by the repair
+lv_hist_fix_state       out        343    Checkpoint restored by the repair
 lv_hist_fix_shift       out        2      Number of bits shifted after the restore (0 to 3)
 lv_hist_fix_bits        out        3      Shifted bits, bit 0 older
 lv_hist_fix_path_valid  out        1      Path update after the restore
@@ -222,7 +222,7 @@ Guard flags        2       Flops                      Cleared in p0, p2 (``lv_pr
                                                       predecode (kept slots only)
 Information taken  1       Flops, reset               Cleared in p0, set by lv_al_take_f1
 Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
-History and RAS    388     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
+History and RAS    412     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
 checkpoint
 Meta-data          409     RAM of 48 words            p2 (direction meta-data, main BTB hit,
                                                       BTB meta-data, both BTB targets, path
@@ -230,7 +230,7 @@ Meta-data          409     RAM of 48 words            p2 (direction meta-data, m
 =================  ======  =========================  ==========================================
 
 One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
-both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 460
+both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 484
 bits) and the training queue (64 words of 494 bits) are also ``lv_ram_1r1w`` RAMs. The queue
 pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
 
@@ -503,7 +503,7 @@ the micro-op's offset that shifted) before the write, so that the repair cycle o
 ===============  ====  ======================================================================
 Field            Bits  Content
 ===============  ====  ======================================================================
-History          319   Block checkpoint (``lv_bpd_hist_p2`` of the block)
+History          343   Block checkpoint (``lv_bpd_hist_p2`` of the block)
 Return stack     69    Block return-stack checkpoint
 Return address   64    ``lv_r2_pc`` plus 2 when ``lv_r2_rvc`` is set, else plus 4
 Shift            2     Older shifted slots, plus one for a conditional branch that is not a

@@ -598,7 +598,7 @@ bind lv_fe_top lv_hist_chk #(
     .lv_ret_false_path (lv_ret_false_path),
     .lv_ret_role       (lv_ret_role),
     .lv_bred_valid     (lv_bred_valid),
-    .lv_spec_ghr       (u_bpd.u_hist.lv_spec_ghr_q),
+    .lv_spec_ghr       (u_bpd.u_hist.lv_obs_spec_ghr),
     .lv_spec_ptr       (u_bpd.u_hist.lv_spec_ptr_q),
     .lv_spec_path      (u_bpd.u_hist.lv_spec_path_q),
     .lv_spec_fold      (u_bpd.u_hist.lv_spec_fold_q),

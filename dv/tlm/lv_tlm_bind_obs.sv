@@ -65,7 +65,7 @@ bind lv_fe_top lv_tlm_mon #(
     .bpd_taken_p1     (u_bpd.lv_bpd_taken_p1),
     .bpd_taken_p2     (u_bpd.lv_bpd_taken_p2),
     .bpd_meta_p2      (u_bpd.lv_bpd_meta_p2),
-    .bpd_hist_p2      (u_bpd.lv_bpd_hist_p2),
+    .bpd_hist_p2      (319'(u_bpd.lv_bpd_hist_p2)),
     .bpd_steal_p0     (u_bpd.lv_bpd_steal_p0),
     .bpd_upd_valid    (u_bpd.lv_bpd_upd_valid),
     .bpd_upd_ready    (u_bpd.lv_bpd_upd_ready),

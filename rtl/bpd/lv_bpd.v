@@ -137,9 +137,13 @@ module lv_bpd (
   // ===========================================================================
 
   wire [LV_GHR_STATE_W-1:0] lv_ghr_state;
+  wire [ LV_HIST_OLD_W-1:0] lv_ghr_old;
   wire [LV_LOOP_CKPT_W-1:0] lv_loop_ckpt_p2;
 
-  assign lv_bpd_hist_p2 = {lv_loop_ckpt_p2, lv_ghr_state};
+  // Checkpoint fields, low first: history state, loop field, leaving bits
+  localparam HIST_OLD_LO = LV_GHR_STATE_W + LV_LOOP_CKPT_W;
+
+  assign lv_bpd_hist_p2 = {lv_ghr_old, lv_loop_ckpt_p2, lv_ghr_state};
 
   lv_bpd_hist #(
       .TAGE_NUM(TAGE_NUM)
@@ -156,11 +160,13 @@ module lv_bpd (
       .lv_hist_fix_bits      (lv_hist_fix_bits),
       .lv_hist_fix_path_valid(lv_hist_fix_path_valid),
       .lv_hist_fix_path_tgt  (lv_hist_fix_path_tgt),
+      .lv_hist_fix_old       (lv_hist_fix_state[HIST_OLD_LO+:LV_HIST_OLD_W]),
       .lv_hist_cmt_restore   (lv_hist_cmt_restore),
       .lv_hist_cmt_br        (lv_hist_cmt_br),
       .lv_hist_cmt_taken     (lv_hist_cmt_taken),
       .lv_hist_cmt_tgt       (lv_hist_cmt_tgt),
       .lv_hist_state         (lv_ghr_state),
+      .lv_hist_old           (lv_ghr_old),
       .lv_hist_path          (lv_bp_path_p0)
   );
 

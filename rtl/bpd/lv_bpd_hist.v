@@ -15,11 +15,13 @@ module lv_bpd_hist (
     lv_hist_fix_bits,
     lv_hist_fix_path_valid,
     lv_hist_fix_path_tgt,
+    lv_hist_fix_old,
     lv_hist_cmt_restore,
     lv_hist_cmt_br,
     lv_hist_cmt_taken,
     lv_hist_cmt_tgt,
     lv_hist_state,
+    lv_hist_old,
     lv_hist_path
 );
 
@@ -35,6 +37,7 @@ module lv_bpd_hist (
   localparam PATH_LO = FOLDS_W;
   localparam PTR_LO = FOLDS_W + LV_PATH_W;
   localparam STEP_N = LV_FB_SLOTS + 1;
+  localparam OLD_W = LV_TAGE_MAX * STEP_N;
   localparam TAG1_W = LV_TAGE_TAG_W;
   localparam TAG2_W = LV_TAGE_TAG_W - 1;
 
@@ -59,6 +62,10 @@ module lv_bpd_hist (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LV_VA_W-1:0] lv_hist_fix_path_tgt;
   /* verilator lint_on UNUSEDSIGNAL */
+  // With fewer than LV_TAGE_MAX components the upper fields are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [OLD_W-1:0] lv_hist_fix_old;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Committed copy
   input wire lv_hist_cmt_restore;
@@ -70,6 +77,7 @@ module lv_bpd_hist (
 
   // Current speculative state
   output wire [LV_GHR_STATE_W-1:0] lv_hist_state;
+  output wire [OLD_W-1:0] lv_hist_old;
   output wire [LV_PATH_W-1:0] lv_hist_path;
 
   function [LV_PATH_W-1:0] path_step;
@@ -110,6 +118,11 @@ module lv_bpd_hist (
   reg [LV_PATH_W-1:0] lv_cmt_path_q;
   reg lv_refold_q;
 
+  // Bits of the last update, written into the buffer one cycle late
+  reg [LV_HIST_SHIFT_W-1:0] lv_pend_shift_q;
+  reg [LV_GHR_PTR_W-1:0] lv_pend_ptr_q;
+  reg [LV_FB_SLOTS:0] lv_pend_bits_q;
+
   assign lv_hist_state = {lv_spec_ptr_q, lv_spec_path_q, lv_spec_fold_q};
   assign lv_hist_path  = lv_spec_path_q;
 
@@ -139,7 +152,10 @@ module lv_bpd_hist (
   assign lv_base_path_tgt = lv_hist_fix_valid ? lv_hist_fix_path_tgt[LV_PATH_W:1] :
       lv_hist_path_tgt_p2[LV_PATH_W:1];
 
-  // New bits go below the pointer, the newest at the lowest position
+  // New bits go below the pointer, the newest at the lowest position. They
+  // are written from registers in the next cycle, so that the late shift and
+  // repair do not fan out to every bit of the buffer. Until then they are
+  // the newest bits of the state and are forwarded from the registers.
   integer step;
   reg [LV_GHR_N-1:0] lv_spec_ghr_next;
   reg [LV_GHR_PTR_W-1:0] lv_spec_pos;
@@ -147,9 +163,9 @@ module lv_bpd_hist (
   always @(*) begin
     lv_spec_ghr_next = lv_spec_ghr_q;
     for (step = 0; step < STEP_N; step = step + 1) begin
-      lv_spec_pos = lv_base_ptr - step[LV_GHR_PTR_W-1:0] - 1'b1;
-      if (step < lv_base_shift) begin
-        lv_spec_ghr_next[lv_spec_pos] = lv_base_bits[step];
+      lv_spec_pos = lv_pend_ptr_q - step[LV_GHR_PTR_W-1:0] - 1'b1;
+      if (step < lv_pend_shift_q) begin
+        lv_spec_ghr_next[lv_spec_pos] = lv_pend_bits_q[step];
       end
     end
   end
@@ -168,7 +184,19 @@ module lv_bpd_hist (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*LV_GHR_N-1:0] lv_ghr_rotated = lv_ghr_twice >> lv_spec_ptr_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [LV_GHR_MAX_LEN-1:0] lv_ghr_newest = lv_ghr_rotated[LV_GHR_MAX_LEN-1:0];
+
+  // The bit of step s of the last update is at age shift - 1 - s
+  reg [LV_GHR_MAX_LEN-1:0] lv_ghr_newest;
+  integer age;
+
+  always @(*) begin
+    lv_ghr_newest = lv_ghr_rotated[LV_GHR_MAX_LEN-1:0];
+    for (age = 0; age < STEP_N; age = age + 1) begin
+      if (age < lv_pend_shift_q) begin
+        lv_ghr_newest[age] = lv_pend_bits_q[lv_pend_shift_q-age[LV_HIST_SHIFT_W-1:0]-1'b1];
+      end
+    end
+  end
   wire [FOLDS_W-1:0] lv_fold_next;
   wire [FOLDS_W-1:0] lv_fold_direct;
 
@@ -180,16 +208,15 @@ module lv_bpd_hist (
         localparam LEN = hist_len(comp);
         localparam BASE = comp * LV_FOLD_W;
         wire [LV_FB_SLOTS:0] lv_spec_old;
-        wire [LV_FB_SLOTS:0] lv_fix_old;
+        wire [LV_FB_SLOTS:0] lv_fix_old = lv_hist_fix_old[comp*STEP_N+:STEP_N];
 
-        // Bits that leave the window of this component, one for each step. The
-        // speculative ones are taken from the rotated copy of the full fold.
+        // Bits that leave the window of this component, one for each step,
+        // taken from the rotated copy of the buffer. The checkpoint carries
+        // them, so a repair reads no buffer bit.
         for (old_step = 0; old_step < STEP_N; old_step = old_step + 1) begin : g_old
-          wire [LV_GHR_PTR_W-1:0] lv_fix_old_pos = lv_fix_ptr + LEN[LV_GHR_PTR_W-1:0] -
-              old_step[LV_GHR_PTR_W-1:0] - 1'b1;
           assign lv_spec_old[old_step] = lv_ghr_newest[LEN-1-old_step];
-          assign lv_fix_old[old_step]  = lv_spec_ghr_q[lv_fix_old_pos];
         end
+        assign lv_hist_old[comp*STEP_N+:STEP_N] = lv_spec_old;
 
         lv_bpd_fold #(
             .LEN  (LEN),
@@ -245,7 +272,8 @@ module lv_bpd_hist (
             .lv_fold_direct(lv_fold_direct[BASE+LV_TAGE_IDX_W+TAG1_W+:TAG2_W])
         );
       end else begin : g_unused
-        assign lv_fold_next[comp*LV_FOLD_W+:LV_FOLD_W]   = {LV_FOLD_W{1'b0}};
+        assign lv_hist_old[comp*STEP_N+:STEP_N] = {STEP_N{1'b0}};
+        assign lv_fold_next[comp*LV_FOLD_W+:LV_FOLD_W] = {LV_FOLD_W{1'b0}};
         assign lv_fold_direct[comp*LV_FOLD_W+:LV_FOLD_W] = {LV_FOLD_W{1'b0}};
       end
     end
@@ -320,21 +348,36 @@ module lv_bpd_hist (
       lv_spec_path_q <= {LV_PATH_W{1'b0}};
       lv_spec_fold_q <= {FOLDS_W{1'b0}};
       lv_refold_q    <= 1'b0;
+      lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
     end else if (lv_restore_q) begin
       lv_spec_ghr_q  <= lv_cmt_ghr_next;
       lv_spec_ptr_q  <= lv_cmt_ptr_next;
       lv_spec_path_q <= lv_cmt_path_next;
       lv_refold_q    <= 1'b1;
+      lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
     end else if (lv_refold_q) begin
       lv_spec_fold_q <= lv_fold_direct;
       lv_refold_q    <= 1'b0;
+      lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
     end else begin
-      lv_spec_ghr_q  <= lv_spec_ghr_next;
-      lv_spec_ptr_q  <= lv_spec_ptr_next;
-      lv_spec_path_q <= lv_spec_path_next;
-      lv_spec_fold_q <= lv_fold_next;
+      lv_spec_ghr_q   <= lv_spec_ghr_next;
+      lv_spec_ptr_q   <= lv_spec_ptr_next;
+      lv_spec_path_q  <= lv_spec_path_next;
+      lv_spec_fold_q  <= lv_fold_next;
+      lv_pend_shift_q <= lv_base_shift;
     end
   end
+
+  // Position and bits of the last update, not reset
+  always @(posedge clk) begin
+    lv_pend_ptr_q  <= lv_base_ptr;
+    lv_pend_bits_q <= lv_base_bits;
+  end
+
+  // Buffer with the last update written, read only by bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LV_GHR_N-1:0] lv_obs_spec_ghr = lv_spec_ghr_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -49,7 +49,8 @@ localparam LV_GHR_MAX_LEN   = 640;
 localparam LV_PATH_W        = 16;
 localparam LV_FOLD_W        = LV_TAGE_IDX_W + LV_TAGE_TAG_W + (LV_TAGE_TAG_W - 1);
 localparam LV_GHR_STATE_W   = LV_GHR_PTR_W + LV_PATH_W + LV_TAGE_MAX * LV_FOLD_W;
-localparam LV_HIST_W        = LV_GHR_STATE_W + LV_LOOP_CKPT_W;
+localparam LV_HIST_OLD_W    = LV_TAGE_MAX * (LV_FB_SLOTS + 1);
+localparam LV_HIST_W        = LV_GHR_STATE_W + LV_LOOP_CKPT_W + LV_HIST_OLD_W;
 localparam LV_HIST_SHIFT_W  = 2;
 
 // Target buffers and return stack

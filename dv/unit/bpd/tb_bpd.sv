@@ -11,7 +11,8 @@ module tb #(
 `include "lv_params.vh"
 
 localparam META_W    = 256;
-localparam STATE_W   = 319;
+localparam STATE_W   = LV_HIST_W;
+localparam MODEL_W   = LV_GHR_STATE_W + LV_LOOP_CKPT_W;
 localparam POOL_N    = 48;
 localparam LIVE_MAX  = 48;
 localparam HOLD_MAX  = 256;
@@ -22,7 +23,7 @@ import "DPI-C" function void lv_bpd_unit_ports(input bit rst_n, input bit resolv
                                                input int ret_cond, input int ret_taken);
 import "DPI-C" function void lv_bpd_unit_bpd(input bit p0_valid, input longint p0_pc, input int taken_p1,
                                              input int taken_p2, input bit [META_W-1:0] meta_p2,
-                                             input bit [STATE_W-1:0] hist_p2, input bit steal,
+                                             input bit [MODEL_W-1:0] hist_p2, input bit steal,
                                              input bit upd_valid, input bit upd_ready, input longint upd_pc,
                                              input bit [META_W-1:0] upd_meta, input int upd_cond,
                                              input int upd_taken);
@@ -187,7 +188,7 @@ endfunction
 always @(posedge clk) begin
     accepted = upd_valid && upd_ready;
     lv_bpd_unit_ports(rst_n, resolve_flush, backend_flush, ret_count, ret_pc, ret_tq, ret_cond, ret_taken);
-    lv_bpd_unit_bpd(bp_valid, bp_pc, int'(taken_p1), int'(taken_p2), meta_p2, hist_p2, steal, upd_valid,
+    lv_bpd_unit_bpd(bp_valid, bp_pc, int'(taken_p1), int'(taken_p2), meta_p2, hist_p2[MODEL_W-1:0], steal, upd_valid,
                     upd_ready, upd_pc, upd_meta, int'(upd_cond), int'(upd_taken));
 end
 
