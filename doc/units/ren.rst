@@ -125,7 +125,8 @@ clock edge:
 - the dispatch group transfers when ``lv_dis_valid``, ``lv_dis_ready`` and not ``lv_flush_all``.
 
 The free-list counts used for the stall are those of the registered pointers, so registers freed
-by retirement in cycle *t* can be allocated from cycle *t* + 1. ``lv_de_ready`` depends only on
+by retirement in cycle *t* can be allocated from cycle *t* + 1. Each count is held in a register of
+its own, loaded from the next pointers, so that the stall starts from registers. ``lv_de_ready`` depends only on
 registers of the unit. ``lv_dis_ready`` drives only the output and skid registers, and a cycle with
 ``lv_dis_ready`` low stops r2 only from the following cycle, when the skid entry is full. A group in
 the output registers does not change until it transfers or a flush empties it.
@@ -212,7 +213,11 @@ A micro-op starts a block when it is the first after reset or after a flush, or 
 before it in program order had ``lv_dis_blk_end`` set. In r2 each block start takes the entry at
 the tail if the queue holds fewer than 64 entries counting those taken earlier in the same group,
 with occupancy computed as tail minus ``lv_tq_head`` of the same cycle (7-bit pointers). A block
-start that finds the queue full gets no entry. Every micro-op carries the entry of its own block
+start that finds the queue full gets no entry. The room for each start of a group is prepared a
+cycle ahead from the next tail, once for a head that holds and once for a head that advances by
+one, and the head of the cycle picks between them. This relies on ``lv_tq_head`` moving by at
+most one entry a cycle, except when a back-end redirect clears it, after which r2 is empty for a
+cycle. Every micro-op carries the entry of its own block
 (``lv_dis_tq_valid``, ``lv_dis_tq_idx``), also when the block started in an earlier group.
 ``lv_r2_tq_new`` marks each block start that was given an entry. ``lv_dis_tq_idx`` and
 ``lv_r2_tq_idx`` carry no meaning when the block has no entry.
@@ -261,6 +266,9 @@ a_int_spec                The integer RAT holds distinct registers, none in the 
 a_fp_spec                 The FP RAT holds distinct registers, none in the free region
 a_pointers                Head and tail indices are in range and the free count is at most the list
                           size
+a_free_count              Each registered free count equals the distance from head to tail
+a_tq_room                 With a group in r2, the training-queue room bits equal those of the tail
+                          and ``lv_tq_head`` of the cycle
 a_restore_head            A restored head lies between the committed head and the current head
 a_no_retire_in_restore    No retirement with a destination in the cycle after a back-end redirect
 a_dis_hold                A dispatch group not taken stays unchanged unless a flush occurs

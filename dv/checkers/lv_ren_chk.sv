@@ -27,6 +27,8 @@ module lv_ren_chk #(
     input logic [  8:0] lv_int_tail,
     input logic [  8:0] lv_fp_head,
     input logic [  8:0] lv_fp_tail,
+    input logic [  8:0] lv_int_free,
+    input logic [  8:0] lv_fp_free,
     input logic         lv_restore_be,
     input logic         lv_restore_ckpt,
     input logic [  8:0] lv_restore_int_head,
@@ -35,6 +37,12 @@ module lv_ren_chk #(
     // Retirement
     input logic [5:0] lv_ret_valid,
     input logic [5:0] lv_ret_dst_valid,
+
+    // Training-queue room in r2
+    input logic [5:0] lv_tq_valid,
+    input logic [6:0] lv_tq_tail,
+    input logic [6:0] lv_tq_head,
+    input logic [5:0] lv_tq_fits,
 
     // Dispatch
     input logic             lv_dis_valid,
@@ -160,6 +168,30 @@ module lv_ren_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lv_ptr_ok)
   else $error("free-list pointer out of range");
 
+  // The registered free counts equal the distance of the registered pointers
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(lv_int_free) == ptr_count(lv_int_tail, lv_int_head, 192) &&
+      int'(lv_fp_free) == ptr_count(lv_fp_tail, lv_fp_head, 160))
+  else $error("free count %0d/%0d, pointers give %0d/%0d", $sampled(lv_int_free), $sampled(lv_fp_free),
+              ptr_count($sampled(lv_int_tail), $sampled(lv_int_head), 192),
+              ptr_count($sampled(lv_fp_tail), $sampled(lv_fp_head), 160));
+
+  // The room bits kept from the cycle before match the tail and head of the
+  // cycle whenever r2 holds a group
+  logic [5:0] lv_tq_room_fits;
+
+  always_comb begin
+    for (int count = 0; count < 6; count++) begin
+      lv_tq_room_fits[count] = count < 64 - int'(7'(lv_tq_tail - lv_tq_head));
+    end
+  end
+
+  a_tq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) |lv_tq_valid |-> lv_tq_fits == lv_tq_room_fits)
+  else $error("training-queue room %b, tail %0d and head %0d give %b", $sampled(lv_tq_fits),
+              $sampled(lv_tq_tail), $sampled(lv_tq_head), $sampled(lv_tq_room_fits));
+
   // A restored head lies between the committed head and the current head
   logic [8:0] lv_int_cmt_head;
   logic [8:0] lv_fp_cmt_head;
@@ -275,9 +307,15 @@ bind lv_ren lv_ren_chk #(
     .lv_int_tail        (u_map.u_int_fl.lv_tail_q),
     .lv_fp_head         (u_map.u_fp_fl.lv_head_q),
     .lv_fp_tail         (u_map.u_fp_fl.lv_tail_q),
+    .lv_int_free        (u_map.u_int_fl.lv_free_q),
+    .lv_fp_free         (u_map.u_fp_fl.lv_free_q),
     .lv_restore_be      (lv_restore_be),
     .lv_ret_valid       (lv_ret_valid),
     .lv_ret_dst_valid   (lv_ret_dst_valid),
+    .lv_tq_valid        (u_tq.lv_valid_r2),
+    .lv_tq_tail         (u_tq.lv_tail_q),
+    .lv_tq_head         (lv_tq_head),
+    .lv_tq_fits         (u_tq.lv_fits_r2),
     .lv_restore_ckpt    (lv_restore_ckpt),
     .lv_restore_int_head(u_map.lv_restore_int_head),
     .lv_restore_fp_head (u_map.lv_restore_fp_head),

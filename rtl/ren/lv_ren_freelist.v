@@ -113,7 +113,12 @@ module lv_ren_freelist #(
     end
   end
 
-  assign lv_free_cnt_r2 = ptr_diff(lv_tail_q, lv_head_q);
+  // The free count is kept in a register of its own, loaded from the next
+  // pointers. It equals the count of the registered pointers, and it keeps
+  // the subtract off the r2 stall, which rename reports to the FTQ.
+  reg [IDX_W:0] lv_free_q;
+
+  assign lv_free_cnt_r2 = lv_free_q;
 
   // Retiring slots are packed onto consecutive tail positions
   always @* begin
@@ -145,9 +150,11 @@ module lv_ren_freelist #(
     if (!rst_n) begin
       lv_head_q <= {1'b0, {IDX_W{1'b0}}};
       lv_tail_q <= {1'b1, {IDX_W{1'b0}}};
+      lv_free_q <= ENTRIES[IDX_W:0];
     end else begin
       lv_head_q <= lv_head_next;
       lv_tail_q <= lv_tail_next;
+      lv_free_q <= ptr_diff(lv_tail_next, lv_head_next);
     end
   end
 

@@ -24,6 +24,7 @@ module lv_ren_tq (
 
   localparam N = LV_DISP_N;
   localparam PTR_W = LV_TQ_IDX_W + 1;
+  localparam SEL_W = $clog2(LV_DISP_N);
 
   input wire clk;
   input wire rst_n;
@@ -57,19 +58,54 @@ module lv_ren_tq (
   reg     [LV_TQ_IDX_W-1:0] lv_cur_idx_r2;
   reg     [      PTR_W-1:0] lv_taken_r2;
   reg     [      PTR_W-1:0] lv_taken_ckpt_r2;
-  wire    [      PTR_W-1:0] lv_used_r2;
-  wire    [      PTR_W-1:0] lv_room_r2;
+  reg     [      PTR_W-1:0] lv_tail_next;
+  reg     [      PTR_W-1:0] lv_head_seen_q;
+  reg     [          N-1:0] lv_fits_held_q;
+  reg     [          N-1:0] lv_fits_moved_q;
+  wire                      lv_head_moved_r2;
   reg     [      PTR_W-1:0] lv_starts_r2;
+  wire    [          N-1:0] lv_fits_r2;
 
   integer                   slot;
 
-  assign lv_used_r2 = lv_tail_q - lv_tq_head;
-  assign lv_room_r2 = LV_TQ_N[PTR_W-1:0] - lv_used_r2;
+  // Whether the queue has room for the k-th block start of the group, found a
+  // cycle ahead from the next tail. The head from the FTQ either holds or
+  // advances by one in a cycle, so both cases are kept and the head of this
+  // cycle picks one, which keeps the subtract off the path into the FTQ.
+  // After a back-end redirect the head is cleared, but no group reaches r2
+  // in the next cycle, and the following cycle is exact again.
+  function [N-1:0] fits;
+    input [PTR_W-1:0] tail;
+    input [PTR_W-1:0] head;
+    reg [PTR_W-1:0] room;
+    integer count;
+    begin
+      room = LV_TQ_N[PTR_W-1:0] - (tail - head);
+      for (count = 0; count < N; count = count + 1) begin
+        fits[count] = count[PTR_W-1:0] < room;
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_head_seen_q  <= {PTR_W{1'b0}};
+      lv_fits_held_q  <= {N{1'b1}};
+      lv_fits_moved_q <= {N{1'b1}};
+    end else begin
+      lv_head_seen_q  <= lv_tq_head;
+      lv_fits_held_q  <= fits(lv_tail_next, lv_tq_head);
+      lv_fits_moved_q <= fits(lv_tail_next, lv_tq_head + 1'b1);
+    end
+  end
+
+  assign lv_head_moved_r2 = (lv_tq_head != lv_head_seen_q);
+  assign lv_fits_r2 = lv_head_moved_r2 ? lv_fits_moved_q : lv_fits_held_q;
 
   // Each block start takes the next entry while the queue has room, and the
   // other micro-ops of the block inherit it, across groups if need be. The
   // entry index depends only on the starts before it, so the head reaches
-  // nothing but the room compare.
+  // nothing but the room bits.
   always @* begin
     lv_start_r2      = lv_start_q;
     lv_cur_valid_r2  = lv_cur_valid_q;
@@ -83,7 +119,7 @@ module lv_ren_tq (
     for (slot = 0; slot < N; slot = slot + 1) begin
       if (lv_valid_r2[slot]) begin
         if (lv_start_r2) begin
-          lv_cur_valid_r2 = lv_starts_r2 < lv_room_r2;
+          lv_cur_valid_r2 = lv_fits_r2[lv_starts_r2[SEL_W-1:0]];
           lv_cur_idx_r2   = lv_tail_q[LV_TQ_IDX_W-1:0] + lv_starts_r2[LV_TQ_IDX_W-1:0];
           lv_starts_r2    = lv_starts_r2 + 1'b1;
           if (lv_cur_valid_r2) begin
@@ -118,15 +154,23 @@ module lv_ren_tq (
     end
   end
 
+  always @(*) begin
+    if (lv_restore_be) begin
+      lv_tail_next = {PTR_W{1'b0}};
+    end else if (lv_restore_ckpt) begin
+      lv_tail_next = lv_restore_tail;
+    end else if (lv_fire_r2) begin
+      lv_tail_next = lv_tail_q + lv_taken_r2;
+    end else begin
+      lv_tail_next = lv_tail_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lv_tail_q <= {PTR_W{1'b0}};
-    end else if (lv_restore_be) begin
-      lv_tail_q <= {PTR_W{1'b0}};
-    end else if (lv_restore_ckpt) begin
-      lv_tail_q <= lv_restore_tail;
-    end else if (lv_fire_r2) begin
-      lv_tail_q <= lv_tail_q + lv_taken_r2;
+    end else begin
+      lv_tail_q <= lv_tail_next;
     end
   end
 
