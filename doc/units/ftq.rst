@@ -520,7 +520,8 @@ Copy into the training queue
 ----------------------------
 
 Every ``lv_r2_tq_new`` pushes the pair of FTQ index and training-queue index into a 64-entry copy
-queue, up to six a cycle. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
+queue, up to six a cycle. A report in a cycle with ``lv_flush_all`` writes its pairs past the
+write pointer without moving it, which leaves the flush out of the entry enables. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
 later, writes the training-queue RAM with the start PC, the slot descriptors, the meta-data, the
 flag that predecode rewrote the slots and the entry's taken slot. When predecode rewrote the
 slots or the main BTB missed, the meta-data holds no target for the taken slot, so the entry

@@ -43,6 +43,7 @@ module lv_ftq_cq (
   localparam PTR_W = LV_FTQ_IDX_W + 1;
   localparam CQ_N = 64;
   localparam CQ_IDX_W = 6;
+  localparam CNT_W = $clog2(LV_DISP_N + 1);
 
   input wire clk;
   input wire rst_n;
@@ -77,6 +78,8 @@ module lv_ftq_cq (
   output wire [TQ_W-1:0] lv_cp_wdata;
 
   integer slot;
+  integer entry;
+  integer lower;
 
   // ===========================================================================
   // Copy queue, one entry for each block given a training-queue entry
@@ -95,18 +98,19 @@ module lv_ftq_cq (
   wire [CQ_IDX_W-1:0] lv_cq_rd_idx = lv_cq_rd_q[CQ_IDX_W-1:0];
 
   reg [CQ_IDX_W:0] lv_cq_wr_next;
-  reg [CQ_IDX_W-1:0] lv_cq_pos[0:LV_DISP_N-1];
   reg [LV_DISP_N-1:0] lv_cq_push;
+  reg [LV_DISP_N-1:0] lv_cq_load;
+  reg [CNT_W-1:0] lv_cq_before[0:LV_DISP_N-1];
+  reg [CQ_IDX_W-1:0] lv_cq_ahead[0:CQ_N-1];
   reg [PTR_W-1:0] lv_cq_push_ptr[0:LV_DISP_N-1];
   reg [LV_FTQ_IDX_W-1:0] lv_r2_idx_one;
 
-  // Positions in slot order, and the wrap bit of each FTQ index from the head
+  // Copies in slot order, and the wrap bit of each FTQ index from the head
   always @(*) begin
     lv_cq_wr_next = lv_cq_wr_q;
     for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
       lv_r2_idx_one = lv_r2_ftq_idx[slot*LV_FTQ_IDX_W+:LV_FTQ_IDX_W];
       lv_cq_push[slot] = lv_r2_valid[slot] && lv_r2_tq_new[slot] && !lv_flush_all;
-      lv_cq_pos[slot] = lv_cq_wr_next[CQ_IDX_W-1:0];
       lv_cq_push_ptr[slot] = {
         (lv_r2_idx_one >= lv_ftq_head[LV_FTQ_IDX_W-1:0]) ? lv_ftq_head[LV_FTQ_IDX_W] : !lv_ftq_head[LV_FTQ_IDX_W],
         lv_r2_idx_one
@@ -117,11 +121,32 @@ module lv_ftq_cq (
     end
   end
 
-  always @(posedge clk) begin
+  // Pairs are written without the flush, which comes late from the
+  // resolution ports, because a flush empties the queue and the written
+  // entries lie past the write pointer. Each entry compares its distance
+  // from the write pointer, known from the register, with the count of
+  // copies in the slots below, so that no add lies after the report.
+  always @(*) begin
     for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
-      if (lv_cq_push[slot]) begin
-        lv_cq_ptr_q[lv_cq_pos[slot]] <= lv_cq_push_ptr[slot];
-        lv_cq_tq_q[lv_cq_pos[slot]]  <= lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W];
+      lv_cq_load[slot]   = lv_r2_valid[slot] && lv_r2_tq_new[slot];
+      lv_cq_before[slot] = {CNT_W{1'b0}};
+      for (lower = 0; lower < slot; lower = lower + 1) begin
+        lv_cq_before[slot] = lv_cq_before[slot] + {{(CNT_W - 1) {1'b0}}, lv_cq_load[lower]};
+      end
+    end
+
+    for (entry = 0; entry < CQ_N; entry = entry + 1) begin
+      lv_cq_ahead[entry] = entry[CQ_IDX_W-1:0] - lv_cq_wr_q[CQ_IDX_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < CQ_N; entry = entry + 1) begin
+      for (slot = 0; slot < LV_DISP_N; slot = slot + 1) begin
+        if (lv_cq_load[slot] && (lv_cq_ahead[entry] == {{(CQ_IDX_W - CNT_W) {1'b0}}, lv_cq_before[slot]})) begin
+          lv_cq_ptr_q[entry] <= lv_cq_push_ptr[slot];
+          lv_cq_tq_q[entry]  <= lv_r2_tq_idx[slot*LV_TQ_IDX_W+:LV_TQ_IDX_W];
+        end
       end
     end
   end
