@@ -114,7 +114,8 @@ Repair
 A repair restores the history to a checkpoint, shifts ``lv_hist_fix_shift`` bits and updates the
 path history with ``lv_hist_fix_path_tgt`` when ``lv_hist_fix_path_valid`` is high, all in one
 cycle. The return stack is repaired the same way from its checkpoint, followed by an optional
-push or pop. A repair takes priority over a p2 update in the same cycle, which is squashed.
+push or pop. The address of that push reaches the return stack in the next cycle, in which no
+block is in p2. A repair takes priority over a p2 update in the same cycle, which is squashed.
 
 The FTQ repairs from one of two sources. For a predecode redirect it uses the block's own
 checkpoint in its FTQ entry. For a resolution it uses the branch snapshot table, whose entry for

@@ -57,7 +57,8 @@ lv_ras_fix_valid        in    1      any    Repair from ``lv_ras_fix_ckpt``
 lv_ras_fix_ckpt         in    69     any    Checkpoint to restore
 lv_ras_fix_push         in    1      any    Push ``lv_ras_fix_addr`` after the restore
 lv_ras_fix_pop          in    1      any    Pop after the restore
-lv_ras_fix_addr         in    64     any    Return address for the repair push
+lv_ras_fix_addr         in    64     any    Return address for the repair push, one cycle after
+                                            ``lv_ras_fix_valid``
 lv_ras_cmt_restore      in    1      any    Copy the committed stack into the speculative one in
                                             the next cycle
 lv_ras_cmt_valid        in    6      any    Retiring call, return or swap in each slot
@@ -238,6 +239,12 @@ clock edge by the first of the rules below that applies:
    becomes the checkpoint's top entry, then ``lv_ras_fix_push`` or ``lv_ras_fix_pop`` is
    applied, and the p2 operation is ignored;
 3. otherwise ``lv_ras_push_p2`` or ``lv_ras_pop_p2`` is applied.
+
+The address of a repair push is written one cycle after the repair, when the FTQ presents it on
+``lv_ras_fix_addr``. The pointer already counts the push, and the entry is written unless rule
+1 applies in that cycle. A repair in that cycle restores its own top entry over the late write,
+and a p2 push at the same entry wins over it. The FTQ never has a block in p2 in the cycle after
+a repair, so the stack is not read before the write, and ``lv_ras_chk`` asserts this.
 
 A push increments the pointer and writes the address at the new pointer. A pop decrements the
 pointer. When both are high the operation is a swap (a JALR between the two link registers):

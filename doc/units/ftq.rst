@@ -82,7 +82,7 @@ lv_ras_fix_valid        out        1      Return-stack repair
 lv_ras_fix_ckpt         out        69     Checkpoint restored by the repair
 lv_ras_fix_push         out        1      Push after the restore
 lv_ras_fix_pop          out        1      Pop after the restore
-lv_ras_fix_addr         out        64     Address pushed after the restore
+lv_ras_fix_addr         out        64     Address pushed after the restore, one cycle after the repair
 lv_ras_cmt_restore      out        1      Copy the committed return stack into the speculative one
 lv_ras_cmt_valid        out        6      Retiring call, return or swap, true path
 lv_ras_cmt_push         out        6      The retiring micro-op is a call or swap (push)
@@ -469,8 +469,10 @@ to the block. The guard that p2 flagged in that cycle is fetched with its own di
 shifts. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
 return stack pushes the address after the instruction for a call, pops for a return and does
 both, pop first, for a swap. That address lies the new end, in halfwords, past the entry's start
-PC. Cycle 0 registers only the index and the new end, and the start PC is read and added
-in cycle 1. The start PC of a live entry never changes, so both cycles read the same value.
+PC. Cycle 0 registers only the index and the new end, and the start PC is read and added in
+cycle 1. The sum is registered and presented in cycle 2, when the return stack writes the
+pushed entry, and so is the return address of a resolution. The start PC of a live entry never
+changes, so both cycles read the same value.
 
 A redirect that keeps the p2 end (section Overrides) replays the p2 slot instead. A conditional
 slot before it replays a zero, the slot appends a one when it is a conditional branch, the path

@@ -18,6 +18,11 @@ module lv_ras_chk (
     // Back-end redirect
     input logic lv_bred_valid,
 
+    // Repair and the p2 block
+    input logic lv_ras_fix_valid,
+    input logic lv_ras_fix_push,
+    input logic lv_live_p2,
+
     // Observed stacks, entry e at bit 64 e
     input logic [      4:0] lv_cmt_ptr,
     input logic [32*64-1:0] lv_cmt_stack,
@@ -125,6 +130,15 @@ module lv_ras_chk (
       lv_bred_due_q |-> lv_spec_stack == lv_bred_stack_q)
   else $error("cycle %0d: restored return stack differs from the model", $sampled(lv_cycle_q));
 
+  // A repair push writes its entry one cycle after the repair, so no block
+  // may be in p2 and read the stack in that cycle
+  a_fix_push_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lv_ras_fix_valid && lv_ras_fix_push |=> !lv_live_p2)
+  else
+    $error("cycle %0d: a block is in p2 in the cycle after a return-stack repair push",
+           $sampled(lv_cycle_q));
+
   final begin
     $display("lv_ras_chk: %0d committed operations and %0d restores checked", lv_ops_q,
              lv_bred_checks_q);
@@ -141,6 +155,9 @@ bind lv_fe_top lv_ras_chk u_lv_ras_chk (
     .lv_ret_cfi       (lv_ret_cfi),
     .lv_ret_false_path(lv_ret_false_path),
     .lv_bred_valid    (lv_bred_valid),
+    .lv_ras_fix_valid (lv_ras_fix_valid),
+    .lv_ras_fix_push  (lv_ras_fix_push),
+    .lv_live_p2       (u_ftq.u_core.u_front.u_pred.lv_live_p2),
     .lv_cmt_ptr       (u_btb.u_ras.lv_cmt_ptr_next),
     .lv_cmt_stack({
         u_btb.u_ras.lv_cmt_next[31],

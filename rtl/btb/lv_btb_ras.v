@@ -135,6 +135,8 @@ module lv_btb_ras (
 
   reg [LV_RAS_PTR_W-1:0] lv_spec_ptr_q;
   reg [LV_VA_W-1:0] lv_spec_q[0:LV_RAS_N-1];
+  reg lv_pend_push_q;
+  reg [LV_RAS_PTR_W-1:0] lv_pend_ptr_q;
   reg [LV_VA_W-1:0] lv_fix_next[0:LV_RAS_N-1];
   reg [LV_VA_W-1:0] lv_p2_next[0:LV_RAS_N-1];
   wire [LV_RAS_PTR_W-1:0] lv_fix_ptr;
@@ -167,7 +169,9 @@ module lv_btb_ras (
   assign lv_ras_ckpt_p2 = {lv_spec_ptr_q, lv_ras_top_p2};
 
   // A repair restores the checkpoint, then applies its own operation in
-  // place of the p2 one
+  // place of the p2 one. Its push writes the entry in the next cycle, when
+  // the FTQ presents the address. No block is in p2 in that cycle, so the
+  // stack is not read before the write.
   assign lv_fix_ptr = lv_ras_fix_ckpt[CKPT_PTR_LO+:LV_RAS_PTR_W];
   assign lv_fix_ptr_next = op_ptr(lv_fix_ptr, lv_ras_fix_push, lv_ras_fix_pop);
   assign lv_fix_wr_ptr = lv_ras_fix_pop ? lv_fix_ptr : lv_fix_ptr + 1'b1;
@@ -178,16 +182,18 @@ module lv_btb_ras (
   // because the repair valid waits on the back-end redirect port.
   always @(*) begin
     for (e = 0; e < LV_RAS_N; e = e + 1) begin
-      if (lv_ras_fix_push && (lv_fix_wr_ptr == e[LV_RAS_PTR_W-1:0])) begin
-        lv_fix_next[e] = lv_ras_fix_addr;
-      end else if (lv_fix_ptr == e[LV_RAS_PTR_W-1:0]) begin
+      if (lv_fix_ptr == e[LV_RAS_PTR_W-1:0]) begin
         lv_fix_next[e] = lv_ras_fix_ckpt[CKPT_TOP_LO+:LV_VA_W];
+      end else if (lv_pend_push_q && (lv_pend_ptr_q == e[LV_RAS_PTR_W-1:0])) begin
+        lv_fix_next[e] = lv_ras_fix_addr;
       end else begin
         lv_fix_next[e] = lv_spec_q[e];
       end
 
       if (lv_ras_push_p2 && (lv_p2_wr_ptr == e[LV_RAS_PTR_W-1:0])) begin
         lv_p2_next[e] = lv_ras_addr_p2;
+      end else if (lv_pend_push_q && (lv_pend_ptr_q == e[LV_RAS_PTR_W-1:0])) begin
+        lv_p2_next[e] = lv_ras_fix_addr;
       end else begin
         lv_p2_next[e] = lv_spec_q[e];
       end
@@ -211,6 +217,19 @@ module lv_btb_ras (
         lv_spec_q[e] <= lv_ras_fix_valid ? lv_fix_next[e] : lv_p2_next[e];
       end
     end
+  end
+
+  // Push of the last repair, written in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_pend_push_q <= 1'b0;
+    end else begin
+      lv_pend_push_q <= lv_ras_fix_valid && lv_ras_fix_push && !lv_restore_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_pend_ptr_q <= lv_fix_wr_ptr;
   end
 
 endmodule

@@ -278,10 +278,18 @@ module lv_ftq_fix (
 
   // The return address of a predecode call is formed here too. The entry
   // start is read again by the registered index, which holds because p0
-  // never writes a live entry and the redirecting entry stays live.
+  // never writes a live entry and the redirecting entry stays live. The
+  // return stack takes the pushed address one cycle after the repair, so it
+  // leaves from a register.
   assign lv_fix_idx = lv_fix_idx_q;
   wire [LV_VA_W-1:0] lv_fix_addr = lv_fix_start +
       {{(LV_VA_W - LV_FB_END_W - 1) {1'b0}}, lv_fix_end_q, 1'b0};
+
+  reg [LV_VA_W-1:0] lv_ret_addr_q;
+
+  always @(posedge clk) begin
+    lv_ret_addr_q <= lv_word[SN_RET_LO+:LV_VA_W] | ({LV_VA_W{lv_fix_pd_q}} & lv_fix_addr);
+  end
 
   // A back-end redirect in the apply cycle restores the committed copy instead
   wire lv_apply = lv_fix_q && !lv_bred_valid;
@@ -297,6 +305,6 @@ module lv_ftq_fix (
   assign lv_ras_fix_ckpt = lv_word[LV_HIST_W+:LV_RAS_CKPT_W];
   assign lv_ras_fix_push = lv_word[SN_PUSH] || (lv_fix_pd_q && lv_fix_push_q);
   assign lv_ras_fix_pop = lv_word[SN_POP] || (lv_fix_pd_q && lv_fix_pop_q);
-  assign lv_ras_fix_addr = lv_word[SN_RET_LO+:LV_VA_W] | ({LV_VA_W{lv_fix_pd_q}} & lv_fix_addr);
+  assign lv_ras_fix_addr = lv_ret_addr_q;
 
 endmodule

@@ -666,6 +666,10 @@ typedef logic [63:0] stack_t[$];
 stack_t ras_state[int];
 int     ras_next;
 int     ras_spec;
+// A repair push takes its address in the next cycle
+bit     ras_late;
+int     ras_late_id;
+bit     ras_late_pop;
 stack_t ras_cmt;
 
 function automatic logic [RAS_W-1:0] ras_token(input int id);
@@ -802,6 +806,10 @@ int          fix_ras_id;
 bit          fix_push;
 bit          fix_pop;
 logic [63:0] fix_addr;
+// The pushed address follows the repair by one cycle
+bit          addr_pending;
+logic [63:0] addr_want;
+string       addr_source;
 
 function automatic int idx_of(input longint seq);
     return int'(seq % LV_FTQ_N);
@@ -993,6 +1001,8 @@ task automatic reset_model();
     p2_live   = 0;
     running   = 0;
     fix_pending = 0;
+    addr_pending = 0;
+    ras_late  = 0;
     full_flush_age = 99;
     since_issue = 0;
     p1_fresh  = 0;
@@ -1455,6 +1465,10 @@ always @(posedge clk) begin
         // -------------------------------------------------------------------
         // Repair of the redirect of the previous cycle
         // -------------------------------------------------------------------
+        if (addr_pending && lv_ras_fix_addr !== addr_want)
+            fail($sformatf("%s return-stack repair push address %h, expected %h", addr_source,
+                           lv_ras_fix_addr, addr_want));
+        addr_pending = 0;
         if (fix_pending && lv_bred_valid) begin
             fix_pending = 0;
             cv_cancel_fix++;
@@ -1483,10 +1497,13 @@ always @(posedge clk) begin
                                    lv_hist_fix_shift, lv_hist_fix_bits, lv_hist_fix_path_valid));
             end
             if (rid < 0 || rid != fix_ras_id || lv_ras_fix_push !== fix_push ||
-                lv_ras_fix_pop !== fix_pop || (fix_push && lv_ras_fix_addr !== fix_addr))
-                fail($sformatf("%s return-stack repair state %0d push %b pop %b addr %h, expected %0d %b %b %h",
-                               fix_source, rid, lv_ras_fix_push, lv_ras_fix_pop, lv_ras_fix_addr,
-                               fix_ras_id, fix_push, fix_pop, fix_addr));
+                lv_ras_fix_pop !== fix_pop)
+                fail($sformatf("%s return-stack repair state %0d push %b pop %b, expected %0d %b %b",
+                               fix_source, rid, lv_ras_fix_push, lv_ras_fix_pop, fix_ras_id,
+                               fix_push, fix_pop));
+            addr_pending = fix_push;
+            addr_want    = fix_addr;
+            addr_source  = fix_source;
             if (fix_source == "resolution" && fix_shift > 1) cv_fix_res_older++;
         end
         fix_pending = 0;
@@ -2122,6 +2139,10 @@ task automatic tables_cycle();
         hist_spec = hist_add(h);
     end
 
+    if (ras_late && !lv_ras_cmt_restore && !lv_ras_fix_valid)
+        ras_spec = ras_add(ras_op(ras_state[ras_late_id], 1'b1, ras_late_pop, lv_ras_fix_addr));
+    ras_late = 0;
+
     if (lv_ras_cmt_restore) begin
         ras_spec = ras_add(ras_cmt);
     end else if (lv_ras_fix_valid) begin
@@ -2129,6 +2150,9 @@ task automatic tables_cycle();
         id = ras_id(lv_ras_fix_ckpt);
         if (id >= 0) ras_spec = ras_add(ras_op(ras_state[id], lv_ras_fix_push, lv_ras_fix_pop,
                                                lv_ras_fix_addr));
+        ras_late     = (id >= 0) && lv_ras_fix_push;
+        ras_late_id  = id;
+        ras_late_pop = lv_ras_fix_pop;
     end else if (lv_ras_push_p2 || lv_ras_pop_p2) begin
         ras_spec = ras_add(ras_op(ras_state[ras_spec], lv_ras_push_p2, lv_ras_pop_p2, lv_ras_addr_p2));
     end
