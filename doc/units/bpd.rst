@@ -476,7 +476,8 @@ Otherwise                      ``lv_hist_shift_p2`` bits and the path update are
 =============================  ==================================================================
 
 The FTQ neither shifts nor repairs in the two cycles after a back-end redirect, because the
-redirect empties p1, p2 and f2 and the back end holds no micro-op to resolve.
+redirect empties p1, p2 and f2 and the back end holds no micro-op to resolve. A repair can come
+in the cycle of ``lv_hist_cmt_restore`` itself, and the restore in the next cycle overwrites it.
 
 The committed copy has its own 2,048-bit buffer, pointer and path history. The retirement inputs
 (``lv_hist_cmt_br``, ``lv_hist_cmt_taken`` and bits 16:1 of each ``lv_hist_cmt_tgt``) and

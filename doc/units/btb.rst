@@ -240,6 +240,9 @@ clock edge by the first of the rules below that applies:
    applied, and the p2 operation is ignored;
 3. otherwise ``lv_ras_push_p2`` or ``lv_ras_pop_p2`` is applied.
 
+A repair can come in the cycle of ``lv_ras_cmt_restore`` itself, and rule 1 then overwrites it
+in the next cycle.
+
 The address of a repair push is written one cycle after the repair, when the FTQ presents it on
 ``lv_ras_fix_addr``. The pointer already counts the push, and the entry is written unless rule
 1 applies in that cycle. A repair in that cycle restores its own top entry over the late write,

@@ -458,8 +458,10 @@ Repair
 
 History and return stack are repaired one cycle after the redirect (cycle 1), from a RAM read in
 cycle 0. The block of cycle 1 is then in p0 and reaches p2 in cycle 3, so it sees the repaired
-state. A back-end redirect in cycle 1 cancels the pending repair. A table written in cycle 0 at
-the address being read (a p2 checkpoint, or a snapshot) is caught and its write data used.
+state. A back-end redirect in cycle 1 does not hold the repair back, so that the repair valid
+comes straight from a register, and the committed restore in cycle 2 overwrites everything the
+repair changed. A table written in cycle 0 at the address being read (a p2 checkpoint, or a
+snapshot) is caught and its write data used.
 
 For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
 each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when

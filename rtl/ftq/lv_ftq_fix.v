@@ -291,8 +291,10 @@ module lv_ftq_fix (
     lv_ret_addr_q <= lv_word[SN_RET_LO+:LV_VA_W] | ({LV_VA_W{lv_fix_pd_q}} & lv_fix_addr);
   end
 
-  // A back-end redirect in the apply cycle restores the committed copy instead
-  wire lv_apply = lv_fix_q && !lv_bred_valid;
+  // A back-end redirect in the apply cycle does not hold the repair back,
+  // which keeps the redirect port off the repair valid. The committed restore
+  // in the next cycle overwrites everything the repair changed.
+  wire lv_apply = lv_fix_q;
 
   assign lv_hist_fix_valid = lv_apply;
   assign lv_hist_fix_state = lv_word[0+:LV_HIST_W];

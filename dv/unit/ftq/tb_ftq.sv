@@ -939,7 +939,7 @@ int cv_tq_move;
 int cv_bpd_upd;
 int cv_steal;
 int cv_page_end;
-int cv_cancel_fix;
+int cv_fix_bred;
 int cv_slotless;
 int cv_reset;
 int cv_noshift_p2;
@@ -1469,10 +1469,8 @@ always @(posedge clk) begin
             fail($sformatf("%s return-stack repair push address %h, expected %h", addr_source,
                            lv_ras_fix_addr, addr_want));
         addr_pending = 0;
-        if (fix_pending && lv_bred_valid) begin
-            fix_pending = 0;
-            cv_cancel_fix++;
-        end
+        // A back-end redirect in the repair cycle does not hold the repair back
+        if (fix_pending && lv_bred_valid) cv_fix_bred++;
         if (lv_hist_fix_valid !== fix_pending || lv_ras_fix_valid !== fix_pending) begin
             fail($sformatf("repair valid hist %b ras %b, expected %b", lv_hist_fix_valid,
                            lv_ras_fix_valid, fix_pending));
@@ -2601,8 +2599,8 @@ initial begin
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
     $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d rest_page %0d rest_join %0d",
              cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page, cv_rest_join);
-    $display("cover cancel_fix %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d pd_keep %0d",
-             cv_cancel_fix, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep, cv_pd_keep);
+    $display("cover fix_bred %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d pd_keep %0d",
+             cv_fix_bred, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep, cv_pd_keep);
     $display("cover untrained_after_flush %0d", cv_drop_skip);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
              cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_pd_own_guard,
