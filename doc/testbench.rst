@@ -266,14 +266,16 @@ repair model starts from a speculative base that every retirement advances with 
 micro-op as it was dispatched or last repaired, so false-path body branches and a jumper's
 substituted target stay in it. A back-end redirect loads the base from the committed model.
 The committed copy of the design is compared every cycle with its registered retirements
-applied, which is the value a restore reads. After a back-end redirect the history and path are
+applied, which is the value a restore reads. The speculative buffer is observed with the bits of
+the last update written, which the design writes one cycle late. After a back-end redirect the history and path are
 compared two cycles later and the folded copies three cycles later.
 
 The return-stack checker ``lv_ras_chk`` keeps its own committed return stack from the retirement
 port (every true-path call, return and swap, in slot order) and compares the design's committed
 stack and pointer with it every cycle, with the registered retirements applied. Two cycles after
 a back-end redirect it compares the speculative stack and pointer with the model as it stood after
-the retirements of the redirect cycle.
+the retirements of the redirect cycle. It also fails a run when a block is in p2 in the cycle
+after a repair that pushes, because the pushed entry is written only at the end of that cycle.
 
 The flag checker ``lv_flag_chk`` is bound into region marking. It fails a run when a guard flag
 reaches decode on a slot that is not a conditional branch (a slot with a fetch fault excepted), or
