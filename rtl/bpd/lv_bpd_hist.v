@@ -120,6 +120,7 @@ module lv_bpd_hist (
 
   // Bits of the last update, written into the buffer one cycle late
   reg [LV_HIST_SHIFT_W-1:0] lv_pend_shift_q;
+  reg [STEP_N-1:0] lv_pend_we_q;
   reg [LV_GHR_PTR_W-1:0] lv_pend_ptr_q;
   reg [LV_FB_SLOTS:0] lv_pend_bits_q;
 
@@ -157,14 +158,25 @@ module lv_bpd_hist (
   // repair do not fan out to every bit of the buffer. Until then they are
   // the newest bits of the state and are forwarded from the registers.
   integer step;
+  reg [STEP_N-1:0] lv_pend_we;
   reg [LV_GHR_N-1:0] lv_spec_ghr_next;
   reg [LV_GHR_PTR_W-1:0] lv_spec_pos;
+
+  // Write enable of each step, registered with the bits
+  always @(*) begin
+    lv_pend_we = {STEP_N{1'b0}};
+    for (step = 0; step < STEP_N; step = step + 1) begin
+      if (step < lv_base_shift) begin
+        lv_pend_we[step] = 1'b1;
+      end
+    end
+  end
 
   always @(*) begin
     lv_spec_ghr_next = lv_spec_ghr_q;
     for (step = 0; step < STEP_N; step = step + 1) begin
       lv_spec_pos = lv_pend_ptr_q - step[LV_GHR_PTR_W-1:0] - 1'b1;
-      if (step < lv_pend_shift_q) begin
+      if (lv_pend_we_q[step]) begin
         lv_spec_ghr_next[lv_spec_pos] = lv_pend_bits_q[step];
       end
     end
@@ -349,22 +361,26 @@ module lv_bpd_hist (
       lv_spec_fold_q <= {FOLDS_W{1'b0}};
       lv_refold_q    <= 1'b0;
       lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
+      lv_pend_we_q   <= {STEP_N{1'b0}};
     end else if (lv_restore_q) begin
       lv_spec_ghr_q  <= lv_cmt_ghr_next;
       lv_spec_ptr_q  <= lv_cmt_ptr_next;
       lv_spec_path_q <= lv_cmt_path_next;
       lv_refold_q    <= 1'b1;
       lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
+      lv_pend_we_q   <= {STEP_N{1'b0}};
     end else if (lv_refold_q) begin
       lv_spec_fold_q <= lv_fold_direct;
       lv_refold_q    <= 1'b0;
       lv_pend_shift_q <= {LV_HIST_SHIFT_W{1'b0}};
+      lv_pend_we_q   <= {STEP_N{1'b0}};
     end else begin
-      lv_spec_ghr_q   <= lv_spec_ghr_next;
-      lv_spec_ptr_q   <= lv_spec_ptr_next;
-      lv_spec_path_q  <= lv_spec_path_next;
-      lv_spec_fold_q  <= lv_fold_next;
+      lv_spec_ghr_q <= lv_spec_ghr_next;
+      lv_spec_ptr_q <= lv_spec_ptr_next;
+      lv_spec_path_q <= lv_spec_path_next;
+      lv_spec_fold_q <= lv_fold_next;
       lv_pend_shift_q <= lv_base_shift;
+      lv_pend_we_q <= lv_pend_we;
     end
   end
 
