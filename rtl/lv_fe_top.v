@@ -414,6 +414,8 @@ module lv_fe_top #(
   wire [                LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   wire [            LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   wire [                LV_VA_W-1:0] lv_pred_jtarget_p2;
+  wire                               lv_pred_gmoved_p2;
+  wire                               lv_pred_jmoved_p2;
   wire [            LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   wire [         LV_PRED_META_W-1:0] lv_pred_meta_p2;
   wire                               lv_blk_live_p1;
@@ -424,6 +426,7 @@ module lv_fe_top #(
   wire [           LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
   wire [              2*LV_SI_W-1:0] lv_blk_slot_p1;
   wire [              2*LV_VA_W-1:0] lv_blk_tgts_p1;
+  wire [                LV_VA_W-1:0] lv_blk_target_p1;
   wire                               lv_blk_taken_p2;
   wire                               lv_blk_tslot_p2;
   wire [            LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -720,6 +723,8 @@ module lv_fe_top #(
       .lv_pred_guard_tgt_p2  (lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2      (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2    (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2     (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2     (lv_pred_jmoved_p2),
       .lv_pred_meta_p2       (lv_pred_meta_p2),
       .lv_blk_live_p1        (lv_blk_live_p1),
       .lv_blk_idx_p1         (lv_blk_idx_p1),
@@ -729,6 +734,7 @@ module lv_fe_top #(
       .lv_blk_idx_p2         (lv_blk_idx_p2),
       .lv_blk_slot_p1        (lv_blk_slot_p1),
       .lv_blk_tgts_p1        (lv_blk_tgts_p1),
+      .lv_blk_target_p1      (lv_blk_target_p1),
       .lv_blk_taken_p2       (lv_blk_taken_p2),
       .lv_blk_tslot_p2       (lv_blk_tslot_p2),
       .lv_blk_end_p2         (lv_blk_end_p2),
@@ -1005,6 +1011,7 @@ module lv_fe_top #(
       .lv_blk_idx_p2       (lv_blk_idx_p2),
       .lv_blk_slot_p1      (lv_blk_slot_p1),
       .lv_blk_tgts_p1      (lv_blk_tgts_p1),
+      .lv_blk_target_p1    (lv_blk_target_p1),
       .lv_bpd_taken_p2     (lv_bpd_taken_p2),
       .lv_blk_taken_p2     (lv_blk_taken_p2),
       .lv_blk_tslot_p2     (lv_blk_tslot_p2),
@@ -1014,6 +1021,8 @@ module lv_fe_top #(
       .lv_pred_guard_tgt_p2(lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2    (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2  (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2   (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2   (lv_pred_jmoved_p2),
       .lv_pred_noshift_p2  (lv_pred_noshift_p2),
       .lv_pred_meta_p2     (lv_pred_meta_p2),
       .lv_flush_all        (lv_flush_all),

@@ -99,6 +99,7 @@ lv_blk_live_p1            in         1      A live block is in p1
 lv_blk_idx_p1             in         6      Its FTQ index
 lv_blk_slot_p1            in         2x9    Its slot descriptors as p1 predicts them
 lv_blk_tgts_p1            in         2x64   BTB target of each slot, as the FTQ registers it for p2
+lv_blk_target_p1          in         64     Target of the block's p1 prediction
 lv_blk_live_p2            in         1      A live block is in p2
 lv_blk_upd_p2             in         1      Its p2 update is not cancelled by a higher redirect
 lv_blk_final_p2           in         1      Its information has not gone to the aligner
@@ -112,6 +113,8 @@ lv_pred_guard_dir_p2      out        2      Overriding direction
 lv_pred_guard_tgt_p2      out        64     Target of a guard forced taken
 lv_pred_jcand_p2          out        2      Slot is the jumper if it ends the block
 lv_pred_jtarget_p2        out        64     Substituted target of the jumper
+lv_pred_gmoved_p2    out        1      ``lv_pred_guard_tgt_p2`` differs from the p1 target
+lv_pred_jmoved_p2         out        1      ``lv_pred_jtarget_p2`` differs from the p1 target
 lv_pred_noshift_p2        out        2      Slot is a predicated guard and shifts no history
 lv_pred_meta_p2           out        16     Match of each slot, stored for training
 lv_flush_all              in         1      Back-end redirect or flushing resolution
@@ -166,9 +169,9 @@ Stage  Work
 p0     Every valid entry compares bits 63 to 5 of its PC with the block's and with the
        block's plus one, and computes its halfword offset from the block start
 p1     Registered in-block bit and offset of every entry. Learner writes clear their entry.
-       Each slot compares its offset with every entry's offset. The block's start PC, slots
-       and targets are registered for p2 with the page cut, the slot lengths and the block
-       window's upper halves
+       Each slot compares its offset with every entry's offset. The block's start PC, slots,
+       targets and p1 target are registered for p2 with the page cut, the slot lengths and
+       the block window's upper halves
 p2     Registered in-block bit, offset compare, apply bit (confidence, allow, enable sampled
        in p1) and taken-first bit. Each slot masks the compare, selects the guard, drives the
        direction override, the jumper candidates and their targets, then updates the region
@@ -216,8 +219,10 @@ Connections
 
 ``lv_ftq`` drives the ``lv_blk_*`` ports from its prediction pipeline and takes the steering
 outputs into its p2 direction and target. The unit keeps its own p2 copy of the block from
-``lv_bp_pc_p0`` and the p1 ports, so the steering outputs start at flops of this unit and the
-only path through both units is the FTQ's final prediction into the region update. ``lv_blk_upd_p2`` and ``lv_blk_final_p2`` are used only
+``lv_bp_pc_p0`` and the p1 ports, so the steering outputs start at flops of this unit. It
+compares the guard target of each slot's entry and the other-path start with the p1 target
+beside the guard choice, and the FTQ takes those results in place of comparing the substituted
+targets itself. ``lv_blk_upd_p2`` and ``lv_blk_final_p2`` are used only
 together with ``lv_blk_live_p2``, so a block that is not live forces no slot, flags no jumper and
 leaves the region register unchanged, whatever the other two inputs carry. It stores ``lv_pred_meta_p2`` with the block's
 meta-data, carries it through the training queue, and sends one ``lv_pred_trn_*`` pulse for every

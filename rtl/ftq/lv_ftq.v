@@ -149,6 +149,8 @@ module lv_ftq (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_pred_meta_p2,
     lv_blk_live_p1,
     lv_blk_idx_p1,
@@ -158,6 +160,7 @@ module lv_ftq (
     lv_blk_idx_p2,
     lv_blk_slot_p1,
     lv_blk_tgts_p1,
+    lv_blk_target_p1,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
     lv_blk_end_p2,
@@ -359,6 +362,8 @@ module lv_ftq (
   input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  input wire lv_pred_gmoved_p2;
+  input wire lv_pred_jmoved_p2;
   input wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
   output wire lv_blk_live_p1;
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
@@ -368,6 +373,7 @@ module lv_ftq (
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
   output wire [SLOTS_W-1:0] lv_blk_slot_p1;
   output wire [TGTS_W-1:0] lv_blk_tgts_p1;
+  output wire [LV_VA_W-1:0] lv_blk_target_p1;
   output wire lv_blk_taken_p2;
   output wire lv_blk_tslot_p2;
   output wire [LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -494,6 +500,8 @@ module lv_ftq (
       .lv_pred_guard_tgt_p2  (lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2      (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2    (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2     (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2     (lv_pred_jmoved_p2),
       .lv_blk_live_p1        (lv_blk_live_p1),
       .lv_blk_idx_p1         (lv_blk_idx_p1),
       .lv_blk_live_p2        (lv_blk_live_p2),
@@ -502,6 +510,7 @@ module lv_ftq (
       .lv_blk_idx_p2         (lv_blk_idx_p2),
       .lv_blk_slot_p1        (lv_blk_slot_p1),
       .lv_blk_tgts_p1        (lv_blk_tgts_p1),
+      .lv_blk_target_p1      (lv_blk_target_p1),
       .lv_blk_taken_p2       (lv_blk_taken_p2),
       .lv_blk_tslot_p2       (lv_blk_tslot_p2),
       .lv_blk_end_p2         (lv_blk_end_p2),

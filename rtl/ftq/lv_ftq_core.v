@@ -104,6 +104,8 @@ module lv_ftq_core (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_blk_live_p1,
     lv_blk_idx_p1,
     lv_blk_live_p2,
@@ -112,6 +114,7 @@ module lv_ftq_core (
     lv_blk_idx_p2,
     lv_blk_slot_p1,
     lv_blk_tgts_p1,
+    lv_blk_target_p1,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
     lv_blk_end_p2,
@@ -266,6 +269,8 @@ module lv_ftq_core (
   input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  input wire lv_pred_gmoved_p2;
+  input wire lv_pred_jmoved_p2;
   output wire lv_blk_live_p1;
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
   output wire lv_blk_live_p2;
@@ -274,6 +279,7 @@ module lv_ftq_core (
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
   output wire [SLOTS_W-1:0] lv_blk_slot_p1;
   output wire [TGTS_W-1:0] lv_blk_tgts_p1;
+  output wire [LV_VA_W-1:0] lv_blk_target_p1;
   output wire lv_blk_taken_p2;
   output wire lv_blk_tslot_p2;
   output wire [LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -399,6 +405,8 @@ module lv_ftq_core (
       .lv_pred_guard_tgt_p2 (lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2     (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2   (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2    (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2    (lv_pred_jmoved_p2),
       .lv_blk_live_p1       (lv_blk_live_p1),
       .lv_blk_idx_p1        (lv_blk_idx_p1),
       .lv_blk_live_p2       (lv_blk_live_p2),
@@ -407,6 +415,7 @@ module lv_ftq_core (
       .lv_blk_idx_p2        (lv_blk_idx_p2),
       .lv_blk_slot_p1       (lv_blk_slot_p1),
       .lv_blk_tgts_p1       (lv_blk_tgts_p1),
+      .lv_blk_target_p1     (lv_blk_target_p1),
       .lv_blk_taken_p2      (lv_blk_taken_p2),
       .lv_blk_tslot_p2      (lv_blk_tslot_p2),
       .lv_blk_end_p2        (lv_blk_end_p2),

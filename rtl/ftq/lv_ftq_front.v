@@ -67,6 +67,8 @@ module lv_ftq_front (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_blk_live_p1,
     lv_blk_idx_p1,
     lv_blk_live_p2,
@@ -75,6 +77,7 @@ module lv_ftq_front (
     lv_blk_idx_p2,
     lv_blk_slot_p1,
     lv_blk_tgts_p1,
+    lv_blk_target_p1,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
     lv_blk_end_p2,
@@ -207,6 +210,8 @@ module lv_ftq_front (
   input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  input wire lv_pred_gmoved_p2;
+  input wire lv_pred_jmoved_p2;
   output wire lv_blk_live_p1;
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
   output wire lv_blk_live_p2;
@@ -215,6 +220,7 @@ module lv_ftq_front (
   output wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
   output wire [SLOTS_W-1:0] lv_blk_slot_p1;
   output wire [TGTS_W-1:0] lv_blk_tgts_p1;
+  output wire [LV_VA_W-1:0] lv_blk_target_p1;
   output wire lv_blk_taken_p2;
   output wire lv_blk_tslot_p2;
   output wire [LV_FB_END_W-1:0] lv_blk_end_p2;
@@ -408,6 +414,8 @@ module lv_ftq_front (
       .lv_pred_guard_tgt_p2 (lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2     (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2   (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2    (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2    (lv_pred_jmoved_p2),
       .lv_blk_upd_p2        (lv_blk_upd_p2),
       .lv_blk_final_p2      (lv_blk_final_p2),
       .lv_blk_slot_p1       (lv_blk_slot_p1),
@@ -422,6 +430,7 @@ module lv_ftq_front (
   assign lv_blk_idx_p1   = lv_idx_p1;
   assign lv_blk_live_p2  = lv_live_p2;
   assign lv_blk_idx_p2   = lv_idx_p2;
+  assign lv_blk_target_p1 = lv_p1_target;
   assign lv_blk_taken_p2 = lv_p2_taken;
   assign lv_blk_tslot_p2 = lv_p2_tslot;
   assign lv_blk_end_p2   = lv_p2_end;

@@ -76,6 +76,8 @@ module lv_ftq_pred (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_blk_upd_p2,
     lv_blk_final_p2,
     lv_blk_slot_p1,
@@ -187,6 +189,8 @@ module lv_ftq_pred (
   input wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   input wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   input wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  input wire lv_pred_gmoved_p2;
+  input wire lv_pred_jmoved_p2;
   output wire lv_blk_upd_p2;
   output wire lv_blk_final_p2;
   output wire [SLOTS_W-1:0] lv_blk_slot_p1;
@@ -383,9 +387,9 @@ module lv_ftq_pred (
   wire lv_f_tslot_p2 = !lv_f_end0_p2;
   // Each slot works out its target and its compare with the p1 target, and
   // the ending slot, which the forced direction can change late in the
-  // cycle, only selects among them. The jumper and guard targets of
-  // predication are compared with the p1 target beside the table targets, so
-  // that a late substitution only selects a compare result.
+  // cycle, only selects among them. Predication compares its jumper and guard
+  // targets with the p1 target itself, so that a late substitution only
+  // selects a compare result.
   function [LV_VA_W-1:0] slot_target;
     input [LV_CFI_W-1:0] cfi;
     input [LV_VA_W-1:0] btb_target;
@@ -428,24 +432,18 @@ module lv_ftq_pred (
   wire lv_btb1_moved_p2 = lv_tgts_p2[LV_VA_W+:LV_VA_W] != lv_q_target_p2;
   wire lv_ras_moved_p2 = lv_ras_top_p2 != lv_q_target_p2;
   wire lv_ind_moved_p2 = lv_ind_target_p2 != lv_q_target_p2;
-  wire lv_jt_moved_p2 = lv_pred_jtarget_p2 != lv_q_target_p2;
-  wire lv_gt_moved_p2 = lv_pred_guard_tgt_p2 != lv_q_target_p2;
-  wire lv_table0_moved_p2 = slot_moved(
-      lv_cfi0_p2, lv_btb0_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
-  );
-  wire lv_table1_moved_p2 = slot_moved(
-      lv_cfi1_p2, lv_btb1_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
-  );
+  wire lv_table0_moved_p2 = slot_moved(lv_cfi0_p2, lv_btb0_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2);
+  wire lv_table1_moved_p2 = slot_moved(lv_cfi1_p2, lv_btb1_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2);
 
   // A jumper takes the jumper target and a guard predicted taken the guard target
   wire [LV_VA_W-1:0] lv_target0_p2 = lv_pred_jcand_p2[0] ? lv_pred_jtarget_p2 :
       (lv_pred_guard_dir_p2[0] ? lv_pred_guard_tgt_p2 : lv_table0_p2);
   wire [LV_VA_W-1:0] lv_target1_p2 = lv_pred_jcand_p2[1] ? lv_pred_jtarget_p2 :
       (lv_pred_guard_dir_p2[1] ? lv_pred_guard_tgt_p2 : lv_table1_p2);
-  wire lv_moved0_p2 = lv_pred_jcand_p2[0] ? lv_jt_moved_p2 :
-      (lv_pred_guard_dir_p2[0] ? lv_gt_moved_p2 : lv_table0_moved_p2);
-  wire lv_moved1_p2 = lv_pred_jcand_p2[1] ? lv_jt_moved_p2 :
-      (lv_pred_guard_dir_p2[1] ? lv_gt_moved_p2 : lv_table1_moved_p2);
+  wire lv_moved0_p2 = lv_pred_jcand_p2[0] ? lv_pred_jmoved_p2 :
+      (lv_pred_guard_dir_p2[0] ? lv_pred_gmoved_p2 : lv_table0_moved_p2);
+  wire lv_moved1_p2 = lv_pred_jcand_p2[1] ? lv_pred_jmoved_p2 :
+      (lv_pred_guard_dir_p2[1] ? lv_pred_gmoved_p2 : lv_table1_moved_p2);
 
   wire [LV_VA_W-1:0] lv_f_target_p2 = lv_f_tslot_p2 ? lv_target1_p2 : lv_target0_p2;
 

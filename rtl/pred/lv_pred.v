@@ -34,6 +34,7 @@ module lv_pred (
     lv_blk_idx_p1,
     lv_blk_slot_p1,
     lv_blk_tgts_p1,
+    lv_blk_target_p1,
     lv_blk_live_p2,
     lv_blk_upd_p2,
     lv_blk_final_p2,
@@ -47,6 +48,8 @@ module lv_pred (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_pred_noshift_p2,
     lv_pred_meta_p2,
     lv_flush_all,
@@ -152,6 +155,7 @@ module lv_pred (
   input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p1;
   input wire [SLOTS_W-1:0] lv_blk_slot_p1;
   input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_blk_tgts_p1;
+  input wire [LV_VA_W-1:0] lv_blk_target_p1;
   input wire lv_blk_live_p2;
   input wire lv_blk_upd_p2;
   input wire lv_blk_final_p2;
@@ -165,6 +169,8 @@ module lv_pred (
   output wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire lv_pred_gmoved_p2;
+  output wire lv_pred_jmoved_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   output wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
 
@@ -376,6 +382,7 @@ module lv_pred (
       .lv_bp_pc_p0         (lv_bp_pc_p0),
       .lv_slot_p1          (lv_blk_slot_p1),
       .lv_tgts_p1          (lv_blk_tgts_p1),
+      .lv_target_p1        (lv_blk_target_p1),
       .lv_bpd_taken_p2     (lv_bpd_taken_p2),
       .lv_hit_p2           (lv_hit_p2),
       .lv_sel_p2           (lv_sel_p2),
@@ -389,6 +396,8 @@ module lv_pred (
       .lv_pred_guard_tgt_p2(lv_pred_guard_tgt_p2),
       .lv_pred_jcand_p2    (lv_pred_jcand_p2),
       .lv_pred_jtarget_p2  (lv_pred_jtarget_p2),
+      .lv_pred_gmoved_p2   (lv_pred_gmoved_p2),
+      .lv_pred_jmoved_p2   (lv_pred_jmoved_p2),
       .lv_pred_noshift_p2  (lv_pred_noshift_p2),
       .lv_pred_meta_p2     (lv_pred_meta_p2),
       .lv_pd_valid_f2      (lv_pd_valid_f2),

@@ -22,6 +22,7 @@ module lv_pred_rgn (
     lv_bp_pc_p0,
     lv_slot_p1,
     lv_tgts_p1,
+    lv_target_p1,
     lv_bpd_taken_p2,
     lv_hit_p2,
     lv_sel_p2,
@@ -35,6 +36,8 @@ module lv_pred_rgn (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_pred_noshift_p2,
     lv_pred_meta_p2,
     lv_pd_valid_f2,
@@ -102,6 +105,7 @@ module lv_pred_rgn (
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
   input wire [SLOTS_W-1:0] lv_slot_p1;
   input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p1;
+  input wire [LV_VA_W-1:0] lv_target_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hit_p2;
   input wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
@@ -117,6 +121,8 @@ module lv_pred_rgn (
   output wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire lv_pred_gmoved_p2;
+  output wire lv_pred_jmoved_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   output wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
 
@@ -296,6 +302,7 @@ module lv_pred_rgn (
   reg [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SLOTS_W-1:0] lv_slot_p2;
+  reg [LV_VA_W-1:0] lv_target_p2;
   reg lv_page_tail;
   reg [END_W-1:0] lv_ft_end;
   reg lv_whole0;
@@ -325,6 +332,7 @@ module lv_pred_rgn (
     lv_pc_p2     <= lv_pc_p1;
     lv_slot_p2   <= lv_slot_p1;
     lv_tgts_p2   <= lv_tgts_p1;
+    lv_target_p2 <= lv_target_p1;
     lv_page_tail <= lv_page_tail_p1;
     lv_ft_end    <= lv_ft_end_p1;
     lv_whole0    <= lv_whole0_p1;
@@ -417,6 +425,16 @@ module lv_pred_rgn (
   assign lv_pred_jcand_p2[1] = lv_steer && lv_jtype1 &&
       ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || lv_new2_jump);
   assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget0 : lv_ostart_q), 1'b0};
+
+  // The FTQ compares a substituted target with the p1 target of the block.
+  // The compares are made here beside the guard choice, so that the choice
+  // only selects among them.
+  wire lv_gt0_moved = {lv_gtarget0, 1'b0} != lv_target_p2;
+  wire lv_gt1_moved = {lv_gtarget1, 1'b0} != lv_target_p2;
+  wire lv_os_moved = {lv_ostart_q, 1'b0} != lv_target_p2;
+
+  assign lv_pred_gmoved_p2 = lv_g0 ? lv_gt0_moved : lv_gt1_moved;
+  assign lv_pred_jmoved_p2 = lv_new2 ? lv_gt0_moved : lv_os_moved;
 
   // Training meta-data of each slot, with no guard when the p2 update is cancelled
   assign lv_pred_meta_p2 = {

@@ -333,6 +333,8 @@ lv_ftq u_dut (
     .lv_pred_guard_tgt_p2(64'd0),
     .lv_pred_jcand_p2       (2'b00),
     .lv_pred_jtarget_p2     (64'd0),
+    .lv_pred_gmoved_p2      (1'b0),
+    .lv_pred_jmoved_p2      (1'b0),
     .lv_pred_meta_p2        (16'd0)
 );
 

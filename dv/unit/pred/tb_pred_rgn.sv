@@ -42,6 +42,7 @@ reg                         live_p2;
 reg  [LV_FTQ_IDX_W-1:0]     idx_p2;
 reg  [SLOTS_W-1:0]          slot_p1;
 reg  [2*LV_VA_W-1:0]        tgts_p1;
+reg  [LV_VA_W-1:0]          target_p1;
 reg  [LV_FB_SLOTS-1:0]      bpd_p2;
 reg                         taken_p2;
 reg                         tslot_p2;
@@ -72,6 +73,8 @@ wire [LV_FB_SLOTS-1:0]      force_taken_p2;
 wire [LV_VA_W-1:0]          force_target_p2;
 wire [LV_FB_SLOTS-1:0]      jcand_p2;
 wire [LV_VA_W-1:0]          jtarget_p2;
+wire                        gmoved_p2;
+wire                        jmoved_p2;
 wire [LV_FB_SLOTS-1:0]      noshift_p2;
 wire [LV_PRED_META_W-1:0]   meta_p2;
 wire                        rgn_valid;
@@ -133,6 +136,7 @@ lv_pred dut (
     .lv_blk_idx_p1          (idx_p1),
     .lv_blk_slot_p1         (slot_p1),
     .lv_blk_tgts_p1         (tgts_p1),
+    .lv_blk_target_p1       (target_p1),
     .lv_blk_live_p2         (live_p2),
     .lv_blk_upd_p2          (live_p2 && !flush_all && !pd_valid),
     .lv_blk_final_p2        (1'b1),
@@ -146,6 +150,8 @@ lv_pred dut (
     .lv_pred_guard_tgt_p2(force_target_p2),
     .lv_pred_jcand_p2       (jcand_p2),
     .lv_pred_jtarget_p2     (jtarget_p2),
+    .lv_pred_gmoved_p2      (gmoved_p2),
+    .lv_pred_jmoved_p2      (jmoved_p2),
     .lv_pred_noshift_p2     (noshift_p2),
     .lv_pred_meta_p2        (meta_p2),
     .lv_flush_all           (flush_all),
@@ -263,6 +269,7 @@ task automatic run_block(input blk_t b, output res_t r);
     idx_p1 = 6'(idx);
     slot_p1 = slots_of(b);
     tgts_p1 = {b.tgt1, b.tgt0};
+    target_p1 = b.tgt0;
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;
@@ -276,6 +283,10 @@ task automatic run_block(input blk_t b, output res_t r);
     taken_p2 = e0 || e1;
     tslot_p2 = !e0;
     end_p2 = !taken_p2 ? 5'd16 : (e0 ? 5'(b.off0) + 5'd2 : 5'(b.off1) + 5'd2);
+    if (gmoved_p2 !== (force_target_p2 != b.tgt0))
+        fail($sformatf("block %h: guard target moved %b against p1 target %h", b.pc, gmoved_p2, b.tgt0));
+    if (jmoved_p2 !== (jtarget_p2 != b.tgt0))
+        fail($sformatf("block %h: jumper target moved %b against p1 target %h", b.pc, jmoved_p2, b.tgt0));
     r.force_mask = force_p2;
     r.force_dir = force_taken_p2;
     r.jumper = taken_p2 && jcand_p2[tslot_p2];
@@ -412,7 +423,7 @@ initial begin
     wr_valid = 0; wr_pc = 0; wr_type = 0; wr_back = 0; wr_target = 0; wr_reconv = 0;
     trn_valid = 0; trn_pc = 0; trn_slot = 0; trn_cond = 0; trn_taken = 0; trn_meta = 0;
     pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; idx_p2 = 0; slot_p1 = 0;
-    tgts_p1 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
+    tgts_p1 = 0; target_p1 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
     flush_all = 0; pd_valid = 0; pd_idx = 0; pd_off = 0; pd_rvc = 0; pd_jumper = 0; al_idx = 0;
     dis_valid = 0; dis_pc = 0; dis_ckpt = 0; bred_valid = 0;
     dis_tq_valid = 1; res_tq_idx = 0; tq_head = 0; r2_tq_new = 0; r2_tq_idx = 0;
@@ -664,6 +675,7 @@ initial begin
     idx_p1 = 6'(first);
     slot_p1 = slots_of(b);
     tgts_p1 = {b.tgt1, b.tgt0};
+    target_p1 = b.tgt0;
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;

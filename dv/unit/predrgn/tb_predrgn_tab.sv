@@ -92,6 +92,8 @@ wire [1:0]   guard_dir_p2;
 wire [63:0]  guard_tgt_p2;
 wire [1:0]   jcand_p2;
 wire [63:0]  jtarget_p2;
+wire         gmoved_p2;
+wire         jmoved_p2;
 wire [1:0]   noshift_p2;
 wire [15:0]  meta_p2;
 wire         rgn_valid_f1;
@@ -118,6 +120,7 @@ reg          blk_final_p2;
 reg  [5:0]   blk_idx_p2;
 reg  [17:0]  blk_slot_p1;
 reg  [127:0] blk_tgts_p1;
+reg  [63:0]  blk_target_p1;
 reg  [1:0]   bpd_taken_p2;
 reg          blk_taken_p2;
 reg          blk_tslot_p2;
@@ -161,6 +164,7 @@ lv_pred dut (
     .lv_blk_idx_p1        (blk_idx_p1),
     .lv_blk_slot_p1       (blk_slot_p1),
     .lv_blk_tgts_p1       (blk_tgts_p1),
+    .lv_blk_target_p1     (blk_target_p1),
     .lv_blk_live_p2       (blk_live_p2),
     .lv_blk_upd_p2        (blk_upd_p2),
     .lv_blk_final_p2      (blk_final_p2),
@@ -174,6 +178,8 @@ lv_pred dut (
     .lv_pred_guard_tgt_p2 (guard_tgt_p2),
     .lv_pred_jcand_p2     (jcand_p2),
     .lv_pred_jtarget_p2   (jtarget_p2),
+    .lv_pred_gmoved_p2    (gmoved_p2),
+    .lv_pred_jmoved_p2    (jmoved_p2),
     .lv_pred_noshift_p2   (noshift_p2),
     .lv_pred_meta_p2      (meta_p2),
     .lv_flush_all         (flush_all),
@@ -899,6 +905,8 @@ task automatic check_p2();
         fail($sformatf("p2 block %h: no-shift %b, model %b", p2b.pc, noshift_p2, e_noshift));
     if (e_guard_slot >= 0 && e_dir[e_guard_slot] && guard_tgt_p2 !== e_gtgt)
         fail($sformatf("p2 block %h: guard target %h, model %h", p2b.pc, guard_tgt_p2, e_gtgt));
+    if (e_guard_slot >= 0 && e_dir[e_guard_slot] && gmoved_p2 !== (e_gtgt != p2b.tgts[63:0]))
+        fail($sformatf("p2 block %h: guard target moved %b against p1 target %h", p2b.pc, gmoved_p2, p2b.tgts[63:0]));
 endtask
 
 task automatic check_f1();
@@ -959,6 +967,7 @@ task automatic drive_p2();
     blk_idx_p2   = 6'(p2b.idx);
     blk_slot_p1  = p1b.slot;
     blk_tgts_p1  = p1b.tgts;
+    blk_target_p1 = p1b.tgts[63:0];
     bpd_taken_p2 = p2b.bpd;
 endtask
 
@@ -1124,6 +1133,8 @@ initial begin
                 fail($sformatf("p2 block %h slot %0d: jumper candidate %b, model %b", p2b.pc, e_tslot, jcand_p2[e_tslot], jc_exp));
             if (jc_exp && !jc_unsettled && jtarget_p2 !== jt_exp)
                 fail($sformatf("p2 block %h: jumper target %h, model %h", p2b.pc, jtarget_p2, jt_exp));
+            if (jc_exp && !jc_unsettled && jmoved_p2 !== (jt_exp != p2b.tgts[63:0]))
+                fail($sformatf("p2 block %h: jumper target moved %b against p1 target %h", p2b.pc, jmoved_p2, p2b.tgts[63:0]));
             f1_ok[p2b.idx] = !resync;
             p2_hist[p2_hist_w] = p2b.idx;
             p2_hist_w = (p2_hist_w + 1) % 64;
