@@ -342,8 +342,8 @@ lv_rec_chk     lv_ftq_core,      The record of the block fetched last and the wa
                lv_align          ``lv_ftq_tail`` and the aligner's record of the block before
                                  never name an FTQ index that the flush mask of the cycle before
                                  set, one instance each
-lv_copy_chk    lv_fe_top         The predication unit's copy of the start PC, slots, targets
-                                 and p1 target of a live p2 block equals the FTQ's p2
+lv_copy_chk    lv_fe_top         The predication unit's copy of the FTQ index, start PC, slots,
+                                 targets and p1 target of a live p2 block equals the FTQ's p2
                                  registers, and no p2 change reaches the aligner in a cycle in
                                  which one waits for its block in f2
 lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a

@@ -1008,7 +1008,6 @@ module lv_fe_top #(
       .lv_blk_live_p2      (lv_blk_live_p2),
       .lv_blk_upd_p2       (lv_blk_upd_p2),
       .lv_blk_final_p2     (lv_blk_final_p2),
-      .lv_blk_idx_p2       (lv_blk_idx_p2),
       .lv_blk_slot_p1      (lv_blk_slot_p1),
       .lv_blk_tgts_p1      (lv_blk_tgts_p1),
       .lv_blk_target_p1    (lv_blk_target_p1),

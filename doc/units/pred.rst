@@ -103,7 +103,6 @@ lv_blk_target_p1          in         64     Target of the block's p1 prediction
 lv_blk_live_p2            in         1      A live block is in p2
 lv_blk_upd_p2             in         1      Its p2 update is not cancelled by a higher redirect
 lv_blk_final_p2           in         1      Its information has not gone to the aligner
-lv_blk_idx_p2             in         6      Its FTQ index
 lv_bpd_taken_p2           in         2      Direction predictor's direction of each slot
 lv_blk_taken_p2           in         1      Final prediction ends taken
 lv_blk_tslot_p2           in         1      Slot that ends it
@@ -169,8 +168,8 @@ Stage  Work
 p0     Every valid entry compares bits 63 to 5 of its PC with the block's and with the
        block's plus one, and computes its halfword offset from the block start
 p1     Registered in-block bit and offset of every entry. Learner writes clear their entry.
-       Each slot compares its offset with every entry's offset. The block's start PC, slots,
-       targets and p1 target are registered for p2 with the page cut, the slot lengths and
+       Each slot compares its offset with every entry's offset. The block's start PC, FTQ
+       index, slots, targets and p1 target are registered for p2 with the page cut, the slot lengths and
        the block window's upper halves
 p2     Registered in-block bit, offset compare, apply bit (confidence, allow, enable sampled
        in p1) and taken-first bit. Each slot masks the compare, selects the guard, drives the

@@ -8,6 +8,8 @@ module lv_copy_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         lv_live_p2,
+    input logic [  5:0] lv_ftq_idx_p2,
+    input logic [  5:0] lv_pred_idx_p2,
     input logic [ 63:0] lv_ftq_pc_p2,
     input logic [ 17:0] lv_ftq_slot_p2,
     input logic [127:0] lv_ftq_tgts_p2,
@@ -24,7 +26,7 @@ module lv_copy_chk (
   // and compares its substituted targets with its copy of the p1 target
   a_pred_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lv_live_p2 |-> lv_pred_pc_p2 == lv_ftq_pc_p2 && lv_pred_slot_p2 == lv_ftq_slot_p2 &&
+      lv_live_p2 |-> lv_pred_idx_p2 == lv_ftq_idx_p2 && lv_pred_pc_p2 == lv_ftq_pc_p2 && lv_pred_slot_p2 == lv_ftq_slot_p2 &&
       lv_pred_tgts_p2 == lv_ftq_tgts_p2 && lv_pred_target_p2 == lv_ftq_target_p2)
   else
     $error(
@@ -46,6 +48,8 @@ bind lv_fe_top lv_copy_chk u_lv_copy_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lv_live_p2       (u_ftq.u_core.u_front.u_pred.lv_live_p2),
+    .lv_ftq_idx_p2    (u_ftq.u_core.u_front.u_pred.lv_idx_p2),
+    .lv_pred_idx_p2   (u_pred.u_rgn.lv_idx_p2),
     .lv_ftq_pc_p2     (u_ftq.u_core.u_front.u_pred.lv_pc_p2),
     .lv_ftq_slot_p2   (u_ftq.u_core.u_front.u_pred.lv_q_slot_p2),
     .lv_ftq_tgts_p2   (u_ftq.u_core.u_front.u_pred.lv_tgts_p2),

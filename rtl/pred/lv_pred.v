@@ -38,7 +38,6 @@ module lv_pred (
     lv_blk_live_p2,
     lv_blk_upd_p2,
     lv_blk_final_p2,
-    lv_blk_idx_p2,
     lv_bpd_taken_p2,
     lv_blk_taken_p2,
     lv_blk_tslot_p2,
@@ -159,7 +158,6 @@ module lv_pred (
   input wire lv_blk_live_p2;
   input wire lv_blk_upd_p2;
   input wire lv_blk_final_p2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_blk_idx_p2;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire lv_blk_taken_p2;
   input wire lv_blk_tslot_p2;
@@ -378,7 +376,6 @@ module lv_pred (
       .lv_live_p2          (lv_blk_live_p2),
       .lv_upd_p2           (lv_blk_upd_p2),
       .lv_final_p2         (lv_blk_final_p2),
-      .lv_idx_p2           (lv_blk_idx_p2),
       .lv_bp_pc_p0         (lv_bp_pc_p0),
       .lv_slot_p1          (lv_blk_slot_p1),
       .lv_tgts_p1          (lv_blk_tgts_p1),

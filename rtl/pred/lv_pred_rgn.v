@@ -18,7 +18,6 @@ module lv_pred_rgn (
     lv_live_p2,
     lv_upd_p2,
     lv_final_p2,
-    lv_idx_p2,
     lv_bp_pc_p0,
     lv_slot_p1,
     lv_tgts_p1,
@@ -101,7 +100,6 @@ module lv_pred_rgn (
   input wire lv_live_p2;
   input wire lv_upd_p2;
   input wire lv_final_p2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
   input wire [SLOTS_W-1:0] lv_slot_p1;
   input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p1;
@@ -292,8 +290,8 @@ module lv_pred_rgn (
   // p1, copy of the block for p2
   // ===========================================================================
 
-  // The block start, slots and targets are registered here from p1 instead of
-  // read from the FTQ's p2 flops, and the page cut, slot lengths and window
+  // The block start, index, slots and targets are registered here from p1
+  // instead of read from the FTQ's p2 flops, and the page cut, slot lengths and window
   // increments are worked out in p1, so that the steering starts at flops of
   // this unit in p2.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,6 +307,7 @@ module lv_pred_rgn (
   reg lv_whole1;
   reg [HI_W-1:0] lv_hi1_p2;
   reg [HI_W-1:0] lv_hi2_p2;
+  reg [LV_FTQ_IDX_W-1:0] lv_idx_p2;
 
   wire [PAGE_HW_W-1:0] lv_page_hw_p1 = lv_pc_p1[PAGE_HW_W:1];
   wire lv_page_tail_p1 = (&lv_page_hw_p1[PAGE_HW_W-1:OFF_W]) && (lv_page_hw_p1[OFF_W-1:0] != {OFF_W{1'b0}});
@@ -339,6 +338,14 @@ module lv_pred_rgn (
     lv_whole1    <= lv_whole1_p1;
     lv_hi1_p2    <= inc_hi(lv_hi_p1);
     lv_hi2_p2    <= {lv_hi_half_p1[HI_W-2:0], lv_hi_p1[0]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_idx_p2 <= {LV_FTQ_IDX_W{1'b0}};
+    end else begin
+      lv_idx_p2 <= lv_idx_p1;
+    end
   end
 
   // ===========================================================================

@@ -39,7 +39,6 @@ reg  [LV_VA_W-1:0]          pc_p0;
 reg                         live_p1;
 reg  [LV_FTQ_IDX_W-1:0]     idx_p1;
 reg                         live_p2;
-reg  [LV_FTQ_IDX_W-1:0]     idx_p2;
 reg  [SLOTS_W-1:0]          slot_p1;
 reg  [2*LV_VA_W-1:0]        tgts_p1;
 reg  [LV_VA_W-1:0]          target_p1;
@@ -140,7 +139,6 @@ lv_pred dut (
     .lv_blk_live_p2         (live_p2),
     .lv_blk_upd_p2          (live_p2 && !flush_all && !pd_valid),
     .lv_blk_final_p2        (1'b1),
-    .lv_blk_idx_p2          (idx_p2),
     .lv_bpd_taken_p2        (bpd_p2),
     .lv_blk_taken_p2        (taken_p2),
     .lv_blk_tslot_p2        (tslot_p2),
@@ -273,7 +271,6 @@ task automatic run_block(input blk_t b, output res_t r);
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;
-    idx_p2 = 6'(idx);
     bpd_p2 = b.bpd;
     #0.1;
     d0 = force_p2[0] ? force_taken_p2[0] : b.bpd[0];
@@ -422,7 +419,7 @@ initial begin
     pred_en = 1; thr_allow = '1;
     wr_valid = 0; wr_pc = 0; wr_type = 0; wr_back = 0; wr_target = 0; wr_reconv = 0;
     trn_valid = 0; trn_pc = 0; trn_slot = 0; trn_cond = 0; trn_taken = 0; trn_meta = 0;
-    pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; idx_p2 = 0; slot_p1 = 0;
+    pc_p0 = 0; live_p1 = 0; idx_p1 = 0; live_p2 = 0; slot_p1 = 0;
     tgts_p1 = 0; target_p1 = 0; bpd_p2 = 0; taken_p2 = 0; tslot_p2 = 0; end_p2 = 0;
     flush_all = 0; pd_valid = 0; pd_idx = 0; pd_off = 0; pd_rvc = 0; pd_jumper = 0; al_idx = 0;
     dis_valid = 0; dis_pc = 0; dis_ckpt = 0; bred_valid = 0;
@@ -679,7 +676,6 @@ initial begin
     @(negedge clk);
     live_p1 = 0;
     live_p2 = 1;
-    idx_p2 = 6'(first);
     bpd_p2 = b.bpd;
     taken_p2 = 0;
     tslot_p2 = 0;

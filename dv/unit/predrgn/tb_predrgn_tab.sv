@@ -117,7 +117,6 @@ reg  [5:0]   blk_idx_p1;
 reg          blk_live_p2;
 reg          blk_upd_p2;
 reg          blk_final_p2;
-reg  [5:0]   blk_idx_p2;
 reg  [17:0]  blk_slot_p1;
 reg  [127:0] blk_tgts_p1;
 reg  [63:0]  blk_target_p1;
@@ -168,7 +167,6 @@ lv_pred dut (
     .lv_blk_live_p2       (blk_live_p2),
     .lv_blk_upd_p2        (blk_upd_p2),
     .lv_blk_final_p2      (blk_final_p2),
-    .lv_blk_idx_p2        (blk_idx_p2),
     .lv_bpd_taken_p2      (bpd_taken_p2),
     .lv_blk_taken_p2      (blk_taken_p2),
     .lv_blk_tslot_p2      (blk_tslot_p2),
@@ -964,7 +962,6 @@ task automatic drive_p2();
     blk_live_p2  = p2b.live;
     blk_upd_p2   = p2b.upd;
     blk_final_p2 = p2b.final_ok;
-    blk_idx_p2   = 6'(p2b.idx);
     blk_slot_p1  = p1b.slot;
     blk_tgts_p1  = p1b.tgts;
     blk_target_p1 = p1b.tgts[63:0];
