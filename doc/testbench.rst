@@ -381,10 +381,10 @@ lv_rest_chk    lv_ftq_core       The p0 straddle flag equals a p0 end one halfwo
                                  fall-through end. Rest register 1 holds the block request of
                                  the cycle before when its rest starts to wait, and keeps it
                                  while the rest waits
-lv_copy_chk    lv_fe_top         The predication unit's copy of the start PC, slots and targets
-                                 of a live p2 block equals the FTQ's p2 registers, and no p2
-                                 change reaches the aligner in a cycle in which one waits for
-                                 its block in f2
+lv_copy_chk    lv_fe_top         The predication unit's copy of the FTQ index, start PC, slots,
+                                 targets and p1 target of a live p2 block equals the FTQ's p2
+                                 registers, and no p2 change reaches the aligner in a cycle in
+                                 which one waits for its block in f2
 lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a
                                  live buffer fetches. Buffers in use equal allocations not yet
                                  ended. One address per fill, holding the buffer's line address.

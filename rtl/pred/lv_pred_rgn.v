@@ -18,10 +18,10 @@ module lv_pred_rgn (
     lv_live_p2,
     lv_upd_p2,
     lv_final_p2,
-    lv_idx_p2,
     lv_bp_pc_p0,
     lv_slot_p1,
     lv_tgts_p1,
+    lv_target_p1,
     lv_bpd_taken_p2,
     lv_hit_p2,
     lv_sel_p2,
@@ -35,6 +35,8 @@ module lv_pred_rgn (
     lv_pred_guard_tgt_p2,
     lv_pred_jcand_p2,
     lv_pred_jtarget_p2,
+    lv_pred_gmoved_p2,
+    lv_pred_jmoved_p2,
     lv_pred_noshift_p2,
     lv_pred_meta_p2,
     lv_pd_valid_f2,
@@ -98,10 +100,10 @@ module lv_pred_rgn (
   input wire lv_live_p2;
   input wire lv_upd_p2;
   input wire lv_final_p2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
   input wire [LV_VA_W-1:0] lv_bp_pc_p0;
   input wire [SLOTS_W-1:0] lv_slot_p1;
   input wire [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p1;
+  input wire [LV_VA_W-1:0] lv_target_p1;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_taken_p2;
   input wire [LV_FB_SLOTS-1:0] lv_hit_p2;
   input wire [LV_FB_SLOTS*N-1:0] lv_sel_p2;
@@ -117,6 +119,8 @@ module lv_pred_rgn (
   output wire [LV_VA_W-1:0] lv_pred_guard_tgt_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_jcand_p2;
   output wire [LV_VA_W-1:0] lv_pred_jtarget_p2;
+  output wire lv_pred_gmoved_p2;
+  output wire lv_pred_jmoved_p2;
   output wire [LV_FB_SLOTS-1:0] lv_pred_noshift_p2;
   output wire [LV_PRED_META_W-1:0] lv_pred_meta_p2;
 
@@ -286,8 +290,8 @@ module lv_pred_rgn (
   // p1, copy of the block for p2
   // ===========================================================================
 
-  // The block start, slots and targets are registered here from p1 instead of
-  // read from the FTQ's p2 flops, and the page cut, slot lengths and window
+  // The block start, index, slots and targets are registered here from p1
+  // instead of read from the FTQ's p2 flops, and the page cut, slot lengths and window
   // increments are worked out in p1, so that the steering starts at flops of
   // this unit in p2.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -296,12 +300,14 @@ module lv_pred_rgn (
   reg [LV_FB_SLOTS*LV_VA_W-1:0] lv_tgts_p2;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SLOTS_W-1:0] lv_slot_p2;
+  reg [LV_VA_W-1:0] lv_target_p2;
   reg lv_page_tail;
   reg [END_W-1:0] lv_ft_end;
   reg lv_whole0;
   reg lv_whole1;
   reg [HI_W-1:0] lv_hi1_p2;
   reg [HI_W-1:0] lv_hi2_p2;
+  reg [LV_FTQ_IDX_W-1:0] lv_idx_p2;
 
   wire [PAGE_HW_W-1:0] lv_page_hw_p1 = lv_pc_p1[PAGE_HW_W:1];
   wire lv_page_tail_p1 = (&lv_page_hw_p1[PAGE_HW_W-1:OFF_W]) && (lv_page_hw_p1[OFF_W-1:0] != {OFF_W{1'b0}});
@@ -325,12 +331,21 @@ module lv_pred_rgn (
     lv_pc_p2     <= lv_pc_p1;
     lv_slot_p2   <= lv_slot_p1;
     lv_tgts_p2   <= lv_tgts_p1;
+    lv_target_p2 <= lv_target_p1;
     lv_page_tail <= lv_page_tail_p1;
     lv_ft_end    <= lv_ft_end_p1;
     lv_whole0    <= lv_whole0_p1;
     lv_whole1    <= lv_whole1_p1;
     lv_hi1_p2    <= inc_hi(lv_hi_p1);
     lv_hi2_p2    <= {lv_hi_half_p1[HI_W-2:0], lv_hi_p1[0]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_idx_p2 <= {LV_FTQ_IDX_W{1'b0}};
+    end else begin
+      lv_idx_p2 <= lv_idx_p1;
+    end
   end
 
   // ===========================================================================
@@ -417,6 +432,16 @@ module lv_pred_rgn (
   assign lv_pred_jcand_p2[1] = lv_steer && lv_jtype1 &&
       ((lv_first23 && (lv_tgt1 == lv_reconv_q)) || lv_new2_jump);
   assign lv_pred_jtarget_p2 = {(lv_new2 ? lv_gtarget0 : lv_ostart_q), 1'b0};
+
+  // The FTQ compares a substituted target with the p1 target of the block.
+  // The compares are made here beside the guard choice, so that the choice
+  // only selects among them.
+  wire lv_gt0_moved = {lv_gtarget0, 1'b0} != lv_target_p2;
+  wire lv_gt1_moved = {lv_gtarget1, 1'b0} != lv_target_p2;
+  wire lv_os_moved = {lv_ostart_q, 1'b0} != lv_target_p2;
+
+  assign lv_pred_gmoved_p2 = lv_g0 ? lv_gt0_moved : lv_gt1_moved;
+  assign lv_pred_jmoved_p2 = lv_new2 ? lv_gt0_moved : lv_os_moved;
 
   // Training meta-data of each slot, with no guard when the p2 update is cancelled
   assign lv_pred_meta_p2 = {
