@@ -52,22 +52,106 @@ puts "budgets: $trees nets over $fanout_limit sinks"
 # Unit pins
 # =============================================================================
 
-# Hierarchical pins have no times of their own, so each unit port is timed at the cells
-# inside the unit on its net: an input at its loads, which see the arrival of the driver
-# without wires, and an output at its driver, whose required time also holds the loads
-# inside the unit and so errs on the safe side. Times are min:max pairs.
-proc leaf_pin {net direction} {
-  foreach pin [get_pins -quiet -of_objects $net] {
-    if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq $direction} {
-      return $pin
+# Hierarchical pins have no times of their own, so each unit port is timed at the leaf pins
+# of its net. The arrival is that of the driver, which every load shares without wires. The
+# required time of an input is the tightest over the loads inside the unit, and that of an
+# output the tightest over the loads outside it, so that each side is timed against its own
+# part of the net. Times are the earliest and latest over rise and fall.
+sta::find_requireds
+
+proc leaf_pins {pin} {
+  set net [get_nets -quiet [get_full_name $pin]]
+  if {$net eq ""} {
+    return {}
+  }
+  set leaves {}
+  foreach leaf [get_pins -quiet -of_objects $net] {
+    if {![get_property $leaf is_hierarchical]} {
+      lappend leaves $leaf
     }
   }
-  return ""
+  return $leaves
 }
 
-# Required times are found for the whole graph at once, because a query of one pin alone
-# searched its fanout again each time
-sta::find_requireds
+proc pin_value {pin property} {
+  set value [get_property $pin $property]
+  if {$value eq "" || abs($value) > 1e20} {
+    return ""
+  }
+  return $value
+}
+
+# Latest arrival and setup required time, or earliest arrival and hold required time
+proc pin_times {source loads} {
+  set limit [expr {$::check eq "max" ? "min" : "max"}]
+  set arrival ""
+  foreach edge {rise fall} {
+    set value [pin_value $source arrival_${::check}_$edge]
+    if {$value ne "" && ($arrival eq "" || ($::check eq "max" ? $value > $arrival : $value < $arrival))} {
+      set arrival $value
+    }
+  }
+  set required ""
+  foreach load $loads {
+    foreach edge {rise fall} {
+      set time  [pin_value $load arrival_${::check}_$edge]
+      set slack [pin_value $load slack_${::check}_$edge]
+      if {$time eq "" || $slack eq ""} {
+        continue
+      }
+      set value [expr {$::check eq "max" ? $time + $slack : $time - $slack}]
+      if {$required eq "" || ($limit eq "min" ? $value < $required : $value > $required)} {
+        set required $value
+      }
+    }
+  }
+  return [list $arrival $required]
+}
+
+# Nets that reach a block port through the top's own cells alone, forward from the inputs
+# and back from the outputs
+set top_cells {}
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical]} {
+    lappend top_cells $cell
+  }
+}
+proc port_nets {direction} {
+  set reached [dict create]
+  foreach port [get_ports -quiet *] {
+    if {[get_property $port direction] eq $direction && [get_full_name $port] ni {clk rst_n}} {
+      dict set reached [get_full_name $port] 1
+    }
+  }
+  set from [expr {$direction eq "input" ? "input" : "output"}]
+  set to   [expr {$direction eq "input" ? "output" : "input"}]
+  set changed 1
+  while {$changed} {
+    set changed 0
+    foreach cell $::top_cells {
+      set pins [get_pins -of_objects $cell]
+      set hit 0
+      foreach pin $pins {
+        set net [get_nets -quiet -of_objects $pin]
+        if {$net ne "" && [get_property $pin direction] eq $from && [dict exists $reached [get_full_name $net]]} {
+          set hit 1
+        }
+      }
+      if {!$hit} {
+        continue
+      }
+      foreach pin $pins {
+        set net [get_nets -quiet -of_objects $pin]
+        if {$net ne "" && [get_property $pin direction] eq $to && ![dict exists $reached [get_full_name $net]]} {
+          dict set reached [get_full_name $net] 1
+          set changed 1
+        }
+      }
+    }
+  }
+  return $reached
+}
+set block_nets [dict create input [port_nets input] output [port_nets output]]
 
 set handle [open $::env(LV_OUT) w]
 set count 0
@@ -81,25 +165,38 @@ foreach inst [get_cells u_*] {
   }
   foreach pin [get_pins -of_objects $inst] {
     set direction [get_property $pin direction]
-    set net [get_nets -quiet [get_full_name $pin]]
-    set leaf ""
-    if {$net ne ""} {
-      set leaf [leaf_pin $net [expr {$direction eq "input" ? "input" : "output"}]]
+    set outside [get_nets -quiet -of_objects $pin]
+    set edge unit
+    if {$outside ne "" && [dict exists [dict get $block_nets $direction] [get_full_name $outside]]} {
+      set edge block
     }
-    set text ""
-    if {$leaf ne ""} {
-      sta::redirect_string_begin
-      if {$direction eq "input"} {
-        report_arrival $leaf
-      } else {
-        report_required $leaf
+    set driver ""
+    set loads {}
+    foreach leaf [leaf_pins $pin] {
+      set inside [string match $unit/* [get_full_name $leaf]]
+      if {[get_property $leaf direction] eq "output"} {
+        set driver $leaf
+      } elseif {$inside == ($direction eq "input")} {
+        lappend loads $leaf
       }
-      set text [join [split [string trim [sta::redirect_string_end]] \n] { }]
     }
-    if {$text eq ""} {
+
+    # An output to a block port is held to the required time of its driver, which holds the
+    # port's own budget
+    if {$direction eq "output" && ($loads eq "" || $edge eq "block") && $driver ne ""} {
+      set loads [list $driver]
+    }
+    # A net driven by a block port has its arrival at the loads
+    set source [expr {$driver ne "" ? $driver : [lindex $loads 0]}]
+    set times {}
+    if {$source ne ""} {
+      set times [pin_times $source $loads]
+    }
+    if {[llength $times] != 2 || "" in $times} {
+      set times {}
       incr untimed
     }
-    puts $handle "[get_full_name $pin] $direction $text"
+    puts $handle "[get_full_name $pin] $direction $edge $times"
     incr count
   }
 }

@@ -231,39 +231,74 @@ def passed(result):
 PERIOD = 2500.0
 SETUP_MARGIN = 50.0
 HOLD_MARGIN = 20.0
+BLOCK_MAX = 1000.0
+BLOCK_MIN = 50.0
 
+# Latest less earliest register clock of any unit tree in the assembled block, which the
+# block ports count from at its earliest
+TREE_SPREAD = 100.0
 
 BIT_SPREAD = 25.0
 
+REASONS = {
+    ("unit", "input"): "arrival plus the producer's share of the setup slack at SS, "
+                       "arrival less half the hold slack at FF",
+    ("unit", "output"): "required time less the consumer's share of the setup slack at SS, "
+                        "arrival less half the hold slack at FF",
+    ("block", "input"): "block port, latest arrival at SS, earliest at FF less the tree spread",
+    ("block", "output"): "block port, setup required time at SS less the tree spread, "
+                         "hold at FF",
+}
+
 
 def pin_times(path):
-    """Earliest and latest time of each unit pin, keyed by unit, port, bit and direction."""
+    """Edge, arrival and required time of each unit pin, keyed by unit, port, bit and direction."""
     times = {}
     for line in path.read_text().splitlines():
-        words = line.split(maxsplit=2)
-        if len(words) < 2:
-            continue
-        pin, direction = words[0], words[1]
-        text = words[2] if len(words) > 2 else ""
+        words = line.split()
+        if len(words) < 3 or words[2] not in ("unit", "block"):
+            raise SystemExit(f"pnr_report: unreadable pin line in {path}: {line}")
+        pin, direction, edge = words[:3]
         instance, name = pin.split("/", 1)
         match = re.fullmatch(r"(.*)\[(\d+)\]", name)
         port, bit = (match.group(1), int(match.group(2))) if match else (name, None)
         key = (instance[2:], port, bit, direction)
-        pairs = [(float(a), float(b)) for a, b in re.findall(r"(-?[\d.]+):(-?[\d.]+)", text)]
-        if not pairs:
-            times.setdefault(key, None)
-            continue
-        early = min(p[0] for p in pairs)
-        late = max(p[1] for p in pairs) if direction == "input" else min(p[1] for p in pairs)
-        times[key] = (early, late)
+        if len(words) == 5:
+            times[key] = (edge, float(words[3]), float(words[4]))
+        elif len(words) == 3:
+            times[key] = (edge, None, None)
+        else:
+            raise SystemExit(f"pnr_report: unreadable pin line in {path}: {line}")
     return times
 
 
-def delays(direction, late, early):
-    """Maximum and minimum port delay of one pin from its latest and earliest times."""
+def delays(direction, edge, late, early):
+    """Maximum and minimum port delay of one pin.
+
+    Setup: the net is budgeted at the point T, which gives each side half the slack in
+    proportion to its delay and a quarter evenly. The proportional point divides the cycle
+    less the margin in the same ratio as the block divides the delay before and after the
+    net. Both points, and so T, grow along any path at least as fast as the delay, so a
+    feed-through unit gets its share too.
+    Hold: both sides take the midpoint of the earliest arrival and the hold required time.
+    The producer must not be earlier, and the consumer assumes no earlier arrival.
+    A block port keeps its budget, and its partner unit takes the whole slack and the spread
+    of the unit trees."""
+    cycle = PERIOD - SETUP_MARGIN
+    arrival, required = late
+    earliest, hold = early
+    if edge == "block":
+        if direction == "input":
+            return arrival, earliest - TREE_SPREAD
+        return cycle - required + TREE_SPREAD, HOLD_MARGIN - hold
+    after = cycle - required
+    total = arrival + after
+    scaled = cycle * arrival / total if total > 0 else arrival
+    point = (scaled + (arrival + required) / 2) / 2
+    middle = (earliest + hold) / 2
     if direction == "input":
-        return late[1], early[0]
-    return PERIOD - SETUP_MARGIN - late[1], HOLD_MARGIN - early[0]
+        return point, middle
+    return cycle - point, HOLD_MARGIN - middle
 
 
 def budgets(budget_dir, out_file):
@@ -274,24 +309,37 @@ def budgets(budget_dir, out_file):
 
     # Delays of the timed bits of each port
     ports = {}
+    units = set()
     for key in set(late) | set(early):
         unit, port, bit, direction = key
+        units.add(unit)
         if port in ("clk", "rst_n"):
             continue
-        bits = ports.setdefault((unit, port, direction), {})
-        if late.get(key) is not None and early.get(key) is not None:
-            bits[bit] = delays(direction, late[key], early[key])
+        late_pin = late.get(key, (None, None, None))
+        early_pin = early.get(key, (None, None, None))
+        if late_pin[0] is not None and early_pin[0] is not None and late_pin[0] != early_pin[0]:
+            raise SystemExit(f"pnr_report: {unit} {port} is on a block port at one corner only")
+        edge = late_pin[0] or early_pin[0]
+        entry = ports.setdefault((unit, port, direction), {"edge": edge, "bits": {}})
+        if edge == "block":
+            entry["edge"] = "block"
+        if None not in late_pin[1:] and None not in early_pin[1:]:
+            entry["bits"][bit] = delays(direction, edge, late_pin[1:], early_pin[1:])
 
     lines = ["# Generated by make budgets (syn/budgets.tcl, syn/pnr_report.py) from the block netlist",
              "# unit\tport\tmax\tmin\treason"]
-    for (unit, port, direction), bits in sorted(ports.items()):
+    for unit in sorted(units):
+        lines.append(f"lv_{unit}\trst_n\t{BLOCK_MAX:.0f}\t{BLOCK_MIN - TREE_SPREAD:.0f}\t"
+                     "block reset port, earliest at FF less the tree spread")
+    for (unit, port, direction), entry in sorted(ports.items()):
+        bits = entry["bits"]
         if not bits:
             lines.append(f"lv_{unit}\t{port}\t1000\t50\t"
                          "no timed path in the block (constant or unread), block budget")
             continue
-        reason = ("latest arrival at the slow corner, earliest at the fast corner"
-                  if direction == "input" else
-                  "setup required time at the slow corner, hold at the fast corner")
+        # The bits of one port may differ in edge, and a port with a bit on a block port
+        # is named by the block rule
+        reason = REASONS[(entry["edge"], direction)]
         max_delay = max(d[0] for d in bits.values())
         min_delay = min(d[1] for d in bits.values())
         lines.append(f"lv_{unit}\t{port}\t{max_delay:.0f}\t{min_delay:.0f}\t{reason}")
@@ -456,6 +504,13 @@ def block_corner(block_dir, corner, units):
                                   sections["clock"], re.M)}
     if not result["latency"] or not result["trees"] or not result["clock"]:
         result["missing"].append("clock latency")
+    else:
+        # The unit budgets of the block ports hold only within this spread
+        early, late = (float(t) for t in result["latency"][0])
+        result["spread"] = round(late - early, 1)
+        if result["spread"] > TREE_SPREAD:
+            result["failing"].append(f"clock spread {result['spread']:.1f} over the budget of "
+                                     f"{TREE_SPREAD:.0f}")
 
     # Worst and total negative slack of each check
     for check, _ in BLOCK_CHECKS:
@@ -524,7 +579,8 @@ def print_block(results):
         print(f"{corner}: setup {result['setup']['worst']:.1f} / {result['setup']['total']:.1f}, "
               f"hold {result['hold']['worst']:.1f} / {result['hold']['total']:.1f}, "
               f"recovery {result['recovery']['worst']:.1f}, removal {result['removal']['worst']:.1f}, "
-              f"clk latency {' to '.join(result['latency'][0]) if result['latency'] else '-'}, "
+              f"clk latency {' to '.join(result['latency'][0]) if result['latency'] else '-'} "
+              f"(spread {cell(result.get('spread'))}), "
               f"{cell(result['seconds'])} s, {cell(result['memory_mb'])} MB")
         print(f"  {result['clock']} clocks: " + ", ".join(
             f"{inst} {low:.1f}-{high:.1f} (+{delay:.1f})"

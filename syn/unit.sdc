@@ -28,7 +28,8 @@ set_clock_uncertainty -hold  $hold_margin  [get_clocks clk_io]
 
 # Each row of budgets.tsv gives the delays of one port group of one unit, taken from the
 # block run. A row of one bit follows the row of its port and replaces its delays. A port
-# that no row names keeps the 40% budget of the block.
+# that no row names keeps the 40% budget of the block. The row of rst_n is kept for the
+# reset below.
 # current_design gives an object in synthesis and a name in the router
 set design  [current_design]
 catch {set design [get_name $design]}
@@ -48,6 +49,11 @@ foreach line [split [read $handle] "\n"] {
   }
   lassign [split $line "\t"] unit port max min
   if {$unit ne $design} {
+    continue
+  }
+  if {$port eq "rst_n"} {
+    set reset_max $max
+    set reset_min $min
     continue
   }
   if {[string match {*\[*} $port]} {
@@ -73,7 +79,8 @@ close $handle
 # =============================================================================
 
 # The reset tree is buffered only by placement, so synthesis leaves rst_n untimed. In the
-# block rst_n comes straight from the top-level port and keeps that port's budget.
+# block rst_n comes straight from the top-level port and keeps that port's budget, with
+# the earlier minimum of its row.
 if {![info exists ::env(LV_SYNTHESIS)]} {
   set_input_delay -clock clk_io -max $reset_max [get_ports rst_n]
   set_input_delay -clock clk_io -min $reset_min [get_ports rst_n]
