@@ -92,18 +92,19 @@ Every unit is synthesized and laid out with ``syn/unit.sdc``. It gives the clock
 the reset, and reads the port delays of the unit from ``syn/budgets.tsv``. Its values are given
 in the following table.
 
-=========================  ========  ==========================================================
-Constraint                 Value     Note
-=========================  ========  ==========================================================
+=========================  =========  =========================================================
+Constraint                 Value      Note
+=========================  =========  =========================================================
 Clock ``clk``              2500
-Setup uncertainty          50        As in the block
-Hold uncertainty           20        The routed tree is propagated, and jitter does not act
-                                     between launch and capture on the same edge
-Port delays                Table     ``syn/budgets.tsv``, one row for each port of each unit
-                                     and one for each bit set apart from its port
-Port delays, no row        1000, 50  The 40% budget of the block, maximum and minimum
-``rst_n`` delay            1000, 50  Layout only, as the block's input port that drives it
-=========================  ========  ==========================================================
+Setup uncertainty          50         As in the block
+Hold uncertainty           20         The routed tree is propagated, and jitter does not act
+                                      between launch and capture on the same edge
+Port delays                Table      ``syn/budgets.tsv``, one row for each port of each unit
+                                      and one for each bit set apart from its port
+Port delays, no row        1000, 50   The 40% budget of the block, maximum and minimum
+``rst_n`` delay            1000, -50  Layout only, the block's input port less the tree spread
+                                      (section 2.3), from ``syn/budgets.tsv``
+=========================  =========  =========================================================
 
 In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
 neighbours in the block have trees of the same depth. A neighbour runs at the same corner as the
@@ -129,25 +130,61 @@ Port budgets
 ``make budgets`` times the netlist of ``make synth`` with its units as modules
 (``lv_fe_top.hier.v``) under the block constraints, once at the SS corner for the latest times
 and once at the FF corner for the earliest. A hold uncertainty of 20 is added, as in the units.
-Each unit pin is timed at the cells inside the unit on its net. The delays of each port are
-the worst over its bits, and a bit whose maximum or minimum delay lies more than 25 ps from
-those of its port gets a row of its own after the port row, so that one late bit does not hold
-a whole bus to its budget. The delays are written into ``syn/budgets.tsv`` with their reason, as
-given in the following table. The two runs took 10.2 minutes one after the other, with a peak of
-7.6 GB.
+Each unit pin is timed at the leaf pins of its net. Its arrival is that of the driver, and its
+required time is the tightest over the loads on its own side of the port: the loads inside the
+unit for an input, the loads in other units for an output. A pin whose net reaches a block port
+through the top's own cells alone is a block-port pin, and every other pin is a unit pin.
 
-=========  =======================================  ==========================================
-Port       Maximum delay                            Minimum delay
-=========  =======================================  ==========================================
-Input      Latest arrival in the block at SS        Earliest arrival in the block at FF
-Output     2,450 less the setup required time at    20 less the hold required time at FF
-           SS
-Untimed    1000, the block budget                   50, the block budget
-=========  =======================================  ==========================================
+The budgets of a net between two units are derived so that the producer's output budget and
+the consumer's input budget together never leave more than the cycle. A unit that meets its own
+budgets then meets every path through it in the joined block, including paths through three
+units, in which each unit is held to its own part. The rules are given in the following table,
+where *a* and *r* are the latest arrival and the setup required time at SS, *e* and *h* the
+earliest arrival and the hold required time at FF, *C* is 2,450 (the cycle less the setup
+margin) and *S* is the tree spread of 100.
 
-An output is timed at its driver, whose required time also holds the loads inside the unit, so
-its delays err on the safe side. A port that has no timed path in the block (a constant input or
-an unread output) keeps the block budget.
+===================  ===================================  ===================================
+Pin                  Maximum delay                        Minimum delay
+===================  ===================================  ===================================
+Unit input           *T* = (*P* + (*a* + *r*) / 2) / 2    (*e* + *h*) / 2
+Unit output          *C* - *T*                            20 - (*e* + *h*) / 2
+Block-port input     *a*                                  *e* - *S*
+Block-port output    *C* - *r* + *S*                      20 - *h*
+``rst_n``            1000, the block budget               50 - *S*
+Untimed              1000, the block budget               50, the block budget
+===================  ===================================  ===================================
+
+A net is budgeted at the point *T*, the mean of two points. The point *P* = *C* *a* /
+(*a* + *C* - *r*) divides *C* in the same ratio as the block divides the delay before the net
+and after it, and so splits the slack of the worst path through the net in proportion to the
+delay that each side spends, which is how the layouts were seen to grow (about 1.6 times the
+delay of block synthesis on the crossing paths). The midpoint of *a* and *r* splits it evenly,
+which covers the port buffers and wires that every crossing adds whatever its delay, and which
+a register output of 90 in synthesis would otherwise lack. Each side thus gets half the slack
+in proportion to its delay and a quarter outright. Along any path both points, and so *T*,
+grow at least as fast as the delay, so a unit between two nets also gets its share. A net that
+fails in the block gives each side its share of the miss. The hold slack of a net is split in
+half, and the producer must not be earlier than the point that the consumer assumes. The loads
+inside the producer are left out of the output budgets, because the unit times them itself.
+
+A block port keeps its own budget of the block, so its partner unit takes the whole slack. The
+block times its ports against ``clk_io`` from the earliest register clock of the block
+(section 5.1), while a unit layout times them from the earliest clock of its own tree. The
+minimum delay of a block-port input and of ``rst_n`` is therefore lowered, and the maximum
+delay of a block-port output raised, by the tree spread *S*. This must cover the latest less
+the earliest register clock of every unit tree, which was 86.6 at WC and 51.9 at BC in the last
+assembled timing, and ``make pnr-block`` fails when the spread of the block exceeds it. The
+units of small trees (``lv_csr_evt``, ``lv_crit``, ``lv_thr``, ``lv_itlb``, ``lv_csr``) need
+this margin most, because their registers are clocked late in the balanced block.
+
+The project uses both measures. The unit layouts are held to the split budgets, and
+``make pnr-block`` checks the joined layouts, which the budgets alone cannot prove, because
+the wires between units are not in the block netlist. The delays of each port are the worst
+over its bits, and a bit whose maximum or minimum delay lies more than 25 from those of its
+port gets a row of its own after the port row, so that one late bit does not hold a whole bus
+to its budget. The delays are written into ``syn/budgets.tsv`` with their reason. On the current
+RTL the two runs took 23 minutes one after the other on a shared machine, each with a peak of
+about 9.3 GB.
 
 The netlist has no placement, so it is timed without wires. Synthesis leaves high-fanout nets
 unbuffered, and buffering them in the block netlist did not finish, so every net of more than 16
@@ -453,8 +490,9 @@ With balanced clocks, hold and removal fail only from the block ports: ``rst_n``
 ``lv_itlb`` and ``lv_csr_evt``, 311 endpoints at WC. These units clock their registers 60 to 80
 later than the earliest register of the block, from which the port clock ``clk_io`` starts. Every
 hold path from one unit into another meets. With direct clocks the unit trees differ by up to
-435 at WC, and hold also fails between units. A block clock tree and hold repair on the nets from
-the block ports, which a layout of the whole block would provide, are not part of the unit flow.
+435 at WC, and hold also fails between units. The layouts of this table were made before the
+port budgets took the tree spread (section 2.3), which now lowers the minimum delay of every
+block-port input and of ``rst_n`` so that each unit layout repairs these paths itself.
 
 Netlist checks
 ==============

@@ -221,10 +221,11 @@ constraints, paths and misses are given in `doc/synthesis.rst`.
 
 The unit layouts are also timed together by `make pnr-block`, at WC and BC with the parasitics of
 every unit under the block constraints, so that the paths between units, the loads on the unit
-ports and the reset tree from the block port are timed. This was done in place of splitting the
-slack of each net between its two port budgets. The block has no floorplan, so the wires between
-units are not timed, and a delay at the clock root of each unit stands in for a block clock tree
-(`doc/synthesis.rst`, Assembled timing).
+ports and the reset tree from the block port are timed. The port budgets split the slack of
+each net between its two units, so that two units that meet their budgets also meet the path
+between them, and `make pnr-block` checks the joined layouts. The block has no floorplan, so
+the wires between units are not timed, and a delay at the clock root of each unit stands in for
+a block clock tree (`doc/synthesis.rst`, Port budgets and Assembled timing).
 
 `make synth` of the current RTL gave 943,960 cells, 170,044 registers and 240,688 square microns,
 and met 2.5 ns at the slow corner with +15.0 ps by the synthesis layout estimate.
