@@ -57,13 +57,13 @@ puts "budgets: $trees nets over $fanout_limit sinks"
 # required time of an input is the tightest over the loads inside the unit, and that of an
 # output the tightest over the loads outside it, so that each side is timed against its own
 # part of the net. Times are the earliest and latest over rise and fall.
-sta::find_requireds
-
+# The net outside the unit, found again by its name, gives the leaf pins of every unit on it
 proc leaf_pins {pin} {
-  set net [get_nets -quiet [get_full_name $pin]]
+  set net [get_nets -quiet -of_objects $pin]
   if {$net eq ""} {
     return {}
   }
+  set net [get_nets -quiet [get_full_name $net]]
   set leaves {}
   foreach leaf [get_pins -quiet -of_objects $net] {
     if {![get_property $leaf is_hierarchical]} {
@@ -107,6 +107,45 @@ proc pin_times {source loads} {
   }
   return [list $arrival $required]
 }
+
+# Every net out of a unit carries a fixed delay at the slow corner to its loads outside the
+# unit, for the port buffers and wires that the two layouts add, so that a short path through
+# a unit between two such nets is budgeted room for them. Each side takes half of it at the
+# port. A load behind a buffer of the top sees the whole delay before that buffer.
+set crossing [expr {$check eq "max" ? $::env(LV_CROSSING) : 0}]
+set crossed [dict create]
+if {$crossing > 0} {
+  foreach inst [get_cells u_*] {
+    set unit [get_full_name $inst]
+    if {[string first / $unit] >= 0} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $inst] {
+      if {[get_property $pin direction] ne "output"} {
+        continue
+      }
+      set leaves [leaf_pins $pin]
+      set driver ""
+      foreach leaf $leaves {
+        if {[get_property $leaf direction] eq "output"} {
+          set driver $leaf
+        }
+      }
+      if {$driver eq ""} {
+        continue
+      }
+      foreach leaf $leaves {
+        set name [get_full_name $leaf]
+        if {[get_property $leaf direction] eq "input" && ![string match $unit/* $name]} {
+          set_assigned_delay -net -from $driver -to $leaf $crossing
+          dict set crossed [get_full_name $driver] 1
+        }
+      }
+    }
+  }
+}
+puts "budgets: [dict size $crossed] unit outputs with the crossing delay"
+sta::find_requireds
 
 # Nets that reach a block port through the top's own cells alone, forward from the inputs
 # and back from the outputs
@@ -195,6 +234,10 @@ foreach inst [get_cells u_*] {
     if {[llength $times] != 2 || "" in $times} {
       set times {}
       incr untimed
+    } elseif {$driver ne "" && [dict exists $crossed [get_full_name $driver]]} {
+      lassign $times arrival required
+      set half [expr {$crossing / 2.0}]
+      set times [list [expr {$arrival + $half}] [expr {$required - $half}]]
     }
     puts $handle "[get_full_name $pin] $direction $edge $times"
     incr count

@@ -110,9 +110,11 @@ gl-xreset: $(GL_DIR)/lv_fe_top.v
 
 BUDGET_DIR    = $(SYN_BUILD)/budgets
 BUDGET_FANOUT = 16
+BUDGET_CROSS  = 100
 SS_LIBS       = $(SYN_LIBS)
 FF_LIBS       = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(LV_MACROS)))
 BUDGET_RUN    = LV_PLATFORM=$(SYN_PLATFORM) LV_ROOT=$(SYN_ROOT) LV_FANOUT_LIMIT=$(BUDGET_FANOUT) \
+                LV_CROSSING=$(BUDGET_CROSS) \
                 LV_NETLIST=$(SYN_BUILD)/lv_fe_top/lv_fe_top.hier.v \
                 LV_MACRO_LEFS="$(addprefix $(SYN_PLATFORM)/lef/,$(addsuffix .lef,$(LV_MACROS)))"
 
