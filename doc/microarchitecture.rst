@@ -209,6 +209,15 @@ the block up to that instruction, and the FTQ rewrites the entry, squashes young
 fetches, and repairs history and return stack from the entry's checkpoint. Fetch stops after a
 block with a fault until the next flush.
 
+The report is registered at the end of f2 and reaches the FTQ in the next cycle, so the FTQ
+acts on a predecode redirect one cycle after the check. The aligner squashes the f1 block of the
+check cycle itself, f2 is empty in the next cycle, and the partial flush of that cycle drops the
+younger blocks still in fetch. A redirect that the FTQ takes in the check cycle acts first. The
+aligner drops the report when the flush mask of the check cycle named its block, and when a p2
+change of the block in that cycle ends it before the reported instruction, which then keeps the
+p2 prediction. A report that reaches the FTQ wins over a p2 change of its block received in the
+check cycle, and the aligner does not apply that change.
+
 The instruction buffer hands decode up to six instructions a cycle in ``lv_ib_*`` slots,
 contiguous from slot 0. A group holds at most one conditional branch or JALR, so that a second
 one starts the next group. Decode takes the whole group when ``lv_ib_ready`` is high. Each slot

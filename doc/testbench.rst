@@ -372,9 +372,13 @@ lv_tq_chk      lv_ftq_tq         Blocks end at retirement in training-queue orde
 lv_trn_chk     lv_ftq_tq         Training update offered within 256 counted cycles after its
                                  block retires (``doc/units/ftq.rst``)
 lv_rec_chk     lv_ftq_core,      The record of the block fetched last and the waiting rest in
-               lv_align          ``lv_ftq_tail`` and the aligner's record of the block before
-                                 never name an FTQ index that the flush mask of the cycle before
-                                 set, one instance each
+               lv_align          ``lv_ftq_tail``, the aligner's record of the block before and
+                                 its registered predecode report never name an FTQ index that
+                                 the flush mask of the cycle before set, one instance each
+lv_report_chk  lv_fe_top         In the cycle after a failed predecode check the aligner writes
+                                 nothing, and in the cycle after a predecode redirect it writes
+                                 only the redirecting block's index. A report never names the
+                                 block in p2 and never meets an applied p2 change
 lv_rest_chk    lv_ftq_core       The p0 straddle flag equals a p0 end one halfword past the
                                  fall-through end. Rest register 1 holds the block request of
                                  the cycle before when its rest starts to wait, and keeps it

@@ -70,7 +70,7 @@ lv_rgn_target_f1        in         64     Taken target of the guard
 lv_rgn_gpc_f1           in         64     Guard PC
 lv_rgn_type3_f1         in         1      The region is of type 3
 lv_rgn_grvc_f1          in         1      The guard is 16 bits long
-lv_pd_valid_f2          out        1      Predecode redirect
+lv_pd_valid_f2          out        1      Predecode redirect, registered after the check
 lv_pd_idx_f2            out        6      FTQ index of the last instruction kept
 lv_pd_off_f2            out        4      Its halfword offset in that block
 lv_pd_rvc_f2            out        1      Its length is one halfword
@@ -123,8 +123,10 @@ where count is the number of buffered instructions and bound is the predicted en
 (at most 16), or 0 when f2 holds no live block. The buffer therefore can never overflow. f2 never
 stalls, so a block in f2 always leaves it after one cycle.
 
-When the f2 block raises ``lv_pd_valid_f2``, the block that is in f1 in the same cycle is younger
-and squashed by the FTQ. The aligner does not register it, even if ``lv_al_take_f1`` is high.
+When the f2 block fails the predecode check, the block that is in f1 in the same cycle is
+younger, and the aligner does not register it, even if ``lv_al_take_f1`` is high. The report
+leaves on ``lv_pd_*_f2`` from registers in the next cycle, in which f2 is empty and the FTQ's
+partial flush drops the younger block then in f1 (section Predecode check).
 
 The cache drops the entries of a partial flush one cycle after ``lv_flush_mask``, so it can still
 offer a block whose index bit is set in the cycle of the mask. Such a block is taken as usual
@@ -294,10 +296,24 @@ Straddling instruction cut (section 5)            The straddling instruction
 
 The 32-bit case applies only when both halves lie in the block.
 
-The first instruction with a problem, in program order, is reported in the f2 cycle on
-``lv_pd_*_f2``. Only one redirect is raised for a block. Instructions after the reported one are
-dropped, and those before it and the reported one are written. The reported fields follow from
-the instruction alone.
+The first instruction with a problem, in program order, is found in the f2 cycle. Only one
+redirect is raised for a block. Instructions after the reported one are dropped, and those before
+it and the reported one are written. The reported fields follow from the instruction alone.
+
+The report is registered at the end of the f2 cycle and presented on ``lv_pd_*_f2`` in the next
+cycle, which keeps the predecode check and the FTQ's entry rewrite, flush and repair in separate
+cycles. The payload registers load in every cycle and only the valid flop sees the check result.
+The FTQ may act in the check cycle without knowing of the report, so the flush mask of that cycle
+is registered with it, and the report is dropped in the next cycle when
+
+* a full flush is taken in the check cycle, or the flush mask of that cycle names the reported
+  block (a p2 override that fetches the block again), or
+* a p2 change of the reported block arrived in the check cycle, taken, with a new end at or
+  before the reported offset. The reported instruction then lies past the p2 end, so the change
+  stands and is applied as in section p2 change of a fetched block.
+
+A report that is not dropped wins over a p2 change of its block that arrived in the check cycle.
+That change is not applied, because the FTQ rewrites the block again.
 
 ==========================================  ==================  =============================
 Reported instruction                        lv_pd_cfi_f2        lv_pd_target_f2
@@ -413,7 +429,8 @@ one waits, because the waiting change squashed every younger block in the cycle 
   When instructions were dropped, the fault stop returns to its value from before the block.
 
 A block in f2 in its own p2 cycle writes the buffer at the end of that cycle, and the change is
-applied in the next. A block taken in its p2 cycle still reads its p1 prediction. It registers
+applied in the next, unless a predecode report of the block wins over it (section Predecode
+check). A block taken in its p2 cycle still reads its p1 prediction. It registers
 ``lv_fix_end_p2`` as its end in place of ``lv_fbi_end_f1``, so f2 keeps, checks and writes only the
 instructions before the new end, and the instructions that the change drops raise no predecode
 redirect. Its direction and target wait one more cycle and are applied after the write. A block
@@ -475,10 +492,11 @@ Flush and reset
 ===============
 
 ``lv_flush_all`` and ``rst_n`` clear the f2 valid bit, the straddle register, the record of the
-block before, the fault stop and the buffer pointers. The block in f1 in a flush cycle is not
-taken. A predecode redirect from the f2 block never flushes the buffer, so older instructions
-stay. Block data, the straddle payload and buffer entries are not reset, and are only read behind
-a valid bit or the buffer count.
+block before, the fault stop and the buffer pointers. ``rst_n`` clears the report valid bit, and a
+full flush in the check cycle keeps the report from being registered. The block in f1 in a flush
+cycle is not taken. A predecode redirect from the f2 block never flushes the buffer, so older
+instructions stay. Block data, the straddle payload and buffer entries are not reset, and are only
+read behind a valid bit or the buffer count.
 
 Limitations
 ===========

@@ -156,13 +156,13 @@ lv_fix_valid_p2         out        1      p2 change of a fetched block, applied 
 lv_fix_end_p2           out        5      New end, halfwords from the block start
 lv_fix_taken_p2         out        1      The block ends taken
 lv_fix_target_p2        out        64     Next PC after the block
-lv_pd_valid_f2          in         1      Predecode redirect
+lv_pd_valid_f2          in         1      Predecode redirect, one cycle after the check
 lv_pd_idx_f2            in         6      FTQ index of the last kept instruction
 lv_pd_off_f2            in         4      Its halfword offset
 lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
-lv_pd_keep_q            out        1      The predecode redirect of the last cycle kept the p2 end of its block
+lv_pd_keep_q            out        1      Held low, the aligner keeps the p2 end (section Overrides)
 lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer), dropped with lv_flush_all
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
@@ -282,17 +282,18 @@ two cycles as for a block not yet fetched, and the first micro-ops at a redirect
 delayed. The FTQ sends the change on ``lv_fix_*_p2`` in the p2 cycle, and the aligner applies it
 as the lv_align Aligner Datasheet describes (section p2 change of a fetched block).
 
-A predecode redirect can arrive in the p2 cycle of its own block, which the aligner then holds
-in f2. The redirect wins that cycle and leaves the slots before its offset in place. When p2
-changes the block in place, ends it at one of those slots and flags no guard, the redirected
-instruction lies past the p2 end, so the redirect keeps that end. The entry takes the p2
-prediction with its slots unchanged, the next PC is the p2 target, the repair replays the block
-as p2 predicted it (section Repair), and the change goes to the aligner on ``lv_fix_*_p2`` as for
-an override. ``lv_pd_keep_q`` is high in the next cycle, so that the predication unit does not
-replay the redirect. A block that the aligner takes in its p2 cycle is checked against the p2
-end, so a predecode redirect that it raises one cycle later lies before that end (lv_align
-Aligner Datasheet, section p2 change of a fetched block). In every other case the redirect
-rewrites the entry as described under Repair.
+The aligner registers its predecode report, so a predecode redirect reaches the FTQ one cycle
+after the check, and always after the p2 cycle of the reported block. When the aligner holds the
+block in f2 in its p2 cycle, p2 therefore acts first. An override that fetches the block again
+drops the report together with the block. A change in place that ends the block at a slot before
+the reported offset stands, because the reported instruction lies past the p2 end, and the
+aligner drops the report. After any other change in place the redirect follows in the next
+cycle and rewrites the entry again as described under Repair, and the aligner does not apply
+the change (lv_align Aligner Datasheet, section Predecode check). The keep path of the FTQ,
+which serves a report that names the block in its p2 cycle, is never used, and ``lv_pd_keep_q``
+stays low. A block that the aligner takes in its p2 cycle is checked against the p2 end, so a
+predecode redirect that it raises lies before that end (lv_align Aligner Datasheet, section p2
+change of a fetched block).
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2
@@ -466,20 +467,15 @@ cycle 0. The block of cycle 1 is then in p0 and reaches p2 in cycle 3, so it see
 state. A back-end redirect in cycle 1 cancels the pending repair. A table written in cycle 0 at
 the address being read (a p2 checkpoint, or a snapshot) is caught and its write data used.
 
-For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for
-each valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
-``lv_pd_cfi_f2`` is a conditional branch. A predecode redirect in the p2 cycle of its own block
-finds no guard flags, because the redirect takes the cycle and predication then applies no guard
-to the block. The guard that p2 flagged in that cycle is fetched with its own direction and
-shifts. The path is updated with ``lv_pd_target_f2`` when the type is not NONE. The
-return stack pushes the address after the instruction for a call, pops for a return and does
-both, pop first, for a swap. That address lies the new end, in halfwords, past the entry's start
-PC. Cycle 0 registers only the index and the new end, and the start PC is read and added
-in cycle 1. The start PC of a live entry never changes, so both cycles read the same value.
-
-A redirect that keeps the p2 end (section Overrides) replays the p2 slot instead. A conditional
-slot before it replays a zero, the slot appends a one when it is a conditional branch, the path
-is updated with the p2 target and the return stack follows the slot's type.
+For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for each
+valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when
+``lv_pd_cfi_f2`` is a conditional branch. The report arrives after the block's p2 cycle, so the
+guard flags are those that p2 stored with the entry. The path is updated with ``lv_pd_target_f2``
+when the type is not NONE. The return stack pushes the address after the instruction for a call,
+pops for a return and does both, pop first, for a swap. That address lies the new end, in
+halfwords, past the entry's start PC. Cycle 0 registers only the index and the new end, and the
+start PC is read and added in cycle 1. The start PC of a live entry never changes, so both cycles
+read the same value.
 
 The entry is rewritten as follows. The end is ``lv_pd_off_f2`` plus the length (one halfword when
 ``lv_pd_rvc_f2`` is high). Slots before the offset stay. When the type is not NONE the instruction

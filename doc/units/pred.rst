@@ -177,8 +177,9 @@ f1     The region fields of ``lv_al_idx_f1`` are read (those of entry 0 for an i
        the last FTQ entry, which the FTQ never sends). A block in p2 or p1 in the same
        cycle gets the region register instead, and no adoption when it is in p1
 f2     ``lv_align_rgn`` computes the other path's start from registered fields and adopts a
-       jump. A predecode redirect is registered
-f2+1   The replay rewrites the region register and the entry's fields, and reloads the
+       jump. The aligner registers its predecode report
+f2+1   The FTQ takes the predecode redirect, and the unit registers it
+f2+2   The replay rewrites the region register and the entry's fields, and reloads the
        descriptor. The other path's start follows a cycle later. A redirect that kept the
        p2 end of its block (``lv_pd_keep_q``) is not replayed
 =====  ===================================================================================

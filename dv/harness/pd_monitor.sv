@@ -19,6 +19,12 @@ import "DPI-C" function void lv_dpi_pd_redirect(
     input longint  target);
 
 reg primed;
+reg straddle_q;
+
+// The report reaches the FTQ one cycle after the check that raised it
+always @(posedge clk) begin
+    straddle_q <= lv_pd_straddle_f2;
+end
 
 // The FTQ drops a redirect raised in a flush cycle, so it is not counted
 always @(posedge clk) begin
@@ -28,7 +34,7 @@ always @(posedge clk) begin
         if (!primed)
             lv_dpi_pd_redirect(1'b1, 1'b0, 64'd0);
         if (lv_pd_valid_f2 && !lv_flush_all)
-            lv_dpi_pd_redirect(1'b0, lv_pd_straddle_f2, longint'(lv_pd_target_f2));
+            lv_dpi_pd_redirect(1'b0, straddle_q, longint'(lv_pd_target_f2));
         primed <= 1'b1;
     end
 end

@@ -254,8 +254,12 @@ module lv_align (
   reg [LV_FB_HW-1:0] lv_last_wr_q;
 
   wire [LV_FB_HW-1:0] lv_wr_valid_f2;
-  wire lv_fix_wait = lv_fix_q && lv_valid_f2 && !lv_pd_valid_f2 && (lv_idx_f2 == lv_fix_idx_q);
-  wire lv_fix_now = lv_fix_q && lv_last_q && (lv_last_idx_q == lv_fix_idx_q) && !lv_flush_all;
+  wire lv_report_valid_f2;
+  wire lv_fix_wait = lv_fix_q && lv_valid_f2 && !lv_report_valid_f2 && (lv_idx_f2 == lv_fix_idx_q);
+  // A predecode report that reaches the FTQ with the change wins, because the
+  // FTQ rewrites the block again, and the change is dropped
+  wire lv_fix_now = lv_fix_q && lv_last_q && (lv_last_idx_q == lv_fix_idx_q) && !lv_flush_all &&
+      !lv_pd_valid_f2;
   wire [LV_FB_HW-1:0] lv_fix_below = (lv_fix_end_q >= LV_FB_HW[LV_FB_END_W-1:0]) ? {LV_FB_HW{1'b1}} :
       (({{(LV_FB_HW - 1) {1'b0}}, 1'b1} << lv_fix_end_q) - 1'b1);
   wire [LV_FB_HW-1:0] lv_fix_kept = lv_last_wr_q & lv_fix_below;
@@ -465,7 +469,7 @@ module lv_align (
       lv_miss_f2      <= 1'b0;
       lv_prev_valid_q <= 1'b0;
     end else begin
-      lv_valid_f2 <= lv_al_take_f1 && !lv_pd_valid_f2 && !lv_stray_f1 && !lv_flushed_f1;
+      lv_valid_f2 <= lv_al_take_f1 && !lv_report_valid_f2 && !lv_stray_f1 && !lv_flushed_f1;
       if (lv_al_take_f1) begin
         lv_join_f2 <= lv_join_f1 && !lv_miss_f1;
         lv_tail_f2 <= lv_tail_f1;
@@ -524,12 +528,18 @@ module lv_align (
   wire                             lv_f2_pd_rvc_f2;
   wire [             LV_CFI_W-1:0] lv_f2_pd_cfi_f2;
   wire [              LV_VA_W-1:0] lv_f2_pd_target_f2;
+  wire [         LV_FTQ_IDX_W-1:0] lv_report_idx_f2;
+  wire [           LV_FB_HW_W-1:0] lv_report_off_f2;
+  wire                             lv_report_rvc_f2;
+  wire [             LV_CFI_W-1:0] lv_report_cfi_f2;
+  wire [              LV_VA_W-1:0] lv_report_target_f2;
+  wire                             lv_report_jumper_f2;
 
-  assign lv_pd_valid_f2 = lv_f2_pd_valid_f2 || lv_cut_f2;
-  assign lv_pd_idx_f2 = lv_cut_f2 ? lv_pend_idx_f2 : lv_f2_pd_idx_f2;
-  assign lv_pd_off_f2 = lv_cut_f2 ? lv_pend_off_f2 : lv_f2_pd_off_f2;
-  assign lv_pd_rvc_f2 = lv_cut_f2 || lv_f2_pd_rvc_f2;
-  assign lv_pd_cfi_f2 = lv_cut_f2 ? LV_CFI_NONE : lv_f2_pd_cfi_f2;
+  assign lv_report_valid_f2 = lv_f2_pd_valid_f2 || lv_cut_f2;
+  assign lv_report_idx_f2 = lv_cut_f2 ? lv_pend_idx_f2 : lv_f2_pd_idx_f2;
+  assign lv_report_off_f2 = lv_cut_f2 ? lv_pend_off_f2 : lv_f2_pd_off_f2;
+  assign lv_report_rvc_f2 = lv_cut_f2 || lv_f2_pd_rvc_f2;
+  assign lv_report_cfi_f2 = lv_cut_f2 ? LV_CFI_NONE : lv_f2_pd_cfi_f2;
   assign lv_pd_raw_target_f2 = lv_cut_f2 ? lv_pend_next_f2 : lv_f2_pd_target_f2;
 
   lv_align_f2 u_f2 (
@@ -619,12 +629,62 @@ module lv_align (
       .lv_pos_br_f2        (lv_pos_br_f2),
       .lv_pos_target_f2    (lv_pos_target_f2),
       .lv_pd_raw_target_f2 (lv_pd_raw_target_f2),
-      .lv_pd_target_f2     (lv_pd_target_f2),
-      .lv_pd_jumper_f2     (lv_pd_jumper_f2),
+      .lv_pd_target_f2     (lv_report_target_f2),
+      .lv_pd_jumper_f2     (lv_report_jumper_f2),
       .lv_wr_raw_target_f2 (lv_wr_raw_target_f2),
       .lv_wr_pred_target_f2(lv_wr_pred_target_f2),
       .lv_wr_rgn_f2        (lv_wr_rgn_f2)
   );
+
+  // =========================================================================
+  // Registered predecode report
+  // =========================================================================
+
+  reg                    lv_report_q;
+  reg [LV_FTQ_IDX_W-1:0] lv_report_idx_q;
+  reg [  LV_FB_HW_W-1:0] lv_report_off_q;
+  reg                    lv_report_rvc_q;
+  reg [    LV_CFI_W-1:0] lv_report_cfi_q;
+  reg [     LV_VA_W-1:0] lv_report_target_q;
+  reg                    lv_report_jumper_q;
+  reg [    LV_FTQ_N-1:0] lv_report_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_report_q <= 1'b0;
+    end else begin
+      lv_report_q <= lv_report_valid_f2 && !lv_flush_all;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_report_idx_q    <= lv_report_idx_f2;
+    lv_report_off_q    <= lv_report_off_f2;
+    lv_report_rvc_q    <= lv_report_rvc_f2;
+    lv_report_cfi_q    <= lv_report_cfi_f2;
+    lv_report_target_q <= lv_report_target_f2;
+    lv_report_jumper_q <= lv_report_jumper_f2;
+    lv_report_mask_q   <= lv_flush_mask;
+  end
+
+  // The FTQ acts on the report one cycle after the check, so the FTQ may
+  // have changed the block in between. A partial flush in the check cycle
+  // that dropped the block drops the report too. A p2 change of the block in
+  // that cycle that ends it before the reported instruction keeps its
+  // prediction, and the report is dropped in favour of the change.
+  wire [(1<<LV_FTQ_IDX_W)-1:0] lv_report_mask_full = {
+    {((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_report_mask_q
+  };
+  wire lv_report_keep = lv_fix_q && (lv_fix_idx_q == lv_report_idx_q) && lv_fix_taken_q &&
+      (lv_fix_end_q <= {1'b0, lv_report_off_q});
+
+  assign lv_pd_valid_f2  = lv_report_q && !lv_report_mask_full[lv_report_idx_q] && !lv_report_keep;
+  assign lv_pd_idx_f2    = lv_report_idx_q;
+  assign lv_pd_off_f2    = lv_report_off_q;
+  assign lv_pd_rvc_f2    = lv_report_rvc_q;
+  assign lv_pd_cfi_f2    = lv_report_cfi_q;
+  assign lv_pd_target_f2 = lv_report_target_q;
+  assign lv_pd_jumper_f2 = lv_report_jumper_q;
 
   // =========================================================================
   // Instruction buffer
