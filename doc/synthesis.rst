@@ -135,6 +135,15 @@ required time is the tightest over the loads on its own side of the port: the lo
 unit for an input, the loads in other units for an output. A pin whose net reaches a block port
 through the top's own cells alone is a block-port pin, and every other pin is a unit pin.
 
+Every net out of a unit is given a fixed delay of 100 at SS to its loads outside the unit
+(``BUDGET_CROSS`` in ``syn/pnr.mk``), for the port buffers and wires that the two layouts add,
+and each side takes half of it at the port. The times of a unit pin on such a net are thus the
+arrival plus 50 and the required time less 50. A load behind a buffer of the top sees the whole
+delay before that buffer. A unit between two nets then gets room for its own two port buffers
+even where its path is short. Without the allowance ``lv_csr_evt`` was given 36 for the path
+from ``lv_pd_valid_f2`` to ``lv_evt_rdr_pd``, 28.5 in synthesis, and its layout missed it by
+35.9 at WC.
+
 The budgets of a net between two units are derived so that the producer's output budget and
 the consumer's input budget together never leave more than the cycle. A unit that meets its own
 budgets then meets every path through it in the joined block, including paths through three
@@ -230,8 +239,9 @@ Unit layouts
 Results
 -------
 
-Each unit is synthesized under ``syn/unit.sdc`` with the derived port delays and laid out at full
-size on the current RTL with a mode for each corner (section 2.2), by ``make pnr UNIT=<module>``
+Each unit is synthesized under ``syn/unit.sdc`` with port delays derived before the split of
+section 2.3 and laid out at full size on the current RTL with a mode for each corner
+(section 2.2), by ``make pnr UNIT=<module>``
 with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The results are given in the
 following table. Cells are those of the unit synthesis and of the layout (taps
 and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
@@ -353,6 +363,30 @@ target to the last multiplexer in front of the fetch PC. Unit synthesis improved
 +54.7, but the layout gave +50.5 of setup slack and -0.2 of hold slack at WC, so the change was
 not kept and the RTL of the signed-off layout is unchanged.
 
+Split budgets
+-------------
+
+The split budgets of section 2.3 were derived from ``make synth`` of the current RTL, and three
+small units were laid out with them by ``make pnr UNIT=<module>``, two at a time with
+``NUM_CORES`` and ``SYN_THREADS`` of 2. The results are given in the following table, with
+slack as in section 4.1.
+
+==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
+Unit            Synth   Layout  DRC    WC setup    WC      BC setup    BC      Equivalence  Signed
+                cells   cells                      hold                hold                 off
+==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
+``lv_crit``     9,309   10,657  0      +184.6 / 0  +25.7   +334.2 / 0  +16.7   Proved       Yes
+``lv_csr_evt``  688     950     0      +15.9 / 0   +35.2   +55.7 / 0   +9.8    Proved       Yes
+``lv_thr``      2,113   2,320   0      +775.6 / 0  +14.6   +805.9 / 0  +12.9   Proved       Yes
+==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
+
+Each unit spends less of the block's slack than under the earlier budgets, as intended. The
+least setup slack of ``lv_csr_evt`` is on the path through it from ``lv_pd_valid_f2`` to
+``lv_evt_rdr_pd``, which the crossing delay of section 2.3 gives 92. Every layout meets hold
+with the lowered minimum delays of the block ports and of ``rst_n``. On every pair of a unit
+output and a unit input of the same name on one net (6,432 bits), the two maximum delays add up
+to at least 2,450 and the two minimum delays to at most 20.
+
 Assembled timing
 ================
 
@@ -447,10 +481,10 @@ direct    BC      +515.7 / 0               -167.1 / -951,425.5    +910.9    -72.
 ========  ======  =======================  =====================  ========  ========
 
 The assembled block does not meet 2.5 ns at WC. With balanced clocks 8,984 endpoints fail setup,
-every one of them on a path that leaves one unit and ends in another or returns to the first. The
-port budgets let each unit spend the slack of the whole block on such a path, and a path through
-three units was budgeted as two crossings, so the units together spend up to 645 more than the
-cycle. Within each unit every path meets, as section 4.1 gives. The worst path into each unit that
+every one of them on a path that leaves one unit and ends in another or returns to the first.
+These layouts were made with earlier budgets, which let each unit spend the slack of the whole
+block on such a path and budgeted a path through three units as two crossings, so the units
+together spend up to 645 more than the cycle. Within each unit every path meets, as section 4.1 gives. The worst path into each unit that
 fails at WC with balanced clocks is given in the following table, with the delay spent in each
 unit. The unit delay of the start includes its clock-to-output time, and the hold buffers that
 the unit layouts placed on their outputs against the minimum port delays are counted in the
@@ -482,8 +516,9 @@ Into            Start                                          End              
 The paths into ``lv_conv``, ``lv_crit``, ``lv_csr``, ``lv_csr_evt`` and ``lv_thr`` meet setup at
 WC, the least by +376.4 into ``lv_conv``. At BC every setup path meets. These failures are fixed
 in the RTL, by registers at the unit boundaries of the paths above or by moving logic of the
-three-unit paths into one unit, and the port budgets derived again from that block. Neither was
-done, and the known-issues list of the README carries the miss.
+three-unit paths into one unit, and the units are then laid out again with the split budgets
+of section 2.3 derived from that block. Neither was done, and the known-issues list of the
+README carries the miss.
 
 With balanced clocks, hold and removal fail only from the block ports: ``rst_n`` into
 ``lv_csr_evt``, ``lv_crit``, ``lv_thr`` and ``lv_itlb``, and data inputs into ``lv_csr``,
@@ -539,17 +574,11 @@ Not run
 
 The items below were not done on the current RTL.
 
-* The port budgets were derived from the block netlist before the p2 sent state of the FTQ was
-  registered (CR-26). That change only shortens paths inside the FTQ, so the arrivals that the
-  budgets give its neighbours are no earlier than those of the current block.
+* Only ``lv_crit``, ``lv_csr_evt`` and ``lv_thr`` were laid out with the split budgets of
+  section 2.3 (section 4.4). The other units and the assembled timing of sections 4.1 and 5.3
+  are those of the earlier budgets.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
-* The port budgets were not derived again after ``lv_csr`` gained the micro-op cache enable and
-  its seven event inputs. These ports have no row in ``syn/budgets.tsv`` and take the block
-  budget. Their events are held at zero in the block until the micro-op cache is built.
-* The port budgets were not derived again for the RTL of section 4.1. The FTQ output
-  ``lv_pd_keep_q`` into ``lv_pred`` has no row in ``syn/budgets.tsv`` and takes the block budget
-  in both units.
 * The paths between units that fail in the assembled timing (section 5.3) were not fixed in the
   RTL, and the block does not meet 2.5 ns at WC when its unit layouts are joined.
 * The block has no floorplan and no clock tree, so the wires between units and from the block
