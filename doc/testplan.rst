@@ -1282,9 +1282,9 @@ The first epoch after reset is an off epoch, so a point with epochs of 65,536 in
 programs that retire more than two epochs. The epoch64k point therefore runs kern_hammock_long
 (kern_hammock built with ten passes) and prand_1_x4 (seed 1 with four times its outer passes,
 written by ``lv_rvgen.py --pass-scale 4``). Both retire about 150,000 instructions, which covers the
-first on epoch and the pair update at its end. The tage5 point also runs prand_2 as
-``sweep_tage5_prand_2``, because with five tagged components prand_1 opens no region (a known
-issue).
+first on epoch and the pair update at its end. The tage2 and tage5 points also run prand_2 as
+``sweep_tage2_prand_2`` and ``sweep_tage5_prand_2``, because with few tagged components prand_1
+can open no region (with two, a known issue).
 
 ==========  =========================  =========================================
 Points      Setting                    Tests

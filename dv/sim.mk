@@ -198,9 +198,11 @@ sweep_value  = $(word 2,$(subst :, ,$(1)))
 SWEEP_POINTS := $(foreach p,$(SWEEP_PARAM_POINTS) $(SWEEP_ARG_POINTS),$(call sweep_name,$(p)))
 SWEEP_TESTS  := $(foreach p,$(SWEEP_POINTS),$(addprefix sweep_$(p)_,$(SWEEP_PROGS)))
 
-# With five tagged components prand_1 opens no region, so that point also runs
-# prand_2, which does
+# With two or five tagged components prand_1 can open no region, so those points
+# also run prand_2
+SWEEP_PROGS_tage2 := prand_2
 SWEEP_PROGS_tage5 := prand_2
+SWEEP_TESTS  += $(addprefix sweep_tage2_,$(SWEEP_PROGS_tage2))
 SWEEP_TESTS  += $(addprefix sweep_tage5_,$(SWEEP_PROGS_tage5))
 
 # A sweep point that opened no region fails

@@ -200,8 +200,8 @@ the shipped one writes `+ctl_pred_en=1` and its own setting after reset.
 | Points | Setting | Subset |
 |---|---|---|
 | `crit32`, `crit256` | Parameter CRIT_N = 32, 256 | `kern_hammock`, `prand_1` |
-| `tage2` | Parameter TAGE_NUM = 2 | `kern_hammock`, `prand_1` |
-| `tage5` | Parameter TAGE_NUM = 5 | `kern_hammock`, `prand_1`, `prand_2` (`prand_1` opens no region at this point and is a known failure) |
+| `tage2` | Parameter TAGE_NUM = 2 | `kern_hammock`, `prand_1`, `prand_2` (`prand_1` opens no region at this point and is a known failure) |
+| `tage5` | Parameter TAGE_NUM = 5 | `kern_hammock`, `prand_1`, `prand_2` |
 | `body8`, `body20` | `+ctl_body_max` = 8, 20 | `kern_hammock`, `prand_1` |
 | `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
 | `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
@@ -284,7 +284,7 @@ authors.
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Assembled timing | The fourteen unit layouts, each signed off against its own port budgets, miss 2.5 ns at WC by up to 645.0 ps when timed together (`make pnr-block`, 8,984 failing endpoints). Those layouts were made with budgets that let each unit spend the slack of a whole path between units, and a path through three units (`lv_align`, `lv_pred`, `lv_dec`) spends up to 3,068 ps in them. These paths must be cut by registers or moved into one unit in the RTL, and every unit laid out again under the split budgets of `make budgets`. Hold and reset removal fail by up to 56.8 ps from the block ports, for which the budgets now lower the minimum delay of every block-port input and of `rst_n` by the tree spread of 100 ps. Wires between units are not timed, because the block has no floorplan |
-| Sweep point `tage5` with `prand_1` | With five tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions |
+| Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region since the L0 fill moved one cycle after p1 and the FTQ frees entries a cycle late. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
 | Timing margin | `make synth` meets 2.5 ns with +15.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
