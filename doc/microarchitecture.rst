@@ -213,10 +213,12 @@ The report is registered at the end of f2 and reaches the FTQ in the next cycle,
 acts on a predecode redirect one cycle after the check. The aligner squashes the f1 block of the
 check cycle itself, f2 is empty in the next cycle, and the partial flush of that cycle drops the
 younger blocks still in fetch. A redirect that the FTQ takes in the check cycle acts first. The
-aligner drops the report when the flush mask of the check cycle named its block, and when a p2
-change of the block in that cycle ends it before the reported instruction, which then keeps the
-p2 prediction. A report that reaches the FTQ wins over a p2 change of its block received in the
-check cycle, and the aligner does not apply that change.
+aligner drops the report when the flush mask of the check cycle named its block, when the FTQ
+withdrew the checked block in that cycle, and when a p2 change of the block in that cycle ends it
+before the reported instruction, which then keeps the p2 prediction. A straddler reported with a
+withdrawn block is checked again when that block is fetched again. A report that reaches the FTQ
+wins over a p2 change of its block received in the check cycle, and the aligner does not apply
+that change.
 
 The instruction buffer hands decode up to six instructions a cycle in ``lv_ib_*`` slots,
 contiguous from slot 0. A group holds at most one conditional branch or JALR, so that a second

@@ -308,9 +308,14 @@ is registered with it, and the report is dropped in the next cycle when
 
 * a full flush is taken in the check cycle, or the flush mask of that cycle names the reported
   block (a p2 override that fetches the block again), or
+* the FTQ withdrew the checked block in the check cycle (section Withdrawn block), or
 * a p2 change of the reported block arrived in the check cycle, taken, with a new end at or
   before the reported offset. The reported instruction then lies past the p2 end, so the change
   stands and is applied as in section p2 change of a fetched block.
+
+The withdrawal matters for a report on a joined or cut straddler, which names the older block and
+is therefore not dropped by the mask. The straddler is held again for its rest and is checked
+again with the block when it is fetched again.
 
 A report that is not dropped wins over a p2 change of its block that arrived in the check cycle.
 That change is not applied, because the FTQ rewrites the block again.

@@ -282,18 +282,18 @@ two cycles as for a block not yet fetched, and the first micro-ops at a redirect
 delayed. The FTQ sends the change on ``lv_fix_*_p2`` in the p2 cycle, and the aligner applies it
 as the lv_align Aligner Datasheet describes (section p2 change of a fetched block).
 
-The aligner registers its predecode report, so a predecode redirect reaches the FTQ one cycle
-after the check, and always after the p2 cycle of the reported block. When the aligner holds the
-block in f2 in its p2 cycle, p2 therefore acts first. An override that fetches the block again
-drops the report together with the block. A change in place that ends the block at a slot before
-the reported offset stands, because the reported instruction lies past the p2 end, and the
-aligner drops the report. After any other change in place the redirect follows in the next
-cycle and rewrites the entry again as described under Repair, and the aligner does not apply
-the change (lv_align Aligner Datasheet, section Predecode check). The keep path of the FTQ,
-which serves a report that names the block in its p2 cycle, is never used, and ``lv_pd_keep_q``
-stays low. A block that the aligner takes in its p2 cycle is checked against the p2 end, so a
-predecode redirect that it raises lies before that end (lv_align Aligner Datasheet, section p2
-change of a fetched block).
+The aligner registers its predecode report, so a predecode redirect reaches the FTQ one cycle after
+the check, and always after the p2 cycle of the reported block. When the aligner holds the block in
+f2 in its p2 cycle, p2 therefore acts first. An override that fetches the block again drops the
+report together with the block, also a report on a joined straddler that names the older block. A
+change in place that ends the block at a slot before the reported offset stands, because the
+reported instruction lies past the p2 end, and the aligner drops the report. After any other change
+in place the redirect follows in the next cycle and rewrites the entry again as described under
+Repair, and the aligner does not apply the change (lv_align Aligner Datasheet, section Predecode
+check). The keep path of the FTQ, which serves a report that names the block in its p2 cycle, is
+never used, and ``lv_pd_keep_q`` stays low. A block that the aligner takes in its p2 cycle is
+checked against the p2 end, so a predecode redirect that it raises lies before that end (lv_align
+Aligner Datasheet, section p2 change of a fetched block).
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2

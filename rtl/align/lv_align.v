@@ -672,13 +672,19 @@ module lv_align (
   // that dropped the block drops the report too. A p2 change of the block in
   // that cycle that ends it before the reported instruction keeps its
   // prediction, and the report is dropped in favour of the change.
+  // A report on a joined or cut straddler names the block before the checked
+  // one, which the mask does not name. When the FTQ withdrew the checked block
+  // in the check cycle, the straddle state returns to its value from before
+  // the block, so the report is dropped and the block is checked again when
+  // it is fetched again.
   wire [(1<<LV_FTQ_IDX_W)-1:0] lv_report_mask_full = {
     {((1 << LV_FTQ_IDX_W) - LV_FTQ_N) {1'b0}}, lv_report_mask_q
   };
   wire lv_report_keep = lv_fix_q && (lv_fix_idx_q == lv_report_idx_q) && lv_fix_taken_q &&
       (lv_fix_end_q <= {1'b0, lv_report_off_q});
+  wire lv_report_drop = lv_report_mask_full[lv_report_idx_q] || lv_report_keep || lv_drop_q;
 
-  assign lv_pd_valid_f2  = lv_report_q && !lv_report_mask_full[lv_report_idx_q] && !lv_report_keep;
+  assign lv_pd_valid_f2  = lv_report_q && !lv_report_drop;
   assign lv_pd_idx_f2    = lv_report_idx_q;
   assign lv_pd_off_f2    = lv_report_off_q;
   assign lv_pd_rvc_f2    = lv_report_rvc_q;
