@@ -378,7 +378,9 @@ lv_rec_chk     lv_ftq_core,      The record of the block fetched last and the wa
 lv_report_chk  lv_fe_top         In the cycle after a failed predecode check the aligner writes
                                  nothing, and in the cycle after a predecode redirect it writes
                                  only the redirecting block's index. A report never names the
-                                 block in p2 and never meets an applied p2 change
+                                 block in p2 and never meets an applied p2 change. A straddler
+                                 still held after a predecode redirect waits for its rest at the
+                                 redirect target
 lv_rest_chk    lv_ftq_core       The p0 straddle flag equals a p0 end one halfword past the
                                  fall-through end. Rest register 1 holds the block request of
                                  the cycle before when its rest starts to wait, and keeps it
@@ -472,6 +474,8 @@ F17    lv_rest_chk         a_rest1_held     Rest register 1 reloaded while  stra
                                             its rest waits for fetch
 F18    lv_flag_chk         a_read_entry     Descriptor entry register       pred_types      Caught
                                             loaded from the second guard
+F19    lv_report_chk       a_report_rest    Report kept although the FTQ    uc_fencei       Caught
+                                            withdrew the checked block
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

@@ -477,6 +477,12 @@ uc_target     40 rounds over three images whose hot block ends with a 32-bit JAL
               end, and the instruction is rewritten halfword by halfword every round
 ============  =======================================================================  ======
 
+A template with a 32-bit instruction across the first block end, copied over one with a taken
+32-bit branch at the start of the second block, gives uc_fencei predecode reports on the joined
+straddler whose checked block p2 fetches again in the check cycle.
+``dv/scripts/require_withdrawn.py`` fails the run when lv_report_chk counts fewer than 5 such
+reports.
+
 Two more programs are specified and not written, because they need the cache's enable bit and
 a testbench hook for a reset of the cache alone.
 

@@ -380,6 +380,10 @@ $(foreach t,pred_race pred_race_stress pred_race_reset,\
     $(eval TEST_ARGS_$(t) += $(RACE_ARGS)) \
     $(eval TEST_POST_$(t) := $(REQUIRE_COVER) CP48 'K,K1,KJ'))
 
+# uc_fencei must keep reaching predecode reports on a joined straddler whose
+# checked block p2 fetches again in the check cycle
+TEST_POST_uc_fencei := $(PYTHON) $(ROOT)/dv/scripts/require_withdrawn.py 5
+
 # Some hot-code programs under backpressure, with a reset inside their hot
 # loops and from a random initial state of the block. The variants are kept to
 # a few programs to hold the CPU time of the regression.

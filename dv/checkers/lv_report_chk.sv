@@ -15,25 +15,50 @@ module lv_report_chk (
     input logic [ 5:0] lv_idx_f2,
     input logic        lv_fix_now,
     input logic        lv_live_p2,
-    input logic [ 5:0] lv_idx_p2
+    input logic [ 5:0] lv_idx_p2,
+    input logic        lv_report_q,
+    input logic        lv_drop_q,
+    input logic [63:0] lv_pd_target_f2,
+    input logic        lv_pend_valid_f2,
+    input logic [63:0] lv_pend_next_f2
 );
 
   logic lv_check_q;
-  logic lv_report_q;
-  logic [5:0] lv_report_idx_q;
+  logic [5:0] lv_check_idx_q;
+  logic lv_sent_q;
+  logic [5:0] lv_sent_idx_q;
+  logic [63:0] lv_sent_target_q;
+  longint unsigned lv_sent_n;
+  longint unsigned lv_withdrawn_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_check_q  <= 1'b0;
-      lv_report_q <= 1'b0;
+      lv_check_q <= 1'b0;
+      lv_sent_q  <= 1'b0;
     end else begin
-      lv_check_q  <= lv_check_f2;
-      lv_report_q <= lv_pd_valid_f2 && !lv_flush_all;
+      lv_check_q <= lv_check_f2;
+      lv_sent_q  <= lv_pd_valid_f2 && !lv_flush_all;
     end
   end
 
   always_ff @(posedge clk) begin
-    lv_report_idx_q <= lv_pd_idx_f2;
+    lv_check_idx_q   <= lv_idx_f2;
+    lv_sent_idx_q    <= lv_pd_idx_f2;
+    lv_sent_target_q <= lv_pd_target_f2;
+  end
+
+  // Reports taken by the FTQ, and reports on the block before the checked
+  // one, a joined or cut straddler, dropped because the FTQ withdrew the
+  // checked block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_sent_n      <= 0;
+      lv_withdrawn_n <= 0;
+    end else begin
+      if (lv_pd_valid_f2 && !lv_flush_all) lv_sent_n <= lv_sent_n + 1;
+      if (lv_report_q && lv_drop_q && !lv_flush_all && (lv_pd_idx_f2 != lv_check_idx_q))
+        lv_withdrawn_n <= lv_withdrawn_n + 1;
+    end
   end
 
   // Nothing younger reaches the buffer before the FTQ flushes
@@ -43,7 +68,7 @@ module lv_report_chk (
 
   a_report_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lv_report_q && (lv_wr_valid_f2 != 16'd0) |-> lv_idx_f2 == lv_report_idx_q)
+      lv_sent_q && (lv_wr_valid_f2 != 16'd0) |-> lv_idx_f2 == lv_sent_idx_q)
   else $error("aligner writes FTQ index %0d after another redirect", $sampled(lv_idx_f2));
 
   // The report is one cycle late, so its block has left p2
@@ -57,20 +82,48 @@ module lv_report_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lv_pd_valid_f2 |-> !lv_fix_now)
   else $error("aligner applies a p2 change beside a predecode report");
 
+  // Fetch restarts at the report's target, so a straddler that the aligner
+  // still holds after the redirect must wait for its rest there
+  a_report_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lv_sent_q && lv_pend_valid_f2 |-> lv_pend_next_f2 == lv_sent_target_q)
+  else
+    $error(
+        "held straddler waits at %h after a redirect to %h",
+        $sampled(
+            lv_pend_next_f2
+        ),
+        $sampled(
+            lv_sent_target_q
+        )
+    );
+
+  final
+    $display(
+        "lv_report_chk: %0d predecode reports taken, %0d straddler reports withdrawn",
+        lv_sent_n,
+        lv_withdrawn_n
+    );
+
 endmodule
 
 bind lv_fe_top lv_report_chk u_lv_report_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .lv_flush_all  (lv_flush_all),
-    .lv_check_f2   (u_align.lv_report_valid_f2),
-    .lv_pd_valid_f2(lv_pd_valid_f2),
-    .lv_pd_idx_f2  (lv_pd_idx_f2),
-    .lv_wr_valid_f2(u_align.lv_wr_valid_f2),
-    .lv_idx_f2     (u_align.lv_idx_f2),
-    .lv_fix_now    (u_align.lv_fix_now),
-    .lv_live_p2    (u_ftq.u_core.u_front.u_pred.lv_live_p2),
-    .lv_idx_p2     (u_ftq.u_core.u_front.u_pred.lv_idx_p2)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lv_flush_all    (lv_flush_all),
+    .lv_check_f2     (u_align.lv_report_valid_f2),
+    .lv_pd_valid_f2  (lv_pd_valid_f2),
+    .lv_pd_idx_f2    (lv_pd_idx_f2),
+    .lv_wr_valid_f2  (u_align.lv_wr_valid_f2),
+    .lv_idx_f2       (u_align.lv_idx_f2),
+    .lv_fix_now      (u_align.lv_fix_now),
+    .lv_live_p2      (u_ftq.u_core.u_front.u_pred.lv_live_p2),
+    .lv_idx_p2       (u_ftq.u_core.u_front.u_pred.lv_idx_p2),
+    .lv_report_q     (u_align.lv_report_q),
+    .lv_drop_q       (u_align.lv_drop_q),
+    .lv_pd_target_f2 (lv_pd_target_f2),
+    .lv_pend_valid_f2(u_align.lv_pend_valid_f2),
+    .lv_pend_next_f2 (u_align.lv_pend_next_f2)
 );
 
 // A report never names an index that a flush dropped in the check cycle
