@@ -207,7 +207,7 @@ CR-19  ``lv_pred_rgn_ftq`` read its 48-entry region      Rule          An index 
        check of the unit found no relation between                                                                  ``pred_*`` with their ``_stress`` and
        the registers and gave no answer                                                                             ``_reset`` runs
 CR-20  The p2 guard choice of ``lv_pred`` came before    Timing        The entry vector of each slot reads the      ``make pnr UNIT=lv_pred``: no register path
-       the reads of the chosen entry's target and                      target, reconvergence PC, type, guard PC,    from ``lv_blk_slot_p2`` misses in the
+       the reads of the chosen entry's target and                      target, reconvergence PC, type, guard PC,    from the p2 slot copy misses in the
        reconvergence PC, their compares and the region                 other-path start and region step of its      synthesis estimate. ``unit_pred_*``,
        step. The unit's synthesis estimate missed by                   entry side by side, and the guard choice     ``unit_predrgn_*``, ``pred_*`` with their
        532 ps on ``lv_pred_jcand_p2`` and, with that                   picks one set. Slot 1's target is compared   ``_stress`` and ``_reset`` runs, ``prand_1``
