@@ -145,6 +145,15 @@ it). While ``lv_dis_valid`` is high and the group has not transferred, the group
 unless such a flush occurs. ``lv_dis_ready`` can depend on nothing from the block in the same
 cycle.
 
+The handshake ports are listed below.
+
+==============  =========  =====  ==========================================================
+Port            Direction  Width  Description
+==============  =========  =====  ==========================================================
+lv_dis_valid    out        1      A dispatch group is offered
+lv_dis_ready    in         1      The back end accepts the group
+==============  =========  =====  ==========================================================
+
 The slots that hold a micro-op are given by ``lv_dis_slot_valid`` and are contiguous from slot 0.
 The table lists every field of a slot.
 

@@ -34,6 +34,8 @@ The ports are those of ``lv_align`` in ``lv_fe_top``. Widths are those of the sh
 ======================  =========  =====  ===========================================================
 Port                    Direction  Width  Description
 ======================  =========  =====  ===========================================================
+clk                     in         1      Clock
+rst_n                   in         1      Asynchronous reset, active low
 lv_flush_all            in         1      Empties f2, the straddle state and the buffer at the edge
 lv_flush_mask           in         48     Partial flush by FTQ index, drops the f1 block it names
 lv_ic_valid_f1          in         1      The cache offers a block

@@ -35,6 +35,8 @@ two-slot vector is in the low half.
 ======================  ====  =====  =====  ============================================================
 Port                    Dir   Width  Stage  Description
 ======================  ====  =====  =====  ============================================================
+clk                     in    1      any    Clock
+rst_n                   in    1      any    Asynchronous reset, active low
 lv_bp_valid_p0          in    1      p0     A block is predicted this cycle
 lv_bp_pc_p0             in    64     p0     Block start PC
 lv_bp_path_p0           in    16     p0     Path history of the block

@@ -35,6 +35,8 @@ The ports are listed below. Widths not given are in ``lv_pred.vh`` and ``lv_ctl.
 ======================  ====  ======  ====================================================
 Port                    Dir   Width   Description
 ======================  ====  ======  ====================================================
+clk                     in    1       Clock
+rst_n                   in    1       Asynchronous reset, active low
 lv_res_valid            in    2       Resolution port, slot valid
 lv_res_mispredict       in    2       Resolution port, misprediction
 lv_res_diverged         in    2       Resolution port, diverged guard

@@ -127,11 +127,13 @@ Ports
 =====
 
 The ports of ``lv_csr`` are the control-register port of ``doc/interface.rst``, the event inputs
-above and the control fields below.
+above, and the clock, reset and control fields below.
 
 =================  ====  =====  ===========================================================
 Port               Dir   Width  Description
 =================  ====  =====  ===========================================================
+clk                in    1      Clock
+rst_n              in    1      Asynchronous reset, active low
 lv_ctl_pred_en     out   1      CTL_PRED_EN
 lv_ctl_body_max    out   6      CTL_BODY_MAX
 lv_ctl_learn_win   out   6      CTL_LEARN_WIN

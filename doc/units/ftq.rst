@@ -199,6 +199,32 @@ lv_ret_role             in         6x2    Predication role, a guard is ignored b
 lv_bred_valid           in         1      Back-end redirect
 lv_bred_kind            in         3      Kind (not used, every kind restarts fetch alike)
 lv_bred_target          in         64     Restart PC
+lv_pred_force_p2        in         2      Slot direction overridden by predication
+lv_pred_guard_dir_p2    in         2      Overriding direction
+lv_pred_guard_tgt_p2    in         64     Target of a guard forced taken
+lv_pred_jcand_p2        in         2      Slot is the jumper if it ends the block
+lv_pred_jtarget_p2      in         64     Substituted target of the jumper
+lv_pred_gmoved_p2       in         1      ``lv_pred_guard_tgt_p2`` differs from the p1 target
+lv_pred_jmoved_p2       in         1      ``lv_pred_jtarget_p2`` differs from the p1 target
+lv_pred_meta_p2         in         16     Predication match of each slot, stored with the block's meta-data
+lv_blk_live_p1          out        1      A live block is in p1
+lv_blk_idx_p1           out        6      Its FTQ index
+lv_blk_live_p2          out        1      A live block is in p2
+lv_blk_upd_p2           out        1      Its p2 update is not cancelled by a higher redirect
+lv_blk_final_p2         out        1      Its information has not gone to the aligner
+lv_blk_idx_p2           out        6      Its FTQ index, also the aligner's ``lv_fix_idx_p2``
+lv_blk_slot_p1          out        2x9    Slot descriptors of the p1 block as p1 predicts them
+lv_blk_tgts_p1          out        2x64   BTB target of each slot, registered for p2
+lv_blk_target_p1        out        64     Target of the block's p1 prediction
+lv_blk_taken_p2         out        1      Final p2 prediction ends taken
+lv_blk_tslot_p2         out        1      Slot that ends it
+lv_blk_end_p2           out        5      Predicted end, halfwords from the block start
+lv_pred_trn_valid       out        1      Trained block with a true-path conditional slot, one pulse
+lv_pred_trn_pc          out        64     Block start PC
+lv_pred_trn_slot        out        2x9    Slot descriptors stored with the block
+lv_pred_trn_cond        out        2      Slot retired as a true-path conditional branch
+lv_pred_trn_taken       out        2      Its resolved direction
+lv_pred_trn_meta        out        16     ``lv_pred_meta_p2`` stored with the block
 ======================  =========  =====  ===================================================================
 
 

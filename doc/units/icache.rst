@@ -54,6 +54,8 @@ The ports are those connected in ``lv_fe_top``. Widths are given by ``lv_params.
 ======================  ===  =====  ========================================================
 Port                    Dir  Width  Description
 ======================  ===  =====  ========================================================
+clk                     in   1      Clock
+rst_n                   in   1      Asynchronous reset, active low
 lv_fetch_valid_f0       in   1      Fetch request from the FTQ
 lv_fetch_ready_f0       out  1      Fetch accepted in this cycle
 lv_fetch_pc_f0          in   64     Block start PC, halfword aligned

@@ -36,6 +36,8 @@ The ports are listed below.
 ======================  ====  =====  =====================================================
 Port                    Dir   Width  Description
 ======================  ====  =====  =====================================================
+clk                     in    1      Clock
+rst_n                   in    1      Asynchronous reset, active low
 lv_tlb_req_valid_f0     in    1      Lookup request in f0
 lv_tlb_req_vaddr_f0     in    64     Virtual address
 lv_tlb_req_pf_f0        in    1      The lookup is a prefetch probe

@@ -112,7 +112,7 @@ lv_pred_guard_dir_p2      out        2      Overriding direction
 lv_pred_guard_tgt_p2      out        64     Target of a guard forced taken
 lv_pred_jcand_p2          out        2      Slot is the jumper if it ends the block
 lv_pred_jtarget_p2        out        64     Substituted target of the jumper
-lv_pred_gmoved_p2    out        1      ``lv_pred_guard_tgt_p2`` differs from the p1 target
+lv_pred_gmoved_p2         out        1      ``lv_pred_guard_tgt_p2`` differs from the p1 target
 lv_pred_jmoved_p2         out        1      ``lv_pred_jtarget_p2`` differs from the p1 target
 lv_pred_noshift_p2        out        2      Slot is a predicated guard and shifts no history
 lv_pred_meta_p2           out        16     Match of each slot, stored for training

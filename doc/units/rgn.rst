@@ -59,6 +59,7 @@ lv_pred_rd_target_ib   in         64     Its guard target
 lv_pred_rd_reconv_ib   in         64     Its reconvergence PC
 lv_dis_valid           in         1      Dispatch group valid (top-level output)
 lv_dis_ready           in         1      Dispatch ready (top-level input)
+lv_dis_slot_valid      in         6      Dispatch slot holds a micro-op (top-level output)
 lv_dis_role            in         6x2    Role of each dispatched micro-op
 lv_dis_gtag            in         6x4    Guard tag of each dispatched micro-op
 lv_ret_valid           in         6      Retiring micro-op in each slot

@@ -26,6 +26,8 @@ The ports are listed below.
 ======================  ====  =====  ========================================================
 Port                    Dir   Width  Description
 ======================  ====  =====  ========================================================
+clk                     in    1      Clock
+rst_n                   in    1      Asynchronous reset, active low
 lv_ret_valid            in    6      Retirement port, slot valid
 lv_ret_false_path       in    6      Retirement port, false-path micro-op
 lv_pred_new_valid       in    1      An entry was written by the learner
