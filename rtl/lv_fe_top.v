@@ -401,7 +401,6 @@ module lv_fe_top #(
 
   // Predecode redirect
   wire                               lv_pd_valid_f2;
-  wire                               lv_pd_keep_q;
   wire [           LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
   wire [             LV_FB_HW_W-1:0] lv_pd_off_f2;
   wire                               lv_pd_rvc_f2;
@@ -681,7 +680,6 @@ module lv_fe_top #(
       .lv_pd_rvc_f2          (lv_pd_rvc_f2),
       .lv_pd_cfi_f2          (lv_pd_cfi_f2),
       .lv_pd_target_f2       (lv_pd_target_f2),
-      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_r2_valid           (lv_r2_valid),
       .lv_r2_ftq_idx         (lv_r2_ftq_idx),
       .lv_r2_blk_end         (lv_r2_blk_end),
@@ -1027,7 +1025,7 @@ module lv_fe_top #(
       .lv_pred_meta_p2     (lv_pred_meta_p2),
       .lv_flush_all        (lv_flush_all),
       .lv_pd_valid_f2      (lv_pd_valid_f2),
-      .lv_pd_keep_q       (lv_pd_keep_q),
+      .lv_pd_keep_q       (1'b0),
       .lv_pd_idx_f2        (lv_pd_idx_f2),
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),

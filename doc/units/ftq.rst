@@ -162,7 +162,6 @@ lv_pd_off_f2            in         4      Its halfword offset
 lv_pd_rvc_f2            in         1      Its length is one halfword
 lv_pd_cfi_f2            in         3      Its control-flow type, NONE when fetch continues
 lv_pd_target_f2         in         64     Next fetch PC
-lv_pd_keep_q            out        1      Held low, the aligner keeps the p2 end (section Overrides)
 lv_r2_valid             in         6      Micro-op renamed in r2 (reported before its transfer), dropped with lv_flush_all
 lv_r2_ftq_idx           in         6x6    FTQ index of its block
 lv_r2_blk_end           in         6      Last micro-op of its block, releases the entry
@@ -290,10 +289,14 @@ change in place that ends the block at a slot before the reported offset stands,
 reported instruction lies past the p2 end, and the aligner drops the report. After any other change
 in place the redirect follows in the next cycle and rewrites the entry again as described under
 Repair, and the aligner does not apply the change (lv_align Aligner Datasheet, section Predecode
-check). The keep path of the FTQ, which serves a report that names the block in its p2 cycle, is
-never used, and ``lv_pd_keep_q`` stays low. A block that the aligner takes in its p2 cycle is
-checked against the p2 end, so a predecode redirect that it raises lies before that end (lv_align
-Aligner Datasheet, section p2 change of a fetched block).
+check). A block that the aligner takes in its p2 cycle is checked against the p2 end, so a
+predecode redirect that it raises lies before that end (lv_align Aligner Datasheet, section p2
+change of a fetched block).
+
+A predecode report must never name the block that is in its p2 cycle (``lv_pd_valid_f2`` with
+``lv_pd_idx_f2`` equal to the live p2 index). This is an input rule of the FTQ, which has no logic
+for such a report. The aligner's report register guarantees it, and the bound checker
+``lv_report_chk`` asserts it in every top-level run.
 
 The aligner can cut a fetched block at an earlier end, or change the direction and target of
 its last instruction, but it does not hold the bytes past the p1 end. A fetched block that p2
@@ -466,8 +469,9 @@ History and return stack are repaired one cycle after the redirect (cycle 1), fr
 cycle 0. The block of cycle 1 is then in p0 and reaches p2 in cycle 3, so it sees the repaired
 state. A back-end redirect in cycle 1 does not hold the repair back, so that the repair valid
 comes straight from a register, and the committed restore in cycle 2 overwrites everything the
-repair changed. A table written in cycle 0 at the address being read (a p2 checkpoint, or a
-snapshot) is caught and its write data used.
+repair changed. A snapshot written in cycle 0 at the address being read is caught and its write
+data used. The entry checkpoint needs no such bypass, because p2 writes it only for a block that
+no predecode report names in that cycle.
 
 For a predecode redirect the state is the entry's own checkpoint. The shift replays a zero for each
 valid conditional slot before ``lv_pd_off_f2`` that is not a guard and appends a one when

@@ -221,7 +221,7 @@ Steals           Random, never in the two cycles after a full flush
 Cache            Random ``lv_fetch_ready_f0`` and ``lv_pf_ready``
 Aligner          Takes the oldest fetched block at the earliest in the cycle after its fetch,
                  and sends predecode redirects (random offset, length, type and target) for
-                 a block it took in the previous cycle
+                 a block it took in the previous cycle, never for a block in its p2 cycle
 Rename           Three cycles after f2, up to six micro-ops a group with at most one checkpoint,
                  16 checkpoints, training-queue tail with room taken from ``lv_tq_head``
 Back end         Resolves checkpointed micro-ops two or more cycles after dispatch in random
@@ -310,15 +310,13 @@ block after a full flush changed by p2 and a second fetch of the rest of a block
 straddling slot. The model expects that second fetch right after the block, by the rules of the
 FTQ datasheet, and its aligner takes no rest. Modes other than ``full`` need a resolution repair
 that replays an older slot. ``full`` and ``redir`` need a second block changed by p2 after a
-redirect to the last halfword of a page. The count of predecode redirects that keep the p2 end of
-their own block is reported and not required.
+redirect to the last halfword of a page.
 ``full`` needs cycles with 48 live entries.
 ``redir`` needs two flushing resolutions in one cycle, a flushing resolution in slot 1, a
 back-end redirect with a resolution and a predecode redirect under a resolution.
 ``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution
-repair of a guard, resolution and predecode repairs past a guard slot, a predecode redirect in
-the p2 cycle of a block with a flagged guard (whose repair then shifts the guard slot), and a
-retiring guard removed from the committed history.
+repair of a guard, resolution and predecode repairs past a guard slot and a retiring guard
+removed from the committed history.
 
 Decode and rename testbench
 ===========================

@@ -107,7 +107,6 @@ module lv_ftq (
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
     lv_pd_target_f2,
-    lv_pd_keep_q,
     lv_r2_valid,
     lv_r2_ftq_idx,
     lv_r2_blk_end,
@@ -304,7 +303,6 @@ module lv_ftq (
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
-  output wire lv_pd_keep_q;
 
   // Rename
   input wire [LV_DISP_N-1:0] lv_r2_valid;
@@ -477,7 +475,6 @@ module lv_ftq (
       .lv_pd_rvc_f2          (lv_pd_rvc_f2),
       .lv_pd_cfi_f2          (lv_pd_cfi_f2),
       .lv_pd_target_f2       (lv_pd_target_f2),
-      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_r2_valid           (lv_r2_valid),
       .lv_r2_ftq_idx         (lv_r2_ftq_idx),
       .lv_r2_blk_end         (lv_r2_blk_end),

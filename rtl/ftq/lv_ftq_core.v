@@ -81,7 +81,6 @@ module lv_ftq_core (
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
     lv_pd_target_f2,
-    lv_pd_keep_q,
     lv_r2_valid,
     lv_r2_ftq_idx,
     lv_r2_blk_end,
@@ -240,7 +239,6 @@ module lv_ftq_core (
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
-  output wire lv_pd_keep_q;
 
   // Rename
   input wire [LV_DISP_N-1:0] lv_r2_valid;
@@ -313,7 +311,6 @@ module lv_ftq_core (
   wire lv_live_p1;
   wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   wire lv_pd_win;
-  wire lv_pd_keep;
   wire lv_res_win;
   wire lv_res_win_taken;
   wire [LV_VA_W-1:0] lv_res_win_target;
@@ -389,10 +386,7 @@ module lv_ftq_core (
       .lv_drop_f2           (lv_drop_f2),
       .lv_pd_valid_f2       (lv_pd_valid_f2),
       .lv_pd_idx_f2         (lv_pd_idx_f2),
-      .lv_pd_off_f2         (lv_pd_off_f2),
       .lv_pd_target_f2      (lv_pd_target_f2),
-      .lv_pd_keep           (lv_pd_keep),
-      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_res_valid         (lv_res_valid),
       .lv_res_ckpt          (lv_res_ckpt),
       .lv_res_taken         (lv_res_taken),
@@ -528,7 +522,6 @@ module lv_ftq_core (
       .lv_idx_p1             (lv_idx_p1),
       .lv_idx_p2             (lv_idx_p2),
       .lv_pd_win             (lv_pd_win),
-      .lv_pd_keep            (lv_pd_keep),
       .lv_res_win            (lv_res_win),
       .lv_res_win_taken      (lv_res_win_taken),
       .lv_res_win_target     (lv_res_win_target),

@@ -146,7 +146,7 @@ module lv_ftq_entry (
 
   // Read data
   output reg [SLOTS_W-1:0] lv_rd_pd_slot;
-  output wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
+  output reg [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
   output reg [LV_VA_W-1:0] lv_rd_fetch_start;
   output reg [LV_FB_END_W-1:0] lv_rd_fetch_end;
   output reg [LV_VA_W-1:1] lv_rd_pf_start;
@@ -342,7 +342,6 @@ module lv_ftq_entry (
   // Read ports
   // ===========================================================================
 
-  reg [LV_FB_SLOTS-1:0] lv_rd_pd_flags;
   reg [LV_FB_END_W-1:0] lv_rd_al_end;
   reg lv_rd_al_taken;
   reg lv_rd_al_tslot;
@@ -353,7 +352,7 @@ module lv_ftq_entry (
   // instead of an undefined value.
   always @(*) begin
     lv_rd_pd_slot     = {SLOTS_W{1'b0}};
-    lv_rd_pd_flags    = {LV_FB_SLOTS{1'b0}};
+    lv_rd_pd_noshift  = {LV_FB_SLOTS{1'b0}};
     lv_rd_al_end      = {LV_FB_END_W{1'b0}};
     lv_rd_al_taken    = 1'b0;
     lv_rd_al_tslot    = 1'b0;
@@ -372,8 +371,8 @@ module lv_ftq_entry (
     lv_rd_info_p2     = 1'b0;
     for (entry = 0; entry < LV_FTQ_N; entry = entry + 1) begin
       if (lv_pd_idx_f2 == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_pd_slot  = lv_slot_q[entry];
-        lv_rd_pd_flags = lv_noshift_q[entry];
+        lv_rd_pd_slot    = lv_slot_q[entry];
+        lv_rd_pd_noshift = lv_noshift_q[entry];
       end
       if (lv_al_idx_f1 == entry[LV_FTQ_IDX_W-1:0]) begin
         lv_rd_al_end    = lv_end_q[entry];
@@ -405,12 +404,6 @@ module lv_ftq_entry (
       end
     end
   end
-
-  // A predecode redirect in the p2 cycle of its own block wins over p2, so
-  // predication applies no guard there and the block keeps the flags cleared
-  // in p0. The p2 flags of that cycle must not be taken.
-  assign lv_rd_pd_noshift = (lv_live_p2 && (lv_idx_p2 == lv_pd_idx_f2)) ? {LV_FB_SLOTS{1'b0}} :
-      lv_rd_pd_flags;
 
   // ===========================================================================
   // Block information, with the p1 rewrite forwarded

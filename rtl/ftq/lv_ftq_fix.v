@@ -222,9 +222,9 @@ module lv_ftq_fix (
   // Repair, read in the redirect cycle and applied in the next
   // ===========================================================================
 
-  // A table written in the redirect cycle returns old data, so that write is
-  // caught here and used instead.
-  wire lv_fwd_pd = lv_pd_win && lv_wr_valid_p2 && (lv_wr_idx_p2 == lv_pd_idx_f2);
+  // A snapshot written in the redirect cycle returns old data, so that write
+  // is caught here and used instead. The entry checkpoint needs no such
+  // bypass, because a predecode report never names the block in its p2 cycle.
   wire lv_fwd_res = lv_res_win && lv_sn_wen_q && (lv_sn_waddr_q == lv_res_win_ckpt);
 
   reg lv_fix_q;
@@ -253,10 +253,10 @@ module lv_ftq_fix (
 
   always @(posedge clk) begin
     lv_fix_pd_q <= !lv_res_win;
-    lv_sel_fwd_q <= lv_fwd_pd || lv_fwd_res;
+    lv_sel_fwd_q <= lv_fwd_res;
     lv_sel_sn_q <= lv_res_win && !lv_fwd_res;
-    lv_sel_ck_q <= !lv_res_win && !lv_fwd_pd;
-    lv_fix_word_q <= lv_res_win ? lv_sn_wdata : {{(SN_W - CK_W) {1'b0}}, lv_ck_wdata};
+    lv_sel_ck_q <= !lv_res_win;
+    lv_fix_word_q <= lv_sn_wdata;
     lv_fix_cond_q <= lv_pd_fix_cond;
     lv_fix_own_q <= lv_pd_fix_own;
     lv_fix_path_valid_q <= lv_res_win ? lv_res_win_taken : lv_pd_fix_path_valid;

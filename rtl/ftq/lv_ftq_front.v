@@ -50,10 +50,7 @@ module lv_ftq_front (
     lv_fix_target_p2,
     lv_pd_valid_f2,
     lv_pd_idx_f2,
-    lv_pd_off_f2,
     lv_pd_target_f2,
-    lv_pd_keep,
-    lv_pd_keep_q,
     lv_res_valid,
     lv_res_ckpt,
     lv_res_taken,
@@ -190,10 +187,7 @@ module lv_ftq_front (
   output wire [LV_VA_W-1:0] lv_fix_target_p2;
   input wire lv_pd_valid_f2;
   input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
-  input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
   input wire [LV_VA_W-1:0] lv_pd_target_f2;
-  output wire lv_pd_keep;
-  output wire lv_pd_keep_q;
 
   // Back end
   input wire [LV_RES_N-1:0] lv_res_valid;
@@ -354,11 +348,6 @@ module lv_ftq_front (
       .lv_alloc_idx_p0      (lv_alloc_idx_p0),
       .lv_flush_all         (lv_flush_all),
       .lv_sent_p2           (lv_sent_p2),
-      .lv_pd_valid_f2       (lv_pd_valid_f2),
-      .lv_pd_idx_f2         (lv_pd_idx_f2),
-      .lv_pd_off_f2         (lv_pd_off_f2),
-      .lv_pd_keep           (lv_pd_keep),
-      .lv_pd_keep_q         (lv_pd_keep_q),
       .lv_bp_valid_p0       (lv_bp_valid_p0),
       .lv_bp_pc_p0          (lv_bp_pc_p0),
       .lv_bp_path_p0        (lv_bp_path_p0),

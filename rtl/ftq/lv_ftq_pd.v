@@ -8,13 +8,6 @@ module lv_ftq_pd (
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_cfi_f2,
-    lv_pd_target_f2,
-    lv_pd_keep,
-    lv_p2_end,
-    lv_p2_tslot,
-    lv_p2_target,
-    lv_p2_shift,
-    lv_pd_target,
     lv_pd_end,
     lv_pd_taken,
     lv_pd_tslot,
@@ -41,16 +34,6 @@ module lv_ftq_pd (
   input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire [LV_CFI_W-1:0] lv_pd_cfi_f2;
-  input wire [LV_VA_W-1:0] lv_pd_target_f2;
-
-  // p2 end that the redirect keeps in the p2 cycle of its own block
-  input wire lv_pd_keep;
-  input wire [LV_FB_END_W-1:0] lv_p2_end;
-  input wire lv_p2_tslot;
-  input wire [LV_VA_W-1:0] lv_p2_target;
-  input wire [LV_FB_SLOTS-1:0] lv_p2_shift;
-
-  output wire [LV_VA_W-1:0] lv_pd_target;
 
   output wire [LV_FB_END_W-1:0] lv_pd_end;
   output wire lv_pd_taken;
@@ -112,25 +95,12 @@ module lv_ftq_pd (
   wire lv_cond0 = lv_before0 && (lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR) && !lv_pd_noshift_old[0];
   wire lv_cond1 = lv_before1 && (lv_old1[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR) && !lv_pd_noshift_old[1];
 
-  // ===========================================================================
-  // Slot kept taken by p2
-  // ===========================================================================
-
-  // The slots stay as they are and the block ends at the p2 slot, which
-  // repairs like a redirect of its own type
-  wire [LV_CFI_W-1:0] lv_kept_cfi = lv_p2_tslot ? lv_old1[LV_SI_CFI_HI:LV_SI_CFI_LO] :
-      lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO];
-  wire lv_kept_cond0 = lv_p2_tslot && lv_old0[LV_SI_VALID] &&
-      (lv_old0[LV_SI_CFI_HI:LV_SI_CFI_LO] == LV_CFI_BR) && !lv_pd_noshift_old[0];
-  wire [LV_CFI_W-1:0] lv_fix_cfi = lv_pd_keep ? lv_kept_cfi : lv_pd_cfi_f2;
-
-  assign lv_pd_slot = lv_pd_keep ? lv_pd_slot_old : lv_new_slot_all;
-  assign lv_pd_target = lv_pd_keep ? lv_p2_target : lv_pd_target_f2;
-  assign lv_pd_end = lv_pd_keep ? lv_p2_end : ({1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2));
-  assign lv_pd_taken = lv_pd_keep || (lv_ending && lv_in_slot);
-  assign lv_pd_tslot = lv_pd_keep ? lv_p2_tslot : lv_tslot_sel;
-  assign lv_pd_noshift = lv_pd_keep ? lv_pd_noshift_old : (lv_pd_noshift_old & {lv_before1, lv_before0});
-  assign lv_pd_shift = lv_pd_keep ? lv_p2_shift : {
+  assign lv_pd_slot = lv_new_slot_all;
+  assign lv_pd_end = {1'b0, lv_pd_off_f2} + (lv_pd_rvc_f2 ? 5'd1 : 5'd2);
+  assign lv_pd_taken = lv_ending && lv_in_slot;
+  assign lv_pd_tslot = lv_tslot_sel;
+  assign lv_pd_noshift = lv_pd_noshift_old & {lv_before1, lv_before0};
+  assign lv_pd_shift = {
     lv_cond1 || (lv_own_bit && lv_in_slot && lv_tslot_sel),
     lv_cond0 || (lv_own_bit && lv_in_slot && !lv_tslot_sel)
   };
@@ -142,11 +112,11 @@ module lv_ftq_pd (
   // Older slots replay as zeros and a taken branch appends its one last. The
   // count, the bits and the return address are formed after the repair
   // register.
-  assign lv_pd_fix_cond = lv_pd_keep ? {1'b0, lv_kept_cond0} : {lv_cond1, lv_cond0};
-  assign lv_pd_fix_own = (lv_fix_cfi == LV_CFI_BR);
-  assign lv_pd_fix_path_valid = lv_pd_keep || lv_ending;
-  assign lv_pd_ras_push = (lv_fix_cfi == LV_CFI_CALL) || (lv_fix_cfi == LV_CFI_ICALL) ||
-      (lv_fix_cfi == LV_CFI_SWAP);
-  assign lv_pd_ras_pop = (lv_fix_cfi == LV_CFI_RET) || (lv_fix_cfi == LV_CFI_SWAP);
+  assign lv_pd_fix_cond = {lv_cond1, lv_cond0};
+  assign lv_pd_fix_own = lv_own_bit;
+  assign lv_pd_fix_path_valid = lv_ending;
+  assign lv_pd_ras_push = (lv_pd_cfi_f2 == LV_CFI_CALL) || (lv_pd_cfi_f2 == LV_CFI_ICALL) ||
+      (lv_pd_cfi_f2 == LV_CFI_SWAP);
+  assign lv_pd_ras_pop = (lv_pd_cfi_f2 == LV_CFI_RET) || (lv_pd_cfi_f2 == LV_CFI_SWAP);
 
 endmodule

@@ -14,11 +14,6 @@ module lv_ftq_pred (
     lv_alloc_idx_p0,
     lv_flush_all,
     lv_sent_p2,
-    lv_pd_valid_f2,
-    lv_pd_idx_f2,
-    lv_pd_off_f2,
-    lv_pd_keep,
-    lv_pd_keep_q,
     lv_bp_valid_p0,
     lv_bp_pc_p0,
     lv_bp_path_p0,
@@ -112,13 +107,6 @@ module lv_ftq_pred (
   input wire [LV_FTQ_IDX_W-1:0] lv_alloc_idx_p0;
   input wire lv_flush_all;
   input wire lv_sent_p2;
-
-  // Predecode redirect, and the p2 direction it keeps
-  input wire lv_pd_valid_f2;
-  input wire [LV_FTQ_IDX_W-1:0] lv_pd_idx_f2;
-  input wire [LV_FB_HW_W-1:0] lv_pd_off_f2;
-  output wire lv_pd_keep;
-  output reg lv_pd_keep_q;
 
   // Tables
   output wire lv_bp_valid_p0;
@@ -500,18 +488,6 @@ module lv_ftq_pred (
   wire lv_split_p2 = lv_inplace_p2 && lv_q_taken_p2 &&
       (!lv_f_taken_p2 || (lv_f_tslot_p2 && !lv_q_tslot_p2));
 
-  // A predecode redirect in the p2 cycle of its own block leaves the slots
-  // before its offset in place. When p2 ends the block at one of them, the
-  // redirect keeps that end, and its target and repair follow p2. The offset
-  // arrives late, so the decision only steers values into registers and the
-  // aligner and never enters the arbitration.
-  wire lv_pd_here_p2 = lv_live_p2 && lv_pd_valid_f2 && (lv_pd_idx_f2 == lv_idx_p2);
-  wire lv_early0_p2 = lv_first_p2[LV_SI_VALID] && (lv_first_p2[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
-  wire lv_early1_p2 = lv_second_p2[LV_SI_VALID] && (lv_second_p2[LV_SI_OFF_HI:LV_SI_OFF_LO] < lv_pd_off_f2);
-
-  assign lv_pd_keep = lv_pd_here_p2 && lv_diff_p2 && lv_inplace_p2 && !lv_split_p2 &&
-      !(|lv_pred_noshift_p2) && ((lv_f_end0_p2 && lv_early0_p2) || (lv_f_end1_p2 && lv_early1_p2));
-
   assign lv_p2_taken  = lv_keep_p2 ? lv_q_taken_p2 : (lv_f_taken_p2 && !lv_split_p2);
   assign lv_p2_tslot  = (lv_split_p2 || lv_keep_p2) ? lv_q_tslot_p2 : lv_f_tslot_p2;
   assign lv_p2_target = lv_keep_p2 ? lv_q_target_p2 : lv_split_p2 ? lv_q_ft_pc_p2 : lv_f_target_p2;
@@ -566,7 +542,7 @@ module lv_ftq_pred (
 
   wire [LV_VA_W-1:0] lv_next_p2 = (lv_p2_taken || lv_split_p2) ? lv_p2_target : lv_ft_pc_p2;
 
-  assign lv_fix_valid_p2  = (lv_over_p2 && lv_inplace_p2) || (lv_pd_keep && !lv_flush_all);
+  assign lv_fix_valid_p2  = lv_over_p2 && lv_inplace_p2;
   assign lv_fix_end_p2    = lv_p2_end;
   assign lv_fix_taken_p2  = lv_p2_taken;
   assign lv_fix_target_p2 = lv_p2_target;
@@ -582,7 +558,7 @@ module lv_ftq_pred (
 
   always @(*) begin
     if (lv_ext_valid) begin
-      lv_pc_other_p0 = (lv_pd_keep && !lv_flush_all) ? lv_p2_target : lv_ext_target;
+      lv_pc_other_p0 = lv_ext_target;
     end else if (lv_over_p2) begin
       lv_pc_other_p0 = lv_next_p2;
     end else if (lv_over_p1) begin
@@ -638,15 +614,6 @@ module lv_ftq_pred (
     lv_fill_slot_p2   <= lv_btb_clean_p1;
     lv_fill_taken_p2  <= {lv_b_end1_p1, lv_b_end0_p1};
     lv_fill_target_p2 <= lv_b_target_p1;
-  end
-
-  // Kept p2 end of the last cycle, for the predication replay
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lv_pd_keep_q <= 1'b0;
-    end else begin
-      lv_pd_keep_q <= lv_pd_keep && !lv_flush_all;
-    end
   end
 
   // Issues since the last full flush, up to two

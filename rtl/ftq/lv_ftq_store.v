@@ -64,7 +64,6 @@ module lv_ftq_store (
     lv_idx_p1,
     lv_idx_p2,
     lv_pd_win,
-    lv_pd_keep,
     lv_res_win,
     lv_res_win_taken,
     lv_res_win_target,
@@ -186,7 +185,6 @@ module lv_ftq_store (
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p1;
   input wire [LV_FTQ_IDX_W-1:0] lv_idx_p2;
   input wire lv_pd_win;
-  input wire lv_pd_keep;
   input wire lv_res_win;
   input wire lv_res_win_taken;
   input wire [LV_VA_W-1:0] lv_res_win_target;
@@ -248,7 +246,6 @@ module lv_ftq_store (
   wire lv_pd_fix_path_valid;
   wire lv_pd_ras_push;
   wire lv_pd_ras_pop;
-  wire [LV_VA_W-1:0] lv_pd_target;
   wire [SLOTS_W-1:0] lv_rd_pd_slot;
   wire [LV_FB_SLOTS-1:0] lv_rd_pd_noshift;
 
@@ -258,13 +255,6 @@ module lv_ftq_store (
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),
       .lv_pd_cfi_f2        (lv_pd_cfi_f2),
-      .lv_pd_target_f2     (lv_pd_target_f2),
-      .lv_pd_keep          (lv_pd_keep),
-      .lv_p2_end           (lv_p2_end),
-      .lv_p2_tslot         (lv_p2_tslot),
-      .lv_p2_target        (lv_p2_target),
-      .lv_p2_shift         (lv_p2_shift),
-      .lv_pd_target        (lv_pd_target),
       .lv_pd_end           (lv_pd_end),
       .lv_pd_taken         (lv_pd_taken),
       .lv_pd_tslot         (lv_pd_tslot),
@@ -328,7 +318,7 @@ module lv_ftq_store (
       .lv_pd_end        (lv_pd_end),
       .lv_pd_taken      (lv_pd_taken),
       .lv_pd_tslot      (lv_pd_tslot),
-      .lv_pd_target_f2  (lv_pd_target),
+      .lv_pd_target_f2  (lv_pd_target_f2),
       .lv_pd_slot       (lv_pd_slot),
       .lv_pd_shift      (lv_pd_shift),
       .lv_pd_noshift    (lv_pd_noshift),
@@ -501,7 +491,7 @@ module lv_ftq_store (
       .lv_pd_fix_cond        (lv_pd_fix_cond),
       .lv_pd_fix_own         (lv_pd_fix_own),
       .lv_pd_fix_path_valid  (lv_pd_fix_path_valid),
-      .lv_pd_target_f2       (lv_pd_target),
+      .lv_pd_target_f2       (lv_pd_target_f2),
       .lv_pd_ras_push        (lv_pd_ras_push),
       .lv_pd_ras_pop         (lv_pd_ras_pop),
       .lv_pd_end             (lv_pd_end),

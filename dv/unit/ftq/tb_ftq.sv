@@ -932,7 +932,6 @@ int cv_edge_first;
 int cv_edge_kept;
 int cv_second_refetch;
 int cv_refetch;
-int cv_pd_keep;
 int cv_split;
 int cv_drop_skip;
 int cv_past;
@@ -949,7 +948,6 @@ int cv_noshift_path;
 int cv_fix_guard;
 int cv_fix_skip;
 int cv_pd_skip;
-int cv_pd_own_guard;
 int cv_cmt_guard;
 
 // =============================================================================
@@ -1217,7 +1215,6 @@ always @(posedge clk) begin
         bit                  sent2;
         bit                  inplace2;
         bit                  refetch2;
-        bit                  pd_keep;
         bit                  p0_valid;
         bit                  rest_go;
         bit                  blk_go;
@@ -1312,16 +1309,9 @@ always @(posedge clk) begin
             p2_ras_id  = ras_id(lv_ras_ckpt_p2);
         end
 
-        // A predecode redirect of the p2 block keeps a change made in place
-        // that ends the block at a slot before the redirect offset
-        pd_keep = 0;
-        if (lv_pd_valid_f2 && p2_live && override2 && inplace2 && p2_pred.taken &&
-            lv_pred_noshift_p2 == 2'b00 && seq_of(int'(lv_pd_idx_f2)) == p2_seq) begin
-            logic [8:0] s;
-            s = slot_of(p2_pred, int'(p2_pred.tslot));
-            pd_keep = s[7:4] < lv_pd_off_f2;
-        end
-        if (pd_keep) cv_pd_keep++;
+        // Input rule of the FTQ
+        if (lv_pd_valid_f2 && p2_live && seq_of(int'(lv_pd_idx_f2)) == p2_seq)
+            fail($sformatf("testbench: predecode report names idx %0d in its p2 cycle", lv_pd_idx_f2));
 
         // -------------------------------------------------------------------
         // Redirect arbitration
@@ -1341,7 +1331,7 @@ always @(posedge clk) begin
             win_target = lv_res_target[127:64];
         end else if (lv_pd_valid_f2) begin
             win = WIN_PD;
-            win_target = pd_keep ? p2_pred.next_pc : lv_pd_target_f2;
+            win_target = lv_pd_target_f2;
             win_seq = seq_of(int'(lv_pd_idx_f2));
             if (win_seq < 0) fail($sformatf("testbench: predecode of dead idx %0d", lv_pd_idx_f2));
         end else if (p2_live && override2) begin
@@ -1404,13 +1394,12 @@ always @(posedge clk) begin
         end
         if (lv_drop_f2 !== (refetch2 && ent[idx_of(p2_seq)].info))
             fail($sformatf("f2 drop %b, expected %b", lv_drop_f2, refetch2 && ent[idx_of(p2_seq)].info));
-        if (lv_fix_valid_p2 !== ((win == WIN_P2 && inplace2) || (win == WIN_PD && pd_keep)) ||
-            (((win == WIN_P2 && inplace2) || (win == WIN_PD && pd_keep)) && (int'(lv_fix_end_p2) != p2_pred.end_hw ||
+        if (lv_fix_valid_p2 !== (win == WIN_P2 && inplace2) ||
+            (win == WIN_P2 && inplace2 && (int'(lv_fix_end_p2) != p2_pred.end_hw ||
              lv_fix_taken_p2 !== p2_pred.taken || lv_fix_target_p2 !== p2_pred.target)))
             fail($sformatf("p2 change for the aligner %b end %0d taken %b target %h, expected %b %0d %b %h",
                            lv_fix_valid_p2, lv_fix_end_p2, lv_fix_taken_p2, lv_fix_target_p2,
-                           (win == WIN_P2 && inplace2) || (win == WIN_PD && pd_keep), p2_pred.end_hw,
-                           p2_pred.taken, p2_pred.target));
+                           win == WIN_P2 && inplace2, p2_pred.end_hw, p2_pred.taken, p2_pred.target));
         if (lv_flush_all !== exp_all || lv_flush_be !== (win == WIN_BRED) ||
             lv_flush_ckpt_valid !== (win == WIN_RES0 || win == WIN_RES1) ||
             (win == WIN_RES0 && lv_flush_ckpt !== lv_res_ckpt[3:0]) ||
@@ -1720,14 +1709,7 @@ always @(posedge clk) begin
             ent[idx_of(p2_seq)].ras_id  = p2_ras_id;
             if (p2_hist_id < 0) fail("testbench: p2 history token not decodable");
         end
-        // The entry keeps the p2 guard flags unless a predecode redirect of
-        // the same block takes the cycle, when predication applies no guard
-        if (p2_live) begin
-            if (win == WIN_PD && win_seq == p2_seq) begin
-                ent[idx_of(p2_seq)].noshift = 2'b00;
-                if (|lv_pred_noshift_p2) cv_pd_own_guard++;
-            end else ent[idx_of(p2_seq)].noshift = lv_pred_noshift_p2;
-        end
+        if (p2_live) ent[idx_of(p2_seq)].noshift = lv_pred_noshift_p2;
         if (p2_live && !exp_all && win != WIN_PD) begin
             entry_t e;
             e = ent[idx_of(p2_seq)];
@@ -1749,41 +1731,7 @@ always @(posedge clk) begin
             if (p1_pred.end_hw > ent[idx_of(p1_seq)].max_end) ent[idx_of(p1_seq)].max_end = p1_pred.end_hw;
         end
 
-        if (win == WIN_PD && win_seq >= 0 && pd_keep) begin
-            entry_t     e;
-            int         count;
-            logic [8:0] s;
-            e = ent[idx_of(win_seq)];
-            count = 0;
-            if (p2_pred.tslot && e.pred.slot0[8] && e.pred.slot0[3:1] == LV_CFI_BR && !e.noshift[0])
-                count++;
-            s = slot_of(p2_pred, int'(p2_pred.tslot));
-            fix_pending = 1;
-            fix_source  = "predecode with the p2 end";
-            fix_hist_id = e.hist_id;
-            fix_bits    = 3'd0;
-            if (s[3:1] == LV_CFI_BR) begin
-                fix_bits[count] = 1'b1;
-                count++;
-            end
-            fix_shift   = count;
-            fix_path    = 1;
-            fix_target  = p2_pred.target;
-            fix_ras_id  = e.ras_id;
-            fix_push    = is_call(s[3:1]);
-            fix_pop     = is_pop(s[3:1]);
-            fix_addr    = e.pc + 64'(2 * (int'(s[7:4]) + cfi_len(s[0])));
-            cv_fix_pd++;
-            e.pred = p2_pred;
-            if (p2_pred.end_hw > e.max_end) e.max_end = p2_pred.end_hw;
-            e.shifted = 2'b00;
-            for (int k = 0; k < 2; k++) begin
-                logic [8:0] t;
-                t = slot_of(p2_pred, k);
-                if (t[8] && t[3:1] == LV_CFI_BR && k <= int'(p2_pred.tslot)) e.shifted[k] = 1;
-            end
-            ent[idx_of(win_seq)] = e;
-        end else if (win == WIN_PD && win_seq >= 0) begin
+        if (win == WIN_PD && win_seq >= 0) begin
             entry_t e;
             int     count;
             e = ent[idx_of(win_seq)];
@@ -2334,9 +2282,12 @@ task automatic plan_inputs();
         lv_al_idx_f1  <= 6'(fetched_q[0].idx);
     end
 
-    // Predecode redirect for the block taken in this cycle
+    // Predecode redirect for the block taken in this cycle. A block that will
+    // be in p2 when the report arrives gets none, because the aligner's
+    // report register rules that out.
     lv_pd_valid_f2 <= 1'b0;
-    if (taken_q.size() > 0 && taken_q[$].cycle == cycle && chance(pd_pm)) begin
+    if (taken_q.size() > 0 && taken_q[$].cycle == cycle && !(p2_live && taken_q[$].seq == p2_seq) &&
+        chance(pd_pm)) begin
         block_t      b;
         entry_t      e;
         int          off;
@@ -2601,12 +2552,11 @@ initial begin
              cv_full, cv_info_p1, cv_info_p2, cv_tq_move, cv_bpd_upd, cv_steal, cv_page_end);
     $display("cover edge_first %0d edge_changed %0d first_changed %0d rest %0d rest_p1 %0d rest_page %0d rest_join %0d",
              cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page, cv_rest_join);
-    $display("cover fix_bred %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d pd_keep %0d",
-             cv_fix_bred, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep, cv_pd_keep);
+    $display("cover fix_bred %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
+             cv_fix_bred, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
     $display("cover untrained_after_flush %0d", cv_drop_skip);
-    $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d pd_own_guard %0d cmt_guard %0d",
-             cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_pd_own_guard,
-             cv_cmt_guard);
+    $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d cmt_guard %0d",
+             cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_cmt_guard);
 
     need("p1 override", cv_p1_override);
     need("p2 override", cv_p2_override);
@@ -2638,7 +2588,6 @@ initial begin
         need("resolution repair of a guard", cv_fix_guard);
         need("resolution repair past a guard slot", cv_fix_skip);
         need("predecode repair past a guard slot", cv_pd_skip);
-        need("predecode redirect in the p2 cycle of a flagged guard", cv_pd_own_guard);
         need("retiring guard kept out of the committed history", cv_cmt_guard);
     end
     if (mode == "redir") begin
