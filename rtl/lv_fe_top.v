@@ -1025,7 +1025,6 @@ module lv_fe_top #(
       .lv_pred_meta_p2     (lv_pred_meta_p2),
       .lv_flush_all        (lv_flush_all),
       .lv_pd_valid_f2      (lv_pd_valid_f2),
-      .lv_pd_keep_q       (1'b0),
       .lv_pd_idx_f2        (lv_pd_idx_f2),
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),

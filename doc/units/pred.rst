@@ -121,7 +121,6 @@ lv_pd_valid_f2            in         1      Predecode redirect
 lv_pd_idx_f2              in         6      Its FTQ index
 lv_pd_off_f2              in         4      Halfword offset of the reported instruction
 lv_pd_rvc_f2              in         1      The instruction is one halfword long
-lv_pd_keep_q              in         1      The redirect of the last cycle kept the p2 end of its block
 lv_pd_jumper_f2           in         1      The reported jump is adopted as the jumper
 lv_al_idx_f1              in         6      FTQ index of the block the aligner reads
 lv_rgn_valid_f1           out        1      Block fetched in a region or opening one
@@ -182,8 +181,7 @@ f2     ``lv_align_rgn`` computes the other path's start from registered fields a
        jump. The aligner registers its predecode report
 f2+1   The FTQ takes the predecode redirect, and the unit registers it
 f2+2   The replay rewrites the region register and the entry's fields, and reloads the
-       descriptor. The other path's start follows a cycle later. A redirect that kept the
-       p2 end of its block (``lv_pd_keep_q``) is not replayed
+       descriptor. The other path's start follows a cycle later
 =====  ===================================================================================
 
 A diverged guard's resolution is selected in ``lv_pred`` from the two resolution slots by the

@@ -57,7 +57,6 @@ module lv_pred (
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_jumper_f2,
-    lv_pd_keep_q,
     lv_al_idx_f1,
     lv_rgn_valid_f1,
     lv_rgn_entry_f1,
@@ -179,7 +178,6 @@ module lv_pred (
   input wire [OFF_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire lv_pd_jumper_f2;
-  input wire lv_pd_keep_q;
 
   // Aligner
   input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
@@ -402,7 +400,6 @@ module lv_pred (
       .lv_pd_off_f2        (lv_pd_off_f2),
       .lv_pd_rvc_f2        (lv_pd_rvc_f2),
       .lv_pd_jumper_f2     (lv_pd_jumper_f2),
-      .lv_pd_keep_q       (lv_pd_keep_q),
       .lv_al_idx_f1        (lv_al_idx_f1),
       .lv_rgn_valid_f1     (lv_rgn_valid_f1),
       .lv_rgn_entry_f1     (lv_rgn_entry_f1),

@@ -44,7 +44,6 @@ module lv_pred_rgn (
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_jumper_f2,
-    lv_pd_keep_q,
     lv_al_idx_f1,
     lv_rgn_valid_f1,
     lv_rgn_entry_f1,
@@ -130,7 +129,6 @@ module lv_pred_rgn (
   input wire [OFF_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire lv_pd_jumper_f2;
-  input wire lv_pd_keep_q;
 
   // Region fields of the block the aligner takes
   input wire [LV_FTQ_IDX_W-1:0] lv_al_idx_f1;
@@ -595,7 +593,6 @@ module lv_pred_rgn (
       .lv_pd_off_f2      (lv_pd_off_f2),
       .lv_pd_rvc_f2      (lv_pd_rvc_f2),
       .lv_pd_jumper_f2   (lv_pd_jumper_f2),
-      .lv_pd_keep_q     (lv_pd_keep_q),
       .lv_pd_act         (lv_pd_act),
       .lv_x_open         (lv_x_open),
       .lv_x_gv           (lv_x_gv),

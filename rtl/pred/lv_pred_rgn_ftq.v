@@ -47,7 +47,6 @@ module lv_pred_rgn_ftq (
     lv_pd_off_f2,
     lv_pd_rvc_f2,
     lv_pd_jumper_f2,
-    lv_pd_keep_q,
     lv_pd_act,
     lv_x_open,
     lv_x_gv,
@@ -141,7 +140,6 @@ module lv_pred_rgn_ftq (
   input wire [OFF_W-1:0] lv_pd_off_f2;
   input wire lv_pd_rvc_f2;
   input wire lv_pd_jumper_f2;
-  input wire lv_pd_keep_q;
 
   // Replay of the redirected block
   output wire lv_pd_act;
@@ -229,8 +227,7 @@ module lv_pred_rgn_ftq (
   reg lv_pd_rvc_q;
   reg lv_pd_jumper_q;
 
-  // A redirect that yielded to a p2 change of its own block is not replayed
-  assign lv_pd_act = lv_pd_q && !lv_pd_keep_q && !lv_flush_all;
+  assign lv_pd_act = lv_pd_q && !lv_flush_all;
 
   // Indices past the last FTQ entry read row 0. The FTQ never sends one, and
   // the clamp keeps every read defined for the equivalence checker.

@@ -158,7 +158,6 @@ lv_pred dut (
     .lv_pd_off_f2           (pd_off),
     .lv_pd_rvc_f2           (pd_rvc),
     .lv_pd_jumper_f2        (pd_jumper),
-    .lv_pd_keep_q          (1'b0),
     .lv_al_idx_f1           (al_idx),
     .lv_rgn_valid_f1        (rgn_valid),
     .lv_rgn_entry_f1        (rgn_entry),
