@@ -297,8 +297,8 @@ CR-31  The cache took a prefetch probe only when no      Missed        Probes ha
 CR-32  Training wrote a jump that predecode had          Missed        A slot without a predicted or resolved       ``kern_loop_edge``, ``kern_loop_nest``,
        inserted and that never retires into the BTB      target        target is not written. A predecode redirect  ``kern_loop_late``
        with a target of 0. The predecode redirect at                   behind the p2 end keeps the p2 prediction,
-       every later fetch of the block dropped the p2                   in the FTQ in the block's p2 cycle and in
-       direction of the loop back edge before it, 33                   the aligner when the block is fetched later
+       every later fetch of the block dropped the p2                   because the aligner drops a report past the
+       direction of the loop back edge before it, 33                   p2 end of its block
        mispredictions per thousand
 CR-33  CNT_DISPATCHED, CNT_RGN_CLOSE and CNT_RGN_DIV     Counter       The three events are gated with the flush,   ``unit_csr_evt``, ``csr_counts``,
        counted handshakes in flush cycles, in which                    and swaps count in CNT_MIS_RET               ``csr_counts_bursty`` and the counter model
