@@ -443,7 +443,7 @@ Fault  Checker             Assertion        Fault in the copy               Test
 =====  ==================  ===============  ==============================  ==============  ======
 F01    lv_ib_chk           a_occupancy      Buffer count not lowered by     isa_alu         Caught
                                             reads
-F02    lv_btb_chk (queue)  a_no_overflow    Update ready ignores a full     isa_alu         Caught
+F02    lv_btb_chk (queue)  a_no_overflow    Update ready ignores a full     rand_1          Caught
                                             queue
 F03    lv_fifo_chk         a_no_underflow   Tagged queue pops when empty    isa_alu         Caught
 F04    lv_itlb_chk         a_req_stable     Walk request dropped without    vm_sv39_stress  Caught
