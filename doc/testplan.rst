@@ -586,8 +586,8 @@ samples, all of 8 cycles, 37 of them with the queue full and 45 with 40 to 47 en
 
 kern_taken_mix measures taken_bubbles in two windows like kern_taken, from 2,000 to 15,000
 retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The last run gave
-0.000 and 0.982. kern_taken_vm sets up its page table first, so its windows run from 4,000 to
-17,000 and from 23,000 to 44,000. It gave 0.000 and 0.982 as well.
+0.000 and 0.980. kern_taken_vm sets up its page table first, so its windows run from 4,000 to
+17,000 and from 23,000 to 44,000. It gave 0.000 and 0.980 as well.
 
 Every top-level run checks each redirect sample against the bound and prints its classes
 (``doc/testbench.rst``, section Measurements). The table gives the classes summed over the 218
