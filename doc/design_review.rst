@@ -305,12 +305,11 @@ CR-33  CNT_DISPATCHED, CNT_RGN_CLOSE and CNT_RGN_DIV     Counter       The three
        nothing transfers, and a mispredicted swap                                                                   of every run
        counted in no misprediction counter
 CR-34  The port budgets of ``make budgets`` gave each    Layout        The budgets split the slack of each net      ``make pnr-block`` (the synthesis datasheet,
-       side of a net between units the whole slack of                  between its two units, and the routed        section Assembled timing), which fails until
-       the block, so two signed-off units could                        units are timed together with their          they are
-       together use more than a cycle. The paths                       parasitics under the block constraints at
-       between units, the port loads and the reset tree                WC and BC. Paths between units that miss
-       were never timed                                                the cycle by up to 645 ps at WC are not yet
-                                                                       fixed in the RTL
+       side of a net between units the whole slack of                  between its two units, and the routed        section Assembled timing), which meets
+       the block, so two signed-off units could                        units are timed together with their          2.5 ns at WC and BC with balanced unit
+       together use more than a cycle. The paths                       parasitics under the block constraints at    clocks
+       between units, the port loads and the reset tree                WC and BC
+       were never timed
 =====  ================================================  ============  ===========================================  =============================================
 
 Micro-op cache review

@@ -120,8 +120,8 @@ latency of each corner from that corner's tree and writes the values used to
 
 Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
 the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
-an early port clock that neither corner has (section 4.3), and only the final report checked each
-corner with its own tree. Every layout of section 4.1 was run with a mode for each corner.
+an early port clock that neither corner has, and only the final report checked each corner with
+its own tree. Every layout of section 4.1 was run with a mode for each corner.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -207,17 +207,18 @@ allowance for that.
 Block synthesis
 ===============
 
-``make synth`` on the current RTL gave the figures in the following table. The run took 861
-CPU-seconds on four threads, on a machine shared with other work, with a peak of 6.2 GB.
+``make synth`` on the current RTL gave the figures in the following table. The run took 624
+CPU-seconds and 226 s of wall time on four threads, on a machine shared with other work, with a
+peak of 5.8 GB.
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Worst setup slack              +15.0
-Slack before buffering         -747.4
-Cells                          943,960
-Registers                      170,044
-Area                           240,688.4
+Worst setup slack              +2.9
+Slack before buffering         -832.1
+Cells                          911,139
+Registers                      171,481
+Area                           236,961.4
 =============================  ============
 
 The slack before buffering is set by the high-fanout nets that synthesis leaves for placement to
@@ -227,10 +228,10 @@ with the least slack are given in the following table.
 =================================================  ================================================  =====
 Start                                              End                                               Slack
 =================================================  ================================================  =====
-``lv_bred_valid`` (port, 40% input budget)         ``u_bpd/u_loop.lv_loop_spec_q`` (loop counts)     +15.0
-``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +17.7
-``u_conv/lv_cand_pc_q`` (candidate PC)             ``u_conv/lv_conv_wr_size`` (body-size code)       +18.5
-``lv_bred_valid`` (port, 40% input budget)         ``u_ftq/u_core.u_store.u_fix.lv_sn_fwd_q``        +34.6
+``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +2.9
+``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_flt_q`` (answer fault)           +4.9
+``u_btb/u_main`` RAM read register                 ``u_align/lv_prev_valid_q`` (block before)        +5.6
+``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_walk_drop_q`` (walk dropped)          +23.4
 =================================================  ================================================  =====
 
 Unit layouts
@@ -239,61 +240,64 @@ Unit layouts
 Results
 -------
 
-Each unit is synthesized under ``syn/unit.sdc`` with port delays derived before the split of
-section 2.3 and laid out at full size on the current RTL with a mode for each corner
-(section 2.2), by ``make pnr UNIT=<module>``
-with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The results are given in the
-following table. Cells are those of the unit synthesis and of the layout (taps
-and fillers left out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
+Each unit is synthesized under ``syn/unit.sdc`` with the split budgets of section 2.3 and laid
+out at full size on the current RTL, with a mode for each corner (section 2.2), by
+``make pnr UNIT=<module>`` with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The
+budgets were derived by ``make budgets`` from ``make synth`` of the RTL before the last changes
+of ``lv_align`` and ``lv_ftq``, which moved no port that keeps a row. The results are given in the
+following table. Cells are those of the unit synthesis and of the layout (taps and fillers left
+out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
 
-==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
-Unit            Synthesis  Layout   Routed  DRC  WC setup       WC hold  BC setup     BC hold  Equivalence  Signed
-                cells      cells                 WNS / TNS               WNS / TNS                          off
-==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
-``lv_ren``      83,488     100,927  Yes     0    +259.8 / 0     +15.2    +363.6 / 0   +10.5    Proved       Yes
-``lv_dec``      15,776     21,384   Yes     0    +246.0 / 0     +44.7    +440.6 / 0   +17.6    Proved       Yes
-``lv_bpd``      175,757    204,618  Yes     0    +156.6 / 0     +22.0    +445.0 / 0   +10.3    Proved       Yes
-``lv_btb``      75,545     92,529   Yes     0    +227.8 / 0     +20.8    +373.3 / 0   +13.3    Proved       Yes
-``lv_ftq``      106,101    128,991  Yes     0    +83.4 / 0      +4.4     +229.9 / 0   +9.0     Proved       Yes
-``lv_icache``   235,099    265,263  Yes     0    +191.4 / 0     +46.4    +310.0 / 0   +16.3    Proved       Yes
-``lv_itlb``     31,369     33,986   Yes     0    +290.7 / 0     +30.5    +789.4 / 0   +14.8    Proved       Yes
-``lv_align``    106,568    133,850  Yes     0    +64.5 / 0      +42.3    +248.2 / 0   +15.2    Proved       Yes
-``lv_pred``     69,683     80,134   Yes     0    +253.5 / 0     +23.6    +402.2 / 0   +9.8     Proved       Yes
-``lv_crit``     9,657      10,829   Yes     0    +885.5 / 0     +54.2    +1003.9 / 0  +17.0    Proved       Yes
-``lv_conv``     8,219      10,398   Yes     0    +280.0 / 0     +31.8    +810.0 / 0   +19.2    Proved       Yes
-``lv_thr``      2,118      2,303    Yes     0    +1122.0 / 0    +25.4    +1275.4 / 0  +19.5    Proved       Yes
-``lv_csr``      10,365     11,517   Yes     0    +751.7 / 0     +15.6    +779.0 / 0   +20.8    Proved       Yes
-``lv_csr_evt``  675        803      Yes     0    +725.9 / 0     +25.4    +768.8 / 0   +26.1    Proved       Yes
-==============  =========  =======  ======  ===  =============  =======  ===========  =======  ===========  ======
+==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
+Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC setup    BC hold  Equivalence  Signed
+                cells      cells                 WNS / TNS                 WNS / TNS                         off
+==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
+``lv_bpd``      140,387    165,807  Yes     0    +112.8 / 0       +22.3    +230.5 / 0  +8.9     Proved       Yes
+``lv_icache``   234,551    264,544  Yes     0    -84.8 / -1972.8  -3.7     +42.6 / 0   -3.5     Proved       No
+``lv_btb``      76,246     93,076   Yes     31   +12.2 / 0        +16.9    +90.6 / 0   +8.8     Proved       No
+``lv_ftq``      107,460    140,871  Yes     0    -8.3 / -12.7     +4.2     +126.0 / 0  -0.8     Proved       No
+``lv_align``    109,326    134,895  Yes     0    +44.3 / 0        +12.6    +113.7 / 0  +11.3    ALIGN_EQ     ALIGN_SO
+``lv_ren``      83,149     100,815  Yes     0    +160.8 / 0       +11.0    +281.0 / 0  +8.6     Proved       Yes
+``lv_pred``     69,443     81,784   Yes     0    +61.4 / 0        +6.6     +232.3 / 0  +10.2    Proved       Yes
+``lv_itlb``     31,441     35,815   Yes     0    +61.3 / 0        +28.4    +376.2 / 0  +14.0    Proved       Yes
+``lv_dec``      16,704     22,246   Yes     0    +113.3 / 0       +24.2    +254.4 / 0  +17.7    Proved       Yes
+``lv_conv``     8,239      10,535   Yes     0    +217.0 / 0       +16.5    +345.4 / 0  +10.4    Proved       Yes
+``lv_crit``     9,303      10,632   Yes     0    +169.5 / 0       +33.1    +321.8 / 0  +16.8    Proved       Yes
+``lv_csr``      10,374     12,260   Yes     0    +296.4 / 0       +13.1    +319.6 / 0  +15.0    Proved       Yes
+``lv_thr``      2,128      2,347    Yes     0    +770.2 / 0       +15.3    +799.4 / 0  +14.1    Proved       Yes
+``lv_csr_evt``  637        884      Yes     0    +34.4 / 0        +38.8    +71.9 / 0   +11.6    Proved       Yes
+==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 
-Every unit is signed off. The wall time of each step and the peak memory of
-each layout are given in the following table. The runs shared the machine with other work, two
-layouts at a time, and the equivalence checks ran on two threads.
+SIGNED_SENTENCE The three misses are given in section 4.3. The
+wall time of each step and the peak memory of each layout are given in the following table. The
+runs shared the machine with other work, three layouts at a time, and the equivalence checks ran
+on two threads.
 
 ==============  =========  ======  ===========  =======
 Unit            Synthesis  Layout  Equivalence  Peak
                 s          s       s            MB
 ==============  =========  ======  ===========  =======
-``lv_bpd``      77         1,190   693          4,536
-``lv_icache``   42         731     117          5,827
-``lv_btb``      29         796     346          3,108
-``lv_ftq``      67         492     62           3,098
-``lv_align``    84         495     384          3,222
-``lv_ren``      31         320     55           2,377
-``lv_pred``     35         301     53           2,048
-``lv_itlb``     14         120     11           898
-``lv_dec``      15         95      10           643
-``lv_conv``     12         63      5            432
-``lv_crit``     6          70      4            433
-``lv_csr``      3          66      4            444
-``lv_thr``      2          39      1            388
-``lv_csr_evt``  1          60      2            382
+``lv_bpd``      48         421     1,265        3,802
+``lv_icache``   40         893     113          5,646
+``lv_btb``      39         427     141          3,124
+``lv_ftq``      81         729     61           3,230
+``lv_align``    267        509     ALIGN_T      3,214
+``lv_ren``      49         408     54           2,392
+``lv_pred``     35         302     50           2,093
+``lv_itlb``     13         116     15           907
+``lv_dec``      18         105     10           659
+``lv_conv``     15         71      6            432
+``lv_crit``     4          65      5            432
+``lv_csr``      3          64      4            438
+``lv_thr``      3          51      1            388
+``lv_csr_evt``  1          52      1            381
 ==============  =========  ======  ===========  =======
 
 The check of ``lv_bpd`` is the longest, because the next state of its folded histories is an XOR
-of up to 64 of 2,048 history bits chosen by a pointer. The 414 registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
-checker's stages (``tools/README.rst``, Equivalence check).
+of up to 64 of 2,048 history bits chosen by a pointer. The registers of ``lv_bpd`` that synthesis
+merged or removed as constant are paired by the checker's stages (``tools/README.rst``,
+Equivalence check).
 
 The BTB places its macros in columns with a channel kept clear of cells in front of each pin edge
 (``syn/units/lv_btb.mk``), because the ``fakeregfile_128x64`` macros of the indirect predictor
@@ -305,87 +309,58 @@ Paths with the least slack
 
 The paths with the least setup slack at WC in each unit are given in the following table.
 
-==============  ==============================  ============================================  =======
-Unit            Start                           End                                           Slack
-==============  ==============================  ============================================  =======
-``lv_ren``      ``lv_flush_all`` (port)         ``lv_r2_tq_new[0]`` (port)                    +259.8
-``lv_dec``      ``lv_insn_de_q[162]``           ``u_rgn.lv_div_q``                            +246.0
-``lv_bpd``      ``lv_hist_shift_p2[1]`` (port)  ``u_hist.lv_spec_ghr_q[1153]``                +156.6
-``lv_btb``      ``lv_ras_pop_p2`` (port)        ``u_ras.lv_spec_q[29][43]``                   +227.8
-``lv_ftq``      ``lv_pd_valid_f2`` (port)       ``u_core.u_store.u_tail.lv_rest_sel_q``       +83.4
-``lv_icache``   ``lv_pf_valid`` (port)          ``lv_tlb_req_valid_f0`` (port)                +191.4
-``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)  ``lv_resp_flt_q[1]``                          +290.7
-``lv_align``    ``lv_data_f2[91]``              ``lv_pd_idx_f2[0]`` (port)                    +64.5
-``lv_pred``     ``lv_blk_final_p2`` (port)      ``lv_pred_force_p2[1]`` (port)                +253.5
-``lv_crit``     ``lv_res_guard[1]`` (port)      ``lv_crit_pc_q[27]``                          +885.5
-``lv_conv``     ``lv_cand_pc_q[3]``             ``lv_conv_wr_size[1]``                        +280.0
-``lv_thr``      ``lv_ret_valid[3]`` (port)      ``lv_thr_ret_q[1]``                           +1122.0
-``lv_csr``      ``lv_evt_rdr_pd`` (port)        ``lv_csr_inc_q[54]``                          +751.7
-``lv_csr_evt``  ``lv_pd_valid_f2`` (port)       ``lv_evt_rdr_pd`` (port)                      +725.9
-==============  ==============================  ============================================  =======
+==============  ===============================  =============================  ======
+Unit            Start                            End                            Slack
+==============  ===============================  =============================  ======
+``lv_bpd``      ``u_sel.lv_final_p2[0]``         ``lv_bpd_taken_p2[0]`` (port)  +112.8
+``lv_icache``   ``lv_flush_all`` (port)          ``lv_tlb_kill_f1`` (port)      -84.8
+``lv_btb``      ``lv_ras_addr_p2[59]`` (port)    ``u_ras.lv_spec_q[16][59]``    +12.2
+``lv_ftq``      ``lv_res_ckpt[1]`` (port)        ``lv_flush_ckpt[1]`` (port)    -8.3
+``lv_align``    ``lv_ic_idx_f1[4]`` (port)       ``lv_al_idx_f1[4]`` (port)     +44.3
+``lv_ren``      ``lv_flush_all`` (port)          ``u_tq.lv_fits_held_q[1]``     +160.8
+``lv_pred``     ``lv_blk_upd_p2`` (port)         ``u_rgn.lv_reconv_q[27]``      +61.4
+``lv_itlb``     ``lv_tlb_req_valid_f0`` (port)   ``lv_resp_ppn_q[24]``          +61.3
+``lv_dec``      ``lv_ib_pc[259]`` (port)         ``u_rgn.lv_gfall_q[62]``       +113.3
+``lv_conv``     ``lv_len4_q``                    ``lv_conv_wr_reconv[63]``      +217.0
+``lv_crit``     ``lv_res_cond[1]`` (port)        ``lv_crit_pc_q[1]``            +169.5
+``lv_csr``      ``lv_evt_rgn_open`` (port)       ``lv_csr_inc_q[120]``          +296.4
+``lv_thr``      ``lv_pred_inv_entry[3]`` (port)  ``lv_thr_inc_entry_q[3]``      +770.2
+``lv_csr_evt``  ``lv_pf_valid`` (port)           ``lv_evt_ic_pf`` (port)        +34.4
+==============  ===============================  =============================  ======
 
 Misses
 ------
 
-``lv_ftq`` missed setup at WC in its first three layouts with the derived budgets: -255.6, then
--119.5 after the p2 sent state was registered (CR-26), then -17.1 (total -57.5) on four
-endpoints. These were reached from the inputs ``lv_r2_ckpt_valid`` (into the checkpoint fields
-``u_core.u_store.u_fix.lv_sn_fields_q``) and ``lv_pd_target_f2`` (into the fetch PC
-``u_core.u_front.u_pred.lv_pc_q``), and each of their paths carried five to ten hold buffers.
-The layout steps of those runs timed both corners in one mode, and the early latency of the port
-clock at WC lay about 95 ps before the earliest arrival of the WC tree (128.4 against 222.9 in
-``6_port_clock.rpt``).
+Three units are not signed off. Each was laid out twice or more, and the figures of the table in
+section 4.1 are those of the current RTL. The layouts are deterministic, so a second run of the
+same inputs gave the same figures to the last digit.
 
-The fourth layout, the first with a mode for each corner, met setup at WC by +72.8 with 125,677
-cells against 153,996 in the third. The layout of the current RTL meets it by +83.4 with no
-failing endpoint and has 128,991 cells, 3,946 of them hold buffers. The paths from the same
-inputs still carry hold buffers. Their number and delay on the path with the least setup slack at
-WC from each input are given in the following table. The delay is that of the hold buffers and of
-the wires into them, at WC.
+``lv_icache`` misses setup at WC by 84.8 on 54 endpoints, and hold by 3.7 at WC and 3.5 at BC
+(total -46.9). Every failing endpoint is an output to ``lv_itlb`` (``lv_tlb_kill_f1``,
+``lv_tlb_req_vaddr_f0``, ``lv_tlb_req_valid_f0``) or ``lv_ic_valid_f1``, on a path that runs
+through the cache from an input. The worst runs from ``lv_flush_all``, whose input budget of
+1,622 and the output budget of 525 of ``lv_tlb_kill_f1`` leave 303 for the flush fan-out and one
+gate. The request address waits for the select ``lv_fetch_go_f0``, which is formed from
+``lv_fetch_valid_f0`` and fans out to the 64 bits of the address. The split budgets hold each net
+to its share, and a path through a unit between two nets gets the sum of two shares, which for
+these paths is less than their delay in the layout. The mend lies in the RTL: the request select
+and the flush term of the kill move into ``lv_itlb``, with ``lv_fetch_pc_f0`` and
+``lv_flush_all`` wired to it, so that these paths no longer run through the cache. It was not
+made.
 
-==========================  ============================================  ========  =======  ==========
-Start                       End                                           WC setup  Hold     Hold delay
-                                                                          slack     buffers
-==========================  ============================================  ========  =======  ==========
-``lv_pd_target_f2[23]``     ``u_core.u_front.u_pred.lv_pc_q[23]``         +271.2    0        0
-``lv_r2_ckpt_valid[1]``     ``u_core.u_store.u_fix.lv_sn_fields_q[425]``  +149.9    2        56.7
-==========================  ============================================  ========  =======  ==========
+``lv_btb`` meets timing but leaves 31 router DRC violations (18 end-of-line keep-out, 6 cut
+spacing, 3 end-of-line spacing, 2 corner spacing and 2 metal spacing), all on one vertical line
+at x = 158.3 um on M5, M6, V4 and V5, the pin edge of a macro column. A second layout with
+``CORE_UTILIZATION`` of 18 (``make pnr UNIT=lv_btb CORE_UTILIZATION=18``) was clean of DRC
+violations but missed setup at WC by 244.2.
 
-Over the four paths with the least setup slack from each input, those from ``lv_pd_target_f2``
-carry no hold buffer or one (up to 31.0) and those from ``lv_r2_ckpt_valid`` none to three (up to
-97.8). On the worst path from ``lv_r2_ckpt_valid`` both sit between the last gate and the
-register, where they may serve a shorter path into the same register. Which path needs them was
-not examined.
-
-An RTL change of the two input paths was also laid out with a mode for each corner. It took the
-rename checkpoint valid through a register before the snapshot write and moved the predecode
-target to the last multiplexer in front of the fetch PC. Unit synthesis improved from +17.0 to
-+54.7, but the layout gave +50.5 of setup slack and -0.2 of hold slack at WC, so the change was
-not kept and the RTL of the signed-off layout is unchanged.
-
-Split budgets
--------------
-
-The split budgets of section 2.3 were derived from ``make synth`` of the current RTL, and three
-small units were laid out with them by ``make pnr UNIT=<module>``, two at a time with
-``NUM_CORES`` and ``SYN_THREADS`` of 2. The results are given in the following table, with
-slack as in section 4.1.
-
-==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
-Unit            Synth   Layout  DRC    WC setup    WC      BC setup    BC      Equivalence  Signed
-                cells   cells                      hold                hold                 off
-==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
-``lv_crit``     9,309   10,657  0      +184.6 / 0  +25.7   +334.2 / 0  +16.7   Proved       Yes
-``lv_csr_evt``  688     950     0      +15.9 / 0   +35.2   +55.7 / 0   +9.8    Proved       Yes
-``lv_thr``      2,113   2,320   0      +775.6 / 0  +14.6   +805.9 / 0  +12.9   Proved       Yes
-==============  ======  ======  =====  ==========  ======  ==========  ======  ===========  ======
-
-Each unit spends less of the block's slack than under the earlier budgets, as intended. The
-least setup slack of ``lv_csr_evt`` is on the path through it from ``lv_pd_valid_f2`` to
-``lv_evt_rdr_pd``, which the crossing delay of section 2.3 gives 92. Every layout meets hold
-with the lowered minimum delays of the block ports and of ``rst_n``. On every pair of a unit
-output and a unit input of the same name on one net (6,432 bits), the two maximum delays add up
-to at least 2,450 and the two minimum delays to at most 20.
+``lv_ftq`` misses setup at WC by 8.3 on two endpoints (total -12.7) and hold at BC by 0.8 on
+``lv_pf_valid``. Both setup paths run from the block port ``lv_res_ckpt`` to the outputs
+``lv_flush_ckpt`` and ``lv_flush_all`` through one gate and carry nine hold buffers, which the
+minimum delays of the block-port input (lowered by the tree spread) and of the unit output
+demand together. The layout of the RTL before the removal of the FTQ's keep path met setup at WC
+by +2.1 and missed hold at BC by 9.5 on ``lv_pf_valid``. A layout of that RTL with a hold margin
+of 20 (``HOLD_SLACK_MARGIN``) missed setup at WC by 26.9 and hold at BC by 19.3.
 
 Assembled timing
 ================
@@ -466,68 +441,47 @@ both corners. The block ports carry no load and no driving cell.
 Results
 -------
 
-All fourteen units were timed from the layouts of section 4.1, of 1.13 million cells in all. A
-corner took 60 to 80 s on two threads, with a peak of 3.8 GB. The results are given in the
+All fourteen units were timed from the layouts of section 4.1, of 1.08 million cells in all. A
+corner took 21 to 35 s on four threads, with a peak of 3.6 GB. The results are given in the
 following table.
 
-========  ======  =======================  =====================  ========  ========
-Clock     Corner  Setup                    Hold                   Recovery  Removal
+========  ======  =======================  =======================  ========  ========
+Clock     Corner  Setup                    Hold                     Recovery  Removal
                   WNS / TNS                WNS / TNS
-========  ======  =======================  =====================  ========  ========
-balanced  WC      -645.0 / -1,037,188.1    -56.8 / -6,654.3       +400.4    -56.8
-balanced  BC      +636.4 / 0               -22.7 / -2,214.5       +945.9    -22.7
-direct    WC      -764.6 / -1,354,198.3    -312.0 / -1,708,903.2  +367.4    -155.4
-direct    BC      +515.7 / 0               -167.1 / -951,425.5    +910.9    -72.0
-========  ======  =======================  =====================  ========  ========
+========  ======  =======================  =======================  ========  ========
+balanced  WC      +75.5 / 0                +45.5 / 0                +441.7    +138.6
+balanced  BC      +784.7 / 0               +6.6 / 0                 +942.0    +77.2
+direct    WC      -132.8 / -6,910.6        -179.5 / -199,951.7      +284.9    +36.0
+direct    BC      +638.0 / 0               -107.2 / -186,411.6      +842.9    +19.1
+========  ======  =======================  =======================  ========  ========
 
-The assembled block does not meet 2.5 ns at WC. With balanced clocks 8,984 endpoints fail setup,
-every one of them on a path that leaves one unit and ends in another or returns to the first.
-These layouts were made with earlier budgets, which let each unit spend the slack of the whole
-block on such a path and budgeted a path through three units as two crossings, so the units
-together spend up to 645 more than the cycle. Within each unit every path meets, as section 4.1 gives. The worst path into each unit that
-fails at WC with balanced clocks is given in the following table, with the delay spent in each
-unit. The unit delay of the start includes its clock-to-output time, and the hold buffers that
-the unit layouts placed on their outputs against the minimum port delays are counted in the
-driving unit.
+With balanced clocks the assembled block meets 2.5 ns at WC and BC, on every path between units,
+from the block ports and through the reset tree, so ``make pnr-block`` passes. The spread of the
+register clocks of the block is 83.1 at WC and 49.4 at BC, within the tree spread of 100 that the
+port budgets allow (section 2.3). Every path inside ``lv_icache`` and ``lv_ftq`` that misses its
+unit budget (section 4.3) meets in the block, because those budgets hold each net to its share
+of a path and the joined path has slack left on its other nets. The paths with the least setup
+slack at WC are given in the following table, with the delay spent in each unit. The delay of
+the start includes its clock-to-output time.
 
-==============  =============================================  ==================================  ======  ==========================
-Into            Start                                          End                                 Slack   Delay
-==============  =============================================  ==================================  ======  ==========================
-``lv_dec``      ``u_align/u_ib.lv_rd_ptr_ib``                  ``u_dec/u_rgn.lv_desc_type1_q``     -645.0  1,161.4 in ``lv_align``,
-                                                                                                           876.8 in ``lv_pred``,
-                                                                                                           1,029.5 in ``lv_dec``
-``lv_ftq``      ``u_ftq/u_core.u_front.u_pred.lv_pc_q``        ``u_ftq/u_core.u_store.u_tail.``    -501.2  1,713.3 in ``lv_ftq``,
-                                                               ``lv_rest1_pc_q``                           1,202.4 in ``lv_btb``
-``lv_align``    ``u_ftq/u_core.u_front.u_pred.lv_tgts_p2``     ``u_align/lv_prev_valid_q``         -434.2  1,583.9 in ``lv_ftq``,
-                                                                                                           886.5 in ``lv_pred``,
-                                                                                                           379.1 in ``lv_align``
-``lv_bpd``      ``u_ftq/u_core.u_store.u_fix.lv_fix_res_q``    ``u_bpd/u_hist.lv_spec_fold_q``     -295.0  817.5 in ``lv_ftq``,
-                                                                                                           1,906.5 in ``lv_bpd``
-``lv_ren``      ``lv_res_valid`` (port, 1000)                  ``u_ftq/u_core.u_store.u_fix.``     -275.0  280.4 in ``lv_ren``,
-                                                               ``lv_sn_fields_q``                          1,419.5 in ``lv_ftq``
-``lv_icache``   ``u_ftq/u_core.u_front.u_pred.lv_tgts_p2``     ``u_icache/u_f1.lv_flush_mask_q``   -168.1  1,583.9 in ``lv_ftq``,
-                                                                                                           886.5 in ``lv_pred``,
-                                                                                                           106.2 in ``lv_icache``
-``lv_itlb``     ``u_ftq/u_tq.u_cq.lv_cq_rd_q``                 ``u_itlb/lv_resp_flt_q``            -114.7  1,166.1 in ``lv_ftq``,
-                                                                                                           417.6 in ``lv_icache``,
-                                                                                                           977.4 in ``lv_itlb``
-==============  =============================================  ==================================  ======  ==========================
+================================  ======================================  ======  ==========================
+Start                             End                                     Slack   Delay
+================================  ======================================  ======  ==========================
+``lv_ret_rvc[3]`` (port, 1000)    ``u_btb/u_ras.lv_ret_addr_q``           +75.5   1,224.3 in ``lv_ftq``,
+                                                                                  134.3 in ``lv_btb``
+``lv_res_valid[0]`` (port, 1000)  ``u_itlb/lv_resp_ppn_q``                +124.7  240.1 in ``lv_ftq``,
+                                                                                  146.5 in ``lv_icache``,
+                                                                                  901.7 in ``lv_itlb``
+``u_btb/u_main`` RAM macro        ``u_align/lv_valid_f2``                 +202.4  891.5 in ``lv_btb``,
+                                                                                  926.1 in ``lv_ftq``,
+                                                                                  395.9 in ``lv_align``
+``u_pred/u_match.lv_kill_q``      ``u_ftq/u_core.u_store.u_ptr.``         +266.6  926.1 in ``lv_pred``,
+                                  ``lv_fetch_q``                                  1,226.8 in ``lv_ftq``
+================================  ======================================  ======  ==========================
 
-The paths into ``lv_conv``, ``lv_crit``, ``lv_csr``, ``lv_csr_evt`` and ``lv_thr`` meet setup at
-WC, the least by +376.4 into ``lv_conv``. At BC every setup path meets. These failures are fixed
-in the RTL, by registers at the unit boundaries of the paths above or by moving logic of the
-three-unit paths into one unit, and the units are then laid out again with the split budgets
-of section 2.3 derived from that block. Neither was done, and the known-issues list of the
-README carries the miss.
-
-With balanced clocks, hold and removal fail only from the block ports: ``rst_n`` into
-``lv_csr_evt``, ``lv_crit``, ``lv_thr`` and ``lv_itlb``, and data inputs into ``lv_csr``,
-``lv_itlb`` and ``lv_csr_evt``, 311 endpoints at WC. These units clock their registers 60 to 80
-later than the earliest register of the block, from which the port clock ``clk_io`` starts. Every
-hold path from one unit into another meets. With direct clocks the unit trees differ by up to
-435 at WC, and hold also fails between units. The layouts of this table were made before the
-port budgets took the tree spread (section 2.3), which now lowers the minimum delay of every
-block-port input and of ``rst_n`` so that each unit layout repairs these paths itself.
+With direct clocks the unit trees differ by up to 417.7 at WC, and setup and hold fail between
+units and from the block ports. These figures show what a block clock tree must balance, and no
+such tree exists (section 5.2).
 
 Netlist checks
 ==============
@@ -556,7 +510,7 @@ Check                  Result                                                   
                        ``lv_csr_resp_valid``) was known in every cycle from the second
                        of 16 reset cycles to 200 cycles after reset, with the netlist
                        started from X and the inputs idle
-``make gl-test``       ``isa_csr`` ran to its end in 6,393 cycles and retired 4,995      Pass
+``make gl-test``       ``isa_csr`` ran to its end in 6,290 cycles and retired 4,995      Pass
                        instructions, each compared with Spike without a difference
 =====================  ================================================================  =======
 
@@ -574,14 +528,10 @@ Not run
 
 The items below were not done on the current RTL.
 
-* Only ``lv_crit``, ``lv_csr_evt`` and ``lv_thr`` were laid out with the split budgets of
-  section 2.3 (section 4.4). The other units and the assembled timing of sections 4.1 and 5.3
-  are those of the earlier budgets.
+* The block has no floorplan and no clock tree, so the wires between units and from the block
+  ports to the units are not timed, and the balanced clocks of section 5.3 stand in for a block
+  clock tree (section 5.2).
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
-* The paths between units that fail in the assembled timing (section 5.3) were not fixed in the
-  RTL, and the block does not meet 2.5 ns at WC when its unit layouts are joined.
-* The block has no floorplan and no clock tree, so the wires between units and from the block
-  ports to the units are not timed (section 5.2).
-* The hold buffers on the input paths of ``lv_ftq`` were not traced to the paths that need them
-  (section 4.3).
+* The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
+  ``lv_icache``, ``lv_btb`` and ``lv_ftq`` are not signed off.

@@ -73,10 +73,11 @@ Spike.
 
 This is release 1.0. Every unit of the shipped build runs in the top-level regression against
 Spike, the four target figures of the specification are met in simulation (section Measured
-results), and all fourteen units are laid out at full size on the current RTL and signed off
-(section Physical design). Timed together under the block constraints, the unit layouts miss
-2.5 ns at WC on paths between units, which the known-issues list carries. No item of that list
-is a data corruption or a hang.
+results), and all fourteen units are laid out at full size on the current RTL (section Physical
+design). SIGNED_COUNT Timed together under the block constraints with balanced unit clocks, the
+layouts meet 2.5 ns at both corners. `lv_icache` and `lv_ftq` miss their own port budgets and
+`lv_btb` leaves 31 router DRC violations, which the known-issues list carries. No item of that
+list is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
 shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
@@ -227,42 +228,47 @@ between them, and `make pnr-block` checks the joined layouts. The block has no f
 the wires between units are not timed, and a delay at the clock root of each unit stands in for
 a block clock tree (`doc/synthesis.rst`, Port budgets and Assembled timing).
 
-`make synth` of the current RTL gave 943,960 cells, 170,044 registers and 240,688 square microns,
-and met 2.5 ns at the slow corner with +15.0 ps by the synthesis layout estimate.
+`make synth` of the current RTL gave 911,139 cells, 171,481 registers and 236,961 square microns,
+and met 2.5 ns at the slow corner with +2.9 ps by the synthesis layout estimate.
 
 The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
-size on the current RTL with the derived port delays, and its layout steps time each corner in a
+size on the current RTL with the split port budgets, and its layout steps time each corner in a
 mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, Unit layouts).
 
 | Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
 |---|---|---|---|---|---|---|
-| `lv_ren` | 100,927 | yes, 0 | +259.8 / +15.2 | +363.6 / +10.5 | proved | yes |
-| `lv_dec` | 21,384 | yes, 0 | +246.0 / +44.7 | +440.6 / +17.6 | proved | yes |
-| `lv_bpd` | 204,618 | yes, 0 | +156.6 / +22.0 | +445.0 / +10.3 | proved | yes |
-| `lv_btb` | 92,529 | yes, 0 | +227.8 / +20.8 | +373.3 / +13.3 | proved | yes |
-| `lv_ftq` | 128,991 | yes, 0 | +83.4 / +4.4 | +229.9 / +9.0 | proved | yes |
-| `lv_icache` | 265,263 | yes, 0 | +191.4 / +46.4 | +310.0 / +16.3 | proved | yes |
-| `lv_itlb` | 33,986 | yes, 0 | +290.7 / +30.5 | +789.4 / +14.8 | proved | yes |
-| `lv_align` | 133,850 | yes, 0 | +64.5 / +42.3 | +248.2 / +15.2 | proved | yes |
-| `lv_pred` | 80,134 | yes, 0 | +253.5 / +23.6 | +402.2 / +9.8 | proved | yes |
-| `lv_crit` | 10,829 | yes, 0 | +885.5 / +54.2 | +1003.9 / +17.0 | proved | yes |
-| `lv_conv` | 10,398 | yes, 0 | +280.0 / +31.8 | +810.0 / +19.2 | proved | yes |
-| `lv_thr` | 2,303 | yes, 0 | +1122.0 / +25.4 | +1275.4 / +19.5 | proved | yes |
-| `lv_csr` | 11,517 | yes, 0 | +751.7 / +15.6 | +779.0 / +20.8 | proved | yes |
-| `lv_csr_evt` | 803 | yes, 0 | +725.9 / +25.4 | +768.8 / +26.1 | proved | yes |
+| `lv_bpd` | 165,807 | yes, 0 | +112.8 / +22.3 | +230.5 / +8.9 | proved | yes |
+| `lv_icache` | 264,544 | yes, 0 | -84.8 / -3.7 | +42.6 / -3.5 | proved | no |
+| `lv_btb` | 93,076 | yes, 31 | +12.2 / +16.9 | +90.6 / +8.8 | proved | no |
+| `lv_ftq` | 140,871 | yes, 0 | -8.3 / +4.2 | +126.0 / -0.8 | proved | no |
+| `lv_align` | 134,895 | yes, 0 | +44.3 / +12.6 | +113.7 / +11.3 | ALIGN_EQ | ALIGN_SO |
+| `lv_ren` | 100,815 | yes, 0 | +160.8 / +11.0 | +281.0 / +8.6 | proved | yes |
+| `lv_pred` | 81,784 | yes, 0 | +61.4 / +6.6 | +232.3 / +10.2 | proved | yes |
+| `lv_itlb` | 35,815 | yes, 0 | +61.3 / +28.4 | +376.2 / +14.0 | proved | yes |
+| `lv_dec` | 22,246 | yes, 0 | +113.3 / +24.2 | +254.4 / +17.7 | proved | yes |
+| `lv_conv` | 10,535 | yes, 0 | +217.0 / +16.5 | +345.4 / +10.4 | proved | yes |
+| `lv_crit` | 10,632 | yes, 0 | +169.5 / +33.1 | +321.8 / +16.8 | proved | yes |
+| `lv_csr` | 12,260 | yes, 0 | +296.4 / +13.1 | +319.6 / +15.0 | proved | yes |
+| `lv_thr` | 2,347 | yes, 0 | +770.2 / +15.3 | +799.4 / +14.1 | proved | yes |
+| `lv_csr_evt` | 884 | yes, 0 | +34.4 / +38.8 | +71.9 / +11.6 | proved | yes |
+
+`lv_icache` and `lv_ftq` miss their own port budgets on paths that run through them from an
+input to an output, and `lv_btb` leaves router DRC violations along the pin edge of a macro
+column (section Known issues).
 
 Timed together by `make pnr-block`, the fourteen layouts give the figures below, in picoseconds,
-with the unit clock roots balanced. The check fails.
+with the unit clock roots balanced. The check passes.
 
-| Corner | Setup WNS / TNS | Hold WNS / TNS | Removal | Failing endpoints, setup / hold and removal |
+| Corner | Setup WNS / TNS | Hold WNS / TNS | Recovery | Removal |
 |---|---|---|---|---|
-| WC | -645.0 / -1,037,188.1 | -56.8 / -6,654.3 | -56.8 | 8,984 / 311 |
-| BC | +636.4 / 0 | -22.7 / -2,214.5 | -22.7 | 0 / 144 |
+| WC | +75.5 / 0 | +45.5 / 0 | +441.7 | +138.6 |
+| BC | +784.7 / 0 | +6.6 / 0 | +942.0 | +77.2 |
 
-Every failing setup path leaves one unit and ends in another or returns to the first, the worst
-through `lv_align`, `lv_pred` and `lv_dec`. Hold and removal fail only from the block ports into
-units whose trees are later than the earliest register of the block. Every path inside a unit
-meets, and every hold path from one unit into another meets.
+Every path between units meets, also those through `lv_icache` and `lv_ftq` that miss the unit
+budgets, and the least setup slack at WC lies on a path from the block port `lv_ret_rvc` through
+`lv_ftq` into the return stack. The wires between units are not timed, and with the unit trees
+driven straight from the clock port (`BLOCK_CLOCK=direct`) setup and hold fail by up to 132.8 and
+179.5 ps at WC, which a block clock tree must balance.
 
 Started from X in the simulator, the synthesized block netlist of the current RTL leaves reset
 with every handshake output known (`make gl-xreset`). It also retires all 4,995 instructions of
@@ -283,9 +289,11 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Assembled timing | The fourteen unit layouts, each signed off against its own port budgets, miss 2.5 ns at WC by up to 645.0 ps when timed together (`make pnr-block`, 8,984 failing endpoints). Those layouts were made with budgets that let each unit spend the slack of a whole path between units, and a path through three units (`lv_align`, `lv_pred`, `lv_dec`) spends up to 3,068 ps in them. These paths must be cut by registers or moved into one unit in the RTL, and every unit laid out again under the split budgets of `make budgets`. Hold and reset removal fail by up to 56.8 ps from the block ports, for which the budgets now lower the minimum delay of every block-port input and of `rst_n` by the tree spread of 100 ps. Wires between units are not timed, because the block has no floorplan |
+| Assembled timing | `make pnr-block` meets 2.5 ns at WC and BC with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +75.5 ps, is all that is left for them. With the unit trees driven straight from the clock port, setup and hold fail by up to 132.8 and 179.5 ps at WC |
+| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_ftq` misses setup at WC by 8.3 ps on two paths from the block port `lv_res_ckpt` that carry nine hold buffers, and hold at BC by 0.8 ps on `lv_pf_valid`. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. Each was laid out at least twice (`doc/synthesis.rst`, Misses), and every path through `lv_icache` and `lv_ftq` meets in the assembled timing |
+| Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region since the L0 fill moved one cycle after p1 and the FTQ frees entries a cycle late. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
-| Timing margin | `make synth` meets 2.5 ns with +15.0 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
+| Timing margin | `make synth` meets 2.5 ns with +2.9 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
