@@ -581,8 +581,8 @@ and the FTQ fills while the branch waits for its load. The FTQ monitor (``doc/te
 section Measurements) gives the occupancy of each redirect sample, and
 ``dv/scripts/require_redirect_classes.py`` fails the run unless it has at least 20 samples in
 each of the classes m, s, u, rvc and line, 40 in vm and 20 with all 48 FTQ entries in use.
-Every sample must meet the bound of 8 cycles, as in every other test. The last run gave 880
-samples, all of 8 cycles, 37 of them with the queue full and 45 with 40 to 47 entries in use.
+Every sample must meet the bound of 8 cycles, as in every other test. The last run gave 910
+samples, all of 8 cycles, 79 of them with the queue full and 4 with 40 to 47 entries in use.
 
 kern_taken_mix measures taken_bubbles in two windows like kern_taken, from 2,000 to 15,000
 retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The last run gave
@@ -590,7 +590,7 @@ retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The la
 17,000 and from 23,000 to 44,000. It gave 0.000 and 0.980 as well.
 
 Every top-level run checks each redirect sample against the bound and prints its classes
-(``doc/testbench.rst``, section Measurements). The table gives the classes summed over the 218
+(``doc/testbench.rst``, section Measurements). The table gives the classes summed over the 219
 top-level runs of the last ``make test``, with the longest latency and the runs that had
 samples in the class. The samples of 9 cycles are all in class page, and no back end held
 dispatch for 64 cycles before a flush, so class held is empty.
@@ -598,21 +598,23 @@ dispatch for 64 cycles before a flush, so class held is empty.
 ==================  =========  =======  ====  =============================================
 Class               Samples    Longest  Runs  Most samples
 ==================  =========  =======  ====  =============================================
-res                 250,350    9        218   pred_race and its variants, pred_btb
-bred                3,060      8        216   intr_step_stepped, pred_intr_t3_stepped
-m                   230,601    9        218   pred_race, pred_btb
-s                   22,628     9        32    uc_remap, pred_vm
-u                   181        8        13    kern_redirect_full (51), kern_taken_vm (45)
-vm                  17,541     9        22    uc_remap, pred_vm
-region              6,283      8        90    csr_counts, intr_step_stepped, pred_intr
-rvc                 91,203     8        218   kern_throttle, csr_counts
-wide                158,831    8        218   pred_btb, pred_intr
-line                1,879      8        74    kern_redirect, prand_21, prand_9
-page                1,497      9        8     kern_redirect_page, kern_redirect,
+res                 251,672    9        219   pred_race, pred_btb and their variants
+bred                3,056      8        217   intr_step_stepped, pred_intr_t3_stepped
+m                   232,016    9        219   pred_race, pred_btb and their variants
+s                   22,519     9        32    uc_remap, pred_vm and their variants
+u                   193        8        13    kern_redirect_full (60), kern_taken_vm (45)
+vm                  17,428     9        22    uc_remap, pred_vm and their variants
+region              6,686      8        87    csr_counts_bursty, csr_counts,
+                                              intr_step_stepped
+rvc                 91,875     8        219   kern_throttle_pred_off, kern_throttle_pred_on,
+                                              csr_counts_bursty, csr_counts
+wide                159,515    8        219   pred_btb, pred_intr and their variants
+line                1,872      8        77    kern_redirect, prand_9, prand_21
+page                1,466      9        8     kern_redirect_page, kern_redirect,
                                               page_straddle_jump, page_straddle_cold
-FTQ 0 to 39         233,750    9        218   pred_race, csr_counts
-FTQ 40 to 47        10,927     9        124   kern_throttle_pred_off, kern_throttle_pred_on
-FTQ full (48)       8,733      9        118   kern_throttle_pred_off, kern_throttle_pred_on,
+FTQ 0 to 39         234,383    9        219   pred_race, pred_btb and their variants
+FTQ 40 to 47        11,819     9        129   kern_throttle_pred_off, kern_throttle_pred_on
+FTQ full (48)       8,526      9        108   kern_throttle_pred_off, kern_throttle_pred_on,
                                               sweep_epoch64k_prand_1
 ==================  =========  =======  ====  =============================================
 
@@ -1418,28 +1420,32 @@ exclusion rows that remove 73 line points and 16 branch points.
 ========  ==================  ==============  ==========  ==============  ==========
 Unit      Modules             Lines           Lines (%)   Branches        Branches (%)
 ========  ==================  ==============  ==========  ==============  ==========
-align     6                   551 of 552      99.8        181 of 182      99.5
-bpd       7                   447 of 453      98.7        153 of 156      98.1
-btb       4                   244 of 250      97.6        88 of 88        100.0
+align     6                   597 of 602      99.2        189 of 194      97.4
+bpd       7                   466 of 474      98.3        156 of 160      97.5
+btb       4                   255 of 261      97.7        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
-csr       3                   131 of 133      98.5        16 of 16        100.0
-dec       4                   641 of 654      98.0        155 of 160      96.9
-ftq       12                  687 of 693      99.1        277 of 278      99.6
-icache    5                   342 of 342      100.0       159 of 160      99.4
-itlb      2                   140 of 146      95.9        33 of 36        91.7
-pred      6                   467 of 478      97.7        163 of 174      93.7
-ren       10                  330 of 330      100.0       80 of 80        100.0
+csr       3                   156 of 159      98.1        20 of 20        100.0
+dec       4                   649 of 662      98.0        157 of 162      96.9
+ftq       12                  740 of 750      98.7        293 of 296      99.0
+icache    5                   343 of 345      99.4        166 of 168      98.8
+itlb      2                   147 of 153      96.1        37 of 40        92.5
+pred      6                   500 of 503      99.4        171 of 180      95.0
+ren       10                  354 of 354      100.0       84 of 84        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     64                  4,371 of 4,426  98.8        1,446 of 1,472  98.2
+Total     64                  4,598 of 4,658  98.7        1,502 of 1,534  97.9
 ========  ==================  ==============  ==========  ==============  ==========
 
-Every unit is above 90%. Two modules have a group of branches under 90%, listed below.
+Every unit is above 90%. Three modules have a group of branches under 90%, listed below.
 
 =============  ==========================  ====================================================
 Module         Reached                     Reason
 =============  ==========================  ====================================================
+lv_ftq_pd      Lines 10 of 14              Placement of the ending instruction of a predecode
+               Branches 7 of 8             redirect in the second slot. In the CI set, every
+                                           redirect behind a kept slot found both slots in
+                                           use. The four lines missed are that arm
 lv_itlb_array  Branches 10 of 12           Replacement by the fill pointer when all 64 entries
                                            are valid. No program touches more than 64 pages
                                            between two fences
