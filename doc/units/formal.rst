@@ -143,12 +143,14 @@ one. It is used in two harnesses.
 - The pointer proof reads ``lv_ftq_ptr`` alone, which holds every pointer register and all
   pointer arithmetic. Its inputs from the rest of the FTQ are free, limited by the pointer-module
   rules of section 3.2.
-- The whole-unit check reads the full unit with the checker bound into ``lv_ftq_core``. The
-  entry rewrite of a predecode redirect (``u_pd``) and the checkpoint and snapshot tables
-  (``u_fix``), both in ``lv_ftq_store``, are cut, so their outputs are free values in every
-  cycle. They carry repair data only and no pointer reads them, so the cut adds behaviour and
-  cannot hide a failure. Here the pointer-module rules are asserted, not assumed, so the check
-  shows that the rest of the FTQ keeps them.
+- The whole-unit check reads the full unit with the checker bound into ``lv_ftq_core``, and
+  nothing in it is cut. The pointer-module rules are asserted here, not assumed, so the check
+  shows that the rest of the FTQ keeps them. The pairs of the copy queue (``lv_cq_ptr_q`` and
+  ``lv_cq_tq_q`` in ``lv_ftq_cq``) are mapped to flops before the model is written. Each of the
+  64 pairs can be written from any of the six rename slots, which as an array gives the solver
+  384 write ports in every step, and the cover task then runs out of CPU time at step 6. The
+  mapping keeps the behaviour exactly, and the script stops with an error when either memory
+  is missing.
 
 Rules
 -----
@@ -359,27 +361,27 @@ Results
 
 The tasks of ``make formal`` are listed below with their engine and result. Times are CPU
 seconds from one run of the whole target, two tasks at a time, on the eight-core machine with a
-load average of about 45 from other work.
+load average of about 5 from other work.
 
 ===================  ===============  =========================  ======================  =====
 Task                 Size             Engine                     Result                  CPU
 ===================  ===============  =========================  ======================  =====
-lv_fl e6_prove       6 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       16 s
-lv_fl e8_prove       8 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       23 s
-lv_fl e12_prove      12 entries       smtbmc bitwuzla, k = 4     Proved, unbounded       137 s
-lv_fl e6_cover       6 entries        smtbmc yices, depth 16     All points reached      1 s
-lv_ftq_ptr n4_pdr    4 entries        abc pdr                    Proved, unbounded       4 s
-lv_ftq_ptr n6_pdr    6 entries        abc pdr                    Proved, unbounded       27 s
-lv_ftq_ptr n6_cover  6 entries        smtbmc yices, depth 20     All points reached      1 s
-lv_ftq n4_bmc        4 entries        abc bmc3                   No failure to depth 12  154 s
-lv_ftq n4_cover      4 entries        smtbmc yices, depth 10     All points reached      26 s
-lv_tag t4_prove      4 tags, 4 ckpts  smtbmc bitwuzla, k = 2     Proved, unbounded       122 s
-lv_tag t4_cover      4 tags, 4 ckpts  smtbmc bitwuzla, depth 12  All points reached      41 s
+lv_fl e6_prove       6 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       8 s
+lv_fl e8_prove       8 entries        smtbmc bitwuzla, k = 4     Proved, unbounded       10 s
+lv_fl e12_prove      12 entries       smtbmc bitwuzla, k = 4     Proved, unbounded       75 s
+lv_fl e6_cover       6 entries        smtbmc yices, depth 16     All points reached      0 s
+lv_ftq_ptr n4_pdr    4 entries        abc pdr                    Proved, unbounded       2 s
+lv_ftq_ptr n6_pdr    6 entries        abc pdr                    Proved, unbounded       13 s
+lv_ftq_ptr n6_cover  6 entries        smtbmc yices, depth 20     All points reached      0 s
+lv_ftq n4_bmc        4 entries        abc bmc3                   No failure to depth 12  48 s
+lv_ftq n4_cover      4 entries        smtbmc yices, depth 10     All points reached      22 s
+lv_tag t4_prove      4 tags, 4 ckpts  smtbmc bitwuzla, k = 2     Proved, unbounded       57 s
+lv_tag t4_cover      4 tags, 4 ckpts  smtbmc bitwuzla, depth 12  All points reached      21 s
 ===================  ===============  =========================  ======================  =====
 
-The whole target used 564 CPU-seconds (9.4 CPU-minutes) and took 611 s of wall time. The
-whole-unit cover task reaches a partial flush in step 4, a full queue and a refetch from p2 with
-the queue full in step 6 and a wrapped head in step 8.
+The tasks used 256 CPU-seconds together (4.3 CPU-minutes) and the target took 139 s of wall
+time. The whole-unit cover task reaches a partial flush in step 4, a full queue and a refetch
+from p2 with the queue full in step 6 and a wrapped head in step 8.
 
 What is not covered
 ===================
