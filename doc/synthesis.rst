@@ -257,7 +257,7 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC se
 ``lv_icache``   234,551    264,544  Yes     0    -84.8 / -1972.8  -3.7     +42.6 / 0   -3.5     Proved       No
 ``lv_btb``      76,246     93,076   Yes     31   +12.2 / 0        +16.9    +90.6 / 0   +8.8     Proved       No
 ``lv_ftq``      107,460    140,871  Yes     0    -8.3 / -12.7     +4.2     +126.0 / 0  -0.8     Proved       No
-``lv_align``    109,326    134,895  Yes     0    +44.3 / 0        +12.6    +113.7 / 0  +11.3    ALIGN_EQ     ALIGN_SO
+``lv_align``    109,326    134,895  Yes     0    +44.3 / 0        +12.6    +113.7 / 0  +11.3    No answer    No
 ``lv_ren``      83,149     100,815  Yes     0    +160.8 / 0       +11.0    +281.0 / 0  +8.6     Proved       Yes
 ``lv_pred``     69,443     81,784   Yes     0    +61.4 / 0        +6.6     +232.3 / 0  +10.2    Proved       Yes
 ``lv_itlb``     31,441     35,815   Yes     0    +61.3 / 0        +28.4    +376.2 / 0  +14.0    Proved       Yes
@@ -269,8 +269,7 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC se
 ``lv_csr_evt``  637        884      Yes     0    +34.4 / 0        +38.8    +71.9 / 0   +11.6    Proved       Yes
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 
-SIGNED_SENTENCE The three misses are given in section 4.3. The
-wall time of each step and the peak memory of each layout are given in the following table. The
+Ten units are signed off. The four misses are given in section 4.3. The wall time of each step and the peak memory of each layout are given in the following table. The
 runs shared the machine with other work, three layouts at a time, and the equivalence checks ran
 on two threads.
 
@@ -282,7 +281,7 @@ Unit            Synthesis  Layout  Equivalence  Peak
 ``lv_icache``   40         893     113          5,646
 ``lv_btb``      39         427     141          3,124
 ``lv_ftq``      81         729     61           3,230
-``lv_align``    267        509     ALIGN_T      3,214
+``lv_align``    267        509     1,786        3,214
 ``lv_ren``      49         408     54           2,392
 ``lv_pred``     35         302     50           2,093
 ``lv_itlb``     13         116     15           907
@@ -331,8 +330,8 @@ Unit            Start                            End                            
 Misses
 ------
 
-Three units are not signed off. Each was laid out twice or more, and the figures of the table in
-section 4.1 are those of the current RTL. The layouts are deterministic, so a second run of the
+Four units are not signed off. Each was laid out or checked twice or more, and the figures of the
+table in section 4.1 are those of the current RTL. The layouts are deterministic, so a second run of the
 same inputs gave the same figures to the last digit.
 
 ``lv_icache`` misses setup at WC by 84.8 on 54 endpoints, and hold by 3.7 at WC and 3.5 at BC
@@ -353,6 +352,12 @@ spacing, 3 end-of-line spacing, 2 corner spacing and 2 metal spacing), all on on
 at x = 158.3 um on M5, M6, V4 and V5, the pin edge of a macro column. A second layout with
 ``CORE_UTILIZATION`` of 18 (``make pnr UNIT=lv_btb CORE_UTILIZATION=18``) was clean of DRC
 violations but missed setup at WC by 244.2.
+
+``lv_align`` meets timing and DRC, but its equivalence check gave no answer. The first check,
+from any start state, ended after 1,786 s with no relation found between the registers, and named
+30 registers that synthesis had merged. A second check from reset (``make pnr-eq UNIT=lv_align
+EQ_RESET=1``) used up its wall budget of 80 minutes with the instruction-buffer outputs
+``lv_ib_blk_end`` undecided. Neither counts as a proof.
 
 ``lv_ftq`` misses setup at WC by 8.3 on two endpoints (total -12.7) and hold at BC by 0.8 on
 ``lv_pf_valid``. Both setup paths run from the block port ``lv_res_ckpt`` to the outputs
@@ -534,4 +539,4 @@ The items below were not done on the current RTL.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
 * The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
-  ``lv_icache``, ``lv_btb`` and ``lv_ftq`` are not signed off.
+  ``lv_icache``, ``lv_btb``, ``lv_ftq`` and ``lv_align`` are not signed off.

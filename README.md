@@ -74,9 +74,10 @@ Spike.
 This is release 1.0. Every unit of the shipped build runs in the top-level regression against
 Spike, the four target figures of the specification are met in simulation (section Measured
 results), and all fourteen units are laid out at full size on the current RTL (section Physical
-design). SIGNED_COUNT Timed together under the block constraints with balanced unit clocks, the
-layouts meet 2.5 ns at both corners. `lv_icache` and `lv_ftq` miss their own port budgets and
-`lv_btb` leaves 31 router DRC violations, which the known-issues list carries. No item of that
+design). Ten of them are signed off. Timed together under the block constraints with balanced unit clocks, the
+layouts meet 2.5 ns at both corners. `lv_icache` and `lv_ftq` miss their own port budgets,
+`lv_btb` leaves 31 router DRC violations and the equivalence check of `lv_align` gives no answer,
+which the known-issues list carries. No item of that
 list is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
@@ -241,7 +242,7 @@ mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, 
 | `lv_icache` | 264,544 | yes, 0 | -84.8 / -3.7 | +42.6 / -3.5 | proved | no |
 | `lv_btb` | 93,076 | yes, 31 | +12.2 / +16.9 | +90.6 / +8.8 | proved | no |
 | `lv_ftq` | 140,871 | yes, 0 | -8.3 / +4.2 | +126.0 / -0.8 | proved | no |
-| `lv_align` | 134,895 | yes, 0 | +44.3 / +12.6 | +113.7 / +11.3 | ALIGN_EQ | ALIGN_SO |
+| `lv_align` | 134,895 | yes, 0 | +44.3 / +12.6 | +113.7 / +11.3 | no answer | no |
 | `lv_ren` | 100,815 | yes, 0 | +160.8 / +11.0 | +281.0 / +8.6 | proved | yes |
 | `lv_pred` | 81,784 | yes, 0 | +61.4 / +6.6 | +232.3 / +10.2 | proved | yes |
 | `lv_itlb` | 35,815 | yes, 0 | +61.3 / +28.4 | +376.2 / +14.0 | proved | yes |
@@ -253,8 +254,8 @@ mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, 
 | `lv_csr_evt` | 884 | yes, 0 | +34.4 / +38.8 | +71.9 / +11.6 | proved | yes |
 
 `lv_icache` and `lv_ftq` miss their own port budgets on paths that run through them from an
-input to an output, and `lv_btb` leaves router DRC violations along the pin edge of a macro
-column (section Known issues).
+input to an output, `lv_btb` leaves router DRC violations along the pin edge of a macro
+column, and the equivalence check of `lv_align` found no proof (section Known issues).
 
 Timed together by `make pnr-block`, the fourteen layouts give the figures below, in picoseconds,
 with the unit clock roots balanced. The check passes.
@@ -290,7 +291,7 @@ authors.
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Assembled timing | `make pnr-block` meets 2.5 ns at WC and BC with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +75.5 ps, is all that is left for them. With the unit trees driven straight from the clock port, setup and hold fail by up to 132.8 and 179.5 ps at WC |
-| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_ftq` misses setup at WC by 8.3 ps on two paths from the block port `lv_res_ckpt` that carry nine hold buffers, and hold at BC by 0.8 ps on `lv_pf_valid`. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. Each was laid out at least twice (`doc/synthesis.rst`, Misses), and every path through `lv_icache` and `lv_ftq` meets in the assembled timing |
+| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_ftq` misses setup at WC by 8.3 ps on two paths from the block port `lv_res_ckpt` that carry nine hold buffers, and hold at BC by 0.8 ps on `lv_pf_valid`. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. The routed `lv_align` meets timing, but its equivalence check gave no answer, once from any start state and once from reset after 80 minutes. Each was laid out or checked at least twice (`doc/synthesis.rst`, Misses), and every path through `lv_icache` and `lv_ftq` meets in the assembled timing |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region since the L0 fill moved one cycle after p1 and the FTQ frees entries a cycle late. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
 | Timing margin | `make synth` meets 2.5 ns with +2.9 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
