@@ -312,12 +312,8 @@ have to be held.
 
 The flush mask comes from the FTQ about 1,885 ps into the cycle and goes only to
 ``lv_flush_mask_q`` (section Flush, FENCE.I and reset), so no f1 select, ITLB kill or
-replacement update waits for it. Under the port budgets derived from the block,
-``make synth-unit UNIT=lv_icache`` estimates a worst setup slack of +0.2 ps, from
-``lv_out_valid_q`` into bit 2 of ``lv_ic_pc_f1``, where the select fans out to the whole output
-register. The tag compare keeps +30.7 ps into ``lv_ic_data_f1`` and the replacement state
-86.6 ps. The unit layout in Synthesis and Layout, section Unit layouts, was made before the probe
-register was added.
+replacement update waits for it. The slack of the laid-out unit under the current port budgets
+is given in its row of Synthesis and Layout, section Unit layouts.
 
 Verification status
 ===================
