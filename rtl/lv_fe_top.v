@@ -340,6 +340,7 @@ module lv_fe_top #(
   wire [          LV_BPD_META_W-1:0] lv_bpd_upd_meta;
   wire [            LV_FB_SLOTS-1:0] lv_bpd_upd_cond;
   wire [            LV_FB_SLOTS-1:0] lv_bpd_upd_taken;
+  wire                               lv_bpd_upd_lost;
 
   // =============================================================================
   // Fetch, f0 to f2
@@ -648,6 +649,7 @@ module lv_fe_top #(
       .lv_bpd_upd_meta       (lv_bpd_upd_meta),
       .lv_bpd_upd_cond       (lv_bpd_upd_cond),
       .lv_bpd_upd_taken      (lv_bpd_upd_taken),
+      .lv_bpd_upd_lost       (lv_bpd_upd_lost),
       .lv_fetch_valid_f0     (lv_fetch_valid_f0),
       .lv_fetch_ready_f0     (lv_fetch_ready_f0),
       .lv_fetch_pc_f0        (lv_fetch_pc_f0),
@@ -777,7 +779,8 @@ module lv_fe_top #(
       .lv_bpd_upd_pc         (lv_bpd_upd_pc),
       .lv_bpd_upd_meta       (lv_bpd_upd_meta),
       .lv_bpd_upd_cond       (lv_bpd_upd_cond),
-      .lv_bpd_upd_taken      (lv_bpd_upd_taken)
+      .lv_bpd_upd_taken      (lv_bpd_upd_taken),
+      .lv_bpd_upd_lost       (lv_bpd_upd_lost)
   );
 
   lv_btb u_btb (

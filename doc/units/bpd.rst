@@ -74,6 +74,7 @@ lv_bpd_upd_pc           in         64     Block start PC
 lv_bpd_upd_meta         in         256    Meta-data captured in p2
 lv_bpd_upd_cond         in         2      Slot retired on the true path as a conditional branch
 lv_bpd_upd_taken        in         2      Its resolved direction
+lv_bpd_upd_lost         in         1      Conditional branches older than the block never reached training
 ======================  =========  =====  ==================================================================
 
 Pipeline
@@ -202,6 +203,8 @@ spec       10     Speculative count of executions since the last exit
 cmt        10     Committed count of executions since the last exit
 conf       2      Confidence, 0 to 3
 age        3      Replacement age, 0 to 7
+sync       1      cmt counts every execution since the last exit
+gen        1      Allocation parity, inverted by every allocation of the entry
 =========  =====  ===============================================================
 
 Prediction
@@ -222,13 +225,16 @@ Speculative count
 At the end of p2, each slot *s* of the p2 block that hits entry *e* and lies within the shifted
 bits (``lv_hist_shift_p2`` above *s*) updates spec with bit *s* of ``lv_hist_bits_p2``. A bit
 equal to ``dir`` sets spec to 0, and any other bit increments spec, saturating at 1,023.
+A hit whose entry was allocated again after the lookup (its gen differs from the one the lookup
+saw) steps nothing.
 
-A 10-bit block sequence number, reset to 0, increments at the end of every cycle in which
+A 9-bit block sequence number, reset to 0, increments at the end of every cycle in which
 ``lv_hist_shift_p2`` is not 0. Every entry keeps the sequence number of its last speculative
 step (``seq``, reset to 0), which a step at p2 sets to the sequence number before the increment.
 
 The checkpoint carries one loop field of 28 bits, laid out below. The tracked entry is the entry
-hit by the p2 block (its lower hitting slot) or, without a hit, the most recently hit entry.
+hit by the p2 block (its lower hitting slot) or, without a hit, the most recently hit entry. Its
+gen is the one that the lookup saw, in p1 for a hit and in p2 otherwise.
 
 =======  =====================================================================
 Bits     Content
@@ -238,7 +244,8 @@ Bits     Content
 21       The p2 block hits the tracked entry
 20       Its slot
 19:10    spec of the tracked entry before the p2 block
-9:0      Sequence number before the p2 block (*S*)
+9        gen of the tracked entry
+8:0      Sequence number before the p2 block (*S*)
 =======  =====================================================================
 
 The most recently hit entry is a register, set by every p2 block with a hitting slot within the
@@ -246,9 +253,11 @@ shifted bits, loaded from the checkpoint by a repair and invalidated by a commit
 
 A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
 
-* Every entry whose seq minus *S*, modulo 1,024, is below 512 was stepped by the repaired block
+* Every entry whose seq minus *S*, modulo 512, is below 256 was stepped by the repaired block
   or a younger one. It loads spec from its cmt and sets seq to *S* - 1.
-* With a valid field, the tracked entry loads spec from bits 19:10 and sets seq to *S* - 1. When
+* With a valid field whose bit 9 equals the tracked entry's gen, the tracked entry loads spec from
+  bits 19:10 and sets seq to *S* - 1. A field whose gen differs was taken before the entry was
+  allocated again, and the entry keeps the result of the first rule. When
   bit 21 is set and ``lv_hist_fix_shift`` is above the slot in bit 20, the bit of
   ``lv_hist_fix_bits`` at that slot position is then applied as at p2, and seq is set to *S*.
 * The sequence number becomes *S*, plus one when ``lv_hist_fix_shift`` is not 0.
@@ -262,14 +271,19 @@ training update of the same cycle, and leaves the sequence numbers as they are.
 Training
 --------
 
-Every accepted update trains the loop predictor in the same cycle. The entry search is repeated
-on ``lv_bpd_upd_pc``, before any change of this update. Slot 0 is trained before slot 1, each with
-outcome *t* and hitting entry *e*, and with n = cmt + 1.
+Every accepted update trains the loop predictor in the same cycle. When ``lv_bpd_upd_lost`` is
+set, every entry first clears sync, because executions older than the block were lost to
+training. The entry search is repeated on ``lv_bpd_upd_pc``, before any change of this update.
+Slot 0 is trained before slot 1, each with outcome *t* and hitting entry *e*, and with n = cmt + 1.
 
+* When sync is clear, an exit (*t* equals ``dir``) sets cmt to 0 and sets sync. An iteration sets
+  cmt to n, unless n is 1,023, which invalidates the entry. Trip, conf and ``dir`` are kept.
 * When conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
   opposite otherwise) differs from *t*, the entry is invalidated.
-* Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n equals trip, conf increments
-  (saturating at 3) and age is set to 7. If not, trip is set to n and conf to 0.
+* Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n is below 3, ``dir`` is
+  inverted and trip and conf are set to 0, because such an entry was allocated with the body
+  direction. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
+  and if not, trip is set to n and conf to 0.
 * Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
 
 Then at most one entry is allocated. A slot asks for an entry when it is conditional in the
@@ -280,7 +294,8 @@ invalid entry, or else the lowest entry with age 0. An entry that this update ha
 invalidated can therefore be the victim, but the slot that hit it does not ask for an entry.
 Without a victim the age of every valid entry, again after the training, decrements by one
 (saturating at 0) and nothing is allocated. A new entry is valid, takes tag PC bits 14:1 and the
-slot, sets dir to *t*, trip, conf, spec and cmt to 0, and age to 7. Its seq keeps its value.
+slot, sets dir to *t*, trip, conf, spec and cmt to 0, age to 7 and sync to 1, and inverts gen. Its
+seq keeps its value.
 
 Meta-data
 =========
@@ -514,7 +529,8 @@ lv_lfsr_q                  16           LFSR
 The loop predictor is in flops and is observed whole in ``u_bpd.u_loop``. Its fields are packed
 vectors with entry *e* at the field width times *e*: ``lv_loop_valid_q``, ``lv_loop_tag_q``,
 ``lv_loop_slot_q``, ``lv_loop_dir_q``, ``lv_loop_trip_q``, ``lv_loop_spec_q``,
-``lv_loop_cmt_q``, ``lv_loop_conf_q``, ``lv_loop_age_q`` and ``lv_loop_seq_q``, with the block
+``lv_loop_cmt_q``, ``lv_loop_conf_q``, ``lv_loop_age_q``, ``lv_loop_sync_q``,
+``lv_loop_gen_q`` and ``lv_loop_seq_q``, with the block
 sequence number in ``lv_seq_q``. Training changes the committed fields at the clock edge that
 accepts the update.
 
@@ -610,7 +626,9 @@ the refold and are exact.
 Only the tracked loop entry is repaired exactly. The committed loop count advances when the
 training update arrives, which can be some cycles after retirement, so an entry reloaded from it
 by a repair or by a committed restore lags by the updates still waiting in the FTQ training
-queue.
+queue. An entry whose sync is clear reloads a cmt that is also wrong by the lost executions,
+which costs up to two mispredictions before its next exit resets spec. An entry allocated twice while a checkpoint
+that names it is in flight has its first gen again, and a repair to that checkpoint loads it.
 
 A branch behind slow loads can take many instances to learn, because each step of its training
 waits for the retirement of an instance that was fetched after the previous step. A taken branch

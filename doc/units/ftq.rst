@@ -130,6 +130,7 @@ lv_bpd_upd_pc           out        64     Block start PC
 lv_bpd_upd_meta         out        256    Direction meta-data captured in p2
 lv_bpd_upd_cond         out        2      Slot retired as a conditional branch
 lv_bpd_upd_taken        out        2      Its resolved direction
+lv_bpd_upd_lost         out        1      Conditional branches older than the block never reached training
 lv_fetch_valid_f0       out        1      Fetch request
 lv_fetch_ready_f0       in         1      The cache accepts the fetch
 lv_fetch_pc_f0          out        64     Block start PC
@@ -610,6 +611,23 @@ Direction    Sent when a slot retired as a conditional branch. ``lv_bpd_upd_cond
              ``lv_bpd_upd_taken`` give the slots and their directions
 Indirect     Sent when the block ends in a taken JALR or indirect call, with the path history of p0
 ===========  =========================================================================================
+
+Lost branches
+-------------
+
+``lv_bpd_upd_lost`` is set on a direction update when a conditional branch older than its block
+retired on the true path and will never be trained. The events below lose branches, and each
+sets the flag of the first direction update of a younger block.
+
+* A conditional branch with a slot retires on the true path with ``lv_ret_tq_valid`` low,
+  because its block found the training queue full.
+* An entry whose copy a full flush dropped is read with a conditional slot recorded.
+* A back-end redirect releases the entries still waiting. Every back-end redirect sets the flag of
+  the first direction update loaded after it, also when no entry was waiting.
+
+The flag is recorded at the retirement of the ``lv_ret_blk_end`` micro-op of the next block that
+has an entry, and is carried past entries that send no direction update. It is never set
+otherwise.
 
 The training update of a retired block is offered within 256 cycles after the retirement of its
 ``lv_ret_blk_end`` micro-op. The cycle of each full flush and the three cycles after it are not

@@ -33,7 +33,8 @@ module lv_bpd (
     lv_bpd_upd_pc,
     lv_bpd_upd_meta,
     lv_bpd_upd_cond,
-    lv_bpd_upd_taken
+    lv_bpd_upd_taken,
+    lv_bpd_upd_lost
 );
 
   parameter TAGE_NUM = 8;
@@ -119,6 +120,7 @@ module lv_bpd (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LV_FB_SLOTS-1:0] lv_bpd_upd_cond;
   input wire [LV_FB_SLOTS-1:0] lv_bpd_upd_taken;
+  input wire lv_bpd_upd_lost;
 
   function [TCTR_W-1:0] tctr_step;
     input [TCTR_W-1:0] ctr;
@@ -530,6 +532,7 @@ module lv_bpd (
       .lv_upd_tag      (lv_bpd_upd_pc[LOOP_TAG_W:1]),
       .lv_upd_cond     (lv_bpd_upd_cond),
       .lv_upd_taken    (lv_bpd_upd_taken),
+      .lv_upd_lost     (lv_bpd_upd_lost),
       .lv_upd_tage_dir (lv_upd_tage_dir)
   );
 

@@ -20,7 +20,8 @@ module lv_bpd_loop (
     lv_upd_tag,
     lv_upd_cond,
     lv_upd_taken,
-    lv_upd_tage_dir
+    lv_upd_tage_dir,
+    lv_upd_lost
 );
 
   // Shared constants, of which each module uses only some
@@ -38,12 +39,16 @@ module lv_bpd_loop (
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
-  localparam SEQ_W = 10;
+  localparam SEQ_W = 9;
   localparam [SEQ_W-1:0] SEQ_HALF = {1'b1, {(SEQ_W - 1) {1'b0}}};
+
+  // An exit after fewer executions means the entry took the body direction
+  localparam [ITER_W-1:0] TRIP_MIN = 3;
 
   // Checkpoint field
   localparam CK_SEQ_LO = 0;
-  localparam CK_ITER_LO = SEQ_W;
+  localparam CK_GEN = SEQ_W;
+  localparam CK_ITER_LO = CK_GEN + 1;
   localparam CK_SLOT = CK_ITER_LO + ITER_W;
   localparam CK_HIT = CK_SLOT + 1;
   localparam CK_ENT_LO = CK_HIT + 1;
@@ -73,6 +78,7 @@ module lv_bpd_loop (
   input wire [LV_FB_SLOTS-1:0] lv_upd_cond;
   input wire [LV_FB_SLOTS-1:0] lv_upd_taken;
   input wire [LV_FB_SLOTS-1:0] lv_upd_tage_dir;
+  input wire lv_upd_lost;
 
   // ===========================================================================
   // Entries
@@ -87,6 +93,10 @@ module lv_bpd_loop (
   reg [N*ITER_W-1:0] lv_loop_cmt_q;
   reg [N*CONF_W-1:0] lv_loop_conf_q;
   reg [N*AGE_W-1:0] lv_loop_age_q;
+
+  // cmt counts every execution since the last exit, and the allocation parity
+  reg [N-1:0] lv_loop_sync_q;
+  reg [N-1:0] lv_loop_gen_q;
 
   reg lv_track_valid_q;
   reg [ENT_W-1:0] lv_track_ent_q;
@@ -119,6 +129,8 @@ module lv_bpd_loop (
   reg [ENT_W-1:0] lv_ent_p2[0:LV_FB_SLOTS-1];
   reg [N-1:0] lv_match_p2[0:LV_FB_SLOTS-1];
   reg [ITER_W-1:0] lv_iter_p2[0:LV_FB_SLOTS-1];
+  reg [LV_FB_SLOTS-1:0] lv_gen_p2;
+  reg [LV_FB_SLOTS-1:0] lv_live_p2;
   integer entry;
   integer slot;
 
@@ -164,6 +176,13 @@ module lv_bpd_loop (
     end
   end
 
+  // A p2 hit whose entry was allocated again since p1 steps nothing
+  always @(*) begin
+    for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
+      lv_live_p2[slot] = lv_hit_p2[slot] && (lv_gen_p2[slot] == lv_loop_gen_q[lv_ent_p2[slot]]);
+    end
+  end
+
   // The p2 block updates the count at the end of this cycle, and its late
   // shift bits only select between the precomputed directions
   reg [ITER_W-1:0] lv_base_p1;
@@ -176,7 +195,7 @@ module lv_bpd_loop (
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       lv_base_p1 = lv_loop_spec_q[lv_ent_p1[slot]*ITER_W+:ITER_W];
       lv_dir_p1 = |(lv_match_p1[slot] & lv_loop_dir_q);
-      lv_step_p1 = lv_hit_p2[slot] && ((lv_match_p1[slot] & lv_match_p2[slot]) != {N{1'b0}}) &&
+      lv_step_p1 = lv_live_p2[slot] && ((lv_match_p1[slot] & lv_match_p2[slot]) != {N{1'b0}}) &&
           (lv_hist_shift_p2 > slot[1:0]);
       lv_exit_p1 = (lv_hist_bits_p2[slot] == lv_dir_p1);
       lv_iter_p1[slot] = lv_step_p1 ? iter_step(lv_base_p1, lv_exit_p1) : lv_base_p1;
@@ -196,6 +215,7 @@ module lv_bpd_loop (
       lv_ent_p2[slot]   <= lv_ent_p1[slot];
       lv_match_p2[slot] <= lv_match_p1[slot];
       lv_iter_p2[slot]  <= lv_iter_p1[slot];
+      lv_gen_p2[slot]   <= |(lv_match_p1[slot] & lv_loop_gen_q);
     end
   end
 
@@ -216,9 +236,10 @@ module lv_bpd_loop (
   wire [ENT_W-1:0] lv_ck_ent = lv_ck_hit ? lv_ent_p2[lv_ck_slot] : lv_track_ent_q;
   wire [ITER_W-1:0] lv_ck_iter = lv_ck_hit ? lv_iter_p2[lv_ck_slot] :
       lv_loop_spec_q[lv_track_ent_q*ITER_W+:ITER_W];
+  wire lv_ck_gen = lv_ck_hit ? lv_gen_p2[lv_ck_slot] : lv_loop_gen_q[lv_track_ent_q];
 
   assign lv_ckpt_p2 = {
-    lv_ck_hit || lv_track_valid_q, lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_seq_q
+    lv_ck_hit || lv_track_valid_q, lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_ck_gen, lv_seq_q
   };
 
   // ===========================================================================
@@ -232,6 +253,8 @@ module lv_bpd_loop (
   reg [N*ITER_W-1:0] lv_cmt_t;
   reg [N*CONF_W-1:0] lv_conf_t;
   reg [N*AGE_W-1:0] lv_age_t;
+  reg [N-1:0] lv_sync_t;
+  reg [N-1:0] lv_dir_t;
   reg [ITER_W-1:0] lv_next_iter;
   reg lv_outcome;
   reg lv_exit;
@@ -243,6 +266,8 @@ module lv_bpd_loop (
     lv_cmt_t = lv_loop_cmt_q;
     lv_conf_t = lv_loop_conf_q;
     lv_age_t = lv_loop_age_q;
+    lv_dir_t = lv_loop_dir_q;
+    lv_sync_t = (lv_upd_valid && lv_upd_lost) ? {N{1'b0}} : lv_loop_sync_q;
     lv_upd_slot_hit = {LV_FB_SLOTS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       lv_upd_hit[entry] = lv_loop_valid_q[entry] &&
@@ -255,12 +280,27 @@ module lv_bpd_loop (
       if (lv_upd_hit[entry]) begin
         lv_upd_slot_hit[lv_loop_slot_q[entry]] = 1'b1;
       end
+      // An entry out of sync only counts until its next exit, because its cmt
+      // lacks executions that never reached training
       if (lv_upd_valid && lv_upd_hit[entry] && lv_upd_cond[lv_loop_slot_q[entry]]) begin
-        if ((lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX) && (lv_loop_dir_t != lv_outcome)) begin
+        if (!lv_sync_t[entry]) begin
+          if (lv_exit) begin
+            lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
+            lv_sync_t[entry] = 1'b1;
+          end else if (lv_next_iter == ITER_MAX) begin
+            lv_valid_t[entry] = 1'b0;
+          end else begin
+            lv_cmt_t[entry*ITER_W+:ITER_W] = lv_next_iter;
+          end
+        end else if ((lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX) && (lv_loop_dir_t != lv_outcome)) begin
           lv_valid_t[entry] = 1'b0;
         end else if (lv_exit) begin
           lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
-          if (lv_next_iter == lv_loop_trip_q[entry*ITER_W+:ITER_W]) begin
+          if (lv_next_iter < TRIP_MIN) begin
+            lv_dir_t[entry] = !lv_loop_dir_q[entry];
+            lv_trip_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
+            lv_conf_t[entry*CONF_W+:CONF_W] = {CONF_W{1'b0}};
+          end else if (lv_next_iter == lv_loop_trip_q[entry*ITER_W+:ITER_W]) begin
             if (lv_loop_conf_q[entry*CONF_W+:CONF_W] != CONF_MAX) begin
               lv_conf_t[entry*CONF_W+:CONF_W] = lv_loop_conf_q[entry*CONF_W+:CONF_W] + 1'b1;
             end
@@ -320,6 +360,7 @@ module lv_bpd_loop (
   wire lv_fix_step = lv_fix_ckpt[CK_HIT] && (lv_fix_shift > {1'b0, lv_fix_slot});
   wire [ITER_W-1:0] lv_fix_iter = lv_fix_ckpt[CK_ITER_LO+:ITER_W];
   wire lv_fix_exit = (lv_fix_bits[{1'b0, lv_fix_slot}] == lv_loop_dir_q[lv_fix_ent]);
+  wire lv_fix_same = lv_fix_ckpt[CK_VALID] && (lv_fix_ckpt[CK_GEN] == lv_loop_gen_q[lv_fix_ent]);
 
   wire [SEQ_W-1:0] lv_fix_seq = lv_fix_ckpt[CK_SEQ_LO+:SEQ_W];
   wire [SEQ_W-1:0] lv_fix_older = lv_fix_seq - 1'b1;
@@ -349,7 +390,7 @@ module lv_bpd_loop (
           lv_loop_seq_next[entry*SEQ_W+:SEQ_W] = lv_fix_older;
         end
       end
-      if (lv_fix_ckpt[CK_VALID]) begin
+      if (lv_fix_same) begin
         lv_spec_next[lv_fix_ent*ITER_W+:ITER_W] = lv_fix_step ?
             iter_step(lv_fix_iter, lv_fix_exit) : lv_fix_iter;
         lv_loop_seq_next[lv_fix_ent*SEQ_W+:SEQ_W] = lv_fix_step ? lv_fix_seq : lv_fix_older;
@@ -359,7 +400,7 @@ module lv_bpd_loop (
         lv_seq_next = lv_seq_q + 1'b1;
       end
       for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-        if (lv_hit_p2[slot] && (lv_hist_shift_p2 > slot[1:0])) begin
+        if (lv_live_p2[slot] && (lv_hist_shift_p2 > slot[1:0])) begin
           lv_spec_next[lv_ent_p2[slot]*ITER_W+:ITER_W] =
               iter_step(lv_iter_p2[slot], lv_hist_bits_p2[slot] == lv_loop_dir_q[lv_ent_p2[slot]]);
           lv_loop_seq_next[lv_ent_p2[slot]*SEQ_W+:SEQ_W] = lv_seq_q;
@@ -389,6 +430,8 @@ module lv_bpd_loop (
       lv_loop_cmt_q    <= {(N * ITER_W) {1'b0}};
       lv_loop_conf_q   <= {(N * CONF_W) {1'b0}};
       lv_loop_age_q    <= {(N * AGE_W) {1'b0}};
+      lv_loop_sync_q   <= {N{1'b0}};
+      lv_loop_gen_q    <= {N{1'b0}};
       lv_track_valid_q <= 1'b0;
       lv_track_ent_q   <= {ENT_W{1'b0}};
       lv_seq_q         <= {SEQ_W{1'b0}};
@@ -397,6 +440,8 @@ module lv_bpd_loop (
       lv_seq_q        <= lv_seq_next;
       lv_loop_seq_q   <= lv_loop_seq_next;
       lv_loop_valid_q <= lv_valid_t;
+      lv_loop_dir_q   <= lv_dir_t;
+      lv_loop_sync_q  <= lv_sync_t;
       lv_loop_trip_q  <= lv_trip_t;
       lv_loop_cmt_q   <= lv_cmt_t;
       lv_loop_conf_q  <= lv_conf_t;
@@ -411,6 +456,8 @@ module lv_bpd_loop (
         lv_loop_cmt_q[lv_victim*ITER_W+:ITER_W]  <= {ITER_W{1'b0}};
         lv_loop_conf_q[lv_victim*CONF_W+:CONF_W] <= {CONF_W{1'b0}};
         lv_loop_age_q[lv_victim*AGE_W+:AGE_W]    <= AGE_MAX;
+        lv_loop_sync_q[lv_victim]                <= 1'b1;
+        lv_loop_gen_q[lv_victim]                 <= !lv_loop_gen_q[lv_victim];
       end else if (lv_age_down) begin
         for (entry = 0; entry < N; entry = entry + 1) begin
           if (lv_valid_t[entry] && (lv_age_t[entry*AGE_W+:AGE_W] != {AGE_W{1'b0}})) begin

@@ -75,6 +75,7 @@ module lv_ftq (
     lv_bpd_upd_meta,
     lv_bpd_upd_cond,
     lv_bpd_upd_taken,
+    lv_bpd_upd_lost,
     lv_fetch_valid_f0,
     lv_fetch_ready_f0,
     lv_fetch_pc_f0,
@@ -263,6 +264,7 @@ module lv_ftq (
   output wire [LV_BPD_META_W-1:0] lv_bpd_upd_meta;
   output wire [LV_FB_SLOTS-1:0] lv_bpd_upd_cond;
   output wire [LV_FB_SLOTS-1:0] lv_bpd_upd_taken;
+  output wire lv_bpd_upd_lost;
 
   // Fetch and prefetch
   output wire lv_fetch_valid_f0;
@@ -585,6 +587,7 @@ module lv_ftq (
       .lv_bpd_upd_meta    (lv_bpd_upd_meta),
       .lv_bpd_upd_cond    (lv_bpd_upd_cond),
       .lv_bpd_upd_taken   (lv_bpd_upd_taken),
+      .lv_bpd_upd_lost    (lv_bpd_upd_lost),
       .lv_hist_cmt_restore(lv_hist_cmt_restore),
       .lv_hist_cmt_br     (lv_hist_cmt_br),
       .lv_hist_cmt_taken  (lv_hist_cmt_taken),

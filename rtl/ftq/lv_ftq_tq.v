@@ -53,6 +53,7 @@ module lv_ftq_tq (
     lv_bpd_upd_meta,
     lv_bpd_upd_cond,
     lv_bpd_upd_taken,
+    lv_bpd_upd_lost,
     lv_hist_cmt_restore,
     lv_hist_cmt_br,
     lv_hist_cmt_taken,
@@ -156,6 +157,7 @@ module lv_ftq_tq (
   output wire [LV_BPD_META_W-1:0] lv_bpd_upd_meta;
   output wire [LV_FB_SLOTS-1:0] lv_bpd_upd_cond;
   output wire [LV_FB_SLOTS-1:0] lv_bpd_upd_taken;
+  output wire lv_bpd_upd_lost;
 
   // Committed copies
   output wire lv_hist_cmt_restore;
@@ -255,6 +257,7 @@ module lv_ftq_tq (
   reg lv_end_rvc_q[0:LV_TQ_N-1];
   reg [LV_FB_END_W-1:0] lv_end_hw_q[0:LV_TQ_N-1];
   reg [LV_VA_W-1:0] lv_end_target_q[0:LV_TQ_N-1];
+  reg [LV_TQ_N-1:0] lv_lost_q;
 
   reg [LV_TQ_IDX_W:0] lv_head_q;
   wire [LV_TQ_IDX_W-1:0] lv_head_idx = lv_head_q[LV_TQ_IDX_W-1:0];
@@ -277,6 +280,7 @@ module lv_ftq_tq (
   reg lv_s1_end_rvc_q;
   reg [LV_FB_END_W-1:0] lv_s1_end_hw_q;
   reg [LV_VA_W-1:0] lv_s1_end_target_q;
+  reg lv_s1_lost_q;
 
   reg lv_r_btb_q;
   reg lv_r_bpd_q;
@@ -323,6 +327,7 @@ module lv_ftq_tq (
     lv_s1_end_rvc_q    <= lv_end_rvc_q[lv_cand];
     lv_s1_end_hw_q     <= lv_end_hw_q[lv_cand];
     lv_s1_end_target_q <= lv_end_target_q[lv_cand];
+    lv_s1_lost_q       <= lv_lost_q[lv_cand];
   end
 
   // ===========================================================================
@@ -407,6 +412,21 @@ module lv_ftq_tq (
   wire lv_u_ind = lv_s1_ok_q && lv_s1_end_taken_q &&
       ((lv_s1_end_cfi_q == LV_CFI_JALR) || (lv_s1_end_cfi_q == LV_CFI_ICALL));
 
+  // Lost branches reach the next direction update. An entry whose copy was
+  // dropped loses the branches it recorded.
+  reg lv_lost_trn_q;
+  wire lv_t_lost = lv_s1_lost_q || lv_lost_trn_q || (!lv_s1_ok_q && (lv_s1_cond_q != {LV_FB_SLOTS{1'b0}}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_lost_trn_q <= 1'b0;
+    end else if (lv_bred_valid) begin
+      lv_lost_trn_q <= 1'b1;
+    end else if (lv_load) begin
+      lv_lost_trn_q <= lv_t_lost && !lv_u_bpd;
+    end
+  end
+
   // ===========================================================================
   // Output register
   // ===========================================================================
@@ -420,6 +440,7 @@ module lv_ftq_tq (
   reg [LV_FB_SLOTS-1:0] lv_r_tk_q;
   reg [LV_PATH_W-1:0] lv_r_path_q;
   reg [LV_VA_W-1:0] lv_r_ind_tgt_q;
+  reg lv_r_lost_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,6 +475,7 @@ module lv_ftq_tq (
       lv_r_tk_q       <= lv_s1_tk_q;
       lv_r_path_q     <= lv_tq_rdata[W_PATH_LO+:LV_PATH_W];
       lv_r_ind_tgt_q  <= lv_s1_end_target_q;
+      lv_r_lost_q     <= lv_t_lost;
     end
   end
 
@@ -488,6 +510,7 @@ module lv_ftq_tq (
   assign lv_bpd_upd_meta   = lv_r_bpd_meta_q;
   assign lv_bpd_upd_cond   = lv_r_cond_q;
   assign lv_bpd_upd_taken  = lv_r_tk_q;
+  assign lv_bpd_upd_lost   = lv_r_lost_q;
   assign lv_ind_upd_valid  = lv_r_ind_q && !lv_train_hold;
   assign lv_ind_upd_pc     = lv_r_pc_q;
   assign lv_ind_upd_path   = lv_r_path_q;
@@ -507,6 +530,38 @@ module lv_ftq_tq (
       lv_ret_slot_one[slot] = lv_ret_br_slot[slot*LV_SLOT_W+:LV_SLOT_W];
       lv_ret_cond_one[slot] = (lv_ret_cfi[slot*LV_CFI_W+:LV_CFI_W] == LV_CFI_BR) &&
           (lv_ret_slot_one[slot] < LV_FB_SLOTS[LV_SLOT_W-1:0]);
+    end
+  end
+
+  // A true-path conditional branch with a slot that retires without an entry
+  // never trains. The next block end with an entry records the loss.
+  reg lv_lost_ret_q;
+  reg lv_lost_run;
+  reg [LV_RET_N-1:0] lv_lost_mark;
+
+  always @(*) begin
+    lv_lost_run  = lv_lost_ret_q;
+    lv_lost_mark = {LV_RET_N{1'b0}};
+    for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
+      if (lv_ret_valid[slot]) begin
+        if (!lv_ret_tq_valid[slot] && lv_ret_cond_one[slot] && !lv_ret_false_path[slot]) begin
+          lv_lost_run = 1'b1;
+        end
+        if (lv_ret_tq_valid[slot] && lv_ret_blk_end[slot]) begin
+          lv_lost_mark[slot] = lv_lost_run;
+          lv_lost_run        = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_lost_ret_q <= 1'b0;
+    end else if (lv_bred_valid) begin
+      lv_lost_ret_q <= 1'b0;
+    end else begin
+      lv_lost_ret_q <= lv_lost_run;
     end
   end
 
@@ -583,6 +638,7 @@ module lv_ftq_tq (
           lv_end_rvc_q[lv_ret_idx_one[slot]]    <= lv_ret_rvc[slot];
           lv_end_hw_q[lv_ret_idx_one[slot]]     <= lv_ret_pc[slot*LV_VA_W+1+:LV_FB_END_W];
           lv_end_target_q[lv_ret_idx_one[slot]] <= lv_ret_target[slot*LV_VA_W+:LV_VA_W];
+          lv_lost_q[lv_ret_idx_one[slot]]       <= lv_lost_mark[slot];
         end
       end
     end
