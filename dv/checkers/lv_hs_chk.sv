@@ -72,14 +72,14 @@ bind lv_ftq_tq lv_hs_chk #(
 
 bind lv_ftq_tq lv_hs_chk #(
     .NAME ("direction update"),
-    .WIDTH(LV_VA_W + LV_BPD_META_W + 2 * LV_FB_SLOTS)
+    .WIDTH(LV_VA_W + LV_BPD_META_W + 2 * LV_FB_SLOTS + 1)
 ) u_lv_bpd_hs_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lv_flush  (lv_flush_all),
     .lv_valid  (lv_bpd_upd_valid),
     .lv_ready  (lv_bpd_upd_ready),
-    .lv_payload({lv_bpd_upd_pc, lv_bpd_upd_meta, lv_bpd_upd_cond, lv_bpd_upd_taken})
+    .lv_payload({lv_bpd_upd_pc, lv_bpd_upd_meta, lv_bpd_upd_cond, lv_bpd_upd_taken, lv_bpd_upd_lost})
 );
 
 `default_nettype wire
