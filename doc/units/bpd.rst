@@ -226,41 +226,45 @@ At the end of p2, each slot *s* of the p2 block that hits entry *e* and lies wit
 bits (``lv_hist_shift_p2`` above *s*) updates spec with bit *s* of ``lv_hist_bits_p2``. A bit
 equal to ``dir`` sets spec to 0, and any other bit increments spec, saturating at 1,023.
 A hit whose entry was allocated again after the lookup (its gen differs from the one the lookup
-saw) steps nothing.
+saw) steps nothing. An allocation at the end of the p2 cycle itself leaves spec at 0 and seq as the
+step set it.
 
-A 9-bit block sequence number, reset to 0, increments at the end of every cycle in which
+A 10-bit block sequence number, reset to 0, increments at the end of every cycle in which
 ``lv_hist_shift_p2`` is not 0. Every entry keeps the sequence number of its last speculative
 step (``seq``, reset to 0), which a step at p2 sets to the sequence number before the increment.
 
 The checkpoint carries one loop field of 28 bits, laid out below. The tracked entry is the entry
-hit by the p2 block (its lower hitting slot) or, without a hit, the most recently hit entry. Its
-gen is the one that the lookup saw, in p1 for a hit and in p2 otherwise.
+hit by the p2 block (its lower hitting slot) or, without a hit, the entry that the tracking
+register names. Its spec and gen are those that the lookup saw, in p1 for a hit and in p2
+otherwise, so the field restores the tracked entry as it stood before the p2 block.
 
 =======  =====================================================================
 Bits     Content
 =======  =====================================================================
-27       Field valid
-26:22    Tracked entry
-21       The p2 block hits the tracked entry
-20       Its slot
-19:10    spec of the tracked entry before the p2 block
-9        gen of the tracked entry
-8:0      Sequence number before the p2 block (*S*)
+27:23    Tracked entry
+22       The p2 block hits the tracked entry
+21       Its slot
+20:11    spec of the tracked entry before the p2 block
+10       gen of the tracked entry
+9:0      Sequence number before the p2 block (*S*)
 =======  =====================================================================
 
-The most recently hit entry is a register, set by every p2 block with a hitting slot within the
-shifted bits, loaded from the checkpoint by a repair and invalidated by a committed restore.
+The tracking register names the most recently hit entry. It is set by every p2 block with a
+hitting slot within the shifted bits and loaded from the checkpoint by a repair, and a committed
+restore leaves it as it is. It resets to entry 0.
 
 A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
 
-* Every entry whose seq minus *S*, modulo 512, is below 256 was stepped by the repaired block
+* Every entry whose seq minus *S*, modulo 1,024, is below 512 was stepped by the repaired block
   or a younger one. It loads spec from its cmt and sets seq to *S* - 1.
-* With a valid field whose bit 9 equals the tracked entry's gen, the tracked entry loads spec from
-  bits 19:10 and sets seq to *S* - 1. A field whose gen differs was taken before the entry was
-  allocated again, and the entry keeps the result of the first rule. When
-  bit 21 is set and ``lv_hist_fix_shift`` is above the slot in bit 20, the bit of
-  ``lv_hist_fix_bits`` at that slot position is then applied as at p2, and seq is set to *S*.
+* When bit 10 equals the tracked entry's gen at the start of the cycle, the tracked entry loads
+  spec from bits 20:11 and sets seq to *S* - 1. A field whose gen differs was taken before the
+  entry was allocated again, and the entry keeps the result of the first rule. When bit 22 is set
+  and ``lv_hist_fix_shift`` is above the slot in bit 21, the bit of ``lv_hist_fix_bits`` at that
+  slot position is then applied as at p2, and seq is set to *S*.
 * The sequence number becomes *S*, plus one when ``lv_hist_fix_shift`` is not 0.
+
+An allocation in the cycle of a repair sets spec of the new entry to 0 after these changes.
 
 The committed count lacks the steps of older executions that have not been trained yet, so the
 first rule is exact only for an entry whose older executions have all been trained.
@@ -278,11 +282,12 @@ Slot 0 is trained before slot 1, each with outcome *t* and hitting entry *e*, an
 
 * When sync is clear, an exit (*t* equals ``dir``) sets cmt to 0 and sets sync. An iteration sets
   cmt to n, unless n is 1,023, which invalidates the entry. Trip, conf and ``dir`` are kept.
-* When conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
+* Otherwise, when conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
   opposite otherwise) differs from *t*, the entry is invalidated.
-* Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n is below 3, ``dir`` is
-  inverted and trip and conf are set to 0, because such an entry was allocated with the body
-  direction. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
+* Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n is 1, two exits came in a
+  row, which means that the entry was allocated with the body direction: ``dir`` is inverted,
+  cmt is set to 1 (this execution is the first iteration in the new direction), and trip and conf
+  are set to 0. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
   and if not, trip is set to n and conf to 0.
 * Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
 
@@ -627,8 +632,15 @@ Only the tracked loop entry is repaired exactly. The committed loop count advanc
 training update arrives, which can be some cycles after retirement, so an entry reloaded from it
 by a repair or by a committed restore lags by the updates still waiting in the FTQ training
 queue. An entry whose sync is clear reloads a cmt that is also wrong by the lost executions,
-which costs up to two mispredictions before its next exit resets spec. An entry allocated twice while a checkpoint
-that names it is in flight has its first gen again, and a repair to that checkpoint loads it.
+which costs up to two mispredictions before its next exit resets spec. An entry allocated twice
+while a checkpoint that names it is in flight has its first gen again, and a repair to that
+checkpoint loads it.
+
+A lost branch clears sync of every entry, because the flag does not say which loop lost it.
+While branches are lost in every visit of a loop, its entry learns no trip count, and a confident
+entry keeps predicting from spec but is not confirmed, so its age is not refreshed. A loop of
+trip 1 is never learned. A visit of one execution inverts ``dir`` of an entry that is not yet
+confident, which costs two more visits of learning.
 
 A branch behind slow loads can take many instances to learn, because each step of its training
 waits for the retirement of an instance that was fetched after the previous step. A taken branch

@@ -39,11 +39,8 @@ module lv_bpd_loop (
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
-  localparam SEQ_W = 9;
+  localparam SEQ_W = 10;
   localparam [SEQ_W-1:0] SEQ_HALF = {1'b1, {(SEQ_W - 1) {1'b0}}};
-
-  // An exit after fewer executions means the entry took the body direction
-  localparam [ITER_W-1:0] TRIP_MIN = 3;
 
   // Checkpoint field
   localparam CK_SEQ_LO = 0;
@@ -52,7 +49,6 @@ module lv_bpd_loop (
   localparam CK_SLOT = CK_ITER_LO + ITER_W;
   localparam CK_HIT = CK_SLOT + 1;
   localparam CK_ENT_LO = CK_HIT + 1;
-  localparam CK_VALID = CK_ENT_LO + ENT_W;
 
   input wire clk;
   input wire rst_n;
@@ -98,7 +94,6 @@ module lv_bpd_loop (
   reg [N-1:0] lv_loop_sync_q;
   reg [N-1:0] lv_loop_gen_q;
 
-  reg lv_track_valid_q;
   reg [ENT_W-1:0] lv_track_ent_q;
 
   // Block sequence number, advanced by every p2 block that shifts, and the
@@ -239,7 +234,7 @@ module lv_bpd_loop (
   wire lv_ck_gen = lv_ck_hit ? lv_gen_p2[lv_ck_slot] : lv_loop_gen_q[lv_track_ent_q];
 
   assign lv_ckpt_p2 = {
-    lv_ck_hit || lv_track_valid_q, lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_ck_gen, lv_seq_q
+    lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_ck_gen, lv_seq_q
   };
 
   // ===========================================================================
@@ -296,8 +291,12 @@ module lv_bpd_loop (
           lv_valid_t[entry] = 1'b0;
         end else if (lv_exit) begin
           lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
-          if (lv_next_iter < TRIP_MIN) begin
+
+          // Two exits in a row: dir is the body direction, and this
+          // execution is the first iteration of the other
+          if (lv_next_iter == {{(ITER_W - 1) {1'b0}}, 1'b1}) begin
             lv_dir_t[entry] = !lv_loop_dir_q[entry];
+            lv_cmt_t[entry*ITER_W+:ITER_W] = {{(ITER_W - 1) {1'b0}}, 1'b1};
             lv_trip_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
             lv_conf_t[entry*CONF_W+:CONF_W] = {CONF_W{1'b0}};
           end else if (lv_next_iter == lv_loop_trip_q[entry*ITER_W+:ITER_W]) begin
@@ -360,7 +359,7 @@ module lv_bpd_loop (
   wire lv_fix_step = lv_fix_ckpt[CK_HIT] && (lv_fix_shift > {1'b0, lv_fix_slot});
   wire [ITER_W-1:0] lv_fix_iter = lv_fix_ckpt[CK_ITER_LO+:ITER_W];
   wire lv_fix_exit = (lv_fix_bits[{1'b0, lv_fix_slot}] == lv_loop_dir_q[lv_fix_ent]);
-  wire lv_fix_same = lv_fix_ckpt[CK_VALID] && (lv_fix_ckpt[CK_GEN] == lv_loop_gen_q[lv_fix_ent]);
+  wire lv_fix_same = (lv_fix_ckpt[CK_GEN] == lv_loop_gen_q[lv_fix_ent]);
 
   wire [SEQ_W-1:0] lv_fix_seq = lv_fix_ckpt[CK_SEQ_LO+:SEQ_W];
   wire [SEQ_W-1:0] lv_fix_older = lv_fix_seq - 1'b1;
@@ -432,7 +431,6 @@ module lv_bpd_loop (
       lv_loop_age_q    <= {(N * AGE_W) {1'b0}};
       lv_loop_sync_q   <= {N{1'b0}};
       lv_loop_gen_q    <= {N{1'b0}};
-      lv_track_valid_q <= 1'b0;
       lv_track_ent_q   <= {ENT_W{1'b0}};
       lv_seq_q         <= {SEQ_W{1'b0}};
       lv_loop_seq_q    <= {(N * SEQ_W) {1'b0}};
@@ -465,14 +463,10 @@ module lv_bpd_loop (
           end
         end
       end
-      if (lv_cmt_restore) begin
-        lv_track_valid_q <= 1'b0;
-      end else if (lv_fix_valid) begin
-        lv_track_valid_q <= lv_fix_ckpt[CK_VALID];
-        lv_track_ent_q   <= lv_fix_ent;
-      end else if (lv_p2_shifted) begin
-        lv_track_valid_q <= 1'b1;
-        lv_track_ent_q   <= lv_ck_ent;
+      if (lv_fix_valid && !lv_cmt_restore) begin
+        lv_track_ent_q <= lv_fix_ent;
+      end else if (lv_p2_shifted && !lv_cmt_restore) begin
+        lv_track_ent_q <= lv_ck_ent;
       end
     end
   end
