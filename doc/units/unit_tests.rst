@@ -791,7 +791,7 @@ Restore          Back-end redirect with ``lv_hist_cmt_restore``, which drops eve
 Retirement       The oldest live block retires with one committed shift per shifted bit and
                  one conditional slot per shift on the model's retirement port
 Training         Each retired block with a conditional slot is sent on the update port with its
-                 p2 meta-data and held until it is accepted
+                 p2 meta-data and held until it is accepted. ``lv_bpd_upd_lost`` is held low
 ===============  ===========================================================================
 
 The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and

@@ -102,7 +102,8 @@ lv_bpd #(
     .lv_bpd_upd_pc         (upd_pc),
     .lv_bpd_upd_meta       (upd_meta),
     .lv_bpd_upd_cond       (upd_cond),
-    .lv_bpd_upd_taken      (upd_taken)
+    .lv_bpd_upd_taken      (upd_taken),
+    .lv_bpd_upd_lost       (1'b0)
 );
 
 initial clk = 1'b0;
