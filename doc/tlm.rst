@@ -63,9 +63,9 @@ State
 -----
 
 The model holds the bimodal table (4,096 sets), the tagged components (1,024 sets of two entries
-and the useful bits, for each component), the 32 loop entries without their speculative counts,
-the use-alternate counter, the LFSR, the update counter and the useful sweep, and one write queue
-for each table. RAM contents are not reset, so a set or entry is unknown until the model has
+and the useful bits, for each component), the 32 loop entries without their speculative counts
+and allocation parities (gen), the use-alternate counter, the LFSR, the update counter and the
+useful sweep, and one write queue for each table. RAM contents are not reset, so a set or entry is unknown until the model has
 written it. The first read of an unknown bimodal set or useful word takes the value that the
 design read, and an unknown tagged entry leaves the hit of its slot unchecked.
 
@@ -89,6 +89,27 @@ be in the output register, the model reports a mismatch instead of choosing. A f
 is still pending, and a copy pushed in r2 lands within 66 cycles because the copy queue holds 64
 pairs and pops one a cycle. Skipped blocks are counted in the summary. Any other block that is
 still untrained 4,096 cycles after its retirement is reported as a mismatch.
+
+Lost branches
+-------------
+
+The model predicts ``lv_bpd_upd_lost`` of each accepted update from the same stream, by the rules
+of the lv_ftq Fetch Target Queue Datasheet (section 10.4). A pending flag is set by every back-end redirect and by every true-path
+conditional branch with a slot that retires with ``lv_ret_tq_valid`` low. The next block with a
+conditional slot records the flag at the retirement of its ``lv_ret_blk_end`` micro-op and clears
+it. A block with an entry but no conditional slot leaves the flag pending, which gives the same
+result as the FTQ's recording and carrying past an entry that sends no direction update.
+
+A block that the model skips under the full-flush rule must have lost its copy, and because it
+holds a conditional slot it sets the flag of the update that skips it. Such a block released at
+the end of its 4,096-cycle wait sets the flag of the next update in the same way. A block that a
+back-end redirect dropped adds nothing, because the redirect already set the flag.
+
+An update that matches the oldest waiting block can also belong to a later equal block when every
+block before that one may have lost its copy. The two readings can give different flags, so the
+model accepts the flag of either of them, takes the reading that the seen flag selects and drops
+the blocks before it. A flag that no reading gives is reported. The loop entries are then trained
+with the flag, as the lv_bpd Direction Predictor Datasheet gives it (section 6.4).
 
 Checks
 ------
@@ -114,12 +135,14 @@ p2 direction                          Loop direction when the meta-data says con
                                       components)
 Update                                Matches the retirement stream, carries meta-data that p2 gave
                                       for the same PC, and a bimodal set index of its PC
+Lost flag                             With the observation point, ``lv_bpd_upd_lost`` of every
+                                      accepted update as predicted from the retirement stream
 Table writes                          With the observation point, the head of each queue in every
                                       cycle without ``lv_bp_valid_p0``, with its set and words, and
                                       the sweep when every queue is empty
 Flops                                 With the observation point, the use-alternate counter, the
-                                      LFSR and every field of every valid loop entry except its
-                                      speculative count
+                                      LFSR and every field of every valid loop entry, sync included,
+                                      except its speculative count, its sequence number and gen
 ====================================  ===============================================================
 
 The model computes each update's writes from the meta-data and the outcomes by the training
@@ -223,14 +246,21 @@ guard flag of the critical table, which are tied to zero before. The model takes
 dispatch port, so it would count a misprediction that the table cannot see. The bound modules of
 ``lv_bpd`` and ``lv_crit`` assume the shipped ``TAGE_NUM`` (8) and ``CRIT_N`` (128).
 
+The ``bim`` binding ties ``lv_bpd_upd_lost`` to zero and does not compare it. The unit testbench
+of ``lv_bpd`` holds the flag low and attaches the model without the comparison, and the model then
+trains its loop entries with the flag low.
+
 ``make tlm-selftest`` builds the models without the simulator and runs directed streams through
 each of them, including streams in which the observed state differs from the model's and a
 mismatch must be reported. It is part of ``make test``.
 
-In the shipped build every unit is attached. ``make sim TEST=branch_loops`` checks 2,755 predictor
-updates, 11,428 p2 predictions, 464 counted slots of ``lv_crit``, 22 learner results and 1,268
+In the shipped build every unit is attached. ``make sim TEST=branch_loops`` checks 2,791 predictor
+updates, 9,573 p2 predictions, 249 counted slots of ``lv_crit``, 9 learner results and 1,251
 training events of ``lv_pred``, and sees no epoch end of ``lv_thr`` because the program retires
-fewer micro-ops than one epoch.
+fewer micro-ops than one epoch. Only the first update after the reset of that run carries
+``lv_bpd_upd_lost``. Branches that find the training queue full are frequent in
+``kern_redirect_full``, where 2,764 retire without an entry and 2,719 of the 27,252 updates carry
+the flag.
 
 Limits
 ======
@@ -242,7 +272,8 @@ The model cannot see the items below.
   the entries above its provider have been written by training, which with eight components is
   rare in a short test, while every training write is checked.
 * The speculative loop counts, which depend on the FTQ's speculative shifts and repairs. The loop
-  direction in the meta-data is taken as given, and only its confidence is checked.
+  direction in the meta-data is taken as given, and only its confidence is checked. The sequence
+  numbers and the allocation parity (gen) serve only these counts and are not compared.
 * The association of a training update with its prediction inside the FTQ. An update's
   meta-data is accepted when p2 gave exactly that meta-data for the same PC within the last
   100,000 cycles.
@@ -250,6 +281,8 @@ The model cannot see the items below.
   history checker covers.
 * Training-queue entries that a flush releases untrained. The model does not follow the copy
   queue, so any block with a full flush in the 66 cycles from its first dispatch may be skipped.
+  When such a block is followed by an equal one, the lost flag of the update is accepted for
+  either of them.
 * The learner's input stream. It is taken from the ports of ``lv_conv``, not derived from the
   dispatch port.
 
@@ -293,6 +326,14 @@ No.   Unit        Question and the reading of the model
                   register when the entry is left with a miss count of 15 by another branch. The
                   model holds only a slot whose tag equals, so that the offered PC is the branch
                   that saturated the entry
+13    lv_bpd      Whether the confidence rule of loop training (an entry with conf 3 whose loop
+                  direction differs from the outcome is invalidated) applies to an entry whose sync
+                  is clear. The rule does not begin with "Otherwise", unlike the two after it. The
+                  model applies only the out-of-sync rule to such an entry, which keeps trip, conf
+                  and ``dir``
+14    lv_ftq      Whether an entry whose copy a full flush dropped passes on a lost flag recorded
+                  at its retirement. The model passes it on, as for any entry that sends no
+                  direction update
 ====  ==========  ===================================================================================
 
 Each rule is settled in the section of its chapter listed below, or remains open where its
@@ -316,4 +357,6 @@ No.   Status
       is kept, as the model reads it
 11    Settled in the lv_crit Critical-Branch Table chapter, section 4
 12    Settled in the lv_crit Critical-Branch Table chapter, section 4
+13    Open, for the lv_bpd Direction Predictor Datasheet (section 6.4)
+14    Open, for the lv_ftq Fetch Target Queue Datasheet (section 10.4)
 ====  ========================================================================================

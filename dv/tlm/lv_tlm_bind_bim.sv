@@ -74,6 +74,7 @@ bind lv_fe_top lv_tlm_mon #(
     .bpd_upd_meta     (u_bpd.lv_bpd_upd_meta),
     .bpd_upd_cond     (u_bpd.lv_bpd_upd_cond),
     .bpd_upd_taken    (u_bpd.lv_bpd_upd_taken),
+    .bpd_upd_lost     (1'b0),
     .obs_bim_we       (1'b0),
     .obs_bim_set      ('0),
     .obs_bim_data     ('0),
@@ -93,7 +94,8 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_spec    ('0),
     .obs_loop_cmt     ('0),
     .obs_loop_conf    ('0),
-    .obs_loop_age     ('0)
+    .obs_loop_age     ('0),
+    .obs_loop_sync    ('0)
 );
 
 `default_nettype wire

@@ -73,6 +73,7 @@ bind lv_fe_top lv_tlm_mon #(
     .bpd_upd_meta     (u_bpd.lv_bpd_upd_meta),
     .bpd_upd_cond     (u_bpd.lv_bpd_upd_cond),
     .bpd_upd_taken    (u_bpd.lv_bpd_upd_taken),
+    .bpd_upd_lost     (u_bpd.lv_bpd_upd_lost),
     .obs_bim_we       (u_bpd.lv_obs_bim_we),
     .obs_bim_set      (u_bpd.lv_obs_bim_set),
     .obs_bim_data     (u_bpd.lv_obs_bim_data),
@@ -92,7 +93,8 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_spec    (u_bpd.u_loop.lv_loop_spec_q),
     .obs_loop_cmt     (u_bpd.u_loop.lv_loop_cmt_q),
     .obs_loop_conf    (u_bpd.u_loop.lv_loop_conf_q),
-    .obs_loop_age     (u_bpd.u_loop.lv_loop_age_q)
+    .obs_loop_age     (u_bpd.u_loop.lv_loop_age_q),
+    .obs_loop_sync    (u_bpd.u_loop.lv_loop_sync_q)
 );
 
 `default_nettype wire

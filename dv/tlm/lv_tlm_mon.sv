@@ -80,6 +80,7 @@ module lv_tlm_mon #(
     input logic [255:0] bpd_upd_meta,
     input logic [  1:0] bpd_upd_cond,
     input logic [  1:0] bpd_upd_taken,
+    input logic         bpd_upd_lost,
 
     // Direction predictor observation point
     input logic             obs_bim_we,
@@ -101,7 +102,8 @@ module lv_tlm_mon #(
     input logic [32*10-1:0] obs_loop_spec,
     input logic [32*10-1:0] obs_loop_cmt,
     input logic [ 32*2-1:0] obs_loop_conf,
-    input logic [ 32*3-1:0] obs_loop_age
+    input logic [ 32*3-1:0] obs_loop_age,
+    input logic [     31:0] obs_loop_sync
 );
 
   import "DPI-C" function void lv_tlm_attach(
@@ -184,7 +186,8 @@ module lv_tlm_mon #(
     input longint         upd_pc,
     input bit     [255:0] upd_meta,
     input int             upd_cond,
-    input int             upd_taken
+    input int             upd_taken,
+    input bit             upd_lost
   );
 
   import "DPI-C" function void lv_tlm_bpd_obs(
@@ -207,7 +210,8 @@ module lv_tlm_mon #(
     input bit [32*10-1:0] loop_spec,
     input bit [32*10-1:0] loop_cmt,
     input bit [ 32*2-1:0] loop_conf,
-    input bit [ 32*3-1:0] loop_age
+    input bit [ 32*3-1:0] loop_age,
+    input bit [     31:0] loop_sync
   );
 
   import "DPI-C" function void lv_tlm_step();
@@ -230,13 +234,13 @@ module lv_tlm_mon #(
                 lv_csr_req_ready, int'(lv_csr_req_addr), lv_csr_req_write, lv_csr_req_wdata);
     lv_tlm_bpd(bpd_p0_valid, bpd_p0_pc, int'(bpd_taken_p1), int'(bpd_taken_p2), bpd_meta_p2,
                bpd_hist_p2, bpd_steal_p0, bpd_upd_valid, bpd_upd_ready, bpd_upd_pc, bpd_upd_meta,
-               int'(bpd_upd_cond), int'(bpd_upd_taken));
+               int'(bpd_upd_cond), int'(bpd_upd_taken), bpd_upd_lost);
     if (BPD_MODE != 0)
       lv_tlm_bpd_obs(obs_bim_we, int'(obs_bim_set), int'(obs_bim_data), int'(obs_tage_we),
                      obs_tage_set, obs_tage_data, int'(obs_u_we), int'(obs_u_data), obs_sweep,
                      int'(obs_use_alt), int'(obs_lfsr), obs_loop_valid, obs_loop_tag, obs_loop_slot,
                      obs_loop_dir, obs_loop_trip, obs_loop_spec, obs_loop_cmt, obs_loop_conf,
-                     obs_loop_age);
+                     obs_loop_age, obs_loop_sync);
   end
 
   // Every bound module samples at the rising edge, and the model steps once

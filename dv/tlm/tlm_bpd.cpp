@@ -145,6 +145,8 @@ void BpdModel::reset()
     blocks_.clear();
     kept_open_ = false;
     kept_seen_ = false;
+    lost_pending_ = false;
+    lost_carry_   = false;
 }
 
 unsigned BpdModel::queue_max() const
@@ -227,6 +229,8 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
                      "retired in cycle " + std::to_string(block.retired) + ", never trained");
         else
             count("blocks released untrained by a flush");
+        if (copy_flushed(block))
+            lost_carry_ = true;
         blocks_.pop_front();
     }
 
@@ -266,7 +270,7 @@ void BpdModel::check_flops(uint64_t cycle, const BpdCycle& bpd)
         } fields[] = {
             {"tag", want.tag, seen.tag},   {"slot", want.slot, seen.slot}, {"dir", want.dir, seen.dir},
             {"trip", want.trip, seen.trip}, {"cmt", want.cmt, seen.cmt},   {"conf", want.conf, seen.conf},
-            {"age", want.age, seen.age},
+            {"age", want.age, seen.age},   {"sync", want.sync, seen.sync},
         };
         for (const auto& item : fields)
             if (item.want != item.seen)
@@ -295,8 +299,17 @@ void BpdModel::retire(const PortCycle& ports)
         }
 
     for (const RetSlot& slot : ports.ret) {
-        if (!slot.valid || !slot.tq_valid)
+        if (!slot.valid)
             continue;
+
+        // A true-path branch of a block that found the training queue full
+        if (!slot.tq_valid) {
+            if (slot.cfi == CFI_BR && slot.br_slot < 2 && !slot.false_path) {
+                lost_pending_ = true;
+                count("branches retired without an entry");
+            }
+            continue;
+        }
         Open& open = open_[slot.tq_idx];
         if (!open.valid) {
             open          = Open();
@@ -310,6 +323,7 @@ void BpdModel::retire(const PortCycle& ports)
         }
         if (!slot.blk_end)
             continue;
+        // An entry without a direction update passes the flag on to the next
         if (open.cond) {
             Block block;
             block.first_pc   = open.first_pc;
@@ -317,7 +331,9 @@ void BpdModel::retire(const PortCycle& ports)
             block.taken      = open.taken;
             block.dispatched = dispatch_cycle_.count(slot.tq_idx) ? dispatch_cycle_[slot.tq_idx] : 0;
             block.retired    = cycle;
+            block.lost       = lost_pending_;
             blocks_.push_back(block);
+            lost_pending_ = false;
         }
         open_.erase(slot.tq_idx);
     }
@@ -346,6 +362,9 @@ void BpdModel::retire(const PortCycle& ports)
         }
         kept_open_ = !blocks_.empty();
         kept_seen_ = false;
+
+        // Blocks retired in this cycle are released, so the next one takes the flag
+        lost_pending_ = true;
     }
 }
 
@@ -669,37 +688,77 @@ void BpdModel::writes(uint64_t cycle, const BpdCycle& bpd)
 void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
 {
     const std::string context = "update of block " + hex(bpd.upd_pc);
+    auto same = [&](const Block& block) {
+        const uint64_t gap = block.first_pc - bpd.upd_pc;
+        return block.cond == bpd.upd_cond && block.taken == bpd.upd_taken && (gap == 0 || gap == 2);
+    };
 
-    // The next retired block, past those a flush allowed to drop
-    bool matched = false;
-    while (!blocks_.empty()) {
-        const Block& block  = blocks_.front();
-        const uint64_t gap  = block.first_pc - bpd.upd_pc;
-        const bool same     = block.cond == bpd.upd_cond && block.taken == bpd.upd_taken && (gap == 0 || gap == 2);
-        const bool droppable = block.dropped_ok || copy_flushed(block);
-        if (same) {
-            matched = true;
-            blocks_.pop_front();
-            break;
+    // Retired blocks the update can belong to: the oldest that matches, and a
+    // later one when every block before it may have been dropped. Each has its
+    // own lost flag, because a dropped copy with a conditional slot sets the
+    // flag of the next direction update.
+    std::vector<size_t> choices;
+    std::vector<bool>   flags;
+    bool   dropped = lost_carry_;
+    size_t stop    = 0;
+    for (; stop < blocks_.size(); stop++) {
+        const Block& block = blocks_[stop];
+        if (same(block)) {
+            choices.push_back(stop);
+            flags.push_back(dropped || block.lost);
         }
-        if (droppable) {
+        if (!block.dropped_ok && !copy_flushed(block))
+            break;
+        dropped = dropped || copy_flushed(block);
+    }
+
+    bool lost = bpd.upd_lost;
+    if (choices.empty()) {
+        for (size_t index = 0; index < stop && !blocks_.empty(); index++) {
             count("blocks released untrained by a flush");
             blocks_.pop_front();
-            continue;
         }
-        const std::string entry = "retired block " + hex(block.first_pc);
-        if (block.cond != bpd.upd_cond)
-            mismatch(cycle, entry, "lv_bpd_upd_cond", block.cond, bpd.upd_cond, context);
-        else if (block.taken != bpd.upd_taken)
-            mismatch(cycle, entry, "lv_bpd_upd_taken", block.taken, bpd.upd_taken, context);
-        else
-            mismatch(cycle, entry, "lv_bpd_upd_pc", block.first_pc, bpd.upd_pc, context);
+        if (blocks_.empty()) {
+            mismatch(cycle, "training stream", "update without a retired block", 0, bpd.upd_cond, context);
+        } else {
+            const Block&      block = blocks_.front();
+            const std::string entry = "retired block " + hex(block.first_pc);
+            if (block.cond != bpd.upd_cond)
+                mismatch(cycle, entry, "lv_bpd_upd_cond", block.cond, bpd.upd_cond, context);
+            else if (block.taken != bpd.upd_taken)
+                mismatch(cycle, entry, "lv_bpd_upd_taken", block.taken, bpd.upd_taken, context);
+            else
+                mismatch(cycle, entry, "lv_bpd_upd_pc", block.first_pc, bpd.upd_pc, context);
+            blocks_.pop_front();
+        }
+    } else {
+        // The seen flag picks between the blocks when they disagree
+        size_t pick = 0;
+        if (config_.lost) {
+            while (pick < choices.size() && flags[pick] != bpd.upd_lost)
+                pick++;
+            if (pick == choices.size()) {
+                pick = 0;
+                const Block& block = blocks_[choices[0]];
+                mismatch(cycle, "retired block " + hex(block.first_pc), "lv_bpd_upd_lost", flags[0], bpd.upd_lost,
+                         context + ", retired in cycle " + std::to_string(block.retired) +
+                             (block.lost ? ", lost branches recorded at its retirement" : "") +
+                             (flags[0] && !block.lost ? ", a dropped copy before it" : ""));
+            }
+            lost = flags[pick];
+            count("lost flags checked");
+            if (std::find(flags.begin(), flags.end(), !flags[0]) != flags.end())
+                count("lost flags undecided");
+        }
+        for (size_t index = 0; index < choices[pick]; index++) {
+            count("blocks released untrained by a flush");
+            blocks_.pop_front();
+        }
         blocks_.pop_front();
-        matched = true;
-        break;
     }
-    if (!matched)
-        mismatch(cycle, "training stream", "update without a retired block", 0, bpd.upd_cond, context);
+    lost_carry_ = false;
+    if (lost)
+        count("updates with lost branches");
 
     // Only the first update after a back-end redirect can be a kept block
     if (kept_open_)
@@ -718,7 +777,7 @@ void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
         mismatch(cycle, "training stream", "meta set index", bim_index(bpd.upd_pc),
                  meta_field(bpd.upd_meta, META_BIM_SET, 12), context);
 
-    const Training result = train(bpd.upd_pc, bpd.upd_meta, bpd.upd_cond, bpd.upd_taken);
+    const Training result = train(bpd.upd_pc, bpd.upd_meta, bpd.upd_cond, bpd.upd_taken, lost);
     if (result.bim_we)
         bim_queue_.push_back(result.bim);
     for (unsigned component = 0; component < config_.tage_num; component++)
@@ -727,7 +786,7 @@ void BpdModel::update(uint64_t cycle, const BpdCycle& bpd)
     count("updates checked");
 }
 
-BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken)
+BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken, bool lost)
 {
     Training result;
     const unsigned number = config_.tage_num;
@@ -825,12 +884,16 @@ BpdModel::Training BpdModel::train(uint64_t pc, const Meta& meta, unsigned cond,
         }
     }
     if (number)
-        train_loop(pc, meta, cond, taken);
+        train_loop(pc, meta, cond, taken, lost);
     return result;
 }
 
-void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken)
+void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken, bool lost)
 {
+    if (lost)
+        for (auto& entry : loop_)
+            entry.sync = false;
+
     int hit[2];
     for (unsigned slot = 0; slot < 2; slot++)
         hit[slot] = loop_hit(pc, slot);
@@ -842,11 +905,31 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
         const bool     outcome = (taken >> slot) & 1;
         const unsigned next    = entry.cmt + 1;
         const bool     loop_dir = next == entry.trip ? entry.dir : !entry.dir;
+
+        // An entry out of sync counts to its next exit and learns nothing from it
+        if (!entry.sync) {
+            if (outcome == entry.dir) {
+                entry.cmt  = 0;
+                entry.sync = true;
+            } else if (next == LOOP_COUNT_MAX) {
+                entry.valid = false;
+            } else {
+                entry.cmt = next;
+            }
+            continue;
+        }
+
         if (entry.conf == 3 && loop_dir != outcome) {
             entry.valid = false;
         } else if (outcome == entry.dir) {
             entry.cmt = 0;
-            if (next == entry.trip) {
+
+            // So early an exit means that the entry was allocated with the body direction
+            if (next < 3) {
+                entry.dir  = !entry.dir;
+                entry.trip = 0;
+                entry.conf = 0;
+            } else if (next == entry.trip) {
                 entry.conf = std::min(entry.conf + 1, 3u);
                 entry.age  = 7;
             } else {
@@ -878,12 +961,15 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
                     entry.age--;
         } else {
             LoopEntry& entry = loop_[victim];
+            const bool gen   = entry.gen;
             entry       = LoopEntry();
             entry.valid = true;
             entry.tag   = unsigned((pc >> 1) & 0x3fff);
             entry.slot  = slot;
             entry.dir   = outcome;
             entry.age   = 7;
+            entry.sync  = true;
+            entry.gen   = !gen;
         }
         break;
     }

@@ -36,6 +36,8 @@ struct LoopEntry {
     unsigned cmt   = 0;
     unsigned conf  = 0;
     unsigned age   = 0;
+    bool     sync  = false;
+    bool     gen   = false;
 };
 
 // Signals of lv_bpd in one cycle, ports first, then the observation point
@@ -53,6 +55,7 @@ struct BpdCycle {
     Meta     upd_meta  = {};
     unsigned upd_cond  = 0;
     unsigned upd_taken = 0;
+    bool     upd_lost  = false;
 
     bool     bim_we   = false;
     unsigned bim_set  = 0;
@@ -72,6 +75,7 @@ struct BpdCycle {
 struct BpdConfig {
     unsigned tage_num = 0;     // 0 when only the bimodal table is built
     bool     observe  = false; // observation point of the table writes present
+    bool     lost     = false; // lv_bpd_upd_lost predicted and compared, else taken as seen
 };
 
 class BpdModel : public Unit {
@@ -99,7 +103,7 @@ public:
         bool      tage_valid[TAGE_MAX] = {};
         TageWrite tage[TAGE_MAX];
     };
-    Training train(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken);
+    Training train(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken, bool lost = false);
 
     unsigned  use_alt() const { return use_alt_; }
     unsigned  lfsr() const { return lfsr_; }
@@ -135,6 +139,7 @@ private:
         uint64_t dispatched = 0;
         uint64_t retired    = 0;
         bool     dropped_ok = false;
+        bool     lost       = false;
     };
     struct Open {
         bool     valid    = false;
@@ -151,7 +156,7 @@ private:
     void check_p2(uint64_t cycle, const BpdCycle& bpd);
     void writes(uint64_t cycle, const BpdCycle& bpd);
     void update(uint64_t cycle, const BpdCycle& bpd);
-    void train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken);
+    void train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken, bool lost);
     int  loop_hit(uint64_t pc, unsigned slot) const;
     bool copy_flushed(const Block& block) const;
     void release_kept();
@@ -185,6 +190,11 @@ private:
     std::deque<Block> blocks_;
     bool kept_open_ = false;
     bool kept_seen_ = false;
+
+    // Lost branches not yet recorded in a block, and dropped copies not yet
+    // passed to a direction update
+    bool lost_pending_ = false;
+    bool lost_carry_   = false;
 
     std::map<uint64_t, std::vector<std::pair<Meta, uint64_t>>> produced_;
 };

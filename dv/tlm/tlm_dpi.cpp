@@ -149,6 +149,7 @@ extern "C" void lv_tlm_attach(int bpd_mode, int tage_num)
     BpdConfig config;
     config.tage_num = bpd_mode ? unsigned(tage_num) : 0;
     config.observe  = bpd_mode != 0;
+    config.lost     = bpd_mode != 0;
     model.bpd_model.configure(config);
     model.bpd_mode = bpd_mode ? "tage" + std::to_string(tage_num) + "-observed" : "bimodal-ports";
     std::printf("TLM attached, bpd %s\n", model.bpd_mode.c_str());
@@ -249,7 +250,7 @@ extern "C" void lv_tlm_misc(svBit rst_n, svBit bred_valid, int bred_kind, long l
 extern "C" void lv_tlm_bpd(svBit p0_valid, long long p0_pc, int taken_p1, int taken_p2,
                            const svBitVecVal* meta_p2, const svBitVecVal* hist_p2, svBit steal, svBit upd_valid,
                            svBit upd_ready, long long upd_pc, const svBitVecVal* upd_meta, int upd_cond,
-                           int upd_taken)
+                           int upd_taken, svBit upd_lost)
 {
     BpdCycle& bpd = state().bpd;
     bpd.p0_valid  = p0_valid;
@@ -268,6 +269,7 @@ extern "C" void lv_tlm_bpd(svBit p0_valid, long long p0_pc, int taken_p1, int ta
     bpd.upd_pc    = uint64_t(upd_pc);
     bpd.upd_cond  = unsigned(upd_cond) & 3;
     bpd.upd_taken = unsigned(upd_taken) & 3;
+    bpd.upd_lost  = upd_lost;
 }
 
 extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage_we, const svBitVecVal* tage_set,
@@ -276,7 +278,7 @@ extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage
                                const svBitVecVal* loop_slot, const svBitVecVal* loop_dir,
                                const svBitVecVal* loop_trip, const svBitVecVal* loop_spec,
                                const svBitVecVal* loop_cmt, const svBitVecVal* loop_conf,
-                               const svBitVecVal* loop_age)
+                               const svBitVecVal* loop_age, const svBitVecVal* loop_sync)
 {
     BpdCycle& bpd = state().bpd;
     bpd.bim_we    = bim_we;
@@ -304,6 +306,7 @@ extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage
         entry.cmt   = unsigned(bits(loop_cmt, 10 * index, 10));
         entry.conf  = unsigned(bits(loop_conf, 2 * index, 2));
         entry.age   = unsigned(bits(loop_age, 3 * index, 3));
+        entry.sync  = bits(loop_sync, index, 1);
     }
 }
 

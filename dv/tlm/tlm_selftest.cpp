@@ -79,11 +79,12 @@ struct Bench {
     BpdCycle  bpd;
     uint64_t  cycle = 0;
 
-    explicit Bench(unsigned tage_num, bool observe)
+    explicit Bench(unsigned tage_num, bool observe, bool lost = false)
     {
         BpdConfig config;
         config.tage_num = tage_num;
         config.observe  = observe;
+        config.lost     = lost;
         model.configure(config);
         bpd.use_alt  = 8;
         bpd.lfsr     = 0xace1;
@@ -129,6 +130,32 @@ struct Bench {
             ret.cfi     = CFI_BR;
             ret.br_slot = slot;
             ret.taken   = taken;
+        });
+    }
+
+    // A true-path branch of a block without a training-queue entry
+    void lose(uint64_t pc, bool taken)
+    {
+        step([&] {
+            RetSlot& ret = ports.ret[0];
+            ret.valid = ret.blk_end = true;
+            ret.pc      = pc;
+            ret.cfi     = CFI_BR;
+            ret.br_slot = 0;
+            ret.taken   = taken;
+        });
+    }
+
+    // Update of a retired block with one conditional branch in slot 0
+    void update(uint64_t pc, const Meta& meta, bool taken, bool lost)
+    {
+        step([&] {
+            bpd.upd_valid = true;
+            bpd.upd_pc    = pc;
+            bpd.upd_meta  = meta;
+            bpd.upd_cond  = 1;
+            bpd.upd_taken = taken;
+            bpd.upd_lost  = lost;
         });
     }
 
@@ -586,6 +613,210 @@ void test_loop()
     expect(entry.valid && entry.trip == 0, "entry allocated again at the next misprediction");
 }
 
+// An entry allocated on a body iteration inverts its direction at the next
+// execution, which it takes for an exit, and then learns the real trip count
+void test_loop_body()
+{
+    verdict().clear();
+    Bench          bench(2, false);
+    const uint64_t pc       = 0x80006410;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       not_taken_guess;
+    not_taken_guess.tagged = 0;
+    const Meta meta = make_meta(pc, 0, index, tag, 2, not_taken_guess, {});
+
+    bench.model.train(pc, meta, 1, 1);
+    const LoopEntry& entry = bench.model.loop(0);
+    expect(entry.valid && entry.dir && entry.sync && entry.trip == 0, "entry allocated with the body direction");
+    bench.model.train(pc, meta, 1, 1);
+    expect(entry.valid && !entry.dir && entry.trip == 0 && entry.conf == 0 && entry.cmt == 0,
+           "exit after one execution inverts dir");
+
+    // The rest of the first visit, then whole visits of four taken and one not taken
+    for (const bool taken : {true, true, false})
+        bench.model.train(pc, meta, 1, taken);
+    expect(entry.trip == 3 && entry.conf == 0, "trip of the cut first visit");
+    auto visit = [&] {
+        for (unsigned iteration = 0; iteration < 5; iteration++)
+            bench.model.train(pc, meta, 1, iteration < 4);
+    };
+    visit();
+    expect(entry.valid && !entry.dir && entry.trip == 5 && entry.conf == 0, "real trip count learned");
+    for (unsigned count = 0; count < 3; count++)
+        visit();
+    expect(entry.valid && !entry.dir && entry.trip == 5 && entry.conf == 3 && entry.age == 7,
+           "confident on the real trip count");
+    expect(bench.model.loop(1).valid == false, "no second entry for the branch");
+}
+
+// Meta-data of a loop block read with empty folds, so that p2 can check it
+Meta loop_meta(uint64_t pc)
+{
+    const unsigned index[2] = {tage_index(pc, 0), tage_index(pc, 0)};
+    const unsigned tag[2]   = {tage_tag(pc, 0, 0), tage_tag(pc, 0, 0)};
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    return make_meta(pc, 0, index, tag, 2, taken_guess, {});
+}
+
+// Branches that retire without a training-queue entry set the lost flag of
+// the next update, whose entry then counts to its exit without learning
+void test_loop_sync()
+{
+    verdict().clear();
+    Bench          bench(2, false, true);
+    bench.sweep(2);
+    const uint64_t pc   = 0x80006810;
+    const Meta     meta = loop_meta(pc);
+    unsigned       tq   = 0;
+    bench.predict(pc, meta, 1);
+    auto block = [&](bool taken, bool lost) {
+        bench.retire(pc, tq, taken);
+        tq = (tq + 1) % 64;
+        bench.update(pc, meta, taken, lost);
+    };
+    for (unsigned visit = 0; visit < 5; visit++)
+        for (unsigned iteration = 0; iteration < 5; iteration++)
+            block(iteration < 4, false);
+    const LoopEntry& entry = bench.model.loop(0);
+    expect(entry.valid && entry.trip == 5 && entry.conf == 3 && entry.sync, "confident entry before the lost visit");
+    expect(!verdict().failed, "flag clear while nothing is lost: " + verdict().first);
+
+    // Two iterations of the visit never reach training
+    block(true, false);
+    bench.lose(pc, true);
+    bench.lose(pc, true);
+    block(true, true);
+    expect(entry.valid && !entry.sync && entry.cmt == 2 && entry.trip == 5 && entry.conf == 3,
+           "lost flag clears sync and the entry counts on");
+    block(false, false);
+    expect(entry.valid && entry.sync && entry.cmt == 0 && entry.trip == 5 && entry.conf == 3 && !entry.dir,
+           "exit after lost executions keeps trip and conf");
+    for (unsigned iteration = 0; iteration < 5; iteration++)
+        block(iteration < 4, false);
+    expect(entry.valid && entry.sync && entry.trip == 5 && entry.conf == 3, "next visit trains in sync");
+    expect(bench.model.counted("updates with lost branches") == 1, "one update carried the flag");
+    expect(!verdict().failed, "predicted lost flags: " + verdict().first);
+    verdict().clear();
+}
+
+// The lost flag is compared on every update, and a flag that the retirement
+// stream leaves open is accepted either way
+void test_lost_flag()
+{
+    const uint64_t pc    = 0x80006c10;
+    const uint64_t other = 0x80006c50;
+    const Meta     meta  = loop_meta(pc);
+    const Meta     meta2 = loop_meta(other);
+
+    // Branch lost to a full queue, update without the flag
+    verdict().clear();
+    Bench missing(2, false, true);
+    missing.sweep(2);
+    missing.predict(pc, meta, 1);
+    missing.lose(pc, true);
+    missing.retire(pc, 1, true);
+    missing.update(pc, meta, true, false);
+    expect(verdict().failed && verdict().first.find("lv_bpd_upd_lost") != std::string::npos,
+           "missing lost flag caught: " + verdict().first);
+    verdict().clear();
+
+    // Flag with nothing lost, and a lost false-path branch
+    Bench spurious(2, false, true);
+    spurious.sweep(2);
+    spurious.predict(pc, meta, 1);
+    spurious.step([&] {
+        RetSlot& ret = spurious.ports.ret[0];
+        ret.valid = ret.blk_end = ret.false_path = true;
+        ret.pc  = pc;
+        ret.cfi = CFI_BR;
+    });
+    spurious.retire(pc, 1, true);
+    spurious.update(pc, meta, true, true);
+    expect(verdict().failed && verdict().first.find("lv_bpd_upd_lost") != std::string::npos,
+           "spurious lost flag caught: " + verdict().first);
+    verdict().clear();
+
+    // A back-end redirect sets the flag of the first update after it, past an
+    // entry without a conditional slot, and of no later one
+    for (const bool flag : {false, true}) {
+        Bench redirect(2, false, true);
+        redirect.sweep(2);
+        redirect.predict(pc, meta, 1);
+        redirect.step([&] { redirect.ports.bred_valid = true; });
+        redirect.step([&] {
+            RetSlot& ret = redirect.ports.ret[0];
+            ret.valid = ret.tq_valid = ret.blk_end = true;
+            ret.tq_idx = 0;
+            ret.pc     = pc - 0x40;
+        });
+        redirect.retire(pc, 1, true);
+        redirect.update(pc, meta, true, flag);
+        redirect.retire(pc, 2, true);
+        redirect.update(pc, meta, true, false);
+        if (flag)
+            expect(!verdict().failed, "flag after a back-end redirect: " + verdict().first);
+        else
+            expect(verdict().failed && verdict().first.find("lv_bpd_upd_lost") != std::string::npos,
+                   "flag missing after a back-end redirect caught: " + verdict().first);
+        verdict().clear();
+    }
+
+    // Block A1 dispatched before a full flush may have lost its copy. With an
+    // equal block A2 behind it, the update is A1 without the flag or A2 with it.
+    // With a different block B behind it, B must carry the flag.
+    auto flushed = [&](Bench& bench, uint64_t next) {
+        bench.predict(pc, meta, 1);
+        bench.predict(other, meta2, 1);
+        bench.step([&] {
+            bench.ports.dis_valid = bench.ports.dis_ready = true;
+            bench.ports.dis[0].valid    = true;
+            bench.ports.dis[0].pc       = pc;
+            bench.ports.dis[0].tq_valid = true;
+            bench.ports.dis[0].tq_idx   = 3;
+        });
+        bench.step([&] {
+            bench.ports.res[0].valid      = true;
+            bench.ports.res[0].mispredict = true;
+        });
+        bench.step([&] {
+            RetSlot& ret = bench.ports.ret[0];
+            ret.valid = ret.tq_valid = ret.blk_end = true;
+            ret.tq_idx  = 3;
+            ret.pc      = pc;
+            ret.cfi     = CFI_BR;
+            ret.br_slot = 0;
+            ret.taken   = true;
+        });
+        bench.retire(next, 4, true);
+    };
+    for (const bool flag : {false, true}) {
+        Bench either(2, false, true);
+        either.sweep(2);
+        flushed(either, pc);
+        either.update(pc, meta, true, flag);
+        if (!flag)
+            either.update(pc, meta, true, false);
+        expect(!verdict().failed, std::string("undecided flag accepted ") + (flag ? "set: " : "clear: ") +
+                                      verdict().first);
+        expect(either.model.counted("lost flags undecided") == 1, "undecided flag counted");
+        verdict().clear();
+    }
+    for (const bool flag : {false, true}) {
+        Bench skipped(2, false, true);
+        skipped.sweep(2);
+        flushed(skipped, other);
+        skipped.update(other, meta2, true, flag);
+        if (flag)
+            expect(!verdict().failed, "flag after a dropped copy: " + verdict().first);
+        else
+            expect(verdict().failed && verdict().first.find("lv_bpd_upd_lost") != std::string::npos,
+                   "flag missing after a dropped copy caught: " + verdict().first);
+        verdict().clear();
+    }
+}
+
 // Observed flops compared every cycle
 void test_flop_check()
 {
@@ -593,6 +824,20 @@ void test_flop_check()
     Bench bench(2, true);
     bench.step([&] { bench.bpd.lfsr = 0x1234; });
     expect(verdict().failed && verdict().first.find("lv_lfsr_q") != std::string::npos, "LFSR mismatch caught");
+    verdict().clear();
+
+    // The sync bit of a valid loop entry
+    Bench loop(2, true);
+    loop.sweep(2);
+    const uint64_t pc = 0x80006010;
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    const unsigned zero[2] = {0, 0};
+    loop.model.train(pc, make_meta(pc, 0, zero, zero, 2, taken_guess, {}), 1, 0);
+    loop.step();
+    expect(!verdict().failed && loop.model.loop(0).valid, "allocated entry seen in sync: " + verdict().first);
+    loop.step([&] { loop.bpd.loop[0].sync = false; });
+    expect(verdict().failed && verdict().first.find("field sync") != std::string::npos, "sync mismatch caught");
     verdict().clear();
 }
 
@@ -1271,6 +1516,9 @@ int main()
     test_tagged_training();
     test_observed_writes();
     test_loop();
+    test_loop_body();
+    test_loop_sync();
+    test_lost_flag();
     test_flop_check();
     test_flush_hold();
     test_crit();
