@@ -357,6 +357,6 @@ No.   Status
       is kept, as the model reads it
 11    Settled in the lv_crit Critical-Branch Table chapter, section 4
 12    Settled in the lv_crit Critical-Branch Table chapter, section 4
-13    Open, for the lv_bpd Direction Predictor Datasheet (section 6.4)
-14    Open, for the lv_ftq Fetch Target Queue Datasheet (section 10.4)
+13    Settled in the lv_bpd Direction Predictor Datasheet, section 6.4, as the model reads it
+14    Settled in the lv_ftq Fetch Target Queue Datasheet, section 10.4, as the model reads it
 ====  ========================================================================================

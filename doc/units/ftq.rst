@@ -626,8 +626,8 @@ sets the flag of the first direction update of a younger block.
   the first direction update loaded after it, also when no entry was waiting.
 
 The flag is recorded at the retirement of the ``lv_ret_blk_end`` micro-op of the next block that
-has an entry, and is carried past entries that send no direction update. It is never set
-otherwise.
+has an entry, and is carried past entries that send no direction update, an entry whose copy was
+dropped among them. It is never set otherwise.
 
 The training update of a retired block is offered within 256 cycles after the retirement of its
 ``lv_ret_blk_end`` micro-op. The cycle of each full flush and the three cycles after it are not

@@ -924,9 +924,11 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
         } else if (outcome == entry.dir) {
             entry.cmt = 0;
 
-            // So early an exit means that the entry was allocated with the body direction
-            if (next < 3) {
+            // Two exits in a row: the entry was allocated with the body direction,
+            // and this execution is the first iteration of the other
+            if (next == 1) {
                 entry.dir  = !entry.dir;
+                entry.cmt  = 1;
                 entry.trip = 0;
                 entry.conf = 0;
             } else if (next == entry.trip) {

@@ -630,13 +630,13 @@ void test_loop_body()
     const LoopEntry& entry = bench.model.loop(0);
     expect(entry.valid && entry.dir && entry.sync && entry.trip == 0, "entry allocated with the body direction");
     bench.model.train(pc, meta, 1, 1);
-    expect(entry.valid && !entry.dir && entry.trip == 0 && entry.conf == 0 && entry.cmt == 0,
-           "exit after one execution inverts dir");
+    expect(entry.valid && !entry.dir && entry.trip == 0 && entry.conf == 0 && entry.cmt == 1,
+           "exit after one execution inverts dir and counts one iteration");
 
     // The rest of the first visit, then whole visits of four taken and one not taken
     for (const bool taken : {true, true, false})
         bench.model.train(pc, meta, 1, taken);
-    expect(entry.trip == 3 && entry.conf == 0, "trip of the cut first visit");
+    expect(entry.trip == 4 && entry.conf == 0, "trip of the cut first visit");
     auto visit = [&] {
         for (unsigned iteration = 0; iteration < 5; iteration++)
             bench.model.train(pc, meta, 1, iteration < 4);
@@ -648,6 +648,17 @@ void test_loop_body()
     expect(entry.valid && !entry.dir && entry.trip == 5 && entry.conf == 3 && entry.age == 7,
            "confident on the real trip count");
     expect(bench.model.loop(1).valid == false, "no second entry for the branch");
+
+    // A loop of three, two taken and one not taken, allocated on its first
+    // body iteration, also recovers
+    Bench short_bench(2, false);
+    short_bench.model.train(pc, meta, 1, 1);
+    for (unsigned count = 0; count < 8; count++)
+        for (const bool taken : {true, false, true})
+            short_bench.model.train(pc, meta, 1, taken);
+    const LoopEntry& short_entry = short_bench.model.loop(0);
+    expect(short_entry.valid && !short_entry.dir && short_entry.trip == 3 && short_entry.conf == 3,
+           "loop of three confident after allocation with the body direction");
 }
 
 // Meta-data of a loop block read with empty folds, so that p2 can check it
