@@ -62,6 +62,21 @@ takes the latency of the step in which it will retire, not of the one in which i
 throttle counts the same retirements, so a step at a multiple of the epoch length falls on an
 epoch end, within the few retirements that each epoch end drops.
 
+By default the back end resolves the two oldest executed micro-ops with a checkpoint in each
+cycle and retires up to six micro-ops a cycle. Two options make it slower and less orderly. With
+``be_res_mode=random`` it resolves one or two of them a cycle, the count and the micro-ops drawn
+at random among all that have executed, and sends the older pick in slot 0. When the older pick
+flushes, the younger one is flushed with it. With ``be_ret_mode=random`` it retires in order at
+most *K* micro-ops a cycle, with *K* drawn uniformly from 1 to 6, and none in every tenth cycle,
+which averages 3.15 a cycle. Both options draw from a generator of their own, seeded by ``seed``,
+so the other random choices of a run stay the same. Neither changes ``lv_dis_ready`` or a region
+rule.
+
+A ``BACKEND`` line at the end of the run gives the two modes, the cycles with zero, one and two
+resolutions, the resolutions that passed an older unresolved checkpoint, the mean retirement
+limit, the cycles whose limit was zero, the true-path instructions retired per cycle and the
+cycles with ``lv_dis_ready`` low.
+
 Checks
 ======
 
@@ -165,6 +180,9 @@ predecode_redirects     Predecode redirects in the window and in the whole run, 
                         probe bound into ``lv_fe_top`` (``dv/harness/pd_monitor.sv``) on
                         ``lv_pd_valid_f2`` outside the cycles of a full flush, and of these the
                         ones whose reported instruction straddles two fetch blocks
+training_queue          Blocks transferred in the window, counted at their ``lv_dis_blk_end``
+                        micro-op, and of these the ones with ``lv_dis_tq_valid`` low, whose start
+                        found the training queue full
 ======================  ===========================================================================
 
 The redirect classes are taken from the ports. The table lists them.
@@ -607,6 +625,10 @@ ptw_backpressure       0           Random req_ready (60%) and extra latency
 be_stall_mode          none        Dispatch backpressure: none, random or bursty
 be_stall_percent       30          Share of stalled cycles
 be_issue_jitter        0           Percent of micro-ops issued late
+be_res_mode            oldest      Resolution order: oldest, or random (one or two
+                                   executed branches a cycle, picked at random)
+be_ret_mode            full        Retirement rate: full (six a cycle), or random (at
+                                   most 1 to 6 a cycle, none in every tenth cycle)
 be_rgn_mode            none        Region-status backpressure: none, random, bursty or hold
 be_rgn_percent         30          Share of cycles with ``lv_rgn_ready`` low
 be_rgn_hold            400         Cycles low in the hold mode

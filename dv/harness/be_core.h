@@ -246,6 +246,9 @@ struct BackEnd::Impl {
     unsigned      burst_left = 0;
     bool          burst_stall = false;
 
+    // Resolution picks and retirement limits, drawn apart from dispatch
+    std::mt19937_64 pace_rng;
+
     // Region-status port
     std::mt19937_64 rgn_rng;
     bool            rgn_ready_out = false;
@@ -318,6 +321,8 @@ struct BackEnd::Impl {
     unsigned long_load_latency(size_t index) const;
     void retire_and_redirect(bool& redirected);
     void resolve();
+    bool resolve_one(size_t index, ResolutionSlot& res);
+    unsigned retire_limit();
     void flush_after(size_t index);
     void flush_all();
     void rebuild_rat();

@@ -27,7 +27,8 @@ unsigned insn_length(const DispatchSlot& slot) { return slot.rvc ? 2 : 4; }
 // =============================================================================
 
 BackEnd::Impl::Impl(Memory& memory, const BackEndConfig& config)
-    : mem(memory), cfg(config), rng(config.seed), rgn_rng(config.seed ^ 0x52474eull)
+    : mem(memory), cfg(config), rng(config.seed), pace_rng(config.seed ^ 0x504143ull),
+      rgn_rng(config.seed ^ 0x52474eull)
 {
     reset(0);
 }
@@ -43,6 +44,7 @@ void BackEnd::Impl::reset(uint64_t entry)
     held_valid        = false;
     burst_left        = 0;
     burst_stall       = false;
+    pace_rng.seed(cfg.seed ^ 0x504143ull);
     rgn_rng.seed(cfg.seed ^ 0x52474eull);
     rgn_burst_left    = 0;
     rgn_burst_stall   = false;
@@ -654,64 +656,95 @@ void BackEnd::Impl::execute(Uop& uop, size_t index)
 // Resolution
 // =============================================================================
 
+// Executed micro-ops with a checkpoint resolve oldest first, two a cycle. In
+// the random order one or two of them are picked at random and sent in
+// window order.
 void BackEnd::Impl::resolve()
 {
-    unsigned slot = 0;
-    for (size_t i = 0; i < rob.size() && slot < RES_N; i++) {
-        Uop& uop = rob[i];
+    bool   random = cfg.resolve_order == ResolveOrder::RANDOM;
+    size_t picks[RES_N];
+    size_t count  = 0;
+    std::vector<size_t> ready;
+    for (size_t i = 0; i < rob.size(); i++) {
+        const Uop& uop = rob[i];
         if (!uop.in.ckpt_valid || uop.resolved || uop.state != Uop::DONE || uop.done_cycle > now)
             continue;
-
-        uint64_t fall    = uop.in.pc + insn_length(uop.in);
-        uint64_t next_pc = uop.taken ? uop.target : fall;
-
-        ResolutionSlot& res = resolution_out.slot[slot++];
-        res.valid      = true;
-        res.ckpt       = uop.in.ckpt;
-        res.tq_idx     = uop.in.tq_idx;
-        res.taken      = uop.taken;
-        res.target     = next_pc;
-        res.mispredict = uop.mispredict;
-        res.diverged   = false;
-        res.oldq       = i < cfg.rob_size / 4;
-
-        uop.resolved        = true;
-        uop.resolved_cycle  = now + 1;
-        ckpt_busy[uop.in.ckpt] = false;
-        stat.resolutions++;
-
-        // A guard never mispredicts, and flushes only when diverged
-        if (uop.in.role == ROLE_GUARD) {
-            Region& region        = regions[uop.in.gtag % GTAG_N];
-            region.resolved       = true;
-            region.resolved_cycle = now + 1;
-            region.direction      = uop.taken;
-            res.mispredict        = false;
-            res.diverged          = region.diverged;
-            if (region.diverged) {
-                stat.diverged++;
-                uop.flushed_younger = true;
-                flush_after(i);
-                for (unsigned cls = 0; cls < 2; cls++)
-                    free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
-                expect_valid = true;
-                expect_pc    = next_pc;
-                break;
-            }
+        if (random) {
+            ready.push_back(i);
             continue;
         }
-
-        if (uop.mispredict) {
-            stat.mispredicts++;
-            uop.flushed_younger = true;
-            flush_after(i);
-            for (unsigned cls = 0; cls < 2; cls++)
-                free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
-            expect_valid = true;
-            expect_pc    = next_pc;
+        picks[count++] = i;
+        if (count == RES_N)
             break;
-        }
     }
+
+    if (random) {
+        size_t want = 1 + size_t(pace_rng() % RES_N);
+        while (ready.size() > want)
+            ready.erase(ready.begin() + std::ptrdiff_t(pace_rng() % ready.size()));
+        for (size_t index : ready)
+            picks[count++] = index;
+    }
+
+    // The older pick goes in slot 0. A flush by it removes the younger one.
+    unsigned slot = 0;
+    for (size_t k = 0; k < count; k++) {
+        bool passed = false;
+        for (size_t i = 0; i < picks[k] && !passed; i++)
+            passed = rob[i].in.ckpt_valid && !rob[i].resolved;
+        stat.resolved_past_older += passed;
+        if (resolve_one(picks[k], resolution_out.slot[slot++]))
+            break;
+    }
+    stat.resolve_cycles[slot]++;
+}
+
+// Returns true when the resolution flushes the younger micro-ops
+bool BackEnd::Impl::resolve_one(size_t index, ResolutionSlot& res)
+{
+    Uop&     uop     = rob[index];
+    uint64_t fall    = uop.in.pc + insn_length(uop.in);
+    uint64_t next_pc = uop.taken ? uop.target : fall;
+
+    res.valid      = true;
+    res.ckpt       = uop.in.ckpt;
+    res.tq_idx     = uop.in.tq_idx;
+    res.taken      = uop.taken;
+    res.target     = next_pc;
+    res.mispredict = uop.mispredict;
+    res.diverged   = false;
+    res.oldq       = index < cfg.rob_size / 4;
+
+    uop.resolved        = true;
+    uop.resolved_cycle  = now + 1;
+    ckpt_busy[uop.in.ckpt] = false;
+    stat.resolutions++;
+
+    // A guard never mispredicts, and flushes only when diverged
+    bool flush = uop.mispredict;
+    if (uop.in.role == ROLE_GUARD) {
+        Region& region        = regions[uop.in.gtag % GTAG_N];
+        region.resolved       = true;
+        region.resolved_cycle = now + 1;
+        region.direction      = uop.taken;
+        res.mispredict        = false;
+        res.diverged          = region.diverged;
+        flush                 = region.diverged;
+        if (flush)
+            stat.diverged++;
+    } else if (flush) {
+        stat.mispredicts++;
+    }
+    if (!flush)
+        return false;
+
+    uop.flushed_younger = true;
+    flush_after(index);
+    for (unsigned cls = 0; cls < 2; cls++)
+        free_list[cls].head = ckpt_head[uop.in.ckpt][cls];
+    expect_valid = true;
+    expect_pc    = next_pc;
+    return true;
 }
 
 void BackEnd::Impl::flush_after(size_t index)
@@ -1006,12 +1039,24 @@ void BackEnd::Impl::count_step()
         end_slice();
 }
 
+// Micro-ops the back end may retire in this cycle
+unsigned BackEnd::Impl::retire_limit()
+{
+    unsigned limit = RET_N;
+    if (cfg.retire_rate == RetireRate::RANDOM)
+        limit = now % 10 == 9 ? 0 : 1 + unsigned(pace_rng() % RET_N);
+    stat.retire_idle_cycles += limit == 0;
+    stat.retire_limit_sum += limit;
+    return limit;
+}
+
 void BackEnd::Impl::retire_and_redirect(bool& redirected)
 {
     redirected = false;
-    unsigned slot = 0;
+    unsigned slot  = 0;
+    unsigned limit = retire_limit();
 
-    while (slot < RET_N && !rob.empty() && !finished) {
+    while (slot < limit && !rob.empty() && !finished) {
         Uop& uop = rob.front();
 
         // A false-path micro-op is no instruction boundary and retires

@@ -2,8 +2,9 @@
 // be_model.h : back-end model executing renamed micro-ops
 // =============================================================================
 //
-// API changes: BackEndConfig::htif_immediate, counters and pmp_regions were
-// added and insns_per_rtc_tick was removed (the timer follows Spike's slices).
+// API changes: BackEndConfig::htif_immediate, counters, pmp_regions,
+// resolve_order and retire_rate were added and insns_per_rtc_tick was removed
+// (the timer follows Spike's slices).
 //
 // Calling sequence, once per clock cycle (values of the cycle that ends):
 //
@@ -201,6 +202,10 @@ struct CommitRecord {
 
 enum class Backpressure { NONE, RANDOM, BURSTY, HOLD };
 
+// Resolution order among executed branches, and retirement rate
+enum class ResolveOrder { OLDEST, RANDOM };
+enum class RetireRate { FULL, RANDOM };
+
 struct BackEndConfig {
     // Sizes
     unsigned rob_size        = 320;
@@ -239,6 +244,12 @@ struct BackEndConfig {
 
     // Random extra issue delay, percent of micro-ops delayed by 1..8 cycles
     unsigned issue_jitter_percent = 0;
+
+    // RANDOM resolves one or two executed branches a cycle, picked at random
+    // from all of them. RANDOM retirement retires at most 1 to 6 micro-ops a
+    // cycle, drawn uniformly, and none in every tenth cycle.
+    ResolveOrder resolve_order = ResolveOrder::OLDEST;
+    RetireRate   retire_rate   = RetireRate::FULL;
 
     // lv_rgn_ready, drawn apart from lv_dis_ready. HOLD keeps it low for
     // rgn_hold_cycles and then high for 1 to 8 cycles.
@@ -283,6 +294,13 @@ struct BackEndStats {
     uint64_t squashed        = 0;
     uint64_t stall_cycles    = 0;
     uint64_t dispatch_slots  = 0;
+
+    // Cycles by resolutions sent, resolutions that passed an older
+    // unresolved checkpoint, and retirement cycles with a limit of zero
+    uint64_t resolve_cycles[RES_N + 1] = {};
+    uint64_t resolved_past_older       = 0;
+    uint64_t retire_idle_cycles        = 0;
+    uint64_t retire_limit_sum          = 0;
 
     // Predicated regions
     uint64_t guards              = 0;

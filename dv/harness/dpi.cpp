@@ -65,6 +65,8 @@ const Option OPTION_TABLE[] = {
     {"be_stall_mode",        "none"},
     {"be_stall_percent",     "30"},
     {"be_issue_jitter",      "0"},
+    {"be_res_mode",          "oldest"},
+    {"be_ret_mode",          "full"},
     {"be_rgn_mode",          "none"},
     {"be_rgn_percent",       "30"},
     {"be_rgn_hold",          "400"},
@@ -267,6 +269,17 @@ void print_summary()
                 static_cast<unsigned long long>(be.true_body_retired),
                 static_cast<unsigned long long>(be.region_interrupts), be.largest_region_held,
                 static_cast<unsigned long long>(be.rgn_stall_cycles));
+    std::printf("BACKEND res_mode=%s ret_mode=%s res_cycles=%llu/%llu/%llu past_older=%llu "
+                "retire_limit=%.3f retire_idle=%llu insns_per_cycle=%.3f ready_low=%llu\n",
+                option("be_res_mode").c_str(), option("be_ret_mode").c_str(),
+                static_cast<unsigned long long>(be.resolve_cycles[0]),
+                static_cast<unsigned long long>(be.resolve_cycles[1]),
+                static_cast<unsigned long long>(be.resolve_cycles[2]),
+                static_cast<unsigned long long>(be.resolved_past_older),
+                be.cycles ? double(be.retire_limit_sum) / double(be.cycles) : 0.0,
+                static_cast<unsigned long long>(be.retire_idle_cycles),
+                be.cycles ? double(be.retired) / double(be.cycles) : 0.0,
+                static_cast<unsigned long long>(be.stall_cycles));
 }
 
 // Each guard named by a symbol in guard_syms must have opened a region
@@ -598,6 +611,20 @@ extern "C" int lv_dpi_start()
         be_config.rgn_backpressure = Backpressure::HOLD;
     else
         return fail("unknown +be_rgn_mode=" + rgn_mode + " (none, random, bursty or hold)");
+    const std::string res_mode = option("be_res_mode");
+    if (res_mode == "oldest")
+        be_config.resolve_order = ResolveOrder::OLDEST;
+    else if (res_mode == "random")
+        be_config.resolve_order = ResolveOrder::RANDOM;
+    else
+        return fail("unknown +be_res_mode=" + res_mode + " (oldest or random)");
+    const std::string ret_mode = option("be_ret_mode");
+    if (ret_mode == "full")
+        be_config.retire_rate = RetireRate::FULL;
+    else if (ret_mode == "random")
+        be_config.retire_rate = RetireRate::RANDOM;
+    else
+        return fail("unknown +be_ret_mode=" + ret_mode + " (full or random)");
     be_config.rgn_stall_percent    = unsigned(option_number("be_rgn_percent"));
     be_config.rgn_hold_cycles      = unsigned(option_number("be_rgn_hold"));
     be_config.spike_stepped        = option_number("spike_stepped") != 0;

@@ -346,6 +346,10 @@ void PerfMonitor::cycle(const PortCycle& port)
                 window_uops++;
                 if (slot.pred_taken && slot.cfi != CFI_NONE)
                     window_taken++;
+                if (slot.blk_end) {
+                    window_blocks++;
+                    window_no_entry += !slot.tq_valid;
+                }
             }
         }
     }
@@ -532,6 +536,11 @@ std::vector<std::string> PerfMonitor::report() const
                   bandwidth, static_cast<unsigned long long>(window_uops),
                   static_cast<unsigned long long>(window_cycles), static_cast<unsigned long long>(window_stalls),
                   static_cast<unsigned long long>(window_flushes));
+    lines.push_back(text);
+
+    std::snprintf(text, sizeof text, "METRIC training_queue blocks=%llu without_entry=%llu",
+                  static_cast<unsigned long long>(window_blocks),
+                  static_cast<unsigned long long>(window_no_entry));
     lines.push_back(text);
 
     // With a second window, each line names the retired instructions of its own

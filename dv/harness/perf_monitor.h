@@ -160,6 +160,11 @@ private:
     uint64_t   window_stalls = 0;
     uint64_t   window_flushes = 0;
 
+    // Blocks dispatched in the window, counted at their last micro-op, and
+    // those that found the training queue full
+    uint64_t   window_blocks   = 0;
+    uint64_t   window_no_entry = 0;
+
     // Second window
     uint64_t   second_cycles = 0;
     uint64_t   second_taken  = 0;
