@@ -533,6 +533,15 @@ kern_loop_nest      400 rounds of a 13-trip inner loop whose back edge shares on
                     fetch block with the outer back edge and the final jump           mispredictions per
                                                                                       thousand conditional
                                                                                       branches
+kern_loop_slow40    400 rounds of a 40-trip inner loop whose back edge shares one     Loop figure, under 10
+                    fetch block with the outer back edge and the final store, with    mispredictions per
+                    predication off. The back end resolves branches in random order   thousand conditional
+                    and retires about 3.2 micro-ops a cycle, fewer than the loop      branches
+                    dispatches. Window from 20,000 to 60,000 retired instructions
+kern_loop_slow47    The same loop with 47 trips, 341 rounds                           Loop figure, under 10
+                                                                                      mispredictions per
+                                                                                      thousand conditional
+                                                                                      branches
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block. One run measures the
                     first chain (L0 hits, bound 0) and the second (main BTB hits,
@@ -617,6 +626,14 @@ FTQ 40 to 47        11,819     9        129   kern_throttle_pred_off, kern_throt
 FTQ full (48)       8,526      9        108   kern_throttle_pred_off, kern_throttle_pred_on,
                                               sweep_epoch64k_prand_1
 ==================  =========  =======  ====  =============================================
+
+kern_loop_slow40 and kern_loop_slow47 are one program (``kern_loop_slow.S``) built with two trip
+counts. The outer head lies at offset 0x240 from a 1 KiB boundary and each run retires about
+65,600 instructions. The back end runs with ``+be_res_mode=random`` and ``+be_ret_mode=random``
+(``doc/testbench.rst``, section Structure) and keeps ``lv_dis_ready`` high. Whenever the front
+end delivers the loop faster than the back end retires it, the window and the training queue
+fill. The log counts the blocks of the window that found the training queue full
+(``training_queue``), because those blocks never train.
 
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in

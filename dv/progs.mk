@@ -53,6 +53,11 @@ KERNEL_TESTS   += kern_bp_periodic kern_bp_corr kern_bp_loops kern_throttle_flip
 KERNEL_TESTS   += kern_loop_edge kern_loop_nest kern_loop_late
 KERNEL_TESTS   += kern_redirect_full kern_taken_mix kern_taken_vm
 
+# One nested loop built at two inner trip counts
+LOOP_SLOW_TRIPS := 40 47
+LOOP_SLOW_TESTS := $(addprefix kern_loop_slow,$(LOOP_SLOW_TRIPS))
+KERNEL_TESTS    += $(LOOP_SLOW_TESTS)
+
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20
 RANDOM_SEEDS   := $(shell seq 1 $(RANDOM_COUNT))
@@ -162,6 +167,12 @@ THROTTLE_LONG_STEPS ?= 12000
 $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) -DSTEPS=$(THROTTLE_LONG_STEPS) $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+$(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(LOOP_SLOW_TESTS))): $(PROGS_DIR)/kern_loop_slow%.elf: \
+        $(CASES_DIR)/kern_loop_slow.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DTRIP=$* $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
 
 # Straddling jumps with the cache invalidated before each of five passes

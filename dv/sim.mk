@@ -295,6 +295,14 @@ BP_WARMUP_kern_loop_nest := 4400
 TEST_ARGS_kern_loop_edge := +perf_warmup=$(BP_WARMUP_kern_loop_edge) +max_cond_mpki=10
 TEST_ARGS_kern_loop_nest := +perf_warmup=$(BP_WARMUP_kern_loop_nest) +max_cond_mpki=10
 
+# The nested loop of kern_loop_slow under a back end that resolves branches
+# in random order and retires about 3.2 micro-ops a cycle, fewer than the
+# loop dispatches, predication off. The window of 40,000 instructions ends a
+# few thousand before the program does.
+LOOP_SLOW_ARGS := +ctl_pred_en=0 +be_res_mode=random +be_ret_mode=random \
+                  +perf_warmup=20000 +perf_end=60000 +max_cond_mpki=10
+$(foreach t,$(LOOP_SLOW_TESTS),$(eval TEST_ARGS_$(t) := $(LOOP_SLOW_ARGS)))
+
 # A loop block that the aligner takes in its own p2 cycle, after a rest fetch.
 # The run must see p2 cut such a block at least 100 times.
 BP_WARMUP_kern_loop_late := 2000
