@@ -118,6 +118,7 @@ wire [63:0]              lv_bpd_upd_pc;
 wire [LV_BPD_META_W-1:0] lv_bpd_upd_meta;
 wire [1:0]               lv_bpd_upd_cond;
 wire [1:0]               lv_bpd_upd_taken;
+wire                     lv_bpd_upd_lost;
 wire                     lv_fetch_valid_f0;
 reg                      lv_fetch_ready_f0;
 wire [63:0]              lv_fetch_pc_f0;
@@ -260,6 +261,7 @@ lv_ftq u_dut (
     .lv_bpd_upd_meta        (lv_bpd_upd_meta),
     .lv_bpd_upd_cond        (lv_bpd_upd_cond),
     .lv_bpd_upd_taken       (lv_bpd_upd_taken),
+    .lv_bpd_upd_lost        (lv_bpd_upd_lost),
     .lv_fetch_valid_f0      (lv_fetch_valid_f0),
     .lv_fetch_ready_f0      (lv_fetch_ready_f0),
     .lv_fetch_pc_f0         (lv_fetch_pc_f0),
@@ -874,6 +876,7 @@ typedef struct {
     logic [63:0] target;
     bit          blk_end;
     int          disp_cycle;
+    bit          false_br;
 } rob_t;
 
 rob_t rob[$];
@@ -882,25 +885,60 @@ int   tq_tail;
 bit   block_tq_valid;
 int   block_tq_idx;
 
+// The branches of one run of blocks renamed without an entry either all
+// stay on the true path or all retire on a false path
+bit   block_false;
+bit   prev_tq_valid;
+
 // Training queue as the testbench sees it
 bit          tq_alloc[LV_TQ_N];
 bit          tq_ready[LV_TQ_N];
 logic [63:0] tq_pc[LV_TQ_N];
 logic [1:0]  tq_cond[LV_TQ_N];
 logic [1:0]  tq_taken[LV_TQ_N];
-longint      tq_ren_cycle[LV_TQ_N];
-bit          tq_may_drop[LV_TQ_N];
+bit          tq_dropped[LV_TQ_N];
+logic [2:0]  tq_lost[LV_TQ_N];
 int          tq_head_last;
 int          tq_stuck;
+
+// Copy queue, training-queue indices in rename order
+int          copy_q[$];
+
+// Causes of the lost flag
+localparam LOST_RET  = 0;
+localparam LOST_DROP = 1;
+localparam LOST_BRED = 2;
+
+// Causes waiting for the next block with an entry to retire, and causes
+// carried past entries that send no direction update
+logic [2:0]  ret_lost;
+logic [2:0]  lost_carry;
+
+// A false-path branch retired without an entry since the last block end
+bit          false_skip;
 
 typedef struct {
     logic [63:0] pc;
     logic [1:0]  cond;
     logic [1:0]  taken;
-    bit          may_drop;
+    bit          dropped;
+    logic [2:0]  lost;
 } trained_t;
 
 trained_t trained_q[$];
+
+// Stall phases between runs of normal traffic
+localparam PHASE_RUN    = 0;
+localparam PHASE_RETIRE = 1;
+localparam PHASE_RENAME = 2;
+localparam PHASE_BURST  = 3;
+localparam PHASE_TRAIN  = 4;
+
+int phase;
+int phase_left;
+
+// Micro-ops held by the back end
+localparam ROB_N = 320;
 
 // Predecode redirect planned for the next cycle
 bit        pd_planned;
@@ -933,7 +971,16 @@ int cv_edge_kept;
 int cv_second_refetch;
 int cv_refetch;
 int cv_split;
-int cv_drop_skip;
+int cv_tq_none;
+int cv_tq_runs;
+int cv_ret_false_br;
+int cv_copy_drop;
+int cv_lost_ret;
+int cv_lost_drop;
+int cv_bred_waiting;
+int cv_lost_set[3];
+int cv_lost_clear;
+int cv_false_kept;
 int cv_past;
 int cv_keep;
 int cv_tq_move;
@@ -1013,13 +1060,24 @@ task automatic reset_model();
         ckpt_busy[i]  = 0;
     end
     for (int i = 0; i < LV_TQ_N; i++) begin
-        tq_alloc[i] = 0;
-        tq_ready[i] = 0;
+        tq_alloc[i]   = 0;
+        tq_ready[i]   = 0;
+        tq_dropped[i] = 0;
+        tq_lost[i]    = 0;
     end
     tq_tail      = 0;
     tq_head_last = 0;
+    copy_q.delete();
+    ret_lost     = 0;
+    lost_carry   = 0;
+    false_skip   = 0;
+    phase        = PHASE_RUN;
+    phase_left   = 1000;
     rest_valid   = 0;
     last_valid   = 0;
+
+    block_false   = 0;
+    prev_tq_valid = 1;
     fetched_q.delete();
     taken_q.delete();
     uop_q.delete();
@@ -1919,6 +1977,7 @@ end
 
 rob_t   r2_plan[$];
 int     ret_count;
+bit     ret_false[LV_RET_N];
 int     res_uid[2];
 int     uid_next;
 bit     tq_expect_zero;
@@ -1949,11 +2008,13 @@ task automatic back_end_cycle(input int win, input bit exp_all);
                 fail($sformatf("training-queue head passed entry %0d before its block retired", i));
             end else begin
                 trained_t t;
-                t.pc    = tq_pc[i];
-                t.cond  = tq_cond[i];
-                t.taken = tq_taken[i];
-                t.may_drop = tq_may_drop[i];
+                t.pc      = tq_pc[i];
+                t.cond    = tq_cond[i];
+                t.taken   = tq_taken[i];
+                t.dropped = tq_dropped[i];
+                t.lost    = tq_lost[i];
                 trained_q.push_back(t);
+                if (t.dropped && t.cond != 2'b00) cv_lost_drop++;
             end
             tq_alloc[i] = 0;
             tq_ready[i] = 0;
@@ -1966,42 +2027,66 @@ task automatic back_end_cycle(input int win, input bit exp_all);
         if (tq_stuck == 600) fail($sformatf("training-queue head stuck at ready entry %0d", h));
     end
 
-    // Direction training against the retired outcomes
+    // Direction training against the retired outcomes. Entries without a
+    // direction update, dropped copies among them, hand their lost causes on.
     if (lv_bpd_upd_valid && lv_bpd_upd_ready) begin
         bit found;
         found = 0;
         while (trained_q.size() > 0 && !found) begin
             trained_t t;
             t = trained_q.pop_front();
-            // A block whose copy was still queued at a full flush may have
-            // been released untrained
-            if (t.pc == lv_bpd_upd_pc && t.cond != 2'b00 && t.may_drop &&
-                (lv_bpd_upd_cond !== t.cond || (lv_bpd_upd_taken & t.cond) !== (t.taken & t.cond))) begin
-                cv_drop_skip++;
-            end else if (t.pc == lv_bpd_upd_pc && t.cond != 2'b00) begin
+            if (t.cond == 2'b00 || t.dropped) begin
+                lost_carry |= t.lost;
+                if (t.dropped && t.cond != 2'b00) lost_carry[LOST_DROP] = 1'b1;
+            end else begin
+                logic [2:0] want;
                 found = 1;
-                if (lv_bpd_upd_cond !== t.cond || (lv_bpd_upd_taken & t.cond) !== (t.taken & t.cond))
-                    fail($sformatf("direction update of %h cond %b taken %b, retired %b %b",
-                                   lv_bpd_upd_pc, lv_bpd_upd_cond, lv_bpd_upd_taken, t.cond, t.taken));
+                want  = lost_carry | t.lost;
+                if (t.pc !== lv_bpd_upd_pc || lv_bpd_upd_cond !== t.cond ||
+                    (lv_bpd_upd_taken & t.cond) !== (t.taken & t.cond))
+                    fail($sformatf("direction update of %h cond %b taken %b, retired block %h %b %b",
+                                   lv_bpd_upd_pc, lv_bpd_upd_cond, lv_bpd_upd_taken, t.pc, t.cond, t.taken));
+                if (lv_bpd_upd_lost !== (want != 3'b000))
+                    fail($sformatf("direction update of %h lost %b, expected %b (causes %b)",
+                                   lv_bpd_upd_pc, lv_bpd_upd_lost, want != 3'b000, want));
+                for (int k = 0; k < 3; k++) if (want[k]) cv_lost_set[k]++;
+                if (want == 3'b000) cv_lost_clear++;
+                lost_carry = 0;
             end
         end
         if (!found) fail($sformatf("direction update of %h matches no trained block", lv_bpd_upd_pc));
         cv_bpd_upd++;
     end
 
-    // Retirements take effect before any flush of the same cycle
+    // Retirements take effect before any flush of the same cycle. A true-path
+    // conditional branch with a slot but no entry is lost, and the next block
+    // with an entry records that when it ends.
     for (int i = 0; i < ret_count; i++) begin
         rob_t r;
+        bit   cond;
         r = rob.pop_front();
         void'(rob_uid.pop_front());
+        cond = r.u.cfi == LV_CFI_BR && r.u.slot != 3 && !ret_false[i];
+        if (r.u.cfi == LV_CFI_BR && ret_false[i]) cv_ret_false_br++;
         if (r.tq_valid) begin
             int t;
             t = r.tq_idx;
-            if (r.u.cfi == LV_CFI_BR && r.u.slot != 3) begin
+            if (cond) begin
                 tq_cond[t][r.u.slot]  = 1'b1;
                 tq_taken[t][r.u.slot] = r.taken;
             end
-            if (r.blk_end) tq_ready[t] = 1;
+            if (r.blk_end) begin
+                if (false_skip && ret_lost == 3'b000) cv_false_kept++;
+                tq_ready[t] = 1;
+                tq_lost[t]  = ret_lost;
+                ret_lost    = 0;
+                false_skip  = 0;
+            end
+        end else if (cond) begin
+            ret_lost[LOST_RET] = 1'b1;
+            cv_lost_ret++;
+        end else if (r.u.cfi == LV_CFI_BR && r.u.slot != 3) begin
+            false_skip = 1;
         end
     end
     ret_count = 0;
@@ -2026,13 +2111,27 @@ task automatic back_end_cycle(input int win, input bit exp_all);
         end
     end
 
-    // The copy queue holds at most 64 blocks and copies one a cycle
+    // Copy queue. One pair a cycle is copied, from those pushed before this
+    // cycle, and a full flush drops every pair still queued.
     if (exp_all) begin
-        for (int i = 0; i < LV_TQ_N; i++)
-            if (tq_alloc[i] && cycle - tq_ren_cycle[i] <= 2 * 64) tq_may_drop[i] = 1;
+        foreach (copy_q[i]) begin
+            if (tq_alloc[copy_q[i]]) begin
+                tq_dropped[copy_q[i]] = 1;
+                cv_copy_drop++;
+            end
+        end
+        copy_q.delete();
+    end else if (copy_q.size() > 0) begin
+        void'(copy_q.pop_front());
     end
 
+    // A back-end redirect flags the first direction update loaded after it
     if (win == WIN_BRED) begin
+        bit waiting;
+        trained_q.push_back('{pc: '0, cond: 2'b00, taken: 2'b00, dropped: 1'b0, lost: 3'(1 << LOST_BRED)});
+        waiting = 0;
+        for (int i = 0; i < LV_TQ_N; i++) waiting |= tq_alloc[i];
+        if (waiting) cv_bred_waiting++;
         rob.delete();
         rob_uid.delete();
         for (int i = 0; i < LV_CKPT_N; i++) ckpt_busy[i] = 0;
@@ -2053,6 +2152,7 @@ task automatic back_end_cycle(input int win, input bit exp_all);
         foreach (r2_plan[i]) begin
             rob.push_back(r2_plan[i]);
             rob_uid.push_back(uid_next++);
+            if (r2_plan[i].u.first && r2_plan[i].tq_valid) copy_q.push_back(r2_plan[i].tq_idx);
         end
     end
     r2_plan.delete();
@@ -2121,9 +2221,45 @@ endtask
 // Stimulus for the next cycle
 // =============================================================================
 
+// Runs of normal traffic alternate with stall phases. A stop of retirement
+// fills the training queue, and slow training keeps it full. A stop of rename
+// fills the FTQ and is followed by a burst at full width that queues up copies.
+task automatic next_phase();
+    case (phase)
+        PHASE_RUN: begin
+            case (below(3))
+                0: begin
+                    phase      = PHASE_RETIRE;
+                    phase_left = span(150, 300);
+                end
+                1: begin
+                    phase      = PHASE_TRAIN;
+                    phase_left = span(300, 600);
+                end
+                default: begin
+                    phase      = PHASE_RENAME;
+                    phase_left = span(60, 150);
+                end
+            endcase
+        end
+        PHASE_RENAME: begin
+            phase      = PHASE_BURST;
+            phase_left = 100;
+        end
+        default: begin
+            phase      = PHASE_RUN;
+            phase_left = span(1000, 3000);
+        end
+    endcase
+endtask
+
 task automatic plan_inputs();
     bit bred;
     bit flush_res;
+
+    // Stall phases
+    if (phase_left > 0) phase_left--;
+    if (phase_left == 0 || (phase == PHASE_BURST && uop_q.size() == 0)) next_phase();
 
     // Back-end redirect, always the first thing after reset
     bred = !started || (running && chance(bred_pm));
@@ -2179,13 +2315,17 @@ task automatic plan_inputs();
         n = 0;
         lv_ret_valid <= '0;
         lv_ret_false_path <= '0;
-        if (chance(retire_pm)) begin
+        if (phase != PHASE_RETIRE && chance(retire_pm)) begin
             int want;
             want = span(1, LV_RET_N);
             while (n < want && n < rob.size()) begin
                 rob_t r;
                 r = rob[n];
                 if (r.ckpt_valid ? !(r.resolved && r.res_cycle <= cycle) : r.disp_cycle > cycle - 2) break;
+                if (r.u.cfi == LV_CFI_BR)
+                    ret_false[n] = !r.u.guard && (r.false_br || chance(false_path_pm));
+                else
+                    ret_false[n] = r.u.cfi == LV_CFI_NONE && chance(false_path_pm);
                 lv_ret_valid[n]            <= 1'b1;
                 lv_ret_tq_valid[n]         <= r.tq_valid;
                 lv_ret_tq_idx[6*n +: 6]    <= 6'(r.tq_idx);
@@ -2196,7 +2336,7 @@ task automatic plan_inputs();
                 lv_ret_br_slot[2*n +: 2]   <= 2'(r.u.slot);
                 lv_ret_taken[n]            <= (r.u.cfi == LV_CFI_NONE) ? 1'b0 : r.taken;
                 lv_ret_target[64*n +: 64]  <= r.target;
-                lv_ret_false_path[n]       <= r.u.cfi == LV_CFI_NONE && chance(false_path_pm);
+                lv_ret_false_path[n]       <= ret_false[n];
                 lv_ret_role[2*n +: 2]      <= r.u.guard ? LV_ROLE_GUARD : LV_ROLE_NONE;
                 n++;
             end
@@ -2209,14 +2349,14 @@ task automatic plan_inputs();
     lv_r2_blk_end    <= '0;
     lv_r2_tq_new     <= '0;
     lv_r2_ckpt_valid <= '0;
-    if (!bred && !flush_res && chance(rename_pm)) begin
+    if (!bred && !flush_res && phase != PHASE_RENAME && (phase == PHASE_BURST || chance(rename_pm))) begin
         int  want;
         int  n;
         bit  has_ckpt;
-        want = span(1, LV_DISP_N);
+        want = (phase == PHASE_BURST) ? LV_DISP_N : span(1, LV_DISP_N);
         n = 0;
         has_ckpt = 0;
-        while (n < want && uop_q.size() > 0) begin
+        while (n < want && uop_q.size() > 0 && rob.size() + n < ROB_N) begin
             uop_t u;
             rob_t r;
             int   free;
@@ -2231,15 +2371,22 @@ task automatic plan_inputs();
                 block_tq_valid = ((tq_tail - tq_head_last + 128) % 128) < LV_TQ_N;
                 block_tq_idx   = tq_tail % LV_TQ_N;
                 if (block_tq_valid) begin
-                    tq_alloc[block_tq_idx] = 1;
-                    tq_ready[block_tq_idx] = 0;
-                    tq_pc[block_tq_idx]    = u.pc - 64'(2 * u.off);
-                    tq_cond[block_tq_idx]  = 2'b00;
-                    tq_ren_cycle[block_tq_idx] = cycle;
-                    tq_may_drop[block_tq_idx]  = 0;
-                    tq_taken[block_tq_idx] = 2'b00;
+                    tq_alloc[block_tq_idx]   = 1;
+                    tq_ready[block_tq_idx]   = 0;
+                    tq_pc[block_tq_idx]      = u.pc - 64'(2 * u.off);
+                    tq_cond[block_tq_idx]    = 2'b00;
+                    tq_taken[block_tq_idx]   = 2'b00;
+                    tq_dropped[block_tq_idx] = 0;
+                    tq_lost[block_tq_idx]    = 3'b000;
                     tq_tail = (tq_tail + 1) % 128;
+                end else begin
+                    cv_tq_none++;
+                    if (prev_tq_valid) begin
+                        block_false = chance(300);
+                        cv_tq_runs++;
+                    end
                 end
+                prev_tq_valid = block_tq_valid;
             end
             r.u          = u;
             r.ckpt       = r.ckpt_valid ? free : 0;
@@ -2252,6 +2399,7 @@ task automatic plan_inputs();
             r.target     = u.pc + (u.rvc ? 64'd2 : 64'd4);
             r.blk_end    = u.last;
             r.disp_cycle = cycle + 1;
+            r.false_br   = !block_tq_valid && block_false;
             if (r.ckpt_valid) begin
                 ckpt_busy[free] = 1;
                 has_ckpt = 1;
@@ -2333,8 +2481,8 @@ task automatic plan_inputs();
     lv_bpd_steal_p0   <= full_flush_age >= 2 && chance(steal_pm);
     lv_fetch_ready_f0 <= chance(fetch_ready_pm);
     lv_pf_ready       <= chance(pf_ready_pm);
-    lv_btb_upd_ready  <= chance(upd_ready_pm);
-    lv_bpd_upd_ready  <= chance(upd_ready_pm);
+    lv_btb_upd_ready  <= chance((phase == PHASE_TRAIN) ? 100 : upd_ready_pm);
+    lv_bpd_upd_ready  <= chance((phase == PHASE_TRAIN) ? 100 : upd_ready_pm);
 endtask
 
 // Ports of the back end and the aligner stay quiet while the block is in reset
@@ -2554,7 +2702,11 @@ initial begin
              cv_edge_first, cv_edge_kept, cv_second_refetch, cv_rest, cv_rest_p1, cv_rest_page, cv_rest_join);
     $display("cover fix_bred %0d slotless %0d resets %0d cycles %0d in_place %0d split %0d past_end %0d kept %0d",
              cv_fix_bred, cv_slotless, cv_reset, cycle, cv_refetch, cv_split, cv_past, cv_keep);
-    $display("cover untrained_after_flush %0d", cv_drop_skip);
+    $display("cover no_tq_entry %0d no_tq_runs %0d false_path_br %0d false_path_unflagged %0d copies_dropped %0d bred_waiting %0d",
+             cv_tq_none, cv_tq_runs, cv_ret_false_br, cv_false_kept, cv_copy_drop, cv_bred_waiting);
+    $display("cover lost_ret %0d lost_drop %0d lost_bred %0d updates_lost_ret %0d updates_lost_drop %0d updates_lost_bred %0d updates_not_lost %0d",
+             cv_lost_ret, cv_lost_drop, cv_bred, cv_lost_set[LOST_RET], cv_lost_set[LOST_DROP],
+             cv_lost_set[LOST_BRED], cv_lost_clear);
     $display("cover noshift_p2 %0d noshift_path %0d fix_guard %0d fix_skip %0d pd_skip %0d cmt_guard %0d",
              cv_noshift_p2, cv_noshift_path, cv_fix_guard, cv_fix_skip, cv_pd_skip, cv_cmt_guard);
 
@@ -2580,6 +2732,14 @@ initial begin
     need("rest taken from the block offered with a p1 rewrite", cv_rest_join);
     need("training-queue head move", cv_tq_move);
     need("direction update", cv_bpd_upd);
+    need("retiring branch on a false path", cv_ret_false_br);
+    need("lost branch retired without an entry", cv_lost_ret);
+    need("false-path branch retired without an entry, nothing lost", cv_false_kept);
+    need("entry read with a dropped copy and a conditional slot", cv_lost_drop);
+    need("direction update flagged by a retirement without an entry", cv_lost_set[LOST_RET]);
+    need("direction update flagged by a dropped copy", cv_lost_set[LOST_DROP]);
+    need("direction update flagged by a back-end redirect", cv_lost_set[LOST_BRED]);
+    need("direction update not flagged", cv_lost_clear);
     if (mode == "full") need("FTQ full", cv_full);
     if (mode == "rst") need("reset in mid-traffic", cv_reset);
     if (mode == "guard") begin
