@@ -31,6 +31,18 @@ uint64_t bits(const svBitVecVal* vector, unsigned low, unsigned width)
     return field(reinterpret_cast<const uint32_t*>(vector), low, width);
 }
 
+// Lost flag, for a model whose cycle record carries it
+template <typename Cycle>
+auto set_lost(Cycle& cycle, bool lost, int) -> decltype(cycle.upd_lost = lost, void())
+{
+    cycle.upd_lost = lost;
+}
+
+template <typename Cycle>
+void set_lost(Cycle&, bool, long)
+{
+}
+
 } // namespace
 
 // Ports only, so the model checks the tables through the p2 meta-data
@@ -44,7 +56,7 @@ extern "C" void lv_bpd_unit_attach(int tage_num)
 
 // One retirement slot of the block that ends, and the flush of the cycle
 extern "C" void lv_bpd_unit_ports(svBit rst_n, svBit resolve_flush, svBit backend_flush, int ret_count,
-                                  long long ret_pc, int ret_tq, int ret_cond, int ret_taken)
+                                  long long ret_pc, svBit ret_tq_valid, int ret_tq, int ret_cond, int ret_taken)
 {
     PortCycle& ports = bench().ports;
     ports        = PortCycle();
@@ -55,7 +67,7 @@ extern "C" void lv_bpd_unit_ports(svBit rst_n, svBit resolve_flush, svBit backen
     for (int slot = 0; slot < ret_count && slot < int(RET_N); slot++) {
         RetSlot& ret   = ports.ret[slot];
         ret.valid      = true;
-        ret.tq_valid   = true;
+        ret.tq_valid   = ret_tq_valid;
         ret.tq_idx     = unsigned(ret_tq);
         ret.pc         = uint64_t(ret_pc) + 4 * unsigned(slot);
         ret.blk_end    = slot == ret_count - 1;
@@ -68,7 +80,7 @@ extern "C" void lv_bpd_unit_ports(svBit rst_n, svBit resolve_flush, svBit backen
 extern "C" void lv_bpd_unit_bpd(svBit p0_valid, long long p0_pc, int taken_p1, int taken_p2,
                                 const svBitVecVal* meta_p2, const svBitVecVal* hist_p2, svBit steal,
                                 svBit upd_valid, svBit upd_ready, long long upd_pc, const svBitVecVal* upd_meta,
-                                int upd_cond, int upd_taken)
+                                int upd_cond, int upd_taken, svBit upd_lost)
 {
     Bench&    state = bench();
     BpdCycle& bpd   = state.bpd;
@@ -88,6 +100,7 @@ extern "C" void lv_bpd_unit_bpd(svBit p0_valid, long long p0_pc, int taken_p1, i
     bpd.upd_pc    = uint64_t(upd_pc);
     bpd.upd_cond  = unsigned(upd_cond) & 3;
     bpd.upd_taken = unsigned(upd_taken) & 3;
+    set_lost(bpd, upd_lost, 0);
     state.sampled = true;
 }
 

@@ -19,14 +19,14 @@ localparam HOLD_MAX  = 256;
 
 import "DPI-C" function void lv_bpd_unit_attach(input int tage_num);
 import "DPI-C" function void lv_bpd_unit_ports(input bit rst_n, input bit resolve_flush, input bit backend_flush,
-                                               input int ret_count, input longint ret_pc, input int ret_tq,
-                                               input int ret_cond, input int ret_taken);
+                                               input int ret_count, input longint ret_pc, input bit ret_tq_valid,
+                                               input int ret_tq, input int ret_cond, input int ret_taken);
 import "DPI-C" function void lv_bpd_unit_bpd(input bit p0_valid, input longint p0_pc, input int taken_p1,
                                              input int taken_p2, input bit [META_W-1:0] meta_p2,
                                              input bit [MODEL_W-1:0] hist_p2, input bit steal,
                                              input bit upd_valid, input bit upd_ready, input longint upd_pc,
                                              input bit [META_W-1:0] upd_meta, input int upd_cond,
-                                             input int upd_taken);
+                                             input int upd_taken, input bit upd_lost);
 import "DPI-C" function void lv_bpd_unit_step();
 import "DPI-C" function int lv_bpd_unit_failed();
 import "DPI-C" function void lv_bpd_unit_report();
@@ -68,6 +68,7 @@ reg  [63:0]         upd_pc;
 reg  [META_W-1:0]   upd_meta;
 reg  [1:0]          upd_cond;
 reg  [1:0]          upd_taken;
+reg                 upd_lost;
 
 lv_bpd #(
     .TAGE_NUM(TAGE_NUM)
@@ -102,7 +103,8 @@ lv_bpd #(
     .lv_bpd_upd_pc         (upd_pc),
     .lv_bpd_upd_meta       (upd_meta),
     .lv_bpd_upd_cond       (upd_cond),
-    .lv_bpd_upd_taken      (upd_taken)
+    .lv_bpd_upd_taken      (upd_taken),
+    .lv_bpd_upd_lost       (upd_lost)
 );
 
 initial clk = 1'b0;
@@ -129,12 +131,16 @@ typedef struct {
     logic [1:0]        cond;
     logic [1:0]        taken;
     int                retired;
+    bit                lost;
 } update_t;
 
 // A retired block reaches the FTQ's update register three cycles after its
 // retirement at the earliest, and a back-end redirect drops every block that
 // has not reached it
 localparam int REGISTER_CYCLES = 3;
+
+// One block with a conditional slot in eight finds the training queue full
+localparam int NO_ENTRY_PM = 125;
 
 // A fixed program of blocks: successor, shifted bits and their directions
 logic [63:0] pool       [POOL_N];
@@ -155,6 +161,7 @@ bit          resolve_flush;
 bit          backend_flush;
 int          ret_count;
 logic [63:0] ret_pc;
+bit          ret_tq_valid;
 int          ret_tq;
 int          ret_cond;
 int          ret_taken;
@@ -168,6 +175,13 @@ int    hold_cycles;
 int    repairs;
 int    restores;
 int    retired;
+
+// Lost flag as the FTQ sets it: for the next update after a block that
+// retired without an entry, and for the first update loaded after a restore
+bit    lost_retired;
+bit    lost_restore;
+int    no_entry;
+int    lost_updates;
 
 function automatic int urand(input int range);
     return int'($urandom % range);
@@ -187,9 +201,10 @@ endfunction
 
 always @(posedge clk) begin
     accepted = upd_valid && upd_ready;
-    lv_bpd_unit_ports(rst_n, resolve_flush, backend_flush, ret_count, ret_pc, ret_tq, ret_cond, ret_taken);
+    lv_bpd_unit_ports(rst_n, resolve_flush, backend_flush, ret_count, ret_pc, ret_tq_valid, ret_tq, ret_cond,
+                      ret_taken);
     lv_bpd_unit_bpd(bp_valid, bp_pc, int'(taken_p1), int'(taken_p2), meta_p2, hist_p2[MODEL_W-1:0], steal, upd_valid,
-                    upd_ready, upd_pc, upd_meta, int'(upd_cond), int'(upd_taken));
+                    upd_ready, upd_pc, upd_meta, int'(upd_cond), int'(upd_taken), upd_lost);
 end
 
 always @(negedge clk) lv_bpd_unit_step();
@@ -246,16 +261,22 @@ task automatic retire_oldest();
     // The model takes the conditional slots from the retirement port
     ret_count = blk.shifts > 0 ? blk.shifts : 1;
     ret_pc = blk.pc;
+    ret_tq_valid = !(blk.shifts > 0 && chance(NO_ENTRY_PM));
     ret_tq = blk.tq;
     ret_cond = (1 << blk.shifts) - 1;
     ret_taken = blk.bits & ret_cond;
     retired++;
-    if (blk.shifts > 0 && blk.shifts <= 2) begin
+    if (blk.shifts > 0 && !ret_tq_valid) begin
+        lost_retired = 1'b1;
+        no_entry++;
+    end else if (blk.shifts > 0 && blk.shifts <= 2) begin
         upd.pc = blk.pc;
         upd.meta = blk.meta;
         upd.cond = 2'(ret_cond);
         upd.taken = 2'(ret_taken);
         upd.retired = cycle;
+        upd.lost = lost_retired;
+        lost_retired = 1'b0;
         pending.push_back(upd);
     end
 endtask
@@ -265,7 +286,10 @@ task automatic drive();
     int     repair_rate;
     int     restore_rate;
     clear_inputs();
-    if (accepted) upd_valid = 1'b0;
+    if (accepted) begin
+        if (upd_lost) lost_updates++;
+        upd_valid = 1'b0;
+    end
     repair_rate = mode == "repair" ? 60 : 15;
     restore_rate = mode == "repair" ? 8 : 2;
 
@@ -281,6 +305,7 @@ task automatic drive();
         backend_flush = 1'b1;
         live.delete();
         pending.delete();
+        lost_restore = 1'b1;
         restores++;
     end else if (live.size() > 0 && chance(repair_rate)) begin
         repair();
@@ -323,6 +348,8 @@ task automatic drive();
         upd_meta = upd.meta;
         upd_cond = upd.cond;
         upd_taken = upd.taken;
+        upd_lost = upd.lost || lost_restore;
+        lost_restore = 1'b0;
     end
 endtask
 
@@ -355,6 +382,10 @@ initial begin
     repairs = 0;
     restores = 0;
     retired = 0;
+    lost_retired = 1'b0;
+    lost_restore = 1'b0;
+    no_entry = 0;
+    lost_updates = 0;
     tq_next = 0;
     accepted = 1'b0;
     for (int s = 0; s < 3; s++) stage_valid[s] = 1'b0;
@@ -367,6 +398,7 @@ initial begin
     fix_path_tgt = '0;
     cmt_tgt = '0;
     ret_pc = '0;
+    ret_tq_valid = 1'b0;
     ret_tq = 0;
     ret_cond = 0;
     ret_taken = 0;
@@ -375,6 +407,7 @@ initial begin
     upd_meta = '0;
     upd_cond = '0;
     upd_taken = '0;
+    upd_lost = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -399,12 +432,12 @@ initial begin
     updates = lv_bpd_unit_count("updates checked");
     predictions = lv_bpd_unit_count("p2 predictions checked");
     providers = lv_bpd_unit_count("providers checked");
-    $display("COVER updates=%0d predictions=%0d providers=%0d repairs=%0d restores=%0d retired=%0d", updates,
-             predictions, providers, repairs, restores, retired);
+    $display("COVER updates=%0d predictions=%0d providers=%0d repairs=%0d restores=%0d retired=%0d no_entry=%0d lost=%0d",
+             updates, predictions, providers, repairs, restores, retired, no_entry, lost_updates);
     if (lv_bpd_unit_failed() != 0) begin
         $display("FAIL %s: model mismatch", test_name);
     end else if (updates < 1000 || predictions < 5000 || (TAGE_NUM <= 2 && providers < 100) || repairs < 50 ||
-                 restores < 5) begin
+                 restores < 5 || lost_updates < 50) begin
         $display("FAIL %s: cover point not reached", test_name);
     end else begin
         $display("PASS %s", test_name);
