@@ -26,7 +26,7 @@ The make targets are listed below. Results go to ``$(TEST_OUT)/<test>/result`` w
 Target                 Action
 =====================  ====================================================================
 ``unit-icache``        The six cache tests in the simulator
-``unit-ftq``           The five FTQ tests in the simulator
+``unit-ftq``           The six FTQ tests in the simulator
 ``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
 ``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
 ``unit-uopc``          The micro-op cache tests in the simulator
@@ -223,17 +223,38 @@ Aligner          Takes the oldest fetched block at the earliest in the cycle aft
                  and sends predecode redirects (random offset, length, type and target) for
                  a block it took in the previous cycle, never for a block in its p2 cycle
 Rename           Three cycles after f2, up to six micro-ops a group with at most one checkpoint,
-                 16 checkpoints, training-queue tail with room taken from ``lv_tq_head``
+                 16 checkpoints, at most 320 micro-ops in the back end, training-queue tail with
+                 room taken from ``lv_tq_head``. A block renamed while the training queue is
+                 full gets no entry
 Back end         Resolves checkpointed micro-ops two or more cycles after dispatch in random
                  order, two a cycle ordered by age, with mispredictions and divergence. Retires
-                 in order up to six a cycle, some non-branches on a false path. Back-end
-                 redirects at random and always in the first cycle after reset
+                 in order up to six a cycle, with 3 % of the non-branches and of the conditional
+                 branches that are not guards on a false path. In about one run of blocks
+                 without an entry in three, every branch of the run retires on a false path.
+                 Back-end redirects at random and always in the first cycle after reset
+Training         ``lv_btb_upd_ready`` and ``lv_bpd_upd_ready`` are high 80 % of the time
+Phases           Runs of normal traffic of 1,000 to 3,000 cycles alternate with a stall phase,
+                 chosen at random from the three below
+Retire stall     No retirement for 150 to 300 cycles, which fills the training queue
+Training stall   Both update readies high 10 % of the time for 300 to 600 cycles, which keeps
+                 the training queue full
+Rename stall     No rename for 60 to 150 cycles, which fills the FTQ, then six micro-ops a
+                 cycle for up to 100 cycles until the FTQ has drained. Copies queue up during
+                 the burst, so a flushing resolution drops some of them
 ===============  ==================================================================================
 
 The reference model holds the entries with their start PC, prediction, shifted flags and
 checkpoint tokens, the head, tail and fetch pointers, the p1 and p2 blocks and the branch
 snapshot table. It predicts each stage with the rules of the FTQ datasheet (Prediction), picks
 the winning redirect and applies its effect on the entries and pointers.
+
+The training side of the model follows the training queue and the copy queue. A pair pushed
+at rename is copied in a later cycle, one pair a cycle, and a full flush drops every pair still
+queued, which marks its entry as dropped. The lost flag is predicted as the FTQ datasheet gives
+it (Training, Lost branches). Each entry records the causes that were waiting when its block
+ended, and an entry without a direction update hands its causes, and for a dropped copy with a
+conditional slot its own loss, on to the next entry. A back-end redirect adds its cause to the
+first entry loaded after it.
 
 Checks
 ------
@@ -269,9 +290,14 @@ Training-queue head never passes an entry whose block has   Training
 not retired or the tail, is 0 after a back-end redirect
 and is not stuck on a ready entry for 600 cycles
 Each direction update equals the retired conditional slots  Training, Updates
-of the trained block with that start PC. A block renamed
-at most 128 cycles before a full flush may be skipped,
-because its copy can still have been queued
+and the start PC of the next trained entry whose copy
+landed and which has a true-path conditional slot
+``lv_bpd_upd_lost`` of each direction update is set         Training, Lost branches
+exactly when one of these came after the previous
+direction update: a true-path conditional branch with a
+slot retired without an entry, an entry whose copy was
+dropped was read with a conditional slot, or a back-end
+redirect was taken
 p2 change sent to the aligner for exactly the overrides of  Overrides
 fetched blocks that are not refetched, with the model's
 new end, direction and target
@@ -317,6 +343,27 @@ back-end redirect with a resolution and a predecode redirect under a resolution.
 ``guard`` needs a guard slot removed from a p2 shift and from a p2 path update, a resolution
 repair of a guard, resolution and predecode repairs past a guard slot and a retiring guard
 removed from the committed history.
+
+Every mode also needs a conditional branch retired on a false path, a lost branch retired
+without an entry, a run of blocks without an entry whose branches all retired on a false path
+and set no flag, an entry read with a dropped copy and a conditional slot, a direction update
+flagged for each of the three causes and a direction update not flagged. A run prints these
+counts in two ``cover`` lines, and the following table gives them for the tests of
+``dv/unit/ftq/unit.mk`` by mode. Several causes can flag the same update, so fewer updates are
+flagged than causes occur.
+
+===========================================  ======  ======  ======  ======  ======  ======
+Count                                        s1      full    redir   rst     rinit   guard
+===========================================  ======  ======  ======  ======  ======  ======
+Blocks renamed without an entry              567     150     64      557     261     213
+Lost branches retired without an entry       149     21      5       85      34      55
+Entries read with a dropped copy and a slot  38      64      9       11      6       9
+Back-end redirects                           126     162     590     123     61      123
+Updates flagged by a lost retirement         16      6       2       14      1       18
+Updates flagged by a dropped copy            13      40      7       3       4       7
+Updates flagged by a back-end redirect       122     154     470     95      57      114
+Updates not flagged                          9,259   13,162  4,649   5,832   4,907   5,904
+===========================================  ======  ======  ======  ======  ======  ======
 
 Decode and rename testbench
 ===========================
@@ -789,14 +836,21 @@ Repair           A random live block is restored from its checkpoint with a new 
                  directions, and the younger blocks are dropped
 Restore          Back-end redirect with ``lv_hist_cmt_restore``, which drops every live block
 Retirement       The oldest live block retires with one committed shift per shifted bit and
-                 one conditional slot per shift on the model's retirement port
-Training         Each retired block with a conditional slot is sent on the update port with its
-                 p2 meta-data and held until it is accepted
+                 one conditional slot per shift on the model's retirement port. One block with
+                 a conditional slot in eight retires without a training-queue entry
+Training         Each retired block with a conditional slot and an entry is sent on the update
+                 port with its p2 meta-data and held until it is accepted
+Lost flag        ``lv_bpd_upd_lost`` is set as the FTQ sets it (lv_ftq Fetch Target Queue
+                 Datasheet, section Lost branches), on the first update after a block that
+                 retired without an entry and on the first update loaded after a restore.
+                 About one update in eight carries it
 ===============  ===========================================================================
 
-The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and
-make 50 repairs and 5 restores. With two components the providers are known often enough to
-require 100 provider checks. With eight they are rarely known (``doc/tlm.rst``, Limits).
+The flag also goes to the model through its cycle record (field ``upd_lost``) once that record
+has the field. The tests are listed below. Every test must check 1,000 updates and 5,000 p2
+predictions and make 50 repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``.
+With two components the providers are known often enough to require 100 provider checks. With
+eight they are rarely known (``doc/tlm.rst``, Limits).
 
 ================  ======  ====  ======  ==========  ==============================
 Test              Mode    Seed  Cycles  Components  Repairs and restores per 1,000
@@ -940,16 +994,11 @@ The five cache tests pass in the simulator and in Verilator, which report the sa
 for a seed. The cache modes ``s1``, ``s2``, ``rst`` and ``rinit`` also passed at 60,000 cycles
 on seeds 11 to 16.
 
-The five FTQ tests passed in both simulators on the FTQ RTL before its change to the p2 rule,
-and fail on the current RTL at the first p2 override of a block that has been fetched but not
-yet taken by the aligner. The RTL keeps the p1 prediction of such a block, where the FTQ
-datasheet (Overrides) lets only a block taken by the aligner keep it. The first failure of
-``unit_ftq_s1`` is in cycle 55. The p2 block (index 35, PC 39dd273ed1081124) ends in a return at
-halfword 11, was fetched through the bypass in cycle 53 and not taken, and ``lv_ras_top_p2`` is
-e23945eeea95843c. The model expects a p2 override to that target with flush mask fff07fffffff.
-The RTL gives mask ffe07fffffff (the p1 override of index 36) and updates the path history with
-the p1 target f75565bdcbff3408. A model that lets a fetched block keep its p1 prediction passes
-the same seed.
+The six FTQ tests pass in the simulator and in Verilator on the current RTL, with the lost flag
+checked on every direction update. Each of the following changes to the testbench model, made
+in a copy, fails ``unit_ftq_s1``: no cause from a lost retirement, from a dropped copy or from a
+back-end redirect, a copy that can leave the copy queue in the cycle of its push, and a false-path
+branch without an entry taken as lost.
 
 The four critical-table tests and the five throttle tests pass in the simulator and in Verilator
 on the current RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry, each applied
@@ -969,10 +1018,19 @@ To gauge the checks, one-line faults were applied blind to copies of the RTL (an
 constant changed on a random line) and the tests rerun. 15 of 16 cache faults and 14 of 16 FTQ
 faults were caught. The survivors are not analysed, and these runs are not part of the suite.
 
-The three target buffer tests and the three direction predictor tests pass in the simulator on
-the current RTL. The target buffer tests kill the mutants M12 to M14, and a fault on the
-write-queue pointer of ``lv_bpd``, applied by hand to a copy of the RTL, was caught by
-``unit_bpd_rand1`` (``doc/mutants.rst``).
+The three target buffer tests pass in the simulator on the current RTL and kill the mutants M12
+to M14. A fault on the write-queue pointer of ``lv_bpd``, applied by hand to a copy of the RTL,
+was caught by ``unit_bpd_rand1`` (``doc/mutants.rst``).
+
+The three direction predictor tests fail on the current RTL, each at its first check of the loop
+confidence in the p2 meta-data (bit 17 of a slot field). The model still trains loop entries by the
+rules before sync was added, so it keeps the trip count of an entry that exits after fewer than
+three executions, where the lv_bpd Direction Predictor Datasheet (Loop predictor, Training) inverts
+dir and clears trip and conf. It then expects a confident entry that the RTL does not have. The
+first mismatch of ``unit_bpd_rand1`` is in cycle 1,190, block 80034ab0, slot 0, and the tests
+failed at the same check before the lost flag was driven. A copy of the model changed to the
+datasheet rules and given the flag passes all three tests. The same copy without the flag fails
+``unit_bpd_repair`` in cycle 16,730.
 
 Limitations
 ===========
@@ -984,7 +1042,7 @@ transient error on a buffer shared by a probe and a demand fetch is not exercise
 
 The FTQ testbench does not check BTB and indirect training updates, L0 writes or the meta-data
 fields. The copy-queue room rule is not modelled, so p0 is required only in the cycle after a
-full flush. Guards are not on the rename and retirement ports and are not tested.
+full flush.
 
 The target buffer testbench leaves the indirect predictor and both return stacks idle, and never
 looks up a set while an update to it is queued. The direction predictor testbench checks through
