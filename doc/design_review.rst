@@ -310,6 +310,12 @@ CR-34  The port budgets of ``make budgets`` gave each    Layout        The budge
        together use more than a cycle. The paths                       parasitics under the block constraints at    clocks
        between units, the port loads and the reset tree                WC and BC
        were never timed
+CR-35  With retirement slower than dispatch, blocks      Missed        Lost branches set a flag on the next         ``kern_loop_slow40``, ``kern_loop_slow47``
+       that found the training queue full never          target        direction update, which takes every loop     (random resolution order, about 3.2
+       trained the loop counts. A confident entry was                  entry out of sync until its next exit. Two   retirements a cycle), ``unit_ftq_*``,
+       dropped at the next exit, and the entry                         exits in a row invert ``dir``, and a         ``unit_bpd_*``, the model's loop checks in
+       allocated again took the body direction as its                  per-entry allocation parity keeps repairs    every run
+       exit, 12 to 14 mispredictions per thousand                      from loading a reallocated entry
 =====  ================================================  ============  ===========================================  =============================================
 
 Micro-op cache review

@@ -846,8 +846,7 @@ Lost flag        ``lv_bpd_upd_lost`` is set as the FTQ sets it (lv_ftq Fetch Tar
                  About one update in eight carries it
 ===============  ===========================================================================
 
-The flag also goes to the model through its cycle record (field ``upd_lost``) once that record
-has the field. The tests are listed below. Every test must check 1,000 updates and 5,000 p2
+The flag also goes to the model through its cycle record, which trains the loop entries with it. The tests are listed below. Every test must check 1,000 updates and 5,000 p2
 predictions and make 50 repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``.
 With two components the providers are known often enough to require 100 provider checks. With
 eight they are rarely known (``doc/tlm.rst``, Limits).

@@ -31,18 +31,6 @@ uint64_t bits(const svBitVecVal* vector, unsigned low, unsigned width)
     return field(reinterpret_cast<const uint32_t*>(vector), low, width);
 }
 
-// Lost flag, for a model whose cycle record carries it
-template <typename Cycle>
-auto set_lost(Cycle& cycle, bool lost, int) -> decltype(cycle.upd_lost = lost, void())
-{
-    cycle.upd_lost = lost;
-}
-
-template <typename Cycle>
-void set_lost(Cycle&, bool, long)
-{
-}
-
 } // namespace
 
 // Ports only, so the model checks the tables through the p2 meta-data
@@ -100,7 +88,7 @@ extern "C" void lv_bpd_unit_bpd(svBit p0_valid, long long p0_pc, int taken_p1, i
     bpd.upd_pc    = uint64_t(upd_pc);
     bpd.upd_cond  = unsigned(upd_cond) & 3;
     bpd.upd_taken = unsigned(upd_taken) & 3;
-    set_lost(bpd, upd_lost, 0);
+    bpd.upd_lost  = upd_lost;
     state.sampled = true;
 }
 
