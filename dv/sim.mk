@@ -394,7 +394,10 @@ $(foreach t,pred_race pred_race_stress pred_race_reset,\
     $(eval TEST_POST_$(t) := $(REQUIRE_COVER) CP48 'K,K1,KJ'))
 
 # uc_fencei must keep reaching predecode reports on a joined straddler whose
-# checked block p2 fetches again in the check cycle
+# checked block p2 fetches again in the check cycle. The corner depends on the
+# back end's random draws: on the current RTL seeds 1 to 4 withdraw no report
+# and seed 5 withdraws 27.
+TEST_SEED_uc_fencei := 5
 TEST_POST_uc_fencei := $(PYTHON) $(ROOT)/dv/scripts/require_withdrawn.py 5
 
 # Some hot-code programs under backpressure, with a reset inside their hot
