@@ -192,8 +192,11 @@ the wires between units are not in the block netlist. The delays of each port ar
 over its bits, and a bit whose maximum or minimum delay lies more than 25 from those of its
 port gets a row of its own after the port row, so that one late bit does not hold a whole bus
 to its budget. The delays are written into ``syn/budgets.tsv`` with their reason. On the current
-RTL the two runs took 23 minutes one after the other on a shared machine, each with a peak of
-about 9.3 GB.
+RTL the two runs took 22 minutes side by side on a shared machine, each with a peak of about
+9.7 GB, after 628 s of ``make synth`` on four threads. That run gave the rows of
+``lv_bpd_upd_lost``, the net added between ``lv_ftq`` and ``lv_bpd``. The other rows were kept
+from the run before, because it moved 170 port rows by more than 25 and the other units were
+laid out with the rows kept.
 
 The netlist has no placement, so it is timed without wires. Synthesis leaves high-fanout nets
 unbuffered, and buffering them in the block netlist did not finish, so every net of more than 16
