@@ -102,8 +102,9 @@ Hold uncertainty           20         The routed tree is propagated, and jitter 
 Port delays                Table      ``syn/budgets.tsv``, one row for each port of each unit
                                       and one for each bit set apart from its port
 Port delays, no row        1000, 50   The 40% budget of the block, maximum and minimum
-``rst_n`` delay            1000, -50  Layout only, the block's input port less the tree spread
-                                      (section 2.3), from ``syn/budgets.tsv``
+``rst_n`` delay            1000, -50  Layout only, the block's input port less the unit's share
+                                      of the tree spread (section 2.3, -20 for ``lv_ftq``), from
+                                      ``syn/budgets.tsv``
 =========================  =========  =========================================================
 
 In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
@@ -150,16 +151,17 @@ budgets then meets every path through it in the joined block, including paths th
 units, in which each unit is held to its own part. The rules are given in the following table,
 where *a* and *r* are the latest arrival and the setup required time at SS, *e* and *h* the
 earliest arrival and the hold required time at FF, *C* is 2,450 (the cycle less the setup
-margin) and *S* is the tree spread of 100.
+margin), *S* is the tree spread of 100 and *K* the tree span credited to the unit (0 unless
+given).
 
 ===================  ===================================  ===================================
 Pin                  Maximum delay                        Minimum delay
 ===================  ===================================  ===================================
 Unit input           *T* = (*P* + (*a* + *r*) / 2) / 2    (*e* + *h*) / 2
 Unit output          *C* - *T*                            20 - (*e* + *h*) / 2
-Block-port input     *a*                                  *e* - *S*
-Block-port output    *C* - *r* + *S*                      20 - *h*
-``rst_n``            1000, the block budget               50 - *S*
+Block-port input     *a*                                  *e* - *S* + *K*
+Block-port output    *C* - *r* + *S* - *K*                20 - *h*
+``rst_n``            1000, the block budget               50 - *S* + *K*
 Untimed              1000, the block budget               50, the block budget
 ===================  ===================================  ===================================
 
@@ -185,6 +187,21 @@ the earliest register clock of every unit tree, which was 86.6 at WC and 51.9 at
 assembled timing, and ``make pnr-block`` fails when the spread of the block exceeds it. The
 units of small trees (``lv_csr_evt``, ``lv_crit``, ``lv_thr``, ``lv_itlb``, ``lv_csr``) need
 this margin most, because their registers are clocked late in the balanced block.
+
+The balanced block puts the latest register clock of every unit at the latest of the block, so
+the earliest clock of a unit lies at most *S* less its own tree span after the earliest of the
+block. A unit layout times its block ports from the earliest clock of its own tree, so the whole
+*S* counts that span twice. A unit with a deep tree can therefore be credited part of its span
+(*K*, ``TREE_SPAN`` in ``syn/pnr_report.py``), and its block ports are budgeted with *S* - *K*.
+The credit must not exceed the span of the unit's layout at either corner
+(``6_port_clock.rpt``), which ``make pnr`` checks before it signs a unit off, and
+``make pnr-block`` fails when the earliest register clock of a unit lies more than *S* - *K*
+after that of the block.
+
+``lv_ftq`` is credited 30, below its tree span of 31.5 at BC and 35.0 at WC. Its block inputs
+``lv_bred_valid`` and ``lv_res_*`` reach the outputs ``lv_flush_all``, ``lv_flush_ckpt``,
+``lv_pf_valid`` and ``lv_bpd_upd_valid`` through two to five gates, and with the whole spread
+these paths needed more hold delay at BC than their setup budgets leave at WC.
 
 The project uses both measures. The unit layouts are held to the split budgets, and
 ``make pnr-block`` checks the joined layouts, which the budgets alone cannot prove, because
