@@ -1439,20 +1439,20 @@ exclusion rows that remove 73 line points and 16 branch points.
 Unit      Modules             Lines           Lines (%)   Branches        Branches (%)
 ========  ==================  ==============  ==========  ==============  ==========
 align     6                   597 of 602      99.2        189 of 194      97.4
-bpd       7                   466 of 474      98.3        156 of 160      97.5
+bpd       7                   489 of 495      98.8        159 of 162      98.1
 btb       4                   255 of 261      97.7        88 of 88        100.0
 common    2                   29 of 29        100.0       20 of 20        100.0
 conv      1                   171 of 175      97.7        49 of 50        98.0
 crit      1                   69 of 69        100.0       30 of 30        100.0
 csr       3                   156 of 159      98.1        20 of 20        100.0
 dec       4                   649 of 662      98.0        157 of 162      96.9
-ftq       12                  740 of 750      98.7        293 of 296      99.0
+ftq       12                  767 of 777      98.7        301 of 304      99.0
 icache    5                   343 of 345      99.4        166 of 168      98.8
 itlb      2                   147 of 153      96.1        37 of 40        92.5
 pred      6                   500 of 503      99.4        171 of 180      95.0
 ren       10                  354 of 354      100.0       84 of 84        100.0
 thr       1                   122 of 122      100.0       42 of 42        100.0
-Total     64                  4,598 of 4,658  98.7        1,502 of 1,534  97.9
+Total     64                  4,648 of 4,706  98.8        1,513 of 1,544  98.0
 ========  ==================  ==============  ==========  ==============  ==========
 
 Every unit is above 90%. Three modules have a group of branches under 90%, listed below.

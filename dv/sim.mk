@@ -303,7 +303,7 @@ LOOP_SLOW_ARGS := +ctl_pred_en=0 +be_res_mode=random +be_ret_mode=random \
                   +perf_warmup=20000 +perf_end=60000 +max_cond_mpki=10
 $(foreach t,$(LOOP_SLOW_TESTS),$(eval TEST_ARGS_$(t) := $(LOOP_SLOW_ARGS)))
 # Under seed 1 the 40-trip run fills the training queue in no block of its
-# window. Seed 7 drops 8 blocks there, as seed 1 does 23 for 47 trips.
+# window. Seed 7 drops 8 blocks there, as seed 1 does 11 for 47 trips.
 TEST_SEED_kern_loop_slow40 := 7
 
 # A loop block that the aligner takes in its own p2 cycle, after a rest fetch.

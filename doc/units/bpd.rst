@@ -553,7 +553,7 @@ Build                                                  kern_bp_periodic    kern_
 First block after a full flush keeps its p1 direction  72.0                7.0
 Every block takes its p2 direction                     56.2                4.7
 Second allocation on half of the updates               48.2                4.5
-Shipped block, with the other units' final RTL         48.6                5.2
+Shipped block, with the other units' final RTL         41.7                4.3
 Bound                                                  10                  5.6
 =====================================================  ==================  ==============
 

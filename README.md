@@ -97,22 +97,22 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (363 of 1,258 samples), `kern_redirect_page` (594 of 1,267), `page_straddle_jump` (225 of 641), `page_straddle_cold` (221 of 493), `uc_straddle` (35 of 868), `uc_straddle_stress` (26 of 826), `isa_fp_d` (1 of 481) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page`, `kern_redirect_full` (at least 20 samples with the FTQ full, and in each of M, S and U mode) |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (361 of 1,262 samples), `kern_redirect_page` (534 of 1,233), `page_straddle_jump` (232 of 617), `page_straddle_cold` (221 of 513), `uc_straddle` (39 of 857), `uc_straddle_stress` (28 of 803), `isa_fp_d` (1 of 481) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page`, `kern_redirect_full` (at least 20 samples with the FTQ full, and in each of M, S and U mode) |
 | Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `make test`: `kern_taken`, first window (2,000 to 15,000 retired instructions), and the first windows of `kern_taken_mix` and `kern_taken_vm` (0.000 each) |
 | Bubbles per taken branch, main BTB hit | 1 | 0.979 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions), and the second windows of `kern_taken_mix` and `kern_taken_vm` (0.980 each) |
-| Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.973 | `make test`: `kern_bw16` |
-| Dispatch bandwidth, same loop with 17 blocks | reported | 5.973 | `make test`: `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.7 in `kern_bp_loops`, 0.2 in each of the other three | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 48.6 (missed) | `make test`: `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 5.2 | `make test`: `kern_bp_corr` |
+| Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.967 | `make test`: `kern_bw16` |
+| Dispatch bandwidth, same loop with 17 blocks | reported | 5.967 | `make test`: `kern_bw17` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60, in each of the six loop kernels | under 10 | 0.2 in `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest` and `kern_loop_late`. 0.0 in `kern_loop_slow40` and 0.2 in `kern_loop_slow47`, whose back end resolves branches in random order and retires about 3.2 micro-ops a cycle, fewer than the loop dispatches, with predication off | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late`, `kern_loop_slow40`, `kern_loop_slow47` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 41.7 (missed) | `make test`: `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.3 | `make test`: `kern_bp_corr` |
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (35 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `make test`: `hist_deep` |
 | Cold straight-line code with 200-cycle fills, cycles per 64-byte line | at most 66.7 (more than three fills in flight) | 36.2, with six fills in flight and 271 probes | `make test`: `pf_straight` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 43.5% fewer flushes (890 against 1,574) and 17.4% fewer cycles (25,199 against 30,503) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
-| Throttle protection, cycles against predication disabled | within 3% | +1.9% (1,323,090 against 1,298,817 cycles, 4,394 against 4,938 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 44.3% fewer flushes (859 against 1,543) and 18.1% fewer cycles (25,081 against 30,635) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
+| Throttle protection, cycles against predication disabled | within 3% | +1.1% (1,324,867 against 1,310,954 cycles, 4,417 against 5,040 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
 
-In the last `make ci` run, 119 top-level runs opened 164,183 predicated regions, of which 234
-ended diverged. 385,488 false-path micro-ops retired as moves or invalidated accesses, and 180
+In the last `make ci` run, 118 top-level runs opened 157,961 predicated regions, of which 237
+ended diverged. 376,595 false-path micro-ops retired as moves or invalidated accesses, and 105
 interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
 its entry's confidence, which keeps divergences rare outside the divergence programs, which break
 trained entries on purpose.
@@ -161,7 +161,7 @@ Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
-| `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.7% of lines and 97.9% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
+| `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.8% of lines and 98.0% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
@@ -284,7 +284,7 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Direction accuracy | `kern_bp_periodic` gives 48.6 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (5.2 against 5.6) |
+| Direction accuracy | `kern_bp_periodic` gives 41.7 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (4.3 against 5.6) |
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
