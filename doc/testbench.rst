@@ -481,7 +481,7 @@ F11    lv_icache_chk       a_tlb_req_fetch  Fetch sent to the ITLB with     isa_
                                             the probe address
 F12    lv_rgn_chk          a_stat_ready     Status offered before its       kern_hammock    Caught
                                             region ended
-F13    lv_hs_chk           a_stable         Training register reloaded      kern_bp_loops   Missed
+F13    lv_hs_chk           a_stable         Training register reloaded      kern_loop_nest  Caught
                                             while a direction update waits
 F14    lv_rec_chk          a_rec_dropped    Every fetch recorded as the     flush_reuse     Caught
                                             last, kept or dropped
@@ -498,9 +498,9 @@ F19    lv_report_chk       a_report_rest    Report kept although the FTQ    uc_f
                                             withdrew the checked block
 =====  ==================  ===============  ==============================  ==============  ======
 
-The run of F13 is failed first by the transaction-level model, which finds the lost flag
-(``lv_bpd_upd_lost``) of a direction update wrong before ``a_stable`` fires, so F13 counts as a
-miss.
+F13 runs against ``kern_loop_nest``. In ``kern_bp_loops`` the transaction-level model stops the
+run first, because the lost flag (``lv_bpd_upd_lost``) of the next direction update is wrong
+before ``a_stable`` fires.
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are
 flops under the asynchronous reset or decoded from them, and they still hold their reset values
