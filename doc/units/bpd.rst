@@ -588,18 +588,19 @@ Kernel      Build      Slots  p1 kept  Training  Loop  Warm-up  Others
 ==========  =========  =====  =======  ========  ====  =======  ======
 Periodic    p1 kept    409    35       102       6     167      99
 Periodic    p2 always  531    0        121       21    228      161
-Periodic    Shipped    456    0        94        18    215      129
+Periodic    Shipped    292    0        9         0     200      83
 Correlated  p1 kept    244    0        0         9     93       142
 Correlated  p2 always  289    0        18        31    123      117
-Correlated  Shipped    304    0        24        40    127      113
+Correlated  Shipped    279    0        13        17    118      131
 ==========  =========  =====  =======  ========  ====  =======  ======
 
-In ``kern_bp_periodic`` the pattern branch of period 28 (0x800005E8) gives about a third of the
-mispredictions in every build (163, 162 and 164 slots in the three builds), mostly from training
-delay and aliasing. Its three branches share a 32-byte block with two BTB slots, so the block
-boundaries follow the pattern, and each context recurs within a few iterations, before the
-training of its previous instance has landed. The other periods stay below 20 mispredictions per
-branch. In ``kern_bp_corr`` the random branch (0x80000408) gives about two thirds, which the bound
+In ``kern_bp_periodic`` the pattern branch of period 28 (0x800005E8) gave about a third of the
+mispredictions in the first two builds (163 and 162 slots), mostly from training delay and
+aliasing. Its three branches share a 32-byte block with two BTB slots, so the block boundaries
+follow the pattern, and each context recurs within a few iterations, before the training of its
+previous instance has landed. In the shipped build no branch gives more than 16 slots, the
+period-28 branch among them, and 200 of the 292 slots are warm-up (no tagged hit, or a new
+provider). In ``kern_bp_corr`` the random branch (0x80000408) gives about two thirds, which the bound
 allows for, and the correlated branch (0x8000041A) most of the rest.
 
 The first cause lies in the FTQ and is removed, because every block now takes its p2 direction

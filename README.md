@@ -284,7 +284,7 @@ authors.
 
 | Item | Reason |
 |---|---|
-| Direction accuracy | `kern_bp_periodic` gives 41.7 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. About a third of the mispredictions come from the period-28 pattern branch, whose contexts recur before their training lands and alias in the tagged tables (lv_bpd datasheet, Accuracy, `make measure-bp`). `kern_bp_corr` meets its bound (4.3 against 5.6) |
+| Direction accuracy | `kern_bp_periodic` gives 41.7 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. No branch gives more than 16 of the 292 mispredicted slots that `make measure-bp` counts, and 200 of them have no tagged hit or a new provider (lv_bpd datasheet, Accuracy). `kern_bp_corr` meets its bound (4.3 against 5.6) |
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
