@@ -227,31 +227,33 @@ allowance for that.
 Block synthesis
 ===============
 
-``make synth`` on the current RTL gave the figures in the following table. The run took 624
-CPU-seconds and 226 s of wall time on four threads, on a machine shared with other work, with a
-peak of 5.8 GB.
+``make synth`` on the current RTL gave the figures in the following table. The run took 1,276
+CPU-seconds and 814 s of wall time on four threads, on a machine shared with other work, with a
+peak of 5.7 GB.
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Worst setup slack              +2.9
-Slack before buffering         -832.1
-Cells                          911,139
-Registers                      171,481
-Area                           236,961.4
+Worst setup slack              -0.2
+Slack before buffering         -1,070.3
+Cells                          916,317
+Registers                      171,614
+Area                           237,340.2
 =============================  ============
 
 The slack before buffering is set by the high-fanout nets that synthesis leaves for placement to
-buffer. The team's margin target of 125 (5% of the cycle) on every path is not met. The paths
-with the least slack are given in the following table.
+buffer. The estimate misses the cycle by 0.2 on one path from the block port ``lv_ret_rvc``
+through ``lv_ftq`` into the committed return stack, which the routed units meet with +117.7 or
+more in the assembled timing (section 5). The team's margin target of 125 (5% of the cycle) on
+every path is not met. The paths with the least slack are given in the following table.
 
 =================================================  ================================================  =====
 Start                                              End                                               Slack
 =================================================  ================================================  =====
-``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +2.9
-``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_flt_q`` (answer fault)           +4.9
-``u_btb/u_main`` RAM read register                 ``u_align/lv_prev_valid_q`` (block before)        +5.6
-``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_walk_drop_q`` (walk dropped)          +23.4
+``lv_ret_rvc[5]`` (port, 40% input budget)         ``u_btb/u_ras.lv_ret_addr_q`` (committed stack)   -0.2
+``u_btb/u_main`` RAM read register                 ``u_align/lv_prev_valid_q`` (block before)        +0.1
+``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +3.0
+``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_flt_q`` (answer fault)           +7.0
 =================================================  ================================================  =====
 
 Unit layouts
@@ -264,7 +266,8 @@ Each unit is synthesized under ``syn/unit.sdc`` with the split budgets of sectio
 out at full size on the current RTL, with a mode for each corner (section 2.2), by
 ``make pnr UNIT=<module>`` with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The
 budgets were derived by ``make budgets`` from ``make synth`` of the RTL before the last changes
-of ``lv_align`` and ``lv_ftq``, which moved no port that keeps a row. The results are given in the
+of ``lv_align``, ``lv_ftq`` and ``lv_bpd``, which moved no port that keeps a row, except the rows
+of ``lv_bpd_upd_lost`` and the credit of ``lv_ftq`` (section 2.3). The results are given in the
 following table. Cells are those of the unit synthesis and of the layout (taps and fillers left
 out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
 worst slack, each corner with the port clock of its own tree (section 2.2).
@@ -273,10 +276,10 @@ worst slack, each corner with the port clock of its own tree (section 2.2).
 Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC setup    BC hold  Equivalence  Signed
                 cells      cells                 WNS / TNS                 WNS / TNS                         off
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
-``lv_bpd``      140,387    165,807  Yes     0    +112.8 / 0       +22.3    +230.5 / 0  +8.9     Proved       Yes
+``lv_bpd``      141,745    167,559  Yes     0    +92.3 / 0        +7.9     +221.5 / 0  +8.8     No answer    No
 ``lv_icache``   234,551    264,544  Yes     0    -84.8 / -1972.8  -3.7     +42.6 / 0   -3.5     Proved       No
 ``lv_btb``      76,246     93,076   Yes     31   +12.2 / 0        +16.9    +90.6 / 0   +8.8     Proved       No
-``lv_ftq``      107,460    140,871  Yes     0    -8.3 / -12.7     +4.2     +126.0 / 0  -0.8     Proved       No
+``lv_ftq``      108,398    142,235  Yes     0    +9.3 / 0         +24.9    +128.5 / 0  +4.8     Proved       Yes
 ``lv_align``    109,326    134,895  Yes     0    +44.3 / 0        +12.6    +113.7 / 0  +11.3    No answer    No
 ``lv_ren``      83,149     100,815  Yes     0    +160.8 / 0       +11.0    +281.0 / 0  +8.6     Proved       Yes
 ``lv_pred``     69,443     81,784   Yes     0    +61.4 / 0        +6.6     +232.3 / 0  +10.2    Proved       Yes
@@ -297,10 +300,10 @@ on two threads.
 Unit            Synthesis  Layout  Equivalence  Peak
                 s          s       s            MB
 ==============  =========  ======  ===========  =======
-``lv_bpd``      48         421     1,265        3,802
+``lv_bpd``      112        858     4,794        3,842
 ``lv_icache``   40         893     113          5,646
 ``lv_btb``      39         427     141          3,124
-``lv_ftq``      81         729     61           3,230
+``lv_ftq``      184        1,508   78           3,222
 ``lv_align``    267        509     1,786        3,214
 ``lv_ren``      49         408     54           2,392
 ``lv_pred``     35         302     50           2,093
@@ -331,10 +334,10 @@ The paths with the least setup slack at WC in each unit are given in the followi
 ==============  ===============================  =============================  ======
 Unit            Start                            End                            Slack
 ==============  ===============================  =============================  ======
-``lv_bpd``      ``u_sel.lv_final_p2[0]``         ``lv_bpd_taken_p2[0]`` (port)  +112.8
+``lv_bpd``      ``u_sel.lv_final_p2[0]``         ``lv_bpd_taken_p2[0]`` (port)  +92.3
 ``lv_icache``   ``lv_flush_all`` (port)          ``lv_tlb_kill_f1`` (port)      -84.8
 ``lv_btb``      ``lv_ras_addr_p2[59]`` (port)    ``u_ras.lv_spec_q[16][59]``    +12.2
-``lv_ftq``      ``lv_res_ckpt[1]`` (port)        ``lv_flush_ckpt[1]`` (port)    -8.3
+``lv_ftq``      ``lv_btb_target_p1`` (port)      ``lv_flush_mask[23]`` (port)   +9.3
 ``lv_align``    ``lv_ic_idx_f1[4]`` (port)       ``lv_al_idx_f1[4]`` (port)     +44.3
 ``lv_ren``      ``lv_flush_all`` (port)          ``u_tq.lv_fits_held_q[1]``     +160.8
 ``lv_pred``     ``lv_blk_upd_p2`` (port)         ``u_rgn.lv_reconv_q[27]``      +61.4
@@ -350,7 +353,7 @@ Unit            Start                            End                            
 Misses
 ------
 
-Four units are not signed off. Each was laid out or checked twice or more, and the figures of the
+Four units are not signed off. Each but ``lv_bpd`` was laid out or checked twice or more, and the figures of the
 table in section 4.1 are those of the current RTL. The layouts are deterministic, so a second run of the
 same inputs gave the same figures to the last digit.
 
@@ -379,13 +382,10 @@ from any start state, ended after 1,786 s with no relation found between the reg
 EQ_RESET=1``) used up its wall budget of 80 minutes with the instruction-buffer outputs
 ``lv_ib_blk_end`` undecided. Neither counts as a proof.
 
-``lv_ftq`` misses setup at WC by 8.3 on two endpoints (total -12.7) and hold at BC by 0.8 on
-``lv_pf_valid``. Both setup paths run from the block port ``lv_res_ckpt`` to the outputs
-``lv_flush_ckpt`` and ``lv_flush_all`` through one gate and carry nine hold buffers, which the
-minimum delays of the block-port input (lowered by the tree spread) and of the unit output
-demand together. The layout of the RTL before the removal of the FTQ's keep path met setup at WC
-by +2.1 and missed hold at BC by 9.5 on ``lv_pf_valid``. A layout of that RTL with a hold margin
-of 20 (``HOLD_SLACK_MARGIN``) missed setup at WC by 26.9 and hold at BC by 19.3.
+``lv_bpd`` meets timing and DRC, but the equivalence check of its routed netlist, run once on
+the current RTL, used its wall budget of 80 minutes on a shared machine and left 32,924 compare
+points undecided, among them the loop-checkpoint bits of ``lv_bpd_hist_p2`` (bits 302 and up).
+It does not count as a proof.
 
 Assembled timing
 ================
@@ -474,35 +474,37 @@ following table.
 Clock     Corner  Setup                    Hold                     Recovery  Removal
                   WNS / TNS                WNS / TNS
 ========  ======  =======================  =======================  ========  ========
-balanced  WC      +75.5 / 0                +45.5 / 0                +441.7    +138.6
-balanced  BC      +784.7 / 0               +6.6 / 0                 +942.0    +77.2
-direct    WC      -132.8 / -6,910.6        -179.5 / -199,951.7      +284.9    +36.0
-direct    BC      +638.0 / 0               -107.2 / -186,411.6      +842.9    +19.1
+balanced  WC      +21.2 / 0                +45.4 / 0                +405.6    +138.6
+balanced  BC      +763.2 / 0               +9.3 / 0                 +942.0    +77.2
+direct    WC      -169.5 / -26,091.6       -179.5 / -261,643.2      +284.9    +36.0
+direct    BC      +644.6 / 0               -107.2 / -217,975.4      +842.9    +14.7
 ========  ======  =======================  =======================  ========  ========
 
 With balanced clocks the assembled block meets 2.5 ns at WC and BC, on every path between units,
 from the block ports and through the reset tree, so ``make pnr-block`` passes. The spread of the
 register clocks of the block is 83.1 at WC and 49.4 at BC, within the tree spread of 100 that the
-port budgets allow (section 2.3). Every path inside ``lv_icache`` and ``lv_ftq`` that misses its
-unit budget (section 4.3) meets in the block, because those budgets hold each net to its share
-of a path and the joined path has slack left on its other nets. The paths with the least setup
-slack at WC are given in the following table, with the delay spent in each unit. The delay of
-the start includes its clock-to-output time.
+port budgets allow (section 2.3). Every path inside ``lv_icache`` that misses its unit budget
+(section 4.3) meets in the block, because those budgets hold each net to its share of a path and
+the joined path has slack left on its other nets. The paths with the least setup slack at WC into
+each of the units that hold them are given in the following table, with the delay spent in each
+unit where the check reports it.
 
 ================================  ======================================  ======  ==========================
 Start                             End                                     Slack   Delay
 ================================  ======================================  ======  ==========================
-``lv_ret_rvc[3]`` (port, 1000)    ``u_btb/u_ras.lv_ret_addr_q``           +75.5   1,224.3 in ``lv_ftq``,
-                                                                                  134.3 in ``lv_btb``
-``lv_res_valid[0]`` (port, 1000)  ``u_itlb/lv_resp_ppn_q``                +124.7  240.1 in ``lv_ftq``,
-                                                                                  146.5 in ``lv_icache``,
-                                                                                  901.7 in ``lv_itlb``
-``u_btb/u_main`` RAM macro        ``u_align/lv_valid_f2``                 +202.4  891.5 in ``lv_btb``,
-                                                                                  926.1 in ``lv_ftq``,
-                                                                                  395.9 in ``lv_align``
-``u_pred/u_match.lv_kill_q``      ``u_ftq/u_core.u_store.u_ptr.``         +266.6  926.1 in ``lv_pred``,
-                                  ``lv_fetch_q``                                  1,226.8 in ``lv_ftq``
+``lv_bred_valid`` (port, 1000)    ``u_align/u_ib.lv_mem_ib``              +21.2   500.4 in ``lv_ftq``,
+                                                                                  909.9 in ``lv_align``
+``lv_bred_valid`` (port, 1000)    ``u_icache/u_f1.lv_head_pc_q``          +103.6  500.4 in ``lv_ftq``,
+                                                                                  778.2 in ``lv_icache``
+``lv_ret_pc[337]`` (port, 1000)   ``u_btb/u_ras.lv_ret_addr_q``           +117.7  through ``lv_ftq`` into
+                                                                                  ``lv_btb``
+``lv_res_diverged[0]`` (port,     ``u_bpd/u_loop.lv_loop_spec_q``         +187.9  through ``lv_ftq`` into
+1000)                                                                             ``lv_bpd``
 ================================  ======================================  ======  ==========================
+
+The path from ``lv_bred_valid`` runs through the flush output of ``lv_ftq``, which carries the hold
+buffers that its block-port minimum delays demand (section 2.3), into the write of the instruction
+buffer.
 
 With direct clocks the unit trees differ by up to 417.7 at WC, and setup and hold fail between
 units and from the block ports. These figures show what a block clock tree must balance, and no
@@ -559,4 +561,5 @@ The items below were not done on the current RTL.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
 * The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
-  ``lv_icache``, ``lv_btb``, ``lv_ftq`` and ``lv_align`` are not signed off.
+  ``lv_icache``, ``lv_btb``, ``lv_align`` and ``lv_bpd`` are not signed off. The equivalence
+  check of ``lv_bpd`` on the current RTL ran once.

@@ -74,11 +74,10 @@ Spike.
 This is release 1.0. Every unit of the shipped build runs in the top-level regression against
 Spike, the four target figures of the specification are met in simulation (section Measured
 results), and all fourteen units are laid out at full size on the current RTL (section Physical
-design). Ten of them are signed off. Timed together under the block constraints with balanced unit clocks, the
-layouts meet 2.5 ns at both corners. `lv_icache` and `lv_ftq` miss their own port budgets,
-`lv_btb` leaves 31 router DRC violations and the equivalence check of `lv_align` gives no answer,
-which the known-issues list carries. No item of that
-list is a data corruption or a hang.
+design). Ten of them are signed off. Timed together under the block constraints with balanced
+unit clocks, the layouts meet 2.5 ns at both corners. `lv_icache` misses its own port budgets,
+`lv_btb` leaves 31 router DRC violations and the equivalence checks of `lv_align` and `lv_bpd`
+give no answer, which the known-issues list carries. No item of that list is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
 shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
@@ -229,8 +228,10 @@ between them, and `make pnr-block` checks the joined layouts. The block has no f
 the wires between units are not timed, and a delay at the clock root of each unit stands in for
 a block clock tree (`doc/synthesis.rst`, Port budgets and Assembled timing).
 
-`make synth` of the current RTL gave 911,139 cells, 171,481 registers and 236,961 square microns,
-and met 2.5 ns at the slow corner with +2.9 ps by the synthesis layout estimate.
+`make synth` of the current RTL gave 916,317 cells, 171,614 registers and 237,340 square microns.
+By the synthesis layout estimate it misses 2.5 ns at the slow corner by 0.2 ps, on a path from the
+block port `lv_ret_rvc` through `lv_ftq` into the committed return stack, which the routed units
+meet with +117.7 ps or more in `make pnr-block`.
 
 The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
 size on the current RTL with the split port budgets, and its layout steps time each corner in a
@@ -238,10 +239,10 @@ mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, 
 
 | Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
 |---|---|---|---|---|---|---|
-| `lv_bpd` | 165,807 | yes, 0 | +112.8 / +22.3 | +230.5 / +8.9 | proved | yes |
+| `lv_bpd` | 167,559 | yes, 0 | +92.3 / +7.9 | +221.5 / +8.8 | no answer | no |
 | `lv_icache` | 264,544 | yes, 0 | -84.8 / -3.7 | +42.6 / -3.5 | proved | no |
 | `lv_btb` | 93,076 | yes, 31 | +12.2 / +16.9 | +90.6 / +8.8 | proved | no |
-| `lv_ftq` | 140,871 | yes, 0 | -8.3 / +4.2 | +126.0 / -0.8 | proved | no |
+| `lv_ftq` | 142,235 | yes, 0 | +9.3 / +24.9 | +128.5 / +4.8 | proved | yes |
 | `lv_align` | 134,895 | yes, 0 | +44.3 / +12.6 | +113.7 / +11.3 | no answer | no |
 | `lv_ren` | 100,815 | yes, 0 | +160.8 / +11.0 | +281.0 / +8.6 | proved | yes |
 | `lv_pred` | 81,784 | yes, 0 | +61.4 / +6.6 | +232.3 / +10.2 | proved | yes |
@@ -253,23 +254,25 @@ mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, 
 | `lv_thr` | 2,347 | yes, 0 | +770.2 / +15.3 | +799.4 / +14.1 | proved | yes |
 | `lv_csr_evt` | 884 | yes, 0 | +34.4 / +38.8 | +71.9 / +11.6 | proved | yes |
 
-`lv_icache` and `lv_ftq` miss their own port budgets on paths that run through them from an
-input to an output, `lv_btb` leaves router DRC violations along the pin edge of a macro
-column, and the equivalence check of `lv_align` found no proof (section Known issues).
+`lv_icache` misses its own port budgets on paths that run through it from an input to an output,
+`lv_btb` leaves router DRC violations along the pin edge of a macro column, and the equivalence
+checks of `lv_align` and `lv_bpd` found no proof (section Known issues). The block-port inputs of `lv_ftq` are
+budgeted with 30 ps of its own clock-tree span, which the whole tree spread would otherwise count
+twice (`doc/synthesis.rst`, Port budgets).
 
 Timed together by `make pnr-block`, the fourteen layouts give the figures below, in picoseconds,
 with the unit clock roots balanced. The check passes.
 
 | Corner | Setup WNS / TNS | Hold WNS / TNS | Recovery | Removal |
 |---|---|---|---|---|
-| WC | +75.5 / 0 | +45.5 / 0 | +441.7 | +138.6 |
-| BC | +784.7 / 0 | +6.6 / 0 | +942.0 | +77.2 |
+| WC | +21.2 / 0 | +45.4 / 0 | +405.6 | +138.6 |
+| BC | +763.2 / 0 | +9.3 / 0 | +942.0 | +77.2 |
 
-Every path between units meets, also those through `lv_icache` and `lv_ftq` that miss the unit
-budgets, and the least setup slack at WC lies on a path from the block port `lv_ret_rvc` through
-`lv_ftq` into the return stack. The wires between units are not timed, and with the unit trees
-driven straight from the clock port (`BLOCK_CLOCK=direct`) setup and hold fail by up to 132.8 and
-179.5 ps at WC, which a block clock tree must balance.
+Every path between units meets, also those through `lv_icache` that miss its unit budgets, and
+the least setup slack at WC lies on a path from the block port `lv_bred_valid` through the flush
+output of `lv_ftq` into the instruction buffer of `lv_align`. The wires between units are not
+timed, and with the unit trees driven straight from the clock port (`BLOCK_CLOCK=direct`) setup
+and hold fail by up to 169.5 and 179.5 ps at WC, which a block clock tree must balance.
 
 Started from X in the simulator, the synthesized block netlist of the current RTL leaves reset
 with every handshake output known (`make gl-xreset`). It also retires all 4,995 instructions of
@@ -290,11 +293,12 @@ authors.
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Assembled timing | `make pnr-block` meets 2.5 ns at WC and BC with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +75.5 ps, is all that is left for them. With the unit trees driven straight from the clock port, setup and hold fail by up to 132.8 and 179.5 ps at WC |
-| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_ftq` misses setup at WC by 8.3 ps on two paths from the block port `lv_res_ckpt` that carry nine hold buffers, and hold at BC by 0.8 ps on `lv_pf_valid`. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. The routed `lv_align` meets timing, but its equivalence check gave no answer, once from any start state and once from reset after 80 minutes. Each was laid out or checked at least twice (`doc/synthesis.rst`, Misses), and every path through `lv_icache` and `lv_ftq` meets in the assembled timing |
+| Assembled timing | `make pnr-block` meets 2.5 ns at WC and BC with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +21.2 ps, is all that is left for them. With the unit trees driven straight from the clock port, setup and hold fail by up to 169.5 and 179.5 ps at WC |
+| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. The routed `lv_align` meets timing, but its equivalence check gave no answer, once from any start state and once from reset after 80 minutes. Each of these three was laid out or checked at least twice (`doc/synthesis.rst`, Misses). The routed `lv_bpd` of the current RTL meets timing and DRC, but its equivalence check, run once, used its 80 minutes with the loop-checkpoint bits of `lv_bpd_hist_p2` undecided, so it is not signed off, and every path through `lv_icache` meets in the assembled timing |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region since the L0 fill moved one cycle after p1 and the FTQ frees entries a cycle late. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
-| Timing margin | `make synth` meets 2.5 ns with +2.9 ps by the synthesis estimate, against the team's margin target of 125 ps on every path, which is not met |
+| Timing margin | `make synth` misses 2.5 ns by 0.2 ps by the synthesis estimate, on a path from the block port `lv_ret_rvc` through `lv_ftq` into the committed return stack, which the routed units meet in `make pnr-block`. The team's margin target of 125 ps on every path is not met |
+| Loop predictor while training is lost | A conditional branch that never reaches training (its block found the training queue full, its copy was dropped, or a back-end redirect released it) takes every loop entry out of sync until its next exit, because the flag does not name the loop. While branches are lost in every visit of a loop, no entry learns a trip count, and a confident entry keeps predicting but is not confirmed, so its age is not refreshed (lv_bpd datasheet, Limitations) |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
