@@ -183,6 +183,11 @@ predecode_redirects     Predecode redirects in the window and in the whole run, 
 training_queue          Blocks transferred in the window, counted at their ``lv_dis_blk_end``
                         micro-op, and of these the ones with ``lv_dis_tq_valid`` low, whose start
                         found the training queue full
+cond_mispredicts        Conditional branches that retire on the true path in the window, guards
+                        left out, and of these the ones whose dispatched direction differs from
+                        the retired one, with their count per thousand. Also the tracking errors,
+                        a retired branch that is not the oldest dispatched one or a flushing
+                        resolution whose checkpoint no dispatched branch holds
 ======================  ===========================================================================
 
 The redirect classes are taken from the ports. The table lists them.
@@ -658,6 +663,10 @@ perf_end               0           Retired instructions at the end of the window
 max_redirect_latency   9           Bound for a straddling target, one less for any other
                                    (0 turns the check off)
 min_dispatch_bw        -1          Minimum micro-ops per cycle (negative turns it off)
+max_cond_mpki          -1          Maximum mispredictions per thousand conditional branches
+                                   in the window (negative turns it off). With a limit, a
+                                   tracking error or a window without a conditional branch
+                                   also fails the run
 max_taken_bubbles      -1          Maximum bubbles per taken branch (negative turns it off)
 perf2_warmup           0           Retired instructions before the second window
 perf2_end              0           Retired instructions at the end of the second window
@@ -679,13 +688,14 @@ trace_end              0           Last cycle of the port trace (0 turns it off)
 Running
 =======
 
-``make test`` runs every top-level test in the list of ``dv/sim.mk``, the four predication
-measurement runs and the two checks of their targets (Test Programs, section Predication
-measurements and sweeps) included. A single program runs with
-``make sim TEST=<program> SEED=<n> PLUSARGS="..." NAME=<name>``, and ``make vl-sim`` runs it
+``make test`` runs the tests of the unit make files (``dv/unit/*/unit.mk``, the stepped and
+control-register runs among them), the model self-test of ``dv/tlm/tlm.mk`` and every top-level test
+in the list of ``dv/sim.mk``, the four predication measurement runs and the two checks of their
+targets included (Test Programs, section Predication measurements and sweeps). A single program runs
+with ``make sim TEST=<program> SEED=<n> PLUSARGS="..." NAME=<name>``, and ``make vl-sim`` runs it
 with the Verilator build of the same testbench. Each run leaves ``build/tests/<name>/`` with the
-simulator log, a ``result`` file holding the verdict line and a ``time`` file with the start and
-end of the run and its CPU time.
+simulator log, a ``result`` file holding the verdict line and a ``time`` file with the start and end
+of the run and its CPU time.
 
 The tests start in the order of their CPU times in ``dv/scripts/test_cost.txt``, longest first,
 so that a run on two cores does not end on one long test. A test missing from that file starts
@@ -704,10 +714,10 @@ CI run
 
 ``make ci`` first builds the programs, their Spike logs, the harness library and the self-tests
 (``test-build``). It then starts the checks (``coverage``, ``formal``, ``mutants``,
-``checker-faults``, ``lint-verilator``, ``lint-slang``, ``elab`` and ``formal-sim``) and every
-run of ``make test`` in one pool of make jobs, the runs in the order of their CPU times. The
-closing line is the count of passed and failed tests, and the target fails when a test fails
-outside ``dv/known_issues.txt`` or a check fails.
+``checker-faults``, ``lint-verilator``, ``lint-slang``, ``elab``, ``formal-sim``, ``lint-uopc`` and
+``elab-uopc``) and every run of ``make test`` in one pool of make jobs, the runs in the order of
+their CPU times. The closing line is the count of passed and failed tests, and the target fails when
+a test fails outside ``dv/known_issues.txt`` or a check fails.
 
 Each top-level run compiles the design in the simulator and then runs it, and its time file
 counts both. The compile cannot be shared among runs, because the simulator shares a compiled

@@ -526,6 +526,18 @@ kern_redirect_full  24 passes in M mode, then in S and U mode under Sv39, of two
                     branches on slow-range loads, each followed by a 200-trip loop    occupancy
                     that fills the FTQ before the branch resolves. The targets are
                     16-bit instructions and 32-bit ones across a line end
+kern_bp_loops       40 rounds of eighteen counted loops with constant trip counts     Loop figure, under 10
+                    from 3 to 60. Window from 16,600 retired instructions to the end  mispredictions per
+                                                                                      thousand conditional
+                                                                                      branches
+kern_bp_periodic    Three rounds of sixteen sections, each running six periods of     Periodic figure, under 10
+                    a fixed pattern of period 2 to 32 on one branch. Window from      mispredictions per
+                    10,400 retired instructions to the end                            thousand conditional
+                                                                                      branches
+kern_bp_corr        400 iterations of a random branch, a counted loop of 120 trips    Correlation figure, under
+                    and a second branch on the same bit, 121 conditional branches     5.6 mispredictions per
+                    after the first. Window from 18,900 retired instructions to the   thousand conditional
+                    end                                                               branches
 kern_loop_edge      40 rounds of eight counted loops of 16, 32, 7, 32, 5, 6, 52 and   Loop figure, under 10
                     13 trips, predication off. The last inner back edge, the outer    mispredictions per
                     back edge and the program's final jump, which never retires,      thousand conditional
@@ -634,7 +646,8 @@ counts. The outer head lies at offset 0x240 from a 1 KiB boundary and each run r
 (``doc/testbench.rst``, section Structure) and keeps ``lv_dis_ready`` high. Whenever the front
 end delivers the loop faster than the back end retires it, the window and the training queue
 fill. The log counts the blocks of the window that found the training queue full
-(``training_queue``), because those blocks never train.
+(``training_queue``), because those blocks never train. kern_loop_slow40 runs on seed 7, because
+on seed 1 no block of its window finds the training queue full.
 
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in
@@ -1242,16 +1255,16 @@ no ports.
 Checker faults
 ==============
 
-``make checker-faults`` runs the planted faults of the bound checkers, one short run each on
-isa_alu, vm_sv39_stress, kern_hammock or kern_bp_loops. The faults, the assertion that must
+``make checker-faults`` runs the planted faults of the bound checkers, one short run each on the
+test named in its row of ``dv/checkers/faults.tsv``. The faults, the assertion that must
 catch each and the last results are listed in ``doc/testbench.rst``, section Bound checkers.
 
 Predication cases
 =================
 
 The cases below test rules of the predication chapter. Each runs as a program (pred_vm,
-pred_fencei, pred_flush, pred_indirect and pred_race in that order), which passes against Spike in the
-shipped build, where no region opens.
+pred_fencei, pred_flush, pred_indirect and pred_race in that order), which passes against
+Spike.
 
 =====  ==============================================================================================
 Case   Stimulus and pass criterion

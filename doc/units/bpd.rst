@@ -401,8 +401,8 @@ RAMs of a component are written in the same cycle. Every queue with a pending wr
 oldest entry in each cycle without ``lv_bp_valid_p0``. ``lv_bpd_upd_ready`` is low while any
 queue is full. ``lv_bpd_steal_p0`` is high while any queue is full, except in the two cycles
 after a cycle with ``lv_flush_all``, which belong to the redirect target, and during the sweep
-that follows reset. Both come from registered state only. The FTQ holds training during the two
-cycles after a full flush.
+that follows reset. Both come from registered state only. The FTQ holds training in the cycle of
+a full flush and the next cycle.
 
 Periodic reset of the useful bits
 ---------------------------------

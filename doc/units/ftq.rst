@@ -250,14 +250,14 @@ Information taken  1       Flops, reset               Cleared in p0, set by lv_a
 Slots rewritten    1       Flops, reset               Cleared in p0, set by predecode
 History and RAS    412     Two RAMs of 48 words       p2 (``lv_bpd_hist_p2``, ``lv_ras_ckpt_p2``)
 checkpoint
-Meta-data          409     RAM of 48 words            p2 (direction meta-data, main BTB hit,
-                                                      BTB meta-data, both BTB targets, path
-                                                      history from p0)
+Meta-data          425     RAM of 48 words            p2 (direction meta-data, predication
+                                                      match, main BTB hit, BTB meta-data, both
+                                                      BTB targets, path history from p0)
 =================  ======  =========================  ==========================================
 
 One checkpoint RAM serves the snapshot copy at r2 and the other the predecode repair, so that
 both can read in the same cycle. Outside the entries, the branch snapshot table (16 words of 484
-bits) and the training queue (64 words of 494 bits) are also ``lv_ram_1r1w`` RAMs. The queue
+bits) and the training queue (64 words of 510 bits) are also ``lv_ram_1r1w`` RAMs. The queue
 pointers (head, tail, fetch and prefetch) are an index from 0 to 47 and a wrap bit.
 
 Prediction
@@ -676,5 +676,6 @@ not reset and are read only behind these.
 Limitations
 ===========
 
-The stored history stays exact only while fewer than 384 bits are shifted between a checkpoint
-and its repair, as the lv_bpd Direction Predictor Datasheet explains under Limitations.
+The stored history stays exact only while fewer than 1,408 bits are shifted between a
+checkpoint and its repair, which every repair meets (lv_bpd Direction Predictor Datasheet, section
+Checkpoint).

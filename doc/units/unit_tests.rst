@@ -1021,15 +1021,8 @@ The three target buffer tests pass in the simulator on the current RTL and kill 
 to M14. A fault on the write-queue pointer of ``lv_bpd``, applied by hand to a copy of the RTL,
 was caught by ``unit_bpd_rand1`` (``doc/mutants.rst``).
 
-The three direction predictor tests fail on the current RTL, each at its first check of the loop
-confidence in the p2 meta-data (bit 17 of a slot field). The model still trains loop entries by the
-rules before sync was added, so it keeps the trip count of an entry that exits after fewer than
-three executions, where the lv_bpd Direction Predictor Datasheet (Loop predictor, Training) inverts
-dir and clears trip and conf. It then expects a confident entry that the RTL does not have. The
-first mismatch of ``unit_bpd_rand1`` is in cycle 1,190, block 80034ab0, slot 0, and the tests
-failed at the same check before the lost flag was driven. A copy of the model changed to the
-datasheet rules and given the flag passes all three tests. The same copy without the flag fails
-``unit_bpd_repair`` in cycle 16,730.
+The three direction predictor tests pass in the simulator on the current RTL, with
+``lv_bpd_upd_lost`` driven.
 
 Limitations
 ===========

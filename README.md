@@ -56,7 +56,7 @@ Spike.
 | Unit | Built |
 |---|---|
 | lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, p1 and p2 overrides with the p2 prediction applied to every block (a block already fetched is cut or retargeted in the instruction buffer, and predication steering or a slot straddling the block end refetches it), fetch of the rest of a block whose taken branch straddles its end, 16-entry branch snapshot table, 64-entry training queue that trains only true-path branches, committed history and return stack, fetch-directed prefetch probes, committed history and return stack updated from registered retirements |
-| lv_bpd | 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (`TAGE_NUM`, 2 to 8), use-alternate counter, LFSR allocation of one or two entries, periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, which ignores its committed counts after branches lost to training until their next exit, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
+| lv_bpd | 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (`TAGE_NUM`, 2 to 8), use-alternate counter, LFSR allocation of one or two entries, periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, in which an entry learns no trip count and confirms no prediction after branches lost to training until its next exit, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
 | lv_btb | 16-entry L0 BTB, 4,096-entry four-way main BTB with two slots per block, 512-entry tagged indirect predictor, 32-entry return stack with checkpoint repair and every link-register hint form of JALR (push, pop, pop then push), restored from registered retirements |
 | lv_icache | 64 KiB, eight ways, even and odd set banks, eight fill buffers on AXI4, out-of-order fills, forwarding of complete lines, FENCE.I, AXI errors as access faults |
 | lv_itlb | 64 entries, Sv39 and Sv48, ASIDs, global pages, four page sizes, one walk at a time, SFENCE.VMA |
