@@ -55,7 +55,7 @@ Spike.
 
 | Unit | Built |
 |---|---|
-| lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, p1 and p2 overrides with the p2 prediction applied to every block (a block already fetched is cut or retargeted in the instruction buffer, and predication steering or a slot straddling the block end refetches it), fetch of the rest of a block whose taken branch straddles its end, 16-entry branch snapshot table, 64-entry training queue that trains only true-path branches, committed history and return stack, fetch-directed prefetch probes, committed history and return stack updated from registered retirements |
+| lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, p1 and p2 overrides with the p2 prediction applied to every block (a block already fetched is cut or retargeted in the instruction buffer, and predication steering or a slot straddling the block end refetches it), fetch of the rest of a block whose taken branch straddles its end, 16-entry branch snapshot table, 64-entry training queue that trains only true-path branches, fetch-directed prefetch probes, committed history and return stack updated from registered retirements |
 | lv_bpd | 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (`TAGE_NUM`, 2 to 8), use-alternate counter, LFSR allocation of one or two entries, periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, in which an entry learns no trip count and confirms no prediction after branches lost to training until its next exit, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
 | lv_btb | 16-entry L0 BTB, 4,096-entry four-way main BTB with two slots per block, 512-entry tagged indirect predictor, 32-entry return stack with checkpoint repair and every link-register hint form of JALR (push, pop, pop then push), restored from registered retirements |
 | lv_icache | 64 KiB, eight ways, even and odd set banks, eight fill buffers on AXI4, out-of-order fills, forwarding of complete lines, FENCE.I, AXI errors as access faults |
@@ -77,7 +77,8 @@ results), and all fourteen units are laid out at full size on the current RTL (s
 design). Ten of them are signed off. Timed together under the block constraints with balanced
 unit clocks, the layouts meet 2.5 ns at both corners. `lv_icache` misses its own port budgets,
 `lv_btb` leaves 31 router DRC violations and the equivalence checks of `lv_align` and `lv_bpd`
-give no answer, which the known-issues list carries. No item of that list is a data corruption or a hang.
+give no answer, which the known-issues list carries.
+No item of that list is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
 shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
@@ -128,7 +129,7 @@ compared with Spike's commit log, and tests run against Spike stepped one instru
 take interrupts at any instruction (`doc/testbench.rst`). The programs are directed tests, target
 kernels, 20 fixed-seed random programs and 30 random programs built around predication
 candidates (`doc/testplan.rst`). The same tests run with backpressure, reset in mid-traffic and a
-random initial state, and the predication sweeps run the subset given below. Two divergence
+random initial state, and the predication sweep points run a subset of them. Two divergence
 programs retrain their candidates between breaks, so that every end rule of region marking
 (reconvergence with a failed check, another guard, a fetch fault on a false body path, which must
 not trap, the body limit and checkpoint exhaustion) and divergence flushes with a younger region in
@@ -138,32 +139,32 @@ load latency the back-end model changes between epochs drives the throttle from 
 back to neutral.
 
 A C++ transaction-level model of the direction predictor, the learner, the critical table, the
-predication table and the throttle, written from the specification, checks the state that the
-design writes through documented observation points in every top-level test run from the RTL
-(`doc/tlm.rst`).
-Bound checkers hold the port and reset rules, register conservation, guard-tag ownership, the
-training delay, the history-repair invariant and the committed and restored return stack, the
-order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy and
-training queues and the cache fill buffers, the records of fetched blocks that a partial flush
-must clear, and the ITLB walk, training-update and control-register handshakes. Each of the newer checkers of the shipped build has a planted fault, applied to a copy
-of the RTL, that `make checker-faults` runs and that must fail by that checker's assertion. The
-checker of the micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every
-bound file refuses implicit nets, so a bind that names a missing signal fails the build. The
-cache, the FTQ, the target buffers, the direction predictor, decode with rename, region marking,
-the learner, the predication table, the critical table, the throttle, the control registers
-and the micro-op cache unit have unit testbenches with models written from their documents, and lv_pred and region marking
+predication table and the throttle, written from the specification, checks the state that the design
+writes through documented observation points in every top-level test run from the RTL
+(`doc/tlm.rst`). Bound checkers hold the port and reset rules, register conservation, guard-tag
+ownership, the training delay, the history-repair invariant and the committed and restored return
+stack, the order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy
+and training queues and the cache fill buffers, the records of fetched blocks that a partial flush
+must clear, and the ITLB walk, training-update and control-register handshakes. Each queue and
+handshake checker of the shipped build has a planted fault, applied to a copy of the RTL, that
+`make checker-faults` runs and that must fail by that checker's assertion. The checker of the
+micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every bound file
+refuses implicit nets, so a bind that names a missing signal fails the build. The cache, the FTQ,
+the target buffers, the direction predictor, decode with rename, region marking, the learner, the
+predication table, the critical table, the throttle, the control registers and the micro-op cache
+unit have unit testbenches with models written from their documents, and lv_pred and region marking
 also have an independent testbench (`doc/units/unit_tests.rst`). The control-register requester
-checks every response against a model of the register map, and `make regs-check` holds the
-register header and the RTL to the map.
+checks every response against a model of the register map, and `make regs-check` holds the register
+header and the RTL to the map.
 
 Closure checks run in `make ci` (figures from its last run):
 
 | Check | Result |
 |---|---|
 | `coverage` | Verilator build of the same testbench on 39 top-level and 2 unit tests: 98.8% of lines and 98.0% of branches of the shipped RTL (minimum 90% each), exclusions in `dv/coverage/exclusions.tsv` with their reasons, and all 35 cover points of the test plan that the shipped build can reach, every end rule of divergence and every throttle move included (`doc/testplan.rst`, Coverage). The 13 points of the micro-op cache (CP35 to CP47) are not collected, because the cache is not built, and stand in the known-issues list |
-| `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags; the whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
+| `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags. The whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
-| `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30). M28 left the table when its line left the RTL, and M31 was drawn in its place (`doc/mutants.rst`) |
+| `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30), all listed in the Livingston-FE Mutant Table |
 | `checker-faults` | 19 planted checker faults, each caught by its named assertion |
 
 ## Documents
@@ -184,128 +185,69 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall and slang on the shipped build), `elab` (the synthesis front end
-reads the whole design and refuses latches, combinational loops, undriven and multiply driven
-nets), `coverage`, `formal`, `formal-sim`, `mutants`, `checker-faults` and `test` (unit and
-top-level tests in the simulator, with the closing line `N passed, N failed`).
-These share one pool of jobs, the longest tests first, and a check that fails is listed above the
-closing count. `.ci/run` installs what these need and calls it. One top-level test runs with
-`make sim TEST=<program>`, `make synth` synthesizes the whole block, `make pnr` lays out the units
-and `make pnr-block` times their layouts together (section Physical design), `make measure-pred` runs the two predication targets alone,
-`make measure-bp` sorts the direction mispredictions by branch and cause, and
-`make mutant-proofs` runs the equivalence proofs of the mutants.
+reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets),
+`lint-uopc` and `elab-uopc` (the same two checks of the micro-op cache unit), `coverage`, `formal`,
+`formal-sim`, `mutants`, `checker-faults` and `test` (unit and top-level tests in the simulator,
+with the closing line `N passed, N failed`). These share one pool of jobs, the longest tests first,
+and a check that fails is listed above the closing count. `.ci/run` installs what these need and
+calls it. One top-level test runs with `make sim TEST=<program>`, `make synth` synthesizes the whole
+block, `make pnr` lays out the units and `make pnr-block` times their layouts together (section
+Physical design), `make measure-pred` runs the two predication targets alone, `make measure-bp`
+sorts the direction mispredictions by branch and cause, and `make mutant-proofs` runs the
+equivalence proofs of the mutants.
 
-The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each
-point runs the subset below and must match Spike and open at least one region. Every point but
-the shipped one writes `+ctl_pred_en=1` and its own setting after reset.
-
-| Points | Setting | Subset |
-|---|---|---|
-| `crit32`, `crit256` | Parameter CRIT_N = 32, 256 | `kern_hammock`, `prand_1` |
-| `tage2` | Parameter TAGE_NUM = 2 | `kern_hammock`, `prand_1`, `prand_2` (`prand_1` opens no region at this point and is a known failure) |
-| `tage5` | Parameter TAGE_NUM = 5 | `kern_hammock`, `prand_1`, `prand_2` |
-| `body8`, `body20` | `+ctl_body_max` = 8, 20 | `kern_hammock`, `prand_1` |
-| `epoch4k` | `+ctl_epoch_len` = 0 (epochs of 4,096 instructions) | `kern_hammock`, `prand_1` |
-| `epoch64k` | `+ctl_epoch_len` = 4 (epochs of 65,536 instructions) | `kern_hammock_long`, `prand_1_x4` (longer builds of the same programs, about 150,000 instructions each) |
-| shipped | CRIT_N = 128, TAGE_NUM = 8, body limit 32, epochs of 16,384 instructions, all from reset | the plain runs `kern_hammock`, `prand_1` |
+The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each point
+sets one table size or control field, runs a subset of the programs and must match Spike and open at
+least one region (Livingston-FE Test Programs, section Predication measurements and sweeps).
 
 ## Physical design
 
 The physical checks run outside CI, and the team's tool commands are in `tools/`
-(`tools/README.rst`). The whole block is synthesized and timed by `make synth`. It is laid out
-unit by unit at full size by `make pnr UNIT=<module>`, from one flow configuration
-(`syn/config.mk`) and one constraint file (`syn/unit.sdc`) under the open reference flow on the
-asap7 platform, at 2.5 ns with the slow (WC) and fast (BC) corners. The port delays of each unit
-are derived from the timing of the block netlist by `make budgets` (`syn/budgets.tsv`). A unit is
-signed off when every net is routed, the router reports no DRC violation, setup and hold slack
-are not negative at both corners and the routed netlist is proved equal to its RTL. The flow,
-constraints, paths and misses are given in `doc/synthesis.rst`.
+(`tools/README.rst`). `make synth` synthesizes the whole block, `make pnr` lays out each unit at
+full size on the asap7 platform at 2.5 ns and checks its routed netlist against the RTL, and
+`make pnr-block` times the unit layouts together at the slow (WC) and fast (BC) corners. A unit is
+signed off when every net is routed, the router reports no DRC violation, setup and hold slack are
+not negative at both corners and the routed netlist is proved equal to its RTL. The flow, the
+constraints and every figure are in Synthesis and Layout (sections Unit layouts and Assembled
+timing).
 
-The unit layouts are also timed together by `make pnr-block`, at WC and BC with the parasitics of
-every unit under the block constraints, so that the paths between units, the loads on the unit
-ports and the reset tree from the block port are timed. The port budgets split the slack of
-each net between its two units, so that two units that meet their budgets also meet the path
-between them, and `make pnr-block` checks the joined layouts. The block has no floorplan, so
-the wires between units are not timed, and a delay at the clock root of each unit stands in for
-a block clock tree (`doc/synthesis.rst`, Port budgets and Assembled timing).
+Ten of the fourteen units are signed off: `lv_ftq`, `lv_ren`, `lv_pred`, `lv_itlb`, `lv_dec`,
+`lv_conv`, `lv_crit`, `lv_csr`, `lv_thr` and `lv_csr_evt`. The other four miss as follows
+(Synthesis and Layout, section Misses).
 
-`make synth` of the current RTL gave 916,317 cells, 171,614 registers and 237,340 square microns.
-By the synthesis layout estimate it misses 2.5 ns at the slow corner by 0.2 ps, on a path from the
-block port `lv_ret_rvc` through `lv_ftq` into the committed return stack, which the routed units
-meet with +117.7 ps or more in `make pnr-block`.
-
-The unit layouts of `make pnr` are listed below, with slack in picoseconds. Every unit ran at full
-size on the current RTL with the split port budgets, and its layout steps time each corner in a
-mode of its own with the port clock of that corner's tree (`doc/synthesis.rst`, Unit layouts).
-
-| Unit | Cells (layout) | Routed, DRC | WC setup / hold | BC setup / hold | Equivalence | Signed off |
-|---|---|---|---|---|---|---|
-| `lv_bpd` | 167,559 | yes, 0 | +92.3 / +7.9 | +221.5 / +8.8 | no answer | no |
-| `lv_icache` | 264,544 | yes, 0 | -84.8 / -3.7 | +42.6 / -3.5 | proved | no |
-| `lv_btb` | 93,076 | yes, 31 | +12.2 / +16.9 | +90.6 / +8.8 | proved | no |
-| `lv_ftq` | 142,235 | yes, 0 | +9.3 / +24.9 | +128.5 / +4.8 | proved | yes |
-| `lv_align` | 134,895 | yes, 0 | +44.3 / +12.6 | +113.7 / +11.3 | no answer | no |
-| `lv_ren` | 100,815 | yes, 0 | +160.8 / +11.0 | +281.0 / +8.6 | proved | yes |
-| `lv_pred` | 81,784 | yes, 0 | +61.4 / +6.6 | +232.3 / +10.2 | proved | yes |
-| `lv_itlb` | 35,815 | yes, 0 | +61.3 / +28.4 | +376.2 / +14.0 | proved | yes |
-| `lv_dec` | 22,246 | yes, 0 | +113.3 / +24.2 | +254.4 / +17.7 | proved | yes |
-| `lv_conv` | 10,535 | yes, 0 | +217.0 / +16.5 | +345.4 / +10.4 | proved | yes |
-| `lv_crit` | 10,632 | yes, 0 | +169.5 / +33.1 | +321.8 / +16.8 | proved | yes |
-| `lv_csr` | 12,260 | yes, 0 | +296.4 / +13.1 | +319.6 / +15.0 | proved | yes |
-| `lv_thr` | 2,347 | yes, 0 | +770.2 / +15.3 | +799.4 / +14.1 | proved | yes |
-| `lv_csr_evt` | 884 | yes, 0 | +34.4 / +38.8 | +71.9 / +11.6 | proved | yes |
-
-`lv_icache` misses its own port budgets on paths that run through it from an input to an output,
-`lv_btb` leaves router DRC violations along the pin edge of a macro column, and the equivalence
-checks of `lv_align` and `lv_bpd` found no proof (section Known issues). The block-port inputs of `lv_ftq` are
-budgeted with 30 ps of its own clock-tree span, which the whole tree spread would otherwise count
-twice (`doc/synthesis.rst`, Port budgets).
-
-Timed together by `make pnr-block`, the fourteen layouts give the figures below, in picoseconds,
-with the unit clock roots balanced. The check passes.
-
-| Corner | Setup WNS / TNS | Hold WNS / TNS | Recovery | Removal |
-|---|---|---|---|---|
-| WC | +21.2 / 0 | +45.4 / 0 | +405.6 | +138.6 |
-| BC | +763.2 / 0 | +9.3 / 0 | +942.0 | +77.2 |
-
-Every path between units meets, also those through `lv_icache` that miss its unit budgets, and
-the least setup slack at WC lies on a path from the block port `lv_bred_valid` through the flush
-output of `lv_ftq` into the instruction buffer of `lv_align`. The wires between units are not
-timed, and with the unit trees driven straight from the clock port (`BLOCK_CLOCK=direct`) setup
-and hold fail by up to 169.5 and 179.5 ps at WC, which a block clock tree must balance.
-
-Started from X in the simulator, the synthesized block netlist of the current RTL leaves reset
-with every handshake output known (`make gl-xreset`). It also retires all 4,995 instructions of
-`isa_csr` equal to Spike (`make gl-test`), without the transaction-level model, whose observation
-points do not exist in the netlist.
+- `lv_icache` misses its own port budgets (setup by 84.8 ps at WC, hold by 3.7 ps at WC and 3.5 ps
+  at BC) on paths from its inputs to the ITLB request and kill outputs, although every path through
+  it meets in the assembled timing.
+- `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column.
+- `lv_align` meets timing and DRC, but its equivalence check gives no answer.
+- The routed `lv_bpd` of the current RTL meets timing and DRC, but its equivalence check, run once, used its 80 minutes with the loop-checkpoint bits of `lv_bpd_hist_p2` undecided, so it is not signed off.
 
 ## Known issues
 
 The tests listed in `dv/known_issues.txt` fail and stay in the suite. The items below are those
-failures grouped, features and targets not met, and weaknesses found by review or by the tests'
-authors.
+failures grouped, features and targets not met, and weaknesses found by analysis.
 
 | Item | Reason |
 |---|---|
-| Direction accuracy | `kern_bp_periodic` gives 41.7 mispredictions per thousand conditional branches after warm-up, against 10. The p2 prediction now applies to every block and a second tagged entry is allocated on half of the allocating updates, which took it from 72.0. No branch gives more than 16 of the 292 mispredicted slots that `make measure-bp` counts, and 200 of them have no tagged hit or a new provider (lv_bpd datasheet, Accuracy). `kern_bp_corr` meets its bound (4.3 against 5.6) |
+| Direction accuracy | `kern_bp_periodic` misses its bound of 10 mispredictions per thousand conditional branches (section Measured results). Most of its mispredicted slots have no tagged hit or a new provider, and no branch stands out (lv_bpd Direction Predictor Datasheet, section Accuracy) |
 | Cost of a p2 change | A p2 change of a fetched block costs the two cycles of the younger blocks it squashes. Predication steering and a slot that straddles the block end still refetch the block (three cycles), and in the straddling case the first block after a full flush keeps its p1 prediction |
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Assembled timing | `make pnr-block` meets 2.5 ns at WC and BC with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +21.2 ps, is all that is left for them. With the unit trees driven straight from the clock port, setup and hold fail by up to 169.5 and 179.5 ps at WC |
-| Unit layouts not signed off | `lv_icache` misses setup at WC by 84.8 ps (54 endpoints) and hold by 3.7 ps at WC and 3.5 ps at BC, on paths from its inputs through to the ITLB request and kill outputs, whose two split budgets leave less than the delay of the flush fan-out and of the 64-bit request select. The mend is to move that select and the flush term of the kill into `lv_itlb`, and it was not made. `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column, and a layout at 18% utilization removed them but missed setup at WC by 244.2 ps. The routed `lv_align` meets timing, but its equivalence check gave no answer, once from any start state and once from reset after 80 minutes. Each of these three was laid out or checked at least twice (`doc/synthesis.rst`, Misses). The routed `lv_bpd` of the current RTL meets timing and DRC, but its equivalence check, run once, used its 80 minutes with the loop-checkpoint bits of `lv_bpd_hist_p2` undecided, so it is not signed off, and every path through `lv_icache` meets in the assembled timing |
+| Assembled timing | `make pnr-block` meets 2.5 ns only with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +21.2 ps, is all that is left for them (Synthesis and Layout, section Assembled timing) |
+| Unit layouts not signed off | Four of the fourteen unit layouts are not signed off, each for the miss given in section Physical design |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
-| Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region since the L0 fill moved one cycle after p1 and the FTQ frees entries a cycle late. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
-| Timing margin | `make synth` misses 2.5 ns by 0.2 ps by the synthesis estimate, on a path from the block port `lv_ret_rvc` through `lv_ftq` into the committed return stack, which the routed units meet in `make pnr-block`. The team's margin target of 125 ps on every path is not met |
-| Loop predictor while training is lost | A conditional branch that never reaches training (its block found the training queue full, its copy was dropped, or a back-end redirect released it) takes every loop entry out of sync until its next exit, because the flag does not name the loop. While branches are lost in every visit of a loop, no entry learns a trip count, and a confident entry keeps predicting but is not confirmed, so its age is not refreshed (lv_bpd datasheet, Limitations) |
+| Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
+| Timing margin | The team's margin target of 125 ps on every path is not met. By the synthesis estimate the block misses 2.5 ns by 0.2 ps on one path, which the routed units meet (Synthesis and Layout, section Block synthesis) |
+| Loop predictor while training is lost | A conditional branch that never reaches training takes every loop entry out of sync until its next exit. While branches are lost in every visit of a loop, its entry learns no trip count and is not confirmed (lv_bpd Direction Predictor Datasheet, section Limitations) |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
 | Mutants M15 and M30 | Waived in `make mutants` (`doc/mutants.rst`). M15 is equivalent only under the history rules of the lv_bpd datasheet. M30 is believed equivalent, and no eqy proof on the current learner answered within 25 minutes |
 | Unit testbenches not measured by coverage | The BTB, direction-predictor and several other unit testbenches run only in the simulator, so coverage of those units comes from the top-level tests |
-| CI run time | The last `.ci/run` on a clean clone with an empty HOME (`make -j8 ci`, nothing else running) ran on a machine whose `nproc` gives 8 and whose /proc/cpuinfo names an AMD EPYC. `make ci` took 12.6 minutes after the installation and 79.3 CPU-minutes (4,760 s by its summary line): the 215 timed top-level runs 3,399 s, `coverage` 521 s, `formal` 351 s, the build 129 s and `mutants` 111 s. The run before it, on an eight-core Xeon @ 2.00GHz, used 133.5 CPU-minutes for fewer tests, so the figure depends on the machine and is not a property of the suite. It misses the team's aim of 70 CPU-minutes, and by this figure a two-core machine would need about 40 minutes, against the half-hour aim and within the two-hour limit. The split is in `doc/testbench.rst`, section CI run |
-| Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`); the other tests take them where Spike run in batches takes them |
+| CI run time | `make ci` misses the team's aim of 70 CPU-minutes, and on a two-core machine also the half-hour aim (Livingston-FE Top-Level Testbench, section Cost) |
+| Back-end model limits | PMP is not modelled and writes to misa are ignored. Interrupts arrive at any instruction only in the tests run against stepped Spike (`+spike_stepped=1`). The other tests take them where Spike run in batches takes them |
 | Spike comparison of fences | Spike flushes its whole TLB on every SFENCE.VMA, so the comparison cannot catch a design that flushes more entries than a fence names |
 | Open specification points | `doc/tlm.rst` lists the rules the transaction-level model found loose. One is still open: how long a retired block may wait for its training update |
 | Micro-op cache not integrated | `lv_uopc` is not in the shipped build. The FTQ, cache, aligner, decode and predication changes of `doc/microarchitecture.rst` (section Micro-op cache path) are not built, no top-level test runs the cache path, its cover points CP35 to CP47 are not collected, and the cache targets (7-cycle hit redirect, 90% of blocks from the cache) are not measured |
@@ -314,6 +256,8 @@ authors.
 | Micro-op cache datasheet | Points found loose by the unit testbench: the substitution rule that spares a flagged jumper's target is not tied to the jumper's offset, a straddler at a line end is not checked on the cache path as it is on the fetch path, one drop event per cycle undercounts CNT_UC_DROP when two blocks are dropped together, and the guard flag of a p2 change and the u2 rule for a non-branch at the guard offset disagree |
 
 ## Layout
+
+The repository is laid out as follows.
 
 | Folder | Content |
 |---|---|
