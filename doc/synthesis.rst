@@ -14,11 +14,11 @@ libraries (0.63 V, 100 C) and leaves out the cells that the platform bars from u
 by their Liberty views. Times are in picoseconds and areas in square microns, macros included.
 
 The whole block is synthesized and timed by ``make synth``, with every unit kept as a module in
-place. At about 950,000 cells it is too large to lay out whole, so each unit is synthesized again
-on its own and laid out at full size from one flow configuration (``syn/config.mk``) and one
-constraint file (``syn/unit.sdc``), selected by ``UNIT``. The port delays of each unit come from
-the timing of the block. The tools that run each step are named in ``tools/README.rst``. The make
-targets are given in the following table. None of them runs in CI.
+place. It is too large to lay out whole (section 3), so each unit is synthesized again on its own
+and laid out at full size from one flow configuration (``syn/config.mk``) and one constraint file
+(``syn/unit.sdc``), selected by ``UNIT``. The port delays of each unit come from the timing of the
+block. The tools that run each step are named in ``tools/README.rst``. The make targets are given in
+the following table. None of them runs in CI.
 
 ==================================  ====================================================================
 Target                              Result
@@ -119,10 +119,6 @@ at the end of every step that repairs or times the layout is written to
 latency of each corner from that corner's tree and writes the values used to
 ``6_port_clock.rpt``.
 
-Earlier layouts timed both corners in one mode, so in their layout steps ``clk_io`` spanned from
-the earliest arrival of the BC tree to the latest of the WC tree. Hold repair then worked against
-an early port clock that neither corner has, and only the final report checked each corner with
-its own tree. Every layout of section 4.1 was run with a mode for each corner.
 Synthesis does not time ``rst_n``, because the reset tree is buffered only by placement.
 
 Port budgets
@@ -141,9 +137,7 @@ Every net out of a unit is given a fixed delay of 100 at SS to its loads outside
 and each side takes half of it at the port. The times of a unit pin on such a net are thus the
 arrival plus 50 and the required time less 50. A load behind a buffer of the top sees the whole
 delay before that buffer. A unit between two nets then gets room for its own two port buffers
-even where its path is short. Without the allowance ``lv_csr_evt`` was given 36 for the path
-from ``lv_pd_valid_f2`` to ``lv_evt_rdr_pd``, 28.5 in synthesis, and its layout missed it by
-35.9 at WC.
+even where its path is short.
 
 The budgets of a net between two units are derived so that the producer's output budget and
 the consumer's input budget together never leave more than the cycle. A unit that meets its own
@@ -178,15 +172,14 @@ fails in the block gives each side its share of the miss. The hold slack of a ne
 half, and the producer must not be earlier than the point that the consumer assumes. The loads
 inside the producer are left out of the output budgets, because the unit times them itself.
 
-A block port keeps its own budget of the block, so its partner unit takes the whole slack. The
-block times its ports against ``clk_io`` from the earliest register clock of the block
-(section 5.1), while a unit layout times them from the earliest clock of its own tree. The
-minimum delay of a block-port input and of ``rst_n`` is therefore lowered, and the maximum
-delay of a block-port output raised, by the tree spread *S*. This must cover the latest less
-the earliest register clock of every unit tree, which was 86.6 at WC and 51.9 at BC in the last
-assembled timing, and ``make pnr-block`` fails when the spread of the block exceeds it. The
-units of small trees (``lv_csr_evt``, ``lv_crit``, ``lv_thr``, ``lv_itlb``, ``lv_csr``) need
-this margin most, because their registers are clocked late in the balanced block.
+A block port keeps its own budget of the block, so its partner unit takes the whole slack. The block
+times its ports against ``clk_io`` from the earliest register clock of the block (section 5.1),
+while a unit layout times them from the earliest clock of its own tree. The minimum delay of a
+block-port input and of ``rst_n`` is therefore lowered, and the maximum delay of a block-port output
+raised, by the tree spread *S*. This must cover the latest less the earliest register clock of every
+unit tree (section 5.3), and ``make pnr-block`` fails when the spread of the block exceeds it. The
+units of small trees (``lv_csr_evt``, ``lv_crit``, ``lv_thr``, ``lv_itlb``, ``lv_csr``) need this
+margin most, because their registers are clocked late in the balanced block.
 
 The balanced block puts the latest register clock of every unit at the latest of the block, so
 the earliest clock of a unit lies at most *S* less its own tree span after the earliest of the
@@ -204,16 +197,15 @@ after that of the block.
 these paths needed more hold delay at BC than their setup budgets leave at WC.
 
 The project uses both measures. The unit layouts are held to the split budgets, and
-``make pnr-block`` checks the joined layouts, which the budgets alone cannot prove, because
-the wires between units are not in the block netlist. The delays of each port are the worst
-over its bits, and a bit whose maximum or minimum delay lies more than 25 from those of its
-port gets a row of its own after the port row, so that one late bit does not hold a whole bus
-to its budget. The delays are written into ``syn/budgets.tsv`` with their reason. On the current
-RTL the two runs took 22 minutes side by side on a shared machine, each with a peak of about
-9.7 GB, after 628 s of ``make synth`` on four threads. That run gave the rows of
-``lv_bpd_upd_lost``, the net added between ``lv_ftq`` and ``lv_bpd``. The other rows were kept
-from the run before, because it moved 170 port rows by more than 25 and the other units were
-laid out with the rows kept.
+``make pnr-block`` checks the joined layouts, which the budgets alone cannot prove, because the
+wires between units are not in the block netlist. The delays of each port are the worst over its
+bits, and a bit whose maximum or minimum delay lies more than 25 from those of its port gets a row
+of its own after the port row, so that one late bit does not hold a whole bus to its budget. The
+delays are written into ``syn/budgets.tsv`` with their reason. The two runs take about 22 minutes
+side by side, each with a peak of about 9.7 GB. The rows of ``lv_bpd_upd_lost``, the net between
+``lv_ftq`` and ``lv_bpd``, come from the netlist of the current RTL. The other rows come from the
+netlist of the RTL before the last changes of ``lv_align``, ``lv_ftq`` and ``lv_bpd``, because the
+current netlist moves 170 port rows by more than 25 and the units were laid out with the rows kept.
 
 The netlist has no placement, so it is timed without wires. Synthesis leaves high-fanout nets
 unbuffered, and buffering them in the block netlist did not finish, so every net of more than 16
@@ -262,15 +254,12 @@ Unit layouts
 Results
 -------
 
-Each unit is synthesized under ``syn/unit.sdc`` with the split budgets of section 2.3 and laid
-out at full size on the current RTL, with a mode for each corner (section 2.2), by
+Each unit is synthesized under ``syn/unit.sdc`` with the split budgets of section 2.3 and laid out
+at full size on the current RTL, with a mode for each corner (section 2.2), by
 ``make pnr UNIT=<module>`` with ``NUM_CORES`` and ``SYN_THREADS`` of 2 (3 for ``lv_align``). The
-budgets were derived by ``make budgets`` from ``make synth`` of the RTL before the last changes
-of ``lv_align``, ``lv_ftq`` and ``lv_bpd``, which moved no port that keeps a row, except the rows
-of ``lv_bpd_upd_lost`` and the credit of ``lv_ftq`` (section 2.3). The results are given in the
-following table. Cells are those of the unit synthesis and of the layout (taps and fillers left
-out, hold and repair buffers counted). Setup is given as worst and total negative slack, hold as
-worst slack, each corner with the port clock of its own tree (section 2.2).
+results are given in the following table. Cells are those of the unit synthesis and of the layout
+(taps and fillers left out, hold and repair buffers counted). Setup is given as worst and total
+negative slack, hold as worst slack, each corner with the port clock of its own tree (section 2.2).
 
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC setup    BC hold  Equivalence  Signed
@@ -292,9 +281,9 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC se
 ``lv_csr_evt``  637        884      Yes     0    +34.4 / 0        +38.8    +71.9 / 0   +11.6    Proved       Yes
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 
-Ten units are signed off. The four misses are given in section 4.3. The wall time of each step and the peak memory of each layout are given in the following table. The
-runs shared the machine with other work, three layouts at a time, and the equivalence checks ran
-on two threads.
+Ten units are signed off. The four misses are given in section 4.3. The wall time of each step
+and the peak memory of each layout are given in the following table. The runs shared the machine
+with other work, three layouts at a time, and the equivalence checks ran on two threads.
 
 ==============  =========  ======  ===========  =======
 Unit            Synthesis  Layout  Equivalence  Peak
@@ -316,10 +305,8 @@ Unit            Synthesis  Layout  Equivalence  Peak
 ``lv_csr_evt``  1          52      1            381
 ==============  =========  ======  ===========  =======
 
-The check of ``lv_bpd`` is the longest, because the next state of its folded histories is an XOR
-of up to 64 of 2,048 history bits chosen by a pointer. The registers of ``lv_bpd`` that synthesis
-merged or removed as constant are paired by the checker's stages (``tools/README.rst``,
-Equivalence check).
+The registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
+checker's stages (``tools/README.rst``, Equivalence check).
 
 The BTB places its macros in columns with a channel kept clear of cells in front of each pin edge
 (``syn/units/lv_btb.mk``), because the ``fakeregfile_128x64`` macros of the indirect predictor
@@ -353,9 +340,8 @@ Unit            Start                            End                            
 Misses
 ------
 
-Four units are not signed off. Each but ``lv_bpd`` was laid out or checked twice or more, and the figures of the
-table in section 4.1 are those of the current RTL. The layouts are deterministic, so a second run of the
-same inputs gave the same figures to the last digit.
+Four units are not signed off. The layouts are deterministic, so a run of the same inputs gives
+the same figures to the last digit.
 
 ``lv_icache`` misses setup at WC by 84.8 on 54 endpoints, and hold by 3.7 at WC and 3.5 at BC
 (total -46.9). Every failing endpoint is an output to ``lv_itlb`` (``lv_tlb_kill_f1``,
@@ -367,20 +353,19 @@ gate. The request address waits for the select ``lv_fetch_go_f0``, which is form
 to its share, and a path through a unit between two nets gets the sum of two shares, which for
 these paths is less than their delay in the layout. The mend lies in the RTL: the request select
 and the flush term of the kill move into ``lv_itlb``, with ``lv_fetch_pc_f0`` and
-``lv_flush_all`` wired to it, so that these paths no longer run through the cache. It was not
-made.
+``lv_flush_all`` wired to it, so that these paths no longer run through the cache.
 
 ``lv_btb`` meets timing but leaves 31 router DRC violations (18 end-of-line keep-out, 6 cut
 spacing, 3 end-of-line spacing, 2 corner spacing and 2 metal spacing), all on one vertical line
-at x = 158.3 um on M5, M6, V4 and V5, the pin edge of a macro column. A second layout with
-``CORE_UTILIZATION`` of 18 (``make pnr UNIT=lv_btb CORE_UTILIZATION=18``) was clean of DRC
-violations but missed setup at WC by 244.2.
+at x = 158.3 um on M5, M6, V4 and V5, the pin edge of a macro column. A layout with
+``CORE_UTILIZATION`` of 18 (``make pnr UNIT=lv_btb CORE_UTILIZATION=18``) is clean of DRC
+violations but misses setup at WC by 244.2.
 
-``lv_align`` meets timing and DRC, but its equivalence check gave no answer. The first check,
-from any start state, ended after 1,786 s with no relation found between the registers, and named
-30 registers that synthesis had merged. A second check from reset (``make pnr-eq UNIT=lv_align
-EQ_RESET=1``) used up its wall budget of 80 minutes with the instruction-buffer outputs
-``lv_ib_blk_end`` undecided. Neither counts as a proof.
+``lv_align`` meets timing and DRC, but its equivalence check gives no answer. From any start
+state the check ends after 1,786 s with no relation found between the registers, and names 30
+registers that synthesis merged. From reset (``make pnr-eq UNIT=lv_align EQ_RESET=1``) it uses
+its wall budget of 80 minutes and leaves the instruction-buffer outputs ``lv_ib_blk_end``
+undecided. Neither counts as a proof.
 
 ``lv_bpd`` meets timing and DRC, but the equivalence check of its routed netlist, run once on
 the current RTL, used its wall budget of 80 minutes on a shared machine and left 32,924 compare
@@ -541,14 +526,13 @@ Check                  Result                                                   
                        instructions, each compared with Spike without a difference
 =====================  ================================================================  =======
 
-The X-reset testbench (``dv/gl/lv_xreset_tb.sv``) fails when reset is never asserted, and then
-reported 1,070 unknown handshake outputs on an earlier netlist. The gate-level test leaves out
-the bound checkers and the observation modules that probe signals inside the units, because the
-flat netlist no longer has them, so the transaction-level model is not run. The testbench ends a
-run without the model only when it is built with ``LV_GATE_LEVEL`` defined, which ``make gl-test``
-alone does, and the run then prints that the model was not run. Built from the RTL with the same
-two testbench files and without the define, ``isa_csr`` fails at its end because the model is not
-attached.
+The X-reset testbench (``dv/gl/lv_xreset_tb.sv``) fails a run in which reset is never asserted. The
+gate-level test leaves out the bound checkers and the observation modules that probe signals inside
+the units, because the flat netlist no longer has them, so the transaction-level model is not run.
+The testbench ends a run without the model only when it is built with ``LV_GATE_LEVEL`` defined,
+which ``make gl-test`` alone does, and the run then prints that the model was not run. Built from
+the RTL with the same two testbench files and without the define, ``isa_csr`` fails at its end
+because the model is not attached.
 
 Not run
 =======

@@ -30,8 +30,8 @@ CRIT_N     128      Entries of the critical-branch table (32 to 256)
 TAGE_NUM   8        Tagged components of the direction predictor (2 to 8)
 =========  =======  ====================================================
 
-The harness in ``dv/harness/`` contains the partners of the block. They share one sparse memory
-into which the ELF program is loaded.
+The harness in ``dv/harness/`` contains the partners of the block, which are listed in the
+following table. They share one sparse memory into which the ELF program is loaded.
 
 ==================  ======================================================================
 Model               Behaviour
@@ -101,13 +101,13 @@ Control-register requester
 The requester drives the control-register port from the harness (``csr_model.cpp``). After every
 reset it first writes the control registers named by the ``ctl_`` plusargs, in address order, and
 the harness holds the back end's start redirect until these writes have their responses. With
-``csr_sweep`` it then reads every control register, writes it with 0, all ones, one above its
-limit, a legal value, its highest legal value and a value above bit 8, reads it back after each
-write and restores its set-up value, writes 0xFFFFFFF8 to every counter and reads it twice, and
-reads and writes eight unmapped addresses. These are the first address past each map (0x008 and
-0x121), 0x13F and 0x140 at the ends of a 6-bit counter index, 0x0FF, 0x1FF, 0x800 and 0xFFF. Random requests follow at ``csr_rate`` percent of the cycles. They read the
-control registers (and write them only with ``csr_ctl_writes``), read and write the counters and
-reach random addresses.
+``csr_sweep`` it then reads every control register, writes it with 0, all ones, one above its limit,
+a legal value, its highest legal value and a value above bit 8, reads it back after each write and
+restores its set-up value, writes 0xFFFFFFF8 to every counter and reads it twice, and reads and
+writes eight unmapped addresses. These are the first address past each map (0x008 and 0x121), 0x13F
+and 0x140 at the ends of a 6-bit counter index, 0x0FF, 0x1FF, 0x800 and 0xFFF. Random requests
+follow at ``csr_rate`` percent of the cycles. They read the control registers (and write them only
+with ``csr_ctl_writes``), read and write the counters and reach random addresses.
 
 The model follows the register map of the interface specification. It expects every response
 exactly two cycles after its transfer, ``lv_csr_req_ready`` low in the first cycle after reset and
@@ -214,11 +214,11 @@ the keep pointer to the tail (``lv_keep_ptr``, ``lv_tail``), which the room chec
 counts and which cover point CP10 reads.
 
 The window starts when ``perf_warmup`` true-path instructions have retired and ends when
-``perf_end`` have, by default at the ``tohost`` store. False-path micro-ops that retire as moves
-are not counted, so a run with predication enabled covers the same instructions as one without. When a limit is set on either window figure, a back
-end that stalls dispatch inside the window fails the run, because both figures assume it never
-does. Micro-ops that a flush later removes are counted, which matters only for loops that
-mispredict.
+``perf_end`` have, by default at the ``tohost`` store. False-path micro-ops that retire as moves are
+not counted, so a run with predication enabled covers the same instructions as one without. When a
+limit is set on either window figure, a back end that stalls dispatch inside the window fails the
+run, because both figures assume it never does. Micro-ops that a flush later removes are counted,
+which matters only for loops that mispredict.
 
 A second window, from ``perf2_warmup`` to ``perf2_end`` retired instructions, measures
 taken_bubbles again with its own limit, so that one run checks two phases of a program. With it
@@ -309,17 +309,17 @@ is lost, duplicated or restored wrongly fails the run at the first destination t
 False-path micro-ops free their old mapping like any other. The bound checker ``lv_ren_chk``
 checks the same ownership inside rename every cycle.
 
-The history checker ``lv_hist_chk`` leaves guards out of the global and path history at
-dispatch and at every repair, whatever their forced direction, and leaves guards and false-path
-micro-ops out of both committed copies. It checks the repair of every flushing resolution,
-diverged guards included, and counts the repairs at diverged guards in its closing lines. Its
-repair model starts from a speculative base that every retirement advances with the retired
-micro-op as it was dispatched or last repaired, so false-path body branches and a jumper's
-substituted target stay in it. A back-end redirect loads the base from the committed model.
-The committed copy of the design is compared every cycle with its registered retirements
-applied, which is the value a restore reads. The speculative buffer is observed with the bits of
-the last update written, which the design writes one cycle late. After a back-end redirect the history and path are
-compared two cycles later and the folded copies three cycles later.
+The history checker ``lv_hist_chk`` leaves guards out of the global and path history at dispatch and
+at every repair, whatever their forced direction, and leaves guards and false-path micro-ops out of
+both committed copies. It checks the repair of every flushing resolution, diverged guards included,
+and counts the repairs at diverged guards in its closing lines. Its repair model starts from a
+speculative base that every retirement advances with the retired micro-op as it was dispatched or
+last repaired, so false-path body branches and a jumper's substituted target stay in it. A back-end
+redirect loads the base from the committed model. The committed copy of the design is compared every
+cycle with its registered retirements applied, which is the value a restore reads. The speculative
+buffer is observed with the bits of the last update written, which the design writes one cycle late.
+After a back-end redirect the history and path are compared two cycles later and the folded copies
+three cycles later.
 
 The return-stack checker ``lv_ras_chk`` keeps its own committed return stack from the retirement
 port (every true-path call, return and swap, in slot order) and compares the design's committed
@@ -502,10 +502,6 @@ F18    lv_flag_chk         a_read_entry     Descriptor entry register       pred
 F19    lv_report_chk       a_report_rest    Report kept although the FTQ    uc_fencei       Caught
                                             withdrew the checked block
 =====  ==================  ===============  ==============================  ==============  ======
-
-F13 runs against ``kern_loop_nest``. In ``kern_bp_loops`` the transaction-level model stops the
-run first, because the lost flag (``lv_bpd_upd_lost``) of the next direction update is wrong
-before ``a_stable`` fires.
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are
 flops under the asynchronous reset or decoded from them, and they still hold their reset values
@@ -719,12 +715,12 @@ CI run
 their CPU times. The closing line is the count of passed and failed tests, and the target fails when
 a test fails outside ``dv/known_issues.txt`` or a check fails.
 
-Each top-level run compiles the design in the simulator and then runs it, and its time file
-counts both. The compile cannot be shared among runs, because the simulator shares a compiled
-model only among runs that load no foreign code, and every run loads the harness library
-(``tools/README.rst``). It is also a small share: a run stopped after its first cycle took 1.0 to
-1.6 CPU-seconds, against 5 to 190 for whole runs. A mutant or a planted checker fault runs one or
-two tests on its own copy of the RTL, so it has no compile to share either.
+Each top-level run compiles the design in the simulator and then runs it, and its time file counts
+both. The compile cannot be shared among runs, because the simulator shares a compiled model only
+among runs that load no foreign code, and every run loads the harness library
+(``tools/README.rst``). It is also a small share, because a run stopped after its first cycle takes
+1.0 to 1.6 CPU-seconds, against 5 to 190 for whole runs. A mutant or a planted checker fault runs
+one or two tests on its own copy of the RTL, so it has no compile to share either.
 
 Above the closing line the summary gives the CPU time of the timed runs, of ``test-build`` and
 of each check, and of the whole run. These come from ``times`` of the shells that start each
@@ -762,79 +758,13 @@ Unit tests without a time file, make itself              156
 Whole run                                                4,760
 ================================================  =====  =======
 
-The clean-clone run before it, of 183 timed runs on an eight-core Intel(R) Xeon(R) Processor @
-2.00GHz, used 133.5 CPU-minutes, and another run there under a load of 6 to 15 used 148.2. An
-earlier run of fewer tests with no other work used 3,871 CPU-seconds (64.5 CPU-minutes) in about
-12 minutes, so the figure depends on the machine and its load and is not a property of the suite.
+That run timed 215 top-level runs, 17 of them sweep runs. The current lists hold 221 and 18, because
+kern_redirect_full, kern_taken_mix, kern_taken_vm, kern_loop_slow40, kern_loop_slow47 and
+sweep_tage2_prand_2 were not yet in that run. By its figure a two-core machine would need about 40
+minutes for ``make ci``, which misses the half-hour aim and stays within the two-hour limit.
 
-Among the earlier runs, a clean-clone run with two equivalence checks of two threads
-each still running, used 62.8 CPU-minutes, so repeated runs differ by a few percent. The same
-make target on a working copy whose programs and Spike logs were already built, while a block
-synthesis and a layout shared the machine, took 66.4 CPU-minutes with six jobs. An
-earlier run from a clean build folder with four jobs, under a load average of about 23 and
-before the divergence runs were added, took 71.1.
-
-CPU time grows with the load of the machine. The run before the changes below used 134
-CPU-minutes, and the runs that both it and the 71.1 run made took 1.85 times as long in it (the
-median over 147 runs), so most of that difference came from the load.
-
-The simulated cycles take the time, not the compile. In pairs of runs started together,
-removing all bound checkers cut the CPU time of kern_hammock (38,781 cycles) by about a third
-and that of ras_hints (465,939 cycles) by 18%, and removing the four unit models of the
-transaction-level model cut either by about a fifth. No single checker or model stood out above
-the spread of repeated runs, which reached 15% on the loaded machine. Three changes cut the cost
-per cycle without changing what is checked, and the logs of kern_hammock and ras_hints are the
-same with and without them:
-
-- The predication-table observer passes an entry to the model only in a cycle in which it
-  changed, because the model keeps the values it was given last. It used to make 32 calls a
-  cycle.
-- The history checker builds its age mask and its folded copies a word at a time instead of a
-  bit at a time. The mask was rebuilt in a continuous assignment in almost every cycle.
-- The cover monitor scans the 32 throttle states only in a cycle in which one of them moved.
-
-Over four pairs of runs of kern_hammock and ras_hints, started together, the runs with these
-changes took 2% to 14% less CPU time.
-
-The sweep points crit128, tage8 and body32 ran the shipped configuration, which predication
-starts in, and repeated the plain runs of kern_hammock and prand_1. They were merged into those
-plain runs, which now also fail when they open no region (``doc/testplan.rst``).
-
-Later changes cut the runs in the table below without dropping a check. kern_taken measures its two
-windows in one run (section "Measurements"), so kern_taken_main is gone. ras_hints, kern_throttle,
-pred_diverge, pred_diverge_vm and pred_vm run fewer passes, rounds or steps. Each of their runs
-still passes every check and reaches every cover-point value that it reached before, in the
-simulator and in the Verilator build, with one exception that is no goal of the cover-point list
-(the unknown-cause count of CP29 in the plain pred_diverge run). The field extractor of the
-transaction-level model takes whole words instead of single bits, which leaves the logs unchanged.
-pred_intr kept its 40 interrupts, because with fewer its Verilator run no longer reaches CP26 B.
-
-Each pair below ran the program before and after the changes, started together on the shared
-machine at a load average of 11 to 16. pred_intr and kern_hammock run the same programs in both
-columns and show the field extractor alone.
-
-========================  ==============  ==============  ==========  ==========
-Run                       Cycles before   Cycles after    CPU s       CPU s
-                                                          before      after
-========================  ==============  ==============  ==========  ==========
-ras_hints                 465,939         256,387         114.0       78.9
-kern_throttle             384,035         249,167         69.0        44.9
-pred_diverge              135,592         51,702          34.2        19.0
-pred_diverge_stress       144,064         54,140          41.8        24.8
-pred_diverge_reset        138,943         55,992          41.9        24.4
-pred_diverge_vm           121,968         80,054          37.5        25.0
-pred_diverge_vm_stress    126,458         83,853          36.9        28.5
-pred_diverge_vm_reset     146,466         104,661         42.5        33.1
-pred_vm                   120,065         102,124         36.1        31.4
-pred_vm_stress            124,388         106,238         45.6        34.8
-pred_vm_reset             148,457         130,760         50.2        48.4
-kern_taken                38,497          38,497          18.0        17.9
-kern_taken_main           38,497          (merged)        16.5        0
-pred_intr                 173,146         173,146         53.9        50.7
-pred_intr_stress          178,687         178,687         53.0        47.4
-pred_intr_reset           176,106         176,106         54.9        54.0
-kern_hammock              38,781          38,781          16.5        16.3
-All runs of the table                                     762.6       579.7
-========================  ==============  ==============  ==========  ==========
-
-The pairs save 183 CPU-seconds (3.0 CPU-minutes) at this load.
+The simulated cycles take the time, not the compile. To keep the cost per cycle down, the
+predication-table observer passes an entry to the model only in a cycle in which it changed,
+because the model keeps the values it was given last. The history checker builds its age mask and
+its folded copies a word at a time, and the cover monitor scans the 32 throttle states only in a
+cycle in which one of them moved.

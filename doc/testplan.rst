@@ -593,8 +593,8 @@ Run with ``make sim`` and slow loads of 20 cycles throughout, the entry moves N>
 with 3 cycles throughout N>LG and LG>G.
 
 kern_redirect_page runs with the port trace on, and ``dv/scripts/require_redirects.py`` follows
-every flush to either page-end target to the first dispatch group. A sample is left out when an
-AXI transfer, a walk or another flush comes first. The run fails when a group starts elsewhere or later
+every flush to either page-end target to the first dispatch group. A sample is left out when an AXI
+transfer, a walk or another flush comes first. The run fails when a group starts elsewhere or later
 than 9 cycles, or when a target has fewer than 100 samples.
 
 kern_redirect_full runs with predication off, so that its branches stay predicted, and with
@@ -612,10 +612,10 @@ retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The la
 17,000 and from 23,000 to 44,000. It gave 0.000 and 0.980 as well.
 
 Every top-level run checks each redirect sample against the bound and prints its classes
-(``doc/testbench.rst``, section Measurements). The table gives the classes summed over the 219
-top-level runs of the last ``make test``, with the longest latency and the runs that had
-samples in the class. The samples of 9 cycles are all in class page, and no back end held
-dispatch for 64 cycles before a flush, so class held is empty.
+(``doc/testbench.rst``, section Measurements). The table gives the classes summed over 219 top-level
+runs of one ``make test``, every current top-level run except kern_loop_slow40 and kern_loop_slow47,
+with the longest latency and the runs that had samples in the class. The samples of 9 cycles are all
+in class page, and no back end held dispatch for 64 cycles before a flush, so class held is empty.
 
 ==================  =========  =======  ====  =============================================
 Class               Samples    Longest  Runs  Most samples
@@ -959,15 +959,15 @@ CP48   Learner write that ends an open region, in the cycle after  pred_race
 =====  ==========================================================  ==============================
 
 The predication points CP22 to CP29 and CP32 are taken at the ports, CP29 with two fields from
-inside the block (below). A region's type follows from its guard and the micro-ops after it: a
-guard with a negative offset is backward, a first body micro-op at the guard's taken target is
-type 3, and otherwise a jumper makes it type 2. CP26 follows the dispatched micro-ops to their
-retirement in order and looks at the oldest one left when an interrupt redirect arrives. It counts by the region's type and, in the keys 1N to
-BT, by the guard direction under which that micro-op is on the true path (``lv_dis_path``). A
-false-path micro-op is never an interrupt boundary, so the oldest micro-op left is always on the
-true path. For type 3, 3T means that the taken path, which is fetched first, is the true path and
-the not-taken path behind it is flushed by the interrupt, and 3N means that the taken path has
-retired as moves and the interrupt lands in the not-taken path.
+inside the block (below). A region's type follows from its guard and the micro-ops after it: a guard
+with a negative offset is backward, a first body micro-op at the guard's taken target is type 3, and
+otherwise a jumper makes it type 2. CP26 follows the dispatched micro-ops to their retirement in
+order and looks at the oldest one left when an interrupt redirect arrives. It counts by the region's
+type and, in the keys 1N to BT, by the guard direction under which that micro-op is on the true path
+(``lv_dis_path``). A false-path micro-op is never an interrupt boundary, so the oldest micro-op left
+is always on the true path. For type 3, 3T means that the taken path, which is fetched first, is the
+true path and the not-taken path behind it is flushed by the interrupt, and 3N means that the taken
+path has retired as moves and the interrupt lands in the not-taken path.
 
 CP29 counts the regions with a diverged status by the end rule of region marking that ended
 them. E1, E2 and E3 let the micro-op that ends the region leave de, so the rules are applied in
@@ -1342,10 +1342,9 @@ shipped     CRIT_N = 128,              ``kern_hammock``, ``prand_1``
             32, epochs of 16,384
 ==========  =========================  =========================================
 
-The points crit128, tage8 and body32 of earlier sweeps all ran the shipped configuration, in
-which predication is on from reset, and differed from the plain runs of kern_hammock and prand_1
-only by set-up writes of reset values. They were merged into those plain runs, which now also
-fail when they open no region.
+The shipped configuration, in which predication is on from reset, has no sweep point of its own.
+The plain runs of kern_hammock and prand_1 stand for it, and they also fail when they open no
+region.
 
 Coverage
 ========
@@ -1412,12 +1411,12 @@ Verilator runs the top-level tests at 3,200 to 5,200 cycles per CPU-second with 
 1,500 to 4,500 for the simulator, so the whole regression would cost about 32 CPU-minutes. The CI
 therefore runs the set below, which ``dv/coverage/select_tests.py`` picked from a run of the whole
 set as the cheapest set that reaches every line, branch and cover-point value that the whole set
-reached. Four runs written for one cover point each, pred_intr_t3_stepped for CP26,
-kern_throttle_flip for CP31, flush_walk for CP33 and flush_pair for CP34, were added after the
-pick. ``make coverage COV_SET=all`` runs every
-top-level test except the one listed in ``dv/known_issues.txt``, which leaves no coverage file, and
-those that need an option of the simulator (the parameter sweep points and the random start
-state), together with the stepped runs and every throttle and critical-table unit test. A
+reached. Five runs written for one cover point each, pred_intr_t3_stepped for CP26,
+kern_throttle_flip for CP31, flush_walk for CP33, flush_pair for CP34 and pred_race for CP48, were
+added after the pick. ``make coverage COV_SET=all`` runs every top-level test except those listed in
+``dv/known_issues.txt``, which leave no coverage file, and those that need an option of the
+simulator or a probe (the parameter sweep points, the random start state, pf_straight and
+kern_loop_late), together with the stepped runs and every throttle and critical-table unit test. A
 stepped run takes its program, Spike log and plusargs from ``dv/unit/be/unit.mk``.
 
 The CI set is given below.
@@ -1431,7 +1430,7 @@ Top level    ras_hints, pred_intr, pred_btb, pred_vm, pred_edges, sweep_body8_ke
              rand_12, trap_basic, rvc_mix_stress, fetch_fault, intr_timer, fence_i, isa_ldst,
              isa_amo, pred_diverge, pred_diverge_vm, straddle_br, pred_straddle,
              pred_straddle_stress, pred_straddle_reset, pred_vm_reset, pred_intr_t3_stepped,
-             kern_throttle_flip, flush_walk, flush_pair
+             kern_throttle_flip, flush_walk, flush_pair, pred_race
 Unit         unit_thr_lowipc, unit_thr_rand1
 ===========  ==========================================================================================
 
@@ -1502,17 +1501,16 @@ resolution.
 CPU cost
 --------
 
-On the shared eight-core machine under load, the Verilator build of the top-level testbench took
-6.4 CPU-minutes (6.0 user and 0.4 system). In the last ``make ci``, ``coverage`` took 9.3
-CPU-minutes in all, build, 38 runs and verdict together, by the summary line of ``make ci``. The
-whole set took 32 CPU-minutes in an earlier run. An ``-O2`` build took 13.3 CPU-minutes and ran
-about 10% faster, so the build uses ``-O1``.
+On a loaded eight-core machine the Verilator build of the top-level testbench took 6.4 CPU-minutes
+with ``-O1``, against 13.3 with ``-O2``, whose model runs only about 10% faster, so the build uses
+``-O1``. The CPU time of ``coverage`` in ``make ci`` is given in Livingston-FE Top-Level Testbench,
+section Cost.
 
 Not covered
 ===========
 
 Outside the stepped runs, interrupts arrive only after a CSR write or, in the sync programs, at
 Spike's batch ends, so the place inside a predicated region where C5 is hit follows from Spike's
-batch length and the path lengths, and is not chosen exactly by the program. Reset under traffic and AXI or walker errors
-are stimulus of the testbench, not of these programs. The random programs have no paging, so a
-page fault on a false path is only in pred_diverge_vm, pred_vm and vm_fetch_fault.
+batch length and the path lengths, and is not chosen exactly by the program. Reset under traffic and
+AXI or walker errors are stimulus of the testbench, not of these programs. The random programs have
+no paging, so a page fault on a false path is only in pred_diverge_vm, pred_vm and vm_fetch_fault.

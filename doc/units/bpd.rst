@@ -15,7 +15,8 @@ arrives from the FTQ training queue after retirement and is written through sing
 queues, using only the meta-data captured in p2.
 
 The predictor also keeps the speculative and committed global history, the path history and the
-folded copies of the global history that the tagged components hash with.
+folded copies of the global history that the tagged components hash with. Its modules are listed
+in the following table.
 
 =============  ==================================================================
 Module         Contents
@@ -134,7 +135,8 @@ meta-data does not carry. RAM contents are not reset, and a garbage entry can hi
 overwritten.
 
 Component *k* has history length *L(k)* from ``lv_tage_hist.vh``, which ``gen_tage_hist.py``
-writes. The lengths are geometric from 4 to 640, rounded to the nearest integer.
+writes. The lengths are geometric from 4 to 640, rounded to the nearest integer, and are given
+for each number of components in the following table.
 
 ==========  ==========================================
 Components  Lengths, component 0 first
@@ -543,19 +545,9 @@ Accuracy
 ========
 
 The accuracy targets of the test plan are measured by the testbench over the conditional
-branches that retire after the warm-up window of each kernel (10,400 retired instructions for
-``kern_bp_periodic`` and 18,900 for ``kern_bp_corr``). The figures of the following table are
-mispredictions per thousand conditional branches, each from one run of the named test.
-
-=====================================================  ==================  ==============
-Build                                                  kern_bp_periodic    kern_bp_corr
-=====================================================  ==================  ==============
-First block after a full flush keeps its p1 direction  72.0                7.0
-Every block takes its p2 direction                     56.2                4.7
-Second allocation on half of the updates               48.2                4.5
-Shipped block, with the other units' final RTL         41.7                4.3
-Bound                                                  10                  5.6
-=====================================================  ==================  ==============
+branches that retire after the warm-up window of each kernel (Livingston-FE Test Programs,
+section Target kernels). ``kern_bp_corr`` meets its bound, and ``kern_bp_periodic`` does not. The
+figures are listed with the other measured results in the README, section Measured results.
 
 ``make measure-bp`` runs both kernels again with a probe bound into the top level
 (``dv/scripts/bp_probe.sv``) and sorts their mispredictions by branch and by cause with
@@ -580,35 +572,25 @@ History     The provider was the longest component in use
 Aliasing    Any other wrong provider
 ==========  ===========================================================================
 
-The following table gives the mispredicted slots that the probe counts in the measured windows,
-for the three builds of the first table in the same order.
+The following table gives the mispredicted slots that the probe counts in the measured windows.
 
-==========  =========  =====  =======  ========  ====  =======  ======
-Kernel      Build      Slots  p1 kept  Training  Loop  Warm-up  Others
-==========  =========  =====  =======  ========  ====  =======  ======
-Periodic    p1 kept    409    35       102       6     167      99
-Periodic    p2 always  531    0        121       21    228      161
-Periodic    Shipped    292    0        9         0     200      83
-Correlated  p1 kept    244    0        0         9     93       142
-Correlated  p2 always  289    0        18        31    123      117
-Correlated  Shipped    279    0        13        17    118      131
-==========  =========  =====  =======  ========  ====  =======  ======
+==========  =====  =======  ========  ====  =======  ======
+Kernel      Slots  p1 kept  Training  Loop  Warm-up  Others
+==========  =====  =======  ========  ====  =======  ======
+Periodic    292    0        9         0     200      83
+Correlated  279    0        13        17    118      131
+==========  =====  =======  ========  ====  =======  ======
 
-In ``kern_bp_periodic`` the pattern branch of period 28 (0x800005E8) gave about a third of the
-mispredictions in the first two builds (163 and 162 slots), mostly from training delay and
-aliasing. Its three branches share a 32-byte block with two BTB slots, so the block boundaries
-follow the pattern, and each context recurs within a few iterations, before the training of its
-previous instance has landed. In the shipped build no branch gives more than 16 slots, the
-period-28 branch among them, and 200 of the 292 slots are warm-up (no tagged hit, or a new
-provider). In ``kern_bp_corr`` the random branch (0x80000408) gives about two thirds, which the bound
-allows for, and the correlated branch (0x8000041A) most of the rest.
+In ``kern_bp_periodic`` no branch gives more than 16 slots, and 200 of the 292 slots are warm-up
+(no tagged hit, or a new provider). In ``kern_bp_corr`` the random branch (0x80000408) gives about
+two thirds, which the bound allows for, and the correlated branch (0x8000041A) most of the rest.
 
-The first cause lies in the FTQ and is removed, because every block now takes its p2 direction
-(lv_ftq Fetch Target Queue Datasheet, section Overrides). Warm-up is reduced by the second
-allocation. A second build that always allocated in the two lowest candidates gave 45.3 and 4.8
-and was not kept, because it would leave the LFSR without a use. Training at retirement from the
-counter values read at prediction, and the history and index hashing behind the aliasing, are
-not changed, and ``kern_bp_periodic`` stays above its bound.
+``kern_bp_periodic`` stays above its bound with the measures of the shipped build, which are the p2
+direction applied to every block (lv_ftq Fetch Target Queue Datasheet, section Overrides) and the
+second allocation on half of the allocating updates. A build that allocates a second entry on every
+allocating update gives 45.3 for ``kern_bp_periodic`` and 4.8 for ``kern_bp_corr``, more than the
+shipped build, and leaves the LFSR without a use. Training at retirement from the counter values
+read at prediction, and the history and index hashing behind the aliasing, are not changed.
 
 Reset
 =====

@@ -468,7 +468,8 @@ PC register idles after reset until the first back-end redirect.
 Flush outputs
 -------------
 
-The flush outputs are combinational from the ports in cycle 0.
+The flush outputs are combinational from the ports in cycle 0. Their values are given in the
+following table.
 
 ===================  ======================================================================
 Output               Value
@@ -550,10 +551,10 @@ Pop              1     Return or swap
 Guard            1     The micro-op is a guard
 ===============  ====  ======================================================================
 
-The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32.
-The PC is registered in r2 and the return address is added in the write cycle, so that the add
-lies on no path from rename. When the block is in p2 in the same cycle, its checkpoint and shifted flags are taken from the p2
-write, so a testbench may rename a block as early as its p2 cycle.
+The offset of the micro-op is ``lv_r2_pc[5:1]`` minus the start PC bits 5:1, taken modulo 32. The PC
+is registered in r2 and the return address is added in the write cycle, so that the add lies on no
+path from rename. When the block is in p2 in the same cycle, its checkpoint and shifted flags are
+taken from the p2 write, so a testbench may rename a block as early as its p2 cycle.
 
 Training
 ========
@@ -562,18 +563,18 @@ Copy into the training queue
 ----------------------------
 
 Every ``lv_r2_tq_new`` pushes the pair of FTQ index and training-queue index into a 64-entry copy
-queue, up to six a cycle. A report in a cycle with ``lv_flush_all`` writes its pairs past the
-write pointer without moving it, which leaves the flush out of the entry enables. One pair a cycle is popped. It reads the meta-data RAM and, one cycle
-later, writes the training-queue RAM with the start PC, the slot descriptors, the meta-data, the
-flag that predecode rewrote the slots and the entry's taken slot. When predecode rewrote the
-slots or the main BTB missed, the meta-data holds no target for the taken slot, so the entry
-target is written there instead.
-An FTQ entry with a pending copy is not reused, because the room check counts from the oldest
-pending copy rather than from the head. The copy queue gives that pointer from a register, as the
-oldest pending copy, or the head when none is pending, at the start of the cycle before. The
-pointer only moves forward between full flushes, so the late value can free an entry a cycle late
-but never early. A full flush empties the copy queue, and in the next cycle the room check counts
-from the head. The training-queue entries that were still waiting are released untrained.
+queue, up to six a cycle. A report in a cycle with ``lv_flush_all`` writes its pairs past the write
+pointer without moving it, which leaves the flush out of the entry enables. One pair a cycle is
+popped. It reads the meta-data RAM and, one cycle later, writes the training-queue RAM with the
+start PC, the slot descriptors, the meta-data, the flag that predecode rewrote the slots and the
+entry's taken slot. When predecode rewrote the slots or the main BTB missed, the meta-data holds no
+target for the taken slot, so the entry target is written there instead. An FTQ entry with a pending
+copy is not reused, because the room check counts from the oldest pending copy rather than from the
+head. The copy queue gives that pointer from a register, as the oldest pending copy, or the head
+when none is pending, at the start of the cycle before. The pointer only moves forward between full
+flushes, so the late value can free an entry a cycle late but never early. A full flush empties the
+copy queue, and in the next cycle the room check counts from the head. The training-queue entries
+that were still waiting are released untrained.
 
 Outcomes
 --------
@@ -588,11 +589,12 @@ direction.
 Updates
 -------
 
-The head entry is read when it is ready and its copy has landed (or was dropped), and the read
-data is combined with its outcome into one output register of three updates. Each has its own
-valid, and the head advances (``lv_tq_head``) when the register is loaded. A read whose register
-is still busy is repeated, so one block a cycle can be trained. The register is loaded three cycles after the
-retirement of the block's ``lv_ret_blk_end`` micro-op at the earliest.
+The head entry is read when it is ready and its copy has landed (or was dropped), and the read data
+is combined with its outcome into one output register of three updates. Each has its own valid, and
+the head advances (``lv_tq_head``) when the register is loaded. A read whose register is still busy
+is repeated, so one block a cycle can be trained. The register is loaded three cycles after the
+retirement of the block's ``lv_ret_blk_end`` micro-op at the earliest. The three updates are given
+in the following table.
 
 ===========  =========================================================================================
 Update       Content
@@ -651,7 +653,7 @@ Committed copies
 
 The committed copies are driven combinationally from the retirement port, in slot order, for
 micro-ops that are not on a false path. A micro-op whose ``lv_ret_role`` is guard sets neither
-history output.
+history output. The outputs are given in the following table.
 
 ==================  ========================================================================
 Output              Set for slot *i* when

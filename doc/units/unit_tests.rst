@@ -181,12 +181,12 @@ Cover points
 ------------
 
 Every mode needs hits, demand misses, line-crossing blocks, ITLB walks and faults, and aligner
-backpressure. The random modes also need blocks at a page end, out-of-order completion,
-interleaved beats, R gaps, AR backpressure, an AXI error on a demand fetch, a flush mask on
-the oldest fetch and a block taken in the cycle of the mask that names it. ``s1`` and ``s2`` add errors on the second line and on probes, FENCE.I with
-fills in flight and the refetch of those lines, and flushes of both kinds with a miss held.
-``s2`` and ``dir`` need all eight buffers busy, ``s1`` and ``dir`` a probe that misses in the
-ITLB, ``rst`` a reset with bursts and fetches outstanding.
+backpressure. The random modes also need blocks at a page end, out-of-order completion, interleaved
+beats, R gaps, AR backpressure, an AXI error on a demand fetch, a flush mask on the oldest fetch and
+a block taken in the cycle of the mask that names it. ``s1`` and ``s2`` add errors on the second
+line and on probes, FENCE.I with fills in flight and the refetch of those lines, and flushes of both
+kinds with a miss held. ``s2`` and ``dir`` need all eight buffers busy, ``s1`` and ``dir`` a probe
+that misses in the ITLB, ``rst`` a reset with bursts and fetches outstanding.
 
 ``err`` has a list of its own. It needs every kind, error type and offset of its sweep, a one-shot
 error taken by a lookup in the cycle of the last beat, and an error on the second line. The held
@@ -491,11 +491,11 @@ and the microarchitecture word it, instead of in the rename cycle.
 Cover points
 ------------
 
-Every mode needs dependencies inside a group and on the previous group, two writers of one
-register in a group, two retirements of one register in a cycle, a flushing resolution of a JALR
-with a destination, two flushing resolutions in a cycle and back-end redirects. ``s2`` needs
-integer, FP and checkpoint shortage, a full training queue and a free-register stall. ``rst`` needs a reset under
-traffic and a group taken in the first cycle after it. The counts of a run also show six-wide
+Every mode needs dependencies inside a group and on the previous group, two writers of one register
+in a group, two retirements of one register in a cycle, a flushing resolution of a JALR with a
+destination, two flushing resolutions in a cycle and back-end redirects. ``s2`` needs integer, FP
+and checkpoint shortage, a full training queue and a free-register stall. ``rst`` needs a reset
+under traffic and a group taken in the first cycle after it. The counts of a run also show six-wide
 groups, six retirements in a cycle, dispatch backpressure, redirects with retirements and with
 resolutions, and block starts that fill the queue after an earlier start of the same group.
 
@@ -714,15 +714,15 @@ unit_predrgn_de_dir    dir    8     8,000   Every fault on every shape in turn, 
                                             by 60 plain instructions, no random flush
 =====================  =====  ====  ======  ==========================================================
 
-Every decode run ends with a drain of 3,000 cycles and needs 20 closed regions, 10 diverged
-regions, 20 statuses, a limit cut and a cycle in which a group with a jumper flag is held.
-``err`` and ``dir`` need every end rule E2 to E5 and every check K1 to K6, ``bp`` a cycle with a
-full tag pool, ``flush`` an ended region dropped by a flush, a hold ended by an older flush, a
-hold ended by a redirect and a hold kept through a younger flush, and ``rst`` a reset. The table
-runs need every replacement order (the fourth except in ``rst``), a decrement, a kept count, two
-events in one block, both saturations, an involvement pulse and a stale match. The block-stream runs also need every region type opened, a close at *R* and by
-count, a jumper, a repeated backward guard, a learner write and a flush into an open region, a
-straddling guard and f1 reads.
+Every decode run ends with a drain of 3,000 cycles and needs 20 closed regions, 10 diverged regions,
+20 statuses, a limit cut and a cycle in which a group with a jumper flag is held. ``err`` and
+``dir`` need every end rule E2 to E5 and every check K1 to K6, ``bp`` a cycle with a full tag pool,
+``flush`` an ended region dropped by a flush, a hold ended by an older flush, a hold ended by a
+redirect and a hold kept through a younger flush, and ``rst`` a reset. The table runs need every
+replacement order (the fourth except in ``rst``), a decrement, a kept count, two events in one
+block, both saturations, an involvement pulse and a stale match. The block-stream runs also need
+every region type opened, a close at *R* and by count, a jumper, a repeated backward guard, a
+learner write and a flush into an open region, a straddling guard and f1 reads.
 
 Results
 -------
@@ -750,16 +750,16 @@ A resolution slot that names the held guard's checkpoint without a flush is neve
 because a diverged guard always resolves with ``lv_res_diverged``.
 
 To gauge the checks, faults were applied to copies of the RTL without reading it and the tests
-rerun, on the RTL before the descriptor read moved to ib. Changing ``LV_PRED_DRAW_K2`` or the
-LFSR seed in ``lv_pred.vh`` was caught by the confidence and LFSR checks of ``unit_predrgn_tab``, ``LV_BODY_SLACK`` by ``unit_predrgn_dir``
-(f1 region field) and ``unit_predrgn_de_mix`` (marking), and ``LV_RGN_BR_MAX`` by
-``unit_predrgn_de_err`` (marking). A changed ``LV_PRED_CONF_HALF`` was not caught by the two
-passing table runs. Of eleven one-line operator changes in ``lv_dec_rgn.v`` and ``lv_dec_tag.v``
-that compiled and changed logic, six were caught (marking, status order and content, progress)
-and five survived every decode run. Of five in ``lv_pred_table.v``, three were caught (valid
-bits, LFSR) and two survived. Of four in ``lv_pred_rgn.v`` and ``lv_pred_match.v``, three
-changed the first error of ``unit_predrgn_mix`` (match, jumper candidate and jumper target) and
-one did not. The survivors are not analysed, and these runs are not part of the suite.
+rerun, on the RTL before the descriptor read moved to ib. Changing ``LV_PRED_DRAW_K2`` or the LFSR
+seed in ``lv_pred.vh`` was caught by the confidence and LFSR checks of ``unit_predrgn_tab``,
+``LV_BODY_SLACK`` by ``unit_predrgn_dir`` (f1 region field) and ``unit_predrgn_de_mix`` (marking),
+and ``LV_RGN_BR_MAX`` by ``unit_predrgn_de_err`` (marking). A changed ``LV_PRED_CONF_HALF`` was not
+caught by the two passing table runs. Of eleven one-line operator changes in ``lv_dec_rgn.v`` and
+``lv_dec_tag.v`` that compiled and changed logic, six were caught (marking, status order and
+content, progress) and five survived every decode run. Of five in ``lv_pred_table.v``, three were
+caught (valid bits, LFSR) and two survived. Of four in ``lv_pred_rgn.v`` and ``lv_pred_match.v``,
+three changed the first error of ``unit_predrgn_mix`` (match, jumper candidate and jumper target)
+and one did not. The survivors are not analysed, and these runs are not part of the suite.
 
 Limitations
 -----------
@@ -846,10 +846,11 @@ Lost flag        ``lv_bpd_upd_lost`` is set as the FTQ sets it (lv_ftq Fetch Tar
                  About one update in eight carries it
 ===============  ===========================================================================
 
-The flag also goes to the model through its cycle record, which trains the loop entries with it. The tests are listed below. Every test must check 1,000 updates and 5,000 p2
-predictions and make 50 repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``.
-With two components the providers are known often enough to require 100 provider checks. With
-eight they are rarely known (``doc/tlm.rst``, Limits).
+The flag also goes to the model through its cycle record, which trains the loop entries with it. The
+tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and make 50
+repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``. With two components the
+providers are known often enough to require 100 provider checks. With eight they are rarely known
+(``doc/tlm.rst``, Limits).
 
 ================  ======  ====  ======  ==========  ==============================
 Test              Mode    Seed  Cycles  Components  Repairs and restores per 1,000
@@ -999,9 +1000,9 @@ in a copy, fails ``unit_ftq_s1``: no cause from a lost retirement, from a droppe
 back-end redirect, a copy that can leave the copy queue in the cycle of its push, and a false-path
 branch without an entry taken as lost.
 
-The four critical-table tests and the five throttle tests pass in the simulator and in Verilator
-on the current RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry, each applied
-by hand to a copy of the RTL, were caught.
+The four critical-table tests and the five throttle tests pass in the simulator and in Verilator on
+the current RTL. A changed allow rule, a dropped loss rule and a window clear of the held entry,
+each applied by hand to a copy of the RTL, were caught.
 
 Verilator line coverage over the five tests of each unit, on the RTL on which they passed, is
 given below.
