@@ -1342,9 +1342,8 @@ shipped     CRIT_N = 128,              ``kern_hammock``, ``prand_1``
             32, epochs of 16,384
 ==========  =========================  =========================================
 
-The shipped configuration, in which predication is on from reset, has no sweep point of its own.
-The plain runs of kern_hammock and prand_1 stand for it, and they also fail when they open no
-region.
+The shipped point, in which predication is on from reset, has no runs of its own. The plain runs
+of kern_hammock and prand_1 stand for it, and they also fail when they open no region.
 
 Coverage
 ========
