@@ -197,8 +197,9 @@ sorts the direction mispredictions by branch and cause, and `make mutant-proofs`
 equivalence proofs of the mutants.
 
 The predication sweep points run inside `make test`, and `make sweep` runs them alone. Each point
-sets one table size or control field, runs a subset of the programs and must match Spike and open at
-least one region (Livingston-FE Test Programs, section Predication measurements and sweeps).
+but the shipped one changes one table size or control field, and every point runs a subset of the
+programs, which must match Spike and open at least one region (Livingston-FE Test Programs, section
+Predication measurements and sweeps).
 
 ## Physical design
 
