@@ -353,7 +353,8 @@ gate. The request address waits for the select ``lv_fetch_go_f0``, which is form
 to its share, and a path through a unit between two nets gets the sum of two shares, which for
 these paths is less than their delay in the layout. The mend lies in the RTL: the request select
 and the flush term of the kill move into ``lv_itlb``, with ``lv_fetch_pc_f0`` and
-``lv_flush_all`` wired to it, so that these paths no longer run through the cache.
+``lv_flush_all`` wired to it, so that these paths no longer run through the cache. This change
+is not made.
 
 ``lv_btb`` meets timing but leaves 31 router DRC violations (18 end-of-line keep-out, 6 cut
 spacing, 3 end-of-line spacing, 2 corner spacing and 2 metal spacing), all on one vertical line

@@ -304,6 +304,41 @@ Without a victim the age of every valid entry, again after the training, decreme
 slot, sets dir to *t*, trip, conf, spec and cmt to 0, age to 7 and sync to 1, and inverts gen. Its
 seq keeps its value.
 
+Module ports
+------------
+
+The loop predictor is the module ``lv_bpd_loop``. Its ports are listed below with the
+``lv_bpd`` signals that drive them, and each port has the meaning of that signal in this
+chapter. The block in p2 is always the block that was in p1 in the cycle before. A block that
+the FTQ drops shifts no bits, so the module needs no valid of its own.
+
+===================  =========  =====  ============================================================
+Port                 Direction  Width  Description
+===================  =========  =====  ============================================================
+lv_tag_p1            in         14     PC bits 14:1 of the p1 block
+lv_use_p1            out        2      The slot hits an entry with conf 3
+lv_pdir_p1           out        2      Loop direction of the slot, valid where the slot hits
+lv_ckpt_p2           out        28     Loop field of the checkpoint of the p2 block
+lv_hist_shift_p2     in         2      ``lv_hist_shift_p2``
+lv_hist_bits_p2      in         2      ``lv_hist_bits_p2``
+lv_fix_valid         in         1      ``lv_hist_fix_valid``
+lv_fix_ckpt          in         28     Loop field of ``lv_hist_fix_state``
+lv_fix_shift         in         2      ``lv_hist_fix_shift``
+lv_fix_bits          in         3      ``lv_hist_fix_bits``
+lv_cmt_restore       in         1      ``lv_hist_cmt_restore``
+lv_upd_valid         in         1      ``lv_bpd_upd_valid`` with ``lv_bpd_upd_ready`` (an accepted
+                                       update)
+lv_upd_tag           in         14     Bits 14:1 of ``lv_bpd_upd_pc``
+lv_upd_cond          in         2      ``lv_bpd_upd_cond``
+lv_upd_taken         in         2      ``lv_bpd_upd_taken``
+lv_upd_tage_dir      in         2      Tagged direction of each slot (meta-data bit 16 of the slot)
+lv_upd_lost          in         1      ``lv_bpd_upd_lost``
+===================  =========  =====  ============================================================
+
+In a cycle with ``lv_fix_valid`` or ``lv_cmt_restore`` the repair or restore takes the place of
+the p2 step, and the p1 outputs are not used, because the FTQ drops the p1 and p2 blocks of
+that cycle.
+
 Meta-data
 =========
 

@@ -38,6 +38,9 @@ module lv_bpd_loop (
   localparam [ITER_W-1:0] ITER_MAX = {ITER_W{1'b1}};
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [ITER_W-1:0] ITER_ONE = {{(ITER_W - 1) {1'b0}}, 1'b1};
+  localparam [LV_HIST_SHIFT_W-1:0] SHIFT_NONE = {LV_HIST_SHIFT_W{1'b0}};
+  localparam [LV_HIST_SHIFT_W-1:0] SHIFT_ONE = {{(LV_HIST_SHIFT_W - 1) {1'b0}}, 1'b1};
 
   localparam SEQ_W = 10;
   localparam [SEQ_W-1:0] SEQ_HALF = {1'b1, {(SEQ_W - 1) {1'b0}}};
@@ -191,7 +194,7 @@ module lv_bpd_loop (
       lv_base_p1 = lv_loop_spec_q[lv_ent_p1[slot]*ITER_W+:ITER_W];
       lv_dir_p1 = |(lv_match_p1[slot] & lv_loop_dir_q);
       lv_step_p1 = lv_live_p2[slot] && ((lv_match_p1[slot] & lv_match_p2[slot]) != {N{1'b0}}) &&
-          (lv_hist_shift_p2 > slot[1:0]);
+          (lv_hist_shift_p2 > slot[LV_HIST_SHIFT_W-1:0]);
       lv_exit_p1 = (lv_hist_bits_p2[slot] == lv_dir_p1);
       lv_iter_p1[slot] = lv_step_p1 ? iter_step(lv_base_p1, lv_exit_p1) : lv_base_p1;
       lv_use_p1[slot] = |(lv_match_p1[slot] & lv_conf_full);
@@ -233,9 +236,7 @@ module lv_bpd_loop (
       lv_loop_spec_q[lv_track_ent_q*ITER_W+:ITER_W];
   wire lv_ck_gen = lv_ck_hit ? lv_gen_p2[lv_ck_slot] : lv_loop_gen_q[lv_track_ent_q];
 
-  assign lv_ckpt_p2 = {
-    lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_ck_gen, lv_seq_q
-  };
+  assign lv_ckpt_p2 = {lv_ck_ent, lv_ck_hit, lv_ck_slot, lv_ck_iter, lv_ck_gen, lv_seq_q};
 
   // ===========================================================================
   // Training
@@ -287,16 +288,17 @@ module lv_bpd_loop (
           end else begin
             lv_cmt_t[entry*ITER_W+:ITER_W] = lv_next_iter;
           end
-        end else if ((lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX) && (lv_loop_dir_t != lv_outcome)) begin
+        end else if ((lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX) &&
+                     (lv_loop_dir_t != lv_outcome)) begin
           lv_valid_t[entry] = 1'b0;
         end else if (lv_exit) begin
           lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
 
           // Two exits in a row: dir is the body direction, and this
           // execution is the first iteration of the other
-          if (lv_next_iter == {{(ITER_W - 1) {1'b0}}, 1'b1}) begin
+          if (lv_next_iter == ITER_ONE) begin
             lv_dir_t[entry] = !lv_loop_dir_q[entry];
-            lv_cmt_t[entry*ITER_W+:ITER_W] = {{(ITER_W - 1) {1'b0}}, 1'b1};
+            lv_cmt_t[entry*ITER_W+:ITER_W] = ITER_ONE;
             lv_trip_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
             lv_conf_t[entry*CONF_W+:CONF_W] = {CONF_W{1'b0}};
           end else if (lv_next_iter == lv_loop_trip_q[entry*ITER_W+:ITER_W]) begin
@@ -363,7 +365,7 @@ module lv_bpd_loop (
 
   wire [SEQ_W-1:0] lv_fix_seq = lv_fix_ckpt[CK_SEQ_LO+:SEQ_W];
   wire [SEQ_W-1:0] lv_fix_older = lv_fix_seq - 1'b1;
-  wire lv_p2_shift_any = (lv_hist_shift_p2 != 2'd0);
+  wire lv_p2_shift_any = (lv_hist_shift_p2 != SHIFT_NONE);
 
   reg [N*ITER_W-1:0] lv_spec_next;
   reg [N*SEQ_W-1:0] lv_loop_seq_next;
@@ -372,7 +374,8 @@ module lv_bpd_loop (
 
   // A repair restores the tracked entry from the checkpoint. Any other entry
   // stepped by the repaired block or a younger one is reloaded from its
-  // committed count, which lacks only older steps not yet trained.
+  // committed count after this cycle's training, which lacks the older steps
+  // not yet trained and, while the entry is out of sync, lost executions.
   always @(*) begin
     lv_spec_next = lv_loop_spec_q;
     lv_loop_seq_next = lv_loop_seq_q;
@@ -381,7 +384,7 @@ module lv_bpd_loop (
     if (lv_cmt_restore) begin
       lv_spec_next = lv_cmt_t;
     end else if (lv_fix_valid) begin
-      lv_seq_next = lv_fix_seq + {{(SEQ_W - 1) {1'b0}}, lv_fix_shift != 2'd0};
+      lv_seq_next = lv_fix_seq + {{(SEQ_W - 1) {1'b0}}, lv_fix_shift != SHIFT_NONE};
       for (entry = 0; entry < N; entry = entry + 1) begin
         lv_seq_age = lv_loop_seq_q[entry*SEQ_W+:SEQ_W] - lv_fix_seq;
         if (lv_seq_age < SEQ_HALF) begin
@@ -399,7 +402,7 @@ module lv_bpd_loop (
         lv_seq_next = lv_seq_q + 1'b1;
       end
       for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
-        if (lv_live_p2[slot] && (lv_hist_shift_p2 > slot[1:0])) begin
+        if (lv_live_p2[slot] && (lv_hist_shift_p2 > slot[LV_HIST_SHIFT_W-1:0])) begin
           lv_spec_next[lv_ent_p2[slot]*ITER_W+:ITER_W] =
               iter_step(lv_iter_p2[slot], lv_hist_bits_p2[slot] == lv_loop_dir_q[lv_ent_p2[slot]]);
           lv_loop_seq_next[lv_ent_p2[slot]*SEQ_W+:SEQ_W] = lv_seq_q;
@@ -411,8 +414,8 @@ module lv_bpd_loop (
     end
   end
 
-  wire lv_p2_shifted = (lv_hit_p2[0] && (lv_hist_shift_p2 != 2'd0)) ||
-      (lv_hit_p2[1] && (lv_hist_shift_p2 > 2'd1));
+  wire lv_p2_shifted = (lv_hit_p2[0] && (lv_hist_shift_p2 != SHIFT_NONE)) ||
+      (lv_hit_p2[1] && (lv_hist_shift_p2 > SHIFT_ONE));
 
   // ===========================================================================
   // Registers
@@ -420,20 +423,20 @@ module lv_bpd_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_loop_valid_q  <= {N{1'b0}};
-      lv_loop_tag_q    <= {(N * TAG_W) {1'b0}};
-      lv_loop_slot_q   <= {N{1'b0}};
-      lv_loop_dir_q    <= {N{1'b0}};
-      lv_loop_trip_q   <= {(N * ITER_W) {1'b0}};
-      lv_loop_spec_q   <= {(N * ITER_W) {1'b0}};
-      lv_loop_cmt_q    <= {(N * ITER_W) {1'b0}};
-      lv_loop_conf_q   <= {(N * CONF_W) {1'b0}};
-      lv_loop_age_q    <= {(N * AGE_W) {1'b0}};
-      lv_loop_sync_q   <= {N{1'b0}};
-      lv_loop_gen_q    <= {N{1'b0}};
-      lv_track_ent_q   <= {ENT_W{1'b0}};
-      lv_seq_q         <= {SEQ_W{1'b0}};
-      lv_loop_seq_q    <= {(N * SEQ_W) {1'b0}};
+      lv_loop_valid_q <= {N{1'b0}};
+      lv_loop_tag_q   <= {(N * TAG_W) {1'b0}};
+      lv_loop_slot_q  <= {N{1'b0}};
+      lv_loop_dir_q   <= {N{1'b0}};
+      lv_loop_trip_q  <= {(N * ITER_W) {1'b0}};
+      lv_loop_spec_q  <= {(N * ITER_W) {1'b0}};
+      lv_loop_cmt_q   <= {(N * ITER_W) {1'b0}};
+      lv_loop_conf_q  <= {(N * CONF_W) {1'b0}};
+      lv_loop_age_q   <= {(N * AGE_W) {1'b0}};
+      lv_loop_sync_q  <= {N{1'b0}};
+      lv_loop_gen_q   <= {N{1'b0}};
+      lv_track_ent_q  <= {ENT_W{1'b0}};
+      lv_seq_q        <= {SEQ_W{1'b0}};
+      lv_loop_seq_q   <= {(N * SEQ_W) {1'b0}};
     end else begin
       lv_seq_q        <= lv_seq_next;
       lv_loop_seq_q   <= lv_loop_seq_next;

@@ -390,10 +390,12 @@ module lv_ftq_entry (
         lv_rd_pf_end   = lv_end_q[entry];
       end
       if (lv_copy_idx == entry[LV_FTQ_IDX_W-1:0]) begin
-        lv_rd_copy_start  = lv_start_q[entry];
-        lv_rd_copy_slot   = lv_slot_q[entry];
-        lv_rd_copy_fixed  = lv_fixed_q[entry];
-        lv_rd_copy_tslot  = {lv_taken_q[entry] && lv_tslot_q[entry], lv_taken_q[entry] && !lv_tslot_q[entry]};
+        lv_rd_copy_start = lv_start_q[entry];
+        lv_rd_copy_slot = lv_slot_q[entry];
+        lv_rd_copy_fixed = lv_fixed_q[entry];
+        lv_rd_copy_tslot = {
+          lv_taken_q[entry] && lv_tslot_q[entry], lv_taken_q[entry] && !lv_tslot_q[entry]
+        };
         lv_rd_copy_target = lv_target_q[entry];
       end
       if (lv_fix_idx == entry[LV_FTQ_IDX_W-1:0]) begin

@@ -418,13 +418,13 @@ module lv_ftq_front (
       .lv_fix_target_p2     (lv_fix_target_p2)
   );
 
-  assign lv_blk_live_p1  = lv_live_p1;
-  assign lv_blk_idx_p1   = lv_idx_p1;
-  assign lv_blk_live_p2  = lv_live_p2;
-  assign lv_blk_idx_p2   = lv_idx_p2;
+  assign lv_blk_live_p1 = lv_live_p1;
+  assign lv_blk_idx_p1 = lv_idx_p1;
+  assign lv_blk_live_p2 = lv_live_p2;
+  assign lv_blk_idx_p2 = lv_idx_p2;
   assign lv_blk_target_p1 = lv_p1_target;
   assign lv_blk_taken_p2 = lv_p2_taken;
   assign lv_blk_tslot_p2 = lv_p2_tslot;
-  assign lv_blk_end_p2   = lv_p2_end;
+  assign lv_blk_end_p2 = lv_p2_end;
 
 endmodule

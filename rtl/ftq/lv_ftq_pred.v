@@ -440,8 +440,12 @@ module lv_ftq_pred (
   wire lv_btb1_moved_p2 = lv_tgts_p2[LV_VA_W+:LV_VA_W] != lv_q_target_p2;
   wire lv_ras_moved_p2 = lv_ras_top_p2 != lv_q_target_p2;
   wire lv_ind_moved_p2 = lv_ind_target_p2 != lv_q_target_p2;
-  wire lv_table0_moved_p2 = slot_moved(lv_cfi0_p2, lv_btb0_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2);
-  wire lv_table1_moved_p2 = slot_moved(lv_cfi1_p2, lv_btb1_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2);
+  wire lv_table0_moved_p2 = slot_moved(
+      lv_cfi0_p2, lv_btb0_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
+  );
+  wire lv_table1_moved_p2 = slot_moved(
+      lv_cfi1_p2, lv_btb1_moved_p2, lv_ras_moved_p2, lv_ind_hit_p2, lv_ind_moved_p2
+  );
 
   // A jumper takes the jumper target and a guard predicted taken the guard target
   wire [LV_VA_W-1:0] lv_target0_p2 = lv_pred_jcand_p2[0] ? lv_pred_jtarget_p2 :

@@ -344,7 +344,8 @@ module lv_ftq_tq (
   // A slot is written only with a target that was predicted or resolved for
   // it. Without a main BTB hit only the taken slot was given one.
   wire [LV_FB_SLOTS-1:0] lv_t_resolved = {
-    lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_1), lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_0)
+    lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_1),
+    lv_s1_end_taken_q && (lv_s1_end_slot_q == LV_SLOT_0)
   };
   wire [LV_FB_SLOTS-1:0] lv_t_known = {LV_FB_SLOTS{lv_t_hit}} | lv_t_tslot | lv_t_resolved;
 
@@ -415,7 +416,8 @@ module lv_ftq_tq (
   // Lost branches reach the next direction update. An entry whose copy was
   // dropped loses the branches it recorded.
   reg lv_lost_trn_q;
-  wire lv_t_lost = lv_s1_lost_q || lv_lost_trn_q || (!lv_s1_ok_q && (lv_s1_cond_q != {LV_FB_SLOTS{1'b0}}));
+  wire lv_t_lost = lv_s1_lost_q || lv_lost_trn_q ||
+      (!lv_s1_ok_q && (lv_s1_cond_q != {LV_FB_SLOTS{1'b0}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
