@@ -414,6 +414,9 @@ lv_copy_chk    lv_fe_top         The predication unit's copy of the FTQ index, s
                                  targets and p1 target of a live p2 block equals the FTQ's p2
                                  registers, and no p2 change reaches the aligner in a cycle in
                                  which one waits for its block in f2
+lv_loop_chk    lv_bpd_loop       No two valid loop entries share a tag and slot. The fields of
+                                 the loop checkpoint fill its width exactly (checked when the
+                                 simulation starts)
 lv_fb_chk      lv_icache_fill    Allocation only of a free buffer and never for a line that a
                                  live buffer fetches. Buffers in use equal allocations not yet
                                  ended. One address per fill, holding the buffer's line address.
@@ -448,16 +451,16 @@ lv_thr_chk     lv_thr            Throttle states and verdicts
 Planted faults of the checkers
 ------------------------------
 
-Each checker added for the queues and handshakes above has a planted-fault run. The faults are
-deliberate test bugs, listed in ``dv/checkers/faults.tsv`` with the file, line and text they
-change. ``make checker-faults`` (``dv/checkers/faults.py``) applies each fault to its own copy of
-``rtl/`` under ``build/faults/`` and runs one short top-level test on that copy. A fault counts
-as caught only when the test fails and the first error of the run comes from the action block of
-the assertion named in its row, with the message of the right checker instance. A test that
-passes, fails by another check (the Spike comparison, a partner model or another checker), does
-not build or runs out of time is reported as a miss, and the target then fails. ``make ci`` runs
-the target, one run at a time, beside the regression. Its cost in the last clean CI run is given
-in section CI run (Cost).
+Each checker added for the queues and handshakes above, and the loop checker, has a planted-fault
+run. The faults are deliberate test bugs, listed in ``dv/checkers/faults.tsv`` with the file, line
+and text they change. ``make checker-faults`` (``dv/checkers/faults.py``) applies each fault to
+its own copy of ``rtl/`` under ``build/faults/`` and runs one short top-level test on that copy. A
+fault counts as caught only when the test fails and the first error of the run comes from the
+action block of the assertion named in its row, with the message of the right checker instance. A
+test that passes, fails by another check (the Spike comparison, a partner model or another
+checker), does not build or runs out of time is reported as a miss, and the target then fails.
+``make ci`` runs the target, one run at a time, beside the regression. Its cost in the last clean
+CI run is given in section CI run (Cost).
 
 The faults and the results of the last run are listed below.
 
@@ -501,6 +504,8 @@ F18    lv_flag_chk         a_read_entry     Descriptor entry register       pred
                                             loaded from the second guard
 F19    lv_report_chk       a_report_rest    Report kept although the FTQ    uc_fencei       Caught
                                             withdrew the checked block
+F20    lv_loop_chk         a_unique         A slot that hits a loop entry   kern_loop_nest  Caught
+                                            asks for another
 =====  ==================  ===============  ==============================  ==============  ======
 
 ``lv_rst_chk`` has no planted fault. The outputs that its first-cycle properties cover are

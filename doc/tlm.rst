@@ -247,8 +247,8 @@ dispatch port, so it would count a misprediction that the table cannot see. The 
 ``lv_bpd`` and ``lv_crit`` assume the shipped ``TAGE_NUM`` (8) and ``CRIT_N`` (128).
 
 The ``bim`` binding ties ``lv_bpd_upd_lost`` to zero and does not compare it. The unit testbench
-of ``lv_bpd`` holds the flag low and attaches the model without the comparison, and the model then
-trains its loop entries with the flag low.
+of ``lv_bpd`` drives the flag from its own record of dropped retirements and passes it to the
+model with each update.
 
 ``make tlm-selftest`` builds the models without the simulator and runs directed streams through
 each of them, including streams in which the observed state differs from the model's and a

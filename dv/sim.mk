@@ -33,7 +33,7 @@ TB_SV       := $(ROOT)/dv/checkers/lv_port_chk.sv $(ROOT)/dv/checkers/lv_hist_ch
                $(ROOT)/dv/checkers/lv_fb_chk.sv $(ROOT)/dv/checkers/lv_hs_chk.sv \
                $(ROOT)/dv/checkers/lv_ras_chk.sv $(ROOT)/dv/checkers/lv_rec_chk.sv \
                $(ROOT)/dv/checkers/lv_rest_chk.sv $(ROOT)/dv/checkers/lv_report_chk.sv \
-               $(ROOT)/dv/checkers/lv_copy_chk.sv \
+               $(ROOT)/dv/checkers/lv_copy_chk.sv $(ROOT)/dv/checkers/lv_loop_chk.sv \
                $(ROOT)/dv/harness/pd_monitor.sv \
                $(ROOT)/dv/harness/flush_monitor.sv \
                $(ROOT)/dv/tb/lv_tb.sv

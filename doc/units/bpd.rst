@@ -258,7 +258,8 @@ restore leaves it as it is. It resets to entry 0.
 A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
 
 * Every entry whose seq minus *S*, modulo 1,024, is below 512 was stepped by the repaired block
-  or a younger one. It loads spec from its cmt and sets seq to *S* - 1.
+  or a younger one. It loads spec from its cmt, after the training update of the same cycle, and
+  sets seq to *S* - 1.
 * When bit 10 equals the tracked entry's gen at the start of the cycle, the tracked entry loads
   spec from bits 20:11 and sets seq to *S* - 1. A field whose gen differs was taken before the
   entry was allocated again, and the entry keeps the result of the first rule. When bit 22 is set
@@ -656,7 +657,9 @@ checkpoint loads it.
 
 A lost branch clears sync of every entry, because the flag does not say which loop lost it.
 While branches are lost in every visit of a loop, its entry learns no trip count, and a confident
-entry keeps predicting from spec but is not confirmed, so its age is not refreshed. A loop of
+entry keeps predicting from spec but is neither confirmed nor invalidated, so its age is not
+refreshed. A confident entry whose loop has changed its trip count then mispredicts the wrong exit
+and the real one in every such visit, until a visit without a lost branch invalidates it. A loop of
 trip 1 is never learned. A visit of one execution inverts ``dir`` of an entry that is not yet
 confident, which costs two more visits of learning.
 

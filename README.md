@@ -145,8 +145,9 @@ writes through documented observation points in every top-level test run from th
 ownership, the training delay, the history-repair invariant and the committed and restored return
 stack, the order and occupancy of the instruction buffer, the predictor write queues, the FTQ copy
 and training queues and the cache fill buffers, the records of fetched blocks that a partial flush
-must clear, and the ITLB walk, training-update and control-register handshakes. Each queue and
-handshake checker of the shipped build has a planted fault, applied to a copy of the RTL, that
+must clear, the uniqueness of loop-predictor entries, and the ITLB walk, training-update and
+control-register handshakes. Each queue and handshake checker of the shipped build, and the loop
+checker, has a planted fault, applied to a copy of the RTL, that
 `make checker-faults` runs and that must fail by that checker's assertion. The checker of the
 micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every bound file
 refuses implicit nets, so a bind that names a missing signal fails the build. The cache, the FTQ,
@@ -165,7 +166,7 @@ Closure checks run in `make ci` (figures from its last run):
 | `formal` | SymbiYosys proves, without a bound, the free-list properties at 6, 8 and 12 entries, the FTQ pointer properties on `lv_ftq_ptr` at 4 and 6 entries and guard-tag ownership and release at 4 tags. The whole FTQ unit is checked to depth 12 at 4 entries (`doc/units/formal.rst`) |
 | `formal-sim` | The same properties as concurrent assertions in the simulator |
 | `mutants` | 30 deliberate one-line RTL faults, each applied to a copy: 26 killed, 2 proved equivalent (M03, M16), 2 waived with their reasons (M15, M30), all listed in the Livingston-FE Mutant Table |
-| `checker-faults` | 19 planted checker faults, each caught by its named assertion |
+| `checker-faults` | 20 planted checker faults, each caught by its named assertion |
 
 ## Documents
 
@@ -241,7 +242,7 @@ failures grouped, features and targets not met, and weaknesses found by analysis
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
 | Timing margin | The team's margin target of 125 ps on every path is not met. By the synthesis estimate the block misses 2.5 ns by 0.2 ps on one path, which the routed units meet (Synthesis and Layout, section Block synthesis) |
-| Loop predictor while training is lost | A conditional branch that never reaches training takes every loop entry out of sync until its next exit. While branches are lost in every visit of a loop, its entry learns no trip count and is not confirmed (lv_bpd Direction Predictor Datasheet, section Limitations) |
+| Loop predictor while training is lost | A conditional branch that never reaches training takes every loop entry out of sync until its next exit. While branches are lost in every visit of a loop, its entry learns no trip count and is neither confirmed nor invalidated, so a confident entry whose loop changed its trip count mispredicts twice in each such visit (lv_bpd Direction Predictor Datasheet, section Limitations) |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
