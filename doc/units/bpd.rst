@@ -273,7 +273,9 @@ The committed count lacks the steps of older executions that have not been train
 first rule is exact only for an entry whose older executions have all been trained.
 
 A committed restore (``lv_hist_cmt_restore``) loads spec of every entry from its cmt, after the
-training update of the same cycle, and leaves the sequence numbers as they are.
+training update of the same cycle, and leaves the sequence numbers as they are. A repair in the
+cycle of a committed restore is not applied, so it changes neither the sequence numbers nor the
+tracking register.
 
 Training
 --------
