@@ -39,7 +39,10 @@ class loop_model;
     int  allocs, lost_allocs, exit_inverts, conf_kills, overflow_kills, age_decays;
     int  repairs, gen_repairs, upd_repairs, fix_steps, reloads, restores, resets;
     int  steps, gen_skips, bypasses, conf_lookups, exit_lookups, spec_saturations;
-    int  pair_steps, stale_steps;
+    int  pair_steps, stale_steps, restore_repairs;
+
+    // Entry allocated by the update of this cycle, -1 for none
+    int  new_entry;
 
     function new(input int entries);
         n        = entries;
@@ -152,7 +155,10 @@ class loop_model;
         return f;
     endfunction
 
-    function void repair(input bit [27:0] f, input int fix_shift, input bit [2:0] fix_bits);
+    // Runs after the training update of the same cycle, with gen and dir as
+    // they stood at the start of the cycle
+    function void repair(input bit [27:0] f, input int fix_shift, input bit [2:0] fix_bits,
+                         input bit start_gen [], input bit start_dir []);
         int S     = f[9:0];
         int e     = f[27:23];
         int sl    = f[21];
@@ -166,12 +172,15 @@ class loop_model;
                 seq[k]  = prior;
             end
 
-        if (f[10] == gen[e]) begin
+        if (f[10] == start_gen[e]) begin
             spec[e] = f[20:11];
             seq[e]  = prior;
             if (f[22] && fix_shift > sl) begin
                 fix_steps++;
-                spec[e] = next_spec(e, spec[e], fix_bits[sl]);
+                if (fix_bits[sl] == start_dir[e])
+                    spec[e] = 0;
+                else if (spec[e] < ITER_MAX)
+                    spec[e]++;
                 seq[e]  = S;
             end
         end else begin
@@ -285,6 +294,7 @@ class loop_model;
             return;
         end
         allocs++;
+        new_entry = victim;
         if (lost)
             lost_allocs++;
         valid[victim] = 1;
@@ -312,18 +322,31 @@ class loop_model;
         bit [1:0] use_dir;
         bit [1:0] loop_dir;
 
+        bit       start_gen [];
+        bit       start_dir [];
+
         lookup(tag_p1, shift, bits, hit, entry, hit_gen, hit_spec, use_dir, loop_dir);
 
-        if (fix) begin
-            if (upd)
-                upd_repairs++;
-            repair(fix_ckpt, fix_shift, fix_bits);
-        end else if (!restore) begin
+        // A repair reloads the committed counts after this cycle's training,
+        // and a committed restore in the same cycle takes its place
+        start_gen = gen;
+        start_dir = dir;
+        if (!fix && !restore)
             p2_step(shift, bits);
-        end
 
+        new_entry = -1;
         if (upd)
             train(upd_tag, cond, taken, tage_dir, lost);
+
+        if (fix && restore) begin
+            restore_repairs++;
+        end else if (fix) begin
+            if (upd)
+                upd_repairs++;
+            repair(fix_ckpt, fix_shift, fix_bits, start_gen, start_dir);
+            if (new_entry >= 0)
+                spec[new_entry] = 0;
+        end
 
         if (restore) begin
             restores++;
@@ -655,14 +678,9 @@ task automatic fail(input string what);
 endtask
 
 task automatic print_watch(input int e);
-    $display("  model e%0d v%0d tag %h s%0d d%0d trip %0d spec %0d cmt %0d conf %0d age %0d sync %0d gen %0d seq %0d",
+    $display("  e%0d v%0d tag %h s%0d d%0d trip %0d spec %0d cmt %0d conf %0d age %0d sync %0d gen %0d seq %0d",
              e, model.valid[e], model.tag[e], model.slot[e], model.dir[e], model.trip[e], model.spec[e],
              model.cmt[e], model.conf[e], model.age[e], model.sync[e], model.gen[e], model.seq[e]);
-    $display("  dut   e%0d v%0d tag %h s%0d d%0d trip %0d spec %0d cmt %0d conf %0d age %0d sync %0d gen %0d seq %0d",
-             e, dut.lv_loop_valid_q[e], dut.lv_loop_tag_q[e*14 +: 14], dut.lv_loop_slot_q[e],
-             dut.lv_loop_dir_q[e], dut.lv_loop_trip_q[e*10 +: 10], dut.lv_loop_spec_q[e*10 +: 10],
-             dut.lv_loop_cmt_q[e*10 +: 10], dut.lv_loop_conf_q[e*2 +: 2], dut.lv_loop_age_q[e*3 +: 3],
-             dut.lv_loop_sync_q[e], dut.lv_loop_gen_q[e], dut.lv_loop_seq_q[e*10 +: 10]);
 endtask
 
 task automatic print_trace(input bit [27:0] ck_expect);
@@ -839,9 +857,9 @@ initial begin
     $display("loop: allocations %0d lost-update allocations %0d exits with n=1 %0d confident-miss invalidations %0d overflow invalidations %0d age decays %0d",
              model.allocs, model.lost_allocs, model.exit_inverts, model.conf_kills, model.overflow_kills,
              model.age_decays);
-    $display("loop: repairs %0d gen-differs repairs %0d repairs with update %0d fix steps %0d reloads %0d restores %0d resets %0d",
+    $display("loop: repairs %0d gen-differs repairs %0d repairs with update %0d fix steps %0d reloads %0d restores %0d repairs in a restore cycle %0d resets %0d",
              model.repairs, model.gen_repairs, model.upd_repairs, model.fix_steps, model.reloads,
-             model.restores, model.resets);
+             model.restores, model.restore_repairs, model.resets);
     $display("loop: p2 steps %0d two-slot steps %0d steps of invalid entries %0d gen-differs hits %0d bypassed lookups %0d conf-3 lookups %0d exit lookups %0d saturations %0d",
              model.steps, model.pair_steps, model.stale_steps, model.gen_skips, model.bypasses,
              model.conf_lookups, model.exit_lookups, model.spec_saturations);
@@ -855,6 +873,7 @@ initial begin
         if (!model.gen_repairs) missed = {missed, " gen-differs repairs"};
         if (!model.upd_repairs && fix_upd_rate > 0) missed = {missed, " repairs with update"};
         if (!model.restores) missed = {missed, " restores"};
+        if (!model.restore_repairs && pair_rate > 0) missed = {missed, " repairs in a restore cycle"};
         if (!model.conf_lookups) missed = {missed, " conf-3 lookups"};
         if (missed != "")
             fail({"events not reached:", missed});

@@ -4,9 +4,7 @@
 
 LOOP_UNIT_DIR := $(ROOT)/dv/unit/loop
 
-# The bound checker is empty until its file exists
-LOOP_UNIT_CHK := $(wildcard $(ROOT)/dv/checkers/lv_loop_chk.sv)
-LOOP_UNIT_SV  := $(LOOP_UNIT_CHK) $(LOOP_UNIT_DIR)/tb_loop.sv
+LOOP_UNIT_SV  := $(ROOT)/dv/checkers/lv_loop_chk.sv $(LOOP_UNIT_DIR)/tb_loop.sv
 LOOP_UNIT_RTL  = $(abspath $(RTL_ROOT))/bpd/lv_bpd_loop.v
 LOOP_TIMEOUT  ?= 300
 
