@@ -264,7 +264,8 @@ A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
   spec from bits 20:11 and sets seq to *S* - 1. A field whose gen differs was taken before the
   entry was allocated again, and the entry keeps the result of the first rule. When bit 22 is set
   and ``lv_hist_fix_shift`` is above the slot in bit 21, the bit of ``lv_hist_fix_bits`` at that
-  slot position is then applied as at p2, and seq is set to *S*.
+  slot position is then applied as at p2, with ``dir`` as it stood at the start of the cycle, and
+  seq is set to *S*.
 * The sequence number becomes *S*, plus one when ``lv_hist_fix_shift`` is not 0.
 
 An allocation in the cycle of a repair sets spec of the new entry to 0 after these changes.

@@ -29,6 +29,7 @@ Target                 Action
 ``unit-ftq``           The six FTQ tests in the simulator
 ``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
 ``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
+``unit-loop``          The four loop predictor tests in the simulator
 ``unit-uopc``          The micro-op cache tests in the simulator
 ``unit-uopc-cov``      The micro-op cache tests in Verilator with line coverage
                        (``build/unit/vl_uopc``)
@@ -863,6 +864,41 @@ unit_bpd_tage2    rand    3     30,000  2           15 and 2
 Both testbenches draw with ``$urandom`` from the simulator seed and run only in the simulator.
 The update handshake has a cycle watchdog that fails a test whose update waits more than 64
 (BTB) or 256 (predictor) cycles.
+
+Loop predictor testbench
+========================
+
+``dv/unit/loop/tb_loop.sv`` drives ``lv_bpd_loop`` at the ports given in the lv_bpd Direction
+Predictor Datasheet (section Loop predictor, Module ports), with the bound checker
+``lv_loop_chk``. Its model, the class ``loop_model`` in the same file, is written from that
+section and holds the 32 entries with every field, the block sequence number, the tracking
+register and the lookup of the block in p2. In every cycle the testbench compares
+``lv_use_p1``, ``lv_pdir_p1`` where the model finds a hit, and ``lv_ckpt_p2`` with the model. The
+p1 outputs are not compared in a cycle with a repair or a committed restore, nor the checkpoint
+in that cycle and the next, and bit 21 of the checkpoint only when bit 22 is set.
+
+Lookups draw their tags from a small pool, so that most of them hit. Training streams follow
+a few loops with trip counts from 2 to 60, some of which change, with both tagged directions and
+two exits in a row. The lost flag is set on single updates and in bursts. Repairs take a
+checkpoint that the model gave some cycles before, and may come with an update or with a
+committed restore. Reset is asserted a few times in each run. A run fails when any of these
+events never occurs: an allocation, an allocation with the lost flag, an exit with n = 1, an
+invalidation by a confident miss, a repair whose gen differs, a repair with an update, a repair
+in the cycle of a committed restore, a committed restore and a lookup of a confident entry.
+
+================  ======  ====  =========  ============================================
+Test              Mode    Seed  Cycles     Stimulus
+================  ======  ====  =========  ============================================
+unit_loop_rand1   rand    1     1,000,000  Mixed lookups, updates and repairs
+unit_loop_rand2   repair  2     1,000,000  Three times as many repairs and restores
+unit_loop_loops   loops   3     1,000,000  Updates of a few fixed loops
+unit_loop_lost    lost    4     1,000,000  The lost flag on many updates
+================  ======  ====  =========  ============================================
+
+The four tests pass in the simulator on the current RTL, each in about 5 s. Four one-line faults
+applied by hand to copies of the RTL (confidence at conf 2, the repair window at 512 included, age
+6 on a confirmed exit, and cmt 0 after two exits in a row) were each caught by three or four of
+the tests.
 
 Micro-op cache testbench
 ========================
