@@ -147,16 +147,16 @@ stack, the order and occupancy of the instruction buffer, the predictor write qu
 and training queues and the cache fill buffers, the records of fetched blocks that a partial flush
 must clear, the uniqueness of loop-predictor entries, and the ITLB walk, training-update and
 control-register handshakes. Each queue and handshake checker of the shipped build, and the loop
-checker, has a planted fault, applied to a copy of the RTL, that
-`make checker-faults` runs and that must fail by that checker's assertion. The checker of the
-micro-op cache unit (`lv_uopc_chk`) runs in its unit testbench and has none yet. Every bound file
-refuses implicit nets, so a bind that names a missing signal fails the build. The cache, the FTQ,
-the target buffers, the direction predictor, decode with rename, region marking, the learner, the
-predication table, the critical table, the throttle, the control registers and the micro-op cache
-unit have unit testbenches with models written from their documents, and lv_pred and region marking
-also have an independent testbench (`doc/units/unit_tests.rst`). The control-register requester
-checks every response against a model of the register map, and `make regs-check` holds the register
-header and the RTL to the map.
+checker, has a planted fault, applied to a copy of the RTL, that `make checker-faults` runs and that
+must fail by that checker's assertion. The checker of the micro-op cache unit (`lv_uopc_chk`) runs
+in its unit testbench and has none yet. Every bound file refuses implicit nets, so a bind that names
+a missing signal fails the build. The cache, the FTQ, the target buffers, the direction predictor,
+the loop predictor, decode with rename, region marking, the learner, the predication table, the
+critical table, the throttle, the control registers and the micro-op cache unit have unit
+testbenches with models written from their documents, and lv_pred and region marking also have an
+independent testbench (`doc/units/unit_tests.rst`). The control-register requester checks every
+response against a model of the register map, and `make regs-check` holds the register header and
+the RTL to the map.
 
 Closure checks run in `make ci` (figures from its last run):
 
