@@ -265,7 +265,7 @@ negative slack, hold as worst slack, each corner with the port clock of its own 
 Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC setup    BC hold  Equivalence  Signed
                 cells      cells                 WNS / TNS                 WNS / TNS                         off
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
-``lv_bpd``      141,745    167,559  Yes     0    +92.3 / 0        +7.9     +221.5 / 0  +8.8     No answer    No
+``lv_bpd``      141,745    167,559  Yes     0    +92.3 / 0        +7.9     +221.5 / 0  +8.8     Proved       Yes
 ``lv_icache``   234,551    264,544  Yes     0    -84.8 / -1972.8  -3.7     +42.6 / 0   -3.5     Proved       No
 ``lv_btb``      76,246     93,076   Yes     31   +12.2 / 0        +16.9    +90.6 / 0   +8.8     Proved       No
 ``lv_ftq``      108,398    142,235  Yes     0    +9.3 / 0         +24.9    +128.5 / 0  +4.8     Proved       Yes
@@ -281,15 +281,18 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC se
 ``lv_csr_evt``  637        884      Yes     0    +34.4 / 0        +38.8    +71.9 / 0   +11.6    Proved       Yes
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 
-Ten units are signed off. The four misses are given in section 4.3. The wall time of each step
-and the peak memory of each layout are given in the following table. The runs shared the machine
-with other work, three layouts at a time, and the equivalence checks ran on two threads.
+Eleven units are signed off. The three misses are given in section 4.3. The wall time of each
+step and the peak memory of each layout are given in the following table. The runs shared the
+machine with other work, three layouts at a time, and the equivalence checks ran on two threads,
+except those of ``lv_bpd``. Its layout ran alone, and its check ran on five threads
+(``EQ_THREADS=5``) beside a second check from reset (``EQ_RESET=1``) on three threads, which also
+proved the netlist equal, in 2,853 s.
 
 ==============  =========  ======  ===========  =======
 Unit            Synthesis  Layout  Equivalence  Peak
                 s          s       s            MB
 ==============  =========  ======  ===========  =======
-``lv_bpd``      112        858     4,794        3,842
+``lv_bpd``      112        820     3,410        3,842
 ``lv_icache``   40         893     113          5,646
 ``lv_btb``      39         427     141          3,124
 ``lv_ftq``      184        1,508   78           3,222
@@ -340,7 +343,7 @@ Unit            Start                            End                            
 Misses
 ------
 
-Four units are not signed off. The layouts are deterministic, so a run of the same inputs gives
+Three units are not signed off. The layouts are deterministic, so a run of the same inputs gives
 the same figures to the last digit.
 
 ``lv_icache`` misses setup at WC by 84.8 on 54 endpoints, and hold by 3.7 at WC and 3.5 at BC
@@ -367,11 +370,6 @@ state the check ends after 1,786 s with no relation found between the registers,
 registers that synthesis merged. From reset (``make pnr-eq UNIT=lv_align EQ_RESET=1``) it uses
 its wall budget of 80 minutes and leaves the instruction-buffer outputs ``lv_ib_blk_end``
 undecided. Neither counts as a proof.
-
-``lv_bpd`` meets timing and DRC, but the equivalence check of its routed netlist, run once on
-the current RTL, used its wall budget of 80 minutes on a shared machine and left 32,924 compare
-points undecided, among them the loop-checkpoint bits of ``lv_bpd_hist_p2`` (bits 302 and up).
-It does not count as a proof.
 
 Assembled timing
 ================
@@ -546,5 +544,4 @@ The items below were not done on the current RTL.
 * The port budgets were not compared with the timing of a placed block, whose wires and deeper
   buffer levels they leave out (section 2.3).
 * The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
-  ``lv_icache``, ``lv_btb``, ``lv_align`` and ``lv_bpd`` are not signed off. The equivalence
-  check of ``lv_bpd`` on the current RTL ran once.
+  ``lv_icache``, ``lv_btb`` and ``lv_align`` are not signed off.

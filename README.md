@@ -74,11 +74,10 @@ Spike.
 This is release 1.0. Every unit of the shipped build runs in the top-level regression against
 Spike, the four target figures of the specification are met in simulation (section Measured
 results), and all fourteen units are laid out at full size on the current RTL (section Physical
-design). Ten of them are signed off. Timed together under the block constraints with balanced
+design). Eleven of them are signed off. Timed together under the block constraints with balanced
 unit clocks, the layouts meet 2.5 ns at both corners. `lv_icache` misses its own port budgets,
-`lv_btb` leaves 31 router DRC violations and the equivalence checks of `lv_align` and `lv_bpd`
-give no answer, which the known-issues list carries.
-No item of that list is a data corruption or a hang.
+`lv_btb` leaves 31 router DRC violations and the equivalence check of `lv_align` gives no answer,
+which the known-issues list carries. No item of that list is a data corruption or a hang.
 
 The micro-op cache, the first item of the later work, is not part of release 1.0 and is not in the
 shipped build. Its datasheet is `doc/units/uopc.rst`, and `doc/microarchitecture.rst` (section
@@ -213,16 +212,15 @@ not negative at both corners and the routed netlist is proved equal to its RTL. 
 constraints and every figure are in Synthesis and Layout (sections Unit layouts and Assembled
 timing).
 
-Ten of the fourteen units are signed off: `lv_ftq`, `lv_ren`, `lv_pred`, `lv_itlb`, `lv_dec`,
-`lv_conv`, `lv_crit`, `lv_csr`, `lv_thr` and `lv_csr_evt`. The other four miss as follows
-(Synthesis and Layout, section Misses).
+Eleven of the fourteen units are signed off: `lv_bpd`, `lv_ftq`, `lv_ren`, `lv_pred`, `lv_itlb`,
+`lv_dec`, `lv_conv`, `lv_crit`, `lv_csr`, `lv_thr` and `lv_csr_evt`. The other three miss as
+follows (Synthesis and Layout, section Misses).
 
 - `lv_icache` misses its own port budgets (setup by 84.8 ps at WC, hold by 3.7 ps at WC and 3.5 ps
   at BC) on paths from its inputs to the ITLB request and kill outputs, although every path through
   it meets in the assembled timing.
 - `lv_btb` meets timing but leaves 31 router DRC violations on the pin edge of a macro column.
 - `lv_align` meets timing and DRC, but its equivalence check gives no answer.
-- The routed `lv_bpd` of the current RTL meets timing and DRC, but its equivalence check, run once, used its 80 minutes with the loop-checkpoint bits of `lv_bpd_hist_p2` undecided, so it is not signed off.
 
 ## Known issues
 
@@ -238,7 +236,7 @@ failures grouped, features and targets not met, and weaknesses found by analysis
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Assembled timing | `make pnr-block` meets 2.5 ns only with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +21.2 ps, is all that is left for them (Synthesis and Layout, section Assembled timing) |
-| Unit layouts not signed off | Four of the fourteen unit layouts are not signed off, each for the miss given in section Physical design |
+| Unit layouts not signed off | Three of the fourteen unit layouts are not signed off, each for the miss given in section Physical design |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
 | Timing margin | The team's margin target of 125 ps on every path is not met. By the synthesis estimate the block misses 2.5 ns by 0.2 ps on one path, which the routed units meet (Synthesis and Layout, section Block synthesis) |
