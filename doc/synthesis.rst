@@ -545,3 +545,8 @@ The items below were not done on the current RTL.
   buffer levels they leave out (section 2.3).
 * The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
   ``lv_icache``, ``lv_btb`` and ``lv_align`` are not signed off.
+* ``make synth``, ``make pnr-block``, ``make gl-test`` and ``make gl-xreset`` ran on the RTL before
+  its last change, which reformats ``lv_bpd_loop`` and four FTQ modules and names three constants
+  of ``lv_bpd_loop``. They were not run again, because the unit netlists of ``lv_bpd`` and
+  ``lv_ftq`` synthesized from the RTL before and after that change are identical, byte for byte.
+  The layouts of ``lv_bpd`` and ``lv_ftq`` in section 4.1 are built from those netlists.
