@@ -44,15 +44,42 @@ module lv_loop_chk #(
     end
   endfunction
 
-  int lv_allocs_q;
+  // The search runs only in a cycle in which the entries differ from those of
+  // the cycle before, because a search in every cycle costs about 0.2 ms of
+  // simulation time a cycle. Otherwise the result of the cycle before stands.
+  logic [      N-1:0] lv_valid_q;
+  logic [N*TAG_W-1:0] lv_tag_q;
+  logic [      N-1:0] lv_slot_q;
+  logic               lv_twin_q;
+  logic               lv_twin;
+  int                 lv_allocs_q;
+
+  always_comb begin
+    if ((lv_valid != lv_valid_q) || (lv_tag != lv_tag_q) || (lv_slot != lv_slot_q)) begin
+      lv_twin = twin(lv_valid, lv_tag, lv_slot);
+    end else begin
+      lv_twin = lv_twin_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lv_allocs_q <= 0;
-    else if (lv_alloc) lv_allocs_q <= lv_allocs_q + 1;
+    if (!rst_n) begin
+      lv_valid_q  <= '0;
+      lv_tag_q    <= '0;
+      lv_slot_q   <= '0;
+      lv_twin_q   <= 1'b0;
+      lv_allocs_q <= 0;
+    end else begin
+      lv_valid_q <= lv_valid;
+      lv_tag_q   <= lv_tag;
+      lv_slot_q  <= lv_slot;
+      lv_twin_q  <= lv_twin;
+      if (lv_alloc) lv_allocs_q <= lv_allocs_q + 1;
+    end
   end
 
   a_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !twin(lv_valid, lv_tag, lv_slot))
+  assert property (@(posedge clk) disable iff (!rst_n) !lv_twin)
   else $error("loop predictor: two valid entries with one tag and slot");
 
   final $display("lv_loop_chk: %0d allocations", lv_allocs_q);
