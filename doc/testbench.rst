@@ -724,8 +724,9 @@ Each top-level run compiles the design in the simulator and then runs it, and it
 both. The compile cannot be shared among runs, because the simulator shares a compiled model only
 among runs that load no foreign code, and every run loads the harness library
 (``tools/README.rst``). It is also a small share, because a run stopped after its first cycle takes
-1.0 to 1.6 CPU-seconds, against 5 to 190 for whole runs. A mutant or a planted checker fault runs
-one or two tests on its own copy of the RTL, so it has no compile to share either.
+1.0 to 1.6 CPU-seconds, against 5 to 594 for whole runs in the run of section Cost. A mutant or a
+planted checker fault runs one or two tests on its own copy of the RTL, so it has no compile to
+share either.
 
 Above the closing line the summary gives the CPU time of the timed runs, of ``test-build`` and
 of each check, and of the whole run. These come from ``times`` of the shells that start each
@@ -737,36 +738,34 @@ Cost
 
 The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
 other work on the machine, ran on a machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo``
-names an AMD EPYC. It used 4,760 CPU-seconds (79.3 CPU-minutes) by its summary line, and
-``make ci`` took 12.6 minutes of wall time after the installation steps. The aim of 70
+names an Intel Xeon at 2.0 GHz. It used 10,069 CPU-seconds (167.8 CPU-minutes) by its summary
+line, and ``make ci`` took 27.6 minutes of wall time after the installation steps. The aim of 70
 CPU-minutes is missed. Its summary divides the time as below, and
 ``dv/scripts/test_times.py table`` divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     78     1,464
-Random predication programs (prand)               37     517
-Backpressure variants (``_stress``)               26     428
-Reset variants (``_reset``)                       21     391
-Sweep points                                      17     252
-Random programs (rand)                            26     211
-Stepped-interrupt, bursty and random-start runs   10     136
-All top-level runs with a time file               215    3,399
-``coverage``                                             521
-``formal``                                               351
-``test-build``                                           129
-``mutants``                                              111
-``checker-faults``                                       57
-Lints, elaborations and ``formal-sim``                   36
-Unit tests without a time file, make itself              156
-Whole run                                                4,760
+Directed programs and kernels                     83     3,301
+Random predication programs (prand)               37     1,270
+Backpressure variants (``_stress``)               26     844
+Reset variants (``_reset``)                       21     811
+Sweep points                                      18     674
+Random programs (rand)                            26     446
+Stepped-interrupt, bursty and random-start runs   10     351
+All top-level runs with a time file               221    7,696
+``coverage``                                             918
+``formal``                                               486
+``test-build``                                           206
+``mutants``                                              196
+``checker-faults``                                       156
+Lints, elaborations and ``formal-sim``                   64
+Unit tests without a time file, make itself              347
+Whole run                                                10,069
 ================================================  =====  =======
 
-That run timed 215 top-level runs, 17 of them sweep runs. The current lists hold 221 and 18, because
-kern_redirect_full, kern_taken_mix, kern_taken_vm, kern_loop_slow40, kern_loop_slow47 and
-sweep_tage2_prand_2 were not yet in that run. By its figure a two-core machine would need about 40
-minutes for ``make ci``, which misses the half-hour aim and stays within the two-hour limit.
+By this figure a two-core machine would need about 84 minutes for ``make ci``, which misses the
+half-hour aim and stays within the two-hour limit.
 
 The simulated cycles take the time, not the compile. To keep the cost per cycle down, the
 predication-table observer passes an entry to the model only in a cycle in which it changed,
