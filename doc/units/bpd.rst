@@ -201,7 +201,7 @@ tag        14     PC bits 14:1 of the block start
 slot       1      Branch slot within the block
 dir        1      Direction that leaves the loop
 trip       10     Executions of the branch in one visit, exit included (0 unknown)
-spec       10     Speculative count of executions since the last exit
+spec       10     Speculative count of executions since the last exit (1,023 unknown)
 cmt        10     Committed count of executions since the last exit
 conf       2      Confidence, 0 to 3
 age        3      Replacement age, 0 to 7
@@ -215,11 +215,15 @@ Prediction
 In p1 the block start PC bits 14:1 are compared with the tag of every valid entry. Entry *e*
 hits slot *s* when it is valid and its tag and slot match. Training never creates two valid
 entries with the same tag and slot, so at most one entry hits a slot. For a hit the loop
-direction is ``dir`` when spec + 1 equals trip and the opposite of ``dir`` otherwise, and the loop
-predictor is confident when conf is 3.
+direction is ``dir`` when spec + 1 equals trip, computed in 11 bits so that a spec of 1,023
+never equals a trip of 0, and the opposite of ``dir`` otherwise. The loop predictor is
+confident, and its direction is used, when conf is 3 and the count that the lookup sees is known
+(not 1,023).
 
 The lookup sees the speculative count after the update by the block in p2 in the same cycle, so
-every block sees the counts left by all older blocks.
+every block sees the counts left by all older blocks. It sees valid, tag, slot, ``dir``, trip and
+conf as they stand at the start of the cycle, before the training, allocation, repair or restore
+of that cycle.
 
 Speculative count
 -----------------
@@ -228,8 +232,14 @@ At the end of p2, each slot *s* of the p2 block that hits entry *e* and lies wit
 bits (``lv_hist_shift_p2`` above *s*) updates spec with bit *s* of ``lv_hist_bits_p2``. A bit
 equal to ``dir`` sets spec to 0, and any other bit increments spec, saturating at 1,023.
 A hit whose entry was allocated again after the lookup (its gen differs from the one the lookup
-saw) steps nothing. An allocation at the end of the p2 cycle itself leaves spec at 0 and seq as the
-step set it.
+saw) steps nothing. An allocation at the end of the p2 cycle itself leaves spec at 1,023 and seq as
+the step set it.
+
+A count of 1,023 is unknown. An unknown count stays unknown when it is incremented, so a count
+becomes known only from an exit, applied at p2 or by a repair. spec is never loaded from cmt,
+because cmt lacks the executions of older blocks that have not been trained yet and, out of
+sync, the executions lost to training. A count that saturates reads as unknown as well, and an
+entry whose loop runs more than 1,023 executions is invalidated by training.
 
 A 10-bit block sequence number, reset to 0, increments at the end of every cycle in which
 ``lv_hist_shift_p2`` is not 0. Every entry keeps the sequence number of its last speculative
@@ -258,8 +268,10 @@ restore leaves it as it is. It resets to entry 0.
 A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
 
 * Every entry whose seq minus *S*, modulo 1,024, is below 512 was stepped by the repaired block
-  or a younger one. It loads spec from its cmt, after the training update of the same cycle, and
-  sets seq to *S* - 1.
+  or a younger one. It sets spec to 1,023 and seq to *S* - 1. An entry whose seq equals *S* was
+  last stepped by the repaired block itself. When ``lv_hist_fix_shift`` is above its slot and the
+  bit of ``lv_hist_fix_bits`` at its slot equals its ``dir`` (an exit), it sets spec to 0 and seq
+  to *S* instead. Slot and ``dir`` are taken as they stand at the start of the cycle.
 * When bit 10 equals the tracked entry's gen at the start of the cycle, the tracked entry loads
   spec from bits 20:11 and sets seq to *S* - 1. A field whose gen differs was taken before the
   entry was allocated again, and the entry keeps the result of the first rule. When bit 22 is set
@@ -268,13 +280,17 @@ A repair (``lv_hist_fix_valid``) makes the changes below, in this order.
   seq is set to *S*.
 * The sequence number becomes *S*, plus one when ``lv_hist_fix_shift`` is not 0.
 
-An allocation in the cycle of a repair sets spec of the new entry to 0 after these changes.
+The repair also checks the loop direction of the tracked entry. When bit 10 equals its gen, bit
+22 is set, ``lv_hist_fix_shift`` is above the slot in bit 21, the entry has conf 3 at the start
+of the cycle and bits 20:11 hold a known count, the loop direction is computed from that count
+with trip and ``dir`` as they stand at the start of the cycle. When it differs from the repaired
+bit, conf is set to 0, after the training update of the same cycle. The entry is then retrained,
+even where the training of the mispredicted execution is lost.
 
-The committed count lacks the steps of older executions that have not been trained yet, so the
-first rule is exact only for an entry whose older executions have all been trained.
+An allocation in the cycle of a repair sets spec of the new entry to 1,023 after these changes.
 
-A committed restore (``lv_hist_cmt_restore``) loads spec of every entry from its cmt, after the
-training update of the same cycle, and leaves the sequence numbers as they are. A repair in the
+A committed restore (``lv_hist_cmt_restore``) sets spec of every entry to 1,023 and leaves the
+sequence numbers as they are. A repair in the
 cycle of a committed restore is not applied, so it changes neither the sequence numbers nor the
 tracking register.
 
@@ -286,14 +302,18 @@ set, every entry first clears sync, because executions older than the block were
 training. The entry search is repeated on ``lv_bpd_upd_pc``, before any change of this update.
 Slot 0 is trained before slot 1, each with outcome *t* and hitting entry *e*, and with n = cmt + 1.
 
-* When sync is clear, an exit (*t* equals ``dir``) sets cmt to 0 and sets sync. An iteration sets
-  cmt to n, unless n is 1,023, which invalidates the entry. Trip, conf and ``dir`` are kept.
+* When the slot's meta-data says that the loop direction was used (bit 17) and that direction
+  (bit 18) differs from *t*, the entry is invalidated, whatever its sync.
+* Otherwise, when sync is clear, an exit (*t* equals ``dir``) sets cmt to 0 and sets sync. An
+  iteration sets cmt to n, unless n is 1,023, which invalidates the entry. Trip, conf and ``dir``
+  are kept.
 * Otherwise, when conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
   opposite otherwise) differs from *t*, the entry is invalidated.
 * Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n is 1, two exits came in a
   row, which means that the entry was allocated with the body direction: ``dir`` is inverted,
-  cmt is set to 1 (this execution is the first iteration in the new direction), and trip and conf
-  are set to 0. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
+  cmt is set to 1 (this execution is the first iteration in the new direction), trip and conf
+  are set to 0, and, as at an allocation, gen is inverted and spec set to 1,023 after any step or
+  repair of the same cycle, so that no count taken under the old ``dir`` is loaded again. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
   and if not, trip is set to n and conf to 0.
 * Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
 
@@ -305,8 +325,9 @@ invalid entry, or else the lowest entry with age 0. An entry that this update ha
 invalidated can therefore be the victim, but the slot that hit it does not ask for an entry.
 Without a victim the age of every valid entry, again after the training, decrements by one
 (saturating at 0) and nothing is allocated. A new entry is valid, takes tag PC bits 14:1 and the
-slot, sets dir to *t*, trip, conf, spec and cmt to 0, age to 7 and sync to 1, and inverts gen. Its
-seq keeps its value.
+slot, sets dir to *t*, trip, conf and cmt to 0, spec to 1,023, age to 7 and sync to 1, and
+sets gen to the inverse of its value at the start of the cycle, so that an entry inverted and
+allocated by one update has gen inverted once. Its seq keeps its value.
 
 Module ports
 ------------
@@ -320,7 +341,7 @@ the FTQ drops shifts no bits, so the module needs no valid of its own.
 Port                 Direction  Width  Description
 ===================  =========  =====  ============================================================
 lv_tag_p1            in         14     PC bits 14:1 of the p1 block
-lv_use_p1            out        2      The slot hits an entry with conf 3
+lv_use_p1            out        2      The slot hits an entry with conf 3 and a known count
 lv_pdir_p1           out        2      Loop direction of the slot, valid where the slot hits
 lv_ckpt_p2           out        28     Loop field of the checkpoint of the p2 block
 lv_hist_shift_p2     in         2      ``lv_hist_shift_p2``
@@ -336,6 +357,8 @@ lv_upd_tag           in         14     Bits 14:1 of ``lv_bpd_upd_pc``
 lv_upd_cond          in         2      ``lv_bpd_upd_cond``
 lv_upd_taken         in         2      ``lv_bpd_upd_taken``
 lv_upd_tage_dir      in         2      Tagged direction of each slot (meta-data bit 16 of the slot)
+lv_upd_loop_use      in         2      Loop direction used for the slot (meta-data bit 17 of the slot)
+lv_upd_loop_dir      in         2      Loop direction of the slot (meta-data bit 18 of the slot)
 lv_upd_lost          in         1      ``lv_bpd_upd_lost``
 ===================  =========  =====  ============================================================
 
@@ -650,21 +673,30 @@ The blocks that start in p0 in the two cycles after a back-end redirect are inde
 folded copies and path history from before the restore. Their checkpoints in p2 are taken after
 the refold and are exact.
 
-Only the tracked loop entry is repaired exactly. The committed loop count advances when the
-training update arrives, which can be some cycles after retirement, so an entry reloaded from it
-by a repair or by a committed restore lags by the updates still waiting in the FTQ training
-queue. An entry whose sync is clear reloads a cmt that is also wrong by the lost executions,
-which costs up to two mispredictions before its next exit resets spec. An entry allocated twice
-while a checkpoint that names it is in flight has its first gen again, and a repair to that
-checkpoint loads it.
+Only the tracked loop entry is repaired exactly. Every other entry that a repair or a committed
+restore reaches loses its count, unless the repaired block itself exits its loop, so its loop is
+predicted by the tagged components until the next exit, which can cost one misprediction there.
+An entry allocated twice while a checkpoint that names it is in flight has its first gen again,
+and a repair to that checkpoint loads it. The meta-data of an update names no entry, so a wrong
+use of an entry that was replaced by one with the same tag and slot before the update arrived
+invalidates the new entry.
 
 A lost branch clears sync of every entry, because the flag does not say which loop lost it.
-While branches are lost in every visit of a loop, its entry learns no trip count, and a confident
-entry keeps predicting from spec but is neither confirmed nor invalidated, so its age is not
-refreshed. A confident entry whose loop has changed its trip count then mispredicts the wrong exit
-and the real one in every such visit, until a visit without a lost branch invalidates it. A loop of
-trip 1 is never learned. A visit of one execution inverts ``dir`` of an entry that is not yet
-confident, which costs two more visits of learning.
+While branches are lost in every visit of a loop, its entry learns no trip count. A confident
+entry still predicts from a known count, and a wrong use of its direction invalidates it, or,
+where the training of that execution is lost, the repair clears its conf. A back-end redirect in
+every visit of a loop leaves its count unknown from the redirect to its next exit, and the
+redirect drops the training of the blocks that retired just before it. Such a loop is predicted
+by the tagged components alone, which can miss a trip count that changed (``kern_loop_trap40``,
+README known issues).
+
+The loop predictor takes bit *s* of ``lv_hist_bits_p2`` and ``lv_hist_fix_bits`` as the
+direction of slot *s*. A predicated guard in slot 0 shifts no bit, so the bit of slot 1 arrives
+as bit 0, and a loop entry of either slot in such a block is stepped wrongly. Its wrong use then
+invalidates it.
+
+A loop of trip 1 is never learned. A visit of one execution inverts ``dir`` of an entry that is
+not yet confident, which costs two more visits of learning.
 
 A branch behind slow loads can take many instances to learn, because each step of its training
 waits for the retirement of an instance that was fetched after the previous step. A taken branch

@@ -69,6 +69,8 @@ module lv_bpd (
   localparam SF_ALT = SF_CTR_LO + TCTR_W;
   localparam SF_U_LO = SF_ALT + 1;
   localparam SF_TAGE = SF_U_LO + LV_TAGE_MAX;
+  localparam SF_LOOP_USE = SF_TAGE + 1;
+  localparam SF_LOOP_DIR = SF_TAGE + 2;
 
   // Counter values
   localparam [TCTR_W-1:0] TCTR_MAX = 3'b011;
@@ -503,6 +505,8 @@ module lv_bpd (
   wire [LV_FB_SLOTS-1:0] lv_loop_use_p1;
   wire [LV_FB_SLOTS-1:0] lv_loop_dir_p1;
   reg  [LV_FB_SLOTS-1:0] lv_upd_tage_dir;
+  reg  [LV_FB_SLOTS-1:0] lv_upd_loop_use;
+  reg  [LV_FB_SLOTS-1:0] lv_upd_loop_dir;
 
   always @(posedge clk) begin
     lv_loop_tag_p1 <= lv_bp_pc_p0[LOOP_TAG_W:1];
@@ -511,6 +515,8 @@ module lv_bpd (
   always @(*) begin
     for (slot = 0; slot < LV_FB_SLOTS; slot = slot + 1) begin
       lv_upd_tage_dir[slot] = lv_bpd_upd_meta[META_SLOT_LO+slot*SLOT_META_W+SF_TAGE];
+      lv_upd_loop_use[slot] = lv_bpd_upd_meta[META_SLOT_LO+slot*SLOT_META_W+SF_LOOP_USE];
+      lv_upd_loop_dir[slot] = lv_bpd_upd_meta[META_SLOT_LO+slot*SLOT_META_W+SF_LOOP_DIR];
     end
   end
 
@@ -532,8 +538,10 @@ module lv_bpd (
       .lv_upd_tag      (lv_bpd_upd_pc[LOOP_TAG_W:1]),
       .lv_upd_cond     (lv_bpd_upd_cond),
       .lv_upd_taken    (lv_bpd_upd_taken),
-      .lv_upd_lost     (lv_bpd_upd_lost),
-      .lv_upd_tage_dir (lv_upd_tage_dir)
+      .lv_upd_tage_dir (lv_upd_tage_dir),
+      .lv_upd_loop_use (lv_upd_loop_use),
+      .lv_upd_loop_dir (lv_upd_loop_dir),
+      .lv_upd_lost     (lv_bpd_upd_lost)
   );
 
   // ===========================================================================

@@ -21,6 +21,8 @@ module lv_bpd_loop (
     lv_upd_cond,
     lv_upd_taken,
     lv_upd_tage_dir,
+    lv_upd_loop_use,
+    lv_upd_loop_dir,
     lv_upd_lost
 );
 
@@ -36,6 +38,7 @@ module lv_bpd_loop (
   localparam CONF_W = 2;
   localparam AGE_W = 3;
   localparam [ITER_W-1:0] ITER_MAX = {ITER_W{1'b1}};
+  localparam [ITER_W-1:0] ITER_UNKNOWN = ITER_MAX;
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [ITER_W-1:0] ITER_ONE = {{(ITER_W - 1) {1'b0}}, 1'b1};
@@ -77,6 +80,8 @@ module lv_bpd_loop (
   input wire [LV_FB_SLOTS-1:0] lv_upd_cond;
   input wire [LV_FB_SLOTS-1:0] lv_upd_taken;
   input wire [LV_FB_SLOTS-1:0] lv_upd_tage_dir;
+  input wire [LV_FB_SLOTS-1:0] lv_upd_loop_use;
+  input wire [LV_FB_SLOTS-1:0] lv_upd_loop_dir;
   input wire lv_upd_lost;
 
   // ===========================================================================
@@ -132,13 +137,16 @@ module lv_bpd_loop (
   integer entry;
   integer slot;
 
-  // Every entry's direction for the three counts a lookup can see: the count
-  // as it stands, after a continue and after an exit of the p2 block. They
-  // depend on flops only and are ready when the tag compare is.
+  // Every entry's direction and use for the three counts a lookup can see:
+  // the count as it stands, after a continue and after an exit of the p2
+  // block. They depend on flops only and are ready when the tag compare is.
+  // A count of 1,023 is unknown and is never used.
   reg [N-1:0] lv_pred_stay;
   reg [N-1:0] lv_pred_next;
   reg [N-1:0] lv_pred_zero;
   reg [N-1:0] lv_conf_full;
+  reg [N-1:0] lv_use_stay;
+  reg [N-1:0] lv_use_next;
   reg [ITER_W:0] lv_trip_wide;
   reg [ITER_W:0] lv_spec_wide;
   reg [ITER_W:0] lv_next_wide;
@@ -152,6 +160,10 @@ module lv_bpd_loop (
       lv_pred_next[entry] = lv_loop_dir_q[entry] ~^ (lv_next_wide + 1'b1 == lv_trip_wide);
       lv_pred_zero[entry] = lv_loop_dir_q[entry] ~^ (lv_trip_wide == {{ITER_W{1'b0}}, 1'b1});
       lv_conf_full[entry] = (lv_loop_conf_q[entry*CONF_W+:CONF_W] == CONF_MAX);
+      lv_use_stay[entry] = lv_conf_full[entry] &&
+          (lv_loop_spec_q[entry*ITER_W+:ITER_W] != ITER_UNKNOWN);
+      lv_use_next[entry] = lv_conf_full[entry] &&
+          (iter_step(lv_loop_spec_q[entry*ITER_W+:ITER_W], 1'b0) != ITER_UNKNOWN);
     end
   end
 
@@ -197,12 +209,14 @@ module lv_bpd_loop (
           (lv_hist_shift_p2 > slot[LV_HIST_SHIFT_W-1:0]);
       lv_exit_p1 = (lv_hist_bits_p2[slot] == lv_dir_p1);
       lv_iter_p1[slot] = lv_step_p1 ? iter_step(lv_base_p1, lv_exit_p1) : lv_base_p1;
-      lv_use_p1[slot] = |(lv_match_p1[slot] & lv_conf_full);
       if (!lv_step_p1) begin
+        lv_use_p1[slot]  = |(lv_match_p1[slot] & lv_use_stay);
         lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_stay);
       end else if (lv_exit_p1) begin
+        lv_use_p1[slot]  = |(lv_match_p1[slot] & lv_conf_full);
         lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_zero);
       end else begin
+        lv_use_p1[slot]  = |(lv_match_p1[slot] & lv_use_next);
         lv_pdir_p1[slot] = |(lv_match_p1[slot] & lv_pred_next);
       end
     end
@@ -251,10 +265,12 @@ module lv_bpd_loop (
   reg [N*AGE_W-1:0] lv_age_t;
   reg [N-1:0] lv_sync_t;
   reg [N-1:0] lv_dir_t;
+  reg [N-1:0] lv_flip_t;
   reg [ITER_W-1:0] lv_next_iter;
   reg lv_outcome;
   reg lv_exit;
   reg lv_loop_dir_t;
+  reg lv_wrong_use;
 
   always @(*) begin
     lv_valid_t = lv_loop_valid_q;
@@ -263,12 +279,15 @@ module lv_bpd_loop (
     lv_conf_t = lv_loop_conf_q;
     lv_age_t = lv_loop_age_q;
     lv_dir_t = lv_loop_dir_q;
+    lv_flip_t = {N{1'b0}};
     lv_sync_t = (lv_upd_valid && lv_upd_lost) ? {N{1'b0}} : lv_loop_sync_q;
     lv_upd_slot_hit = {LV_FB_SLOTS{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
       lv_upd_hit[entry] = lv_loop_valid_q[entry] &&
           (lv_loop_tag_q[entry*TAG_W+:TAG_W] == lv_upd_tag);
       lv_outcome = lv_upd_taken[lv_loop_slot_q[entry]];
+      lv_wrong_use = lv_upd_loop_use[lv_loop_slot_q[entry]] &&
+          (lv_upd_loop_dir[lv_loop_slot_q[entry]] != lv_outcome);
       lv_next_iter = lv_loop_cmt_q[entry*ITER_W+:ITER_W] + 1'b1;
       lv_exit = (lv_outcome == lv_loop_dir_q[entry]);
       lv_loop_dir_t = (lv_next_iter == lv_loop_trip_q[entry*ITER_W+:ITER_W]) ?
@@ -276,10 +295,13 @@ module lv_bpd_loop (
       if (lv_upd_hit[entry]) begin
         lv_upd_slot_hit[lv_loop_slot_q[entry]] = 1'b1;
       end
-      // An entry out of sync only counts until its next exit, because its cmt
-      // lacks executions that never reached training
+      // A used loop direction that proves wrong invalidates the entry, in or
+      // out of sync. An entry out of sync only counts until its next exit,
+      // because its cmt lacks executions that never reached training.
       if (lv_upd_valid && lv_upd_hit[entry] && lv_upd_cond[lv_loop_slot_q[entry]]) begin
-        if (!lv_sync_t[entry]) begin
+        if (lv_wrong_use) begin
+          lv_valid_t[entry] = 1'b0;
+        end else if (!lv_sync_t[entry]) begin
           if (lv_exit) begin
             lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
             lv_sync_t[entry] = 1'b1;
@@ -295,9 +317,11 @@ module lv_bpd_loop (
           lv_cmt_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
 
           // Two exits in a row: dir is the body direction, and this
-          // execution is the first iteration of the other
+          // execution is the first iteration of the other. Counts taken
+          // under the old dir die with it, as at an allocation.
           if (lv_next_iter == ITER_ONE) begin
             lv_dir_t[entry] = !lv_loop_dir_q[entry];
+            lv_flip_t[entry] = 1'b1;
             lv_cmt_t[entry*ITER_W+:ITER_W] = ITER_ONE;
             lv_trip_t[entry*ITER_W+:ITER_W] = {ITER_W{1'b0}};
             lv_conf_t[entry*CONF_W+:CONF_W] = {CONF_W{1'b0}};
@@ -363,6 +387,14 @@ module lv_bpd_loop (
   wire lv_fix_exit = (lv_fix_bits[{1'b0, lv_fix_slot}] == lv_loop_dir_q[lv_fix_ent]);
   wire lv_fix_same = (lv_fix_ckpt[CK_GEN] == lv_loop_gen_q[lv_fix_ent]);
 
+  // A confident loop direction from a known count that the repair proves
+  // wrong clears conf, which no lost training can then hold back
+  wire [ITER_W:0] lv_fix_iter_wide = {1'b0, lv_fix_iter};
+  wire [ITER_W:0] lv_fix_trip_wide = {1'b0, lv_loop_trip_q[lv_fix_ent*ITER_W+:ITER_W]};
+  wire lv_fix_pred_exit = (lv_fix_iter_wide + 1'b1 == lv_fix_trip_wide);
+  wire lv_fix_wrong = lv_fix_valid && !lv_cmt_restore && lv_fix_same && lv_fix_step &&
+      lv_conf_full[lv_fix_ent] && (lv_fix_iter != ITER_UNKNOWN) && (lv_fix_pred_exit != lv_fix_exit);
+
   wire [SEQ_W-1:0] lv_fix_seq = lv_fix_ckpt[CK_SEQ_LO+:SEQ_W];
   wire [SEQ_W-1:0] lv_fix_older = lv_fix_seq - 1'b1;
   wire lv_p2_shift_any = (lv_hist_shift_p2 != SHIFT_NONE);
@@ -371,24 +403,32 @@ module lv_bpd_loop (
   reg [N*SEQ_W-1:0] lv_loop_seq_next;
   reg [SEQ_W-1:0] lv_seq_next;
   reg [SEQ_W-1:0] lv_seq_age;
+  reg lv_seq_exit;
 
   // A repair restores the tracked entry from the checkpoint. Any other entry
-  // stepped by the repaired block or a younger one is reloaded from its
-  // committed count after this cycle's training, which lacks the older steps
-  // not yet trained and, while the entry is out of sync, lost executions.
+  // stepped by the repaired block or a younger one, and every entry at a
+  // committed restore, loses its count, because cmt lacks the older
+  // executions not yet trained and, out of sync, lost ones. An entry last
+  // stepped by the repaired block itself needs no count for an exit there.
   always @(*) begin
     lv_spec_next = lv_loop_spec_q;
     lv_loop_seq_next = lv_loop_seq_q;
     lv_seq_next = lv_seq_q;
     lv_seq_age = {SEQ_W{1'b0}};
+    lv_seq_exit = 1'b0;
     if (lv_cmt_restore) begin
-      lv_spec_next = lv_cmt_t;
+      lv_spec_next = {N{ITER_UNKNOWN}};
     end else if (lv_fix_valid) begin
       lv_seq_next = lv_fix_seq + {{(SEQ_W - 1) {1'b0}}, lv_fix_shift != SHIFT_NONE};
       for (entry = 0; entry < N; entry = entry + 1) begin
         lv_seq_age = lv_loop_seq_q[entry*SEQ_W+:SEQ_W] - lv_fix_seq;
-        if (lv_seq_age < SEQ_HALF) begin
-          lv_spec_next[entry*ITER_W+:ITER_W]   = lv_cmt_t[entry*ITER_W+:ITER_W];
+        lv_seq_exit = (lv_fix_shift > {1'b0, lv_loop_slot_q[entry]}) &&
+            (lv_fix_bits[{1'b0, lv_loop_slot_q[entry]}] == lv_loop_dir_q[entry]);
+        if ((lv_seq_age == {SEQ_W{1'b0}}) && lv_seq_exit) begin
+          lv_spec_next[entry*ITER_W+:ITER_W]   = {ITER_W{1'b0}};
+          lv_loop_seq_next[entry*SEQ_W+:SEQ_W] = lv_fix_seq;
+        end else if (lv_seq_age < SEQ_HALF) begin
+          lv_spec_next[entry*ITER_W+:ITER_W]   = ITER_UNKNOWN;
           lv_loop_seq_next[entry*SEQ_W+:SEQ_W] = lv_fix_older;
         end
       end
@@ -409,8 +449,13 @@ module lv_bpd_loop (
         end
       end
     end
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (lv_flip_t[entry]) begin
+        lv_spec_next[entry*ITER_W+:ITER_W] = ITER_UNKNOWN;
+      end
+    end
     if (lv_alloc) begin
-      lv_spec_next[lv_victim*ITER_W+:ITER_W] = {ITER_W{1'b0}};
+      lv_spec_next[lv_victim*ITER_W+:ITER_W] = ITER_UNKNOWN;
     end
   end
 
@@ -446,8 +491,12 @@ module lv_bpd_loop (
       lv_loop_trip_q  <= lv_trip_t;
       lv_loop_cmt_q   <= lv_cmt_t;
       lv_loop_conf_q  <= lv_conf_t;
+      lv_loop_gen_q   <= lv_loop_gen_q ^ lv_flip_t;
       lv_loop_age_q   <= lv_age_t;
       lv_loop_spec_q  <= lv_spec_next;
+      if (lv_fix_wrong) begin
+        lv_loop_conf_q[lv_fix_ent*CONF_W+:CONF_W] <= {CONF_W{1'b0}};
+      end
       if (lv_alloc) begin
         lv_loop_valid_q[lv_victim]               <= 1'b1;
         lv_loop_tag_q[lv_victim*TAG_W+:TAG_W]    <= lv_upd_tag;
