@@ -27,7 +27,7 @@ File                       Content
 =========================  ===================================================================
 ``lv_tlm_mon.sv``          Port streams and the ports of ``lv_bpd``, bound into ``lv_fe_top``
 ``lv_tlm_bind_bim.sv``     Binding for the bimodal-only predictor, observation inputs tied off
-``lv_tlm_bind_obs.sv``     Binding with the observation point of ``lv_bpd``
+``lv_tlm_bind_obs.sv``     Binding with the observation point and repair inputs of ``lv_bpd``
 ``lv_tlm_crit.sv``         Observation module of ``lv_crit``
 ``lv_tlm_conv.sv``         Observation module of ``lv_conv``
 ``lv_tlm_pred.sv``         Observation module of the predication table in ``lv_pred``
@@ -63,10 +63,10 @@ State
 -----
 
 The model holds the bimodal table (4,096 sets), the tagged components (1,024 sets of two entries
-and the useful bits, for each component), the 32 loop entries without their speculative counts
-and allocation parities (gen), the use-alternate counter, the LFSR, the update counter and the
-useful sweep, and one write queue for each table. RAM contents are not reset, so a set or entry is unknown until the model has
-written it. The first read of an unknown bimodal set or useful word takes the value that the
+and the useful bits, for each component), the 32 loop entries with their allocation parities
+(gen) but without their speculative counts and sequence numbers, the use-alternate counter, the
+LFSR, the update counter and the useful sweep, and one write queue for each table. RAM contents
+are not reset, so a set or entry is unknown until the model has written it. The first read of an unknown bimodal set or useful word takes the value that the
 design read, and an unknown tagged entry leaves the hit of its slot unchecked.
 
 Retirement stream
@@ -109,7 +109,22 @@ An update that matches the oldest waiting block can also belong to a later equal
 block before that one may have lost its copy. The two readings can give different flags, so the
 model accepts the flag of either of them, takes the reading that the seen flag selects and drops
 the blocks before it. A flag that no reading gives is reported. The loop entries are then trained
-with the flag, as the lv_bpd Direction Predictor Datasheet gives it (section 6.4).
+with the flag, as the lv_bpd Direction Predictor Datasheet gives it (section 6.4), and with bits 17
+and 18 of each slot's meta-data, so a used loop direction that proved wrong invalidates its entry
+whatever its sync.
+
+Loop repairs
+------------
+
+With the observation point the model also takes the repair and restore inputs of ``lv_bpd``
+(``lv_hist_fix_valid``, the loop field of ``lv_hist_fix_state``, ``lv_hist_fix_shift``,
+``lv_hist_fix_bits`` and ``lv_hist_cmt_restore``) in every cycle. A repair that is not cancelled
+by a committed restore in the same cycle clears conf of the tracked entry by the rule of the
+lv_bpd Direction Predictor Datasheet (section 6.3). The check reads gen, trip, ``dir`` and conf
+of the entry as the model held them at the start of the cycle, and the clear is applied after
+the training update of that cycle. The model inverts gen at every allocation and at every pair of
+exits in a row, so that it knows whether the checkpoint's bit 10 still names the entry. The other
+effects of a repair change only the speculative counts and are not modelled.
 
 Checks
 ------
@@ -128,8 +143,9 @@ p2 meta-data                          Bimodal set from the block PC, counters as
                                       the p0 cycle, useful bits where known, the provider and its
                                       counter when every entry from the highest component down to it
                                       is known, the alternate and the tagged direction when the
-                                      entries down to the alternate are known as well, loop
-                                      confidence from the model's loop entries, zero fields
+                                      entries down to the alternate are known as well, a used loop
+                                      direction only where the model's entry has conf 3, zero
+                                      fields
 p2 direction                          Loop direction when the meta-data says confident, the tagged
                                       direction otherwise (bimodal direction without tagged
                                       components)
@@ -141,8 +157,9 @@ Table writes                          With the observation point, the head of ea
                                       cycle without ``lv_bp_valid_p0``, with its set and words, and
                                       the sweep when every queue is empty
 Flops                                 With the observation point, the use-alternate counter, the
-                                      LFSR and every field of every valid loop entry, sync included,
-                                      except its speculative count, its sequence number and gen
+                                      LFSR and every field of every valid loop entry, sync and gen
+                                      included, except its speculative count and its sequence
+                                      number
 ====================================  ===============================================================
 
 The model computes each update's writes from the meta-data and the outcomes by the training
@@ -248,14 +265,15 @@ dispatch port, so it would count a misprediction that the table cannot see. The 
 
 The ``bim`` binding ties ``lv_bpd_upd_lost`` to zero and does not compare it. The unit testbench
 of ``lv_bpd`` drives the flag from its own record of dropped retirements and passes it to the
-model with each update.
+model with each update. Neither passes the repair inputs, so there the model clears no conf at a
+repair.
 
 ``make tlm-selftest`` builds the models without the simulator and runs directed streams through
 each of them, including streams in which the observed state differs from the model's and a
 mismatch must be reported. It is part of ``make test``.
 
-In the shipped build every unit is attached. ``make sim TEST=branch_loops`` checks 2,791 predictor
-updates, 9,573 p2 predictions, 249 counted slots of ``lv_crit``, 9 learner results and 1,251
+In the shipped build every unit is attached. ``make sim TEST=branch_loops`` checks 2,788 predictor
+updates, 9,590 p2 predictions, 251 counted slots of ``lv_crit``, 9 learner results and 1,257
 training events of ``lv_pred``, and sees no epoch end of ``lv_thr`` because the program retires
 fewer micro-ops than one epoch. Only the first update after the reset of that run carries
 ``lv_bpd_upd_lost``. Branches that find the training queue full are frequent in
@@ -271,9 +289,12 @@ The model cannot see the items below.
   set that is read once and never written is not found. A tagged prediction is checked only when
   the entries above its provider have been written by training, which with eight components is
   rare in a short test, while every training write is checked.
-* The speculative loop counts, which depend on the FTQ's speculative shifts and repairs. The loop
-  direction in the meta-data is taken as given, and only its confidence is checked. The sequence
-  numbers and the allocation parity (gen) serve only these counts and are not compared.
+* The speculative loop counts, which depend on the FTQ's speculative shifts and repairs. The
+  loop direction is used only with conf 3 and a known count, and the model cannot tell whether
+  the count that a lookup saw was known. A use (meta-data bit 17) is therefore refused only where
+  the entry's conf is not 3, and an entry with conf 3 whose direction was not used is accepted.
+  The loop direction in the meta-data is taken as given, and so is the count in the loop field
+  of a repair's checkpoint. The sequence numbers serve only these counts and are not compared.
 * The association of a training update with its prediction inside the FTQ. An update's
   meta-data is accepted when p2 gave exactly that meta-data for the same PC within the last
   100,000 cycles.
@@ -326,14 +347,17 @@ No.   Unit        Question and the reading of the model
                   register when the entry is left with a miss count of 15 by another branch. The
                   model holds only a slot whose tag equals, so that the offered PC is the branch
                   that saturated the entry
-13    lv_bpd      Whether the confidence rule of loop training (an entry with conf 3 whose loop
-                  direction differs from the outcome is invalidated) applies to an entry whose sync
-                  is clear. The rule does not begin with "Otherwise", unlike the two after it. The
-                  model applies only the out-of-sync rule to such an entry, which keeps trip, conf
-                  and ``dir``
+13    lv_bpd      Whether loop training can invalidate a confident entry whose sync is clear. The
+                  model invalidates such an entry only when the slot's meta-data says that the
+                  loop direction was used (bit 17) and that direction (bit 18) differs from the
+                  outcome. Otherwise it applies the out-of-sync rule, which keeps trip, conf and
+                  ``dir``
 14    lv_ftq      Whether an entry whose copy a full flush dropped passes on a lost flag recorded
                   at its retirement. The model passes it on, as for any entry that sends no
                   direction update
+15    lv_bpd      Whether an entry that one update inverts at two exits in a row in one slot and
+                  then allocates for the other slot has gen inverted once or twice. The model
+                  inverted it twice, once by each rule
 ====  ==========  ===================================================================================
 
 Each rule is settled in the section of its chapter listed below, or remains open where its
@@ -357,6 +381,9 @@ No.   Status
       is kept, as the model reads it
 11    Settled in the lv_crit Critical-Branch Table chapter, section 4
 12    Settled in the lv_crit Critical-Branch Table chapter, section 4
-13    Settled in the lv_bpd Direction Predictor Datasheet, section 6.4, as the model reads it
+13    Settled in the lv_bpd Direction Predictor Datasheet, section 6.4
 14    Settled in the lv_ftq Fetch Target Queue Datasheet, section 10.4, as the model reads it
+15    Settled in the lv_bpd Direction Predictor Datasheet, section 6.4. An allocation inverts
+      gen as it stood at the start of the cycle, so such an entry is inverted once, and the model
+      now reads it so
 ====  ========================================================================================

@@ -29,7 +29,7 @@ Target                 Action
 ``unit-ftq``           The six FTQ tests in the simulator
 ``unit-icache-cov``    The cache tests in Verilator with line coverage (``build/unit/vl_icache``)
 ``unit-ftq-cov``       The FTQ tests in Verilator with line coverage (``build/unit/vl_ftq``)
-``unit-loop``          The four loop predictor tests in the simulator
+``unit-loop``          The five loop predictor tests in the simulator
 ``unit-uopc``          The micro-op cache tests in the simulator
 ``unit-uopc-cov``      The micro-op cache tests in Verilator with line coverage
                        (``build/unit/vl_uopc``)
@@ -872,33 +872,126 @@ Loop predictor testbench
 Predictor Datasheet (section Loop predictor, Module ports), with the bound checker
 ``lv_loop_chk``. Its model, the class ``loop_model`` in the same file, is written from that
 section and holds the 32 entries with every field, the block sequence number, the tracking
-register and the lookup of the block in p2. In every cycle the testbench compares
-``lv_use_p1``, ``lv_pdir_p1`` where the model finds a hit, and ``lv_ckpt_p2`` with the model. The
-p1 outputs are not compared in a cycle with a repair or a committed restore, nor the checkpoint
-in that cycle and the next, and bit 21 of the checkpoint only when bit 22 is set.
+register and the lookup of the block in p2. A count of 1,023 is unknown, and the model uses the
+loop direction only with conf 3 and a known count. The loop direction compares spec + 1 with
+trip in 11 bits. The lookup and every check of a repair read the entries as they stood at the
+start of the cycle, and a repair is applied after the training update of its cycle.
+
+A repair gives spec 0 and seq *S* to an entry whose seq equals *S* when the repaired bit at its
+slot is an exit, and clears conf of the tracked entry when the loop direction from the
+checkpoint's known count differs from the repaired bit. Two exits in a row invert gen and leave
+the count unknown after any step or repair of the same cycle. An entry that one update inverts
+in one slot and allocates for the other has gen inverted once, because the allocation inverts gen
+as it stood at the start of the cycle.
+
+In every cycle the testbench compares ``lv_use_p1``, ``lv_pdir_p1`` where the model finds a hit,
+and ``lv_ckpt_p2`` with the model. The p1 outputs are not compared in a cycle with a repair or a
+committed restore, nor the checkpoint in that cycle and the next, and bit 21 of the checkpoint
+only when bit 22 is set. The flops of the observation point (datasheet section Observation
+point) are compared as well: every field of a valid entry, seq of every entry and
+``lv_seq_q``. ``+observe=0`` leaves them out, so that a run checks the ports alone.
 
 Lookups draw their tags from a small pool, so that most of them hit. Training streams follow
 a few loops with trip counts from 2 to 60, some of which change, with both tagged directions and
 two exits in a row. The lost flag is set on single updates and in bursts. Repairs take a
 checkpoint that the model gave some cycles before, and may come with an update or with a
-committed restore. Reset is asserted a few times in each run. A run fails when any of these
-events never occurs: an allocation, an allocation with the lost flag, an exit with n = 1, an
-invalidation by a confident miss, a repair whose gen differs, a repair with an update, a repair
-in the cycle of a committed restore, a committed restore and a lookup of a confident entry.
+committed restore. Outside the ``follow`` mode a repair whose checkpoint names a confident entry
+repairs that entry's slot, half of the times with an exit. A repair that comes with a committed
+restore may be aimed against the loop direction of a confident entry, whose conf the restore
+must then keep. Reset is asserted a few times in each run. ``lv_upd_loop_use`` and
+``lv_upd_loop_dir`` carry the use and the loop direction that the model's lookup gave an earlier
+instance of the same block, and random values on 1 % of the updates (``+meta_rand`` in parts per
+thousand).
 
-================  ======  ====  =========  ============================================
-Test              Mode    Seed  Cycles     Stimulus
-================  ======  ====  =========  ============================================
-unit_loop_rand1   rand    1     1,000,000  Mixed lookups, updates and repairs
-unit_loop_rand2   repair  2     1,000,000  Three times as many repairs and restores
-unit_loop_loops   loops   3     1,000,000  Updates of a few fixed loops
-unit_loop_lost    lost    4     1,000,000  The lost flag on many updates
-================  ======  ====  =========  ============================================
+The ``follow`` mode trains the fetched blocks themselves. Blocks retire in order from the
+records of their checkpoints, and each update carries the outcomes and the meta-data of its own
+prediction. A block whose used loop direction differs from its outcome is repaired within a few
+cycles, and so is a block that exits the loop of a confident entry whose count its lookup saw
+unknown. Half of the blocks whose repair cleared conf then lose their training, as in a loop
+with a trap in every visit. Any repair drops the younger blocks and rewinds the loops to the
+repaired block, and a committed restore rewinds them to the last retired block and sets the lost
+flag of the next update.
 
-The four tests pass in the simulator on the current RTL, each in about 5 s. Four one-line faults
-applied by hand to copies of the RTL (confidence at conf 2, the repair window at 512 included, age
-6 on a confirmed exit, and cmt 0 after two exits in a row) were each caught by three or four of
-the tests.
+The ``loops`` mode adds a loop of 1,016 to 1,031 executions that runs alone through a stretch
+without repairs and restores, so that counts saturate at 1,023 and training reaches n = 1,023.
+It also repairs now and then to a checkpoint of a block that has left the FTQ, whose entry has
+since been allocated again and is confident. The ``loops`` and ``follow`` modes fetch one block
+rarely, aim some repairs at a checkpoint whose *S* puts an entry with a known count just inside
+or just outside the repair window (seq minus *S* equal to 511 or 512), and look the entry's block
+up right after the repair.
+
+A run fails when any of these events never occurs: an allocation, an allocation with the lost
+flag, an exit with n = 1, an invalidation by a confident miss, a repair whose gen differs, a
+repair with an update, a repair in the cycle of a committed restore, a committed restore, a
+lookup of a confident entry, a confident lookup refused by a count that a repair made unknown
+and one that a committed restore made unknown, a lookup of an unknown count after an allocation,
+a step that makes an unknown count known and a use after it, a wrong-use invalidation in sync
+and one out of sync, a confirmed use, an update with random meta-data, a repair exit at seq *S*
+of an entry that the checkpoint does not restore, a known count refused after two exits in a row
+inverted gen, a lookup of spec 1,023 at trip 0 and a lookup of an entry that the training of the
+same cycle changes. The ``loops`` and ``follow`` modes also require a repair at each edge of the
+window, a conf clear of a confident entry, a confident entry kept at an exit from an unknown
+count, a use after a repair exit and a conf clear cancelled by a committed restore. The
+``follow`` mode further requires a wrong-use invalidation out of sync from the lookup's own
+meta-data and cleared blocks both trained and lost, and the ``loops`` mode a saturated count
+seen by a lookup, an invalidation at n = 1,023 and conf kept against a checkpoint of an older
+allocation.
+
+The tests are listed below.
+
+=================  ======  ====  =========  ============================================
+Test               Mode    Seed  Cycles     Stimulus
+=================  ======  ====  =========  ============================================
+unit_loop_rand1    rand    1     1,000,000  Mixed lookups, updates and repairs
+unit_loop_rand2    repair  2     1,000,000  Three times as many repairs and restores
+unit_loop_loops    loops   3     1,000,000  Updates of a few fixed loops, one long loop
+unit_loop_lost     lost    4     1,000,000  The lost flag on many updates
+unit_loop_follow   follow  5     1,000,000  Training follows the fetched blocks
+=================  ======  ====  =========  ============================================
+
+Each test takes about 4 s in the simulator, and all five pass on the current RTL.
+
+One-line faults were applied by hand to copies of the RTL and the tests rerun, with the flops
+compared and through the ports alone. The faults and the tests that caught them are listed below.
+The random modes seldom hold a confident entry, so the faults of the confidence rules are
+caught mainly by ``loops`` and ``follow``.
+
+==============================================================  =======================  ========================
+Fault                                                           Caught by                Caught through the ports
+==============================================================  =======================  ========================
+Use without the known-count condition, for an unstepped count   All but ``lost``         All but ``lost``
+The same for a count stepped by the p2 block                    All but ``lost``         All but ``lost``
+Wrong-use rule applied only in sync                             All five                 All five
+Wrong-use rule removed                                          All five                 All five
+Wrong-use rule with the direction compare inverted              All five                 All five
+Repair loads spec from cmt                                      All five                 All five
+Committed restore loads spec from cmt                           All five                 All five
+Allocation sets spec to 0                                       All five                 All five
+Confidence at conf 2                                            All but ``lost``         All but ``lost``
+Repair window with distance 512 included                        All five                 ``loops``, ``follow``
+Repair window with distance 511 left out                        All five                 ``loops``, ``follow``
+Age 6 on a confirmed exit                                       All five                 All five
+cmt 0 after two exits in a row                                  All five                 All five
+Loop direction compared in 10 bits, unstepped count             All five                 All five
+The same for a count stepped by the p2 block                    All five                 All five
+Use from conf after the training of the cycle                   ``rand1``, ``loops``,    ``rand1``, ``loops``,
+                                                                ``follow``               ``follow``
+Loop direction from ``dir`` after the training of the cycle     All five                 All five
+No repair exit at seq *S*                                       All five                 All five
+Repair exit at seq *S* for any repaired bit                     All five                 All but ``lost``
+Repair exit at seq *S* for a slot outside the repaired bits     All five                 All five
+No conf clear at a repair                                       ``rand1``, ``loops``,    ``rand1``, ``loops``,
+                                                                ``follow``               ``follow``
+Conf clear from an unknown count                                ``rand2``, ``loops``,    ``rand2``, ``loops``,
+                                                                ``follow``               ``follow``
+Conf clear in the cycle of a committed restore                  ``loops``, ``follow``    ``loops``, ``follow``
+Conf clear without the gen check                                ``loops``                ``loops``
+Conf clear below conf 3                                         All five                 All but ``lost``
+Conf clear with the direction compare inverted                  ``rand1``, ``loops``,    ``rand1``, ``loops``,
+                                                                ``follow``               ``follow``
+Two exits in a row keep gen                                     All five                 All five
+Two exits in a row keep the count                               All five                 All five
+==============================================================  =======================  ========================
 
 Micro-op cache testbench
 ========================

@@ -95,7 +95,13 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_cmt     ('0),
     .obs_loop_conf    ('0),
     .obs_loop_age     ('0),
-    .obs_loop_sync    ('0)
+    .obs_loop_sync    ('0),
+    .obs_loop_gen     ('0),
+    .obs_fix_valid    (1'b0),
+    .obs_fix_loop     ('0),
+    .obs_fix_shift    ('0),
+    .obs_fix_bits     ('0),
+    .obs_cmt_restore  (1'b0)
 );
 
 `default_nettype wire

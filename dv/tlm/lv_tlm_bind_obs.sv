@@ -94,7 +94,13 @@ bind lv_fe_top lv_tlm_mon #(
     .obs_loop_cmt     (u_bpd.u_loop.lv_loop_cmt_q),
     .obs_loop_conf    (u_bpd.u_loop.lv_loop_conf_q),
     .obs_loop_age     (u_bpd.u_loop.lv_loop_age_q),
-    .obs_loop_sync    (u_bpd.u_loop.lv_loop_sync_q)
+    .obs_loop_sync    (u_bpd.u_loop.lv_loop_sync_q),
+    .obs_loop_gen     (u_bpd.u_loop.lv_loop_gen_q),
+    .obs_fix_valid    (u_bpd.lv_hist_fix_valid),
+    .obs_fix_loop     (u_bpd.lv_hist_fix_state[318:291]),
+    .obs_fix_shift    (u_bpd.lv_hist_fix_shift),
+    .obs_fix_bits     (u_bpd.lv_hist_fix_bits),
+    .obs_cmt_restore  (u_bpd.lv_hist_cmt_restore)
 );
 
 `default_nettype wire

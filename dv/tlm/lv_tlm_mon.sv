@@ -103,7 +103,15 @@ module lv_tlm_mon #(
     input logic [32*10-1:0] obs_loop_cmt,
     input logic [ 32*2-1:0] obs_loop_conf,
     input logic [ 32*3-1:0] obs_loop_age,
-    input logic [     31:0] obs_loop_sync
+    input logic [     31:0] obs_loop_sync,
+    input logic [     31:0] obs_loop_gen,
+
+    // Repair and restore inputs of the predictor
+    input logic        obs_fix_valid,
+    input logic [27:0] obs_fix_loop,
+    input logic [ 1:0] obs_fix_shift,
+    input logic [ 2:0] obs_fix_bits,
+    input logic        obs_cmt_restore
 );
 
   import "DPI-C" function void lv_tlm_attach(
@@ -211,7 +219,16 @@ module lv_tlm_mon #(
     input bit [32*10-1:0] loop_cmt,
     input bit [ 32*2-1:0] loop_conf,
     input bit [ 32*3-1:0] loop_age,
-    input bit [     31:0] loop_sync
+    input bit [     31:0] loop_sync,
+    input bit [     31:0] loop_gen
+  );
+
+  import "DPI-C" function void lv_tlm_bpd_fix(
+    input bit fix_valid,
+    input int fix_loop,
+    input int fix_shift,
+    input int fix_bits,
+    input bit cmt_restore
   );
 
   import "DPI-C" function void lv_tlm_step();
@@ -240,7 +257,10 @@ module lv_tlm_mon #(
                      obs_tage_set, obs_tage_data, int'(obs_u_we), int'(obs_u_data), obs_sweep,
                      int'(obs_use_alt), int'(obs_lfsr), obs_loop_valid, obs_loop_tag, obs_loop_slot,
                      obs_loop_dir, obs_loop_trip, obs_loop_spec, obs_loop_cmt, obs_loop_conf,
-                     obs_loop_age, obs_loop_sync);
+                     obs_loop_age, obs_loop_sync, obs_loop_gen);
+    if (BPD_MODE != 0)
+      lv_tlm_bpd_fix(obs_fix_valid, int'(obs_fix_loop), int'(obs_fix_shift), int'(obs_fix_bits),
+                     obs_cmt_restore);
   end
 
   // Every bound module samples at the rising edge, and the model steps once

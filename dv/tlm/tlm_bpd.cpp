@@ -25,8 +25,13 @@ constexpr unsigned SLOT_TAGGED   = 16;
 constexpr unsigned SLOT_LOOP_CONF = 17;
 constexpr unsigned SLOT_LOOP_DIR = 18;
 
-// Checkpoint layout
-constexpr unsigned HIST_FOLD = 0;
+// Checkpoint layout, the loop field as its own word
+constexpr unsigned HIST_FOLD    = 0;
+constexpr unsigned LOOP_CK_GEN  = 10;
+constexpr unsigned LOOP_CK_ITER = 11;
+constexpr unsigned LOOP_CK_SLOT = 21;
+constexpr unsigned LOOP_CK_HIT  = 22;
+constexpr unsigned LOOP_CK_ENT  = 23;
 
 constexpr unsigned LOOP_COUNT_MAX = 1023;
 constexpr unsigned USE_ALT_MAX    = 15;
@@ -174,6 +179,10 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     if (config_.observe)
         check_flops(cycle, bpd);
 
+    // Loop entries as the cycle found them, for the repair's checks
+    LoopEntry start[LOOP_N];
+    std::copy(loop_, loop_ + LOOP_N, start);
+
     // Queue state is registered
     const bool full = queue_max() >= QUEUE_N;
     if (bpd.upd_ready != !full)
@@ -221,6 +230,10 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
     if (bpd.upd_valid && bpd.upd_ready)
         update(cycle, bpd);
 
+    // A restore in the same cycle cancels the repair
+    if (config_.tage_num && bpd.fix_valid && !bpd.cmt_restore)
+        repair_loop(bpd, start);
+
     // A retired block that no flush released must be trained
     while (!blocks_.empty() && cycle - blocks_.front().retired > TRAIN_CYCLES) {
         const Block& block = blocks_.front();
@@ -234,10 +247,10 @@ void BpdModel::step(const PortCycle& ports, const BpdCycle& bpd)
         blocks_.pop_front();
     }
 
-    // Committed restore, after the training of the same cycle
+    // A committed restore leaves every count unknown
     if (ports.bred_valid)
         for (auto& entry : loop_)
-            entry.spec = entry.cmt;
+            entry.spec = LOOP_UNKNOWN;
 }
 
 // =============================================================================
@@ -270,7 +283,7 @@ void BpdModel::check_flops(uint64_t cycle, const BpdCycle& bpd)
         } fields[] = {
             {"tag", want.tag, seen.tag},   {"slot", want.slot, seen.slot}, {"dir", want.dir, seen.dir},
             {"trip", want.trip, seen.trip}, {"cmt", want.cmt, seen.cmt},   {"conf", want.conf, seen.conf},
-            {"age", want.age, seen.age},   {"sync", want.sync, seen.sync},
+            {"age", want.age, seen.age},   {"sync", want.sync, seen.sync}, {"gen", want.gen, seen.gen},
         };
         for (const auto& item : fields)
             if (item.want != item.seen)
@@ -528,7 +541,13 @@ void BpdModel::check_p2(uint64_t cycle, const BpdCycle& bpd)
             const unsigned tagged = slot_field(meta, slot, SLOT_TAGGED, 1);
             const unsigned loop_conf = slot_field(meta, slot, SLOT_LOOP_CONF, 1);
             const unsigned loop_dir  = slot_field(meta, slot, SLOT_LOOP_DIR, 1);
-            expect(slot_text, "meta loop confident", read.loop_conf[slot], loop_conf);
+
+            // The loop direction is used only with conf 3 and a known count. The
+            // model holds no count, so only a use without conf 3 is refused.
+            if (loop_conf && !read.loop_conf[slot])
+                mismatch(cycle, slot_text, "meta loop confident", 0, loop_conf, context);
+            else if (read.loop_conf[slot])
+                count(loop_conf ? "loop uses at conf 3" : "loop lookups at conf 3 not used");
             expect(slot_text, "meta bits 31:19", 0, slot_field(meta, slot, 19, 13));
 
             if (provider_known) {
@@ -894,17 +913,28 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
         for (auto& entry : loop_)
             entry.sync = false;
 
-    int hit[2];
+    int  hit[2];
+    bool inverted[LOOP_N] = {};
     for (unsigned slot = 0; slot < 2; slot++)
         hit[slot] = loop_hit(pc, slot);
 
     for (unsigned slot = 0; slot < 2; slot++) {
         if (!((cond >> slot) & 1) || hit[slot] < 0)
             continue;
-        LoopEntry&     entry   = loop_[hit[slot]];
-        const bool     outcome = (taken >> slot) & 1;
-        const unsigned next    = entry.cmt + 1;
+        LoopEntry&     entry    = loop_[hit[slot]];
+        const bool     outcome  = (taken >> slot) & 1;
+        const unsigned next     = entry.cmt + 1;
         const bool     loop_dir = next == entry.trip ? entry.dir : !entry.dir;
+        const bool     used     = slot_field(meta, slot, SLOT_LOOP_CONF, 1);
+        const bool     used_dir = slot_field(meta, slot, SLOT_LOOP_DIR, 1);
+
+        // A used loop direction that proved wrong drops the entry, in sync or not
+        if (used && used_dir != outcome) {
+            entry.valid = false;
+            count(entry.sync ? "loop entries dropped by a wrong use in sync"
+                             : "loop entries dropped by a wrong use out of sync");
+            continue;
+        }
 
         // An entry out of sync counts to its next exit and learns nothing from it
         if (!entry.sync) {
@@ -931,6 +961,10 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
                 entry.cmt  = 1;
                 entry.trip = 0;
                 entry.conf = 0;
+                entry.gen  = !entry.gen;
+                entry.spec = LOOP_UNKNOWN;
+                inverted[hit[slot]] = true;
+                count("loop entries inverted");
             } else if (next == entry.trip) {
                 entry.conf = std::min(entry.conf + 1, 3u);
                 entry.age  = 7;
@@ -962,19 +996,43 @@ void BpdModel::train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned
                 if (entry.valid && entry.age)
                     entry.age--;
         } else {
+            // Allocation inverts gen as it stood before this update
             LoopEntry& entry = loop_[victim];
-            const bool gen   = entry.gen;
+            const bool gen   = inverted[victim] ? !entry.gen : entry.gen;
             entry       = LoopEntry();
             entry.valid = true;
             entry.tag   = unsigned((pc >> 1) & 0x3fff);
             entry.slot  = slot;
             entry.dir   = outcome;
+            entry.spec  = LOOP_UNKNOWN;
             entry.age   = 7;
             entry.sync  = true;
             entry.gen   = !gen;
         }
         break;
     }
+}
+
+// Conf clear of the tracked entry by a repair. The checks read the entry as
+// the cycle found it, and the clear follows the training of the cycle.
+void BpdModel::repair_loop(const BpdCycle& bpd, const LoopEntry* start)
+{
+    const unsigned  field = bpd.fix_loop;
+    const unsigned  index = (field >> LOOP_CK_ENT) & (LOOP_N - 1);
+    const unsigned  slot  = (field >> LOOP_CK_SLOT) & 1;
+    const unsigned  iter  = (field >> LOOP_CK_ITER) & LOOP_COUNT_MAX;
+    const LoopEntry& was  = start[index];
+    count("loop repairs");
+    if (((field >> LOOP_CK_GEN) & 1) != unsigned(was.gen) || !((field >> LOOP_CK_HIT) & 1) || bpd.fix_shift <= slot ||
+        was.conf != 3 || iter == LOOP_UNKNOWN)
+        return;
+    const bool loop_dir = iter + 1 == was.trip ? was.dir : !was.dir;
+    if (loop_dir == bool((bpd.fix_bits >> slot) & 1)) {
+        count("loop repairs confirming a confident entry");
+        return;
+    }
+    loop_[index].conf = 0;
+    count("loop entries cleared by a repair");
 }
 
 } // namespace tlm

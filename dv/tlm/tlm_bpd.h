@@ -16,13 +16,14 @@
 namespace lv {
 namespace tlm {
 
-constexpr unsigned BIM_SETS  = 4096;
-constexpr unsigned TAGE_MAX  = 8;
-constexpr unsigned TAGE_SETS = 1024;
-constexpr unsigned LOOP_N    = 32;
-constexpr unsigned QUEUE_N   = 4;
-constexpr unsigned META_W    = 8;
-constexpr unsigned HIST_W    = 10;
+constexpr unsigned BIM_SETS     = 4096;
+constexpr unsigned TAGE_MAX     = 8;
+constexpr unsigned TAGE_SETS    = 1024;
+constexpr unsigned LOOP_N       = 32;
+constexpr unsigned LOOP_UNKNOWN = 1023;
+constexpr unsigned QUEUE_N      = 4;
+constexpr unsigned META_W       = 8;
+constexpr unsigned HIST_W       = 10;
 
 using Meta = std::array<uint32_t, META_W>;
 
@@ -69,6 +70,13 @@ struct BpdCycle {
     unsigned use_alt  = 0;
     unsigned lfsr     = 0;
     LoopEntry loop[LOOP_N];
+
+    // Repair and restore inputs, loop field of the checkpoint only
+    bool     fix_valid   = false;
+    unsigned fix_loop    = 0;
+    unsigned fix_shift   = 0;
+    unsigned fix_bits    = 0;
+    bool     cmt_restore = false;
 };
 
 // Configuration of the build under test
@@ -157,6 +165,7 @@ private:
     void writes(uint64_t cycle, const BpdCycle& bpd);
     void update(uint64_t cycle, const BpdCycle& bpd);
     void train_loop(uint64_t pc, const Meta& meta, unsigned cond, unsigned taken, bool lost);
+    void repair_loop(const BpdCycle& bpd, const LoopEntry* start);
     int  loop_hit(uint64_t pc, unsigned slot) const;
     bool copy_flushed(const Block& block) const;
     void release_kept();

@@ -278,7 +278,8 @@ extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage
                                const svBitVecVal* loop_slot, const svBitVecVal* loop_dir,
                                const svBitVecVal* loop_trip, const svBitVecVal* loop_spec,
                                const svBitVecVal* loop_cmt, const svBitVecVal* loop_conf,
-                               const svBitVecVal* loop_age, const svBitVecVal* loop_sync)
+                               const svBitVecVal* loop_age, const svBitVecVal* loop_sync,
+                               const svBitVecVal* loop_gen)
 {
     BpdCycle& bpd = state().bpd;
     bpd.bim_we    = bim_we;
@@ -307,7 +308,18 @@ extern "C" void lv_tlm_bpd_obs(svBit bim_we, int bim_set, int bim_data, int tage
         entry.conf  = unsigned(bits(loop_conf, 2 * index, 2));
         entry.age   = unsigned(bits(loop_age, 3 * index, 3));
         entry.sync  = bits(loop_sync, index, 1);
+        entry.gen   = bits(loop_gen, index, 1);
     }
+}
+
+extern "C" void lv_tlm_bpd_fix(svBit fix_valid, int fix_loop, int fix_shift, int fix_bits, svBit cmt_restore)
+{
+    BpdCycle& bpd   = state().bpd;
+    bpd.fix_valid   = fix_valid;
+    bpd.fix_loop    = unsigned(fix_loop) & 0xfffffff;
+    bpd.fix_shift   = unsigned(fix_shift) & 3;
+    bpd.fix_bits    = unsigned(fix_bits) & 7;
+    bpd.cmt_restore = cmt_restore;
 }
 
 extern "C" void lv_tlm_crit_attach(int entries)

@@ -712,6 +712,262 @@ void test_loop_sync()
     verdict().clear();
 }
 
+// Meta-data of a slot whose loop direction was used
+Meta loop_used(Meta meta, unsigned slot, bool dir)
+{
+    set_bits(meta, 192 + 32 * slot + 17, 1, 1);
+    set_bits(meta, 192 + 32 * slot + 18, 1, dir);
+    return meta;
+}
+
+// A used loop direction that proves wrong drops the entry, in sync or not,
+// and the model refuses a used direction only without conf 3
+void test_loop_use()
+{
+    verdict().clear();
+    const uint64_t pc       = 0x80006a10;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    const Meta plain = make_meta(pc, 0, index, tag, 2, taken_guess, {});
+
+    // Visits of four taken and one not taken, the first allocating the entry
+    auto visits = [&](Bench& bench, unsigned count) {
+        for (unsigned visit = 0; visit < count; visit++)
+            for (unsigned iteration = 0; iteration < 5; iteration++)
+                bench.model.train(pc, plain, 1, iteration < 4);
+    };
+
+    // In sync, the direction from cmt agrees with the outcome
+    Bench sync(2, false);
+    visits(sync, 5);
+    const LoopEntry& sync_entry = sync.model.loop(0);
+    expect(sync_entry.valid && sync_entry.conf == 3 && sync_entry.sync && sync_entry.cmt == 0,
+           "confident entry in sync");
+    expect(sync_entry.spec == LOOP_UNKNOWN, "allocation leaves the count unknown");
+    sync.model.train(pc, loop_used(plain, 0, true), 1, 1);
+    expect(sync_entry.valid && sync_entry.cmt == 1, "a used direction that proves right trains as usual");
+    sync.model.train(pc, loop_used(plain, 0, false), 1, 1);
+    expect(!sync_entry.valid, "a used direction that proves wrong drops the entry in sync");
+
+    // Out of sync, only the used direction can drop a confident entry
+    Bench lost(2, false);
+    visits(lost, 5);
+    const LoopEntry& lost_entry = lost.model.loop(0);
+    lost.model.train(pc, plain, 1, 1, true);
+    expect(lost_entry.valid && !lost_entry.sync && lost_entry.cmt == 1, "lost flag clears sync");
+    lost.model.train(pc, plain, 1, 0);
+    expect(lost_entry.valid && lost_entry.sync && lost_entry.trip == 5 && lost_entry.conf == 3,
+           "an early exit out of sync keeps trip and conf");
+    lost.model.train(pc, plain, 1, 1, true);
+    lost.model.train(pc, loop_used(plain, 0, false), 1, 1);
+    expect(!lost_entry.valid, "a used direction that proves wrong drops the entry out of sync");
+
+    // The rule reads only the meta-data, so it also drops an entry below conf 3
+    Bench young(2, false);
+    visits(young, 2);
+    young.model.train(pc, loop_used(plain, 0, true), 1, 0);
+    expect(!young.model.loop(0).valid, "a wrong used direction drops an entry below conf 3");
+
+    // A committed restore leaves every count unknown
+    Bench restore(2, false);
+    restore.step([&] { restore.ports.bred_valid = true; });
+    expect(restore.model.loop(5).spec == LOOP_UNKNOWN, "committed restore leaves the count unknown");
+    verdict().clear();
+
+    // In p2, a used direction needs conf 3, and an unused one at conf 3 is
+    // taken as an unknown count. The predicted block shares the loop tag but
+    // no table set with the trained one. The bimodal counters of the meta-data
+    // are 0, so p1 predicts not taken.
+    const uint64_t other = pc + (1u << 15);
+    const Meta     seen  = loop_meta(other);
+    for (const unsigned count : {4u, 5u}) {
+        Bench bench(2, false);
+        bench.sweep(2);
+        visits(bench, count);
+        expect(bench.model.loop(0).conf == count - 2, "confidence before the p2 checks");
+        bench.predict(other, loop_used(seen, 0, true), 0, 1);
+        if (count == 5)
+            expect(!verdict().failed, "used direction at conf 3 accepted: " + verdict().first);
+        else
+            expect(verdict().failed && verdict().first.find("meta loop confident") != std::string::npos,
+                   "used direction below conf 3 caught: " + verdict().first);
+        verdict().clear();
+        bench.predict(other, seen, 0, 1);
+        expect(!verdict().failed, "unused direction accepted: " + verdict().first);
+        verdict().clear();
+    }
+}
+
+// Loop field of a repair's checkpoint
+unsigned loop_field(unsigned entry, bool hit, unsigned slot, unsigned count, bool gen)
+{
+    return entry << 23 | unsigned(hit) << 22 | slot << 21 | count << 11 | unsigned(gen) << 10;
+}
+
+// A repair clears conf of its tracked entry when the loop direction from the
+// checkpoint's known count differs from the repaired bit
+void test_loop_repair()
+{
+    verdict().clear();
+    const uint64_t pc       = 0x80006c10;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       taken_guess;
+    taken_guess.tagged = 1;
+    const Meta plain = make_meta(pc, 0, index, tag, 2, taken_guess, {});
+
+    // Entry 0 at conf 3 with trip 5 and dir 0, after five visits
+    auto confident = [&](Bench& bench) {
+        bench.sweep(2);
+        for (unsigned visit = 0; visit < 5; visit++)
+            for (unsigned iteration = 0; iteration < 5; iteration++)
+                bench.model.train(pc, plain, 1, iteration < 4);
+        const LoopEntry& entry = bench.model.loop(0);
+        expect(entry.valid && entry.conf == 3 && entry.trip == 5 && !entry.dir, "confident entry before the repair");
+    };
+    auto repair = [&](Bench& bench, unsigned field, unsigned shift, unsigned bits, bool restore) {
+        bench.step([&] {
+            bench.bpd.fix_valid   = true;
+            bench.bpd.fix_loop    = field;
+            bench.bpd.fix_shift   = shift;
+            bench.bpd.fix_bits    = bits;
+            bench.bpd.cmt_restore = restore;
+        });
+    };
+
+    // Count, repaired bit, shift, hit, slot, gen flipped, restore, conf after
+    const struct {
+        const char* text;
+        unsigned    count;
+        unsigned    bits;
+        unsigned    shift;
+        bool        hit;
+        unsigned    slot;
+        bool        other_gen;
+        bool        restore;
+        unsigned    conf;
+    } cases[] = {
+        {"count 2 predicts the body, an exit clears conf", 2, 0, 1, true, 0, false, false, 0},
+        {"count 2 predicts the body, a body bit keeps conf", 2, 1, 1, true, 0, false, false, 3},
+        {"count 4 predicts the exit, a body bit clears conf", 4, 1, 2, true, 0, false, false, 0},
+        {"count 4 predicts the exit, an exit keeps conf", 4, 0, 3, true, 0, false, false, 3},
+        {"an unknown count keeps conf", LOOP_UNKNOWN, 0, 1, true, 0, false, false, 3},
+        {"a checkpoint of an older allocation keeps conf", 2, 0, 1, true, 0, true, false, 3},
+        {"a block without a hit keeps conf", 2, 0, 1, false, 0, false, false, 3},
+        {"a slot outside the repaired bits keeps conf", 2, 0, 0, true, 0, false, false, 3},
+        {"slot 1 outside the repaired bits keeps conf", 2, 0, 1, true, 1, false, false, 3},
+        {"a repair cancelled by a committed restore keeps conf", 2, 0, 1, true, 0, false, true, 3},
+    };
+    for (const auto& item : cases) {
+        Bench bench(2, true);
+        confident(bench);
+        const bool gen = bench.model.loop(0).gen != item.other_gen;
+        repair(bench, loop_field(0, item.hit, item.slot, item.count, gen), item.shift, item.bits, item.restore);
+        expect(bench.model.loop(0).valid && bench.model.loop(0).conf == item.conf, item.text);
+        expect(!verdict().failed, std::string(item.text) + ": " + verdict().first);
+        verdict().clear();
+    }
+
+    // A design that keeps conf is caught at the next cycle
+    Bench kept(2, true);
+    confident(kept);
+    repair(kept, loop_field(0, true, 0, 2, kept.model.loop(0).gen), 1, 0, false);
+    kept.step([&] { kept.bpd.loop[0].conf = 3; });
+    expect(verdict().failed && verdict().first.find("field conf") != std::string::npos,
+           "conf kept by the design caught: " + verdict().first);
+    verdict().clear();
+
+    // The check reads conf from the start of the cycle and clears after the
+    // training of the same cycle
+    const Meta meta = loop_meta(pc);
+    for (const unsigned visits : {4u, 5u}) {
+        Bench    bench(2, false);
+        unsigned tq = 0;
+        bench.sweep(2);
+        bench.predict(pc, meta, 1);
+        auto block = [&](bool taken, unsigned field) {
+            bench.retire(pc, tq, taken);
+            tq = (tq + 1) % 64;
+            bench.step([&] {
+                bench.bpd.upd_valid = true;
+                bench.bpd.upd_pc    = pc;
+                bench.bpd.upd_meta  = meta;
+                bench.bpd.upd_cond  = 1;
+                bench.bpd.upd_taken = taken;
+                if (field) {
+                    bench.bpd.fix_valid = true;
+                    bench.bpd.fix_loop  = field;
+                    bench.bpd.fix_shift = 1;
+                    bench.bpd.fix_bits  = 1;
+                }
+            });
+        };
+        for (unsigned visit = 0; visit < visits; visit++)
+            for (unsigned iteration = 0; iteration < 5; iteration++)
+                block(iteration < 4, 0);
+        const LoopEntry& entry = bench.model.loop(0);
+        const unsigned   conf  = entry.conf;
+        expect(entry.valid && conf == visits - 2, "confidence before the paired repair");
+        for (unsigned iteration = 0; iteration < 4; iteration++)
+            block(true, 0);
+
+        // The exit update confirms the trip, and the repair says the body
+        // where count 4 predicts the exit
+        block(false, loop_field(0, true, 0, 4, entry.gen));
+        expect(entry.valid && entry.conf == (conf == 3 ? 0u : 3u),
+               conf == 3 ? "conf 3 cleared after the same cycle's training"
+                         : "conf 2 at the start of the cycle kept by the repair, then confirmed");
+        expect(!verdict().failed, "paired update and repair: " + verdict().first);
+        verdict().clear();
+    }
+}
+
+// Two exits in a row invert dir and gen and leave the count unknown, so that
+// a checkpoint taken before no longer matches
+void test_loop_invert()
+{
+    verdict().clear();
+    const uint64_t pc       = 0x80006e10;
+    const unsigned index[2] = {0, 0};
+    const unsigned tag[2]   = {0, 0};
+    SlotMeta       not_taken_guess;
+    const Meta     meta = make_meta(pc, 0, index, tag, 2, not_taken_guess, {});
+
+    Bench bench(2, true);
+    bench.sweep(2);
+    bench.model.train(pc, meta, 1, 1);
+    const LoopEntry& entry = bench.model.loop(0);
+    const bool       first = entry.gen;
+    expect(entry.valid && entry.dir && first, "allocation inverts gen from reset");
+    bench.model.train(pc, meta, 1, 1);
+    expect(entry.valid && !entry.dir && entry.gen != first && entry.spec == LOOP_UNKNOWN,
+           "two exits in a row invert gen and leave the count unknown");
+    bench.step();
+    expect(!verdict().failed, "inverted entry seen as modelled: " + verdict().first);
+    bench.step([&] { bench.bpd.loop[0].gen = first; });
+    expect(verdict().failed && verdict().first.find("field gen") != std::string::npos,
+           "gen kept by the design caught: " + verdict().first);
+    verdict().clear();
+
+    // Slot 0 inverts an entry of age 0 and slot 1 allocates it in the same
+    // update. The allocation inverts gen as it stood before the update, so
+    // gen ends inverted once.
+    Bench twice(2, true);
+    twice.sweep(2);
+    twice.model.train(pc, meta, 1, 1);
+    const LoopEntry& reused = twice.model.loop(0);
+    for (unsigned index_other = 1; index_other < LOOP_N; index_other++)
+        twice.model.train(pc + 0x40 * index_other, meta, 1, 1);
+    for (unsigned decay = 0; decay < 7; decay++)
+        twice.model.train(pc + 0x4000, meta, 1, 1);
+    expect(reused.valid && reused.age == 0 && reused.gen, "entry 0 valid at age 0 before the update");
+    twice.model.train(pc, meta, 3, 3);
+    expect(reused.valid && reused.slot == 1 && reused.dir && !reused.gen,
+           "inversion and allocation of one entry in one update invert gen once");
+}
+
 // The lost flag is compared on every update, and a flag that the retirement
 // stream leaves open is accepted either way
 void test_lost_flag()
@@ -1529,6 +1785,9 @@ int main()
     test_loop();
     test_loop_body();
     test_loop_sync();
+    test_loop_use();
+    test_loop_repair();
+    test_loop_invert();
     test_lost_flag();
     test_flop_check();
     test_flush_hold();

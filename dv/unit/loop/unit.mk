@@ -12,10 +12,11 @@ LOOP_TIMEOUT  ?= 300
 LOOP_UNIT_CASES := unit_loop_rand1  rand    1     1000000 \
                    unit_loop_rand2  repair  2     1000000 \
                    unit_loop_loops  loops   3     1000000 \
-                   unit_loop_lost   lost    4     1000000
+                   unit_loop_lost   lost    4     1000000 \
+                   unit_loop_follow follow  5     1000000
 
 loop_field = $(word $(2),$(wordlist $(1),$(words $(LOOP_UNIT_CASES)),$(LOOP_UNIT_CASES)))
-LOOP_ROWS ?= 1 5 9 13
+LOOP_ROWS ?= 1 5 9 13 17
 LOOP_UNIT_TESTS := $(foreach i,$(LOOP_ROWS),$(word $(i),$(LOOP_UNIT_CASES)))
 $(foreach i,$(LOOP_ROWS),$(eval LOOP_MODE_$(word $(i),$(LOOP_UNIT_CASES))   := $(call loop_field,$(i),2)) \
                         $(eval LOOP_SEED_$(word $(i),$(LOOP_UNIT_CASES))   := $(call loop_field,$(i),3)) \
