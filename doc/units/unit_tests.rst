@@ -953,42 +953,39 @@ Each test takes about 4 s in the simulator, and all five pass on the current RTL
 
 One-line faults were applied by hand to copies of the RTL and the tests rerun, with the flops
 compared and through the ports alone. The faults and the tests that caught them are listed below.
-The random modes seldom hold a confident entry, so the faults of the confidence rules are
-caught mainly by ``loops`` and ``follow``.
+The ``lost`` mode seldom holds a confident entry, so it misses most faults of the conf clear,
+and only ``loops`` repairs to a checkpoint of an older allocation of a confident entry.
 
 ==============================================================  =======================  ========================
 Fault                                                           Caught by                Caught through the ports
 ==============================================================  =======================  ========================
-Use without the known-count condition, for an unstepped count   All but ``lost``         All but ``lost``
-The same for a count stepped by the p2 block                    All but ``lost``         All but ``lost``
+Use without the known-count condition, for an unstepped count   All five                 All five
+The same for a count stepped by the p2 block                    All five                 All five
 Wrong-use rule applied only in sync                             All five                 All five
 Wrong-use rule removed                                          All five                 All five
 Wrong-use rule with the direction compare inverted              All five                 All five
 Repair loads spec from cmt                                      All five                 All five
 Committed restore loads spec from cmt                           All five                 All five
 Allocation sets spec to 0                                       All five                 All five
-Confidence at conf 2                                            All but ``lost``         All but ``lost``
+Confidence at conf 2                                            All five                 All five
 Repair window with distance 512 included                        All five                 ``loops``, ``follow``
 Repair window with distance 511 left out                        All five                 ``loops``, ``follow``
 Age 6 on a confirmed exit                                       All five                 All five
 cmt 0 after two exits in a row                                  All five                 All five
 Loop direction compared in 10 bits, unstepped count             All five                 All five
 The same for a count stepped by the p2 block                    All five                 All five
-Use from conf after the training of the cycle                   ``rand1``, ``loops``,    ``rand1``, ``loops``,
-                                                                ``follow``               ``follow``
+Use from conf after the training of the cycle                   All five                 All five
 Loop direction from ``dir`` after the training of the cycle     All five                 All five
 No repair exit at seq *S*                                       All five                 All five
-Repair exit at seq *S* for any repaired bit                     All five                 All but ``lost``
+Repair exit at seq *S* for any repaired bit                     All five                 All five
 Repair exit at seq *S* for a slot outside the repaired bits     All five                 All five
-No conf clear at a repair                                       ``rand1``, ``loops``,    ``rand1``, ``loops``,
+No conf clear at a repair                                       All but ``lost``         All but ``lost``
+Conf clear from an unknown count                                All but ``lost``         All but ``lost``
+Conf clear in the cycle of a committed restore                  ``rand2``, ``loops``,    ``rand2``, ``loops``,
                                                                 ``follow``               ``follow``
-Conf clear from an unknown count                                ``rand2``, ``loops``,    ``rand2``, ``loops``,
-                                                                ``follow``               ``follow``
-Conf clear in the cycle of a committed restore                  ``loops``, ``follow``    ``loops``, ``follow``
 Conf clear without the gen check                                ``loops``                ``loops``
-Conf clear below conf 3                                         All five                 All but ``lost``
-Conf clear with the direction compare inverted                  ``rand1``, ``loops``,    ``rand1``, ``loops``,
-                                                                ``follow``               ``follow``
+Conf clear below conf 3                                         All five                 All five
+Conf clear with the direction compare inverted                  All but ``lost``         All but ``lost``
 Two exits in a row keep gen                                     All five                 All five
 Two exits in a row keep the count                               All five                 All five
 ==============================================================  =======================  ========================
