@@ -555,6 +555,14 @@ kern_loop_slow47    The same loop with 47 trips, 341 rounds                     
                                                                                       mispredictions per
                                                                                       thousand conditional
                                                                                       branches
+kern_loop_trap30    300 visits of a 30-trip inner loop, then visits of a 40-trip      Loop figure, under 10
+                    loop with an ECALL at the outer head of each, predication off,    mispredictions per
+                    under the back end of kern_loop_slow40. Window from 80,000 to     thousand conditional
+                    120,000 retired instructions                                      branches
+kern_loop_trap40    The same with 40 trips first and 30 after                         Loop figure, under 10
+                                                                                      mispredictions per
+                                                                                      thousand conditional
+                                                                                      branches
 kern_taken          A chain of 8 jumps (1,000 passes) and a chain of 64 jumps (200    R2, bubbles per jump
                     passes), one add and one jump per block. One run measures the
                     first chain (L0 hits, bound 0) and the second (main BTB hits,
@@ -613,7 +621,7 @@ retired instructions (bound 0.01) and from 21,000 to 43,000 (bound 1.01). The la
 
 Every top-level run checks each redirect sample against the bound and prints its classes
 (``doc/testbench.rst``, section Measurements). The table gives the classes summed over 219 top-level
-runs of one ``make test``, every current top-level run except kern_loop_slow40 and kern_loop_slow47,
+runs of one ``make test``, every top-level run of that time except kern_loop_slow40 and kern_loop_slow47,
 with the longest latency and the runs that had samples in the class. The samples of 9 cycles are all
 in class page, and no back end held dispatch for 64 cycles before a flush, so class held is empty.
 
@@ -648,6 +656,13 @@ end delivers the loop faster than the back end retires it, the window and the tr
 fill. The log counts the blocks of the window that found the training queue full
 (``training_queue``), because those blocks never train. kern_loop_slow40 runs on seed 7, because
 on seed 1 no block of its window finds the training queue full.
+
+kern_loop_trap30 and kern_loop_trap40 are one program (``kern_loop_trap.S``) built with the trip
+count of its first phase, and run under the back end of kern_loop_slow40. The program's own
+handler reads mcause, takes four branches that are never taken, steps mepc over the ECALL and
+returns with MRET. The second phase starts near 38,000 retired instructions with 30 trips first
+and near 50,000 with 40 first, so the window lies in the phase with a trap in every visit.
+kern_loop_trap40_seed2 runs kern_loop_trap40 on seed 2.
 
 kern_loop_late runs with the probe ``dv/scripts/late_p2_probe.sv``. The rest fetch behind the
 entering jump puts fetch one cycle behind the predictor, so the loop block reaches the aligner in

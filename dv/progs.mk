@@ -58,6 +58,12 @@ LOOP_SLOW_TRIPS := 40 47
 LOOP_SLOW_TESTS := $(addprefix kern_loop_slow,$(LOOP_SLOW_TRIPS))
 KERNEL_TESTS    += $(LOOP_SLOW_TESTS)
 
+# One nested loop that swaps its trip count and then traps in every visit,
+# named by the trip count of its first phase
+LOOP_TRAP_TRIPS := 30 40
+LOOP_TRAP_TESTS := $(addprefix kern_loop_trap,$(LOOP_TRAP_TRIPS))
+KERNEL_TESTS    += $(LOOP_TRAP_TESTS)
+
 # Random programs on fixed seeds
 RANDOM_COUNT   ?= 20
 RANDOM_SEEDS   := $(shell seq 1 $(RANDOM_COUNT))
@@ -171,6 +177,12 @@ $(PROGS_DIR)/kern_throttle_long.elf: $(CASES_DIR)/kern_throttle.S $(BOOT_DEPS)
 
 $(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(LOOP_SLOW_TESTS))): $(PROGS_DIR)/kern_loop_slow%.elf: \
         $(CASES_DIR)/kern_loop_slow.S $(BOOT_DEPS)
+	@mkdir -p $(dir $@)
+	$(RV_CC) $(RV_CFLAGS) -DTRIP=$* $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
+	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)
+
+$(addprefix $(PROGS_DIR)/,$(addsuffix .elf,$(LOOP_TRAP_TESTS))): $(PROGS_DIR)/kern_loop_trap%.elf: \
+        $(CASES_DIR)/kern_loop_trap.S $(BOOT_DEPS)
 	@mkdir -p $(dir $@)
 	$(RV_CC) $(RV_CFLAGS) -DTRIP=$* $(RV_LDFLAGS) -o $@ $(BOOT_SRC) $<
 	$(RV_OBJDUMP) -d $@ > $(@:.elf=.dump)

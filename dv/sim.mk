@@ -306,6 +306,20 @@ $(foreach t,$(LOOP_SLOW_TESTS),$(eval TEST_ARGS_$(t) := $(LOOP_SLOW_ARGS)))
 # window. Seed 7 drops 8 blocks there, as seed 1 does 11 for 47 trips.
 TEST_SEED_kern_loop_slow40 := 7
 
+# The loop of kern_loop_trap under the same back end. Its second phase starts
+# near 38,000 retired instructions (50,000 with 40 trips first), so the
+# window lies in the phase with a trap in every visit and ends about 6,000
+# before the program does.
+LOOP_TRAP_ARGS := +ctl_pred_en=0 +be_res_mode=random +be_ret_mode=random \
+                  +perf_warmup=80000 +perf_end=120000 +max_cond_mpki=10
+$(foreach t,$(LOOP_TRAP_TESTS),$(eval TEST_ARGS_$(t) := $(LOOP_TRAP_ARGS)))
+
+# The 40-trip run on a second seed, on which its exit misses the bound
+LOOP_TRAP_SEEDED := kern_loop_trap40_seed2
+TEST_PROG_kern_loop_trap40_seed2 := kern_loop_trap40
+TEST_SEED_kern_loop_trap40_seed2 := 2
+TEST_ARGS_kern_loop_trap40_seed2 := $(LOOP_TRAP_ARGS)
+
 # A loop block that the aligner takes in its own p2 cycle, after a rest fetch.
 # The run must see p2 cut such a block at least 100 times.
 BP_WARMUP_kern_loop_late := 2000
@@ -415,7 +429,7 @@ $(foreach t,$(UCACHE_RINIT:_rinit=),$(eval TEST_PROG_$(t)_rinit := $(t))$(eval T
 
 TOP_TESTS := $(PROG_TESTS) $(STRESS_TESTS) $(BURSTY_TESTS) $(RESET_TESTS) \
              $(RINIT_TESTS) $(PRED_STRESS) $(PRED_RESET) $(UCACHE_STRESS) $(UCACHE_RESET) \
-             $(UCACHE_RINIT) $(SWEEP_TESTS) $(FILL_TESTS)
+             $(UCACHE_RINIT) $(SWEEP_TESTS) $(FILL_TESTS) $(LOOP_TRAP_SEEDED)
 RUN_TESTS := $(TOP_TESTS) $(PRED_MEASURE) $(CAUSE_TESTS) $(BP_CAUSE_TESTS)
 
 test_prog = $(or $(TEST_PROG_$(1)),$(1))
