@@ -66,6 +66,8 @@ module lv_ftq_cmt (
   reg [LV_CFI_W-1:0] lv_ret_cfi_one;
   reg lv_ret_true;
   reg lv_ret_guard;
+  reg [LV_VA_W-1:0] lv_pc_one;
+  reg [LV_VA_W-3:0] lv_pc_inc;
 
   always @(*) begin
     for (slot = 0; slot < LV_RET_N; slot = slot + 1) begin
@@ -80,8 +82,17 @@ module lv_ftq_cmt (
           (lv_ret_cfi_one == LV_CFI_SWAP);
       lv_cmt_pop[slot] = (lv_ret_cfi_one == LV_CFI_RET) || (lv_ret_cfi_one == LV_CFI_SWAP);
       lv_cmt_ras[slot] = lv_ret_true && (lv_cmt_push[slot] || lv_cmt_pop[slot]);
-      lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = lv_ret_pc[slot*LV_VA_W+:LV_VA_W] +
-          (lv_ret_rvc[slot] ? {{(LV_VA_W - 3) {1'b0}}, 3'd2} : {{(LV_VA_W - 3) {1'b0}}, 3'd4});
+
+      // Return address, with the length only selecting after the increment
+      lv_pc_one = lv_ret_pc[slot*LV_VA_W+:LV_VA_W];
+      lv_pc_inc = lv_pc_one[LV_VA_W-1:2] + 1'b1;
+      if (lv_ret_rvc[slot] && !lv_pc_one[1]) begin
+        lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = {lv_pc_one[LV_VA_W-1:2], 1'b1, lv_pc_one[0]};
+      end else if (lv_ret_rvc[slot]) begin
+        lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = {lv_pc_inc, 1'b0, lv_pc_one[0]};
+      end else begin
+        lv_cmt_addr[slot*LV_VA_W+:LV_VA_W] = {lv_pc_inc, lv_pc_one[1:0]};
+      end
     end
   end
 
