@@ -255,7 +255,7 @@ TREE_SPREAD = 100.0
 # and the balanced block puts the latest at the block's latest, so the unit's own span lies
 # inside the spread and is taken off it. The unit report checks the span of the layout, and
 # the assembled timing checks the earliest clock of each unit against its share.
-TREE_SPAN = {"ftq": 30.0}
+TREE_SPAN = {"ftq": 25.0}
 
 
 def unit_spread(unit):

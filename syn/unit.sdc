@@ -85,3 +85,9 @@ if {![info exists ::env(LV_SYNTHESIS)]} {
   set_input_delay -clock clk_io -max $reset_max [get_ports rst_n]
   set_input_delay -clock clk_io -min $reset_min [get_ports rst_n]
 }
+
+# Output loads that the assembled layouts put on some nets of a unit
+set unit_sdc [file join $::env(LV_ROOT) syn units $design.sdc]
+if {[file exists $unit_sdc]} {
+  source $unit_sdc
+}
