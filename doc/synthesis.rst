@@ -103,9 +103,20 @@ Port delays                Table      ``syn/budgets.tsv``, one row for each port
                                       and one for each bit set apart from its port
 Port delays, no row        1000, 50   The 40% budget of the block, maximum and minimum
 ``rst_n`` delay            1000, -50  Layout only, the block's input port less the unit's share
-                                      of the tree spread (section 2.3, -20 for ``lv_ftq``), from
+                                      of the tree spread (section 2.3, -25 for ``lv_ftq``), from
                                       ``syn/budgets.tsv``
+Output load                None       Except where ``syn/units/<module>.sdc`` sets one, which
+                                      ``syn/unit.sdc`` sources at its end
 =========================  =========  =========================================================
+
+A unit layout sees no load at its outputs, but a net that runs to several units carries their
+input pins and port wires in the block. ``lv_flush_all`` of ``lv_ftq`` enters eight units, which
+load it with 67.3 fF in the assembled layouts, so ``syn/units/lv_ftq.sdc`` gives it a load of 80
+fF. A layout without it drove the net from a BUFx2 hold buffer, which took 220 ps to charge the
+net in the block. A unit's own settings of the flow are in ``syn/units/<module>.mk``. The FTQ layout keeps
+a setup reserve of 5 in repair (``SETUP_SLACK_MARGIN``), because its feed-throughs from the block
+ports to ``lv_bpd_upd_valid`` and ``lv_pf_valid`` carry the hold buffers of their minimum delays,
+and the layouts with a reserve of 0, 10 and 15 each missed WC setup or BC hold on them.
 
 In the layout the virtual clock ``clk_io`` follows the clock tree of the unit, because its
 neighbours in the block have trees of the same depth. A neighbour runs at the same corner as the
@@ -191,7 +202,7 @@ The credit must not exceed the span of the unit's layout at either corner
 ``make pnr-block`` fails when the earliest register clock of a unit lies more than *S* - *K*
 after that of the block.
 
-``lv_ftq`` is credited 30, below its tree span of 31.5 at BC and 35.0 at WC. Its block inputs
+``lv_ftq`` is credited 25, below its tree span of 32.5 at BC and 38.5 at WC. Its block inputs
 ``lv_bred_valid`` and ``lv_res_*`` reach the outputs ``lv_flush_all``, ``lv_flush_ckpt``,
 ``lv_pf_valid`` and ``lv_bpd_upd_valid`` through two to five gates, and with the whole spread
 these paths needed more hold delay at BC than their setup budgets leave at WC.
@@ -202,10 +213,14 @@ wires between units are not in the block netlist. The delays of each port are th
 bits, and a bit whose maximum or minimum delay lies more than 25 from those of its port gets a row
 of its own after the port row, so that one late bit does not hold a whole bus to its budget. The
 delays are written into ``syn/budgets.tsv`` with their reason. The two runs take about 22 minutes
-side by side, each with a peak of about 9.7 GB. The rows of ``lv_bpd_upd_lost``, the net between
-``lv_ftq`` and ``lv_bpd``, come from the netlist of the current RTL. The other rows come from the
-netlist of the RTL before the last changes of ``lv_align``, ``lv_ftq`` and ``lv_bpd``, because the
-current netlist moves 170 port rows by more than 25 and the units were laid out with the rows kept.
+side by side, each with a peak of about 9.7 GB, or about 10 minutes each one after the other on two
+threads. Most rows come from an earlier netlist of the block, because the netlist of the current
+RTL moves 196 of the 787 port rows by more than 25 and the units were laid out with the rows
+kept. The rows of nets that the earlier netlist did not load come from later netlists: those of
+``lv_bpd_upd_lost`` from the RTL that added it, and those of bits 209, 210, 241 and 242 of
+``lv_bpd_upd_meta`` (loop direction used and loop direction of each slot) for both units from
+the current RTL. The minimum delays of the block-port rows of ``lv_ftq`` follow its credit of
+25.
 
 The netlist has no placement, so it is timed without wires. Synthesis leaves high-fanout nets
 unbuffered, and buffering them in the block netlist did not finish, so every net of more than 16
@@ -219,33 +234,34 @@ allowance for that.
 Block synthesis
 ===============
 
-``make synth`` on the current RTL gave the figures in the following table. The run took 1,276
-CPU-seconds and 814 s of wall time on four threads, on a machine shared with other work, with a
-peak of 5.7 GB.
+``make synth`` on the current RTL gave the figures in the following table. The run took 587
+CPU-seconds and 330 s of wall time on two threads, on a machine shared with other work. Its peak
+memory was not recorded.
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Worst setup slack              -0.2
-Slack before buffering         -1,070.3
-Cells                          916,317
+Worst setup slack              +3.2
+Slack before buffering         -580.8
+Cells                          919,488
 Registers                      171,614
-Area                           237,340.2
+Area                           237,610.1
 =============================  ============
 
 The slack before buffering is set by the high-fanout nets that synthesis leaves for placement to
-buffer. The estimate misses the cycle by 0.2 on one path from the block port ``lv_ret_rvc``
-through ``lv_ftq`` into the committed return stack, which the routed units meet with +117.7 or
-more in the assembled timing (section 5). The team's margin target of 125 (5% of the cycle) on
-every path is not met. The paths with the least slack are given in the following table.
+buffer. ``lv_ftq`` forms the committed return address from one increment of the retired PC above
+bit 2, and the instruction length only selects after it, so the path from ``lv_ret_rvc`` into the
+committed return stack is no longer among those with the least slack.
+The team's margin target of 125 (5% of the cycle) on every path is not met. The paths with the
+least slack are given in the following table.
 
 =================================================  ================================================  =====
 Start                                              End                                               Slack
 =================================================  ================================================  =====
-``lv_ret_rvc[5]`` (port, 40% input budget)         ``u_btb/u_ras.lv_ret_addr_q`` (committed stack)   -0.2
-``u_btb/u_main`` RAM read register                 ``u_align/lv_prev_valid_q`` (block before)        +0.1
-``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +3.0
-``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_resp_flt_q`` (answer fault)           +7.0
+``lv_bred_valid`` (port, 40% input budget)         ``u_itlb/lv_walk_drop_q`` (walk dropped)          +3.2
+``u_conv/lv_cand_pc_q`` (candidate PC)             ``u_conv/lv_target_q`` (candidate target)         +6.2
+``u_align/lv_data_f2`` (f2 block data)             ``u_align/u_ib.lv_mem_ib`` (instruction buffer)   +13.5
+``u_btb/u_main`` RAM read register                 ``u_align/lv_prev_valid_q`` (block before)        +13.5
 =================================================  ================================================  =====
 
 Unit layouts
@@ -265,10 +281,10 @@ negative slack, hold as worst slack, each corner with the port clock of its own 
 Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC setup    BC hold  Equivalence  Signed
                 cells      cells                 WNS / TNS                 WNS / TNS                         off
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
-``lv_bpd``      141,745    167,559  Yes     0    +92.3 / 0        +7.9     +221.5 / 0  +8.8     Proved       Yes
+``lv_bpd``      143,658    168,782  Yes     0    +77.3 / 0        +27.2    +216.4 / 0  +9.9     Proved       Yes
 ``lv_icache``   234,551    264,544  Yes     0    -84.8 / -1972.8  -3.7     +42.6 / 0   -3.5     Proved       No
 ``lv_btb``      76,246     93,076   Yes     31   +12.2 / 0        +16.9    +90.6 / 0   +8.8     Proved       No
-``lv_ftq``      108,398    142,235  Yes     0    +9.3 / 0         +24.9    +128.5 / 0  +4.8     Proved       Yes
+``lv_ftq``      106,194    138,815  Yes     0    +5.0 / 0         +25.5    +125.1 / 0  +5.4     Proved       Yes
 ``lv_align``    109,326    134,895  Yes     0    +44.3 / 0        +12.6    +113.7 / 0  +11.3    No answer    No
 ``lv_ren``      83,149     100,815  Yes     0    +160.8 / 0       +11.0    +281.0 / 0  +8.6     Proved       Yes
 ``lv_pred``     69,443     81,784   Yes     0    +61.4 / 0        +6.6     +232.3 / 0  +10.2    Proved       Yes
@@ -281,31 +297,33 @@ Unit            Synthesis  Layout   Routed  DRC  WC setup         WC hold  BC se
 ``lv_csr_evt``  637        884      Yes     0    +34.4 / 0        +38.8    +71.9 / 0   +11.6    Proved       Yes
 ==============  =========  =======  ======  ===  ===============  =======  ==========  =======  ===========  ======
 
-Eleven units are signed off. The three misses are given in section 4.3. The wall time of each
-step and the peak memory of each layout are given in the following table. The runs shared the
-machine with other work, three layouts at a time, and the equivalence checks ran on two threads,
-except those of ``lv_bpd``. Its layout ran alone, and its check ran on five threads
-(``EQ_THREADS=5``) beside a second check from reset (``EQ_RESET=1``) on three threads, which also
-proved the netlist equal, in 2,853 s.
+Eleven units are signed off. The three misses are given in section 4.3. The layouts are
+deterministic, and the twelve units whose RTL and budgets did not change since their last layout
+were laid out again and gave the same figures to the last digit. Their equivalence checks ran
+again and proved each netlist equal, except that of ``lv_align``, which was not run again on its
+unchanged netlist and keeps the verdict of section 4.3. The wall time of each step and the peak
+memory of each layout are given in the following table. The runs shared the machine with other
+work, three or four layouts at a time, and the equivalence checks ran on two threads, except that
+of ``lv_bpd``, which ran on five (``EQ_THREADS=5``).
 
 ==============  =========  ======  ===========  =======
 Unit            Synthesis  Layout  Equivalence  Peak
                 s          s       s            MB
 ==============  =========  ======  ===========  =======
-``lv_bpd``      112        820     3,410        3,842
-``lv_icache``   40         893     113          5,646
-``lv_btb``      39         427     141          3,124
-``lv_ftq``      184        1,508   78           3,222
-``lv_align``    267        509     1,786        3,214
-``lv_ren``      49         408     54           2,392
-``lv_pred``     35         302     50           2,093
-``lv_itlb``     13         116     15           907
-``lv_dec``      18         105     10           659
-``lv_conv``     15         71      6            432
-``lv_crit``     4          65      5            432
-``lv_csr``      3          64      4            438
-``lv_thr``      3          51      1            388
-``lv_csr_evt``  1          52      1            381
+``lv_bpd``      36         248     302          3,889
+``lv_icache``   32         955     145          5,628
+``lv_btb``      29         421     225          3,114
+``lv_ftq``      55         366     47           3,171
+``lv_align``    219        631     Not run      3,161
+``lv_ren``      33         343     35           2,388
+``lv_pred``     45         289     62           2,084
+``lv_itlb``     20         105     13           907
+``lv_dec``      16         63      6            661
+``lv_conv``     10         44      4            432
+``lv_crit``     4          46      3            432
+``lv_csr``      3          42      3            438
+``lv_thr``      3          36      1            388
+``lv_csr_evt``  1          31      1            382
 ==============  =========  ======  ===========  =======
 
 The registers of ``lv_bpd`` that synthesis merged or removed as constant are paired by the
@@ -324,10 +342,10 @@ The paths with the least setup slack at WC in each unit are given in the followi
 ==============  ===============================  =============================  ======
 Unit            Start                            End                            Slack
 ==============  ===============================  =============================  ======
-``lv_bpd``      ``u_sel.lv_final_p2[0]``         ``lv_bpd_taken_p2[0]`` (port)  +92.3
+``lv_bpd``      ``u_tage[4]`` write-queue count  ``lv_bpd_steal_p0`` (port)     +77.3
 ``lv_icache``   ``lv_flush_all`` (port)          ``lv_tlb_kill_f1`` (port)      -84.8
 ``lv_btb``      ``lv_ras_addr_p2[59]`` (port)    ``u_ras.lv_spec_q[16][59]``    +12.2
-``lv_ftq``      ``lv_btb_target_p1`` (port)      ``lv_flush_mask[23]`` (port)   +9.3
+``lv_ftq``      ``lv_bred_valid`` (port)         ``lv_pf_valid`` (port)         +5.0
 ``lv_align``    ``lv_ic_idx_f1[4]`` (port)       ``lv_al_idx_f1[4]`` (port)     +44.3
 ``lv_ren``      ``lv_flush_all`` (port)          ``u_tq.lv_fits_held_q[1]``     +160.8
 ``lv_pred``     ``lv_blk_upd_p2`` (port)         ``u_rgn.lv_reconv_q[27]``      +61.4
@@ -451,17 +469,17 @@ Results
 -------
 
 All fourteen units were timed from the layouts of section 4.1, of 1.08 million cells in all. A
-corner took 21 to 35 s on four threads, with a peak of 3.6 GB. The results are given in the
+corner took 21 to 31 s on four threads, with a peak of 3.6 GB. The results are given in the
 following table.
 
 ========  ======  =======================  =======================  ========  ========
 Clock     Corner  Setup                    Hold                     Recovery  Removal
                   WNS / TNS                WNS / TNS
 ========  ======  =======================  =======================  ========  ========
-balanced  WC      +21.2 / 0                +45.4 / 0                +405.6    +138.6
-balanced  BC      +763.2 / 0               +9.3 / 0                 +942.0    +77.2
-direct    WC      -169.5 / -26,091.6       -179.5 / -261,643.2      +284.9    +36.0
-direct    BC      +644.6 / 0               -107.2 / -217,975.4      +842.9    +14.7
+balanced  WC      +108.2 / 0               +42.9 / 0                +441.7    +138.6
+balanced  BC      +762.0 / 0               +9.0 / 0                 +942.0    +77.2
+direct    WC      -149.3 / -6,833.8        -179.5 / -199,948.1      +284.9    +35.6
+direct    BC      +639.4 / 0               -107.2 / -186,445.0      +842.9    +18.6
 ========  ======  =======================  =======================  ========  ========
 
 With balanced clocks the assembled block meets 2.5 ns at WC and BC, on every path between units,
@@ -476,19 +494,23 @@ unit where the check reports it.
 ================================  ======================================  ======  ==========================
 Start                             End                                     Slack   Delay
 ================================  ======================================  ======  ==========================
-``lv_bred_valid`` (port, 1000)    ``u_align/u_ib.lv_mem_ib``              +21.2   500.4 in ``lv_ftq``,
-                                                                                  909.9 in ``lv_align``
-``lv_bred_valid`` (port, 1000)    ``u_icache/u_f1.lv_head_pc_q``          +103.6  500.4 in ``lv_ftq``,
-                                                                                  778.2 in ``lv_icache``
-``lv_ret_pc[337]`` (port, 1000)   ``u_btb/u_ras.lv_ret_addr_q``           +117.7  through ``lv_ftq`` into
-                                                                                  ``lv_btb``
-``lv_res_diverged[0]`` (port,     ``u_bpd/u_loop.lv_loop_spec_q``         +187.9  through ``lv_ftq`` into
-1000)                                                                             ``lv_bpd``
+``lv_res_valid[0]`` (port, 1000)  ``u_itlb/lv_resp_ppn_q``                +108.2  251.2 in ``lv_ftq``,
+                                                                                  151.9 in ``lv_icache``,
+                                                                                  901.7 in ``lv_itlb``
+``lv_ret_pc[193]`` (port, 1000)   ``u_btb/u_ras.lv_ret_addr_q``           +121.0  1,175.8 in ``lv_ftq``,
+                                                                                  137.7 in ``lv_btb``
+``lv_res_diverged[1]`` (port,     ``u_bpd/u_loop.lv_loop_spec_q``         +158.3  290.6 in ``lv_ftq``,
+1000)                                                                             959.4 in ``lv_bpd``
+``lv_res_valid[0]`` (port, 1000)  ``u_dec/lv_shadow_q``                   +171.9  484.1 in ``lv_ftq``,
+                                                                                  777.4 in ``lv_dec``
+``u_btb/u_main`` RAM macro        ``u_align/lv_valid_f2``                 +224.6  1,114.6 in ``lv_btb``,
+                                                                                  709.7 in ``lv_ftq``,
+                                                                                  366.6 in ``lv_align``
 ================================  ======================================  ======  ==========================
 
-The path from ``lv_bred_valid`` runs through the flush output of ``lv_ftq``, which carries the hold
-buffers that its block-port minimum delays demand (section 2.3), into the write of the instruction
-buffer.
+The full flush of ``lv_ftq`` drives the 67.3 fF of its net in the block from a BUFx12 cell, as its
+output load asks (section 2.2), so the paths from ``lv_bred_valid`` through it into the
+instruction buffer of ``lv_align`` are no longer among the worst into that unit.
 
 With direct clocks the unit trees differ by up to 417.7 at WC, and setup and hold fail between
 units and from the block ports. These figures show what a block clock tree must balance, and no
@@ -545,8 +567,5 @@ The items below were not done on the current RTL.
   buffer levels they leave out (section 2.3).
 * The RTL mend of the ``lv_icache`` paths into ``lv_itlb`` (section 4.3) was not made, and
   ``lv_icache``, ``lv_btb`` and ``lv_align`` are not signed off.
-* ``make synth``, ``make pnr-block``, ``make gl-test`` and ``make gl-xreset`` ran on the RTL before
-  its last change, which reformats ``lv_bpd_loop`` and four FTQ modules and names three constants
-  of ``lv_bpd_loop``. They were not run again, because the unit netlists of ``lv_bpd`` and
-  ``lv_ftq`` synthesized from the RTL before and after that change are identical, byte for byte.
-  The layouts of ``lv_bpd`` and ``lv_ftq`` in section 4.1 are built from those netlists.
+* The equivalence check of ``lv_align`` was not run again, because its netlist did not change
+  (section 4.1).

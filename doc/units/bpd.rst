@@ -639,11 +639,11 @@ The following table gives the mispredicted slots that the probe counts in the me
 ==========  =====  =======  ========  ====  =======  ======
 Kernel      Slots  p1 kept  Training  Loop  Warm-up  Others
 ==========  =====  =======  ========  ====  =======  ======
-Periodic    292    0        9         0     200      83
-Correlated  279    0        13        17    118      131
+Periodic    317    0        8         0     230      79
+Correlated  279    0        0         4     138      137
 ==========  =====  =======  ========  ====  =======  ======
 
-In ``kern_bp_periodic`` no branch gives more than 16 slots, and 200 of the 292 slots are warm-up
+In ``kern_bp_periodic`` no branch gives more than 19 slots, and 230 of the 317 slots are warm-up
 (no tagged hit, or a new provider). In ``kern_bp_corr`` the random branch (0x80000408) gives about
 two thirds, which the bound allows for, and the correlated branch (0x8000041A) most of the rest.
 

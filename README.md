@@ -56,7 +56,7 @@ Spike.
 | Unit | Built |
 |---|---|
 | lv_ftq | PC generation, redirect arbitration, 48-entry FTQ with history and return-stack checkpoints, p1 and p2 overrides with the p2 prediction applied to every block (a block already fetched is cut or retargeted in the instruction buffer, and predication steering or a slot straddling the block end refetches it), fetch of the rest of a block whose taken branch straddles its end, 16-entry branch snapshot table, 64-entry training queue that trains only true-path branches, fetch-directed prefetch probes, committed history and return stack updated from registered retirements |
-| lv_bpd | 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (`TAGE_NUM`, 2 to 8), use-alternate counter, LFSR allocation of one or two entries, periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, in which an entry learns no trip count and confirms no prediction after branches lost to training until its next exit, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
+| lv_bpd | 4,096-set bimodal base and quick prediction, eight tagged components of 1,024 sets with two slots (`TAGE_NUM`, 2 to 8), use-alternate counter, LFSR allocation of one or two entries, periodic useful-bit reset, 32-entry loop predictor with speculative and committed counts, whose direction is used only from a count known since an exit, and whose entry a wrong use invalidates or a repair retrains, single-port RAM write queues, 2,048-bit global history with folded copies, path history, exact repair |
 | lv_btb | 16-entry L0 BTB, 4,096-entry four-way main BTB with two slots per block, 512-entry tagged indirect predictor, 32-entry return stack with checkpoint repair and every link-register hint form of JALR (push, pop, pop then push), restored from registered retirements |
 | lv_icache | 64 KiB, eight ways, even and odd set banks, eight fill buffers on AXI4, out-of-order fills, forwarding of complete lines, FENCE.I, AXI errors as access faults |
 | lv_itlb | 64 entries, Sv39 and Sv48, ASIDs, global pages, four page sizes, one walk at a time, SFENCE.VMA |
@@ -101,9 +101,9 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Bubbles per taken branch, main BTB hit | 1 | 0.979 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions), and the second windows of `kern_taken_mix` and `kern_taken_vm` (0.980 each) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.967 | `make test`: `kern_bw16` |
 | Dispatch bandwidth, same loop with 17 blocks | reported | 5.967 | `make test`: `kern_bw17` |
-| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60, in each of the six loop kernels | under 10 | 0.2 in `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest` and `kern_loop_late`. 0.0 in `kern_loop_slow40` and 0.2 in `kern_loop_slow47`, whose back end resolves branches in random order and retires about 3.2 micro-ops a cycle, fewer than the loop dispatches, with predication off | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late`, `kern_loop_slow40`, `kern_loop_slow47` |
-| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 41.7 (missed) | `make test`: `kern_bp_periodic` |
-| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 4.3 | `make test`: `kern_bp_corr` |
+| Mispredictions per thousand conditional branches, loops with trip counts 3 to 60 | under 10 | 0.2 in `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest` and `kern_loop_late`. 0.0 in `kern_loop_slow40` and 0.2 in `kern_loop_slow47`, whose back end resolves branches in random order and retires about 3.2 micro-ops a cycle, fewer than the loop dispatches, with predication off. 0.5 in `kern_loop_trap30` and 6.9 in `kern_loop_trap40`, whose nested loop changes its trip count and then traps in every visit, under the same back end. Missed by `kern_loop_trap40_seed2` (18.9), the 40-trip run on seed 2 (section Known issues) | `make test`: `kern_bp_loops`, `kern_loop_edge`, `kern_loop_nest`, `kern_loop_late`, `kern_loop_slow40`, `kern_loop_slow47`, `kern_loop_trap30`, `kern_loop_trap40`, `kern_loop_trap40_seed2` |
+| Mispredictions per thousand conditional branches, periodic patterns up to 32 | under 10 | 45.7 (missed) | `make test`: `kern_bp_periodic` |
+| Mispredictions per thousand conditional branches, branch correlated with one 121 branches earlier | under 5.6 | 3.8 | `make test`: `kern_bp_corr` |
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (35 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `make test`: `hist_deep` |
 | Cold straight-line code with 200-cycle fills, cycles per 64-byte line | at most 66.7 (more than three fills in flight) | 36.2, with six fills in flight and 271 probes | `make test`: `pf_straight` |
@@ -235,12 +235,13 @@ failures grouped, features and targets not met, and weaknesses found by analysis
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
 | Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
-| Assembled timing | `make pnr-block` meets 2.5 ns only with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +21.2 ps, is all that is left for them (Synthesis and Layout, section Assembled timing) |
+| Assembled timing | `make pnr-block` meets 2.5 ns only with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +108.2 ps, is all that is left for them (Synthesis and Layout, section Assembled timing) |
 | Unit layouts not signed off | Three of the fourteen unit layouts are not signed off, each for the miss given in section Physical design |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
 | Sweep point `tage2` with `prand_1` | With two tagged components `prand_1` opens no region. Its two allocated entries are mispredicted too rarely to reach the confidence that opens a region, and the transaction-level model agrees with every update. The point also runs `prand_2`, which opens regions. With five tagged components `prand_1` opens regions again |
-| Timing margin | The team's margin target of 125 ps on every path is not met. By the synthesis estimate the block misses 2.5 ns by 0.2 ps on one path, which the routed units meet (Synthesis and Layout, section Block synthesis) |
-| Loop predictor while training is lost | A conditional branch that never reaches training takes every loop entry out of sync until its next exit. While branches are lost in every visit of a loop, its entry learns no trip count and is neither confirmed nor invalidated, so a confident entry whose loop changed its trip count mispredicts twice in each such visit (lv_bpd Direction Predictor Datasheet, section Limitations) |
+| Timing margin | The team's margin target of 125 ps on every path is not met. By the synthesis estimate the block meets 2.5 ns with +3.2 ps, and the assembled layouts with +108.2 ps at WC (Synthesis and Layout, sections Block synthesis and Assembled timing) |
+| Loop with a trap in every visit | `kern_loop_trap40` misses the loop bound on seeds 2 to 10 (16.1 to 22.9, and 18.9 in `kern_loop_trap40_seed2`) and meets it on seed 1 (6.9). A back-end redirect leaves every loop count unknown until that loop's next exit and drops the training of the blocks that retired just before it, so a loop with a trap in every visit is predicted by the tagged components alone, and in this program their longest component shares one entry between the exit and the 20th execution. A mend would keep the retired blocks' training through a back-end redirect, which involves the rename unit's training-queue allocation (lv_bpd Direction Predictor Datasheet, section Limitations) |
+| Loop predictor beside a predicated guard | A predicated guard in slot 0 shifts no history bit, so the loop predictor takes the direction of slot 1 as that of slot 0 and steps a loop entry of such a block wrongly until a wrong use invalidates it. Found by review, not measured (lv_bpd datasheet, Limitations) |
 | Fill buffers after a partial flush | The cache drops the entries of a partial flush one cycle late, so a fetch that the flush names can still allocate a fill buffer in that cycle. Prefetch probes leave two buffers free, one for such a fetch and one for the demand miss after the flush, so the fetch takes the last free buffer only when a demand miss has already taken one of those two. This costs performance only and was found by reasoning, not measured |
 | `kern_throttle` back edges | The back edges at 0x80000492 and 0x800004F8 are mispredicted in the first iterations of their loops. This follows from the specified training at retirement behind the slow pointer chase (lv_bpd datasheet, Limitations) |
 | Formal scope | The whole FTQ unit, which must keep the input rules assumed by the unbounded proof of `lv_ftq_ptr`, is checked only to depth 12 at four entries. The guard-tag proof feeds the pool from its own model of region marking |
