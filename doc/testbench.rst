@@ -738,34 +738,34 @@ Cost
 
 The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
 other work on the machine, ran on a machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo``
-names an Intel Xeon at 2.0 GHz. It used 10,069 CPU-seconds (167.8 CPU-minutes) by its summary
-line, and ``make ci`` took 27.6 minutes of wall time after the installation steps. The aim of 70
+names an Intel Xeon at 2.6 GHz. It used 4,751 CPU-seconds (79.2 CPU-minutes) by its summary line,
+and ``make ci`` took 12.1 minutes of wall time after the installation steps. The aim of 70
 CPU-minutes is missed. Its summary divides the time as below, and
 ``dv/scripts/test_times.py table`` divides the timed runs by kind.
 
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     83     3,301
-Random predication programs (prand)               37     1,270
-Backpressure variants (``_stress``)               26     844
-Reset variants (``_reset``)                       21     811
-Sweep points                                      18     674
-Random programs (rand)                            26     446
-Stepped-interrupt, bursty and random-start runs   10     351
-All top-level runs with a time file               221    7,696
-``coverage``                                             918
-``formal``                                               486
-``test-build``                                           206
-``mutants``                                              196
-``checker-faults``                                       156
-Lints, elaborations and ``formal-sim``                   64
-Unit tests without a time file, make itself              347
-Whole run                                                10,069
+Directed programs and kernels                     86     1,505
+Random predication programs (prand)               37     535
+Backpressure variants (``_stress``)               26     430
+Reset variants (``_reset``)                       21     408
+Sweep points                                      18     292
+Random programs (rand)                            26     192
+Stepped-interrupt, bursty and random-start runs   10     136
+All top-level runs with a time file               224    3,499
+``coverage``                                             491
+``formal``                                               288
+``mutants``                                              104
+``checker-faults``                                       89
+``test-build``                                           81
+Lints, elaborations and ``formal-sim``                   33
+Unit tests without a time file, make itself              166
+Whole run                                                4,751
 ================================================  =====  =======
 
-By this figure a two-core machine would need about 84 minutes for ``make ci``, which misses the
-half-hour aim and stays within the two-hour limit.
+By this figure a two-core machine of the same speed would need about 40 minutes for ``make ci``,
+which misses the half-hour aim and stays within the two-hour limit.
 
 The simulated cycles take the time, not the compile. To keep the cost per cycle down, the
 predication-table observer passes an entry to the model only in a cycle in which it changed,
