@@ -110,8 +110,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 44.3% fewer flushes (859 against 1,543) and 18.1% fewer cycles (25,081 against 30,635) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
 | Throttle protection, cycles against predication disabled | within 3% | +1.1% (1,324,867 against 1,310,954 cycles, 4,417 against 5,040 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
 
-In the last `make ci` run, 118 top-level runs opened 157,961 predicated regions, of which 237
-ended diverged. 376,595 false-path micro-ops retired as moves or invalidated accesses, and 105
+In the last `make ci` run, 118 top-level runs opened 159,713 predicated regions, of which 233
+ended diverged. 378,710 false-path micro-ops retired as moves or invalidated accesses, and 101
 interrupts were taken inside a region, every run compared with Spike. A diverged instance clears
 its entry's confidence, which keeps divergences rare outside the divergence programs, which break
 trained entries on purpose.
