@@ -205,10 +205,11 @@ body of *S* instructions on both paths and taken and not-taken equally likely, p
 when the misprediction rate *m* is at least *S* / (2 x 6 x *P*), where *P* is the misprediction
 penalty in cycles. *P* is taken as 12.6 cycles, the mean penalty per flush of ``kern_hammock``
 with predication disabled. It is counted from the dispatch of the mispredicted branch to the
-first group of its correct path on dispatch, and splits into 4.6 cycles from dispatch to
-resolution in the back-end model and 8.0 cycles of redirect latency. The figure is the
-``flush_penalty`` line of ``kern_hammock_pred_off`` in ``make measure-pred``, and its
-``branch_resolution`` line gives the distribution of the back-end part. A back end that resolves
+first group of its correct path on dispatch. The ``flush_penalty`` line of
+``kern_hammock_pred_off`` in ``make measure-pred`` gives it, and on the current RTL it reads 12.8
+cycles, 4.8 from dispatch to resolution in the back-end model and 8.0 of redirect latency, within
+2% of the figure that the thresholds use. Its ``branch_resolution`` line gives the distribution
+of the back-end part. A back end that resolves
 branches later raises *P*, and the thresholds must then be derived again from its figure.
 
 The counter drifts upwards when mispredictions outnumber the successful draws, that is when *m*

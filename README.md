@@ -96,7 +96,7 @@ back-end model never stalling dispatch unless a test says otherwise.
 
 | Figure | Target | Measured | Make target and test |
 |---|---|---|---|
-| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (361 of 1,262 samples), `kern_redirect_page` (534 of 1,233), `page_straddle_jump` (232 of 617), `page_straddle_cold` (221 of 513), `uc_straddle` (39 of 857), `uc_straddle_stress` (28 of 803), `isa_fp_d` (1 of 481) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page`, `kern_redirect_full` (at least 20 samples with the FTQ full, and in each of M, S and U mode) |
+| Redirect latency, resolution to first correct-path micro-op on dispatch | at most 9 cycles at any FTQ occupancy | 9 at most in every top-level test. 9 in `kern_redirect` (362 of 1,261 samples), `kern_redirect_page` (534 of 1,233), `page_straddle_jump` (232 of 617), `page_straddle_cold` (221 of 513), `uc_straddle` (35 of 887), `uc_straddle_stress` (22 of 758), `isa_fp_d` (1 of 481) and `vm_page_jump` (1 of 106), 8 elsewhere | `make test`: every top-level test, `kern_redirect`, `kern_redirect_ftq`, `kern_redirect_page`, `kern_redirect_full` (at least 20 samples with the FTQ full, and in each of M, S and U mode) |
 | Bubbles per taken branch, L0 BTB hit | 0 | 0.000 | `make test`: `kern_taken`, first window (2,000 to 15,000 retired instructions), and the first windows of `kern_taken_mix` and `kern_taken_vm` (0.000 each) |
 | Bubbles per taken branch, main BTB hit | 1 | 0.979 | `make test`: `kern_taken`, second window (18,000 to 40,000 retired instructions), and the second windows of `kern_taken_mix` and `kern_taken_vm` (0.980 each) |
 | Dispatch bandwidth, taken branch every eight instructions, 16 blocks | at least 4.5 micro-ops per cycle | 5.967 | `make test`: `kern_bw16` |
@@ -107,8 +107,8 @@ back-end model never stalling dispatch unless a test says otherwise.
 | Predecode redirects at a straddling 32-bit conditional branch after training, block and line boundary, both directions | 0 | 0 (35 predecode redirects in the window in all, none at a straddling instruction) | `make test`: `straddle_br` |
 | Shifted history bits between a checkpoint and its repair, every repair checked exactly | more than 384 | 412 | `make test`: `hist_deep` |
 | Cold straight-line code with 200-cycle fills, cycles per 64-byte line | at most 66.7 (more than three fills in flight) | 36.2, with six fills in flight and 271 probes | `make test`: `pf_straight` |
-| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 44.3% fewer flushes (859 against 1,543) and 18.1% fewer cycles (25,081 against 30,635) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
-| Throttle protection, cycles against predication disabled | within 3% | +1.1% (1,324,867 against 1,310,954 cycles, 4,417 against 5,040 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
+| Predication benefit, flushes and cycles against predication disabled | at least 40% fewer flushes and fewer cycles | 42.3% fewer flushes (893 against 1,549) and 17.2% fewer cycles (25,523 against 30,829) | `make test`: `measure_pred_benefit` over `kern_hammock_pred_on` and `kern_hammock_pred_off` |
+| Throttle protection, cycles against predication disabled | within 3% | +1.3% (1,325,986 against 1,308,634 cycles, 4,445 against 5,025 flushes) | `make test`: `measure_throttle` over `kern_throttle_pred_on` and `kern_throttle_pred_off` |
 
 In the last `make ci` run, 118 top-level runs opened 159,713 predicated regions, of which 233
 ended diverged. 378,710 false-path micro-ops retired as moves or invalidated accesses, and 101
@@ -234,7 +234,7 @@ failures grouped, features and targets not met, and weaknesses found by analysis
 | History after a back-end redirect | The restore is applied from registered retirements one cycle after the redirect, so the first two blocks after it are predicted with the folded and path history from before the restore. Their checkpoints are exact, so this costs prediction accuracy only |
 | Speculative and committed history after a region | The speculative copies follow fetch order and the committed copies the retired true path, so they differ after a region until the next back-end redirect. This costs prediction accuracy only (`doc/predication.rst`) |
 | Predication limits | A guard in the block in which an open region closes opens no region, because an FTQ entry holds one region. A straddling guard at the end of a block that a page cuts short, and a straddling jumper, are never predicated. In off epochs only good entries predicate, and at the default epoch length no entry reaches good within the first 65,536 instructions |
-| Confidence thresholds | The allocation-versus-flush table uses the penalty per flush of `kern_hammock` measured with the back-end model, 12.6 cycles, of which 4.6 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
+| Confidence thresholds | The allocation-versus-flush table uses a penalty per flush of `kern_hammock` of 12.6 cycles, and the back-end model gives 12.8 on the current RTL, of which 4.8 lie between dispatch and resolution (`make measure-pred`). A back end that resolves branches later needs the thresholds derived again |
 | Assembled timing | `make pnr-block` meets 2.5 ns only with the unit clock roots balanced, as a block clock tree would balance them. The block has no floorplan and no clock tree, so the wires between units and from the block ports are not timed, and the least setup slack at WC, +108.2 ps, is all that is left for them (Synthesis and Layout, section Assembled timing) |
 | Unit layouts not signed off | Three of the fourteen unit layouts are not signed off, each for the miss given in section Physical design |
 | Cost of a predecode redirect | The aligner registers its predecode report, so that the check and the FTQ's rewrite, flush and repair lie in separate cycles, and each predecode redirect costs one cycle more than a redirect in the check cycle would. This costs bandwidth on code whose blocks the BTB does not yet hold |
