@@ -611,7 +611,7 @@ and the FTQ fills while the branch waits for its load. The FTQ monitor (``doc/te
 section Measurements) gives the occupancy of each redirect sample, and
 ``dv/scripts/require_redirect_classes.py`` fails the run unless it has at least 20 samples in
 each of the classes m, s, u, rvc and line, 40 in vm and 20 with all 48 FTQ entries in use.
-Every sample must meet the bound of 8 cycles, as in every other test. The last run gave 910
+Every sample must meet the bound of 8 cycles, as in every other test. The last run gave 872
 samples, all of 8 cycles, 79 of them with the queue full and 4 with 40 to 47 entries in use.
 
 kern_taken_mix measures taken_bubbles in two windows like kern_taken, from 2,000 to 15,000
