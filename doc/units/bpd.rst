@@ -290,9 +290,8 @@ even where the training of the mispredicted execution is lost.
 An allocation in the cycle of a repair sets spec of the new entry to 1,023 after these changes.
 
 A committed restore (``lv_hist_cmt_restore``) sets spec of every entry to 1,023 and leaves the
-sequence numbers as they are. A repair in the
-cycle of a committed restore is not applied, so it changes neither the sequence numbers nor the
-tracking register.
+sequence numbers as they are. A repair in the cycle of a committed restore is not applied, so it
+changes neither the sequence numbers nor the tracking register.
 
 Training
 --------
@@ -307,14 +306,15 @@ Slot 0 is trained before slot 1, each with outcome *t* and hitting entry *e*, an
 * Otherwise, when sync is clear, an exit (*t* equals ``dir``) sets cmt to 0 and sets sync. An
   iteration sets cmt to n, unless n is 1,023, which invalidates the entry. Trip, conf and ``dir``
   are kept.
-* Otherwise, when conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip, its
-  opposite otherwise) differs from *t*, the entry is invalidated.
+* Otherwise, when conf is 3 and the loop direction computed from cmt (``dir`` when n equals trip,
+  its opposite otherwise) differs from *t*, the entry is invalidated.
 * Otherwise, when *t* equals ``dir`` (an exit), cmt is set to 0. If n is 1, two exits came in a
   row, which means that the entry was allocated with the body direction: ``dir`` is inverted,
   cmt is set to 1 (this execution is the first iteration in the new direction), trip and conf
   are set to 0, and, as at an allocation, gen is inverted and spec set to 1,023 after any step or
-  repair of the same cycle, so that no count taken under the old ``dir`` is loaded again. Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7,
-  and if not, trip is set to n and conf to 0.
+  repair of the same cycle, so that no count taken under the old ``dir`` is loaded again.
+  Otherwise, if n equals trip, conf increments (saturating at 3) and age is set to 7, and if not,
+  trip is set to n and conf to 0.
 * Otherwise (an iteration), cmt is set to n, unless n is 1,023, which invalidates the entry.
 
 Then at most one entry is allocated. A slot asks for an entry when it is conditional in the
