@@ -847,8 +847,10 @@ Lost flag        ``lv_bpd_upd_lost`` is set as the FTQ sets it (lv_ftq Fetch Tar
                  About one update in eight carries it
 ===============  ===========================================================================
 
-The flag also goes to the model through its cycle record, which trains the loop entries with it. The
-tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and make 50
+The flag also goes to the model through its cycle record, which trains the loop entries with it.
+The repair inputs do not reach the model in this testbench, so it would not follow a loop entry
+whose conf a repair clears. The loop-unit testbench checks that rule, and these tests pass
+because their loop entries seldom reach conf 3. The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and make 50
 repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``. With two components the
 providers are known often enough to require 100 provider checks. With eight they are rarely known
 (``doc/tlm.rst``, Limits).
