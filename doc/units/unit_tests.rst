@@ -848,9 +848,9 @@ Lost flag        ``lv_bpd_upd_lost`` is set as the FTQ sets it (lv_ftq Fetch Tar
 ===============  ===========================================================================
 
 The flag also goes to the model through its cycle record, which trains the loop entries with it.
-The repair inputs do not reach the model in this testbench, so it would not follow a loop entry
-whose conf a repair clears. The loop-unit testbench checks that rule, and these tests pass
-because their loop entries seldom reach conf 3. The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and make 50
+The repair inputs do not reach the model in this testbench, so the model does not clear the conf
+of a loop entry at a repair, and a test can pass with its model keeping a conf that the design
+cleared. The loop-unit testbench checks that rule. The tests are listed below. Every test must check 1,000 updates and 5,000 p2 predictions and make 50
 repairs, 5 restores and 50 accepted updates with ``lv_bpd_upd_lost``. With two components the
 providers are known often enough to require 100 provider checks. With eight they are rarely known
 (``doc/tlm.rst``, Limits).
