@@ -738,7 +738,7 @@ Cost
 
 The last run of ``.ci/run`` (``make -j8 ci``) on a clean clone, with an empty ``HOME`` and no
 other work on the machine, ran on a machine whose ``nproc`` gives 8 and whose ``/proc/cpuinfo``
-names an Intel Xeon at 2.6 GHz. It used 4,751 CPU-seconds (79.2 CPU-minutes) by its summary line,
+names an Intel Xeon at 2.6 GHz. It used 4,706 CPU-seconds (78.4 CPU-minutes) by its summary line,
 and ``make ci`` took 12.1 minutes of wall time after the installation steps. The aim of 70
 CPU-minutes is missed. Its summary divides the time as below, and
 ``dv/scripts/test_times.py table`` divides the timed runs by kind.
@@ -746,22 +746,22 @@ CPU-minutes is missed. Its summary divides the time as below, and
 ================================================  =====  =======
 Part                                              Runs   CPU s
 ================================================  =====  =======
-Directed programs and kernels                     86     1,505
-Random predication programs (prand)               37     535
-Backpressure variants (``_stress``)               26     430
-Reset variants (``_reset``)                       21     408
-Sweep points                                      18     292
-Random programs (rand)                            26     192
-Stepped-interrupt, bursty and random-start runs   10     136
-All top-level runs with a time file               224    3,499
-``coverage``                                             491
-``formal``                                               288
-``mutants``                                              104
-``checker-faults``                                       89
-``test-build``                                           81
-Lints, elaborations and ``formal-sim``                   33
-Unit tests without a time file, make itself              166
-Whole run                                                4,751
+Directed programs and kernels                     86     1,501
+Random predication programs (prand)               37     538
+Backpressure variants (``_stress``)               26     432
+Reset variants (``_reset``)                       21     425
+Sweep points                                      18     294
+Random programs (rand)                            26     183
+Stepped-interrupt, bursty and random-start runs   10     128
+All top-level runs with a time file               224    3,500
+``coverage``                                             509
+``formal``                                               284
+``mutants``                                              95
+``checker-faults``                                       77
+``test-build``                                           66
+Lints, elaborations and ``formal-sim``                   29
+Unit tests without a time file, make itself              146
+Whole run                                                4,706
 ================================================  =====  =======
 
 By this figure a two-core machine of the same speed would need about 40 minutes for ``make ci``,
