@@ -20,6 +20,9 @@ set stack_gap     0.480
 set track_pitch   0.048
 set track_offset  0.024
 set site_width    0.054
+set column_step   0.432
+set strap_pitch   5.4
+set strap_middle  0.396
 
 # Macro groups, west to east
 set ways  {}
@@ -80,6 +83,24 @@ proc place_column {column x} {
   $blockage setSoft
 }
 
+# The M5 straps of the power grid come in pairs every 5.4 um from the core edge.
+# A pair just west of the register files leaves one M5 track free along their
+# pins, too little for the router to leave them without spacing faults. Their
+# column is moved east, in steps common to the sites and the M5 tracks, until
+# its pin edge lies within half a step of the middle between two pairs.
+proc clear_of_straps {x} {
+  global column_step strap_pitch strap_middle core_lx
+  set target [expr {$strap_middle + $strap_pitch / 2}]
+  for {set step 0} {$step * $column_step < $strap_pitch} {incr step} {
+    set edge  [expr {$x + $step * $column_step}]
+    set phase [expr {fmod($edge - $core_lx, $strap_pitch)}]
+    if {abs($phase - $target) <= $column_step / 2} {
+      return $edge
+    }
+  }
+  error "lv_btb_macros: no place between the power straps"
+}
+
 set west [lrange $columns 0 $middle]
 set east [lrange $columns [expr {$middle + 1}] end]
 
@@ -88,6 +109,9 @@ foreach column $west {
   lassign $column channel names
   lassign [macro_size [lindex $names 0]] width
   set x [snap [expr {$x + $channel}] $site_width $core_lx]
+  if {$names eq $files} {
+    set x [clear_of_straps $x]
+  }
   place_column $column $x
   set x [expr {$x + $width}]
 }
